@@ -1,0 +1,522 @@
+.. ============================================================================
+.. interface.rst : NVU-1 ports, registers and unit interfaces
+.. ============================================================================
+
+===========================
+NVU-1 Interface Specification
+===========================
+
+1 Block
+=======
+
+NVU-1 is a two-chain impulse-radio UWB ranging baseband. It runs on one clock, ``clk`` at 62.4 MHz,
+and one asynchronous active-low reset, ``rst_n``. Every sample port carries eight samples per cycle,
+lane 0 first in time. The host sees the block through one APB4 slave and one interrupt line. The air
+format is specified in the NVU-1 Air Format Specification, the receive front end and acquisition in the
+NVU-1 Receive Front-End Specification, the CIR unit in the NVU-1 CIR Unit Specification and the
+sequencer in the NVU-1 Sequencer Specification.
+
+1.1 Time base
+-------------
+
+System time is a 40-bit count of units of 1/(128 x 499.2 MHz), about 15.65 ps. It advances by 1,024
+units every cycle, so bits [9:0] of the counter are always zero. The sample of lane k in cycle c, at
+the ADC ports and at the pulse port alike, is at system time ``T(c) + 128 k``, where ``T(c)`` is the
+counter value in cycle c. Every time in this document is modulo 2^40. A time A is said to be before a
+time B when ``(B - A) mod 2^40`` lies in [1, 2^39 - 1].
+
+1.2 Ports
+---------
+
+The top level ``nvu_top`` has the ports below. Vectors that carry lanes hold lane k at bits
+``[k*W +: W]``. Vectors that carry both chains hold chain 0 in the low half.
+
+=================  ====  =====  ================================================================
+Port               Dir   Width  Description
+=================  ====  =====  ================================================================
+``clk``            in    1      Clock, 62.4 MHz
+``rst_n``          in    1      Asynchronous reset, active low
+``paddr``          in    16     APB4 address (byte)
+``psel``           in    1      APB4 select
+``penable``        in    1      APB4 enable
+``pwrite``         in    1      APB4 write
+``pwdata``         in    32     APB4 write data
+``pstrb``          in    4      APB4 write strobes
+``pprot``          in    3      APB4 protection, ignored
+``prdata``         out   32     APB4 read data
+``pready``         out   1      APB4 ready
+``pslverr``        out   1      APB4 error
+``irq``            out   1      Interrupt, active high, level
+``adc_i``          in    128    ADC in-phase samples, 2 chains x 8 lanes x 8-bit two's complement
+``adc_q``          in    128    ADC quadrature samples, same layout
+``afe_gain``       out   10     Gain-step word per chain, 5 bits each, 3 dB per step
+``afe_rx_en``      out   1      AFE receive enable
+``afe_tx_en``      out   1      AFE transmit enable
+``tx_pulse``       out   16     Ternary pulse per lane, 2'b00 = 0, 2'b01 = +1, 2'b11 = -1
+=================  ====  =====  ================================================================
+
+1.3 Reset
+---------
+
+``rst_n`` is asserted asynchronously and released through a two-flop synchronizer inside the
+block, so the logic leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises. There is
+one reset domain. While the logic is in reset the block accepts no transfer: ``pready`` is low, so an
+APB transfer that is started during reset is held in its access phase and completes normally once
+reset has ended. ``irq``, ``afe_rx_en``, ``afe_tx_en`` and ``tx_pulse`` are zero, ``afe_gain`` holds
+the AGC_CFG reset gain of 16, and the ADC ports are ignored. After reset every register holds the
+reset value in section 3, the system time is zero, the sequencer is idle, no CIR has been published
+and the TX and RX buffer contents are undefined. The first APB access in the first cycle after reset
+ends is served like any other.
+
+2 APB slave
+===========
+
+2.1 Transfers
+-------------
+
+The slave follows APB4. Register accesses complete in their first access cycle (no wait states).
+Buffer accesses insert exactly one wait state. A CIR window access inserts between one and
+``NVU_CIR_WAIT_MAX`` = 4 wait states. ``pprot`` is ignored.
+
+2.2 Errors
+----------
+
+``pslverr`` is asserted in the completing cycle of an access, and the access has no other effect,
+in the cases below.
+
+* The address is not mapped (section 3), or ``paddr[1:0]`` is not zero.
+* A write has ``pstrb`` other than 4'hF.
+* A write addresses a read-only register, the RX buffer or a CIR window.
+* A write to PSR holds a value outside 32 to 4,096, or a write to ACQ_CFG holds a combining count M
+  outside 4 to 16.
+* A write to CTRL sets both TX_START and RX_START.
+
+A read of a write-only register (STS_KEY, STS_IV) returns zero without error. A write to a table,
+the key, the IV or the TX buffer while the block is busy (STATUS.BUSY set) is ignored, completes
+without error, and sets the matching ERR flag and the BUSY_WR event.
+
+3 Register map
+==============
+
+The registers are listed below. Offsets are bytes. Every register is 32 bits, and bits not listed
+read as zero and ignore writes. Access types are RO (read only), RW, WO (write only, reads zero),
+W1C (write one to clear) and CMD (write one to act, reads zero). An offset not listed in this table
+or in the windows of section 3.5 is unmapped.
+
+3.1 Control and status
+----------------------
+
+==========  ===========  ======  ============  ===========================================================
+Offset      Name         Access  Reset         Fields
+==========  ===========  ======  ============  ===========================================================
+0x000       ID           RO      0x4E565531    Block identifier "NVU1"
+0x004       VERSION      RO      0x00010000    Register map version
+0x008       CTRL         CMD     0             [0] TX_START, [1] RX_START, [2] DELAYED, [3] ABORT, [4] COMMIT
+0x00C       HOLD         RW      0             [0] RESULTS_HOLD
+0x010       STATUS       RO      0             [3:0] PHASE, [4] BUSY, [5] CIR_VALID, [6] DIRTY, [7] HELD
+0x014       IRQ_PEND     W1C     0             [17:0] event flags, section 4.6
+0x018       IRQ_EN       RW      0             [17:0] event enables
+0x01C       ERR          W1C     0             [0] BUSY_KEY, [1] BUSY_TABLE, [2] BUSY_TXBUF, [3] CMD_BUSY,
+                                               [4] SLIP_DEFER, [5] CMD_ILLEGAL
+0x020       SYS_TIME_LO  RO      0             System time [31:0], reading it captures [39:32]
+0x024       SYS_TIME_HI  RO      0             [7:0] system time [39:32] as captured
+==========  ===========  ======  ============  ===========================================================
+
+STATUS.PHASE is the sequencer phase (section 5.2). BUSY is set whenever PHASE is not IDLE. CIR_VALID
+is set once a CIR has been published. DIRTY is set by a write to any shadow register and cleared by
+COMMIT. HELD mirrors RESULTS_HOLD once it has taken effect.
+
+3.2 Shadowed configuration
+--------------------------
+
+These registers are written into a shadow set and read back from it. CTRL.COMMIT copies the whole
+shadow set into the committed set in one cycle. The committed set is copied into the active set when
+a TX or RX operation starts and at every auto re-arm, and the units run from the active set.
+
+==========  ===========  ======  ============  ===========================================================
+Offset      Name         Access  Reset         Fields
+==========  ===========  ======  ============  ===========================================================
+0x040       MODE         RW      0             [0] PRF (0: 62.4 MHz, 1: 124.8 MHz), [1] CODE_LEN (0: 31,
+                                               1: 127), [2] SFD_LEN (0: 8, 1: 16), [4:3] STS (0, 1, 2 or 4
+                                               segments), [5] RATE (0: 6.8, 1: 27.2 Mb/s), [6] PAYLOAD,
+                                               [7] AUTO_REARM, [8] CHAIN (acquisition chain)
+0x044       PSR          RW      64            [12:0] preamble symbols, 32 to 4,096
+0x048       DX_TIME_LO   RW      0             [31:7] delayed time [31:7], [6:0] read-only zero
+0x04C       DX_TIME_HI   RW      0             [7:0] delayed time [39:32]
+0x050       ANT_DLY      RW      0             [15:0] TX antenna delay, [31:16] RX antenna delay, time units
+0x054       PTO          RW      0             Preamble-detect timeout in cycles, 0 disables
+0x058       SFDTO        RW      0             SFD timeout in cycles after detection, 0 disables
+0x05C       FTO          RW      0             Frame timeout in cycles after the operation starts, 0 disables
+0x060       NCO_INIT     RW      0             [23:0] initial NCO frequency word, two's complement
+0x064       AGC_CFG      RW      0x18601000    [0] EN, [12:8] INIT gain, [22:16] HIGH level, [30:24] LOW level
+0x068       DC_CFG       RW      0x00000008    [3:0] DC removal shift
+0x06C       ACQ_CFG      RW      0x00004008    [4:0] M (4 to 16), [15:8] CFAR factor (unsigned Q4.4)
+0x070       CIR_CFG      RW      0x00000020    [8:0] PEAK_TAP, [15:12] despreader SHIFT
+0x074       FP_CFG       RW      0x00004030    [7:0] NOISE factor (Q4.4), [15:8] PEAK fraction (Q0.8)
+0x078       STS_CFG      RW      0x001020F0    [7:0] STS window OFFSET (signed taps), [15:8] attack
+                                               MARGIN (1/16 sample), [23:16] minimum STS PNR (Q4.4)
+0x07C       STS_FRAME    RW      0             STS frame counter value loaded at every start and re-arm
+0x080       TX_LEN       RW      0             [9:0] payload length in octets
+0x084       CFO_CFG      RW      0             Carrier loop and ppm scale, defined with ``nvu_cfo``
+0x088       SFD_CFG      RW      0             Preamble-end and SFD thresholds, defined with ``nvu_sfd``
+==========  ===========  ======  ============  ===========================================================
+
+3.3 Idle-only tables
+--------------------
+
+These registers are not shadowed. A write is accepted only while STATUS.BUSY is clear (section 2.2).
+
+==========  ===========  ======  ============  ===========================================================
+Offset      Name         Access  Reset         Fields
+==========  ===========  ======  ============  ===========================================================
+0x0C0       STS_KEY0..3  WO      0             AES-128 key, word 0 least significant
+0x0D0       STS_IV0..3   WO      0             STS IV, word 0 least significant
+0x0E0       CODE0..7     RW      0             Preamble code, element i in CODE[i/16] bits [2(i%16)+1:2(i%16)]
+0x100       SFD_TABLE    RW      0             SFD elements, element j in bits [2j+1:2j]
+==========  ===========  ======  ============  ===========================================================
+
+3.4 Results
+-----------
+
+The results form one numbered set (section 4.5). All are RO with reset value zero.
+
+==========  ==============  =================================================================
+Offset      Name            Fields
+==========  ==============  =================================================================
+0x140       RES_FRAME       [15:0] set number, [16] IS_TX, [17] TS_VALID, [18] FP_VALID,
+                            [19] STATS_VALID, [20] STS_VALID, [21] ATTACK, [22] FAILED
+0x144       TX_TS_LO/HI     TX timestamp [31:0], then [39:32] at 0x148
+0x14C       RX_TS_LO/HI     RX timestamp, same layout
+0x154       RMARKER_LO/HI   Raw RMARKER time, same layout
+0x15C       STS_TS_LO/HI    STS timestamp, same layout
+0x164       FP_INDEX        [15:0] preamble first path, tap x 128 + fraction
+0x168       STS_FP_INDEX    [15:0] STS first path, same format
+0x16C       FP_AMP          [23:0] first-path amplitude
+0x170       PEAK_AMP        [23:0] peak amplitude
+0x174       NOISE           [23:0] noise floor
+0x178       ACC_COUNT       [12:0] accumulated symbols, [28:16] skipped symbols
+0x17C       PDOA            [15:0] phase difference, 2^16 = one turn, signed
+0x180       CFO_PPM         Clock offset, signed, 2^-16 ppm
+0x184       CFO_NCO         [23:0] NCO word at frame end
+0x188       SLIPS           [15:0] whole-sample slips, signed
+0x18C       AGC_STAT        [4:0] chain 0 gain, [12:8] chain 1 gain, [23:16] gain steps
+0x190       CLIP_CNT        [15:0] chain 0 clipped samples, [31:16] chain 1, saturating
+0x194       CIR_STAT        [0] chain 0 CIR saturated, [1] chain 1, [2] STS CIR saturated
+0x198       FRAME_CNT       Operations ended since reset
+0x19C       DROP_CNT        [15:0] operations whose results were dropped under hold
+0x1A0       RX_INFO         [9:0] received payload length, [16] rate, [17] PHR valid
+0x1A4       ACQ_NOISE       Acquisition noise estimate at detection
+==========  ==============  =================================================================
+
+3.5 Windows
+-----------
+
+The buffer and CIR windows are listed below.
+
+=================  ======  ==================================================================
+Range              Access  Contents
+=================  ======  ==================================================================
+0x1000 - 0x13FF    RW      TX buffer, 1 KiB, byte 0 in bits [7:0] of word 0
+0x1400 - 0x17FF    RO      RX buffer, 1 KiB, same packing
+0x2000 - 0x2FFF    RO      Chain 0 published CIR, tap k I at 0x2000 + 8k, Q at 0x2004 + 8k,
+                           24-bit two's complement sign-extended to 32 bits
+0x3000 - 0x3FFF    RO      Chain 1 published CIR, same layout
+=================  ======  ==================================================================
+
+4 Register behaviour
+====================
+
+4.1 Commands
+------------
+
+A write to CTRL acts in the cycle it completes. TX_START starts a transmission and RX_START a
+reception, at once or, with DELAYED, at DX_TIME. ABORT stops the operation in progress. COMMIT copies
+the shadow set into the committed set. Where bits meet in one write, the outcome is fixed:
+
+* COMMIT is applied first, so a start in the same write runs under the newly committed set.
+* ABORT discards TX_START and RX_START of the same write. COMMIT in that write still applies.
+* A start while BUSY is set is ignored and sets ERR.CMD_BUSY.
+* TX_START with RX_START is an error (section 2.2).
+* ABORT while idle has no effect and raises no event.
+
+4.2 Transmit timing
+-------------------
+
+For a delayed TX, DX_TIME is the RMARKER time at the pulse port. The first preamble sample leaves at
+``DX_TIME - 128 (PSR + S) N``, where S is the SFD length and N the symbol length in samples. For an
+immediate TX the first preamble sample leaves at lane 0 of the cycle ``NVU_TX_IMM_CYC`` = 16 cycles
+after the CTRL write, and the RMARKER time follows from it the same way. In both cases the TX
+timestamp is the RMARKER time plus the TX antenna delay, modulo 2^40, exactly. A delayed TX whose first
+preamble sample is less than ``NVU_TX_SETUP_CYC`` = 16 cycles after the CTRL write, or before it, is
+late: the LATE event is raised, nothing is sent, ``afe_tx_en`` stays low and the sequencer returns to
+idle. ``afe_tx_en`` is high from the cycle carrying the first preamble sample to the cycle carrying the
+last sample of the frame.
+
+4.3 Receive timing
+------------------
+
+For a delayed RX, DX_TIME is the time of the first ADC sample that the receiver uses. For an immediate
+RX, hunting starts with lane 0 of the cycle ``NVU_RX_IMM_CYC`` = 4 cycles after the CTRL write. A
+delayed RX with DX_TIME less than ``NVU_RX_SETUP_CYC`` = 4 cycles after the CTRL write, or before it,
+is late, as for TX. ``afe_rx_en`` is high from the first hunting cycle to the end of the frame.
+
+The timeouts count cycles. PTO runs from the first hunting cycle and fails the reception when no
+preamble is detected within it. SFDTO runs from detection and fails it when no SFD is confirmed within
+it. An SFD confirmed in the same cycle as the SFDTO expiry wins. FTO runs from the first hunting cycle
+to the end of the frame. A failure raises its event (PTO, SFDTO, FTO or SFD_FAIL), latches the
+statistics with RES_FRAME.FAILED, and ends the reception, or, with MODE.AUTO_REARM set in the
+active set, re-arms it.
+
+4.4 Auto re-arm and abort
+-------------------------
+
+An auto re-arm copies the committed set into the active set, raises the REARM event and restarts
+hunting at once, never at DX_TIME. The copy takes the committed set as it stood before the cycle of the
+copy, so a COMMIT that completes in the same cycle as a re-arm takes effect at the next start or
+re-arm. A re-arm never starts a new CIR accumulation while a despreader is still busy.
+
+ABORT moves the sequencer to idle within ``NVU_ABORT_BOUND`` = 8 cycles of the CTRL write, and every
+unit is idle by then. The ABORTED event is raised. Buffers, tables and results keep their contents.
+
+4.5 Results and hold
+--------------------
+
+Each operation that produces a result owns a numbered result set. A TX opens its set when its first
+preamble sample leaves, with TX_TS valid. An RX opens its set when its SFD is confirmed, or at its
+failure if it fails earlier. Opening a set clears every valid flag, increments the set number and
+records IS_TX. The set fills in as the results of its operation arrive: TS_VALID with the RX and
+RMARKER times, FP_VALID with the first-path figures, STS_VALID with the STS figures, and STATS_VALID
+with the statistics at the end of the operation. The CIR of an RX is published only by the operation
+that owns the current set, and before TS_READY is raised.
+
+While RESULTS_HOLD is set, no new set opens, and an operation that would open one leaves every result
+register and the published CIR unchanged, increments DROP_CNT and raises the DROPPED event. The
+operation that owned the set when hold was set still completes it. A write to HOLD takes effect in the
+next cycle, so an operation that opens a set in the same cycle as the write sees the old value.
+FRAME_CNT counts every operation that ends, dropped or not.
+
+4.6 Events and interrupt
+------------------------
+
+Events set their IRQ_PEND bit. ``irq`` is high while any bit of ``IRQ_PEND & IRQ_EN`` is set. An event
+and a W1C write on the same bit in the same cycle leave the bit set.
+
+====  ===========  ============================================================
+Bit   Event        Raised when
+====  ===========  ============================================================
+0     TX_DONE      The last sample of a transmitted frame has left
+1     RX_DONE      A reception has ended without failure
+2     DETECT       A preamble is detected
+3     SFD          An SFD is confirmed
+4     PTO          The preamble-detect timeout expires
+5     SFDTO        The SFD timeout expires
+6     FTO          The frame timeout expires
+7     SFD_FAIL     The last SFD symbol fails confirmation
+8     LATE         A delayed operation is late
+9     PHR_ERR      The PHR CRC fails
+10    PAY_ERR      A payload RS block is uncorrectable or the payload CRC fails
+11    ATTACK       The STS and preamble first paths disagree beyond the margin
+12    BUSY_WR      A write to a table, the key, the IV or the TX buffer was refused
+13    ABORTED      An abort has completed
+14    TS_READY     Timestamps, first path and PDoA of the current set are readable
+15    DROPPED      An operation's results were dropped under hold
+16    CIR_PUB      A CIR was published
+17    REARM        The receiver re-armed
+====  ===========  ============================================================
+
+ERR flags are sticky. A flag set and a W1C write in the same cycle leave the flag set.
+
+4.7 System time reads
+---------------------
+
+A read of SYS_TIME_LO returns the counter bits [31:0] and captures bits [39:32] of the same cycle,
+which SYS_TIME_HI returns until the next SYS_TIME_LO read. Result registers are stable while their set
+is complete or held, so no capture is needed for them.
+
+4.8 CIR window
+--------------
+
+A CIR window read returns the tap of the published buffer that was published when the access started.
+Before any CIR has been published a read returns zero and STATUS.CIR_VALID is clear.
+
+5 Unit interfaces
+=================
+
+5.1 Conventions
+---------------
+
+Unit outputs carry the unit name as prefix (``seq_``, ``tx_``, ``rfe_``, ``acq_``, ``cir_``,
+``cfo_``, ``sfd_``, ``sts_``, ``fp_``, ``dem_``, ``host_``). Configuration from the active set is
+prefixed ``cfg_``. A sample stream carries a valid bit and a cycle tag ``*_cyc``, the system time bits
+[39:10] of its lane-0 sample at the ADC port, so every unit can report events as system times
+whatever its own latency. Event times are 40-bit system times at sample resolution, bits [6:0] zero
+unless a fraction is stated.
+
+Slips are whole-sample changes of the receive timing. A slip command is aligned with the ``rfe``
+output stream: a slip in the cycle that carries cycle tag X with lane k applies to lane k of cycle X
+and every later sample. A REPEAT slip maps the first affected sample to the same tap as the sample
+before it. A SKIP slip leaves one tap without a sample. Slips are at least ``NVU_SLIP_MIN_CYC`` = 256
+cycles apart. Every unit that holds sample timing delays the command with its own sample pipeline.
+
+5.2 Sequencer phase
+-------------------
+
+``seq_phase`` is broadcast to every unit. Its encoding is in ``nvu_params.vh``: IDLE, TX_WAIT,
+TX_SHR, TX_STS, TX_DATA, TX_END, RX_WAIT, RX_HUNT, RX_TRACK, RX_SFD, RX_STS, RX_PHR, RX_DATA, RX_END,
+ABORT and REARM. ``seq_abort`` is a one-cycle pulse, and every unit that receives it returns to idle
+within ``NVU_ABORT_BOUND`` cycles.
+
+5.3 Signals
+-----------
+
+The signals between units are listed below by source unit. Widths use the names of
+``nvu_params.vh``.
+
+==========================  ==========================  ============  =========================================
+Signal                      Width                       Destination   Meaning
+==========================  ==========================  ============  =========================================
+``seq_time``                TIME_W                      all           System time, bits [9:0] zero
+``seq_phase``               PHASE_W                     all           Sequencer phase
+``seq_abort``               1                           all           Abort pulse
+``seq_cfg_load``            1                           host          Copy committed set to active set
+``seq_tx_start``            1                           tx            Start the frame, see below
+``seq_tx_lane``             LANE_W                      tx            Lane of the first preamble sample
+``seq_rx_start``            1                           rfe, acq      Start hunting with the next ADC cycle
+``seq_rx_on``               1                           rfe, acq,     Receiver running
+                                                        cir
+``seq_frame_end``           1                           rfe, host     Operation ended (unfreezes the AGC)
+``seq_evt``                 EVT_W                       host          Event pulses, IRQ_PEND bit positions
+``seq_res_open``            1                           host          Open a result set
+``seq_res_is_tx``           1                           host          The set belongs to a TX
+``seq_res_failed``          1                           host          The operation failed
+``seq_tx_ts``               TIME_W                      host          TX timestamp, valid with seq_res_open
+``seq_rx_ts``               TIME_W                      host          RX timestamp
+``seq_rmarker``             TIME_W                      host          Raw RMARKER time
+``seq_sts_ts``              TIME_W                      host          STS timestamp
+``seq_ts_valid``            1                           host          RX, RMARKER and STS times valid
+``seq_busy``                1                           host          Not idle
+``tx_pulse``                LANES x PULSE_W             port          Pulse lanes
+``tx_busy``                 1                           seq, host     Frame in progress
+``tx_done``                 1                           seq           Last frame sample has left
+``tx_buf_rd``               1                           host          TX buffer read strobe
+``tx_buf_addr``             BUF_AW                      host          TX buffer word address
+``tx_sts_req``              1                           sts           Keystream bit taken
+``rfe_i``, ``rfe_q``        LANES x SMP_W               acq, cir,     Derotated samples
+                                                        sts, dem
+``rfe_valid``               1                           acq, cir      Samples valid
+``rfe_cyc``                 CYC_W                       acq, cir      Cycle tag
+``rfe_gain``                GAIN_W                      port          Gain-step word
+``rfe_gain_step``           1                           acq           Gain changed, aligned to the samples
+``rfe_gain_delta``          3                           acq           Signed steps of that change
+``rfe_clip_cnt``            COUNT_W                     host          ADC clip count of the operation
+``rfe_nco_phase``           NCO_W                       checker       NCO phase, for the equal-phase check
+``acq_detect``              1                           seq, rfe,     Preamble detected
+                                                        sfd, cfo
+``acq_peak_time``           TIME_W                      sfd, seq      Time of the coarse peak sample
+``acq_slot``                7                           sfd           Code slot of the peak
+``acq_corr_i``, ``_q``      LANES x CORR_W              sfd           Correlator output
+``acq_corr_valid``          1                           sfd           Correlator output valid
+``acq_corr_cyc``            CYC_W                       sfd           Cycle tag of that output
+``acq_noise``               24                          host          Noise estimate at detection
+``cir_dsp_valid``           1                           fp            Despread tap valid
+``cir_dsp_tap``             TAP_W                       fp            Tap index
+``cir_dsp_i``, ``_q``       CIR_W                       fp            Despread tap value
+``cir_dsp_done``            1                           fp, seq       Despreading finished
+``cir_dsp_buf``             1                           fp            Working buffer written
+``cir_idle``                1                           seq           Accumulator and despreader idle
+``cir_acc_count``           ACCCNT_W                    host, fp      Symbols accumulated
+``cir_skip_count``          ACCCNT_W                    host          Symbols skipped while frozen
+``cir_sat``                 1                           host          Sticky saturation
+``cir_pub_valid``           1                           host          A CIR is published
+``cir_host_rdata``          2 x CIR_W                   host          CIR window read data
+``cir_host_ready``          1                           host          CIR window read done
+``sfd_acc_start``           1                           cir, cfo      Start accumulation
+``sfd_acc_time``            SMPT_W                      cir           Sample time of tap 0 of the first symbol
+``sfd_acc_freeze``          1                           cir           Freeze from the next symbol boundary
+``sfd_acc_resume``          1                           cir           Resume from the next symbol boundary
+``sfd_confirm``             1                           cir, seq,     SFD confirmed, despreading may start
+                                                        sts, dem
+``sfd_commit``              1                           seq, dem      Frame timing committed
+``sfd_cancel``              1                           cir, seq      Last SFD symbol failed
+``sfd_rmarker``             TIME_W                      seq, dem,     RMARKER sample time
+                                                        sts
+``sfd_proj_valid``          1                           cfo           Per-symbol projection valid
+``sfd_proj_i``, ``_q``      24                          cfo           Projection onto the template
+``sfd_tpl_addr``/``data``   5 / 2 x CIR_W               dem           Template read port
+``cfo_nco_word``            NCO_W                       rfe x2        NCO frequency word
+``cfo_nco_load``            1                           rfe x2        Load the word, both chains together
+``cfo_slip``                1                           cir, sts,     Slip command
+                                                        sfd, dem,
+                                                        seq
+``cfo_slip_dir``            1                           same          REPEAT or SKIP
+``cfo_slip_lane``           LANE_W                      same          First affected lane
+``cfo_coarse_done``         1                           sfd           Coarse frequency loaded
+``cfo_ppm``                 32                          host          Clock offset, 2^-16 ppm
+``cfo_res_rmarker``         16                          seq           Residual at the RMARKER, 1/128 sample
+``cfo_res_mean``            16                          seq, fp       Mean residual of the preamble CIR
+``cfo_res_sts``             16                          seq, fp       Mean residual of the STS CIR
+``cfo_res_span``            8                           fp            Residual span after slips, 1/128 sample
+``sts_tx_bit``              1                           tx            Keystream polarity bit
+``sts_tx_valid``            1                           tx            Keystream bit available
+``sts_cir_*``               read port                   fp            STS CIR per chain, 64 taps
+``sts_done``                1                           fp, seq       STS accumulation finished
+``fp_done``                 1                           cir, seq      First path finished on the working buffer
+``fp_index``                16                          seq, host     First path, tap x 128 + fraction
+``fp_sts_index``            16                          seq, host     STS first path
+``fp_sts_valid``            1                           seq, host     STS first path found and trusted
+``fp_attack``               1                           seq, host     Disagreement beyond the margin
+``fp_amp``, ``fp_peak``     24                          host          Amplitudes
+``fp_noise``                24                          host          Noise floor
+``fp_pdoa``                 16                          host          Phase difference
+``dem_phr_valid``           1                           seq, host     PHR decoded
+``dem_phr_err``             1                           seq           PHR CRC failed
+``dem_done``                1                           seq           Payload finished
+``dem_pay_err``             1                           seq, host     Payload error
+``dem_buf_*``               write port                  host          RX buffer writes
+``dem_phase_err``           16                          cfo           Decision-directed phase error
+``host_cmd_tx``             1                           seq           TX_START
+``host_cmd_rx``             1                           seq           RX_START
+``host_cmd_delayed``        1                           seq           DELAYED with the start
+``host_cmd_abort``          1                           seq           ABORT
+``host_hold``               1                           seq           RESULTS_HOLD as taken
+``host_pub_en``             1                           cir           The operation owns the result set
+``host_tx_buf_rdata``       32                          tx            TX buffer read data, one cycle later
+``cfg_*``                   per field                   units         Active set fields
+==========================  ==========================  ============  =========================================
+
+``seq_tx_start`` is asserted ``NVU_TX_LAT`` = 2 cycles before the cycle whose time holds the first
+preamble sample, and ``nvu_tx`` drives that sample on lane ``seq_tx_lane`` of that cycle. The lanes
+before it in that cycle carry zero.
+
+5.4 Configuration buses
+-----------------------
+
+``nvu_host`` drives the active set to the units as the buses below. Tables are not shadowed and are
+driven straight from their registers.
+
+==================  ======  ==================  ==================  ======  ==================
+Bus                 Width   Field               Bus                 Width   Field
+==================  ======  ==================  ==================  ======  ==================
+``cfg_prf``         1       MODE.PRF            ``cfg_agc_low``     7       AGC_CFG.LOW
+``cfg_code_len``    1       MODE.CODE_LEN       ``cfg_dc_shift``    4       DC_CFG
+``cfg_sfd_len``     1       MODE.SFD_LEN        ``cfg_acq_m``       5       ACQ_CFG.M
+``cfg_sts_segs``    2       MODE.STS            ``cfg_acq_cfar``    8       ACQ_CFG.CFAR
+``cfg_rate``        1       MODE.RATE           ``cfg_cir_peak``    9       CIR_CFG.PEAK_TAP
+``cfg_payload``     1       MODE.PAYLOAD        ``cfg_cir_shift``   4       CIR_CFG.SHIFT
+``cfg_rearm``       1       MODE.AUTO_REARM     ``cfg_fp_noise``    8       FP_CFG.NOISE
+``cfg_chain``       1       MODE.CHAIN          ``cfg_fp_peak``     8       FP_CFG.PEAK
+``cfg_psr``         13      PSR                 ``cfg_sts_offset``  8       STS_CFG.OFFSET
+``cfg_dx_time``     40      DX_TIME             ``cfg_sts_margin``  8       STS_CFG.MARGIN
+``cfg_tx_ant_dly``  16      ANT_DLY.TX          ``cfg_sts_pnr``     8       STS_CFG.PNR
+``cfg_rx_ant_dly``  16      ANT_DLY.RX          ``cfg_sts_frame``   32      STS_FRAME
+``cfg_pto``         32      PTO                 ``cfg_tx_len``      10      TX_LEN
+``cfg_sfdto``       32      SFDTO               ``cfg_cfo``         32      CFO_CFG
+``cfg_fto``         32      FTO                 ``cfg_sfd``         32      SFD_CFG
+``cfg_nco_init``    24      NCO_INIT            ``host_code``       256     CODE0..7, element i at [2i+1:2i]
+``cfg_agc_en``      1       AGC_CFG.EN          ``host_sfd_tbl``    32      SFD_TABLE
+``cfg_agc_init``    5       AGC_CFG.INIT        ``host_sts_key``    128     STS_KEY0..3
+``cfg_agc_high``    7       AGC_CFG.HIGH        ``host_sts_iv``     128     STS_IV0..3
+==================  ======  ==================  ==================  ======  ==================
+
+Until ``nvu_cfo`` is built, ``cfo_nco_word`` is the active NCO_INIT, loaded at every operation start,
+and no slip is issued.
