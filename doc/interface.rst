@@ -255,7 +255,8 @@ last sample of the frame.
 4.3 Receive timing
 ------------------
 
-For a delayed RX, DX_TIME is the time of the first ADC sample that the receiver uses. For an immediate
+For a delayed RX, DX_TIME names the cycle in which the receiver starts: hunting starts with the
+cycle whose time holds DX_TIME, including the lanes of that cycle ahead of DX_TIME[9:7]. For an immediate
 RX, hunting starts with lane 0 of the cycle ``NVU_RX_IMM_CYC`` = 4 cycles after the CTRL write. A
 delayed RX with DX_TIME less than ``NVU_RX_SETUP_CYC`` = 4 cycles after the CTRL write, or before it,
 is late, as for TX. ``afe_rx_en`` is high from the first hunting cycle to the end of the frame.
@@ -363,8 +364,9 @@ cycles apart. Every unit that holds sample timing delays the command with its ow
 
 ``seq_phase`` is broadcast to every unit. Its encoding is in ``nvu_params.vh``: IDLE, TX_WAIT,
 TX_SHR, TX_STS, TX_DATA, TX_END, RX_WAIT, RX_HUNT, RX_TRACK, RX_SFD, RX_STS, RX_PHR, RX_DATA, RX_END,
-ABORT and REARM. ``seq_abort`` is a one-cycle pulse, and every unit that receives it returns to idle
-within ``NVU_ABORT_BOUND`` cycles.
+ABORT and REARM. ``seq_abort`` is a one-cycle pulse in the cycle after the CTRL write completes,
+and every unit that receives it returns to idle within ``NVU_ABORT_BOUND`` - 1 = 7 cycles of it, so
+the whole block is idle within ``NVU_ABORT_BOUND`` cycles of the write.
 
 5.3 Signals
 -----------

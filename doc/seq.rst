@@ -1,0 +1,337 @@
+.. ============================================================================
+.. seq.rst : frame sequencer behaviour and timing
+.. ============================================================================
+
+==============================
+NVU-1 Frame Sequencer
+==============================
+
+1 Design
+========
+
+``nvu_seq`` holds the system time, schedules every transmission and reception, runs the frame
+state machine, counts the three receive timeouts, handles abort and auto re-arm, and assembles the
+timestamps. It is built from two modules. ``nvu_seq`` contains the time counter, the schedule
+pipeline, the timeout counters and the state machine. ``nvu_seq_ts`` adds the receive and STS
+timestamp terms in two registered stages. The internal steps and constants are in
+``nvu_seq_defs.vh``.
+
+The system time is a 30-bit cycle counter placed in bits [39:10] of ``seq_time``. It is zero after
+reset and advances by one every cycle, so ``seq_time`` advances by 1,024 units. Every compare
+against a scheduled time is an equality on the cycle count, and every difference is taken modulo
+2^30 cycles, so a schedule is unaffected when the time wraps.
+
+Timing is given relative to the reference cycles below.
+
+* W is the cycle in which the APB write to CTRL completes.
+* ``nvu_host`` asserts ``host_cmd_*`` as a registered pulse in cycle W+1. The active set on
+  ``cfg_*`` must hold the operation's values from cycle W+1 onwards.
+* H is the first hunting cycle of a reception, the first cycle whose ADC samples are used.
+
+2 Ports
+=======
+
+The ports are listed in the table below. Widths use the names of ``nvu_params.vh``.
+
+=====================  ===  =============  ====================================================
+Port                   Dir  Width          Use in the sequencer
+=====================  ===  =============  ====================================================
+``clk``                in   1              Clock
+``rst_n``              in   1              Reset, active low
+``host_cmd_tx``        in   1              TX_START pulse
+``host_cmd_rx``        in   1              RX_START pulse
+``host_cmd_delayed``   in   1              DELAYED, qualifies the start pulse
+``host_cmd_abort``     in   1              ABORT pulse
+``host_hold``          in   1              RESULTS_HOLD as taken
+``cfg_prf``            in   1              Symbol length
+``cfg_code_len``       in   1              Symbol length
+``cfg_sfd_len``        in   1              SFD length S
+``cfg_sts_segs``       in   STSSEG_W       STS length and next phase
+``cfg_payload``        in   1              Next phase after the STS
+``cfg_rate``           in   1              Not used
+``cfg_rearm``          in   1              Re-arm after a failure
+``cfg_psr``            in   PSR_W          Preamble length
+``cfg_dx_time``        in   TIME_W         Delayed time, bits [6:0] not used
+``cfg_tx_ant_dly``     in   ANT_DLY_W      TX timestamp
+``cfg_rx_ant_dly``     in   ANT_DLY_W      RX and STS timestamps
+``cfg_pto``            in   TIMEOUT_W      Preamble-detect timeout
+``cfg_sfdto``          in   TIMEOUT_W      SFD timeout
+``cfg_fto``            in   TIMEOUT_W      Frame timeout
+``cfg_cir_peak``       in   TAP_W          CIR_CFG.PEAK_TAP, timestamp reference tap
+``tx_busy``            in   1              Checker only
+``tx_done``            in   1              Ends a transmission
+``acq_detect``         in   1              Ends RX_HUNT
+``acq_peak_time``      in   TIME_W         Not used
+``sfd_commit``         in   1              Enters RX_SFD
+``sfd_confirm``        in   1              Ends the SFD phases, captures ``sfd_rmarker``
+``sfd_cancel``         in   1              SFD_FAIL failure
+``sfd_rmarker``        in   TIME_W         RMARKER time, see section 6
+``cir_idle``           in   1              Gates the restart after a re-arm
+``cir_dsp_done``       in   1              Not used
+``fp_done``            in   1              First path ready, starts the timestamp assembly
+``fp_index``           in   16             Preamble first path
+``fp_sts_index``       in   16             STS first path
+``fp_sts_valid``       in   1              Not used
+``fp_attack``          in   1              ATTACK event
+``sts_done``           in   1              Ends RX_STS
+``dem_phr_valid``      in   1              Ends RX_PHR
+``dem_phr_err``        in   1              PHR_ERR failure
+``dem_done``           in   1              Ends RX_DATA
+``dem_pay_err``        in   1              PAY_ERR event
+``cfo_slip``           in   1              Not used
+``cfo_slip_dir``       in   1              Not used
+``cfo_slip_lane``      in   LANE_W         Not used
+``cfo_res_rmarker``    in   16             Residual at the RMARKER
+``cfo_res_mean``       in   16             Mean residual of the preamble CIR
+``cfo_res_sts``        in   16             Mean residual of the STS CIR
+``seq_time``           out  TIME_W         System time
+``seq_phase``          out  PHASE_W        Sequencer phase
+``seq_abort``          out  1              Abort pulse
+``seq_cfg_load``       out  1              Copy the committed set into the active set
+``seq_tx_start``       out  1              Start the transmitter
+``seq_tx_lane``        out  LANE_W         Lane of the first preamble sample
+``seq_rx_start``       out  1              Start hunting with the next ADC cycle
+``seq_rx_on``          out  1              Receiver running
+``seq_frame_end``      out  1              Operation ended
+``seq_evt``            out  EVT_W          Event pulses on the IRQ_PEND bit positions
+``seq_res_open``       out  1              Open a result set
+``seq_res_is_tx``      out  1              The set belongs to a TX
+``seq_res_failed``     out  1              The operation failed
+``seq_tx_ts``          out  TIME_W         TX timestamp
+``seq_rx_ts``          out  TIME_W         RX timestamp
+``seq_rmarker``        out  TIME_W         Raw RMARKER time
+``seq_sts_ts``         out  TIME_W         STS timestamp
+``seq_ts_valid``       out  1              RX, RMARKER and STS times valid
+``seq_busy``           out  1              Phase is not IDLE
+``afe_tx_en``          out  1              AFE transmit enable
+``afe_rx_en``          out  1              AFE receive enable
+=====================  ===  =============  ====================================================
+
+``cfg_cir_peak`` is the active CIR_CFG.PEAK_TAP field of the configuration bus. The inputs marked
+as not used belong to the unit interface, and no sequencer logic depends on them.
+
+3 Command Timing
+================
+
+3.1 Starts
+----------
+
+A start is taken only in IDLE, only without ABORT in the same pulse, and never with both
+TX_START and RX_START. A start in any other phase is ignored. The cycles of an accepted start
+are given in the table below. D is ``cfg_dx_time[39:10]`` and F is the cycle holding the first
+preamble sample.
+
+===================  ========================  ========================  =====================
+Operation            Start pulse               First field               Accepted when
+===================  ========================  ========================  =====================
+Immediate TX         ``seq_tx_start`` in W+14  TX_SHR from F = W+16      always
+Delayed TX           ``seq_tx_start`` in F-2   TX_SHR from F             F - W in [16, 2^29-1]
+Immediate RX         ``seq_rx_start`` in W+3   RX_HUNT from H = W+4      always
+Delayed RX           ``seq_rx_start`` in D-1   RX_HUNT from H = D        D - W in [4, 2^29-1]
+===================  ========================  ========================  =====================
+
+The differences in the last column are taken modulo 2^30. A start outside its range is late.
+A late TX raises LATE and returns to IDLE in W+6, and a late RX does so in W+3. A late operation
+sends nothing, opens no result set and asserts no ``seq_frame_end``.
+
+The receiver works in whole cycles, so a delayed reception hunts from the cycle that holds
+DX_TIME, and the samples of the lanes ahead of ``cfg_dx_time[9:7]`` in that cycle are also
+taken.
+
+3.2 Transmit schedule
+---------------------
+
+The symbol length N is 2^a - 2^b samples (62 = 64 - 2, 124 = 128 - 4, 254 = 256 - 2 and
+508 = 512 - 4), so the SHR span (PSR + S) N is formed from two shifts of PSR + S and one
+subtraction, without a multiplier. The schedule is then computed in a four-cycle pipeline after
+the command pulse. The RMARKER time R and the first preamble time F follow from the rules below.
+
+* Delayed: R = DX_TIME and F = R - 128 (PSR + S) N.
+* Immediate: F is lane 0 of cycle W+16 and R = F + 128 (PSR + S) N.
+
+``seq_tx_lane`` is ``F[9:7]``. The TX timestamp is R plus ``cfg_tx_ant_dly``, modulo 2^40. It is
+held on ``seq_tx_ts`` from W+5 and published with ``seq_res_open`` and ``seq_res_is_tx`` in cycle
+F, which is the cycle that carries the first preamble sample.
+
+3.3 Transmit phases
+-------------------
+
+The transmit phases change on the sequencer's own counts. Each phase starts in the cycle that
+carries the first sample of its field. L_sts is 0 without STS and G x 33,280 + 512 samples with G
+segments.
+
+==========  ======================================  ===================================
+Phase       Entered in                              Left when
+==========  ======================================  ===================================
+TX_WAIT     W+2                                     Cycle F starts
+TX_SHR      Cycle F                                 Cycle of R starts
+TX_STS      Cycle of R, with STS                    Cycle of R + 128 L_sts starts
+TX_DATA     First PHR cycle, with payload           ``tx_done``
+TX_END      After the last field, without payload   ``tx_done``
+==========  ======================================  ===================================
+
+``tx_done`` in any phase from TX_SHR on ends the transmission. The sequencer is IDLE in the cycle
+after ``tx_done``, and TX_DONE and ``seq_frame_end`` are asserted in that cycle. ``afe_tx_en`` is
+high from cycle F to the cycle of ``tx_done``. ``nvu_tx`` must therefore assert ``tx_done`` in the
+cycle whose pulse port carries the last sample of the frame.
+
+4 Receive
+=========
+
+4.1 Receive phases
+------------------
+
+The receive phases and the inputs that move them on are given in the table below.
+
+==========  ==================================================  ==================================
+Phase       Left on                                             Next phase
+==========  ==================================================  ==================================
+RX_WAIT     ``seq_rx_start`` cycle                              RX_HUNT
+RX_HUNT     ``acq_detect``                                      RX_TRACK
+RX_TRACK    ``sfd_commit``, or ``sfd_confirm``                  RX_SFD, or as below
+RX_SFD      ``sfd_confirm``                                     RX_STS, RX_PHR or RX_END
+RX_STS      ``sts_done``                                        RX_PHR or RX_END
+RX_PHR      ``dem_phr_valid`` without ``dem_phr_err``           RX_DATA
+RX_DATA     ``dem_done``                                        RX_END
+RX_END      Timestamps published                                IDLE
+==========  ==================================================  ==================================
+
+After ``sfd_confirm`` the next phase is RX_STS when the frame has STS, otherwise RX_PHR when it
+has a payload, otherwise RX_END. ``afe_rx_en`` and ``seq_rx_on`` are high from H until the
+reception ends. RX_END is left once the timestamps are published, and in the next cycle the
+sequencer is IDLE with RX_DONE and ``seq_frame_end`` asserted. A pulse on ``dem_pay_err`` in RX_DATA
+raises PAY_ERR and the frame completes normally.
+
+4.2 Timeouts
+------------
+
+Each timeout counts cycles and is disabled by a value of zero. The expiry cycles are given in the
+table below, where X is the cycle in which ``acq_detect`` is asserted in RX_HUNT.
+
+=======  =============  =====================================================================
+Timer    Expiry cycle   Wins against the expiry in the same cycle
+=======  =============  =====================================================================
+PTO      H + PTO        ``acq_detect``
+SFDTO    X + SFDTO      ``sfd_confirm``
+FTO      H + FTO        The end of the reception in RX_END
+=======  =============  =====================================================================
+
+A timer that expires without its winning input fails the reception in the expiry cycle, and the
+failure outputs of section 4.3 appear in the next cycle. FTO runs in every phase from RX_HUNT to
+RX_END. When FTO expires in the same cycle as another failure, only FTO is raised.
+
+4.3 Failures
+------------
+
+The failures are PTO, SFDTO, FTO, SFD_FAIL (``sfd_cancel`` in RX_TRACK or RX_SFD) and PHR_ERR
+(``dem_phr_err`` in RX_PHR). In the cycle after a failure the sequencer asserts the failure's
+event, ``seq_frame_end`` and ``seq_res_failed``. When the reception had not opened its result set
+yet, ``seq_res_open`` is asserted in the same cycle, so the host opens a failed set. The sequencer
+then returns to IDLE, or re-arms when ``cfg_rearm`` is set (section 5). A timestamp assembly in
+flight is discarded.
+
+4.4 Result sets and hold
+------------------------
+
+A reception opens its set with ``seq_res_open`` in the cycle after ``sfd_confirm``, and
+``seq_rmarker`` holds ``sfd_rmarker`` from that cycle. When ``host_hold`` is high in the cycle that
+opens a set, the sequencer raises DROPPED with the opening and the operation does not own the set.
+An operation that does not own the current set asserts neither ``seq_ts_valid`` nor TS_READY,
+and a later failure of such an operation asserts no ``seq_res_failed``. The host must not raise
+DROPPED itself.
+
+5 Auto Re-arm
+=============
+
+A failure with ``cfg_rearm`` set enters REARM in the next cycle, with ``seq_cfg_load`` and the
+REARM event asserted in that first REARM cycle. From the second REARM cycle on, the sequencer waits
+for ``cir_idle``. When ``cir_idle`` is high in cycle Y, ``seq_rx_start`` is asserted in Y+1 and
+hunting restarts in Y+2 with new PTO and FTO counts from the reloaded active set. DX_TIME is not
+used. ``afe_rx_en`` and ``seq_rx_on`` stay high through REARM.
+
+6 Timestamps
+============
+
+``sfd_rmarker`` is the RMARKER time that the coarse timing gives, with the whole slips already
+counted by ``nvu_sfd``. It is the RMARKER time of a frame whose first path falls exactly on the
+programmed CIR tap PEAK_TAP. ``fp_index`` and ``fp_sts_index`` are unsigned tap x 128 + fraction
+in the tap numbering of the preamble CIR, and the residuals are signed in units of 1/128 sample.
+The timestamps are formed modulo 2^40 as follows::
+
+   RX_TS  = sfd_rmarker + fp_index     - 128 PEAK_TAP + (cfo_res_rmarker - cfo_res_mean) + RX_ANT_DLY
+   STS_TS = sfd_rmarker + fp_sts_index - 128 PEAK_TAP + (cfo_res_rmarker - cfo_res_sts)  + RX_ANT_DLY
+
+The sequencer takes the first ``fp_done`` after ``sfd_confirm``, in any phase from RX_STS to
+RX_END, and samples ``fp_index``, ``fp_sts_index``, ``fp_attack`` and the three residuals in that
+cycle. For a frame with STS, ``nvu_fp`` must therefore assert ``fp_done`` once both first paths are
+finished. ``seq_rx_ts`` and ``seq_sts_ts`` are valid with ``seq_ts_valid`` two cycles after
+``fp_done``, and TS_READY is raised in the same cycle. ATTACK is raised in the cycle after
+``fp_done`` when ``fp_attack`` is set.
+
+7 Abort
+=======
+
+ABORT is taken in any phase other than IDLE and ABORT. ``seq_abort`` is asserted in the cycle of
+the command pulse (W+1). The sequencer is in ABORT from W+2 to W+5 and in IDLE from W+6, when
+ABORTED and ``seq_frame_end`` are asserted. ``afe_tx_en``, ``afe_rx_en`` and ``seq_rx_on`` are low
+from W+2, and a start pulse or event due in W+2 is dropped. Every other unit must be idle by W+8,
+which is ``NVU_ABORT_BOUND`` - 1 cycles after ``seq_abort``. An ABORT while ABORT is in progress
+is ignored, so the bound runs from the first one.
+
+The bound is proved with SymbiYosys (``dv/formal/seq_abort``). The wrapper counts the cycles since
+the CTRL write of the oldest abort and asserts that the phase is IDLE before the count reaches
+``NVU_ABORT_BOUND``. Every input is free and the design starts from reset at full width. The
+``prove`` task uses abc pdr and is unbounded. It finishes in under 10 seconds. The ``cover`` task
+(smtbmc, depth 40) reaches aborts from ABORT itself, from TX_SHR and from REARM. With the abort
+phase lengthened by three cycles the proof fails, and with two cycles it still holds, so the
+property is tight at W+8.
+
+8 Events
+========
+
+The sequencer raises the events listed in the table below on ``seq_evt``, each as a one-cycle
+pulse on its IRQ_PEND bit. BUSY_WR and CIR_PUB are raised by other units.
+
+===========  ================================================================
+Event        Cycle
+===========  ================================================================
+TX_DONE      After ``tx_done``
+RX_DONE      After RX_END is left
+DETECT       After ``acq_detect`` in RX_HUNT
+SFD          After ``sfd_confirm``
+PTO          After the expiry cycle
+SFDTO        After the expiry cycle
+FTO          After the expiry cycle
+SFD_FAIL     After ``sfd_cancel``
+LATE         W+6 for TX, W+3 for RX
+PHR_ERR      After ``dem_phr_err``
+PAY_ERR      After ``dem_pay_err`` in RX_DATA
+ATTACK       After the sampled ``fp_done`` with ``fp_attack``
+ABORTED      W+6
+TS_READY     With ``seq_ts_valid``
+DROPPED      With a ``seq_res_open`` while ``host_hold`` is set
+REARM        First REARM cycle
+===========  ================================================================
+
+9 Checks
+========
+
+The bound checker ``nvu_seq_chk`` repeats the formal property and adds the assertions listed
+below. It runs in every bench that includes ``dv/checkers/checkers.f``.
+
+======================  ======================================================================
+Assertion               Rule
+======================  ======================================================================
+a_time_step             ``seq_time`` advances by 1,024 every cycle
+a_abort_bound           The phase is IDLE before W + ``NVU_ABORT_BOUND``
+a_abort_pulse           ``seq_abort`` accompanies every accepted abort, for one cycle
+a_tx_start_idle         ``seq_tx_start`` is never asserted while ``tx_busy`` is high
+a_busy_ignored          A start while busy does not start an operation
+a_tx_latency            TX_SHR, ``afe_tx_en`` and the TX set open ``NVU_TX_LAT`` cycles after the start
+a_tx_imm                Immediate TX starts in W+14 on lane 0
+a_tx_delayed_edge       The first preamble sample of a delayed TX is DX_TIME - 128 (PSR + S) N
+a_tx_ts                 ``seq_tx_ts`` is the RMARKER time plus the TX antenna delay
+a_rx_imm, a_rx_delayed  Hunting starts in W+4 or in the cycle of DX_TIME
+a_ts_rx                 The RX and STS timestamps follow section 6
+a_phase_legal           Every phase change is one of the transitions above
+======================  ======================================================================

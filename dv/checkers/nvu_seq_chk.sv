@@ -1,0 +1,293 @@
+// ============================================================================
+// nvu_seq_chk.sv : sequencer assertions, bound to nvu_seq
+// ============================================================================
+module nvu_seq_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        host_cmd_tx,
+    input logic        host_cmd_rx,
+    input logic        host_cmd_delayed,
+    input logic        host_cmd_abort,
+    input logic        cfg_prf,
+    input logic        cfg_code_len,
+    input logic        cfg_sfd_len,
+    input logic [12:0] cfg_psr,
+    input logic [39:0] cfg_dx_time,
+    input logic [15:0] cfg_tx_ant_dly,
+    input logic [15:0] cfg_rx_ant_dly,
+    input logic [ 8:0] cfg_cir_peak,
+    input logic        tx_busy,
+    input logic        fp_done,
+    input logic [15:0] fp_index,
+    input logic [15:0] fp_sts_index,
+    input logic [15:0] cfo_res_rmarker,
+    input logic [15:0] cfo_res_mean,
+    input logic [15:0] cfo_res_sts,
+    input logic [39:0] seq_time,
+    input logic [ 3:0] seq_phase,
+    input logic        seq_abort,
+    input logic        seq_tx_start,
+    input logic [ 2:0] seq_tx_lane,
+    input logic        seq_rx_start,
+    input logic        seq_res_open,
+    input logic        seq_res_is_tx,
+    input logic [39:0] seq_tx_ts,
+    input logic [39:0] seq_rx_ts,
+    input logic [39:0] seq_rmarker,
+    input logic [39:0] seq_sts_ts,
+    input logic        seq_ts_valid,
+    input logic        seq_busy,
+    input logic        afe_tx_en,
+    input logic        afe_rx_en
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "nvu_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ==========================================================================
+  // Operation tracking
+  // ==========================================================================
+  logic        started;
+  logic        abort_seen;
+  logic        take_delayed;
+  logic [39:0] take_dx;
+  logic [39:0] take_span;
+  logic [39:0] first_time;
+  logic        abort_pending;
+  int          abort_age;
+  logic [39:0] cap_rmarker;
+  logic [39:0] cap_rx_ofs;
+  logic [39:0] cap_sts_ofs;
+  logic        fp_pending;
+
+  function automatic logic [39:0] shr_span(input logic prf, input logic code_len,
+                                           input logic sfd_len, input logic [12:0] psr);
+    logic [39:0] symbol;
+    logic [39:0] count;
+    symbol = (code_len ? 40'd127 : 40'd31) * (prf ? 40'd2 : 40'd4);
+    count  = {27'd0, psr} + (sfd_len ? 40'd16 : 40'd8);
+    return 40'd128 * count * symbol;
+  endfunction
+
+  function automatic logic [39:0] sext16(input logic [15:0] value);
+    return {{24{value[15]}}, value};
+  endfunction
+
+  assign started = (host_cmd_tx ^ host_cmd_rx) && !host_cmd_abort && !seq_busy;
+  assign abort_seen = host_cmd_abort && seq_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_delayed  <= 1'b0;
+      take_dx       <= '0;
+      take_span     <= '0;
+      first_time    <= '0;
+      abort_pending <= 1'b0;
+      abort_age     <= 0;
+      cap_rmarker   <= '0;
+      cap_rx_ofs    <= '0;
+      cap_sts_ofs   <= '0;
+      fp_pending    <= 1'b0;
+    end else begin
+      if (started) begin
+        take_delayed <= host_cmd_delayed;
+        take_dx      <= cfg_dx_time;
+        take_span    <= shr_span(cfg_prf, cfg_code_len, cfg_sfd_len, cfg_psr);
+      end
+      if (seq_tx_start) begin
+        first_time <= seq_time + 40'(NVU_TX_LAT * 1024) + 40'(128 * seq_tx_lane);
+      end
+
+      // Age of the oldest abort, counted from its CTRL write
+      if (!abort_pending && abort_seen) begin
+        abort_pending <= 1'b1;
+        abort_age     <= 2;
+      end else if (abort_pending && seq_phase == NVU_PH_IDLE) begin
+        abort_pending <= 1'b0;
+      end else if (abort_pending) begin
+        abort_age <= abort_age + 1;
+      end
+
+      // Inputs of the timestamp formula at the accepted first path
+      if (fp_done && !fp_pending && seq_phase inside {NVU_PH_RX_STS, NVU_PH_RX_PHR,
+                                                       NVU_PH_RX_DATA, NVU_PH_RX_END}) begin
+        fp_pending <= 1'b1;
+        cap_rmarker <= seq_rmarker;
+        cap_rx_ofs <= 40'(fp_index) - 40'(128 * cfg_cir_peak) + sext16(
+            cfo_res_rmarker
+        ) - sext16(
+            cfo_res_mean
+        ) + 40'(cfg_rx_ant_dly);
+        cap_sts_ofs <= 40'(fp_sts_index) - 40'(128 * cfg_cir_peak) + sext16(
+            cfo_res_rmarker
+        ) - sext16(
+            cfo_res_sts
+        ) + 40'(cfg_rx_ant_dly);
+      end
+      if (seq_phase == NVU_PH_IDLE || seq_phase == NVU_PH_ABORT || seq_phase == NVU_PH_REARM) begin
+        fp_pending <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // System time
+  // ==========================================================================
+  a_time_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> seq_time == $past(
+      seq_time
+  ) + 40'd1024);
+
+  a_time_lsb :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_time[9:0] == 10'd0);
+
+  // ==========================================================================
+  // Abort
+  // ==========================================================================
+  a_abort_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_pending && seq_phase != NVU_PH_IDLE |-> abort_age < NVU_ABORT_BOUND);
+
+  a_abort_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_seen && seq_phase != NVU_PH_ABORT |-> seq_abort);
+
+  a_abort_single :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_abort |=> !seq_abort);
+
+  a_abort_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_phase == NVU_PH_ABORT |-> !afe_tx_en && !afe_rx_en && !seq_tx_start && !seq_rx_start);
+
+  // ==========================================================================
+  // Starts
+  // ==========================================================================
+  a_tx_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_tx_start |-> !tx_busy);
+
+  a_tx_start_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_tx_start |-> seq_phase == NVU_PH_TX_WAIT);
+
+  a_rx_start_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_rx_start |-> seq_phase == NVU_PH_RX_WAIT || seq_phase == NVU_PH_REARM);
+
+  a_busy_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (host_cmd_tx || host_cmd_rx) && seq_busy && seq_phase != NVU_PH_TX_WAIT &&
+      seq_phase != NVU_PH_RX_WAIT |=> seq_phase != NVU_PH_TX_WAIT &&
+      seq_phase != NVU_PH_RX_WAIT);
+
+  a_tx_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_tx_start && !host_cmd_abort ##1 !host_cmd_abort |=> seq_phase == NVU_PH_TX_SHR &&
+      afe_tx_en && seq_res_open && seq_res_is_tx && seq_time == {first_time[39:10], 10'd0});
+
+  a_tx_imm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && host_cmd_tx && !host_cmd_delayed ##1
+      (!host_cmd_abort) [* NVU_TX_IMM_CYC - NVU_TX_LAT - 2] |=> seq_tx_start && seq_tx_lane == 3'd0);
+
+  a_tx_delayed_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_res_open && seq_res_is_tx && take_delayed |-> first_time == take_dx - take_span);
+
+  a_tx_ts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_res_open && seq_res_is_tx |-> seq_tx_ts == first_time + take_span + 40'(cfg_tx_ant_dly));
+
+  a_rx_imm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && host_cmd_rx && !host_cmd_delayed ##1 !host_cmd_abort |=> seq_rx_start);
+
+  a_rx_delayed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_rx_start && seq_phase == NVU_PH_RX_WAIT && take_delayed |-> seq_time + 40'd1024 == {
+        take_dx[39:10], 10'd0});
+
+  a_rx_hunt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_rx_start && !host_cmd_abort |=> seq_phase == NVU_PH_RX_HUNT && afe_rx_en);
+
+  // ==========================================================================
+  // Timestamps
+  // ==========================================================================
+  a_ts_rx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_ts_valid |-> fp_pending && seq_rx_ts == cap_rmarker + cap_rx_ofs &&
+      seq_sts_ts == cap_rmarker + cap_sts_ofs);
+
+  // ==========================================================================
+  // Phases and enables
+  // ==========================================================================
+  a_afe_tx_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      afe_tx_en |-> seq_phase inside {NVU_PH_TX_SHR, NVU_PH_TX_STS, NVU_PH_TX_DATA, NVU_PH_TX_END});
+
+  a_afe_rx_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      afe_rx_en |-> seq_phase inside {NVU_PH_RX_HUNT, NVU_PH_RX_TRACK, NVU_PH_RX_SFD, NVU_PH_RX_STS,
+      NVU_PH_RX_PHR, NVU_PH_RX_DATA, NVU_PH_RX_END, NVU_PH_REARM});
+
+  a_afe_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(afe_tx_en && afe_rx_en));
+
+  a_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_busy == (seq_phase != NVU_PH_IDLE));
+
+  a_phase_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && seq_phase != $past(
+      seq_phase
+  ) |-> seq_phase == NVU_PH_ABORT || seq_phase == NVU_PH_IDLE || seq_phase == NVU_PH_REARM ||
+      ($past(
+      seq_phase
+  ) == NVU_PH_IDLE && seq_phase inside {NVU_PH_TX_WAIT, NVU_PH_RX_WAIT}) || ($past(
+      seq_phase
+  ) == NVU_PH_TX_WAIT && seq_phase == NVU_PH_TX_SHR) || ($past(
+      seq_phase
+  ) == NVU_PH_TX_SHR && seq_phase inside {NVU_PH_TX_STS, NVU_PH_TX_DATA, NVU_PH_TX_END}) || ($past(
+      seq_phase
+  ) == NVU_PH_TX_STS && seq_phase inside {NVU_PH_TX_DATA, NVU_PH_TX_END}) || ($past(
+      seq_phase
+  ) inside {NVU_PH_RX_WAIT, NVU_PH_REARM} && seq_phase == NVU_PH_RX_HUNT) || ($past(
+      seq_phase
+  ) == NVU_PH_RX_HUNT && seq_phase == NVU_PH_RX_TRACK) || ($past(
+      seq_phase
+  ) == NVU_PH_RX_TRACK &&
+      seq_phase inside {NVU_PH_RX_SFD, NVU_PH_RX_STS, NVU_PH_RX_PHR, NVU_PH_RX_END}) || ($past(
+      seq_phase
+  ) == NVU_PH_RX_SFD && seq_phase inside {NVU_PH_RX_STS, NVU_PH_RX_PHR, NVU_PH_RX_END}) || ($past(
+      seq_phase
+  ) == NVU_PH_RX_STS && seq_phase inside {NVU_PH_RX_PHR, NVU_PH_RX_END}) || ($past(
+      seq_phase
+  ) == NVU_PH_RX_PHR && seq_phase == NVU_PH_RX_DATA) || ($past(
+      seq_phase
+  ) == NVU_PH_RX_DATA && seq_phase == NVU_PH_RX_END));
+
+  a_abort_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && seq_phase == NVU_PH_ABORT && $past(
+      seq_phase
+  ) != NVU_PH_ABORT |-> $past(
+      seq_abort
+  ));
+
+  a_idle_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && seq_phase == NVU_PH_IDLE && $past(
+      seq_phase
+  ) == NVU_PH_TX_WAIT |-> !$past(
+      seq_tx_start
+  ));
+
+endmodule
+
+bind nvu_seq nvu_seq_chk u_nvu_seq_chk (.*);
