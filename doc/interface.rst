@@ -2,9 +2,9 @@
 .. interface.rst : NVU-1 ports, registers and unit interfaces
 .. ============================================================================
 
-===========================
+=============================
 NVU-1 Interface Specification
-===========================
+=============================
 
 1 Block
 =======
@@ -76,7 +76,12 @@ ends is served like any other.
 
 The slave follows APB4. Register accesses complete in their first access cycle (no wait states).
 Buffer accesses insert exactly one wait state. A CIR window access inserts between one and
-``NVU_CIR_WAIT_MAX`` = 4 wait states. ``pprot`` is ignored.
+``NVU_CIR_WAIT_MAX`` = 4 wait states. ``pprot`` is ignored. The wait states depend on the address
+range alone, so an access that fails takes as many as one that succeeds.
+
+A register read returns the value that the register holds in the setup phase of the transfer. A
+register write takes effect at the end of its completing cycle. A transfer that was held in reset is
+taken up in the first cycle after reset ends and completes one cycle later than the counts above.
 
 2.2 Errors
 ----------
@@ -88,12 +93,15 @@ in the cases below.
 * A write has ``pstrb`` other than 4'hF.
 * A write addresses a read-only register, the RX buffer or a CIR window.
 * A write to PSR holds a value outside 32 to 4,096, or a write to ACQ_CFG holds a combining count M
-  outside 4 to 16.
-* A write to CTRL sets both TX_START and RX_START.
+  outside 4 to 16. Only the field is checked, and the other bits of the word are ignored.
+* A write to CTRL sets both TX_START and RX_START. Its one effect is to set ERR.CMD_ILLEGAL, and its
+  other bits are ignored.
 
 A read of a write-only register (STS_KEY, STS_IV) returns zero without error. A write to a table,
 the key, the IV or the TX buffer while the block is busy (STATUS.BUSY set) is ignored, completes
-without error, and sets the matching ERR flag and the BUSY_WR event.
+without error, and sets the matching ERR flag and the BUSY_WR event. A read of the TX buffer while the
+block is busy returns zero without error. Where an access depends on STATUS.BUSY, the value in its
+setup phase counts.
 
 3 Register map
 ==============
@@ -122,9 +130,10 @@ Offset      Name         Access  Reset         Fields
 0x024       SYS_TIME_HI  RO      0             [7:0] system time [39:32] as captured
 ==========  ===========  ======  ============  ===========================================================
 
-STATUS.PHASE is the sequencer phase (section 5.2). BUSY is set whenever PHASE is not IDLE. CIR_VALID
-is set once a CIR has been published. DIRTY is set by a write to any shadow register and cleared by
-COMMIT. HELD mirrors RESULTS_HOLD once it has taken effect.
+STATUS.PHASE is the sequencer phase (section 5.2). BUSY is set whenever PHASE is not IDLE, and also
+in the cycle after a CTRL write that starts an operation. CIR_VALID is set once a CIR has been
+published. DIRTY is set by a write to any shadow register and cleared by COMMIT. HELD mirrors
+RESULTS_HOLD once it has taken effect.
 
 3.2 Shadowed configuration
 --------------------------
@@ -158,7 +167,8 @@ Offset      Name         Access  Reset         Fields
 0x07C       STS_FRAME    RW      0             STS frame counter value loaded at every start and re-arm
 0x080       TX_LEN       RW      0             [9:0] payload length in octets
 0x084       CFO_CFG      RW      0             Carrier loop and ppm scale, defined with ``nvu_cfo``
-0x088       SFD_CFG      RW      0             Preamble-end and SFD thresholds, defined with ``nvu_sfd``
+0x088       SFD_CFG      RW      0             [7:0] END, [15:8] TERN (unsigned Q0.8, 0 selects 0.5),
+                                               [19:16] ERRS, [23:20] ARM (0 selects 8)
 ==========  ===========  ======  ============  ===========================================================
 
 3.3 Idle-only tables
@@ -223,6 +233,10 @@ Range              Access  Contents
 0x3000 - 0x3FFF    RO      Chain 1 published CIR, same layout
 =================  ======  ==================================================================
 
+The receiver writes the RX buffer ahead of the host. A host read that meets a receiver write of the
+same word returns either the old or the new contents. The receiver leaves at least one idle cycle
+between two RX buffer writes, which a host read needs to keep its single wait state.
+
 4 Register behaviour
 ====================
 
@@ -237,6 +251,7 @@ the shadow set into the committed set. Where bits meet in one write, the outcome
 * ABORT discards TX_START and RX_START of the same write. COMMIT in that write still applies.
 * A start while BUSY is set is ignored and sets ERR.CMD_BUSY.
 * TX_START with RX_START is an error (section 2.2).
+* DELAYED without a start has no effect.
 * ABORT while idle has no effect and raises no event.
 
 4.2 Transmit timing
@@ -285,10 +300,25 @@ unit is idle by then. The ABORTED event is raised. Buffers, tables and results k
 Each operation that produces a result owns a numbered result set. A TX opens its set when its first
 preamble sample leaves, with TX_TS valid. An RX opens its set when its SFD is confirmed, or at its
 failure if it fails earlier. Opening a set clears every valid flag, increments the set number and
-records IS_TX. The set fills in as the results of its operation arrive: TS_VALID with the RX and
-RMARKER times, FP_VALID with the first-path figures, STS_VALID with the STS figures, and STATS_VALID
-with the statistics at the end of the operation. The CIR of an RX is published only by the operation
-that owns the current set, and before TS_READY is raised.
+records IS_TX and FAILED. The set fills in as the results of its operation arrive. Each valid flag
+is set together with the registers in the table below, and registers that the operation does not
+write keep the values of an earlier set. The CIR of an RX is published only by the operation that
+owns the current set, and before TS_READY is raised.
+
+============  ======================================  ===============================================
+Flag          Set when                                Registers written with it
+============  ======================================  ===============================================
+TS_VALID      a TX set opens                          TX_TS
+TS_VALID      the RX timestamps are formed            RX_TS, RMARKER, STS_TS
+FP_VALID      the preamble first path is finished     FP_INDEX, FP_AMP, PEAK_AMP, NOISE, PDOA
+STS_VALID     the STS first path is found and         STS_FP_INDEX
+              trusted
+STATS_VALID   the operation ends                      ACC_COUNT, CFO_PPM, CFO_NCO, SLIPS, AGC_STAT,
+                                                      CLIP_CNT, CIR_STAT, RX_INFO, ACQ_NOISE
+============  ======================================  ===============================================
+
+ATTACK is set with FP_VALID or STS_VALID when the disagreement is reported. FAILED is also set when
+the operation ends in failure. The set number, FRAME_CNT and DROP_CNT wrap around.
 
 While RESULTS_HOLD is set, no new set opens, and an operation that would open one leaves every result
 register and the published CIR unchanged, increments DROP_CNT and raises the DROPPED event. The
@@ -337,8 +367,11 @@ is complete or held, so no capture is needed for them.
 4.8 CIR window
 --------------
 
-A CIR window read returns the tap of the published buffer that was published when the access started.
-Before any CIR has been published a read returns zero and STATUS.CIR_VALID is clear.
+A CIR window read returns the tap of the buffer that is published in the first access cycle of the
+transfer. A read whose first access cycle comes before any CIR has been published returns zero after
+one wait state, and STATUS.CIR_VALID is clear until then. The read goes to the chain as
+``host_cir_rd`` in that cycle, and the chain answers with ``cir_host_ready`` in the same cycle or at
+most three cycles later.
 
 5 Unit interfaces
 =================
@@ -469,6 +502,7 @@ Signal                      Width                       Destination   Meaning
 ``fp_attack``               1                           seq, host     Disagreement beyond the margin
 ``fp_amp``, ``fp_peak``     24                          host          Amplitudes
 ``fp_noise``                24                          host          Noise floor
+``fp_acc_count``            ACCCNT_W                    host          Accumulation count taken with the results
 ``fp_pdoa``                 16                          host          Phase difference
 ``dem_phr_valid``           1                           seq, host     PHR decoded
 ``dem_phr_err``             1                           seq           PHR CRC failed
@@ -480,7 +514,6 @@ Signal                      Width                       Destination   Meaning
 ``host_cmd_rx``             1                           seq           RX_START
 ``host_cmd_delayed``        1                           seq           DELAYED with the start
 ``host_cmd_abort``          1                           seq           ABORT
-``host_hold``               1                           seq           RESULTS_HOLD as taken
 ``host_pub_en``             1                           cir           The operation owns the result set
 ``host_tx_buf_rdata``       32                          tx            TX buffer read data, one cycle later
 ``cfg_*``                   per field                   units         Active set fields

@@ -42,7 +42,6 @@ Port                   Dir  Width          Use in the sequencer
 ``host_cmd_rx``        in   1              RX_START pulse
 ``host_cmd_delayed``   in   1              DELAYED, qualifies the start pulse
 ``host_cmd_abort``     in   1              ABORT pulse
-``host_hold``          in   1              RESULTS_HOLD as taken
 ``cfg_prf``            in   1              Symbol length
 ``cfg_code_len``       in   1              Symbol length
 ``cfg_sfd_len``        in   1              SFD length S
@@ -234,11 +233,10 @@ flight is discarded.
 ------------------------
 
 A reception opens its set with ``seq_res_open`` in the cycle after ``sfd_confirm``, and
-``seq_rmarker`` holds ``sfd_rmarker`` from that cycle. When ``host_hold`` is high in the cycle that
-opens a set, the sequencer raises DROPPED with the opening and the operation does not own the set.
-An operation that does not own the current set asserts neither ``seq_ts_valid`` nor TS_READY,
-and a later failure of such an operation asserts no ``seq_res_failed``. The host must not raise
-DROPPED itself.
+``seq_rmarker`` holds ``sfd_rmarker`` from that cycle. The sequencer does not look at the results
+hold. ``nvu_host`` judges the hold in the cycle of ``seq_res_open``, decides whether the operation
+owns the set, raises DROPPED, and ignores ``seq_ts_valid``, ``seq_frame_end`` and TS_READY of an
+operation that does not own it.
 
 5 Auto Re-arm
 =============
@@ -309,7 +307,7 @@ PAY_ERR      After ``dem_pay_err`` in RX_DATA
 ATTACK       After the sampled ``fp_done`` with ``fp_attack``
 ABORTED      W+6
 TS_READY     With ``seq_ts_valid``
-DROPPED      With a ``seq_res_open`` while ``host_hold`` is set
+DROPPED      Raised by ``nvu_host``, never by the sequencer
 REARM        First REARM cycle
 ===========  ================================================================
 

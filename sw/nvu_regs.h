@@ -86,6 +86,14 @@
 #define NVU_STS_MARGIN_W         8u
 #define NVU_STS_PNR_LSB          16u
 #define NVU_STS_PNR_W            8u
+#define NVU_SFD_END_LSB          0u
+#define NVU_SFD_END_W            8u
+#define NVU_SFD_TERN_LSB         8u
+#define NVU_SFD_TERN_W           8u
+#define NVU_SFD_ERRS_LSB         16u
+#define NVU_SFD_ERRS_W           4u
+#define NVU_SFD_ARM_LSB          20u
+#define NVU_SFD_ARM_W            4u
 #define NVU_TX_LEN_W             10u
 #define NVU_REG_STS_KEY0         0xC0u
 #define NVU_REG_STS_IV0          0xD0u

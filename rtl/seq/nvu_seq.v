@@ -8,7 +8,6 @@ module nvu_seq (
     host_cmd_rx,
     host_cmd_delayed,
     host_cmd_abort,
-    host_hold,
     cfg_prf,
     cfg_code_len,
     cfg_sfd_len,
@@ -90,7 +89,6 @@ module nvu_seq (
   input wire host_cmd_rx;
   input wire host_cmd_delayed;
   input wire host_cmd_abort;
-  input wire host_hold;
 
   // Active set
   input wire cfg_prf;
@@ -273,7 +271,6 @@ module nvu_seq (
   reg [NVU_SEQ_ABORT_CNT_W-1:0] abort_cnt_q;
   reg [NVU_EVT_W-1:0] evt_q;
   reg set_open_q;
-  reg set_owned_q;
   reg fp_seen_q;
   reg ts_done_q;
 
@@ -343,7 +340,6 @@ module nvu_seq (
       frame_arm_q    <= 1'b0;
       evt_q          <= {NVU_EVT_W{1'b0}};
       set_open_q     <= 1'b0;
-      set_owned_q    <= 1'b0;
       fp_seen_q      <= 1'b0;
       ts_done_q      <= 1'b0;
       seq_cfg_load   <= 1'b0;
@@ -398,16 +394,15 @@ module nvu_seq (
       end else if (fail) begin
 
         // Receive failure, then idle or re-arm
-        evt_q                  <= fail_evt;
-        seq_res_open           <= ~set_open_q;
-        seq_res_is_tx          <= 1'b0;
-        seq_res_failed         <= ~set_open_q | set_owned_q;
-        seq_frame_end          <= 1'b1;
-        evt_q[NVU_EVT_DROPPED] <= ~set_open_q & host_hold;
-        wait_arm_q             <= 1'b0;
-        frame_arm_q            <= 1'b0;
-        fp_seen_q              <= 1'b0;
-        ts_done_q              <= 1'b0;
+        evt_q          <= fail_evt;
+        seq_res_open   <= ~set_open_q;
+        seq_res_is_tx  <= 1'b0;
+        seq_res_failed <= 1'b1;
+        seq_frame_end  <= 1'b1;
+        wait_arm_q     <= 1'b0;
+        frame_arm_q    <= 1'b0;
+        fp_seen_q      <= 1'b0;
+        ts_done_q      <= 1'b0;
         if (cfg_rearm) begin
           phase_q              <= NVU_PH_REARM;
           step_q               <= NVU_SEQ_STEP_LOAD;
@@ -479,14 +474,12 @@ module nvu_seq (
               end
               default: begin
                 if (mark_hit) begin
-                  phase_q                <= NVU_PH_TX_SHR;
-                  mark_q                 <= marker_cyc - 1'b1;
-                  afe_tx_en              <= 1'b1;
-                  seq_res_open           <= 1'b1;
-                  seq_res_is_tx          <= 1'b1;
-                  set_open_q             <= 1'b1;
-                  set_owned_q            <= ~host_hold;
-                  evt_q[NVU_EVT_DROPPED] <= host_hold;
+                  phase_q       <= NVU_PH_TX_SHR;
+                  mark_q        <= marker_cyc - 1'b1;
+                  afe_tx_en     <= 1'b1;
+                  seq_res_open  <= 1'b1;
+                  seq_res_is_tx <= 1'b1;
+                  set_open_q    <= 1'b1;
                 end
               end
             endcase
@@ -562,15 +555,13 @@ module nvu_seq (
 
           NVU_PH_RX_TRACK, NVU_PH_RX_SFD: begin
             if (sfd_confirm) begin
-              phase_q                <= rx_after_sfd;
-              wait_arm_q             <= 1'b0;
-              seq_rmarker            <= sfd_rmarker;
-              seq_res_open           <= 1'b1;
-              seq_res_is_tx          <= 1'b0;
-              set_open_q             <= 1'b1;
-              set_owned_q            <= ~host_hold;
-              evt_q[NVU_EVT_SFD]     <= 1'b1;
-              evt_q[NVU_EVT_DROPPED] <= host_hold;
+              phase_q            <= rx_after_sfd;
+              wait_arm_q         <= 1'b0;
+              seq_rmarker        <= sfd_rmarker;
+              seq_res_open       <= 1'b1;
+              seq_res_is_tx      <= 1'b0;
+              set_open_q         <= 1'b1;
+              evt_q[NVU_EVT_SFD] <= 1'b1;
             end else if (sfd_commit) begin
               phase_q <= NVU_PH_RX_SFD;
             end
@@ -643,7 +634,7 @@ module nvu_seq (
       .ts_valid       (ts_valid_raw)
   );
 
-  assign seq_ts_valid = ts_valid_raw & set_owned_q;
+  assign seq_ts_valid = ts_valid_raw;
   assign seq_evt = evt_q | ({{(NVU_EVT_W - 1) {1'b0}}, seq_ts_valid} << NVU_EVT_TS_READY);
 
 endmodule
