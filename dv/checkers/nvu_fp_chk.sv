@@ -1,0 +1,119 @@
+// ============================================================================
+// nvu_fp_chk.sv : first-path assertions, bound to nvu_fp
+// ============================================================================
+module nvu_fp_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        seq_abort,
+    input logic [ 1:0] cir_dsp_valid,
+    input logic [17:0] cir_dsp_tap,
+    input logic [47:0] cir_dsp_i,
+    input logic [47:0] cir_dsp_q,
+    input logic [ 1:0] cir_dsp_done,
+    input logic [ 1:0] cir_dsp_buf,
+    input logic        cfg_chain,
+    input logic        fp_done,
+    input logic [15:0] fp_index,
+    input logic [23:0] fp_amp,
+    input logic [23:0] fp_peak,
+    input logic [ 1:0] chain_fin
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "nvu_params.vh"
+  `include "nvu_fp_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ==========================================================================
+  // Peak seen on each chain
+  // ==========================================================================
+  function automatic logic [23:0] modulus(input logic [23:0] re, input logic [23:0] im);
+    logic [23:0] a;
+    logic [23:0] b;
+    a = re[23] ? 24'(-re) : re;
+    b = im[23] ? 24'(-im) : im;
+    return (a > b) ? a + (b >> 1) : b + (a >> 1);
+  endfunction
+
+  logic [23:0] peak_mag[2];
+  logic [ 8:0] peak_tap[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_mag <= '{default: '0};
+      peak_tap <= '{default: '0};
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        logic [23:0] m;
+        logic [ 8:0] t;
+        m = modulus(cir_dsp_i[c*24+:24], cir_dsp_q[c*24+:24]);
+        t = cir_dsp_tap[c*9+:9];
+        if (cir_dsp_valid[c] && !seq_abort && (t == 9'd0 || m > peak_mag[c])) begin
+          peak_mag[c] <= m;
+          peak_tap[c] <= t;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Expected fp_done
+  // ==========================================================================
+  logic [               1:0] seen;
+  logic [               1:0] seen_next;
+  logic                      pair_now;
+  logic [NVU_FP_LATENCY-1:0] done_pipe;
+  logic [               1:0] wait_pub;
+  logic [               1:0] held_buf;
+
+  assign seen_next = seen | (cir_dsp_done & {2{!seq_abort}});
+  assign pair_now  = (&seen_next) && !seq_abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen      <= '0;
+      done_pipe <= '0;
+      wait_pub  <= '0;
+      held_buf  <= '0;
+    end else begin
+      seen      <= (pair_now || seq_abort) ? 2'b00 : seen_next;
+      done_pipe <= seq_abort ? '0 : {done_pipe[NVU_FP_LATENCY-2:0], pair_now};
+      for (int c = 0; c < 2; c++) begin
+        if (seq_abort || fp_done) begin
+          wait_pub[c] <= 1'b0;
+        end else if (cir_dsp_done[c]) begin
+          wait_pub[c] <= 1'b1;
+          held_buf[c] <= cir_dsp_buf[c];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  a_fp_before_peak :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fp_done |-> fp_index[15:7] <= peak_tap[cfg_chain] && fp_index[6:0] == 7'd0);
+
+  a_fp_peak_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fp_done |-> fp_peak == peak_mag[cfg_chain] && fp_amp <= fp_peak);
+
+  a_fp_done_once_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n) fp_done == done_pipe[NVU_FP_LATENCY-1]);
+
+  a_no_tap_before_pub :
+  assert property (@(posedge clk) disable iff (!rst_n) (wait_pub & cir_dsp_valid) == 2'b00);
+
+  a_buf_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((cir_dsp_buf ^ held_buf) & wait_pub) == 2'b00);
+
+  a_abort_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_abort |=> chain_fin == 2'b00 && !fp_done);
+
+endmodule
+
+bind nvu_fp nvu_fp_chk u_nvu_fp_chk (.*);
