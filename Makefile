@@ -1,0 +1,60 @@
+# ============================================================================
+# Makefile : lint, test, elaboration, formal and mutant runs
+# ============================================================================
+BUILD    ?= build
+JOBS     ?= $(shell nproc)
+PYTHON   ?= python3
+export TMPDIR ?= /tmp
+export PDK_ROOT ?= /opt/pdk
+
+SIM_F    := rtl/nvu_top.f
+IHP_F    := rtl/nvu_top_ihp.f
+
+.PHONY: all ci lint test elab formal mutants synth clean
+
+all: lint test elab
+
+ci:
+	bash dv/ci.sh
+
+# ----------------------------------------------------------------------------
+# Lint, every shipped build
+# ----------------------------------------------------------------------------
+lint:
+	verilator --lint-only -Wall -Irtl/include -f $(SIM_F) --top-module nvu_top
+	verilator --lint-only -Wall -Irtl/include syn/ihp_waivers.vlt -f $(IHP_F) -f syn/ihp_models.f --top-module nvu_top
+	slang -q -Irtl/include -f $(SIM_F) --top nvu_top
+	slang -q -Irtl/include -f $(IHP_F) -f syn/ihp_models.f --top nvu_top
+	$(PYTHON) sw/gen_regs_h.py --check
+
+# ----------------------------------------------------------------------------
+# Simulation
+# ----------------------------------------------------------------------------
+test:
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS)
+
+# ----------------------------------------------------------------------------
+# Elaboration checks
+# ----------------------------------------------------------------------------
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+
+# ----------------------------------------------------------------------------
+# Formal
+# ----------------------------------------------------------------------------
+formal:
+	mkdir -p $(BUILD)/formal
+	for proof in dv/formal/*/*.sby; do \
+	  name=$$(basename $$proof .sby); \
+	  sby -f -d $(BUILD)/formal/$$name $$proof || exit 1; \
+	done
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+mutants:
+	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+
+clean:
+	rm -rf $(BUILD)

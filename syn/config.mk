@@ -1,0 +1,55 @@
+# ============================================================================
+# config.mk : OpenROAD flow set-up on IHP SG13G2
+# ============================================================================
+NVU_SYN   := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+NVU_ROOT  ?= $(abspath $(NVU_SYN)/..)
+NVU_TOP   ?= nvu_top
+NVU_FLIST ?= rtl/nvu_top_ihp.f
+NVU_DIE   ?= 3000
+NVU_SRAM  := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+
+export DESIGN_NAME          = $(NVU_TOP)
+export DESIGN_NICKNAME      = nvu
+export PLATFORM             = ihp-sg13g2
+
+# ----------------------------------------------------------------------------
+# Sources and constraints
+# ----------------------------------------------------------------------------
+NVU_LIST   := sh $(NVU_ROOT)/syn/flist.sh $(NVU_ROOT) $(NVU_FLIST)
+
+export VERILOG_FILES        := $(shell $(NVU_LIST) files)
+export VERILOG_INCLUDE_DIRS := $(shell $(NVU_LIST) incdirs)
+export VERILOG_DEFINES      := $(shell $(NVU_LIST) defines)
+export SDC_FILE             = $(NVU_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
+export CORNERS              = slow fast
+
+# ----------------------------------------------------------------------------
+# SRAM macros
+# ----------------------------------------------------------------------------
+NVU_MACROS = RM_IHPSG13_1P_256x32_c2_bm_bist \
+             RM_IHPSG13_1P_1024x32_c2_bm_bist \
+             RM_IHPSG13_1P_1024x16_c2_bm_bist \
+             RM_IHPSG13_2P_256x32_c2_bm_bist \
+             RM_IHPSG13_2P_256x16_c2_bm_bist
+
+export ADDITIONAL_LEFS      = $(foreach m,$(NVU_MACROS),$(NVU_SRAM)/lef/$(m).lef)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(NVU_MACROS),$(NVU_SRAM)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(NVU_MACROS),$(NVU_SRAM)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS  = $(foreach m,$(NVU_MACROS),$(NVU_SRAM)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_LIBS      = $(ADDITIONAL_TYP_LIBS)
+export ADDITIONAL_GDS       = $(foreach m,$(NVU_MACROS),$(NVU_SRAM)/gds/$(m).gds)
+
+# ----------------------------------------------------------------------------
+# Floorplan, power and timing repair
+# ----------------------------------------------------------------------------
+# The core sits 20 um inside the die to leave room for the power ring.
+export DIE_AREA             := 0 0 $(NVU_DIE) $(NVU_DIE)
+export CORE_AREA            := 20 20 $(shell expr $(NVU_DIE) - 20) $(shell expr $(NVU_DIE) - 20)
+export PDN_TCL              = $(NVU_ROOT)/syn/pdn.tcl
+export MACRO_PLACE_HALO     = 40 40
+export PLACE_DENSITY        = 0.60
+export TNS_END_PERCENT      = 100
+export HOLD_SLACK_MARGIN    = 0.2
