@@ -187,8 +187,8 @@ module nvu_host_chk (
       active_view
   ) |-> $past(
       seq_cfg_load
-  ))
-  else $error("nvu_host: active set changed without a load");
+  ) || host_cmd_tx || host_cmd_rx)
+  else $error("nvu_host: active set changed without a start or a re-arm load");
 
   // ==========================================================================
   // Hold and result set
@@ -240,7 +240,8 @@ endmodule
 bind nvu_host nvu_host_chk u_nvu_host_chk (
     .*,
     .irq_pend(u_res.pend_q),
-    .irq_en  (u_res.irq_en_q),
-    .res_num (u_res.res_num_q),
-    .drop_cnt(u_res.drop_cnt_q)
+    .irq_en(u_res.irq_en_q),
+    .res_num(u_res.res_num_q),
+    .drop_cnt(u_res.drop_cnt_q),
+    .host_hold(hold)
 );

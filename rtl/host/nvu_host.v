@@ -19,7 +19,7 @@ module nvu_host (
     host_cmd_rx,
     host_cmd_delayed,
     host_cmd_abort,
-    host_hold,
+    host_pub_en,
     cfg_prf,
     cfg_code_len,
     cfg_sfd_len,
@@ -74,7 +74,7 @@ module nvu_host (
     seq_frame_end,
     rfe_clip_cnt,
     rfe_gain,
-    rfe_step_cnt,
+    rfe_gain_step,
     acq_noise,
     cir_acc_count,
     cir_skip_count,
@@ -140,12 +140,12 @@ module nvu_host (
   output wire pslverr;
   output wire irq;
 
-  // Commands and hold
+  // Commands and set ownership
   output wire host_cmd_tx;
   output wire host_cmd_rx;
   output wire host_cmd_delayed;
   output wire host_cmd_abort;
-  output wire host_hold;
+  output wire host_pub_en;
 
   // Active set and tables
   output wire cfg_prf;
@@ -206,7 +206,7 @@ module nvu_host (
   // Per-frame statistics
   input wire [NVU_CHAINS*NVU_COUNT_W-1:0] rfe_clip_cnt;
   input wire [NVU_CHAINS*NVU_GAIN_W-1:0] rfe_gain;
-  input wire [NVU_HOST_STEP_W-1:0] rfe_step_cnt;
+  input wire [NVU_CHAINS-1:0] rfe_gain_step;
   input wire [NVU_HOST_AMP_W-1:0] acq_noise;
   input wire [NVU_ACCCNT_W-1:0] cir_acc_count;
   input wire [NVU_ACCCNT_W-1:0] cir_skip_count;
@@ -412,6 +412,8 @@ module nvu_host (
 
   wire busy_wr = key_refused | table_refused | txbuf_refused;
 
+  wire hold;
+
   nvu_host_res u_res (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -434,7 +436,8 @@ module nvu_host (
       .seq_frame_end (seq_frame_end),
       .rfe_clip_cnt  (rfe_clip_cnt),
       .rfe_gain      (rfe_gain),
-      .rfe_step_cnt  (rfe_step_cnt),
+      .rfe_gain_step (rfe_gain_step),
+      .seq_cfg_load  (seq_cfg_load),
       .acq_noise     (acq_noise),
       .cir_acc_count (cir_acc_count),
       .cir_skip_count(cir_skip_count),
@@ -456,7 +459,8 @@ module nvu_host (
       .dem_phr_valid (dem_phr_valid),
       .dem_rx_len    (dem_rx_len),
       .dem_rx_rate   (dem_rx_rate),
-      .host_hold     (host_hold),
+      .host_hold     (hold),
+      .host_pub_en   (host_pub_en),
       .irq           (irq)
   );
 
@@ -485,7 +489,7 @@ module nvu_host (
         top_rdata[NVU_STATUS_BUSY]                   = busy;
         top_rdata[NVU_STATUS_CIR_VALID]              = cir_pub_valid;
         top_rdata[NVU_STATUS_DIRTY]                  = dirty;
-        top_rdata[NVU_STATUS_HELD]                   = host_hold;
+        top_rdata[NVU_STATUS_HELD]                   = hold;
       end
       NVU_REG_SYS_TIME_LO: top_rdata = seq_time[NVU_APB_DW-1:0];
       NVU_REG_SYS_TIME_HI: top_rdata[NVU_HOST_TS_HI_W-1:0] = time_hi_q;

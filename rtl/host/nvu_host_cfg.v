@@ -301,7 +301,7 @@ module nvu_host_cfg (
   // ==========================================================================
   // Committed and active sets
   // ==========================================================================
-  // A load in the same cycle as a commit copies the committed set as it stood before the commit.
+  // A re-arm load in the same cycle as a commit copies the committed set as it stood before it.
   reg [CFG_W-1:0] committed_q;
   reg [CFG_W-1:0] active_q;
   wire [DX_W-1:0] active_dx_time;
@@ -310,15 +310,10 @@ module nvu_host_cfg (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       committed_q <= CFG_RESET;
-      active_q    <= CFG_RESET;
       dirty       <= 1'b0;
     end else begin
       if (commit) begin
         committed_q <= shadow_set;
-      end
-
-      if (seq_cfg_load) begin
-        active_q <= committed_q;
       end
 
       if (commit) begin
@@ -361,6 +356,18 @@ module nvu_host_cfg (
       host_cmd_rx      <= start & reg_wdata[NVU_CTRL_RX_START];
       host_cmd_delayed <= start & reg_wdata[NVU_CTRL_DELAYED];
       host_cmd_abort   <= abort;
+    end
+  end
+
+  // Active set, loaded by an accepted start so that it holds from the command pulse on, and by
+  // a re-arm. A commit in the same write as the start is applied first.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= CFG_RESET;
+    end else if (start) begin
+      active_q <= commit ? shadow_set : committed_q;
+    end else if (seq_cfg_load) begin
+      active_q <= committed_q;
     end
   end
 

@@ -23,7 +23,8 @@ module nvu_host_res (
     seq_frame_end,
     rfe_clip_cnt,
     rfe_gain,
-    rfe_step_cnt,
+    rfe_gain_step,
+    seq_cfg_load,
     acq_noise,
     cir_acc_count,
     cir_skip_count,
@@ -46,6 +47,7 @@ module nvu_host_res (
     dem_rx_len,
     dem_rx_rate,
     host_hold,
+    host_pub_en,
     irq
 );
 
@@ -88,7 +90,8 @@ module nvu_host_res (
   // Per-frame statistics
   input wire [NVU_CHAINS*NVU_COUNT_W-1:0] rfe_clip_cnt;
   input wire [NVU_CHAINS*NVU_GAIN_W-1:0] rfe_gain;
-  input wire [NVU_HOST_STEP_W-1:0] rfe_step_cnt;
+  input wire [NVU_CHAINS-1:0] rfe_gain_step;
+  input wire seq_cfg_load;
   input wire [NVU_HOST_AMP_W-1:0] acq_noise;
   input wire [NVU_ACCCNT_W-1:0] cir_acc_count;
   input wire [NVU_ACCCNT_W-1:0] cir_skip_count;
@@ -113,6 +116,7 @@ module nvu_host_res (
 
   // Outputs
   output reg host_hold;
+  output wire host_pub_en;
   output wire irq;
 
   // ==========================================================================
@@ -136,6 +140,8 @@ module nvu_host_res (
   wire open_taken = seq_res_open & ~host_hold;
   wire open_dropped = seq_res_open & host_hold;
   wire owner = open_taken | owner_q;
+
+  assign host_pub_en = owner;
   wire take_ts = owner & seq_ts_valid;
   wire take_fp = owner & fp_done;
   wire take_sts = owner & fp_sts_valid;
@@ -269,6 +275,20 @@ module nvu_host_res (
     end
   end
 
+  // Gain steps of the operation, both chains
+  reg  [NVU_HOST_STEP_W-1:0] step_cnt_q;
+  wire [NVU_HOST_STEP_W-1:0] step_cnt_add = step_cnt_q + rfe_gain_step[0] + rfe_gain_step[1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_cnt_q <= {NVU_HOST_STEP_W{1'b0}};
+    end else if (seq_cfg_load) begin
+      step_cnt_q <= {NVU_HOST_STEP_W{1'b0}};
+    end else if (|rfe_gain_step && step_cnt_q < {NVU_HOST_STEP_W{1'b1}} - 1'b1) begin
+      step_cnt_q <= step_cnt_add;
+    end
+  end
+
   // Frame-end statistics
   reg [          NVU_ACCCNT_W-1:0] acc_count_q;
   reg [          NVU_ACCCNT_W-1:0] skip_count_q;
@@ -308,7 +328,7 @@ module nvu_host_res (
       cfo_nco_q    <= cfo_nco_word;
       slips_q      <= cfo_slip_cnt;
       gain_q       <= rfe_gain;
-      steps_q      <= rfe_step_cnt;
+      steps_q      <= step_cnt_q;
       clip_q       <= rfe_clip_cnt;
       cir_sat_q    <= cir_sat;
       sts_sat_q    <= sts_cir_sat;

@@ -279,7 +279,9 @@ module nvu_tx (
   // ==========================================================================
   assign tx_pulse    = tx_pulse_q;
   assign tx_busy     = (state_q != NVU_TX_ST_IDLE);
-  assign tx_done     = (state_q == NVU_TX_ST_DONE);
+  // Done marks the cycle that carries the last frame sample, so the sequencer can drop
+  // afe_tx_en right after it
+  assign tx_done     = (state_q == NVU_TX_ST_TAIL) && (tail_q == {NVU_TX_TAIL_W{1'b0}});
 
   // STS pulses and PHR/payload are not generated yet, so keystream and buffer stay idle
   assign tx_buf_rd   = 1'b0;

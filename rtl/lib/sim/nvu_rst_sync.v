@@ -7,7 +7,10 @@ module nvu_rst_sync (
     output wire rst_sync_n
 );
 
+  // The second stage drives asynchronous resets, the first only its data input
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,0 +1,143 @@
+.. ============================================================================
+.. design_review.rst : design review findings and their coverage
+.. ============================================================================
+
+=========================
+NVU-1 Design Review Table
+=========================
+
+1 Findings
+==========
+
+The architecture was reviewed before design work by working concrete cases through it. A second
+review of the plan added the SR findings. Every finding below was fixed in the architecture or the
+specification. The table gives each failing case, its severity, the fix and the test or run that
+covers it. A finding whose test does not exist yet is marked as not yet covered.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-1
+     - high
+     - At +20 ppm with 48 accumulated symbols of N = 508 the first path sits at the mean drift
+       residual, about 0.24 sample away from a single residual, so one residual misplaced the
+       timestamp by about 490 ps. A slip inside the window split the pulse.
+     - The timestamp uses the residual at the RMARKER minus the mean residual, plus the whole
+       slips. Slips inside an accumulation follow a whole sample of drift since its start.
+     - Not yet covered (``nvu_cfo`` not built)
+   * - DR-2
+     - high
+     - The drift smears the accumulated pulse by up to 0.85 sample at 40 ppm, moving a
+       threshold-crossing estimate by up to 232 ps.
+     - The first path is refined against the pulse smeared by the reported span.
+     - Not yet covered (``nvu_fp`` refinement not built)
+   * - DR-3
+     - high
+     - Slips reached only the CIR and STS units, so a long preamble at 40 ppm left the SFD
+       window and the RMARKER was off by a sample.
+     - Slips go to every unit that holds sample timing with matched delay.
+     - Not yet covered (``nvu_cfo`` not built)
+   * - DR-4
+     - high
+     - The demodulator had no timing or carrier tracking over long payloads.
+     - Slips move the rake fingers and the carrier loop stays closed for the whole frame.
+     - Not yet covered (``nvu_dem`` not built)
+   * - DR-5
+     - high
+     - The despreader could read the banks while a resumed or restarted accumulation wrote them.
+     - Despreading starts after SFD confirmation and the drain. A new accumulation waits for an
+       idle despreader.
+     - Not yet covered
+   * - DR-6
+     - high
+     - The first-path unit read the published buffer, which was published only after it
+       finished.
+     - ``nvu_fp`` reads the working buffer named by the despreader's done. Publishing switches
+       only the host's window.
+     - Not yet covered
+   * - DR-7
+     - high
+     - Without STS the SFD was confirmed after the RMARKER, so the first PHR symbols were lost.
+     - Frame timing is committed from the first S-1 SFD symbols and confirmed by the last.
+     - Not yet covered (``nvu_sfd`` not built)
+   * - DR-8
+     - high
+     - PDoA at the leading-edge tap gave about 5.3 degrees RMS.
+     - PDoA uses both chains' complex amplitudes at the refined first path.
+     - Not yet covered (``nvu_fp`` not built)
+   * - DR-9
+     - medium
+     - A preamble-only frequency estimate cannot reach 0.1 ppm in short modes.
+     - The frequency detector runs through the whole frame and ppm is latched at frame end.
+     - Not yet covered (``nvu_cfo`` not built)
+   * - DR-10
+     - medium
+     - A short frame published a new CIR while the host was still reading the previous one.
+     - The results hold bit stops later frames from latching or publishing.
+     - Not yet covered
+   * - DR-11
+     - medium
+     - A +6 dB AGC step left the CFAR noise estimate 6 dB low and caused false detections.
+     - The noise estimate is rescaled by the known step and one clean round is required.
+     - Not yet covered
+   * - DR-12
+     - medium
+     - An auto re-arm copied a half-written register set.
+     - A commit bit copies the whole shadow set. Start and re-arm use the committed set.
+     - Not yet covered
+   * - DR-13
+     - medium
+     - Unused low bits of the delayed time made the TX timestamp differ from the schedule.
+     - Bits [6:0] of the delayed time are read-only zero.
+     - Not yet covered
+   * - DR-14
+     - medium
+     - The leading-edge search read the result RAM tap by tap through the host's port.
+     - Peak and noise come from the despreader stream and a tap window is captured in flops.
+     - Not yet covered (``nvu_fp`` not built)
+   * - SR-1
+     - high
+     - The STS frame counter rule was open. A receiver that missed one frame generated the
+       wrong keystream for every later frame, and busy writes could not repair it.
+     - The counter is the committed field STS_FRAME, loaded at every start and re-arm and never
+       advanced by the hardware.
+     - Not yet covered (``nvu_sts`` not built)
+   * - SR-2
+     - high
+     - A forged frame with random STS polarities gave a noise-only STS CIR whose random first
+       path agreed with the preamble in about 8% of frames.
+     - An STS first path that is missing or below the STS peak-to-noise threshold counts as
+       disagreement. The attack flag is set and the STS timestamp is not reported.
+     - Not yet covered (``nvu_fp`` and ``nvu_sts`` not built)
+   * - SR-3
+     - high
+     - The STS and preamble CIRs cover different parts of the drift ramp, so an honest frame at
+       40 ppm showed up to half a sample of disagreement.
+     - ``nvu_cfo`` reports a separate STS mean residual and both first paths are referred to the
+       RMARKER with their own residuals before the margin compare.
+     - Not yet covered (``nvu_cfo`` not built)
+   * - SR-4
+     - medium
+     - The smear span was drift rate times accumulation length, which ignores slips and reached
+       83 samples at 4,096 symbols.
+     - The span is measured on the residual after slips.
+     - Not yet covered (``nvu_cfo`` not built)
+   * - SR-5
+     - medium
+     - Results hold could pair one frame's timestamps with the previous frame's statistics and
+       drop the current frame's own statistics.
+     - One numbered result set per operation with valid flags. Hold blocks new sets but lets the
+       owning operation complete its own.
+     - Not yet covered
+   * - SR-6
+     - high
+     - A slip that takes effect at a cycle boundary sends lane 7 of one cycle and lane 0 of the
+       next to one entry while the first read-modify-write is in flight, losing a sample.
+     - The bank pipeline forwards the in-flight sum to a back-to-back access of one entry.
+     - Not yet covered

@@ -1,0 +1,10 @@
+// ============================================================================
+// checkers.f : bound assertion checkers
+// ============================================================================
+dv/checkers/nvu_seq_chk.sv
+dv/checkers/nvu_host_chk.sv
+dv/checkers/nvu_tx_chk.sv
+dv/checkers/nvu_rfe_chk.sv
+dv/checkers/nvu_acq_chk.sv
+dv/checkers/nvu_cir_chk.sv
+dv/checkers/nvu_fp_chk.sv

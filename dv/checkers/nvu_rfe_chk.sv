@@ -1,0 +1,118 @@
+// ============================================================================
+// nvu_rfe_chk.sv : front end and NCO pairing assertions
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Per-chain checks, bound to every nvu_rfe
+// ----------------------------------------------------------------------------
+module nvu_rfe_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       seq_rx_start,
+    input wire [3:0] seq_phase,
+    input wire [4:0] cfg_agc_init,
+    input wire [4:0] rfe_gain,
+    input wire       rfe_gain_step,
+    input wire [2:0] rfe_gain_delta
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "nvu_params.vh"
+  `include "nvu_rfe_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer LOAD_LAT = 4;
+  localparam integer HISTORY = NVU_RFE_STEP_DLY + 1;
+
+  // Histories, entry j holds the value of j cycles ago
+  reg [4:0] gain_past[1:HISTORY];
+  reg [3:0] phase_past[1:LOAD_LAT];
+  reg start_past[1:LOAD_LAT];
+  reg [4:0] init_past;
+  integer settled;
+  integer j;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled <= 0;
+    end else begin
+      if (settled <= HISTORY) begin
+        settled <= settled + 1;
+      end
+      gain_past[1] <= rfe_gain;
+      for (j = 2; j <= HISTORY; j = j + 1) begin
+        gain_past[j] <= gain_past[j-1];
+      end
+      phase_past[1] <= seq_phase;
+      start_past[1] <= seq_rx_start;
+      for (j = 2; j <= LOAD_LAT; j = j + 1) begin
+        phase_past[j] <= phase_past[j-1];
+        start_past[j] <= start_past[j-1];
+      end
+      init_past <= cfg_agc_init;
+    end
+  end
+
+  wire history_ok = (settled > HISTORY);
+  wire gain_moved = (rfe_gain != gain_past[1]);
+  wire start_load = start_past[LOAD_LAT] && (rfe_gain == init_past);
+  wire hunt_step = (phase_past[LOAD_LAT] == NVU_PH_RX_HUNT) &&
+                   ((rfe_gain == gain_past[1] + 5'd1) || (rfe_gain == gain_past[1] - 5'd1));
+  wire [4:0] step_move = gain_past[NVU_RFE_STEP_DLY] - gain_past[NVU_RFE_STEP_DLY+1];
+
+  // Gain moves by one step while hunting, or loads the initial word
+  property p_gain_move;
+    @(posedge clk) disable iff (!rst_n || !history_ok) gain_moved |-> (start_load || hunt_step);
+  endproperty
+  a_gain_move :
+  assert property (p_gain_move)
+  else $error("rfe: gain moved outside RX_HUNT or by more than one step");
+
+  // Step flag and delta agree
+  property p_delta_code;
+    @(posedge clk) disable iff (!rst_n)
+      rfe_gain_step ? (rfe_gain_delta == 3'b001 || rfe_gain_delta == 3'b111) :
+                      (rfe_gain_delta == 3'b000);
+  endproperty
+  a_delta_code :
+  assert property (p_delta_code)
+  else $error("rfe: gain delta without a step or out of range");
+
+  // The flag follows the gain change by the AFE and pipeline latency
+  property p_step_align;
+    @(posedge clk) disable iff (!rst_n || !history_ok)
+      rfe_gain_step |-> (step_move == {{2{rfe_gain_delta[2]}}, rfe_gain_delta});
+  endproperty
+  a_step_align :
+  assert property (p_step_align)
+  else $error("rfe: gain step flag not aligned with the gain change");
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Both chains, instantiated by the top-level bench
+// ----------------------------------------------------------------------------
+module nvu_rfe_pair_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire [23:0] phase_0,
+    input wire [23:0] phase_1
+);
+
+  property p_equal_phase;
+    @(posedge clk) disable iff (!rst_n) phase_0 == phase_1;
+  endproperty
+  a_equal_phase :
+  assert property (p_equal_phase)
+  else $error("rfe: NCO phases of the two chains differ");
+
+endmodule
+
+bind nvu_rfe nvu_rfe_chk u_rfe_chk (.*);
+
+bind nvu_top nvu_rfe_pair_chk u_rfe_pair_chk (
+    .clk    (clk),
+    .rst_n  (rst_sync_n),
+    .phase_0(rfe_nco_phase[23:0]),
+    .phase_1(rfe_nco_phase[47:24])
+);

@@ -1,0 +1,167 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_tests.py : build benches and run the listed tests
+# ============================================================================
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--x-assign", "unique", "--x-initial", "unique", "-O2",
+]
+FAIL_PATTERN = re.compile(r"TEST FAILED|%Error|Assertion failed|%Fatal")
+
+
+def seed_of(name):
+    """Readable seed names map to fixed 31-bit numbers."""
+    return int(hashlib.sha256(name.encode()).hexdigest()[:8], 16) & 0x7FFFFFFF
+
+
+def read_lists(paths):
+    tests = []
+    for path in paths:
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                line = line.strip()
+                if not line or line.startswith("#"):
+                    continue
+                sim_part, _, post = line.partition(" -- ")
+                fields = shlex.split(sim_part)
+                if len(fields) < 3:
+                    sys.exit(f"{path}:{number}: expected '<name> <bench> <seed> [args]'")
+                tests.append({
+                    "name": fields[0], "bench": fields[1], "seed": fields[2],
+                    "args": fields[3:], "post": post.strip(), "origin": f"{path}:{number}",
+                })
+    names = [test["name"] for test in tests]
+    duplicates = sorted({name for name in names if names.count(name) > 1})
+    if duplicates:
+        sys.exit("duplicate test names: " + ", ".join(duplicates))
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.split("#", 1)[0].strip()
+                if line:
+                    name, _, reason = line.partition(" ")
+                    known[name] = reason.strip()
+    return known
+
+
+def build(bench, build_dir, jobs):
+    mdir = os.path.join(build_dir, bench)
+    log = os.path.join(build_dir, f"{bench}.build.log")
+    command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "-Idv/tb", "-Irtl/include",
+               "-f", f"dv/benches/{bench}.f", "--top-module", bench, "-Mdir", mdir]
+    with open(log, "w") as handle:
+        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    return result.returncode == 0, log
+
+
+def run_one(test, build_dir, timeout):
+    out = os.path.join(build_dir, "tests", test["name"])
+    os.makedirs(out, exist_ok=True)
+    binary = os.path.join(build_dir, test["bench"], f"V{test['bench']}")
+    command = [binary, f"+verilator+seed+{seed_of(test['seed'])}", "+verilator+rand+reset+2",
+               f"+outdir={out}", f"+seedname={test['seed']}", *test["args"]]
+    log = os.path.join(out, "sim.log")
+    start = time.time()
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(command, cwd=out, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+        code = result.returncode
+    except subprocess.TimeoutExpired:
+        return False, f"wall-clock time-out after {timeout} s", time.time() - start
+    text = open(log, errors="replace").read()
+    if code != 0:
+        return False, f"exit code {code}", time.time() - start
+    if FAIL_PATTERN.search(text):
+        return False, FAIL_PATTERN.search(text).group(0), time.time() - start
+    if "TEST PASSED" not in text:
+        return False, "no TEST PASSED line", time.time() - start
+    if test["post"]:
+        env = dict(os.environ, OUT=out, PYTHONPATH=os.path.join(ROOT, "dv", "model"))
+        with open(os.path.join(out, "post.log"), "w") as handle:
+            post = subprocess.run(test["post"], shell=True, cwd=ROOT, env=env, stdout=handle,
+                                  stderr=subprocess.STDOUT, timeout=timeout)
+        if post.returncode != 0:
+            return False, f"post-check exit code {post.returncode}", time.time() - start
+    return True, "", time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "test"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--only", default="")
+    parser.add_argument("--list", action="append", default=[])
+    parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+
+    lists = args.list or sorted(
+        os.path.join(ROOT, "dv", "tests", name)
+        for name in os.listdir(os.path.join(ROOT, "dv", "tests")) if name.endswith(".list"))
+    tests = [test for test in read_lists(lists) if re.search(args.only, test["name"])]
+    known = read_known(os.path.join(ROOT, "dv", "tests", "known_issues.list"))
+    os.makedirs(args.build, exist_ok=True)
+
+    # Benches
+    benches = sorted({test["bench"] for test in tests})
+    built = {}
+    build_jobs = max(1, args.jobs // max(1, len(benches)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(len(benches), args.jobs))) as pool:
+        futures = {pool.submit(build, bench, args.build, build_jobs): bench for bench in benches}
+        for future in concurrent.futures.as_completed(futures):
+            bench = futures[future]
+            built[bench] = future.result()
+            state = "built" if built[bench][0] else f"BUILD FAILED (see {built[bench][1]})"
+            print(f"bench {bench}: {state}", flush=True)
+
+    # Tests
+    passed = failed = known_failed = 0
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for test in tests:
+            if built.get(test["bench"], (False,))[0]:
+                futures[pool.submit(run_one, test, args.build, args.timeout)] = test
+            else:
+                results[test["name"]] = (False, "bench did not build", 0.0)
+        for future in concurrent.futures.as_completed(futures):
+            results[futures[future]["name"]] = future.result()
+
+    for test in tests:
+        ok, reason, seconds = results[test["name"]]
+        if ok:
+            passed += 1
+            state = "PASS" if test["name"] not in known else "PASS (listed as known issue)"
+        elif test["name"] in known:
+            known_failed += 1
+            state = f"KNOWN ({reason}; {known[test['name']]})"
+        else:
+            failed += 1
+            state = f"FAIL ({reason})"
+        print(f"{test['name']:40s} {seconds:7.1f} s  {state}")
+    stale = sorted(set(known) - {test["name"] for test in tests})
+    for name in stale:
+        print(f"{name:40s} listed in known_issues.list but not in any test list")
+    print(f"{known_failed} known issues failed as listed")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 and not stale else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,659 @@
+// ============================================================================
+// nvu_top.v : NVU-1 ranging baseband top level
+// ============================================================================
+module nvu_top (
+    clk,
+    rst_n,
+    paddr,
+    psel,
+    penable,
+    pwrite,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    adc_i,
+    adc_q,
+    afe_gain,
+    afe_rx_en,
+    afe_tx_en,
+    tx_pulse
+);
+
+  // Shared constants, most of them used inside the units
+  /* verilator lint_off UNUSEDPARAM */
+  `include "nvu_params.vh"
+  `include "nvu_regs.vh"
+  `include "nvu_host_defs.vh"
+  `include "nvu_fp_defs.vh"
+  `include "nvu_rfe_defs.vh"
+  `include "nvu_acq_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer ChainSmpW = NVU_LANES * NVU_SMP_W;
+  localparam integer ChainAdcW = NVU_LANES * NVU_ADC_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NVU_APB_AW-1:0] paddr;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [NVU_APB_DW-1:0] pwdata;
+  input wire [3:0] pstrb;
+  input wire [2:0] pprot;
+  output wire [NVU_APB_DW-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output wire irq;
+  input wire [NVU_CHAINS*ChainAdcW-1:0] adc_i;
+  input wire [NVU_CHAINS*ChainAdcW-1:0] adc_q;
+  output wire [NVU_CHAINS*NVU_GAIN_W-1:0] afe_gain;
+  output wire afe_rx_en;
+  output wire afe_tx_en;
+  output wire [NVU_LANES*NVU_PULSE_W-1:0] tx_pulse;
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  wire rst_sync_n;
+
+  nvu_rst_sync u_rst_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  // ==========================================================================
+  // Nets
+  // ==========================================================================
+
+  // Host commands and active set
+  wire                                   host_cmd_tx;
+  wire                                   host_cmd_rx;
+  wire                                   host_cmd_delayed;
+  wire                                   host_cmd_abort;
+  wire                                   host_pub_en;
+  wire                                   cfg_prf;
+  wire                                   cfg_code_len;
+  wire                                   cfg_sfd_len;
+  wire [               NVU_STSSEG_W-1:0] cfg_sts_segs;
+  wire                                   cfg_rate;
+  wire                                   cfg_payload;
+  wire                                   cfg_rearm;
+  wire                                   cfg_chain;
+  wire [                  NVU_PSR_W-1:0] cfg_psr;
+  wire [                 NVU_TIME_W-1:0] cfg_dx_time;
+  wire [              NVU_ANT_DLY_W-1:0] cfg_tx_ant_dly;
+  wire [              NVU_ANT_DLY_W-1:0] cfg_rx_ant_dly;
+  wire [              NVU_TIMEOUT_W-1:0] cfg_pto;
+  wire [              NVU_TIMEOUT_W-1:0] cfg_sfdto;
+  wire [              NVU_TIMEOUT_W-1:0] cfg_fto;
+  wire [                  NVU_NCO_W-1:0] cfg_nco_init;
+  wire                                   cfg_agc_en;
+  wire [                 NVU_GAIN_W-1:0] cfg_agc_init;
+  wire [            NVU_AGC_LEVEL_W-1:0] cfg_agc_high;
+  wire [            NVU_AGC_LEVEL_W-1:0] cfg_agc_low;
+  wire [             NVU_DC_SHIFT_W-1:0] cfg_dc_shift;
+  wire [                    NVU_M_W-1:0] cfg_acq_m;
+  wire [             NVU_ACQ_CFAR_W-1:0] cfg_acq_cfar;
+  wire [                  NVU_TAP_W-1:0] cfg_cir_peak;
+  wire [            NVU_CIR_SHIFT_W-1:0] cfg_cir_shift;
+  wire [             NVU_FP_FIELD_W-1:0] cfg_fp_noise;
+  wire [             NVU_FP_FIELD_W-1:0] cfg_fp_peak;
+  // Read by units not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           NVU_STS_OFFSET_W-1:0] cfg_sts_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Read by units not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           NVU_STS_MARGIN_W-1:0] cfg_sts_margin;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Read by units not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [              NVU_STS_PNR_W-1:0] cfg_sts_pnr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Read by units not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                 NVU_APB_DW-1:0] cfg_sts_frame;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [               NVU_TX_LEN_W-1:0] cfg_tx_len;
+  // Read by units not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                 NVU_APB_DW-1:0] cfg_cfo;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Read by units not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                 NVU_APB_DW-1:0] cfg_sfd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                 NVU_CODE_W-1:0] host_code;
+  wire [              NVU_SFD_TBL_W-1:0] host_sfd_tbl;
+  // Read by units not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [             NVU_HOST_KEY_W-1:0] host_sts_key;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Read by units not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [             NVU_HOST_KEY_W-1:0] host_sts_iv;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                                   host_cir_rd;
+  wire                                   host_cir_chain;
+  wire [                  NVU_TAP_W-1:0] host_cir_addr;
+  wire [                 NVU_APB_DW-1:0] host_tx_buf_rdata;
+
+  // Sequencer
+  wire [                 NVU_TIME_W-1:0] seq_time;
+  wire [                NVU_PHASE_W-1:0] seq_phase;
+  wire                                   seq_abort;
+  wire                                   seq_cfg_load;
+  wire                                   seq_busy;
+  wire                                   seq_tx_start;
+  wire [                 NVU_LANE_W-1:0] seq_tx_lane;
+  wire                                   seq_rx_start;
+  wire                                   seq_rx_on;
+  wire                                   seq_frame_end;
+  wire [                  NVU_EVT_W-1:0] seq_evt;
+  wire                                   seq_res_open;
+  wire                                   seq_res_is_tx;
+  wire                                   seq_res_failed;
+  wire [                 NVU_TIME_W-1:0] seq_tx_ts;
+  wire [                 NVU_TIME_W-1:0] seq_rx_ts;
+  wire [                 NVU_TIME_W-1:0] seq_rmarker;
+  wire [                 NVU_TIME_W-1:0] seq_sts_ts;
+  wire                                   seq_ts_valid;
+
+  // Transmitter
+  wire                                   tx_busy;
+  wire                                   tx_done;
+  wire                                   tx_buf_rd;
+  wire [                 NVU_BUF_AW-1:0] tx_buf_addr;
+  // Read by units not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                   tx_sts_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Receive chains, chain c at [c*W +: W]
+  wire [       NVU_CHAINS*ChainSmpW-1:0] rfe_i;
+  wire [       NVU_CHAINS*ChainSmpW-1:0] rfe_q;
+  wire [                 NVU_CHAINS-1:0] rfe_valid;
+  wire [       NVU_CHAINS*NVU_CYC_W-1:0] rfe_cyc;
+  wire [                 NVU_CHAINS-1:0] rfe_gain_step;
+  wire [NVU_CHAINS*NVU_GAIN_DELTA_W-1:0] rfe_gain_delta;
+  wire [     NVU_CHAINS*NVU_COUNT_W-1:0] rfe_clip_cnt;
+  // Read by the equal-phase checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       NVU_CHAINS*NVU_NCO_W-1:0] rfe_nco_phase;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Acquisition
+  wire                                   acq_detect;
+  wire [                 NVU_TIME_W-1:0] acq_peak_time;
+  // Read by units not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [             NVU_ACQ_SLOT_W-1:0] acq_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Read by units not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       NVU_LANES*NVU_CORR_W-1:0] acq_corr_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Read by units not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       NVU_LANES*NVU_CORR_W-1:0] acq_corr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Read by units not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                   acq_corr_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Read by units not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                  NVU_CYC_W-1:0] acq_corr_cyc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [            NVU_ACQ_NOISE_W-1:0] acq_noise;
+
+  // First path
+  wire                                   fp_done;
+  wire [           NVU_HOST_INDEX_W-1:0] fp_index;
+  wire [             NVU_HOST_AMP_W-1:0] fp_amp;
+  wire [             NVU_HOST_AMP_W-1:0] fp_peak;
+  wire [             NVU_HOST_AMP_W-1:0] fp_noise;
+  wire [               NVU_ACCCNT_W-1:0] fp_acc_count;
+
+  // CIR units
+  wire [     NVU_CHAINS*2*NVU_CIR_W-1:0] cir_host_rdata;
+  wire [                 NVU_CHAINS-1:0] cir_host_ready;
+  wire [                 NVU_CHAINS-1:0] cir_dsp_valid;
+  wire [       NVU_CHAINS*NVU_TAP_W-1:0] cir_dsp_tap;
+  wire [       NVU_CHAINS*NVU_CIR_W-1:0] cir_dsp_i;
+  wire [       NVU_CHAINS*NVU_CIR_W-1:0] cir_dsp_q;
+  wire [                 NVU_CHAINS-1:0] cir_dsp_done;
+  wire [                 NVU_CHAINS-1:0] cir_dsp_buf;
+  wire [                 NVU_CHAINS-1:0] cir_idle;
+  // Chain 1 repeats chain 0 for these
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    NVU_CHAINS*NVU_ACCCNT_W-1:0] cir_acc_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Chain 1 repeats chain 0 for these
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    NVU_CHAINS*NVU_ACCCNT_W-1:0] cir_skip_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                 NVU_CHAINS-1:0] cir_sat;
+  // Chain 1 repeats chain 0 for these
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                 NVU_CHAINS-1:0] cir_pub = {NVU_CHAINS{1'b0}};
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Chain 1 repeats chain 0 for these
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                 NVU_CHAINS-1:0] cir_pub_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                 NVU_CHAINS-1:0] cir_slip_defer;
+
+  // ==========================================================================
+  // Units not yet built
+  // ==========================================================================
+  // nvu_sfd, nvu_cfo, nvu_sts and nvu_dem are not instantiated yet, nor the STS comparison and
+  // PDoA of nvu_fp. Their outputs are held inactive here, so receptions end by timeout or abort
+  // after detection, and the NCO runs on the committed NCO_INIT word from every operation start.
+  wire                                   sfd_acc_start = 1'b0;
+  wire [                 NVU_SMPT_W-1:0] sfd_acc_time = {NVU_SMPT_W{1'b0}};
+  wire                                   sfd_acc_freeze = 1'b0;
+  wire                                   sfd_acc_resume = 1'b0;
+  wire                                   sfd_commit = 1'b0;
+  wire                                   sfd_confirm = 1'b0;
+  wire                                   sfd_cancel = 1'b0;
+  wire [                 NVU_TIME_W-1:0] sfd_rmarker = {NVU_TIME_W{1'b0}};
+  wire [           NVU_HOST_INDEX_W-1:0] fp_sts_index = {NVU_HOST_INDEX_W{1'b0}};
+  wire                                   fp_sts_valid = 1'b0;
+  wire                                   fp_attack = 1'b0;
+  wire [            NVU_HOST_PDOA_W-1:0] fp_pdoa = {NVU_HOST_PDOA_W{1'b0}};
+  wire [                  NVU_NCO_W-1:0] cfo_nco_word = cfg_nco_init;
+  wire                                   cfo_nco_load = seq_rx_start;
+  wire                                   cfo_slip = 1'b0;
+  wire                                   cfo_slip_dir = NVU_SLIP_REPEAT;
+  wire [                 NVU_LANE_W-1:0] cfo_slip_lane = {NVU_LANE_W{1'b0}};
+  wire [            NVU_HOST_SLIP_W-1:0] cfo_slip_cnt = {NVU_HOST_SLIP_W{1'b0}};
+  wire [             NVU_HOST_PPM_W-1:0] cfo_ppm = {NVU_HOST_PPM_W{1'b0}};
+  wire [                           15:0] cfo_res_rmarker = 16'd0;
+  wire [                           15:0] cfo_res_mean = 16'd0;
+  wire [                           15:0] cfo_res_sts = 16'd0;
+  wire                                   sts_done = 1'b0;
+  wire                                   sts_tx_bit = 1'b0;
+  wire                                   sts_tx_valid = 1'b0;
+  wire                                   sts_cir_sat = 1'b0;
+  wire                                   dem_phr_valid = 1'b0;
+  wire                                   dem_phr_err = 1'b0;
+  wire                                   dem_done = 1'b0;
+  wire                                   dem_pay_err = 1'b0;
+  wire [          NVU_HOST_RX_LEN_W-1:0] dem_rx_len = {NVU_HOST_RX_LEN_W{1'b0}};
+  wire                                   dem_rx_rate = 1'b0;
+  wire                                   dem_buf_we = 1'b0;
+  wire [                 NVU_BUF_AW-1:0] dem_buf_addr = {NVU_BUF_AW{1'b0}};
+  wire [                 NVU_APB_DW-1:0] dem_buf_wdata = {NVU_APB_DW{1'b0}};
+
+  // ==========================================================================
+  // Host interface
+  // ==========================================================================
+  nvu_host u_host (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .paddr            (paddr),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .pprot            (pprot),
+      .prdata           (prdata),
+      .pready           (pready),
+      .pslverr          (pslverr),
+      .irq              (irq),
+      .host_cmd_tx      (host_cmd_tx),
+      .host_cmd_rx      (host_cmd_rx),
+      .host_cmd_delayed (host_cmd_delayed),
+      .host_cmd_abort   (host_cmd_abort),
+      .host_pub_en      (host_pub_en),
+      .cfg_prf          (cfg_prf),
+      .cfg_code_len     (cfg_code_len),
+      .cfg_sfd_len      (cfg_sfd_len),
+      .cfg_sts_segs     (cfg_sts_segs),
+      .cfg_rate         (cfg_rate),
+      .cfg_payload      (cfg_payload),
+      .cfg_rearm        (cfg_rearm),
+      .cfg_chain        (cfg_chain),
+      .cfg_psr          (cfg_psr),
+      .cfg_dx_time      (cfg_dx_time),
+      .cfg_tx_ant_dly   (cfg_tx_ant_dly),
+      .cfg_rx_ant_dly   (cfg_rx_ant_dly),
+      .cfg_pto          (cfg_pto),
+      .cfg_sfdto        (cfg_sfdto),
+      .cfg_fto          (cfg_fto),
+      .cfg_nco_init     (cfg_nco_init),
+      .cfg_agc_en       (cfg_agc_en),
+      .cfg_agc_init     (cfg_agc_init),
+      .cfg_agc_high     (cfg_agc_high),
+      .cfg_agc_low      (cfg_agc_low),
+      .cfg_dc_shift     (cfg_dc_shift),
+      .cfg_acq_m        (cfg_acq_m),
+      .cfg_acq_cfar     (cfg_acq_cfar),
+      .cfg_cir_peak     (cfg_cir_peak),
+      .cfg_cir_shift    (cfg_cir_shift),
+      .cfg_fp_noise     (cfg_fp_noise),
+      .cfg_fp_peak      (cfg_fp_peak),
+      .cfg_sts_offset   (cfg_sts_offset),
+      .cfg_sts_margin   (cfg_sts_margin),
+      .cfg_sts_pnr      (cfg_sts_pnr),
+      .cfg_sts_frame    (cfg_sts_frame),
+      .cfg_tx_len       (cfg_tx_len),
+      .cfg_cfo          (cfg_cfo),
+      .cfg_sfd          (cfg_sfd),
+      .host_code        (host_code),
+      .host_sfd_tbl     (host_sfd_tbl),
+      .host_sts_key     (host_sts_key),
+      .host_sts_iv      (host_sts_iv),
+      .seq_time         (seq_time),
+      .seq_phase        (seq_phase),
+      .seq_busy         (seq_busy),
+      .seq_cfg_load     (seq_cfg_load),
+      .seq_evt          (seq_evt),
+      .seq_res_open     (seq_res_open),
+      .seq_res_is_tx    (seq_res_is_tx),
+      .seq_res_failed   (seq_res_failed),
+      .seq_tx_ts        (seq_tx_ts),
+      .seq_rx_ts        (seq_rx_ts),
+      .seq_rmarker      (seq_rmarker),
+      .seq_sts_ts       (seq_sts_ts),
+      .seq_ts_valid     (seq_ts_valid),
+      .seq_frame_end    (seq_frame_end),
+      .rfe_clip_cnt     (rfe_clip_cnt),
+      .rfe_gain         (afe_gain),
+      .rfe_gain_step    (rfe_gain_step),
+      .acq_noise        (acq_noise),
+      .cir_acc_count    (fp_acc_count),
+      .cir_skip_count   (cir_skip_count[0+:NVU_ACCCNT_W]),
+      .cir_sat          (cir_sat),
+      .cir_pub          (cir_pub[0]),
+      .cir_pub_valid    (cir_pub_valid[0]),
+      .sts_cir_sat      (sts_cir_sat),
+      .fp_done          (fp_done),
+      .fp_index         (fp_index),
+      .fp_sts_index     (fp_sts_index),
+      .fp_sts_valid     (fp_sts_valid),
+      .fp_attack        (fp_attack),
+      .fp_amp           (fp_amp),
+      .fp_peak          (fp_peak),
+      .fp_noise         (fp_noise),
+      .fp_pdoa          (fp_pdoa),
+      .cfo_ppm          (cfo_ppm),
+      .cfo_nco_word     (cfo_nco_word),
+      .cfo_slip_cnt     (cfo_slip_cnt),
+      .cfo_slip_defer   (|cir_slip_defer),
+      .dem_phr_valid    (dem_phr_valid),
+      .dem_rx_len       (dem_rx_len),
+      .dem_rx_rate      (dem_rx_rate),
+      .host_cir_rd      (host_cir_rd),
+      .host_cir_chain   (host_cir_chain),
+      .host_cir_addr    (host_cir_addr),
+      .cir_host_rdata   (cir_host_rdata),
+      .cir_host_ready   (cir_host_ready),
+      .tx_buf_rd        (tx_buf_rd),
+      .tx_buf_addr      (tx_buf_addr),
+      .host_tx_buf_rdata(host_tx_buf_rdata),
+      .dem_buf_we       (dem_buf_we),
+      .dem_buf_addr     (dem_buf_addr),
+      .dem_buf_wdata    (dem_buf_wdata)
+  );
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+  nvu_seq u_seq (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .host_cmd_tx     (host_cmd_tx),
+      .host_cmd_rx     (host_cmd_rx),
+      .host_cmd_delayed(host_cmd_delayed),
+      .host_cmd_abort  (host_cmd_abort),
+      .cfg_prf         (cfg_prf),
+      .cfg_code_len    (cfg_code_len),
+      .cfg_sfd_len     (cfg_sfd_len),
+      .cfg_sts_segs    (cfg_sts_segs),
+      .cfg_payload     (cfg_payload),
+      .cfg_rate        (cfg_rate),
+      .cfg_rearm       (cfg_rearm),
+      .cfg_psr         (cfg_psr),
+      .cfg_dx_time     (cfg_dx_time),
+      .cfg_tx_ant_dly  (cfg_tx_ant_dly),
+      .cfg_rx_ant_dly  (cfg_rx_ant_dly),
+      .cfg_pto         (cfg_pto),
+      .cfg_sfdto       (cfg_sfdto),
+      .cfg_fto         (cfg_fto),
+      .cfg_cir_peak    (cfg_cir_peak),
+      .tx_busy         (tx_busy),
+      .tx_done         (tx_done),
+      .acq_detect      (acq_detect),
+      .acq_peak_time   (acq_peak_time),
+      .sfd_commit      (sfd_commit),
+      .sfd_confirm     (sfd_confirm),
+      .sfd_cancel      (sfd_cancel),
+      .sfd_rmarker     (sfd_rmarker),
+      .cir_idle        (&cir_idle),
+      .cir_dsp_done    (&cir_dsp_done),
+      .fp_done         (fp_done),
+      .fp_index        (fp_index),
+      .fp_sts_index    (fp_sts_index),
+      .fp_sts_valid    (fp_sts_valid),
+      .fp_attack       (fp_attack),
+      .sts_done        (sts_done),
+      .dem_phr_valid   (dem_phr_valid),
+      .dem_phr_err     (dem_phr_err),
+      .dem_done        (dem_done),
+      .dem_pay_err     (dem_pay_err),
+      .cfo_slip        (cfo_slip),
+      .cfo_slip_dir    (cfo_slip_dir),
+      .cfo_slip_lane   (cfo_slip_lane),
+      .cfo_res_rmarker (cfo_res_rmarker),
+      .cfo_res_mean    (cfo_res_mean),
+      .cfo_res_sts     (cfo_res_sts),
+      .seq_time        (seq_time),
+      .seq_phase       (seq_phase),
+      .seq_abort       (seq_abort),
+      .seq_cfg_load    (seq_cfg_load),
+      .seq_tx_start    (seq_tx_start),
+      .seq_tx_lane     (seq_tx_lane),
+      .seq_rx_start    (seq_rx_start),
+      .seq_rx_on       (seq_rx_on),
+      .seq_frame_end   (seq_frame_end),
+      .seq_evt         (seq_evt),
+      .seq_res_open    (seq_res_open),
+      .seq_res_is_tx   (seq_res_is_tx),
+      .seq_res_failed  (seq_res_failed),
+      .seq_tx_ts       (seq_tx_ts),
+      .seq_rx_ts       (seq_rx_ts),
+      .seq_rmarker     (seq_rmarker),
+      .seq_sts_ts      (seq_sts_ts),
+      .seq_ts_valid    (seq_ts_valid),
+      .seq_busy        (seq_busy),
+      .afe_tx_en       (afe_tx_en),
+      .afe_rx_en       (afe_rx_en)
+  );
+
+  // ==========================================================================
+  // Transmitter
+  // ==========================================================================
+  nvu_tx u_tx (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .seq_tx_start     (seq_tx_start),
+      .seq_tx_lane      (seq_tx_lane),
+      .seq_abort        (seq_abort),
+      .seq_phase        (seq_phase),
+      .cfg_prf          (cfg_prf),
+      .cfg_code_len     (cfg_code_len),
+      .cfg_sfd_len      (cfg_sfd_len),
+      .cfg_psr          (cfg_psr),
+      .cfg_sts_segs     (cfg_sts_segs),
+      .cfg_payload      (cfg_payload),
+      .cfg_rate         (cfg_rate),
+      .cfg_tx_len       (cfg_tx_len),
+      .host_code        (host_code),
+      .host_sfd_tbl     (host_sfd_tbl),
+      .sts_tx_bit       (sts_tx_bit),
+      .sts_tx_valid     (sts_tx_valid),
+      .host_tx_buf_rdata(host_tx_buf_rdata),
+      .tx_pulse         (tx_pulse),
+      .tx_busy          (tx_busy),
+      .tx_done          (tx_done),
+      .tx_buf_rd        (tx_buf_rd),
+      .tx_buf_addr      (tx_buf_addr),
+      .tx_sts_req       (tx_sts_req)
+  );
+
+  // ==========================================================================
+  // Receive chains
+  // ==========================================================================
+  genvar chain;
+  generate
+    for (chain = 0; chain < NVU_CHAINS; chain = chain + 1) begin : g_chain
+
+      nvu_rfe u_rfe (
+          .clk           (clk),
+          .rst_n         (rst_sync_n),
+          .adc_i         (adc_i[chain*ChainAdcW+:ChainAdcW]),
+          .adc_q         (adc_q[chain*ChainAdcW+:ChainAdcW]),
+          .seq_time      (seq_time),
+          .seq_phase     (seq_phase),
+          .seq_rx_start  (seq_rx_start),
+          .seq_rx_on     (seq_rx_on),
+          .seq_frame_end (seq_frame_end),
+          .seq_abort     (seq_abort),
+          .acq_detect    (acq_detect),
+          .cfo_nco_word  (cfo_nco_word),
+          .cfo_nco_load  (cfo_nco_load),
+          .cfg_agc_en    (cfg_agc_en),
+          .cfg_agc_init  (cfg_agc_init),
+          .cfg_agc_high  (cfg_agc_high),
+          .cfg_agc_low   (cfg_agc_low),
+          .cfg_dc_shift  (cfg_dc_shift),
+          .rfe_i         (rfe_i[chain*ChainSmpW+:ChainSmpW]),
+          .rfe_q         (rfe_q[chain*ChainSmpW+:ChainSmpW]),
+          .rfe_valid     (rfe_valid[chain]),
+          .rfe_cyc       (rfe_cyc[chain*NVU_CYC_W+:NVU_CYC_W]),
+          .rfe_gain      (afe_gain[chain*NVU_GAIN_W+:NVU_GAIN_W]),
+          .rfe_gain_step (rfe_gain_step[chain]),
+          .rfe_gain_delta(rfe_gain_delta[chain*NVU_GAIN_DELTA_W+:NVU_GAIN_DELTA_W]),
+          .rfe_clip_cnt  (rfe_clip_cnt[chain*NVU_COUNT_W+:NVU_COUNT_W]),
+          .rfe_nco_phase (rfe_nco_phase[chain*NVU_NCO_W+:NVU_NCO_W])
+      );
+
+      nvu_cir u_cir (
+          .clk           (clk),
+          .rst_n         (rst_sync_n),
+          .seq_abort     (seq_abort),
+          .seq_phase     (seq_phase),
+          .rfe_i         (rfe_i[chain*ChainSmpW+:ChainSmpW]),
+          .rfe_q         (rfe_q[chain*ChainSmpW+:ChainSmpW]),
+          .rfe_valid     (rfe_valid[chain]),
+          .rfe_cyc       (rfe_cyc[chain*NVU_CYC_W+:NVU_CYC_W]),
+          .cfg_prf       (cfg_prf),
+          .cfg_code_len  (cfg_code_len),
+          .cfg_cir_shift (cfg_cir_shift),
+          .host_code     (host_code),
+          .sfd_acc_start (sfd_acc_start),
+          .sfd_acc_time  (sfd_acc_time),
+          .sfd_acc_freeze(sfd_acc_freeze),
+          .sfd_acc_resume(sfd_acc_resume),
+          .sfd_confirm   (sfd_confirm),
+          .sfd_cancel    (sfd_cancel),
+          .cfo_slip      (cfo_slip),
+          .cfo_slip_dir  (cfo_slip_dir),
+          .cfo_slip_lane (cfo_slip_lane),
+          .fp_done       (fp_done),
+          .host_pub_en   (host_pub_en),
+          .host_cir_rd   (host_cir_rd & (host_cir_chain == chain)),
+          .host_cir_addr (host_cir_addr),
+          .cir_host_rdata(cir_host_rdata[chain*2*NVU_CIR_W+:2*NVU_CIR_W]),
+          .cir_host_ready(cir_host_ready[chain]),
+          .cir_dsp_valid (cir_dsp_valid[chain]),
+          .cir_dsp_tap   (cir_dsp_tap[chain*NVU_TAP_W+:NVU_TAP_W]),
+          .cir_dsp_i     (cir_dsp_i[chain*NVU_CIR_W+:NVU_CIR_W]),
+          .cir_dsp_q     (cir_dsp_q[chain*NVU_CIR_W+:NVU_CIR_W]),
+          .cir_dsp_done  (cir_dsp_done[chain]),
+          .cir_dsp_buf   (cir_dsp_buf[chain]),
+          .cir_idle      (cir_idle[chain]),
+          .cir_acc_count (cir_acc_count[chain*NVU_ACCCNT_W+:NVU_ACCCNT_W]),
+          .cir_skip_count(cir_skip_count[chain*NVU_ACCCNT_W+:NVU_ACCCNT_W]),
+          .cir_sat       (cir_sat[chain]),
+          .cir_pub_valid (cir_pub_valid[chain]),
+          .cir_slip_defer(cir_slip_defer[chain])
+      );
+
+    end
+  endgenerate
+
+  // ==========================================================================
+  // First path
+  // ==========================================================================
+  nvu_fp u_fp (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .seq_abort    (seq_abort),
+      .seq_phase    (seq_phase),
+      .cir_dsp_valid(cir_dsp_valid),
+      .cir_dsp_tap  (cir_dsp_tap),
+      .cir_dsp_i    (cir_dsp_i),
+      .cir_dsp_q    (cir_dsp_q),
+      .cir_dsp_done (cir_dsp_done),
+      .cir_dsp_buf  (cir_dsp_buf),
+      .cir_acc_count(cir_acc_count[0+:NVU_ACCCNT_W]),
+      .cfg_chain    (cfg_chain),
+      .cfg_cir_peak (cfg_cir_peak),
+      .cfg_fp_noise (cfg_fp_noise),
+      .cfg_fp_peak  (cfg_fp_peak),
+      .fp_done      (fp_done),
+      .fp_index     (fp_index),
+      .fp_amp       (fp_amp),
+      .fp_peak      (fp_peak),
+      .fp_noise     (fp_noise),
+      .fp_acc_count (fp_acc_count)
+  );
+
+  // ==========================================================================
+  // Acquisition
+  // ==========================================================================
+  nvu_acq u_acq (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .rfe_i_0         (rfe_i[0+:ChainSmpW]),
+      .rfe_q_0         (rfe_q[0+:ChainSmpW]),
+      .rfe_valid_0     (rfe_valid[0]),
+      .rfe_cyc_0       (rfe_cyc[0+:NVU_CYC_W]),
+      .rfe_gain_step_0 (rfe_gain_step[0]),
+      .rfe_gain_delta_0(rfe_gain_delta[0+:NVU_GAIN_DELTA_W]),
+      .rfe_i_1         (rfe_i[ChainSmpW+:ChainSmpW]),
+      .rfe_q_1         (rfe_q[ChainSmpW+:ChainSmpW]),
+      .rfe_valid_1     (rfe_valid[1]),
+      .rfe_cyc_1       (rfe_cyc[NVU_CYC_W+:NVU_CYC_W]),
+      .rfe_gain_step_1 (rfe_gain_step[1]),
+      .rfe_gain_delta_1(rfe_gain_delta[NVU_GAIN_DELTA_W+:NVU_GAIN_DELTA_W]),
+      .cfg_chain       (cfg_chain),
+      .cfg_prf         (cfg_prf),
+      .cfg_code_len    (cfg_code_len),
+      .cfg_acq_m       (cfg_acq_m),
+      .cfg_acq_cfar    (cfg_acq_cfar),
+      .host_code       (host_code),
+      .seq_phase       (seq_phase),
+      .seq_rx_start    (seq_rx_start),
+      .seq_abort       (seq_abort),
+      .acq_detect      (acq_detect),
+      .acq_peak_time   (acq_peak_time),
+      .acq_slot        (acq_slot),
+      .acq_corr_i      (acq_corr_i),
+      .acq_corr_q      (acq_corr_q),
+      .acq_corr_valid  (acq_corr_valid),
+      .acq_corr_cyc    (acq_corr_cyc),
+      .acq_noise       (acq_noise)
+  );
+
+endmodule

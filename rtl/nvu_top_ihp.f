@@ -1,0 +1,37 @@
+// ============================================================================
+// nvu_top_ihp.f : IHP SG13G2 build file list
+// ============================================================================
++incdir+rtl/include
+rtl/lib/ihp/nvu_rst_sync.v
+rtl/lib/ihp/nvu_ram_1p.v
+rtl/lib/ihp/nvu_ram_2p.v
+rtl/seq/nvu_seq_ts.v
+rtl/seq/nvu_seq.v
+rtl/host/nvu_host_apb.v
+rtl/host/nvu_host_cfg.v
+rtl/host/nvu_host_buf.v
+rtl/host/nvu_host_res.v
+rtl/host/nvu_host.v
+rtl/tx/nvu_tx.v
+rtl/rfe/nvu_rfe_sin_rom.v
+rtl/rfe/nvu_rfe_nco.v
+rtl/rfe/nvu_rfe_dc.v
+rtl/rfe/nvu_rfe_rot.v
+rtl/rfe/nvu_rfe_agc.v
+rtl/rfe/nvu_rfe.v
+rtl/acq/nvu_acq_tree.v
+rtl/acq/nvu_acq_stat.v
+rtl/acq/nvu_acq_det.v
+rtl/acq/nvu_acq.v
+rtl/cir/nvu_cir_ctrl.v
+rtl/cir/nvu_cir_map.v
+rtl/cir/nvu_cir_route.v
+rtl/cir/nvu_cir_bank.v
+rtl/cir/nvu_cir_dsp.v
+rtl/cir/nvu_cir_res.v
+rtl/cir/nvu_cir.v
+rtl/fp/nvu_fp_mag.v
+rtl/fp/nvu_fp_chain.v
+rtl/fp/nvu_fp_search.v
+rtl/fp/nvu_fp.v
+rtl/nvu_top.v
