@@ -141,6 +141,8 @@ RESULTS_HOLD once it has taken effect.
 These registers are written into a shadow set and read back from it. CTRL.COMMIT copies the whole
 shadow set into the committed set in one cycle. The committed set is copied into the active set when
 a TX or RX operation starts and at every auto re-arm, and the units run from the active set.
+An accepted start loads the active set in the cycle of its CTRL write, so the set holds from the
+command pulse on. A re-arm loads it on ``seq_cfg_load``.
 
 ==========  ===========  ======  ============  ===========================================================
 Offset      Name         Access  Reset         Fields
@@ -413,7 +415,7 @@ Signal                      Width                       Destination   Meaning
 ``seq_time``                TIME_W                      all           System time, bits [9:0] zero
 ``seq_phase``               PHASE_W                     all           Sequencer phase
 ``seq_abort``               1                           all           Abort pulse
-``seq_cfg_load``            1                           host          Copy committed set to active set
+``seq_cfg_load``            1                           host          Re-arm: copy committed set to active set
 ``seq_tx_start``            1                           tx            Start the frame, see below
 ``seq_tx_lane``             LANE_W                      tx            Lane of the first preamble sample
 ``seq_rx_start``            1                           rfe, acq      Start hunting with the next ADC cycle

@@ -30,6 +30,11 @@ rtl/cir/nvu_cir_bank.v
 rtl/cir/nvu_cir_dsp.v
 rtl/cir/nvu_cir_res.v
 rtl/cir/nvu_cir.v
+rtl/sfd/nvu_sfd_win.v
+rtl/sfd/nvu_sfd_proj.v
+rtl/sfd/nvu_sfd_ctrl.v
+rtl/sfd/nvu_sfd_rec.v
+rtl/sfd/nvu_sfd.v
 rtl/fp/nvu_fp_mag.v
 rtl/fp/nvu_fp_chain.v
 rtl/fp/nvu_fp_search.v

@@ -31,6 +31,7 @@ module nvu_top (
   `include "nvu_fp_defs.vh"
   `include "nvu_rfe_defs.vh"
   `include "nvu_acq_defs.vh"
+  `include "nvu_sfd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ChainSmpW = NVU_LANES * NVU_SMP_W;
@@ -213,6 +214,25 @@ module nvu_top (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [            NVU_ACQ_NOISE_W-1:0] acq_noise;
 
+  // Frame lock
+  wire                                   sfd_acc_start;
+  wire [                 NVU_SMPT_W-1:0] sfd_acc_time;
+  wire                                   sfd_acc_freeze;
+  wire                                   sfd_acc_resume;
+  wire                                   sfd_commit;
+  wire                                   sfd_confirm;
+  wire                                   sfd_cancel;
+  wire [                 NVU_TIME_W-1:0] sfd_rmarker;
+  wire [               NVU_ACCCNT_W-1:0] sfd_acc_count;
+  // Read by nvu_cfo and nvu_dem, not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                2*NVU_CIR_W-1:0] sfd_tpl_data;
+  wire                                   sfd_proj_valid;
+  wire [             NVU_SFD_PROJ_W-1:0] sfd_proj_i;
+  wire [             NVU_SFD_PROJ_W-1:0] sfd_proj_q;
+  wire                                   sfd_proj_tpl;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // First path
   wire                                   fp_done;
   wire [           NVU_HOST_INDEX_W-1:0] fp_index;
@@ -231,21 +251,15 @@ module nvu_top (
   wire [                 NVU_CHAINS-1:0] cir_dsp_done;
   wire [                 NVU_CHAINS-1:0] cir_dsp_buf;
   wire [                 NVU_CHAINS-1:0] cir_idle;
-  // Chain 1 repeats chain 0 for these
+  // The host reports the SFD unit's signed count, and chain 1 repeats chain 0's skips
   /* verilator lint_off UNUSEDSIGNAL */
   wire [    NVU_CHAINS*NVU_ACCCNT_W-1:0] cir_acc_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Chain 1 repeats chain 0 for these
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [    NVU_CHAINS*NVU_ACCCNT_W-1:0] cir_skip_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [                 NVU_CHAINS-1:0] cir_sat;
   // Chain 1 repeats chain 0 for these
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                 NVU_CHAINS-1:0] cir_pub = {NVU_CHAINS{1'b0}};
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Chain 1 repeats chain 0 for these
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [                 NVU_CHAINS-1:0] cir_pub_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [                 NVU_CHAINS-1:0] cir_slip_defer;
@@ -253,17 +267,11 @@ module nvu_top (
   // ==========================================================================
   // Units not yet built
   // ==========================================================================
-  // nvu_sfd, nvu_cfo, nvu_sts and nvu_dem are not instantiated yet, nor the STS comparison and
-  // PDoA of nvu_fp. Their outputs are held inactive here, so receptions end by timeout or abort
-  // after detection, and the NCO runs on the committed NCO_INIT word from every operation start.
-  wire                                   sfd_acc_start = 1'b0;
-  wire [                 NVU_SMPT_W-1:0] sfd_acc_time = {NVU_SMPT_W{1'b0}};
-  wire                                   sfd_acc_freeze = 1'b0;
-  wire                                   sfd_acc_resume = 1'b0;
-  wire                                   sfd_commit = 1'b0;
-  wire                                   sfd_confirm = 1'b0;
-  wire                                   sfd_cancel = 1'b0;
-  wire [                 NVU_TIME_W-1:0] sfd_rmarker = {NVU_TIME_W{1'b0}};
+  // nvu_cfo, nvu_sts and nvu_dem are not instantiated yet, nor the STS comparison and PDoA of
+  // nvu_fp. Their outputs are held inactive here. The NCO runs on the committed NCO_INIT word
+  // from every operation start, so the coarse frequency counts as loaded at once.
+  wire                                   cfo_coarse_done = 1'b1;
+  wire [             NVU_SFD_TAP_AW-1:0] dem_tpl_addr = {NVU_SFD_TAP_AW{1'b0}};
   wire [           NVU_HOST_INDEX_W-1:0] fp_sts_index = {NVU_HOST_INDEX_W{1'b0}};
   wire                                   fp_sts_valid = 1'b0;
   wire                                   fp_attack = 1'b0;
@@ -593,6 +601,48 @@ module nvu_top (
   endgenerate
 
   // ==========================================================================
+  // Frame lock
+  // ==========================================================================
+  nvu_sfd u_sfd (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .seq_phase      (seq_phase),
+      .seq_abort      (seq_abort),
+      .acq_detect     (acq_detect),
+      .acq_peak_time  (acq_peak_time),
+      .acq_slot       (acq_slot),
+      .acq_corr_i     (acq_corr_i),
+      .acq_corr_q     (acq_corr_q),
+      .acq_corr_valid (acq_corr_valid),
+      .acq_corr_cyc   (acq_corr_cyc),
+      .cfo_coarse_done(cfo_coarse_done),
+      .cfo_slip       (cfo_slip),
+      .cfo_slip_dir   (cfo_slip_dir),
+      .cfo_slip_lane  (cfo_slip_lane),
+      .cfg_prf        (cfg_prf),
+      .cfg_code_len   (cfg_code_len),
+      .cfg_sfd_len    (cfg_sfd_len),
+      .cfg_cir_peak   (cfg_cir_peak),
+      .cfg_sfd        (cfg_sfd),
+      .host_sfd_tbl   (host_sfd_tbl),
+      .dem_tpl_addr   (dem_tpl_addr),
+      .sfd_tpl_data   (sfd_tpl_data),
+      .sfd_acc_start  (sfd_acc_start),
+      .sfd_acc_time   (sfd_acc_time),
+      .sfd_acc_freeze (sfd_acc_freeze),
+      .sfd_acc_resume (sfd_acc_resume),
+      .sfd_commit     (sfd_commit),
+      .sfd_confirm    (sfd_confirm),
+      .sfd_cancel     (sfd_cancel),
+      .sfd_rmarker    (sfd_rmarker),
+      .sfd_proj_valid (sfd_proj_valid),
+      .sfd_proj_i     (sfd_proj_i),
+      .sfd_proj_q     (sfd_proj_q),
+      .sfd_proj_tpl   (sfd_proj_tpl),
+      .sfd_acc_count  (sfd_acc_count)
+  );
+
+  // ==========================================================================
   // First path
   // ==========================================================================
   nvu_fp u_fp (
@@ -606,7 +656,7 @@ module nvu_top (
       .cir_dsp_q    (cir_dsp_q),
       .cir_dsp_done (cir_dsp_done),
       .cir_dsp_buf  (cir_dsp_buf),
-      .cir_acc_count(cir_acc_count[0+:NVU_ACCCNT_W]),
+      .cir_acc_count(sfd_acc_count),
       .cfg_chain    (cfg_chain),
       .cfg_cir_peak (cfg_cir_peak),
       .cfg_fp_noise (cfg_fp_noise),

@@ -50,12 +50,17 @@ module nvu_host_chk (
   // ==========================================================================
   // Reset
   // ==========================================================================
+  // Flops behind the reset synchronizer keep their power-up state until the first clock edge
+  // when the synchronized reset starts low, so the reset checks begin after that edge.
+  logic powered_q = 1'b0;
+  always @(posedge clk) powered_q <= 1'b1;
+
   a_reset_ready :
-  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr)
+  assert property (@(posedge clk) powered_q && !rst_n |-> !pready && !pslverr)
   else $error("nvu_host: transfer accepted during reset");
 
   a_reset_cmd :
-  assert property (@(posedge clk) !rst_n |-> !host_cmd_tx && !host_cmd_rx && !host_cmd_abort);
+  assert property (@(posedge clk) powered_q && !rst_n |-> !host_cmd_tx && !host_cmd_rx && !host_cmd_abort);
 
   // ==========================================================================
   // APB master protocol

@@ -99,8 +99,13 @@ module nvu_rfe_pair_chk (
     input wire [23:0] phase_1
 );
 
+  // Flops behind the reset synchronizer keep their power-up state until the first clock edge
+  // when the synchronized reset starts low, so the check begins after that edge.
+  logic powered_q = 1'b0;
+  always @(posedge clk) powered_q <= 1'b1;
+
   property p_equal_phase;
-    @(posedge clk) disable iff (!rst_n) phase_0 == phase_1;
+    @(posedge clk) disable iff (!rst_n || !powered_q) phase_0 == phase_1;
   endproperty
   a_equal_phase :
   assert property (p_equal_phase)

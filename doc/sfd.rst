@@ -1,0 +1,416 @@
+.. ============================================================================
+.. sfd.rst : SFD detection and frame timing unit
+.. ============================================================================
+
+==================================
+NVU-1 SFD Unit Specification
+==================================
+
+1 Design
+========
+
+``nvu_sfd`` locks onto the preamble after acquisition and gives the frame its timing reference.
+After ``acq_detect`` it follows the correlator output of ``nvu_acq`` and captures, for every
+preamble symbol, a window of 32 correlator outputs around the coarse peak. Once the coarse carrier
+offset is loaded it adds the windows coherently into a template and asks ``nvu_cir`` to start
+accumulating. Every window is projected onto the template. The first symbol whose projection falls
+well below that of the preamble marks the preamble end, and template and CIR accumulation freeze
+from the next symbol on. The following symbol decisions are matched against the SFD table. The
+frame timing is committed after S-1 SFD symbols and confirmed or cancelled by the last one.
+
+The unit works on the correlator stream only, so every time it reports is derived from
+``acq_corr_cyc`` and the window position. It runs from ``clk`` and ``rst_n``, never stalls the
+stream and contains no RAM. The template is held in flops and is read by ``nvu_dem`` for its rake
+fingers.
+
+Port names and the cycle-tag convention are those of the NVU-1 Interface Specification, section 5.
+The correlator output is defined in the NVU-1 Receive Front-End Specification, section 3, and the
+CIR commands in the NVU-1 CIR Unit Specification, section 4.
+
+2 Ports
+=======
+
+The ports are listed below. Lane vectors hold lane k at ``[k*W +: W]``.
+
+======================  ===  =====  ==============================================================
+Port                    Dir  Width  Description
+======================  ===  =====  ==============================================================
+``clk``                 in   1      Clock, 62.4 MHz
+``rst_n``               in   1      Asynchronous reset, active low
+``seq_phase``           in   4      Sequencer phase
+``seq_abort``           in   1      Abort pulse
+``acq_detect``          in   1      Preamble detected, one-cycle pulse
+``acq_peak_time``       in   40     Time of the first sample of the peak slot
+``acq_slot``            in   7      Peak slot, not used
+``acq_corr_i``          in   96     Correlator I, 8 lanes x 12 bits
+``acq_corr_q``          in   96     Correlator Q, same layout
+``acq_corr_valid``      in   1      Correlator output valid
+``acq_corr_cyc``        in   30     Cycle tag of the correlator output
+``cfo_coarse_done``     in   1      Coarse carrier offset loaded, level
+``cfo_slip``            in   1      Slip command, aligned with the ``rfe`` stream
+``cfo_slip_dir``        in   1      0: REPEAT, 1: SKIP
+``cfo_slip_lane``       in   3      First affected lane
+``cfg_prf``             in   1      0: L = 4, 1: L = 2
+``cfg_code_len``        in   1      0: Lc = 31, 1: Lc = 127
+``cfg_sfd_len``         in   1      0: S = 8, 1: S = 16
+``cfg_cir_peak``        in   9      CIR tap of the coarse peak
+``cfg_sfd``             in   32     SFD_CFG, section 3
+``host_sfd_tbl``        in   32     SFD table, element j in bits [2j+1:2j]
+``dem_tpl_addr``        in   5      Template read tap
+``sfd_tpl_data``        out  48     Template tap, I in [23:0], Q in [47:24]
+``sfd_acc_start``       out  1      Start a CIR accumulation, one cycle
+``sfd_acc_time``        out  33     Sample time of tap 0 of the first CIR symbol
+``sfd_acc_freeze``      out  1      Freeze the CIR from its next symbol, one cycle
+``sfd_acc_resume``      out  1      Resume the CIR from its next symbol, one cycle
+``sfd_commit``          out  1      Frame timing committed, one cycle
+``sfd_confirm``         out  1      SFD confirmed, one cycle
+``sfd_cancel``          out  1      Frame cancelled, one cycle
+``sfd_rmarker``         out  40     RMARKER time at the ADC port, bits [6:0] zero
+``sfd_proj_valid``      out  1      Projection valid, one cycle per symbol
+``sfd_proj_i``          out  24     Projection, real part
+``sfd_proj_q``          out  24     Projection, imaginary part
+``sfd_proj_tpl``        out  1      The projection is onto the template (0: onto the previous window)
+``sfd_acc_count``       out  13     Coherent symbol count of the CIR, valid after ``sfd_confirm``
+======================  ===  =====  ==============================================================
+
+``cfg_*`` and ``host_sfd_tbl`` are sampled at ``acq_detect`` and must not change until the unit is
+idle again. The symbol length N = Lc L follows from ``cfg_prf`` and ``cfg_code_len`` as the NVU-1
+Air Format Specification gives it. The template address is driven by ``nvu_dem`` and therefore
+carries its prefix.
+
+3 Configuration
+===============
+
+Register SFD_CFG (0x088) holds the thresholds below. A zero in END, TERN or ARM selects the value
+in the Default column, so the reset value 0 is a working setting.
+
+=======  =======  ========  ==================================================================
+Bits     Field    Default   Meaning
+=======  =======  ========  ==================================================================
+[7:0]    END      128       Preamble-end threshold, unsigned Q0.8 fraction of the preamble
+                            projection
+[15:8]   TERN     128       Symbol decision threshold, unsigned Q0.8, same scale
+[19:16]  ERRS     0         Mismatches allowed among the first S-1 SFD decisions
+[23:20]  ARM      8         Template symbols needed before the preamble-end test starts
+=======  =======  ========  ==================================================================
+
+4 Tracking window
+=================
+
+4.1 Position
+------------
+
+Correlator output lane k of the cycle tagged X is taken as the output for sample time 8X + k.
+The coarse peak sample is p = ``acq_peak_time[39:7]``. Window tap t of a symbol holds the output
+for sample time w + t, t = 0 to 31, where the window start w is kept as a 33-bit sample time. Tap
+16 holds the coarse peak position, so the first window starts at p - 16 + k N for some k of at
+least 1.
+
+The window of one symbol is captured in the cycles tagged C+1 to C+4, where C = w[32:3]. In the
+cycle tagged C+1+c the unit forms taps 8c to 8c+7 from lanes w[2:0] to 7 of the previous cycle
+and lanes 0 to w[2:0]-1 of the current one. The next start is w + N, and no divider is needed
+because the start is carried as a sample time and compared as a cycle tag.
+
+After ``acq_detect`` the unit searches for the first window, one candidate per cycle, starting
+with k = 1 in the second cycle after the detection. A candidate is taken when its C is at least the
+``acq_corr_cyc`` of that cycle plus 2, otherwise N is added. The search ends within 12 cycles of
+``acq_detect`` in every mode, because the peak slot lies in the symbol that has just passed.
+
+The stream must stay valid while the unit tracks. A cycle without ``acq_corr_valid`` before the
+SFD is confirmed returns the unit to idle (section 9).
+
+4.2 Slips
+---------
+
+A slip command is aligned with the ``rfe`` stream, which runs ``NVU_ACQ_CORR_LAT`` = 68 cycles
+ahead of the correlator output. The unit takes slips from the cycle after ``acq_detect`` until
+``sfd_confirm``. It gives each slip the sample time s = 8 (``acq_corr_cyc`` + 68) +
+``cfo_slip_lane`` of its arrival cycle and holds it until it applies. A slip moves by one sample
+every window whose tap 16 lies at or after s, +1 for REPEAT and -1 for SKIP. Because the template
+is held in window coordinates it moves with the window and its taps are never shifted. Slips are at
+least 256 cycles apart, so one held slip is enough.
+
+The CIR start and the RMARKER follow the same windows. A slip that arrives two or more cycles
+before ``sfd_acc_start`` moves ``sfd_acc_time`` (section 8.1). A slip that arrives in the cycle
+before ``sfd_acc_start``, or later with s at or before ``sfd_acc_time``, is dropped, because
+``nvu_cir`` ignores it and the RMARKER must stay on the CIR tap grid. A slip at or before the
+RMARKER moves ``sfd_rmarker`` (section 7.3).
+
+5 Template and projection
+=========================
+
+5.1 Template
+------------
+
+Window u is the complex vector w_u[t] = ``acq_corr_i`` + j ``acq_corr_q`` for taps t = 0 to 31.
+The template T holds 32 complex taps of 18 bits per part. Every window updates it in one of the
+four ways below. The mode is chosen three cycles after the window end cycle (section 10), from the
+state left by the decision of the previous symbol.
+
+==========  ================================  ===============================================
+Mode        Chosen when                       Update
+==========  ================================  ===============================================
+DIFF        ``cfo_coarse_done`` has not been  T = w_u, the template count n is 1
+            seen high
+FIRST       ``cfo_coarse_done`` is high and   T = w_u, n = 1, the template starts with this
+            the template has not started      symbol and the CIR start search begins
+ADD         the template has started, is not  T = T + w_u, n = n + 1
+            frozen and n < 64
+HOLD        otherwise                         none
+==========  ================================  ===============================================
+
+A frozen template is one whose preamble end has been seen and not yet resumed. The cap of
+``NVU_SFD_TPL_MAX`` = 64 symbols keeps T within 18 bits. Note that the template keeps its last
+contents when the unit goes idle and is overwritten by the next FIRST or DIFF update.
+
+5.2 Projection
+--------------
+
+Window u is projected onto the template as it stands before the update by window u::
+
+   P_u = sum over t of conj(T[t]) w_u[t]                   (36 bits per part)
+
+The template energy ``E = sum over t of |T[t]|^2`` (41 bits) is kept alongside T. It is updated
+exactly, without squaring the template, to ``E + 2 Re(P_u) + |w_u|^2`` for ADD and to ``|w_u|^2``
+for DIFF and FIRST.
+
+``sfd_proj_valid`` is set for one cycle for every window captured while n is at least 1, with::
+
+   sfd_proj_i = sat24(Re(P_u) >>> 8)
+   sfd_proj_q = sat24(Im(P_u) >>> 8)
+
+``sfd_proj_tpl`` is set when T held the template, and is clear when it held only the previous
+window (DIFF). The DIFF projections are the products of successive windows that ``nvu_cfo`` uses
+for its coarse estimate. Projections stop with ``sfd_confirm``, except that one window already
+captured can still give a projection after it.
+
+5.3 Symbol decision
+-------------------
+
+With n and E taken before the update by window u, the decision variable and thresholds are::
+
+   z_u  = 256 n Re(P_u)
+   A    = END x E
+   B    = TERN x E
+
+where END and TERN are the SFD_CFG values after default substitution. For a clean preamble
+z_u/E is close to 256 because Re(P_u) approaches E/n. The ternary decision is d_u = +1 when
+z_u > B, -1 when z_u < -B and 0 otherwise.
+
+6 Preamble end
+==============
+
+The preamble-end test runs on every window u for which all of the following hold: the template has
+started, it is not frozen, n is at least ARM, and ``sfd_acc_start`` has been issued. Symbol u is
+the preamble end when z_u < A.
+
+At the preamble end the unit freezes the template from symbol u+1 on, issues ``sfd_acc_freeze``,
+and takes u as SFD symbol j0, the index of the first element of the SFD table that is not +1. The
+SFD therefore starts at u_s = u - j0. A table whose first S-1 elements are all +1 cannot be
+detected, and the SFD timeout of the sequencer then ends the frame. With the example tables of the
+NVU-1 Air Format Specification j0 = 0.
+
+7 SFD detection
+===============
+
+7.1 Commit
+----------
+
+When the decision of symbol u_s + S - 2 is known, the unit counts the mismatches between d_u and
+s_j for j = 0 to S-2, where SFD symbol j is u_s + j. A table element 2'b10 counts as 0. If the
+count does not exceed ERRS the frame timing is committed: ``sfd_commit`` is set for one cycle and
+``sfd_rmarker`` takes the RMARKER time in the same cycle. Otherwise no SFD was found: the unit
+issues ``sfd_acc_resume``, the template resumes from symbol u_s + S - 1, and the preamble-end test
+starts again with that symbol. When the preamble end and a failed commit fall on the same symbol,
+neither ``sfd_acc_freeze`` nor ``sfd_acc_resume`` is issued.
+
+7.2 Confirm
+-----------
+
+After a commit the decision of the last symbol u_s + S - 1 is compared with s_{S-1}. On a match
+``sfd_confirm`` is set for one cycle and the unit stops tracking. Otherwise ``sfd_cancel`` is set
+for one cycle and the unit returns to idle. Each frame therefore gives at most one of
+``sfd_confirm`` and ``sfd_cancel``, and never without a ``sfd_commit`` before it.
+
+7.3 RMARKER
+-----------
+
+The RMARKER is the first sample after the last SFD symbol. ``sfd_rmarker`` is given in the CIR tap
+numbering that ``nvu_seq`` uses, as the sample time of the coarse peak position of symbol
+u_s + S::
+
+   sfd_rmarker = { w(u_s + S) + 16, 7'b0 }
+
+so the RX timestamp is ``sfd_rmarker`` plus the first-path offset from CIR tap ``cfg_cir_peak``.
+w(u_s + S) is the window start that the tracker would use for that symbol, including the slips
+held or arriving up to the commit. A slip that arrives between commit and confirm with s at or
+before the RMARKER sample moves ``sfd_rmarker`` by one sample two cycles after its arrival.
+``sfd_rmarker`` holds its value until the next commit.
+
+8 CIR commands
+==============
+
+8.1 Start
+---------
+
+In the cycle after the FIRST update, the unit takes the start w and the symbol index v of the
+window that the tracker will capture next and searches for the first CIR symbol. The candidate
+for its tap 0 is a = w + 16 - ``cfg_cir_peak`` + k N, k = 0, 1, 2 and so on, one candidate per
+cycle. A candidate is taken when a[32:3] is at least ``acq_corr_cyc`` + 68 + 4, that is, at least four
+cycles ahead of the ``rfe`` stream. ``sfd_acc_start`` is then set for one cycle with
+``sfd_acc_time`` = a, so the coarse peak lands on tap ``cfg_cir_peak`` and CIR symbol 0 is window
+symbol v + k. Every slip that is held when the search starts or arrives during it, up to the cycle
+before the candidate is taken, moves ``sfd_acc_time`` by one sample, because such a slip always
+lies before the first CIR sample.
+``sfd_acc_time`` holds its value until the next start.
+
+8.2 Freeze, resume and stop
+---------------------------
+
+``sfd_acc_freeze`` and ``sfd_acc_resume`` are issued in the cycle after the decision that causes
+them and act in ``nvu_cir`` from the next CIR symbol that starts in the ``rfe`` stream. The unit
+never issues both in one cycle. ``sfd_confirm`` stops the accumulation and ``sfd_cancel`` discards
+it.
+
+When the sequencer leaves the receive phases (a timeout or a failure elsewhere) while an
+accumulation that the unit started is neither confirmed nor cancelled, the unit sets
+``sfd_cancel`` for one cycle so that ``nvu_cir`` returns to idle. The sequencer ignores that pulse
+because it is no longer in RX_TRACK or RX_SFD.
+
+8.3 Accumulation count
+----------------------
+
+Note that the correlator output lags the ``rfe`` stream by 68 cycles plus the decision latency of
+section 10, so the CIR accumulates the symbols that pass the ``rfe`` stream before the freeze
+acts. At N = 508 these are one or two SFD symbols, and at N = 62 the whole SFD and the start of the
+STS field can enter. The template freezes exactly from the symbol after the preamble end.
+
+To report the coherent count, the unit replays the CIR symbol grid in ``rfe`` time. Every CIR
+symbol start is found from ``sfd_acc_time``, N and the slips, and records whether the CIR target
+state after the commands of that cycle is accumulate. The replay applies a slip one cycle after its
+arrival. When window symbol u is decided, that record
+is attached to it. At ``sfd_confirm``::
+
+   sfd_acc_count = a_pre + sum over j = 0 .. S-1 of s_j e_j
+
+where a_pre counts the accumulated symbols before u_s and e_j is 1 when SFD symbol j was
+accumulated. Symbols after the SFD that entered add no coherent signal and are not counted. The
+count saturates to 0 to 8,191. It is valid from the cycle after ``sfd_confirm``, is zero from the
+second cycle after the next ``acq_detect``, and holds its value in between. ``nvu_cir`` reports the skipped
+symbols itself on ``cir_skip_count``.
+
+9 Abort, phase exit and reset
+=============================
+
+The effect of each stop condition is given below.
+
+======================  ================================================================
+Condition               Effect
+======================  ================================================================
+``seq_abort``           Idle in the next cycle. No command or event is issued after the
+                        abort cycle.
+Phase exit              ``seq_phase`` other than RX_HUNT to RX_END while the unit is
+                        active returns it to idle in the next cycle, with ``sfd_cancel``
+                        as in section 8.2.
+Stream gap              ``acq_corr_valid`` low while tracking before ``sfd_confirm``
+                        returns the unit to idle in the next cycle, with ``sfd_cancel``
+                        when an accumulation is open. The sequencer then fails the
+                        frame with SFD_FAIL.
+``rst_n`` low           Every register clears, including the template.
+======================  ================================================================
+
+A detection is accepted only while the unit is idle and ``seq_phase`` is RX_HUNT. After
+``sfd_confirm`` the unit stays locked, with the template readable, until the phase leaves the
+receive phases.
+
+10 Latencies
+============
+
+The latencies below are in cycles. The window end cycle of a symbol is the cycle whose
+``acq_corr_cyc`` is C+4, with C as in section 4.1.
+
+=================================================================  ========================
+Item                                                               Value
+=================================================================  ========================
+Window end cycle to ``sfd_proj_valid``                             7
+Window end cycle to ``sfd_acc_freeze`` or ``sfd_acc_resume``       9
+Window end cycle of symbol u_s + S - 2 to ``sfd_commit``           11
+Window end cycle of symbol u_s + S - 1 to ``sfd_confirm``          9
+or ``sfd_cancel``
+``sfd_confirm`` to a valid ``sfd_acc_count``                        1
+``acq_detect`` to the end of the first-window search               at most 12
+FIRST update to ``sfd_acc_start``                                  at most 24
+``seq_abort`` to idle                                              1
+``dem_tpl_addr`` to ``sfd_tpl_data``                               1
+=================================================================  ========================
+
+Note that the correlator output lags the ``rfe`` stream by 68 cycles. When the window of symbol
+u_s + S - 2 starts in cycle C, ``sfd_commit`` is asserted while ``nvu_rfe`` delivers the cycle
+tagged about C + 83, and the RMARKER sample leaves ``nvu_rfe`` in the cycle tagged about
+C + 2 + N/4. The commit therefore leads the RMARKER at ``nvu_rfe`` by about N/4 - 81 cycles, as
+the table below gives.
+
+=======  ====================================
+N        Commit ahead of the RMARKER, cycles
+=======  ====================================
+508      46
+254      -17
+124      -50
+62       -65
+=======  ====================================
+
+Only N = 508 meets the aim that ``nvu_dem`` knows the PHR start before the RMARKER reaches it. In the
+other modes a frame without STS needs ``nvu_dem`` to delay its samples by at least 81 - N/4 cycles
+before the PHR.
+
+11 Template read port
+=====================
+
+``sfd_tpl_data`` holds tap ``dem_tpl_addr`` of the template one cycle after the address, I in
+bits [23:0] and Q in bits [47:24], each sign-extended from 18 bits. Tap t lies t - 16 samples from
+the coarse peak position, that is at CIR tap ``cfg_cir_peak`` + t - 16. The port reads the
+template as it stands, so it is stable only after the preamble end.
+
+12 Interfaces to acquisition and CIR
+=====================================
+
+The unit relies on the following properties of its neighbours.
+
+* ``acq_corr_valid`` is high in every cycle from ``acq_detect`` to the end of the frame and
+  ``acq_corr_cyc`` advances by one per cycle, as the NVU-1 Receive Front-End Specification states
+  for a run.
+* ``acq_corr_cyc`` + ``NVU_ACQ_CORR_LAT`` is the ``rfe_cyc`` of the same cycle. The unit uses it to
+  stamp slips and to place the CIR start.
+* ``acq_peak_time`` is the first sample of the peak slot in a symbol that has already left the
+  correlator, and the true peak lies within the L samples after it. The coarse peak position is
+  therefore tap 16 and the slot spans taps 16 to 15 + L.
+* ``nvu_cir`` is idle when ``sfd_acc_start`` is issued. The sequencer re-arms only when
+  ``cir_idle`` is high, and the unit issues one start per frame.
+* ``nvu_cir`` ignores slips at or before the first accumulated sample and applies freeze and resume
+  from its next symbol start, as the NVU-1 CIR Unit Specification states.
+
+13 Assertions
+=============
+
+The bound checker ``nvu_sfd_chk`` checks the rules below in every test.
+
+=================================================================  ================================
+Rule                                                               Property
+=================================================================  ================================
+``sfd_confirm`` only after a ``sfd_commit`` of the same frame      ``a_confirm_after_commit``
+At most one of ``sfd_confirm`` and ``sfd_cancel`` per frame,       ``a_one_verdict``
+never both in one cycle
+At most one ``sfd_commit`` and one ``sfd_acc_start`` per frame     ``a_one_commit``,
+                                                                   ``a_one_start``
+Freeze and resume alternate, the first one being a freeze, and     ``a_freeze_order``,
+neither comes before ``sfd_acc_start``                             ``a_resume_order``
+Window chunks run 0 to 3 in consecutive cycles                     ``a_chunk_seq``
+Every window starts within one sample of the first window plus     ``a_window_step``
+whole symbols plus the slips received
+The first window has tap 16 within one sample of the coarse peak   ``a_window_drift``
+plus whole symbols
+No output pulse and idle within ``NVU_ABORT_BOUND`` cycles after   ``a_abort_idle``
+``seq_abort``
+The CIR symbol record never underflows or overflows                ``a_record_fifo``,
+                                                                   ``a_record_room``
+=================================================================  ================================

@@ -1,0 +1,72 @@
+// ============================================================================
+// nvu_sfd_defs.vh : SFD unit widths, constants and states
+// ============================================================================
+// Included inside module bodies after nvu_params.vh, localparams only.
+
+// ----------------------------------------------------------------------------
+// Window
+// ----------------------------------------------------------------------------
+localparam integer NVU_SFD_TAPS       = 32;
+localparam integer NVU_SFD_TAP_AW     = 5;
+localparam integer NVU_SFD_CHUNK_AW   = 2;
+localparam integer NVU_SFD_PRE        = 16;
+localparam integer NVU_SFD_SEEK_LEAD  = 2;
+localparam integer NVU_SFD_ACC_LEAD   = 4;
+localparam integer NVU_SFD_IDX_W      = 16;
+
+// Symbol lengths N
+localparam integer NVU_SFD_N_W        = 9;
+localparam [8:0]   NVU_SFD_N_L4_SHORT = 9'd124;
+localparam [8:0]   NVU_SFD_N_L4_LONG  = 9'd508;
+localparam [8:0]   NVU_SFD_N_L2_SHORT = 9'd62;
+localparam [8:0]   NVU_SFD_N_L2_LONG  = 9'd254;
+
+// ----------------------------------------------------------------------------
+// Template and projection arithmetic
+// ----------------------------------------------------------------------------
+localparam integer NVU_SFD_TPL_MAX    = 64;
+localparam integer NVU_SFD_CNT_W      = 7;
+localparam integer NVU_SFD_TPL_W      = 18;
+localparam integer NVU_SFD_PROD_W     = 30;
+localparam integer NVU_SFD_SQ_W       = 24;
+localparam integer NVU_SFD_CSUM_W     = 34;
+localparam integer NVU_SFD_CSQ_W      = 27;
+localparam integer NVU_SFD_P_W        = 36;
+localparam integer NVU_SFD_WSQ_W      = 29;
+localparam integer NVU_SFD_E_W        = 41;
+localparam integer NVU_SFD_NP_W       = 43;
+localparam integer NVU_SFD_Z_W        = 52;
+localparam integer NVU_SFD_THR_W      = 49;
+localparam integer NVU_SFD_PROJ_SHIFT = 8;
+localparam integer NVU_SFD_PROJ_W     = 24;
+
+// Template update modes
+localparam integer NVU_SFD_MODE_W     = 2;
+localparam [1:0]   NVU_SFD_MODE_DIFF  = 2'd0;
+localparam [1:0]   NVU_SFD_MODE_FIRST = 2'd1;
+localparam [1:0]   NVU_SFD_MODE_ADD   = 2'd2;
+localparam [1:0]   NVU_SFD_MODE_HOLD  = 2'd3;
+
+// ----------------------------------------------------------------------------
+// SFD_CFG defaults, used where the field is zero
+// ----------------------------------------------------------------------------
+localparam [7:0]   NVU_SFD_END_DEF    = 8'd128;
+localparam [7:0]   NVU_SFD_TERN_DEF   = 8'd128;
+localparam [3:0]   NVU_SFD_ARM_DEF    = 4'd8;
+
+// ----------------------------------------------------------------------------
+// Control states
+// ----------------------------------------------------------------------------
+localparam integer NVU_SFD_ST_W       = 3;
+localparam [2:0]   NVU_SFD_ST_IDLE    = 3'd0;
+localparam [2:0]   NVU_SFD_ST_TRACK   = 3'd1;
+localparam [2:0]   NVU_SFD_ST_SFD     = 3'd2;
+localparam [2:0]   NVU_SFD_ST_COMMIT  = 3'd3;
+localparam [2:0]   NVU_SFD_ST_LOCK    = 3'd4;
+
+// ----------------------------------------------------------------------------
+// CIR symbol record
+// ----------------------------------------------------------------------------
+localparam integer NVU_SFD_REC_DEPTH  = 32;
+localparam integer NVU_SFD_REC_AW     = 5;
+localparam integer NVU_SFD_SUM_W      = 6;

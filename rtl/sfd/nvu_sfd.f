@@ -1,0 +1,9 @@
+// ============================================================================
+// nvu_sfd.f : SFD unit file list
+// ============================================================================
++incdir+rtl/include
+rtl/sfd/nvu_sfd_win.v
+rtl/sfd/nvu_sfd_proj.v
+rtl/sfd/nvu_sfd_ctrl.v
+rtl/sfd/nvu_sfd_rec.v
+rtl/sfd/nvu_sfd.v

@@ -1,0 +1,329 @@
+// ============================================================================
+// nvu_sfd.v : SFD detection and frame timing reference
+// ============================================================================
+module nvu_sfd (
+    clk,
+    rst_n,
+    seq_phase,
+    seq_abort,
+    acq_detect,
+    acq_peak_time,
+    acq_slot,
+    acq_corr_i,
+    acq_corr_q,
+    acq_corr_valid,
+    acq_corr_cyc,
+    cfo_coarse_done,
+    cfo_slip,
+    cfo_slip_dir,
+    cfo_slip_lane,
+    cfg_prf,
+    cfg_code_len,
+    cfg_sfd_len,
+    cfg_cir_peak,
+    cfg_sfd,
+    host_sfd_tbl,
+    dem_tpl_addr,
+    sfd_tpl_data,
+    sfd_acc_start,
+    sfd_acc_time,
+    sfd_acc_freeze,
+    sfd_acc_resume,
+    sfd_commit,
+    sfd_confirm,
+    sfd_cancel,
+    sfd_rmarker,
+    sfd_proj_valid,
+    sfd_proj_i,
+    sfd_proj_q,
+    sfd_proj_tpl,
+    sfd_acc_count
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "nvu_params.vh"
+  `include "nvu_acq_defs.vh"
+  `include "nvu_sfd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer LANE_BUS_W = NVU_LANES * NVU_CORR_W;
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  input wire clk;
+  input wire rst_n;
+
+  // Sequencer
+  input wire [NVU_PHASE_W-1:0] seq_phase;
+  input wire seq_abort;
+
+  // Acquisition
+  input wire acq_detect;
+  input wire [NVU_TIME_W-1:0] acq_peak_time;
+  // The slot is implied by the peak time
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NVU_ACQ_SLOT_W-1:0] acq_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [LANE_BUS_W-1:0] acq_corr_i;
+  input wire [LANE_BUS_W-1:0] acq_corr_q;
+  input wire acq_corr_valid;
+  input wire [NVU_CYC_W-1:0] acq_corr_cyc;
+
+  // Offset tracker
+  input wire cfo_coarse_done;
+  input wire cfo_slip;
+  input wire cfo_slip_dir;
+  input wire [NVU_LANE_W-1:0] cfo_slip_lane;
+
+  // Active set and table
+  input wire cfg_prf;
+  input wire cfg_code_len;
+  input wire cfg_sfd_len;
+  input wire [NVU_TAP_W-1:0] cfg_cir_peak;
+  input wire [NVU_APB_DW-1:0] cfg_sfd;
+  input wire [NVU_SFD_TBL_W-1:0] host_sfd_tbl;
+
+  // Template read port
+  input wire [NVU_SFD_TAP_AW-1:0] dem_tpl_addr;
+  output wire [2*NVU_CIR_W-1:0] sfd_tpl_data;
+
+  // CIR commands and frame timing
+  output wire sfd_acc_start;
+  output wire [NVU_SMPT_W-1:0] sfd_acc_time;
+  output wire sfd_acc_freeze;
+  output wire sfd_acc_resume;
+  output wire sfd_commit;
+  output wire sfd_confirm;
+  output wire sfd_cancel;
+  output wire [NVU_TIME_W-1:0] sfd_rmarker;
+
+  // Projection and count
+  output wire sfd_proj_valid;
+  output wire [NVU_SFD_PROJ_W-1:0] sfd_proj_i;
+  output wire [NVU_SFD_PROJ_W-1:0] sfd_proj_q;
+  output wire sfd_proj_tpl;
+  output wire [NVU_ACCCNT_W-1:0] sfd_acc_count;
+
+  // ==========================================================================
+  // Internal nets
+  // ==========================================================================
+  localparam [NVU_CYC_W-1:0] CORR_LAT = NVU_ACQ_CORR_LAT[NVU_CYC_W-1:0];
+
+  wire [NVU_CYC_W-1:0] rfe_cyc = acq_corr_cyc + CORR_LAT;
+
+  wire win_clear;
+  wire proj_clear;
+  wire seek_go;
+  wire [NVU_SMPT_W-1:0] seek_peak;
+  wire [NVU_SFD_N_W-1:0] sym_len;
+  wire sfd_long;
+  wire [NVU_SFD_TBL_W-1:0] sfd_tbl;
+  wire [7:0] thr_end;
+  wire [7:0] thr_tern;
+  wire tpl_frozen;
+  wire [NVU_SFD_IDX_W-1:0] acc_sym;
+  wire sfd_follow;
+  wire acc_live;
+  wire acc_ok;
+  wire slip_prev;
+  wire [NVU_SMPT_W-1:0] slip_prev_time;
+  wire slip_prev_dir;
+
+  wire slip_evt;
+  wire slip_dir;
+  wire hold_valid;
+  wire [NVU_SMPT_W-1:0] hold_time;
+  wire hold_dir;
+  wire [NVU_SMPT_W-1:0] next_start;
+  wire [NVU_SFD_IDX_W-1:0] next_idx;
+  wire win_gap;
+  // Observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire win_track;
+  wire win_step;
+  wire sfd_active;
+  wire rec_push;
+  wire rec_pop;
+  wire [NVU_SFD_REC_AW:0] rec_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire chunk_valid;
+  wire [NVU_SFD_CHUNK_AW-1:0] chunk_idx;
+  wire [LANE_BUS_W-1:0] chunk_i;
+  wire [LANE_BUS_W-1:0] chunk_q;
+  wire [NVU_SFD_IDX_W-1:0] chunk_sym;
+
+  wire first_evt;
+  wire dec_valid;
+  wire [NVU_SFD_IDX_W-1:0] dec_sym;
+  wire dec_tpl;
+  wire [NVU_SFD_CNT_W-1:0] dec_cnt;
+  wire dec_depart;
+  wire [NVU_PULSE_W-1:0] dec_tern;
+
+
+  // ==========================================================================
+  // Window tracker
+  // ==========================================================================
+  nvu_sfd_win u_win (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .win_clear     (win_clear),
+      .win_arm       (sfd_follow),
+      .acc_live      (acc_live),
+      .acc_time      (sfd_acc_time),
+      .acc_ok        (acc_ok),
+      .seek_go       (seek_go),
+      .seek_peak     (seek_peak),
+      .sym_len       (sym_len),
+      .acq_corr_i    (acq_corr_i),
+      .acq_corr_q    (acq_corr_q),
+      .acq_corr_valid(acq_corr_valid),
+      .acq_corr_cyc  (acq_corr_cyc),
+      .rfe_cyc       (rfe_cyc),
+      .cfo_slip      (cfo_slip),
+      .cfo_slip_dir  (cfo_slip_dir),
+      .cfo_slip_lane (cfo_slip_lane),
+      .slip_evt      (slip_evt),
+      .slip_dir      (slip_dir),
+      .slip_prev     (slip_prev),
+      .slip_prev_time(slip_prev_time),
+      .slip_prev_dir (slip_prev_dir),
+      .hold_valid    (hold_valid),
+      .hold_time     (hold_time),
+      .hold_dir      (hold_dir),
+      .next_start    (next_start),
+      .next_idx      (next_idx),
+      .win_track     (win_track),
+      .win_gap       (win_gap),
+      .win_step      (win_step),
+      .chunk_valid   (chunk_valid),
+      .chunk_idx     (chunk_idx),
+      .chunk_i       (chunk_i),
+      .chunk_q       (chunk_q),
+      .chunk_sym     (chunk_sym)
+  );
+
+  // ==========================================================================
+  // Template, projection and decision
+  // ==========================================================================
+  nvu_sfd_proj u_proj (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .proj_clear     (proj_clear),
+      .cfo_coarse_done(cfo_coarse_done),
+      .tpl_frozen     (tpl_frozen),
+      .thr_end        (thr_end),
+      .thr_tern       (thr_tern),
+      .chunk_valid    (chunk_valid),
+      .chunk_idx      (chunk_idx),
+      .chunk_i        (chunk_i),
+      .chunk_q        (chunk_q),
+      .chunk_sym      (chunk_sym),
+      .dem_tpl_addr   (dem_tpl_addr),
+      .sfd_tpl_data   (sfd_tpl_data),
+      .first_evt      (first_evt),
+      .sfd_proj_valid (sfd_proj_valid),
+      .sfd_proj_i     (sfd_proj_i),
+      .sfd_proj_q     (sfd_proj_q),
+      .sfd_proj_tpl   (sfd_proj_tpl),
+      .dec_valid      (dec_valid),
+      .dec_sym        (dec_sym),
+      .dec_tpl        (dec_tpl),
+      .dec_cnt        (dec_cnt),
+      .dec_depart     (dec_depart),
+      .dec_tern       (dec_tern)
+  );
+
+  // ==========================================================================
+  // Control
+  // ==========================================================================
+  nvu_sfd_ctrl u_ctrl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .seq_phase     (seq_phase),
+      .seq_abort     (seq_abort),
+      .acq_detect    (acq_detect),
+      .acq_peak_time (acq_peak_time),
+      .cfg_prf       (cfg_prf),
+      .cfg_code_len  (cfg_code_len),
+      .cfg_sfd_len   (cfg_sfd_len),
+      .cfg_cir_peak  (cfg_cir_peak),
+      .cfg_sfd       (cfg_sfd),
+      .host_sfd_tbl  (host_sfd_tbl),
+      .rfe_cyc       (rfe_cyc),
+      .slip_evt      (slip_evt),
+      .slip_prev     (slip_prev),
+      .slip_prev_time(slip_prev_time),
+      .slip_prev_dir (slip_prev_dir),
+      .slip_dir      (slip_dir),
+      .hold_valid    (hold_valid),
+      .hold_time     (hold_time),
+      .hold_dir      (hold_dir),
+      .next_start    (next_start),
+      .next_idx      (next_idx),
+      .win_gap       (win_gap),
+      .first_evt     (first_evt),
+      .dec_valid     (dec_valid),
+      .dec_sym       (dec_sym),
+      .dec_tpl       (dec_tpl),
+      .dec_cnt       (dec_cnt),
+      .dec_depart    (dec_depart),
+      .dec_tern      (dec_tern),
+      .win_clear     (win_clear),
+      .proj_clear    (proj_clear),
+      .seek_go       (seek_go),
+      .seek_peak     (seek_peak),
+      .sym_len       (sym_len),
+      .sfd_long      (sfd_long),
+      .sfd_tbl       (sfd_tbl),
+      .thr_end       (thr_end),
+      .thr_tern      (thr_tern),
+      .tpl_frozen    (tpl_frozen),
+      .acc_sym       (acc_sym),
+      .sfd_active    (sfd_active),
+      .sfd_follow    (sfd_follow),
+      .acc_live      (acc_live),
+      .acc_ok        (acc_ok),
+      .sfd_acc_start (sfd_acc_start),
+      .sfd_acc_time  (sfd_acc_time),
+      .sfd_acc_freeze(sfd_acc_freeze),
+      .sfd_acc_resume(sfd_acc_resume),
+      .sfd_commit    (sfd_commit),
+      .sfd_confirm   (sfd_confirm),
+      .sfd_cancel    (sfd_cancel),
+      .sfd_rmarker   (sfd_rmarker)
+  );
+
+  // ==========================================================================
+  // CIR symbol record and count
+  // ==========================================================================
+  nvu_sfd_rec u_rec (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rec_clear     (proj_clear),
+      .rec_start     (seek_go),
+      .rec_follow    (sfd_follow),
+      .rfe_cyc       (rfe_cyc),
+      .sym_len       (sym_len),
+      .sfd_long      (sfd_long),
+      .sfd_tbl       (sfd_tbl),
+      .acc_sym       (acc_sym),
+      .sfd_acc_start (sfd_acc_start),
+      .sfd_acc_time  (sfd_acc_time),
+      .sfd_acc_freeze(sfd_acc_freeze),
+      .sfd_acc_resume(sfd_acc_resume),
+      .sfd_confirm   (sfd_confirm),
+      .sfd_cancel    (sfd_cancel),
+      .slip_evt      (slip_prev),
+      .slip_dir      (slip_prev_dir),
+      .dec_valid     (dec_valid),
+      .dec_sym       (dec_sym),
+      .rec_push      (rec_push),
+      .rec_pop       (rec_pop),
+      .rec_level     (rec_level),
+      .sfd_acc_count (sfd_acc_count)
+  );
+
+endmodule

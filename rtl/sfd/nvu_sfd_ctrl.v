@@ -1,0 +1,490 @@
+// ============================================================================
+// nvu_sfd_ctrl.v : SFD control, CIR commands and frame timing
+// ============================================================================
+module nvu_sfd_ctrl (
+    clk,
+    rst_n,
+    seq_phase,
+    seq_abort,
+    acq_detect,
+    acq_peak_time,
+    cfg_prf,
+    cfg_code_len,
+    cfg_sfd_len,
+    cfg_cir_peak,
+    cfg_sfd,
+    host_sfd_tbl,
+    rfe_cyc,
+    slip_evt,
+    slip_dir,
+    slip_prev,
+    slip_prev_time,
+    slip_prev_dir,
+    hold_valid,
+    hold_time,
+    hold_dir,
+    next_start,
+    next_idx,
+    win_gap,
+    first_evt,
+    dec_valid,
+    dec_sym,
+    dec_tpl,
+    dec_cnt,
+    dec_depart,
+    dec_tern,
+    win_clear,
+    proj_clear,
+    seek_go,
+    seek_peak,
+    sym_len,
+    sfd_long,
+    sfd_tbl,
+    thr_end,
+    thr_tern,
+    tpl_frozen,
+    acc_sym,
+    sfd_active,
+    sfd_follow,
+    acc_live,
+    acc_ok,
+    sfd_acc_start,
+    sfd_acc_time,
+    sfd_acc_freeze,
+    sfd_acc_resume,
+    sfd_commit,
+    sfd_confirm,
+    sfd_cancel,
+    sfd_rmarker
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "nvu_params.vh"
+  `include "nvu_regs.vh"
+  `include "nvu_sfd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer HIST = NVU_SFD_MAX - 1;
+  localparam [NVU_CYC_W-1:0] ACC_LEAD = NVU_SFD_ACC_LEAD[NVU_CYC_W-1:0];
+  localparam [NVU_SFD_IDX_W-1:0] RM_AHEAD = 2;
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  input wire clk;
+  input wire rst_n;
+  input wire [NVU_PHASE_W-1:0] seq_phase;
+  input wire seq_abort;
+  input wire acq_detect;
+  // Peak time is at sample resolution
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NVU_TIME_W-1:0] acq_peak_time;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  input wire cfg_prf;
+  input wire cfg_code_len;
+  input wire cfg_sfd_len;
+  input wire [NVU_TAP_W-1:0] cfg_cir_peak;
+  input wire [NVU_APB_DW-1:0] cfg_sfd;
+  input wire [NVU_SFD_TBL_W-1:0] host_sfd_tbl;
+  input wire [NVU_CYC_W-1:0] rfe_cyc;
+
+  input wire slip_evt;
+  input wire slip_dir;
+  input wire slip_prev;
+  input wire [NVU_SMPT_W-1:0] slip_prev_time;
+  input wire slip_prev_dir;
+  input wire hold_valid;
+  input wire [NVU_SMPT_W-1:0] hold_time;
+  input wire hold_dir;
+  input wire [NVU_SMPT_W-1:0] next_start;
+  input wire [NVU_SFD_IDX_W-1:0] next_idx;
+  input wire win_gap;
+
+  input wire first_evt;
+  input wire dec_valid;
+  input wire [NVU_SFD_IDX_W-1:0] dec_sym;
+  input wire dec_tpl;
+  input wire [NVU_SFD_CNT_W-1:0] dec_cnt;
+  input wire dec_depart;
+  input wire [NVU_PULSE_W-1:0] dec_tern;
+
+  output wire win_clear;
+  output wire proj_clear;
+  output reg seek_go;
+  output reg [NVU_SMPT_W-1:0] seek_peak;
+  output reg [NVU_SFD_N_W-1:0] sym_len;
+  output reg sfd_long;
+  output reg [NVU_SFD_TBL_W-1:0] sfd_tbl;
+  output reg [7:0] thr_end;
+  output reg [7:0] thr_tern;
+  output reg tpl_frozen;
+  output reg [NVU_SFD_IDX_W-1:0] acc_sym;
+  output wire sfd_active;
+  output wire sfd_follow;
+  output wire acc_live;
+  output wire acc_ok;
+
+  output reg sfd_acc_start;
+  output reg [NVU_SMPT_W-1:0] sfd_acc_time;
+  output reg sfd_acc_freeze;
+  output reg sfd_acc_resume;
+  output reg sfd_commit;
+  output reg sfd_confirm;
+  output reg sfd_cancel;
+  output reg [NVU_TIME_W-1:0] sfd_rmarker;
+
+  integer k;
+
+  // Balanced population count
+  function automatic [4:0] ones16;
+    input [15:0] bits;
+    reg [15:0] pairs;
+    reg [11:0] quads;
+    reg [7:0] octs;
+    integer i;
+    begin
+      for (i = 0; i < 8; i = i + 1) pairs[2*i+:2] = {1'b0, bits[2*i]} + {1'b0, bits[2*i+1]};
+      for (i = 0; i < 4; i = i + 1) quads[3*i+:3] = {1'b0, pairs[4*i+:2]} + {1'b0, pairs[4*i+2+:2]};
+      for (i = 0; i < 2; i = i + 1) octs[4*i+:4] = {1'b0, quads[6*i+:3]} + {1'b0, quads[6*i+3+:3]};
+      ones16 = {1'b0, octs[3:0]} + {1'b0, octs[7:4]};
+    end
+  endfunction
+
+  // ==========================================================================
+  // State and exits
+  // ==========================================================================
+  reg [NVU_SFD_ST_W-1:0] st_q;
+  reg acc_open_q;
+  reg acc_started_q;
+
+  wire st_idle = (st_q == NVU_SFD_ST_IDLE);
+  wire st_track = (st_q == NVU_SFD_ST_TRACK);
+  wire st_sfd = (st_q == NVU_SFD_ST_SFD);
+  wire st_commit = (st_q == NVU_SFD_ST_COMMIT);
+  wire st_follow = st_track | st_sfd | st_commit;
+
+  wire rx_phase = (seq_phase >= NVU_PH_RX_HUNT) && (seq_phase <= NVU_PH_RX_END);
+  wire start = st_idle & acq_detect & (seq_phase == NVU_PH_RX_HUNT) & ~seq_abort;
+  wire phase_exit = ~st_idle & ~rx_phase & ~seq_abort;
+  wire gap_exit = st_follow & win_gap & ~seq_abort & rx_phase;
+  wire drop = phase_exit | gap_exit;
+
+  assign sfd_active = ~st_idle;
+  assign sfd_follow = st_follow;
+  assign acc_live   = acc_started_q;
+
+  // ==========================================================================
+  // Configuration taken at detection
+  // ==========================================================================
+  wire [7:0] end_field = cfg_sfd[NVU_SFD_END_LSB+:NVU_SFD_END_W];
+  wire [7:0] tern_field = cfg_sfd[NVU_SFD_TERN_LSB+:NVU_SFD_TERN_W];
+  wire [3:0] arm_field = cfg_sfd[NVU_SFD_ARM_LSB+:NVU_SFD_ARM_W];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NVU_APB_DW-1:0] cfg_sfd_unused = cfg_sfd;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [3:0] errs_q;
+  reg [3:0] arm_q;
+  reg [NVU_TAP_W-1:0] peak_tap_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_len    <= NVU_SFD_N_L4_SHORT;
+      sfd_long   <= 1'b0;
+      sfd_tbl    <= {NVU_SFD_TBL_W{1'b0}};
+      thr_end    <= NVU_SFD_END_DEF;
+      thr_tern   <= NVU_SFD_TERN_DEF;
+      errs_q     <= 4'd0;
+      arm_q      <= NVU_SFD_ARM_DEF;
+      peak_tap_q <= {NVU_TAP_W{1'b0}};
+    end else if (start) begin
+      case ({
+        cfg_prf, cfg_code_len
+      })
+        2'b00:   sym_len <= NVU_SFD_N_L4_SHORT;
+        2'b01:   sym_len <= NVU_SFD_N_L4_LONG;
+        2'b10:   sym_len <= NVU_SFD_N_L2_SHORT;
+        default: sym_len <= NVU_SFD_N_L2_LONG;
+      endcase
+      sfd_long   <= cfg_sfd_len;
+      sfd_tbl    <= host_sfd_tbl;
+      thr_end    <= (end_field == 8'd0) ? NVU_SFD_END_DEF : end_field;
+      thr_tern   <= (tern_field == 8'd0) ? NVU_SFD_TERN_DEF : tern_field;
+      errs_q     <= cfg_sfd[NVU_SFD_ERRS_LSB+:NVU_SFD_ERRS_W];
+      arm_q      <= (arm_field == 4'd0) ? NVU_SFD_ARM_DEF : arm_field;
+      peak_tap_q <= cfg_cir_peak;
+    end
+  end
+
+  // The search starts one cycle late so that it sees the new symbol length
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seek_go   <= 1'b0;
+      seek_peak <= {NVU_SMPT_W{1'b0}};
+    end else begin
+      seek_go <= start;
+      if (start) seek_peak <= acq_peak_time[NVU_TIME_W-1:NVU_SUB_W];
+    end
+  end
+
+  // ==========================================================================
+  // SFD table views
+  // ==========================================================================
+  // Element j normalized (2'b10 acts as zero), the expected decision at
+  // history position i when symbol S-2 is the newest, and the first element
+  // that is not +1.
+  reg [NVU_PULSE_W-1:0] elem[0:NVU_SFD_MAX-1];
+  reg [NVU_PULSE_W-1:0] expect_pos[0:HIST-1];
+  reg [HIST-1:0] expect_mask;
+  reg [3:0] first_neg;
+  reg first_found;
+  wire [3:0] commit_j = sfd_long ? 4'd14 : 4'd6;
+  wire [NVU_PULSE_W-1:0] last_elem = sfd_long ? elem[15] : elem[7];
+
+  always @(*) begin
+    for (k = 0; k < NVU_SFD_MAX; k = k + 1) begin
+      elem[k] = (sfd_tbl[2*k+:2] == 2'b10) ? NVU_TERN_ZERO : sfd_tbl[2*k+:2];
+    end
+    for (k = 0; k < HIST; k = k + 1) begin
+      expect_mask[k] = (k <= commit_j);
+      expect_pos[k]  = elem[commit_j-k[3:0]];
+    end
+    first_neg   = 4'd0;
+    first_found = 1'b0;
+    for (k = HIST - 1; k >= 0; k = k - 1) begin
+      if ((k <= commit_j) && (elem[k] != NVU_TERN_POS)) begin
+        first_neg   = k[3:0];
+        first_found = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Symbol decisions
+  // ==========================================================================
+  reg [NVU_PULSE_W*HIST-1:0] hist_q;
+  reg [3:0] j_q;
+  reg [NVU_SFD_IDX_W-1:0] commit_sym_q;
+
+  wire [NVU_PULSE_W*HIST-1:0] hist_next = {hist_q[NVU_PULSE_W*(HIST-1)-1:0], dec_tern};
+
+  // The oldest entry only feeds the shift
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NVU_PULSE_W-1:0] hist_oldest = hist_q[NVU_PULSE_W*HIST-1-:NVU_PULSE_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [NVU_SFD_MAX-1:0] miss;
+  wire [4:0] mismatches = ones16(miss);
+
+  always @(*) begin
+    miss = {NVU_SFD_MAX{1'b0}};
+    for (k = 0; k < HIST; k = k + 1) begin
+      miss[k] = expect_mask[k] && (hist_next[NVU_PULSE_W*k+:NVU_PULSE_W] != expect_pos[k]);
+    end
+  end
+
+  wire armed = dec_tpl & (dec_cnt >= {3'd0, arm_q}) & acc_started_q & ~tpl_frozen;
+  wire depart_evt = dec_valid & st_track & armed & dec_depart & first_found;
+  wire in_sfd = dec_valid & (st_sfd | depart_evt);
+  wire [3:0] j_cur = depart_evt ? first_neg : j_q;
+  wire commit_test = in_sfd & (j_cur == commit_j);
+  wire commit_pass = commit_test & (mismatches <= {1'b0, errs_q});
+  wire commit_fail = commit_test & ~commit_pass;
+  wire verdict = dec_valid & st_commit;
+  wire verdict_ok = verdict & (dec_tern == last_elem);
+
+  // ==========================================================================
+  // CIR start search
+  // ==========================================================================
+  reg srch_q;
+  reg [NVU_SMPT_W-1:0] acc_cand_q;
+  reg [NVU_SFD_IDX_W-1:0] acc_idx_q;
+  reg signed [2:0] srch_adj_q;
+
+  wire [NVU_SMPT_W-1:0] sym_len_ext = {{(NVU_SMPT_W - NVU_SFD_N_W) {1'b0}}, sym_len};
+  wire [NVU_SMPT_W-1:0] peak_tap_ext = {{(NVU_SMPT_W - NVU_TAP_W) {1'b0}}, peak_tap_q};
+  wire [NVU_CYC_W-1:0] acc_lead = acc_cand_q[NVU_SMPT_W-1:NVU_LANE_W] - rfe_cyc;
+  assign acc_ok = srch_q & ~acc_lead[NVU_CYC_W-1] & (acc_lead >= ACC_LEAD);
+  wire signed [2:0] slip_step = ~slip_evt ? 3'sd0 : (slip_dir == NVU_SLIP_SKIP) ? -3'sd1 : 3'sd1;
+  wire signed [2:0] hold_step = ~hold_valid ? 3'sd0 : (hold_dir == NVU_SLIP_SKIP) ? -3'sd1 : 3'sd1;
+  wire [NVU_SMPT_W-1:0] srch_adj_ext = {{(NVU_SMPT_W - 3) {srch_adj_q[2]}}, srch_adj_q};
+  wire srch_go = first_evt & st_follow & ~acc_started_q & ~srch_q & ~drop & ~seq_abort;
+
+  // ==========================================================================
+  // RMARKER
+  // ==========================================================================
+  reg c4_q;
+  reg c5_q;
+  reg [NVU_SMPT_W-1:0] rm_base_q;
+  reg pend_v_q;
+  reg [NVU_SMPT_W-1:0] pend_t_q;
+  reg pend_d_q;
+
+  wire [NVU_SFD_IDX_W-1:0] rm_ahead = commit_sym_q + RM_AHEAD - next_idx;
+  wire [NVU_SMPT_W-1:0] rm_base = next_start + NVU_SFD_PRE + ((rm_ahead == 1) ? sym_len_ext : {NVU_SMPT_W{1'b0}});
+
+  // A slip moves the RMARKER when it lies at or before it
+  function automatic signed [2:0] slip_move;
+    input valid;
+    input [NVU_SMPT_W-1:0] time_at;
+    input dir;
+    input [NVU_SMPT_W-1:0] marker;
+    reg [NVU_SMPT_W-1:0] lead;
+    begin
+      lead = marker - time_at;
+      if (!valid || lead[NVU_SMPT_W-1]) slip_move = 3'sd0;
+      else if (dir == NVU_SLIP_SKIP) slip_move = -3'sd1;
+      else slip_move = 3'sd1;
+    end
+  endfunction
+
+  wire signed [2:0] rm_adj = slip_move(
+      pend_v_q, pend_t_q, pend_d_q, rm_base_q
+  ) + slip_move(
+      slip_prev, slip_prev_time, slip_prev_dir, rm_base_q
+  );
+  wire [NVU_SMPT_W-1:0] rm_adj_ext = {{(NVU_SMPT_W - 3) {rm_adj[2]}}, rm_adj};
+  wire signed [2:0] rm_track = slip_move(
+      slip_prev, slip_prev_time, slip_prev_dir, sfd_rmarker[NVU_TIME_W-1:NVU_SUB_W]
+  );
+  wire [NVU_SMPT_W-1:0] rm_track_ext = {{(NVU_SMPT_W - 3) {rm_track[2]}}, rm_track};
+
+  // ==========================================================================
+  // Sequencing
+  // ==========================================================================
+  assign win_clear  = drop | seq_abort | verdict | start;
+  assign proj_clear = start | drop | seq_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_q           <= NVU_SFD_ST_IDLE;
+      acc_open_q     <= 1'b0;
+      acc_started_q  <= 1'b0;
+      tpl_frozen     <= 1'b0;
+      j_q            <= 4'd0;
+      hist_q         <= {(NVU_PULSE_W * HIST) {1'b0}};
+      commit_sym_q   <= {NVU_SFD_IDX_W{1'b0}};
+      srch_q         <= 1'b0;
+      acc_cand_q     <= {NVU_SMPT_W{1'b0}};
+      acc_idx_q      <= {NVU_SFD_IDX_W{1'b0}};
+      srch_adj_q     <= 3'sd0;
+      acc_sym        <= {NVU_SFD_IDX_W{1'b0}};
+      c4_q           <= 1'b0;
+      c5_q           <= 1'b0;
+      rm_base_q      <= {NVU_SMPT_W{1'b0}};
+      pend_v_q       <= 1'b0;
+      pend_t_q       <= {NVU_SMPT_W{1'b0}};
+      pend_d_q       <= 1'b0;
+      sfd_acc_start  <= 1'b0;
+      sfd_acc_time   <= {NVU_SMPT_W{1'b0}};
+      sfd_acc_freeze <= 1'b0;
+      sfd_acc_resume <= 1'b0;
+      sfd_commit     <= 1'b0;
+      sfd_confirm    <= 1'b0;
+      sfd_cancel     <= 1'b0;
+      sfd_rmarker    <= {NVU_TIME_W{1'b0}};
+    end else begin
+      sfd_acc_start  <= 1'b0;
+      sfd_acc_freeze <= 1'b0;
+      sfd_acc_resume <= 1'b0;
+      sfd_commit     <= 1'b0;
+      sfd_confirm    <= 1'b0;
+      sfd_cancel     <= 1'b0;
+      c4_q           <= 1'b0;
+      c5_q           <= 1'b0;
+
+      if (seq_abort) begin
+        st_q          <= NVU_SFD_ST_IDLE;
+        acc_open_q    <= 1'b0;
+        acc_started_q <= 1'b0;
+        tpl_frozen    <= 1'b0;
+        srch_q        <= 1'b0;
+      end else if (start) begin
+        st_q          <= NVU_SFD_ST_TRACK;
+        acc_open_q    <= 1'b0;
+        acc_started_q <= 1'b0;
+        tpl_frozen    <= 1'b0;
+        srch_q        <= 1'b0;
+        j_q           <= 4'd0;
+        hist_q        <= {(NVU_PULSE_W * HIST) {1'b0}};
+      end else if (drop) begin
+        st_q          <= NVU_SFD_ST_IDLE;
+        sfd_cancel    <= acc_open_q;
+        acc_open_q    <= 1'b0;
+        acc_started_q <= 1'b0;
+        tpl_frozen    <= 1'b0;
+        srch_q        <= 1'b0;
+      end else begin
+        // Decision history
+        if (dec_valid && st_follow) hist_q <= hist_next;
+
+        // Preamble end and SFD symbols
+        if (depart_evt && !commit_fail) begin
+          sfd_acc_freeze <= 1'b1;
+          tpl_frozen     <= 1'b1;
+        end
+        if (commit_pass) begin
+          st_q         <= NVU_SFD_ST_COMMIT;
+          commit_sym_q <= dec_sym;
+          c4_q         <= 1'b1;
+        end else if (commit_fail) begin
+          st_q           <= NVU_SFD_ST_TRACK;
+          sfd_acc_resume <= ~depart_evt;
+          tpl_frozen     <= 1'b0;
+        end else if (in_sfd) begin
+          st_q <= NVU_SFD_ST_SFD;
+          j_q  <= j_cur + 1'b1;
+        end
+
+        // Verdict on the last symbol
+        if (verdict_ok) begin
+          st_q        <= NVU_SFD_ST_LOCK;
+          sfd_confirm <= 1'b1;
+          acc_open_q  <= 1'b0;
+        end else if (verdict) begin
+          st_q          <= NVU_SFD_ST_IDLE;
+          sfd_cancel    <= 1'b1;
+          acc_open_q    <= 1'b0;
+          acc_started_q <= 1'b0;
+          tpl_frozen    <= 1'b0;
+        end
+
+        // CIR start search
+        if (srch_go) begin
+          srch_q     <= 1'b1;
+          acc_cand_q <= next_start + NVU_SFD_PRE - peak_tap_ext;
+          acc_idx_q  <= next_idx;
+          srch_adj_q <= hold_step + slip_step;
+        end else if (acc_ok) begin
+          srch_q        <= 1'b0;
+          acc_started_q <= 1'b1;
+          acc_open_q    <= 1'b1;
+          acc_sym       <= acc_idx_q;
+          sfd_acc_start <= 1'b1;
+          sfd_acc_time  <= acc_cand_q + srch_adj_ext;
+        end else if (srch_q) begin
+          acc_cand_q <= acc_cand_q + sym_len_ext;
+          acc_idx_q  <= acc_idx_q + 1'b1;
+          srch_adj_q <= srch_adj_q + slip_step;
+        end
+
+        // RMARKER, base then slips
+        if (c4_q) begin
+          c5_q      <= 1'b1;
+          rm_base_q <= rm_base;
+          pend_v_q  <= hold_valid;
+          pend_t_q  <= hold_time;
+          pend_d_q  <= hold_dir;
+        end
+        if (c5_q) begin
+          sfd_commit  <= 1'b1;
+          sfd_rmarker <= {rm_base_q + rm_adj_ext, {NVU_SUB_W{1'b0}}};
+        end else if (st_commit && !c4_q) begin
+          // In the c4 cycle the registered slip is already in the held copy
+          sfd_rmarker <= {sfd_rmarker[NVU_TIME_W-1:NVU_SUB_W] + rm_track_ext, {NVU_SUB_W{1'b0}}};
+        end
+      end
+    end
+  end
+
+endmodule
