@@ -465,6 +465,10 @@ Signal                      Width                       Destination   Meaning
 ``cir_skip_count``          ACCCNT_W                    host          Symbols skipped while frozen
 ``cir_sat``                 1                           host          Sticky saturation
 ``cir_pub_valid``           1                           host          A CIR is published
+``cir_pub``                 1                           host          Pulse after each publish (CIR_PUB event)
+``cir_slip_defer``          1                           host          A slip was deferred or dropped
+``host_cir_rd``             1                           cir           CIR window read request, one outstanding
+``host_cir_addr``           TAP_W                       cir           CIR window tap, answered after 3 cycles
 ``cir_host_rdata``          2 x CIR_W                   host          CIR window read data
 ``cir_host_ready``          1                           host          CIR window read done
 ``sfd_acc_start``           1                           cir, cfo      Start accumulation
@@ -479,7 +483,10 @@ Signal                      Width                       Destination   Meaning
                                                         sts
 ``sfd_proj_valid``          1                           cfo           Per-symbol projection valid
 ``sfd_proj_i``, ``_q``      24                          cfo           Projection onto the template
-``sfd_tpl_addr``/``data``   5 / 2 x CIR_W               dem           Template read port
+``dem_tpl_addr``            5                           sfd           Template read address
+``sfd_tpl_data``            2 x CIR_W                   dem           Template tap, one cycle later
+``sfd_proj_tpl``            1                           cfo           Projection taken against the template
+``sfd_acc_count``           ACCCNT_W                    fp            Accumulated symbols, SFD polarities applied
 ``cfo_nco_word``            NCO_W                       rfe x2        NCO frequency word
 ``cfo_nco_load``            1                           rfe x2        Load the word, both chains together
 ``cfo_slip``                1                           cir, sts,     Slip command

@@ -155,7 +155,7 @@ def main():
             failed += 1
             state = f"FAIL ({reason})"
         print(f"{test['name']:40s} {seconds:7.1f} s  {state}")
-    stale = sorted(set(known) - {test["name"] for test in tests})
+    stale = [] if args.only or args.list else sorted(set(known) - {test["name"] for test in tests})
     for name in stale:
         print(f"{name:40s} listed in known_issues.list but not in any test list")
     print(f"{known_failed} known issues failed as listed")

@@ -259,7 +259,7 @@ module nvu_top (
   wire [                 NVU_CHAINS-1:0] cir_sat;
   // Chain 1 repeats chain 0 for these
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                 NVU_CHAINS-1:0] cir_pub = {NVU_CHAINS{1'b0}};
+  wire [                 NVU_CHAINS-1:0] cir_pub;
   wire [                 NVU_CHAINS-1:0] cir_pub_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [                 NVU_CHAINS-1:0] cir_slip_defer;
@@ -594,6 +594,7 @@ module nvu_top (
           .cir_skip_count(cir_skip_count[chain*NVU_ACCCNT_W+:NVU_ACCCNT_W]),
           .cir_sat       (cir_sat[chain]),
           .cir_pub_valid (cir_pub_valid[chain]),
+          .cir_pub       (cir_pub[chain]),
           .cir_slip_defer(cir_slip_defer[chain])
       );
 

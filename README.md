@@ -1,0 +1,83 @@
+# NVU-1 ranging baseband
+
+NVU-1 is a two-chain impulse-radio UWB ranging baseband in Verilog-2005 for IHP SG13G2. It runs on
+one 62.4 MHz clock and takes eight complex samples per cycle on every sample path. The host sees it
+through an APB4 slave, one interrupt line and a C register header (`sw/nvu_regs.h`).
+
+```
+             APB4, irq
+                 |
+            +----------+   cfg, commands    +-----------+   pulses    +----------+
+            | nvu_host |------------------->|  nvu_seq  |------------>|  nvu_tx  |--> tx_pulse[15:0]
+            +----------+<-------------------+-----------+             +----------+
+                 ^        events, times           ^  ^
+                 | CIR window, results            |  | detect, SFD, first path
+  adc chain 0 -->+------------+   +-----------+   |  |
+                 |  nvu_rfe   |-->|  nvu_acq  |---+  |
+  adc chain 1 -->| (x2) AGC,  |   +-----------+      |
+                 | DC, NCO    |         | correlator |
+                 +------------+   +-----------+      |
+                      |           |  nvu_sfd  |------+
+                      |           +-----------+      |
+                      |  commands      |             |
+                      v                v             |
+                 +------------+   +-----------+      |
+                 |  nvu_cir   |-->|  nvu_fp   |------+
+                 |    (x2)    |   +-----------+
+                 +------------+
+```
+
+## Features
+
+The table lists the block's features and their state in this release. Only the rows marked as
+built are in the RTL.
+
+| Feature | State |
+|---|---|
+| 40-bit system time, delayed TX and RX, preamble, SFD and frame timeouts, abort, auto re-arm | built |
+| APB4 register file with shadow, committed and active sets, numbered result set, results hold | built |
+| Preamble and SFD transmission, both PRFs, both code lengths, 32 to 4,096 symbols, SFD 8 or 16 | built |
+| DC removal, AGC, 24-bit NCO and 8-lane rotator per chain | built |
+| 8-lane matched correlator, noncoherent combining, CFAR detection and coarse timing | built |
+| CIR accumulation with slips in eight two-port banks, despreading, double-buffered result RAM | built |
+| Tracking window, template, preamble-end and SFD detection, frame timing | built |
+| First path at tap resolution with noise floor and quality figures | built |
+| STS keystream and STS CIR (`nvu_sts`) | not built |
+| Carrier and clock offset tracking (`nvu_cfo`) | not built |
+| PHR and payload coding and demodulation (`nvu_dem`) | not built |
+| First path interpolation to 1/128 sample, PDoA, STS agreement check | not built |
+
+## Repository
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL by unit, `nvu_top.f` (simulation build) and `nvu_top_ihp.f` (IHP SG13G2 build) |
+| `rtl/lib/` | RAM and reset-synchronizer wrappers, behavioral (`sim/`) and IHP macro mapping (`ihp/`) |
+| `dv/` | testbenches, bound checkers, formal proofs, the NumPy reference model, test lists |
+| `doc/` | specifications in reStructuredText, starting with `interface.rst` |
+| `syn/` | elaboration script and OpenROAD flow set-up |
+| `sw/` | register header and its generator |
+
+## Running
+
+The test command is `make ci`. It runs the checks below and ends with a `N passed, N failed` line.
+`bash .ci/run` installs the Python packages and runs it.
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds, register header check |
+| `make test` | every test in `dv/tests/*.list` with assertions on and random initial state |
+| `make elab` | Yosys `read_slang` of the whole design, latch, loop and driver checks |
+| `make formal` | SymbiYosys proofs in `dv/formal/` |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests |
+
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Python 3.11 with
+numpy, scipy, cryptography, galois and reedsolo.
+
+## Measured results
+
+Results are filled in from the runs named with them.
+
+## Known issues
+
+Known issues are listed in `dv/tests/known_issues.list` (failing tests) and below.
