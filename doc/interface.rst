@@ -321,6 +321,8 @@ STATS_VALID   the operation ends                      ACC_COUNT, CFO_PPM, CFO_NC
 
 ATTACK is set with FP_VALID or STS_VALID when the disagreement is reported. FAILED is also set when
 the operation ends in failure. The set number, FRAME_CNT and DROP_CNT wrap around.
+The statistics and STATS_VALID are taken four cycles after the operation ends, so that the
+clip counts include the port cycles still inside the front end.
 
 While RESULTS_HOLD is set, no new set opens, and an operation that would open one leaves every result
 register and the published CIR unchanged, increments DROP_CNT and raises the DROPPED event. The

@@ -266,7 +266,9 @@ class nvu_tb_env;
     // model update and read check
     if (in_tx_buf(addr)) begin
       if (write && !model_busy) txbuf_model[addr[9:2]] = wdata;
-      if (!write && txbuf_model.exists(addr[9:2]))
+      if (!write && model_busy)
+        check_eq($sformatf("TX buffer word %0d while busy", addr[9:2]), 0, rdata);
+      else if (!write && txbuf_model.exists(addr[9:2]))
         check_eq($sformatf("TX buffer word %0d", addr[9:2]), txbuf_model[addr[9:2]], rdata);
       return;
     end
@@ -1638,10 +1640,7 @@ class nvu_tb_env;
     expected_err[NVU_ERR_BUSY_TXBUF] = 1;
     rd(NVU_REG_ERR, value);
     check_eq({what, ": ERR after a TX buffer write"}, expected_err, value);
-    for (int w = 0; w < 256; w += 5) begin
-      rd(NVU_WIN_TX_BUF + 16'(4 * w), value);
-      check_eq({what, ": TX buffer read while busy returns zero"}, 0, value);
-    end
+    for (int w = 0; w < 256; w += 5) rd_check(NVU_WIN_TX_BUF + 16'(4 * w));
     rd(NVU_REG_IRQ_PEND, value);
     check_eq({what, ": BUSY_WR event"}, 1, value[NVU_EVT_BUSY_WR]);
 

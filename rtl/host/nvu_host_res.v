@@ -142,10 +142,25 @@ module nvu_host_res (
   wire owner = open_taken | owner_q;
 
   assign host_pub_en = owner;
-  wire take_ts = owner & seq_ts_valid;
-  wire take_fp = owner & fp_done;
-  wire take_sts = owner & fp_sts_valid;
-  wire take_stats = owner & seq_frame_end;
+  wire                         take_ts = owner & seq_ts_valid;
+  wire                         take_fp = owner & fp_done;
+  wire                         take_sts = owner & fp_sts_valid;
+  wire                         take_stats = owner & seq_frame_end;
+
+  // The statistics are taken NVU_HOST_STAT_DLY cycles after the end, so that the clip counts
+  // include the last port cycles still inside the front end. A new set cancels older takes.
+  reg  [NVU_HOST_STAT_DLY-1:0] stats_dly_q;
+  wire                         take_stats_late = stats_dly_q[NVU_HOST_STAT_DLY-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stats_dly_q <= {NVU_HOST_STAT_DLY{1'b0}};
+    end else begin
+      stats_dly_q <= {
+        stats_dly_q[NVU_HOST_STAT_DLY-2:0] & {(NVU_HOST_STAT_DLY - 1) {~open_taken}}, take_stats
+      };
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -188,14 +203,14 @@ module nvu_host_res (
         res_is_tx_q       <= seq_res_is_tx;
         res_ts_valid_q    <= seq_res_is_tx | take_ts;
         res_fp_valid_q    <= take_fp;
-        res_stats_valid_q <= take_stats;
+        res_stats_valid_q <= 1'b0;
         res_sts_valid_q   <= take_sts;
         res_attack_q      <= (take_fp | take_sts) & fp_attack;
         res_failed_q      <= seq_res_failed;
       end else begin
         res_ts_valid_q    <= res_ts_valid_q | take_ts;
         res_fp_valid_q    <= res_fp_valid_q | take_fp;
-        res_stats_valid_q <= res_stats_valid_q | take_stats;
+        res_stats_valid_q <= res_stats_valid_q | take_stats_late;
         res_sts_valid_q   <= res_sts_valid_q | take_sts;
         res_attack_q      <= res_attack_q | ((take_fp | take_sts) & fp_attack);
         res_failed_q      <= res_failed_q | (take_stats & seq_res_failed);
@@ -321,7 +336,7 @@ module nvu_host_res (
       rx_rate_q    <= 1'b0;
       rx_phr_q     <= 1'b0;
       acq_noise_q  <= {NVU_HOST_AMP_W{1'b0}};
-    end else if (take_stats) begin
+    end else if (take_stats_late & ~open_taken) begin
       acc_count_q  <= cir_acc_count;
       skip_count_q <= cir_skip_count;
       cfo_ppm_q    <= cfo_ppm;
