@@ -43,21 +43,35 @@ OPERATORS = [
 ]
 CONTROL = re.compile(r"\bif\b|\bcase\b|==|!=|&&|\|\||\bstate|_state|phase|_busy|_done|_start|_valid")
 SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|wire|reg|integer|module|endmodule)")
+# Reset conditions and reset values are left out. Inverting a reset breaks every test at once,
+# and a wrong reset value of a flop that is written before use has no visible effect.
+RESET = re.compile(r"\brst_n\b")
+RESET_END = re.compile(r"\bend\s+else\b")
 
 
 def units_files(unit):
-    folder = os.path.join(ROOT, "rtl", unit)
-    return sorted(os.path.join("rtl", unit, name) for name in os.listdir(folder)
-                  if name.endswith(".v"))
+    """The unit's committed RTL files, so that a draw never takes a line of work in progress."""
+    listed = subprocess.run(["git", "ls-files", f"rtl/{unit}/*.v"], cwd=ROOT, capture_output=True,
+                            text=True, check=True).stdout.split()
+    return sorted(listed)
 
 
 def candidates(unit):
     rows = []
     for path in units_files(unit):
         with open(os.path.join(ROOT, path)) as handle:
+            in_reset = False
             for number, text in enumerate(handle, 1):
                 code = text.split("//", 1)[0]
-                if SKIP.match(code) or "<=" not in code and "assign" not in code and "if" not in code:
+                if RESET.search(code):
+                    in_reset = True
+                    continue
+                if in_reset:
+                    in_reset = not RESET_END.search(code)
+                    continue
+                if SKIP.match(code):
+                    continue
+                if "<=" not in code and "assign" not in code and "if" not in code:
                     continue
                 usable = [op for op in OPERATORS if re.search(op[1], code.replace("<=", "\0", 1))]
                 if usable:
@@ -124,7 +138,11 @@ def run_mutant(row, build, jobs):
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "line gone"
+        # A line that moved is found by its text when that text is unique in the file
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line gone"
+        index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
