@@ -113,7 +113,8 @@ def main():
 
     lists = args.list or sorted(
         os.path.join(ROOT, "dv", "tests", name)
-        for name in os.listdir(os.path.join(ROOT, "dv", "tests")) if name.endswith(".list"))
+        for name in os.listdir(os.path.join(ROOT, "dv", "tests"))
+        if name.endswith(".list") and name != "known_issues.list")
     tests = [test for test in read_lists(lists) if re.search(args.only, test["name"])]
     known = read_known(os.path.join(ROOT, "dv", "tests", "known_issues.list"))
     os.makedirs(args.build, exist_ok=True)
