@@ -185,3 +185,159 @@ compared sample by sample, so a frame whose RMARKER is off by one sample fails t
 Receive phases after RX_HUNT need a detected preamble, and REARM and ABORT last only a few
 cycles, so abort in those phases is not tested here. The sequencer formal cover reaches abort
 from REARM and ABORT.
+
+7 End-to-End Ranging
+====================
+
+7.1 Bench
+---------
+
+The bench ``nvu_tb_e2e`` holds two instances of ``nvu_top``, the anchor and the tag, on one clock.
+Each device has its own reset, released a random number of cycles apart, so the two system times
+differ. Each device is driven by its own firmware model ``nvu_peer_model``, which contains an
+``nvu_apb_host`` and, for two-way ranging, the responder sequence. The pulse port of each device
+feeds one ``nvu_channel_model``, whose output passes through one ``nvu_adc_model`` into the ADC
+ports of the other device. Both directions use the same paths, so the channel is reciprocal. The
+tests draw a fractional delay of 2 to 32 samples, optional later paths up to 16 samples behind the
+first, a random phase per path and per antenna, Gaussian noise of 2 LSB, and random antenna delays.
+AGC is off and the gain word stays at its reset value, so the ADC has unit gain. Every bound
+checker of ``dv/checkers`` is compiled in, and ``rst_n`` falls 1 ns after time zero so that every
+asynchronous reset sees an edge.
+
+The bench finds every time base from the ports. The system time of a device is zero in the cycle
+that starts at the second rising edge after its ``rst_n`` rises, and a SYS_TIME_LO read of each
+device checks this in every test. A sample on the pulse port and a sample at the ADC port are
+placed in the channel model's sample count by the cycle in which they are on the port, so the true
+arrival of any pulse-port time is known in the time base of the receiving device.
+
+7.2 Expected values
+-------------------
+
+The reference model is ``dv/model/nvu_model/ranging.py``. The bench computes the float
+expectations in the same way and checks them during the run, and the post-check ``check_e2e``
+repeats them from the trace ``e2e_trace.txt`` and adds the bit-exact comparisons. The rules are
+listed below.
+
+========================  ========================================================================
+Quantity                  Expected value and tolerance
+========================  ========================================================================
+TX_TS                     DX_TIME + ANT_DLY.TX modulo 2^40, exact
+First pulse, pulse count  First nonzero code element of the first preamble symbol, DX_TIME - 128
+                          (PSR + S) N ahead of the RMARKER, exact
+RX_TS, formula            RMARKER + FP_INDEX - 128 PEAK_TAP + ANT_DLY.RX modulo 2^40, exact, with
+                          zero drift residuals because the offset tracker is not built
+RX_TS, truth              True first-path arrival at the ADC port in the receiver's time base
+                          plus ANT_DLY.RX, within 128 units (one sample)
+RMARKER                   Coarse peak time of the strongest path (bit-exact acquisition model on
+                          the dumped ADC samples) plus the whole symbols to the true RMARKER,
+                          exact, and within [-(L + 1), +1] samples of the true arrival
+DETECT                    The first interrupt after the start rises one to three cycles after the
+                          bit-exact ``acq_detect`` cycle
+First-path results        FP_INDEX, FP_AMP, PEAK_AMP and NOISE from the leading-edge search of
+                          the NVU-1 First-Path Unit Specification on the published CIR read over
+                          APB, exact
+CIR                       Normalized correlation with the noise-free despread channel at least
+                          0.9 over the search window, peak within one tap of the strongest path
+Round trip                (t4 - t1) - (t3 - t2) equals the sum of the two true one-way delays
+                          plus both RX antenna delays less both TX antenna delays, within 256 units
+========================  ========================================================================
+
+At tap resolution the leading-edge search with the peak fraction of 0.25 reports the first tap
+whose pulse sample exceeds a quarter of the peak, which lies between 0.9 sample before and
+0.5 sample after the true first path for a single path. The one-sample tolerance covers this and
+the magnitude approximation. A multipath test keeps the first path at most 6 dB below the
+strongest, so the search must find it.
+
+7.3 Tests
+---------
+
+The tests of ``dv/tests/e2e.list`` are listed below. All run frames without STS and payload.
+
+=======================  ==============================================================================
+Test                     Checks
+=======================  ==============================================================================
+e2e_frame_*              One delayed frame from the anchor to the tag. TX side, RX_TS against the
+                         truth and the formula, RMARKER, CIR readback, bit-exact RMARKER and first path
+e2e_multipath_*          As e2e_frame with three or four paths, the first 3 or 6 dB below the strongest
+e2e_offset_n124          As e2e_frame with +20 ppm in the channel and the true offset in NCO_INIT
+e2e_mode_*               Every PRF and code length, SFD of 8 and 16, PSR 32, 64, 1,024 and 4,096
+e2e_twr_*                Poll from the anchor, reply from the tag's responder firmware after a
+                         programmed delay, round trip from the four timestamps, reply TX_TS exact
+e2e_sfdto_edge_n124      The same noise-free frame three times on the same relative schedule: the
+                         detection-to-SFD distance D is measured on ``irq``, then SFDTO = D must
+                         receive the frame with the same timestamp and SFDTO = D - 1 must fail it
+e2e_sfd_fail_*           TX SFD table differs from the receiver's in the last element: SFD_FAIL, a
+                         failed set without timestamps, no CIR published, re-arm, then a good frame
+                         received without a new start
+e2e_rearm_n124           AUTO_REARM through PTO, SFDTO (a TX table of all +1) and SFD_FAIL, then a
+                         good frame; result sets opened equal operations ended
+e2e_back2back_n124       Three frames one gap apart with delays 3.37 samples apart, the receiver
+                         re-armed at once and the published CIR read during the next frame
+e2e_cir_hold_n124        Frame 2 under RESULTS_HOLD while the host reads the CIR window: every read,
+                         the results and the CIR stay those of frame 1, DROP_CNT and DROPPED; a
+                         third frame after the release publishes normally
+e2e_cir_live_n124        The same without hold: every read is a tap of frame 1 or frame 2 and the
+                         window switches once, frame 2 publishes
+e2e_reset_mid_n124       Tag reset after detection: ports quiet in reset, a read held through reset,
+                         reset values, a second reset with a SYS_TIME_LO read set up in the first
+                         cycle after it (zero, no wait state), then a good frame
+=======================  ==============================================================================
+
+7.4 Top-level checker
+---------------------
+
+``dv/checkers/nvu_top_chk.sv`` is bound to ``nvu_top`` and uses its ports only. It follows the
+configuration and the result reads on the APB port and asserts the rules below.
+
+=====================  =============================================================================
+Assertion              Rule
+=====================  =============================================================================
+a_sys_time             A SYS_TIME_LO read returns the time of its setup cycle
+a_tx_ts                TX_TS less ANT_DLY.TX is the RMARKER of a sent frame: its first preamble
+                       sample, 128 (PSR + S) N earlier, is in the ``afe_tx_en`` rise cycle, and the
+                       frame ends at or after the sample before the RMARKER
+a_rmarker_window       A read RMARKER lies in a cycle in which ``afe_rx_en`` was high
+a_rx_ts_window         RX_TS less ANT_DLY.RX lies in [RMARKER - 128 PEAK_TAP, RMARKER + 128 (514 -
+                       PEAK_TAP)]
+a_pulse_enable         No pulse while ``afe_tx_en`` is low
+a_no_reserved_code     No lane carries 2'b10
+a_tx_rx_exclusive      ``afe_tx_en`` and ``afe_rx_en`` are never high together
+a_quiet_in_reset       ``pready``, ``irq``, both enables and the pulse port are low in reset
+=====================  =============================================================================
+
+7.5 Limits
+----------
+
+The 40-bit system time wraps after 2^30 cycles and cannot be set from the host, so a wrap in a
+frame is not reachable in these tests. Offsets other than zero are run only with the true offset
+in NCO_INIT, because the offset tracker, the STS unit and the demodulator are not built. RX_TS is
+therefore checked at tap resolution, and the accuracy targets (40 ps RMS, 20 ps bias over 400
+frames) are not measured here.
+
+7.6 Results
+-----------
+
+The list was run with ``python3 dv/run_tests.py --list dv/tests/e2e.list --jobs 2`` on the top
+level that includes ``nvu_sfd``. The outcome is given below. The bench takes about five minutes to
+build, and the 23 tests take about 130 seconds on one core.
+
+=====================  ======  ============================================================
+Tests                  Result  Measured
+=====================  ======  ============================================================
+e2e_frame_*            pass    RX_TS error against the true first path between -91 and +35
+                               units over the 13 single-frame tests, RMARKER and DETECT time
+                               equal to the bit-exact acquisition model, first path equal to
+                               the search on the published CIR
+e2e_multipath_*        pass    As e2e_frame_*
+e2e_offset_n124        pass    As e2e_frame_*
+e2e_mode_*             pass    As e2e_frame_*
+e2e_twr_*              pass    Round trip error of -132 and -190 units
+e2e_sfdto_edge_n124    pass    Detection to SFD confirmation of 1,083 cycles, the SFD wins
+                               at SFDTO = 1,083 and the frame fails at 1,082
+e2e_sfd_fail_*         pass    SFD_FAIL, failed set, re-arm, next frame received
+e2e_rearm_n124         pass    PTO, SFDTO and SFD_FAIL each re-armed, good frame received
+e2e_back2back_n124     pass    Three timestamps and three CIRs follow their delays
+e2e_cir_hold_n124      pass    CIR, results and set kept under hold, DROP_CNT counted
+e2e_cir_live_n124      pass    Live reads switch once from frame 1 to frame 2
+e2e_reset_mid_n124     pass    Reset rules and a good frame afterwards
+=====================  ======  ============================================================

@@ -63,7 +63,12 @@ def read_known(path):
 def build(bench, build_dir, jobs):
     mdir = os.path.join(build_dir, bench)
     log = os.path.join(build_dir, f"{bench}.build.log")
-    command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "-Idv/tb", "-Irtl/include",
+    flags = list(VERILATOR_FLAGS)
+    if os.environ.get("NVU_FAST_BUILD"):
+        # Mutant copies are built once and run one short test, so compile time is what counts
+        flags[flags.index("-O2")] = "-O0"
+        flags += ["-CFLAGS", "-O0"]
+    command = ["verilator", *flags, "-j", str(jobs), "-Idv/tb", "-Irtl/include",
                "-f", f"dv/benches/{bench}.f", "--top-module", bench, "-Mdir", mdir]
     with open(log, "w") as handle:
         result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)

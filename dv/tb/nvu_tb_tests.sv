@@ -1305,6 +1305,75 @@ class nvu_tb_env;
   // ============================================================================
   // TX timestamps and immediate timing
   // ============================================================================
+  // Phase edges of a transmission with one STS segment, to the cycle. STATUS is polled back to
+  // back, so each read gives the phase of its setup cycle and two reads bracket every change.
+  // Only the phases are checked here, the pulses are checked by the other tests.
+  task automatic t_phase_edges();
+    frame_cfg_t cfg;
+    tx_result_t result;
+    logic [31:0] value;
+    bit seen;
+    longint at;
+    apply_reset();
+    for (int k = 0; k < 8; k++) begin
+      longint prev_cycle;
+      logic [3:0] prev_phase;
+      longint edge_expected[4];
+      logic [3:0] edge_to[4];
+      bit edge_seen[4];
+      cfg = default_cfg();
+      cfg.prf = k[0];
+      cfg.code_len = k[1];
+      cfg.sfd_len = k[2];
+      cfg.sts = 2'd1;
+      random_code(cfg);
+      random_sfd(cfg);
+      cfg.psr = $urandom_range(40, 32);
+      mode_name = $sformatf("frame %0d prf %0d code %0d sfd %0d", k, cfg.prf, cfg.code_len,
+                            cfg.sfd_len);
+      program_tables(cfg);
+      program_shadow(cfg);
+      clear_events();
+      repeat ($urandom_range(7, 0)) @(posedge clk);
+      start_tx(cfg, 0, 0, result);
+      edge_to = '{NVU_PH_TX_SHR, NVU_PH_TX_STS, NVU_PH_TX_END, NVU_PH_IDLE};
+      edge_expected[0] = result.first_cycle;
+      edge_expected[1] = longint'(result.rmarker >> 10);
+      edge_expected[2] = longint'((result.rmarker + 40'(128 * (NVU_STS_GAP + NVU_STS_ACTIVE + NVU_STS_GAP))) >> 10);
+      edge_expected[3] = result.last_cycle + 1;
+      edge_seen = '{0, 0, 0, 0};
+      host.idle_max = 0;
+      rd(NVU_REG_STATUS, value);
+      prev_cycle = last_access_cycle - 1;
+      prev_phase = value[3:0];
+      while (prev_cycle <= result.last_cycle + 2) begin
+        longint setup_cycle;
+        rd(NVU_REG_STATUS, value);
+        setup_cycle = last_access_cycle - 1;
+        if (value[3:0] != prev_phase) begin
+          for (int e = 0; e < 4; e++) begin
+            if (value[3:0] == edge_to[e]) begin
+              edge_seen[e] = 1'b1;
+              check_true($sformatf("phase %s entered at cycle %0d", phase_name(edge_to[e]),
+                                   edge_expected[e]),
+                         prev_cycle < edge_expected[e] && edge_expected[e] <= setup_cycle,
+                         $sformatf("between %0d and %0d", prev_cycle, setup_cycle));
+            end
+          end
+        end
+        prev_cycle = setup_cycle;
+        prev_phase = value[3:0];
+      end
+      host.idle_max = 3;
+      check_true("phase TX_SHR seen", edge_seen[0]);
+      check_true("phase TX_STS seen", edge_seen[1]);
+      check_true("phase IDLE seen", edge_seen[3]);
+      wait_event(NVU_EVT_TX_DONE, 64, seen, at);
+      check_true("TX_DONE event", seen);
+      pulse_window = 1'b0;
+    end
+  endtask
+
   task automatic t_tx_ts();
     frame_cfg_t cfg;
     tx_result_t result;
@@ -1560,24 +1629,29 @@ class nvu_tb_env;
       repeat ($urandom_range(6000, 40)) @(posedge clk);
       abort_check(NVU_PH_TX_SHR);
 
-      // TX_STS
-      mode_name = "TX_STS";
-      cfg.psr = 32;
-      cfg.sts = 2'd1;
-      program_shadow(cfg);
-      start_tx(cfg, 0, 0, result);
-      while (sys_cycle < longint'(result.rmarker >> 10) + $urandom_range(3000, 100)) @(posedge clk);
-      abort_check(NVU_PH_TX_STS);
+      // TX_STS and TX_DATA are left out by +built_phases_only while the STS and the payload
+      // are not transmitted
+      if (!$test$plusargs("built_phases_only")) begin
+        mode_name = "TX_STS";
+        cfg.psr = 32;
+        cfg.sts = 2'd1;
+        program_shadow(cfg);
+        start_tx(cfg, 0, 0, result);
+        while (sys_cycle < longint'(result.rmarker >> 10) + $urandom_range(3000, 100)) @(posedge clk);
+        abort_check(NVU_PH_TX_STS);
+      end
 
       // TX_DATA
-      mode_name = "TX_DATA";
-      cfg.sts = 0;
-      cfg.payload = 1;
-      cfg.tx_len = 200;
-      program_shadow(cfg);
-      start_tx(cfg, 0, 0, result);
-      while (sys_cycle < longint'(result.rmarker >> 10) + $urandom_range(3000, 400)) @(posedge clk);
-      abort_check(NVU_PH_TX_DATA);
+      if (!$test$plusargs("built_phases_only")) begin
+        mode_name = "TX_DATA";
+        cfg.sts = 0;
+        cfg.payload = 1;
+        cfg.tx_len = 200;
+        program_shadow(cfg);
+        start_tx(cfg, 0, 0, result);
+        while (sys_cycle < longint'(result.rmarker >> 10) + $urandom_range(3000, 400)) @(posedge clk);
+        abort_check(NVU_PH_TX_DATA);
+      end
 
       // RX_WAIT
       mode_name = "RX_WAIT";
@@ -1599,6 +1673,7 @@ class nvu_tb_env;
 
     // and a frame goes out afterwards
     mode_name = "after abort";
+    if ($test$plusargs("built_phases_only")) cfg.sts = 0;
     cfg.payload = 0;
     cfg.psr = 40;
     program_shadow(cfg);
@@ -2015,6 +2090,7 @@ class nvu_tb_env;
       "tx_pulse":      t_tx_pulse();
       "tx_full":       t_tx_full();
       "tx_ts":         t_tx_ts();
+      "phase_edges":   t_phase_edges();
       "late":          t_late();
       "abort":         t_abort();
       "busy":          t_busy();

@@ -1,0 +1,13 @@
+// ============================================================================
+// nvu_tb_e2e.f : two-device end-to-end ranging bench
+// ============================================================================
++incdir+rtl/include
++incdir+dv/tb
++incdir+dv/tests/cases
+-f rtl/nvu_top.f
+-f dv/checkers/checkers.f
+dv/tb/nvu_apb_host.sv
+dv/tb/nvu_channel_model.sv
+dv/tb/nvu_adc_model.sv
+dv/tb/nvu_peer_model.sv
+dv/tb/nvu_tb_e2e.sv

@@ -1,0 +1,216 @@
+# ============================================================================
+# ranging.py : timestamp and first-path reference model
+# ============================================================================
+
+import math
+
+import numpy as np
+
+from . import pulse, rx
+
+# ----------------------------------------------------------------------------
+# Time base
+# ----------------------------------------------------------------------------
+
+TIME_MOD = 1 << 40
+TIME_HALF = 1 << 39
+UNITS_PER_SAMPLE = 128
+UNITS_PER_CYCLE = 1024
+
+# First-path unit
+WINDOW_TAPS = 32
+WINDOW_PRE = 24
+NOISE_TAPS_MAX = 128
+
+# Timestamp tolerance at tap resolution, one sample
+TAP_TOLERANCE = UNITS_PER_SAMPLE
+
+
+def wrap(value):
+    return value % TIME_MOD
+
+
+def signed_difference(a, b):
+    diff = (a - b) % TIME_MOD
+    return diff - TIME_MOD if diff >= TIME_HALF else diff
+
+
+# ----------------------------------------------------------------------------
+# Channel truth
+# ----------------------------------------------------------------------------
+
+def arrival(link, tx_time, delay):
+    """ADC-port time of the receiving device for a pulse-port time of the sender.
+
+    link holds latency, reference and ppm of the channel model and the two
+    time maps: sample m of the pulse port is at sender cycle m/8 + tx_offset,
+    sample n at the ADC port at receiver cycle n/8 + rx_offset.
+    """
+    rate = 1.0 / (1.0 + link["ppm"] * 1e-6)
+    m = tx_time / UNITS_PER_SAMPLE - 8 * link["tx_offset"]
+    n = link["latency"] + link["reference"] + (m - link["reference"]) * rate + delay
+    return UNITS_PER_SAMPLE * (n + 8 * link["rx_offset"])
+
+
+def expected_rx_ts(link, tx_rmarker, first_delay, ant_rx):
+    """Float RX timestamp: the true first path plus the RX antenna delay."""
+    return arrival(link, tx_rmarker, first_delay) + ant_rx
+
+
+def round_trip(t1, t2, t3, t4):
+    """(t4 - t1) - (t3 - t2) with 40-bit wrap."""
+    return signed_difference(t4, t1) - signed_difference(t3, t2)
+
+
+# ----------------------------------------------------------------------------
+# First path, bit-exact
+# ----------------------------------------------------------------------------
+
+def magnitude(i, q):
+    a = abs(int(i))
+    b = abs(int(q))
+    return max(a, b) + (min(a, b) >> 1)
+
+
+def noise_taps(peak_tap):
+    """Noise tap range (start, count) ahead of the window."""
+    start = peak_tap - WINDOW_PRE
+    if start <= 0:
+        return start, 0
+    count = 1 << int(math.floor(math.log2(min(start, NOISE_TAPS_MAX))))
+    return start, count
+
+
+def first_path(taps_i, taps_q, peak_tap, noise_factor, peak_fraction):
+    """Leading-edge search on one despread CIR of N taps.
+
+    Returns fp_index (tap x 128), fp_amp, peak, noise and the peak tap.
+    """
+    mags = [magnitude(i, q) for i, q in zip(taps_i, taps_q)]
+    length = len(mags)
+    peak = max(mags) if mags else 0
+    peak_index = mags.index(peak) if mags else 0
+
+    window, count = noise_taps(peak_tap)
+    noise = sum(mags[window - count:window]) // count if count else 0
+
+    slots = []
+    for s in range(WINDOW_TAPS):
+        tap = peak_tap - WINDOW_PRE + s
+        slots.append(mags[tap] if 0 <= tap < length else 0)
+
+    t_noise = (noise_factor * noise) >> 4
+    t_peak = (peak_fraction * peak) >> 8
+    threshold = max(t_noise, t_peak)
+    for s, value in enumerate(slots):
+        tap = peak_tap - WINDOW_PRE + s
+        if value > threshold and tap <= peak_index:
+            return {"fp_index": 128 * tap, "fp_amp": value, "peak": peak,
+                    "noise": noise, "peak_tap": peak_index}
+    return {"fp_index": 128 * peak_index, "fp_amp": peak, "peak": peak, "noise": noise,
+            "peak_tap": peak_index}
+
+
+def rx_timestamp(rmarker, fp_index, peak_tap, ant_rx, res_rmarker=0, res_mean=0):
+    """Sequencer formula for RX_TS."""
+    return wrap(rmarker + fp_index - UNITS_PER_SAMPLE * peak_tap
+                + (res_rmarker - res_mean) + ant_rx)
+
+
+# ----------------------------------------------------------------------------
+# First path, float
+# ----------------------------------------------------------------------------
+
+def cir_float(paths, offset, symbol, code_len):
+    """Noise-free despread CIR of N taps, unit per accumulated symbol.
+
+    paths: (delay, complex gain) with delays relative to the sample that the
+    coarse timing puts on tap 0 (offset is added to every delay). The code
+    has periodic autocorrelation Lc - 1 at zero shift.
+    """
+    taps = np.zeros(symbol, dtype=complex)
+    k = np.arange(symbol)
+    for delay, gain in paths:
+        position = delay + offset
+        # cyclic: the pulse wraps around the symbol
+        for wrap_count in (-1, 0, 1):
+            taps += gain * (code_len - 1) * pulse.pulse(k - position - wrap_count * symbol)
+    return taps
+
+
+def first_path_float(taps, peak_tap, noise_factor, peak_fraction):
+    """The search rule on true magnitudes (no approximation, no rounding)."""
+    mags = np.abs(taps)
+    peak_index = int(np.argmax(mags))
+    peak = mags[peak_index]
+    window, count = noise_taps(peak_tap)
+    noise = mags[window - count:window].mean() if count else 0.0
+    threshold = max(noise_factor * noise / 16.0, peak_fraction * peak / 256.0)
+    for s in range(WINDOW_TAPS):
+        tap = peak_tap - WINDOW_PRE + s
+        if 0 <= tap < len(mags) and mags[tap] > threshold and tap <= peak_index:
+            return tap
+    return peak_index
+
+
+def shape_match(measured, model):
+    """Normalized correlation of two complex tap vectors, 0 to 1."""
+    measured = np.asarray(measured, dtype=complex)
+    model = np.asarray(model, dtype=complex)
+    energy = np.linalg.norm(measured) * np.linalg.norm(model)
+    if energy == 0:
+        return 0.0
+    return float(abs(np.vdot(model, measured)) / energy)
+
+
+# ----------------------------------------------------------------------------
+# RMARKER, bit-exact from the ADC samples
+# ----------------------------------------------------------------------------
+
+def acquisition_peak(rows, chain, code, spread, combine, cfar, dc_shift=8,
+                     agc=(0, 16, 0x60, 0x18)):
+    """Coarse peak time of a reception from the ADC samples at the port.
+
+    rows: (cycle, rx_en, lanes) with lanes a list of 16 (i, q) pairs, chain 0
+    first, for consecutive cycles. The port cycle before the first rx_en
+    cycle is the start cycle. Returns the peak time in time units and the
+    detection record, or None without a detection.
+    """
+    front = rx.FrontEnd(agc[0], agc[1], agc[2], agc[3], dc_shift)
+    start = next(index for index, row in enumerate(rows) if row[1])
+    samples_i = []
+    samples_q = []
+    first_cycle = None
+    for index in range(start - 1, len(rows)):
+        cycle, rx_en, lanes = rows[index]
+        adc_i = [lanes[chain * 8 + k][0] for k in range(8)]
+        adc_q = [lanes[chain * 8 + k][1] for k in range(8)]
+        out = front.step(adc_i, adc_q, rx_start=(index == start - 1), rx_on=bool(rx_en))
+        if out["valid"]:
+            if first_cycle is None:
+                first_cycle = cycle
+            samples_i.extend(out["i"])
+            samples_q.extend(out["q"])
+        elif first_cycle is not None:
+            break
+    if first_cycle is None:
+        return None, None
+    acquisition = rx.Acquisition(code, spread, combine, cfar)
+    detection, _, _ = acquisition.run(samples_i, samples_q)
+    if detection is None:
+        return None, None
+    peak_time = wrap(UNITS_PER_CYCLE * first_cycle + UNITS_PER_SAMPLE * detection["peak_sample"])
+    return peak_time, detection
+
+
+def rmarker_from_peak(peak_time, true_rmarker, symbol, spread):
+    """The RMARKER is the coarse peak position of the symbol after the SFD.
+
+    The coarse peak slot starts up to one slot and one sample of pulse spread
+    before the true arrival, so the symbol is the one whose peak position lies
+    in [true - (L + 1), true + 1] samples. N is larger than L + 2, so exactly
+    one symbol qualifies.
+    """
+    distance = signed_difference(int(math.floor(true_rmarker)), peak_time) / UNITS_PER_SAMPLE
+    count = math.floor((distance + 1) / symbol)
+    return wrap(peak_time + UNITS_PER_SAMPLE * symbol * count)

@@ -1,0 +1,932 @@
+// ============================================================================
+// nvu_tb_e2e.sv : two-device ranging bench through the channel
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module nvu_tb_e2e;
+
+  `include "nvu_params.vh"
+  `include "nvu_regs.vh"
+  `include "example_codes.svh"
+
+  localparam real    CLK_HALF  = 8.0128;
+  localparam longint TIME_MOD  = 64'h100_0000_0000;
+  localparam longint TIME_HALF = 64'h80_0000_0000;
+  localparam int     ANCHOR    = 0;
+  localparam int     TAG       = 1;
+  localparam int     PATHS     = 8;
+
+  // ==========================================================================
+  // Clock, resets and device ports
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n [2];
+
+  always #(CLK_HALF) clk = ~clk;
+
+  logic [15:0]  paddr    [2];
+  logic         psel     [2];
+  logic         penable  [2];
+  logic         pwrite   [2];
+  logic [31:0]  pwdata   [2];
+  logic [ 3:0]  pstrb    [2];
+  logic [ 2:0]  pprot    [2];
+  logic [31:0]  prdata   [2];
+  logic         pready   [2];
+  logic         pslverr  [2];
+  logic         irq      [2];
+  logic [127:0] adc_i    [2];
+  logic [127:0] adc_q    [2];
+  logic [  9:0] afe_gain [2];
+  logic         afe_rx_en[2];
+  logic         afe_tx_en[2];
+  logic [ 15:0] tx_pulse [2];
+
+  real    ana_i     [2][NVU_CHAINS][NVU_LANES];
+  real    ana_q     [2][NVU_CHAINS][NVU_LANES];
+  longint ana_cycle [2];
+  longint adc_cycle [2];
+
+  // Reset falls after time zero, so every asynchronous reset sees an edge
+  initial begin
+    rst_n[ANCHOR] = 1'b1;
+    rst_n[TAG]    = 1'b1;
+    #1;
+    rst_n[ANCHOR] = 1'b0;
+    rst_n[TAG]    = 1'b0;
+  end
+
+  // ==========================================================================
+  // Devices and their firmware
+  // ==========================================================================
+  for (genvar d = 0; d < 2; d++) begin : device
+    nvu_top dut (
+        .clk      (clk),
+        .rst_n    (rst_n[d]),
+        .paddr    (paddr[d]),
+        .psel     (psel[d]),
+        .penable  (penable[d]),
+        .pwrite   (pwrite[d]),
+        .pwdata   (pwdata[d]),
+        .pstrb    (pstrb[d]),
+        .pprot    (pprot[d]),
+        .prdata   (prdata[d]),
+        .pready   (pready[d]),
+        .pslverr  (pslverr[d]),
+        .irq      (irq[d]),
+        .adc_i    (adc_i[d]),
+        .adc_q    (adc_q[d]),
+        .afe_gain (afe_gain[d]),
+        .afe_rx_en(afe_rx_en[d]),
+        .afe_tx_en(afe_tx_en[d]),
+        .tx_pulse (tx_pulse[d])
+    );
+
+    nvu_peer_model fw (
+        .clk    (clk),
+        .irq    (irq[d]),
+        .paddr  (paddr[d]),
+        .psel   (psel[d]),
+        .penable(penable[d]),
+        .pwrite (pwrite[d]),
+        .pwdata (pwdata[d]),
+        .pstrb  (pstrb[d]),
+        .pprot  (pprot[d]),
+        .prdata (prdata[d]),
+        .pready (pready[d]),
+        .pslverr(pslverr[d])
+    );
+  end
+
+  // ==========================================================================
+  // Air: channel d carries the pulses of device d to the other device
+  // ==========================================================================
+  for (genvar d = 0; d < 2; d++) begin : air
+    `include "nvu_rfe_defs.vh"
+
+    nvu_channel_model #(
+        .PATHS(PATHS)
+    ) chan (
+        .clk      (clk),
+        .enable   (1'b1),
+        .tx_pulse (tx_pulse[d]),
+        .ana_i    (ana_i[d]),
+        .ana_q    (ana_q[d]),
+        .ana_cycle(ana_cycle[d])
+    );
+
+    nvu_adc_model #(
+        .GAIN_LAT(NVU_AFE_GAIN_LAT)
+    ) adc (
+        .clk      (clk),
+        .ana_i    (ana_i[d]),
+        .ana_q    (ana_q[d]),
+        .ana_cycle(ana_cycle[d]),
+        .afe_gain (afe_gain[1-d]),
+        .adc_i    (adc_i[1-d]),
+        .adc_q    (adc_q[1-d]),
+        .adc_cycle(adc_cycle[1-d])
+    );
+  end
+
+  // ==========================================================================
+  // Run context and checks
+  // ==========================================================================
+  string           test_name;
+  string           seed_name;
+  string           out_dir;
+  string           mode_name = "-";
+  int              error_count = 0;
+  int              check_count = 0;
+  longint unsigned watchdog_limit = 2_000_000;
+  longint unsigned abs_cycle = 0;
+  int              trace_fd = 0;
+  int              failures_fd = 0;
+
+  function automatic void fail(string what, string expected, string seen);
+    error_count++;
+    if (error_count <= 40)
+      $display("TEST FAILED: %s: %s, mode %s, seed %s, cycle %0d, expected %s, seen %s", test_name,
+               what, mode_name, seed_name, abs_cycle, expected, seen);
+  endfunction
+
+  function automatic void check_eq(string what, longint expected, longint seen);
+    check_count++;
+    if (seen != expected) fail(what, $sformatf("%0d (0x%0h)", expected, expected),
+                               $sformatf("%0d (0x%0h)", seen, seen));
+  endfunction
+
+  function automatic void check_true(string what, bit condition, string detail = "");
+    check_count++;
+    if (!condition) fail(what, "true", detail == "" ? "false" : detail);
+  endfunction
+
+  function automatic void trace(string line);
+    if (trace_fd != 0) $fdisplay(trace_fd, "%s", line);
+  endfunction
+
+  always @(posedge clk) begin
+    abs_cycle <= abs_cycle + 1;
+    if (abs_cycle > watchdog_limit) begin
+      $display("TEST FAILED: watchdog: %s, mode %s, seed %s, cycle %0d", test_name, mode_name,
+               seed_name, abs_cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // ==========================================================================
+  // Time bases
+  // ==========================================================================
+  // sys_cycle is the index of the current cycle in the device's own system
+  // time, zero from the second rising edge after rst_n rises. tx_offset maps
+  // channel input samples and rx_offset channel output samples to it:
+  // sample m on the pulse port is at system cycle m/8 + tx_offset, sample n at
+  // the ADC port at n/8 + rx_offset.
+  longint sys_cycle   [2] = '{-1, -1};
+  int     release_edge[2] = '{0, 0};
+  longint tx_offset   [2];
+  longint rx_offset   [2];
+  bit     offsets_ok  [2] = '{1'b0, 1'b0};
+
+  for (genvar d = 0; d < 2; d++) begin : clock_track
+    always @(posedge clk or negedge rst_n[d]) begin
+      if (!rst_n[d]) begin
+        release_edge[d] <= 0;
+        sys_cycle[d]    <= -1;
+      end else begin
+        if (release_edge[d] < 2) release_edge[d] <= release_edge[d] + 1;
+        if (release_edge[d] == 1) sys_cycle[d] <= 0;
+        else if (sys_cycle[d] >= 0) sys_cycle[d] <= sys_cycle[d] + 1;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int d = 0; d < 2; d++) begin
+      if (sys_cycle[d] >= 0) begin
+        longint tx_map;
+        longint rx_map;
+        tx_map = sys_cycle[d] - (chan_cycle(d) + 1);
+        rx_map = sys_cycle[d] - adc_cycle[d];
+        if (offsets_ok[d] && (tx_map != tx_offset[d] || rx_map != rx_offset[d]))
+          fail($sformatf("device %0d time map moved", d), $sformatf("%0d %0d", tx_offset[d],
+               rx_offset[d]), $sformatf("%0d %0d", tx_map, rx_map));
+        tx_offset[d]  = tx_map;
+        rx_offset[d]  = rx_map;
+        offsets_ok[d] = 1'b1;
+      end else offsets_ok[d] = 1'b0;
+    end
+  end
+
+  function automatic longint chan_cycle(int d);
+    return (d == 0) ? air[0].chan.cycle : air[1].chan.cycle;
+  endfunction
+
+  function automatic longint now_units(int d);
+    return (sys_cycle[d] * 1024) % TIME_MOD;
+  endfunction
+
+  function automatic longint wrap(longint value);
+    longint r;
+    r = value % TIME_MOD;
+    return (r < 0) ? r + TIME_MOD : r;
+  endfunction
+
+  function automatic longint signed_diff(longint a, longint b);
+    longint r;
+    r = wrap(a - b);
+    return (r >= TIME_HALF) ? r - TIME_MOD : r;
+  endfunction
+
+  // ==========================================================================
+  // Channel truth
+  // ==========================================================================
+  real    path_delay [PATHS];
+  real    path_gain  [PATHS];
+  real    path_phase [PATHS];
+  int     path_count = 1;
+  real    offset_ppm = 0.0;
+  real    noise_sigma = 2.0;
+  real    amplitude = 40.0;
+
+  function automatic void apply_channel(int d, longint reference);
+    for (int p = 0; p < PATHS; p++)
+      if (d == 0)
+        air[0].chan.set_path(p, path_delay[p], path_gain[p] * $cos(path_phase[p]),
+                             path_gain[p] * $sin(path_phase[p]));
+      else
+        air[1].chan.set_path(p, path_delay[p], path_gain[p] * $cos(path_phase[p]),
+                             path_gain[p] * $sin(path_phase[p]));
+    if (d == 0) begin
+      air[0].chan.set_paths(path_count);
+      air[0].chan.set_offset(offset_ppm, reference);
+      air[0].chan.set_noise(noise_sigma, 64'(seed_hash() * 2 + 1));
+      air[0].chan.antenna_phase[0] = 6.2831853 * real'($urandom_range(999)) / 1000.0;
+      air[0].chan.antenna_phase[1] = 6.2831853 * real'($urandom_range(999)) / 1000.0;
+    end else begin
+      air[1].chan.set_paths(path_count);
+      air[1].chan.set_offset(offset_ppm == 0.0 ? 0.0 : -offset_ppm, reference);
+      air[1].chan.set_noise(noise_sigma, 64'(seed_hash() * 2 + 2));
+      air[1].chan.antenna_phase[0] = 6.2831853 * real'($urandom_range(999)) / 1000.0;
+      air[1].chan.antenna_phase[1] = 6.2831853 * real'($urandom_range(999)) / 1000.0;
+    end
+  endfunction
+
+  function automatic longint seed_hash();
+    longint h;
+    h = 1469598103;
+    foreach (seed_name[i]) h = (h * 31 + longint'(seed_name[i])) % 2147483647;
+    return h;
+  endfunction
+
+  // Random line-of-sight or multipath channel, reciprocal in both directions
+  function automatic void draw_channel(int paths, real first_db);
+    path_count = paths;
+    path_delay[0] = 2.0 + real'($urandom_range(30000)) / 1000.0;
+    path_gain[0]  = amplitude;
+    path_phase[0] = 6.2831853 * real'($urandom_range(999)) / 1000.0;
+    for (int p = 1; p < PATHS; p++) begin
+      path_delay[p] = path_delay[0] + 2.0 + real'($urandom_range(14000)) / 1000.0;
+      path_gain[p]  = amplitude * real'($urandom_range(500, 200)) / 1000.0;
+      path_phase[p] = 6.2831853 * real'($urandom_range(999)) / 1000.0;
+    end
+    // the strongest path lies after a weaker first path
+    if (paths > 1) begin
+      path_gain[0] = amplitude * (10.0 ** (first_db / 20.0));
+      path_gain[1] = amplitude;
+    end
+    apply_channel(ANCHOR, 0);
+    apply_channel(TAG, 0);
+  endfunction
+
+  function automatic int strongest_path();
+    int best;
+    best = 0;
+    for (int p = 1; p < path_count; p++) if (path_gain[p] > path_gain[best]) best = p;
+    return best;
+  endfunction
+
+  // ADC-port time of a pulse-port time over one path, both in time units
+  function automatic real arrival(int src, longint tx_time, int path);
+    real    rate;
+    real    m;
+    real    n;
+    longint reference;
+    reference = (src == 0) ? air[0].chan.reference : air[1].chan.reference;
+    rate = 1.0 / (1.0 + ((src == 0) ? air[0].chan.ppm : air[1].chan.ppm) * 1e-6);
+    m = real'(tx_time) / 128.0 - 8.0 * real'(tx_offset[src]);
+    n = real'((src == 0) ? air[0].chan.latency : air[1].chan.latency) + real'(reference)
+        + (m - real'(reference)) * rate + path_delay[path];
+    return 128.0 * (n + 8.0 * real'(rx_offset[1-src]));
+  endfunction
+
+  // ==========================================================================
+  // Mode and configuration
+  // ==========================================================================
+  int          prf        = 0;
+  int          code_len   = 0;
+  int          sfd_len    = 0;
+  int          psr        = 64;
+  int          acq_m      = 4;
+  int          peak_tap   = 48;
+  int          cir_shift  = 0;
+  int          ant_tx [2] = '{0, 0};
+  int          ant_rx [2] = '{0, 0};
+  int          chain      = 0;
+  logic [31:0] rx_sfd_table;
+  logic [31:0] tx_sfd_table;
+  logic [255:0] code_words;
+
+  function automatic int spread();
+    return prf ? 2 : 4;
+  endfunction
+
+  function automatic int lc();
+    return code_len ? 127 : 31;
+  endfunction
+
+  function automatic int symbol();
+    return spread() * lc();
+  endfunction
+
+  function automatic int sfd_symbols();
+    return sfd_len ? 16 : 8;
+  endfunction
+
+  function automatic longint shr_samples();
+    return longint'(psr + sfd_symbols()) * symbol();
+  endfunction
+
+  function automatic void pick_tables();
+    code_words = '0;
+    if (code_len) begin
+      code_words[31:0]    = EXAMPLE_CODE127_0;
+      code_words[63:32]   = EXAMPLE_CODE127_1;
+      code_words[95:64]   = EXAMPLE_CODE127_2;
+      code_words[127:96]  = EXAMPLE_CODE127_3;
+      code_words[159:128] = EXAMPLE_CODE127_4;
+      code_words[191:160] = EXAMPLE_CODE127_5;
+      code_words[223:192] = EXAMPLE_CODE127_6;
+      code_words[255:224] = EXAMPLE_CODE127_7;
+    end else begin
+      code_words[31:0]  = EXAMPLE_CODE31_0;
+      code_words[63:32] = EXAMPLE_CODE31_1;
+    end
+    rx_sfd_table = sfd_len ? EXAMPLE_SFD16 : EXAMPLE_SFD8;
+    tx_sfd_table = rx_sfd_table;
+  endfunction
+
+  // Largest despread tap stays below 2^22 with margin for multipath
+  function automatic void pick_shift();
+    real peak;
+    peak = 2.5 * amplitude * real'(lc() - 1) * real'(psr + 2) * 2.0;
+    cir_shift = 0;
+    while (peak / (2.0 ** cir_shift) > 4194304.0) cir_shift++;
+  endfunction
+
+  function automatic string describe_mode();
+    return $sformatf("prf %0d lc %0d sfd %0d psr %0d", prf ? 124 : 62, lc(), sfd_symbols(), psr);
+  endfunction
+
+  // ==========================================================================
+  // Firmware access by device index
+  // ==========================================================================
+  // Accesses of the bench queue per device for one server process, which is
+  // the only caller of the APB host, so each call site stays small.
+  typedef struct {
+    logic        write;
+    logic [15:0] address;
+    logic [31:0] data;
+  } request_t;
+
+  request_t    requests   [2][$];
+  logic [31:0] reply_data [2][int];
+  int          issued     [2] = '{0, 0};
+  int          served     [2] = '{0, 0};
+  int          apb_errors [2] = '{0, 0};
+  logic [31:0] events     [2] = '{0, 0};
+
+  for (genvar d = 0; d < 2; d++) begin : server
+    initial begin
+      request_t    request;
+      logic [31:0] data;
+      logic        err;
+      forever begin
+        wait (requests[d].size() > 0);
+        request = requests[d].pop_front();
+        device[d].fw.host.transfer(request.write, request.address, request.data, 4'hF, data,
+                                   err);
+        if (err) begin
+          apb_errors[d]++;
+          fail($sformatf("device %0d pslverr", d), $sformatf("no error at 0x%03h",
+               request.address), "error");
+        end
+        reply_data[d][served[d]] = data;
+        served[d]++;
+      end
+    end
+  end
+
+  task automatic access(int d, logic write, logic [15:0] address, logic [31:0] data,
+                        output logic [31:0] rdata);
+    request_t request;
+    int       ticket;
+    ticket = issued[d]++;
+    request.write   = write;
+    request.address = address;
+    request.data    = data;
+    requests[d].push_back(request);
+    wait (served[d] > ticket);
+    rdata = reply_data[d][ticket];
+    reply_data[d].delete(ticket);
+  endtask
+
+  task automatic wr(int d, logic [15:0] address, logic [31:0] data);
+    logic [31:0] unused;
+    access(d, 1'b1, address, data, unused);
+  endtask
+
+  task automatic rd(int d, logic [15:0] address, output logic [31:0] data);
+    access(d, 1'b0, address, 32'h0, data);
+  endtask
+
+  task automatic rd_time(int d, logic [15:0] address, output logic [39:0] value);
+    logic [31:0] low;
+    logic [31:0] high;
+    rd(d, address, low);
+    rd(d, address + 16'd4, high);
+    value = {high[7:0], low};
+  endtask
+
+  // Pending events are collected into events[d] and cleared at the block
+  task automatic poll_events(int d);
+    logic [31:0] pending;
+    rd(d, NVU_REG_IRQ_PEND, pending);
+    if (pending != 0) begin
+      wr(d, NVU_REG_IRQ_PEND, pending);
+      events[d] |= pending;
+    end
+  endtask
+
+  task automatic clear_events(int d);
+    poll_events(d);
+    events[d] = '0;
+  endtask
+
+  task automatic wait_events(int d, logic [31:0] mask, int limit, output bit seen);
+    longint deadline;
+    deadline = longint'(abs_cycle) + limit;
+    seen = 1'b0;
+    forever begin
+      if ((events[d] & mask) != 0) begin
+        seen = 1'b1;
+        return;
+      end
+      if (longint'(abs_cycle) >= deadline) return;
+      if (irq[d] === 1'b1) poll_events(d);
+      else @(posedge clk);
+    end
+  endtask
+
+  function automatic logic [31:0] events_of(int d);
+    return events[d];
+  endfunction
+
+  function automatic void set_idle(int d, int idle, int waits);
+    if (d == 0) begin
+      device[0].fw.host.idle_max = idle;
+      device[0].fw.host.wait_max = waits;
+    end else begin
+      device[1].fw.host.idle_max = idle;
+      device[1].fw.host.wait_max = waits;
+    end
+  endfunction
+
+  // Configure one device and commit
+  task automatic configure(int d, int rearm = 0, int pto = 0, int sfdto = 0, int fto = 0,
+                           int nco = 0);
+    logic [15:0] address [$];
+    logic [31:0] value   [$];
+    for (int w = 0; w < NVU_CODE_WORDS; w++) begin
+      address.push_back(NVU_REG_CODE0 + 16'(4 * w));
+      value.push_back(code_words[32*w+:32]);
+    end
+    address = {address, NVU_REG_SFD_TABLE, NVU_REG_MODE, NVU_REG_PSR, NVU_REG_ANT_DLY,
+               NVU_REG_PTO, NVU_REG_SFDTO, NVU_REG_FTO, NVU_REG_NCO_INIT, NVU_REG_AGC_CFG,
+               NVU_REG_ACQ_CFG, NVU_REG_CIR_CFG, NVU_REG_FP_CFG, NVU_REG_IRQ_EN, NVU_REG_CTRL};
+    value.push_back((d == ANCHOR) ? tx_sfd_table : rx_sfd_table);
+    value.push_back(32'((prf << NVU_MODE_PRF) | (code_len << NVU_MODE_CODE_LEN)
+                        | (sfd_len << NVU_MODE_SFD_LEN) | (rearm << NVU_MODE_REARM)
+                        | (chain << NVU_MODE_CHAIN)));
+    value.push_back(32'(psr));
+    value.push_back((32'(ant_rx[d]) << NVU_ANT_RX_LSB) | 32'(ant_tx[d]));
+    value.push_back(32'(pto));
+    value.push_back(32'(sfdto));
+    value.push_back(32'(fto));
+    value.push_back(32'(nco) & 32'h00FF_FFFF);
+    value.push_back(32'h1860_1000);
+    value.push_back(32'(acq_m) | (32'h40 << NVU_ACQ_CFAR_LSB));
+    value.push_back(32'(peak_tap) | (32'(cir_shift) << NVU_CIR_SHIFT_LSB));
+    value.push_back(32'h0000_4040);
+    value.push_back(32'h3FFFF);
+    value.push_back(32'(1 << NVU_CTRL_COMMIT));
+    if (address.size() != value.size()) $fatal(1, "configure: %0d addresses, %0d values",
+                                               address.size(), value.size());
+    foreach (address[i]) wr(d, address[i], value[i]);
+    clear_events(d);
+  endtask
+
+  // The SFD table is idle-only, so a mismatching TX table goes in directly
+  task automatic set_tx_table(logic [31:0] table_words);
+    tx_sfd_table = table_words;
+    wr(ANCHOR, NVU_REG_SFD_TABLE, table_words);
+  endtask
+
+  // ==========================================================================
+  // Time base check by register read
+  // ==========================================================================
+  // A read returns the time of its setup phase, which the port shows
+  longint last_lo_setup [2];
+
+  always @(negedge clk)
+    for (int d = 0; d < 2; d++)
+      if (psel[d] === 1'b1 && penable[d] === 1'b0 && paddr[d] == NVU_REG_SYS_TIME_LO)
+        last_lo_setup[d] = sys_cycle[d];
+
+  task automatic check_time_base(int d);
+    logic [31:0] low;
+    logic [31:0] high;
+    longint      expected;
+    rd(d, NVU_REG_SYS_TIME_LO, low);
+    expected = now_from_setup(d);
+    rd(d, NVU_REG_SYS_TIME_HI, high);
+    check_eq($sformatf("device %0d SYS_TIME read against the reset-release time base", d),
+             expected, longint'({high[7:0], low}));
+  endtask
+
+  function automatic longint now_from_setup(int d);
+    return wrap(last_lo_setup[d] * 1024);
+  endfunction
+
+  // ==========================================================================
+  // Port monitors
+  // ==========================================================================
+  // Transmit frames: first and last nonzero pulse, enable edges, pulse count
+  longint tx_first_pulse [2];
+  longint tx_last_pulse  [2];
+  longint tx_pulses      [2];
+  longint tx_en_rise     [2];
+  longint tx_en_fall     [2];
+  longint rx_en_rise     [2];
+  longint rx_en_fall     [2];
+  logic   prev_tx_en     [2] = '{1'b0, 1'b0};
+  logic   prev_rx_en     [2] = '{1'b0, 1'b0};
+  logic   prev_irq       [2] = '{1'b0, 1'b0};
+  longint irq_rise       [2][$];
+  bit     dump_adc       [2] = '{1'b0, 1'b0};
+
+  always @(negedge clk) begin
+    for (int d = 0; d < 2; d++) begin
+      if (sys_cycle[d] >= 0) begin
+        if (afe_tx_en[d] === 1'b1 && prev_tx_en[d] !== 1'b1) begin
+          tx_en_rise[d]     = sys_cycle[d];
+          tx_first_pulse[d] = -1;
+          tx_pulses[d]      = 0;
+        end
+        if (afe_tx_en[d] !== 1'b1 && prev_tx_en[d] === 1'b1) tx_en_fall[d] = sys_cycle[d] - 1;
+        if (afe_rx_en[d] === 1'b1 && prev_rx_en[d] !== 1'b1) rx_en_rise[d] = sys_cycle[d];
+        if (afe_rx_en[d] !== 1'b1 && prev_rx_en[d] === 1'b1) rx_en_fall[d] = sys_cycle[d] - 1;
+        if (irq[d] === 1'b1 && prev_irq[d] !== 1'b1) irq_rise[d].push_back(sys_cycle[d]);
+        for (int k = 0; k < NVU_LANES; k++) begin
+          if (tx_pulse[d][2*k+:2] != 2'b00) begin
+            longint sample;
+            sample = sys_cycle[d] * 8 + k;
+            if (tx_first_pulse[d] < 0) tx_first_pulse[d] = sample;
+            tx_last_pulse[d] = sample;
+            tx_pulses[d]++;
+            if (afe_tx_en[d] !== 1'b1) fail($sformatf("device %0d pulse without afe_tx_en", d),
+                                            "afe_tx_en 1", "0");
+          end
+        end
+        if (dump_adc[d]) begin
+          string              line;
+          logic [127:0]       word_i;
+          logic [127:0]       word_q;
+          logic signed [7:0]  code_i;
+          logic signed [7:0]  code_q;
+          line = $sformatf("A %0d %0d %0d", d, sys_cycle[d], afe_rx_en[d]);
+          word_i = adc_i[d];
+          word_q = adc_q[d];
+          for (int lane = 0; lane < NVU_CHAINS * NVU_LANES; lane++) begin
+            code_i = word_i[8*lane+:8];
+            code_q = word_q[8*lane+:8];
+            line = {line, $sformatf(" %0d %0d", int'(code_i), int'(code_q))};
+          end
+          trace(line);
+        end
+      end else begin
+        if (rst_n[d] === 1'b0) begin
+          if (pready[d] !== 1'b0 || irq[d] !== 1'b0 || afe_rx_en[d] !== 1'b0 ||
+              afe_tx_en[d] !== 1'b0 || tx_pulse[d] !== 16'h0 || afe_gain[d] !== {5'd16, 5'd16})
+            fail($sformatf("device %0d ports in reset", d),
+                 "pready 0, irq 0, enables 0, pulses 0, gain 16/16",
+                 $sformatf("pready %b irq %b rx %b tx %b pulse %h gain %h", pready[d], irq[d],
+                           afe_rx_en[d], afe_tx_en[d], tx_pulse[d], afe_gain[d]));
+        end
+      end
+      prev_tx_en[d] = afe_tx_en[d];
+      prev_rx_en[d] = afe_rx_en[d];
+      prev_irq[d]   = irq[d];
+    end
+  end
+
+  // ==========================================================================
+  // Transmit and receive steps
+  // ==========================================================================
+  // Delayed TX from the anchor whose first preamble sample leaves lead cycles
+  // from now plus a random lane. Returns the scheduled RMARKER time.
+  task automatic send_frame(int d, int lead, output longint rmarker);
+    logic [31:0] low;
+    logic [31:0] high;
+    longint      now;
+    longint      first;
+    rd(d, NVU_REG_SYS_TIME_LO, low);
+    rd(d, NVU_REG_SYS_TIME_HI, high);
+    now   = longint'({high[7:0], low});
+    first = now + 1024 * longint'(lead) + 128 * longint'($urandom_range(7));
+    rmarker = wrap(first + 128 * shr_samples());
+    wr(d, NVU_REG_DX_TIME_LO, rmarker[31:0]);
+    wr(d, NVU_REG_DX_TIME_HI, {24'd0, rmarker[39:32]});
+    wr(d, NVU_REG_CTRL, 32'((1 << NVU_CTRL_COMMIT) | (1 << NVU_CTRL_TX_START)
+                            | (1 << NVU_CTRL_DELAYED)));
+  endtask
+
+  task automatic start_rx(int d);
+    wr(d, NVU_REG_CTRL, 32'((1 << NVU_CTRL_COMMIT) | (1 << NVU_CTRL_RX_START)));
+  endtask
+
+  // Lead that leaves the receiver two acquisition rounds of noise
+  function automatic int frame_lead();
+    return 48 + 2 * acq_m * symbol() / 8;
+  endfunction
+
+  function automatic int frame_cycles();
+    return int'(shr_samples() / 8);
+  endfunction
+
+  // TX-side checks of one sent frame against its schedule
+  task automatic check_tx(int d, longint rmarker);
+    bit          seen;
+    logic [39:0] tx_ts;
+    logic [31:0] frame;
+    longint      first;
+    int          first_code;
+    int          last_sfd;
+    longint      expected_pulses;
+    int          nonzero;
+
+    wait_events(d, (1 << NVU_EVT_TX_DONE) | (1 << NVU_EVT_LATE), frame_cycles() + 4000, seen);
+    check_true($sformatf("device %0d TX_DONE", d), seen && events_of(d)[NVU_EVT_TX_DONE],
+               $sformatf("events 0x%0h", events_of(d)));
+    events[d] &= ~((32'h1 << NVU_EVT_TX_DONE) | (32'h1 << NVU_EVT_LATE));
+    if (!seen) return;
+    rd(d, NVU_REG_RES_FRAME, frame);
+    rd_time(d, NVU_REG_TX_TS_LO, tx_ts);
+    check_eq($sformatf("device %0d TX_TS = DX_TIME + TX antenna delay", d),
+             wrap(rmarker + ant_tx[d]), longint'(tx_ts));
+    check_true($sformatf("device %0d RES_FRAME of a TX", d),
+               frame[NVU_RES_IS_TX] && frame[NVU_RES_TS_VALID] && !frame[NVU_RES_FAILED],
+               $sformatf("0x%08h", frame));
+
+    // pulse port against the air format
+    first = rmarker / 128 - shr_samples();
+    first_code = 0;
+    while (code_words[2*first_code+:2] == 2'b00 || code_words[2*first_code+:2] == 2'b10)
+      first_code++;
+    nonzero = 0;
+    for (int i = 0; i < lc(); i++) if (code_words[2*i] == 1'b1) nonzero++;
+    expected_pulses = longint'(psr) * nonzero;
+    last_sfd = -1;
+    for (int j = 0; j < sfd_symbols(); j++)
+      if (tx_sfd_table[2*j] == 1'b1) begin
+        expected_pulses += nonzero;
+        last_sfd = j;
+      end
+    check_eq($sformatf("device %0d afe_tx_en rise at the first preamble cycle", d), first / 8,
+             tx_en_rise[d]);
+    check_eq($sformatf("device %0d first pulse sample", d), first + first_code * spread(),
+             tx_first_pulse[d]);
+    check_eq($sformatf("device %0d pulse count", d), expected_pulses, tx_pulses[d]);
+    check_true($sformatf("device %0d last pulse before the RMARKER", d),
+               tx_last_pulse[d] < rmarker / 128 && tx_last_pulse[d] >= rmarker / 128 - symbol(),
+               $sformatf("last %0d rmarker sample %0d", tx_last_pulse[d], rmarker / 128));
+  endtask
+
+  // ==========================================================================
+  // Receive results
+  // ==========================================================================
+  typedef struct {
+    bit          done;
+    logic [31:0] events;
+    logic [31:0] frame;
+    logic [39:0] rx_ts;
+    logic [39:0] rmarker;
+    logic [31:0] fp_index;
+    logic [31:0] fp_amp;
+    logic [31:0] peak_amp;
+    logic [31:0] noise;
+    logic [31:0] acc_count;
+  } rx_result_t;
+
+  task automatic collect_rx(int d, int limit, output rx_result_t r);
+    bit          seen;
+    logic [15:0] address [9];
+    logic [31:0] value   [9];
+    wait_events(d, (1 << NVU_EVT_RX_DONE) | (1 << NVU_EVT_PTO) | (1 << NVU_EVT_SFDTO)
+                | (1 << NVU_EVT_FTO) | (1 << NVU_EVT_SFD_FAIL), limit, seen);
+    r.done   = seen && events_of(d)[NVU_EVT_RX_DONE];
+    r.events = events_of(d);
+    address = '{NVU_REG_RES_FRAME, NVU_REG_RX_TS_LO, NVU_REG_RX_TS_HI, NVU_REG_RMARKER_LO,
+                NVU_REG_RMARKER_HI, NVU_REG_FP_INDEX, NVU_REG_FP_AMP, NVU_REG_PEAK_AMP,
+                NVU_REG_NOISE};
+    foreach (address[i]) rd(d, address[i], value[i]);
+    rd(d, NVU_REG_ACC_COUNT, r.acc_count);
+    r.frame    = value[0];
+    r.rx_ts    = {value[2][7:0], value[1]};
+    r.rmarker  = {value[4][7:0], value[3]};
+    r.fp_index = value[5];
+    r.fp_amp   = value[6];
+    r.peak_amp = value[7];
+    r.noise    = value[8];
+  endtask
+
+  // One received frame against the channel truth. tx_rmarker is the TX
+  // device's scheduled RMARKER, src that device.
+  task automatic check_rx(int d, int src, longint tx_rmarker, rx_result_t r, string label);
+    real    first_arrival;
+    real    strong_arrival;
+    real    expected_ts;
+    real    error;
+    longint exact;
+    int     strongest;
+    longint rmarker_error;
+
+    check_true({label, ": RX_DONE"}, r.done, $sformatf("events 0x%0h", r.events));
+    check_true({label, ": RES_FRAME of a good RX"},
+               !r.frame[NVU_RES_IS_TX] && r.frame[NVU_RES_TS_VALID] && r.frame[NVU_RES_FP_VALID]
+               && !r.frame[NVU_RES_FAILED], $sformatf("0x%08h", r.frame));
+    if (!r.done) begin
+      trace($sformatf("#rx %s device %0d src %0d done 0 events %0d", label, d, src, r.events));
+      return;
+    end
+
+    // sequencer formula, exact, with zero drift residuals (no offset tracker)
+    exact = wrap(longint'(r.rmarker) + longint'(r.fp_index[15:0]) - 128 * peak_tap + ant_rx[d]);
+    check_eq({label, ": RX_TS = RMARKER + FP_INDEX - 128 PEAK_TAP + RX antenna delay"}, exact,
+             longint'(r.rx_ts));
+    check_eq({label, ": FP_INDEX fraction at tap resolution"}, 0, longint'(r.fp_index[6:0]));
+
+    // float truth: first path and the strongest path at the ADC port
+    first_arrival  = arrival(src, tx_rmarker, 0);
+    strongest      = strongest_path();
+    strong_arrival = arrival(src, tx_rmarker, strongest);
+    expected_ts    = first_arrival + real'(ant_rx[d]);
+    error = real'(signed_diff(longint'(r.rx_ts), longint'($floor(expected_ts))))
+            - (expected_ts - $floor(expected_ts));
+    check_count++;
+    if (error < -128.0 || error > 128.0)
+      fail({label, ": RX_TS against the true first path"},
+           $sformatf("%.1f within one sample (128 units)", expected_ts),
+           $sformatf("%0d, error %.1f units", r.rx_ts, error));
+
+    // RMARKER is the coarse peak slot start of the RMARKER symbol
+    rmarker_error = signed_diff(longint'(r.rmarker), longint'($floor(strong_arrival)));
+    check_true({label, ": RMARKER within the coarse slot of the strongest path"},
+               rmarker_error >= -128 * (spread() + 1) && rmarker_error <= 128,
+               $sformatf("RMARKER %0d, strongest path arrival %.1f, difference %0d units",
+                         r.rmarker, strong_arrival, rmarker_error));
+
+    trace($sformatf("#rx %s device %0d src %0d done 1 tx_rmarker %0d rx_ts %0d rmarker %0d fp_index %0d fp_amp %0d peak_amp %0d noise %0d acc %0d first %.3f strongest %.3f error %.2f delay0 %.9g delay_strong %.9g ant_rx %0d peak_tap %0d tx_offset %0d rx_offset %0d",
+                    label, d, src, tx_rmarker, r.rx_ts, r.rmarker, r.fp_index[15:0], r.fp_amp,
+                    r.peak_amp, r.noise, r.acc_count, first_arrival, strong_arrival, error,
+                    path_delay[0], path_delay[strongest], ant_rx[d], peak_tap, tx_offset[src],
+                    rx_offset[d]));
+    $display("%s: RX_TS error %.1f units against the true first path", label, error);
+  endtask
+
+  // The published CIR of one chain, N taps of I and Q
+  logic signed [23:0] cir_i [2][512];
+  logic signed [23:0] cir_q [2][512];
+
+  task automatic read_cir(int d, int chain_index, int taps, int slot);
+    logic [31:0] value;
+    logic [15:0] base;
+    base = chain_index ? NVU_WIN_CIR1 : NVU_WIN_CIR0;
+    set_idle(d, 0, 8);
+    for (int k = 0; k < taps; k++) begin
+      rd(d, base + 16'(8 * k), value);
+      cir_i[slot][k] = value[23:0];
+      check_true("CIR window sign extension", value[31:24] == {8{value[23]}},
+                 $sformatf("0x%08h", value));
+      rd(d, base + 16'(8 * k + 4), value);
+      cir_q[slot][k] = value[23:0];
+    end
+    set_idle(d, 3, 8);
+  endtask
+
+  function automatic void dump_cir(int slot, int chain_index, int taps, string label);
+    for (int k = 0; k < taps; k++)
+      trace($sformatf("C %s %0d %0d %0d %0d", label, chain_index, k, cir_i[slot][k],
+                      cir_q[slot][k]));
+  endfunction
+
+  // CIR peak against the strongest path, placed at PEAK_TAP by the coarse timing
+  function automatic void check_cir_peak(int slot, int taps, rx_result_t r, real strong_arrival,
+                                         string label);
+    longint best;
+    int     best_tap;
+    real    expected_tap;
+    real    distance;
+    best = -1;
+    best_tap = 0;
+    for (int k = 0; k < taps; k++) begin
+      longint a;
+      longint b;
+      longint m;
+      a = (cir_i[slot][k] < 0) ? -longint'(cir_i[slot][k]) : longint'(cir_i[slot][k]);
+      b = (cir_q[slot][k] < 0) ? -longint'(cir_q[slot][k]) : longint'(cir_q[slot][k]);
+      m = (a > b) ? a + b / 2 : b + a / 2;
+      if (m > best) begin
+        best = m;
+        best_tap = k;
+      end
+    end
+    expected_tap = real'(peak_tap) + (strong_arrival - real'(r.rmarker)) / 128.0;
+    distance = real'(best_tap) - expected_tap;
+    check_true({label, ": CIR peak tap at the strongest path"}, distance >= -1.0 && distance <= 1.0,
+               $sformatf("peak tap %0d, expected %.2f", best_tap, expected_tap));
+    check_eq({label, ": PEAK_AMP is the largest CIR magnitude"}, best, longint'(r.peak_amp));
+  endfunction
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  `include "nvu_tb_e2e_tests.sv"
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  initial begin
+    string cases;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "frame";
+    if (!$value$plusargs("seedname=%s", seed_name)) seed_name = "default";
+    if (!$value$plusargs("outdir=%s", out_dir)) out_dir = ".";
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+    void'($value$plusargs("prf=%d", prf));
+    void'($value$plusargs("code=%d", code_len));
+    void'($value$plusargs("sfd16=%d", sfd_len));
+    void'($value$plusargs("psr=%d", psr));
+    void'($value$plusargs("chain=%d", chain));
+    void'($value$plusargs("peak=%d", peak_tap));
+    trace_fd = $fopen({out_dir, "/e2e_trace.txt"}, "w");
+    if (trace_fd == 0) begin
+      $display("TEST FAILED: cannot open %s/e2e_trace.txt", out_dir);
+      $fatal(1, "trace");
+    end
+    if (psr >= 1024) acq_m = 8;
+    pick_tables();
+    mode_name = describe_mode();
+    trace($sformatf("#test %s seed %s prf %0d code %0d sfd16 %0d psr %0d peak %0d chain %0d",
+                    test_name, seed_name, prf, code_len, sfd_len, psr, peak_tap, chain));
+    trace($sformatf("#code %064h", code_words));
+
+    // devices leave reset at different times, so their clocks differ
+    repeat (3) @(posedge clk);
+    rst_n[ANCHOR] <= 1'b1;
+    repeat ($urandom_range(40, 5)) @(posedge clk);
+    rst_n[TAG] <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    run_test(test_name);
+
+    for (int d = 0; d < 2; d++) begin
+      int errors;
+      errors = apb_errors[d] + ((d == 0) ? device[0].fw.apb_errors : device[1].fw.apb_errors);
+      check_eq($sformatf("device %0d APB errors", d), 0, errors);
+    end
+    trace("#end");
+    $fclose(trace_fd);
+    trace_fd = 0;
+    if (check_count == 0) fail("no checks ran", ">0", "0");
+    if (error_count != 0) begin
+      $display("TEST FAILED: %s, %0d of %0d checks failed, mode %s, seed %s", test_name,
+               error_count, check_count, mode_name, seed_name);
+      $fatal(1, "failed");
+    end
+    $display("%s: %0d checks", test_name, check_count);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,747 @@
+// ============================================================================
+// nvu_tb_e2e_tests.sv : end-to-end ranging tests for nvu_tb_e2e
+// ============================================================================
+// Included inside nvu_tb_e2e, so every name of the bench is visible here.
+
+localparam int EVT_RX_FAIL = (1 << NVU_EVT_PTO) | (1 << NVU_EVT_SFDTO) | (1 << NVU_EVT_FTO)
+                           | (1 << NVU_EVT_SFD_FAIL);
+
+// ============================================================================
+// Shared steps
+// ============================================================================
+function automatic void trace_channel(string label);
+  for (int src = 0; src < 2; src++)
+    trace($sformatf("#channel %s %0d latency %0d reference %0d ppm %.9g tx_offset %0d rx_offset %0d sigma %.9g phase0 %.9g phase1 %.9g",
+                    label, src, (src == 0) ? air[0].chan.latency : air[1].chan.latency,
+                    (src == 0) ? air[0].chan.reference : air[1].chan.reference,
+                    (src == 0) ? air[0].chan.ppm : air[1].chan.ppm, tx_offset[src],
+                    rx_offset[1-src], noise_sigma,
+                    (src == 0) ? air[0].chan.antenna_phase[0] : air[1].chan.antenna_phase[0],
+                    (src == 0) ? air[0].chan.antenna_phase[1] : air[1].chan.antenna_phase[1]));
+  for (int p = 0; p < path_count; p++)
+    trace($sformatf("#path %s %0d %.9g %.9g %.9g", label, p, path_delay[p], path_gain[p],
+                    path_phase[p]));
+  trace($sformatf("#config %s peak_tap %0d cir_shift %0d acq_m %0d ant_tx0 %0d ant_tx1 %0d ant_rx0 %0d ant_rx1 %0d chain %0d",
+                  label, peak_tap, cir_shift, acq_m, ant_tx[0], ant_tx[1], ant_rx[0], ant_rx[1],
+                  chain));
+endfunction
+
+function automatic void draw_antenna_delays();
+  for (int d = 0; d < 2; d++) begin
+    ant_tx[d] = $urandom_range(20000);
+    ant_rx[d] = $urandom_range(20000);
+  end
+endfunction
+
+// Pulse-port checks of a frame whose TX_DONE was taken by other firmware
+function automatic void check_tx_port(int d, longint rmarker, string label);
+  longint first;
+  int     first_code;
+  longint expected;
+  int     nonzero;
+  first = rmarker / 128 - shr_samples();
+  first_code = 0;
+  while (code_words[2*first_code+:2] == 2'b00 || code_words[2*first_code+:2] == 2'b10)
+    first_code++;
+  nonzero = 0;
+  for (int i = 0; i < lc(); i++) if (code_words[2*i] == 1'b1) nonzero++;
+  expected = longint'(psr) * nonzero;
+  for (int j = 0; j < sfd_symbols(); j++) if (rx_sfd_table[2*j] == 1'b1) expected += nonzero;
+  check_eq({label, ": first pulse sample"}, first + first_code * spread(), tx_first_pulse[d]);
+  check_eq({label, ": pulse count"}, expected, tx_pulses[d]);
+endfunction
+
+// One frame from the anchor to the tag; the tag is armed first
+task automatic one_frame(string label, int rx_limit, output rx_result_t r,
+                         output longint rmarker);
+  start_rx(TAG);
+  send_frame(ANCHOR, frame_lead(), rmarker);
+  trace($sformatf("#send %s %0d", label, rmarker));
+  fork
+    check_tx(ANCHOR, rmarker);
+    collect_rx(TAG, rx_limit, r);
+  join
+endtask
+
+function automatic int rx_limit();
+  return frame_lead() + frame_cycles() + 4000;
+endfunction
+
+// ============================================================================
+// Single frame in any mode, optional multipath, offset and CIR readout
+// ============================================================================
+task automatic test_frame();
+  rx_result_t r;
+  longint     rmarker;
+  int         paths;
+  int         first_db;
+  int         ppm;
+  int         read_back;
+  int         dump;
+
+  if (!$value$plusargs("paths=%d", paths)) paths = 1;
+  if (!$value$plusargs("firstdb=%d", first_db)) first_db = -6;
+  if (!$value$plusargs("ppm=%d", ppm)) ppm = 0;
+  if (!$value$plusargs("cir=%d", read_back)) read_back = 0;
+  if (!$value$plusargs("dump=%d", dump)) dump = 0;
+  if (!$value$plusargs("sigma=%f", noise_sigma)) noise_sigma = 2.0;
+
+  pick_shift();
+  draw_antenna_delays();
+  offset_ppm = real'(ppm);
+  draw_channel(paths, real'(first_db));
+  for (int d = 0; d < 2; d++) check_time_base(d);
+  configure(ANCHOR);
+  configure(TAG, 0, 0, 0, 0, int'($floor(offset_ppm * 1e-6 * 13.0 * 16777216.0 + 0.5)));
+  trace_channel("frame");
+  dump_adc[TAG] = (dump != 0);
+  irq_rise[TAG].delete();
+  one_frame("frame", rx_limit(), r, rmarker);
+  dump_adc[TAG] = 1'b0;
+  if (irq_rise[TAG].size() > 0) trace($sformatf("#irq %0d %0d", TAG, irq_rise[TAG][0]));
+  check_rx(TAG, ANCHOR, rmarker, r, "frame");
+  if (read_back && r.done) begin
+    read_cir(TAG, chain, symbol(), 0);
+    dump_cir(0, chain, symbol(), "frame");
+    check_cir_peak(0, symbol(), r, arrival(ANCHOR, rmarker, strongest_path()), "frame");
+  end
+endtask
+
+// ============================================================================
+// Two-way ranging with the tag firmware as responder
+// ============================================================================
+task automatic test_twr();
+  rx_result_t  reply_rx;
+  longint      poll_rmarker;
+  longint      reply_units;
+  bit          responded;
+  longint      t1;
+  longint      t2;
+  longint      t3;
+  longint      t4;
+  longint      round_trip;
+  real         expected;
+  real         one_way [2];
+
+  pick_shift();
+  draw_antenna_delays();
+  draw_channel(1, 0.0);
+  for (int d = 0; d < 2; d++) check_time_base(d);
+  configure(ANCHOR);
+  configure(TAG);
+  trace_channel("twr");
+  reply_units = 128 * shr_samples() + 1024 * 2500 + 128 * $urandom_range(4000);
+
+  // poll from the anchor, reply from the tag firmware
+  start_rx(TAG);
+  send_frame(ANCHOR, frame_lead(), poll_rmarker);
+  fork
+    begin
+      check_tx(ANCHOR, poll_rmarker);
+      start_rx(ANCHOR);
+      collect_rx(ANCHOR, int'(reply_units / 1024) + rx_limit(), reply_rx);
+    end
+    device[1].fw.respond(reply_units, rx_limit() + int'(reply_units / 1024), responded);
+  join
+  check_true("responder completed the exchange", responded);
+  if (!responded) return;
+
+  check_eq("reply TX_TS = DX_TIME + TX antenna delay", wrap(device[1].fw.reply_dx_time
+           + ant_tx[TAG]), longint'(device[1].fw.reply_tx_ts));
+  check_tx_port(TAG, longint'(device[1].fw.reply_dx_time), "reply");
+  check_rx(ANCHOR, TAG, longint'(device[1].fw.reply_dx_time), reply_rx, "reply");
+
+  // round trip from the four timestamps
+  t1 = wrap(poll_rmarker + ant_tx[ANCHOR]);
+  t2 = longint'(device[1].fw.reply_rx_ts);
+  t3 = longint'(device[1].fw.reply_tx_ts);
+  t4 = longint'(reply_rx.rx_ts);
+  round_trip = signed_diff(t4, t1) - signed_diff(t3, t2);
+  one_way[0] = arrival(ANCHOR, poll_rmarker, 0) - real'(poll_rmarker)
+               + 1024.0 * real'(sys_cycle[ANCHOR] - sys_cycle[TAG]);
+  one_way[1] = arrival(TAG, longint'(device[1].fw.reply_dx_time), 0)
+               - real'(device[1].fw.reply_dx_time) + 1024.0 * real'(sys_cycle[TAG] - sys_cycle[ANCHOR]);
+  expected = one_way[0] + one_way[1] + real'(ant_rx[ANCHOR] + ant_rx[TAG] - ant_tx[ANCHOR]
+                                              - ant_tx[TAG]);
+  check_count++;
+  if (real'(round_trip) - expected > 256.0 || real'(round_trip) - expected < -256.0)
+    fail("round trip against twice the true delay", $sformatf("%.1f within 256 units", expected),
+         $sformatf("%0d", round_trip));
+  check_true("channel is reciprocal", one_way[0] - one_way[1] < 0.01 && one_way[1] - one_way[0] < 0.01,
+             $sformatf("%.3f %.3f", one_way[0], one_way[1]));
+
+  // the tag's RX_TS of the poll against the truth
+  begin
+    real error;
+    error = real'(signed_diff(t2, longint'($floor(arrival(ANCHOR, poll_rmarker, 0)))))
+            - (arrival(ANCHOR, poll_rmarker, 0) - $floor(arrival(ANCHOR, poll_rmarker, 0)))
+            - real'(ant_rx[TAG]);
+    check_count++;
+    if (error > 128.0 || error < -128.0)
+      fail("poll RX_TS at the responder against the true first path", "within 128 units",
+           $sformatf("error %.1f", error));
+  end
+  trace($sformatf("#twr t1 %0d t2 %0d t3 %0d t4 %0d round %0d expected %.3f", t1, t2, t3, t4,
+                  round_trip, expected));
+  $display("twr: round trip %0d units, expected %.1f, error %.1f", round_trip, expected,
+           real'(round_trip) - expected);
+endtask
+
+// ============================================================================
+// SFD timeout expiring on the last SFD symbol
+// ============================================================================
+// The frame is repeated with the same relative schedule and no noise, so the
+// detection-to-confirmation distance is the same in every run.
+longint edge_shift = 0;
+
+task automatic scheduled_frame(int sfdto, int irq_mode, output rx_result_t r,
+                               output longint rmarker, output longint delta);
+  longint base;
+  longint rx_cycle;
+  longint tx_first;
+  int     detect_index;
+  bit     seen;
+
+  configure(TAG, 0, 0, sfdto, 0);
+  base = 400;
+  rx_cycle = sys_cycle[TAG] + base;
+  tx_first = sys_cycle[ANCHOR] + base + 2 * acq_m * symbol() / 8 + 20;
+  rmarker = wrap(128 * (8 * tx_first + 3) + 128 * shr_samples());
+  edge_shift = rx_cycle;
+  if (irq_mode) wr(TAG, NVU_REG_IRQ_EN, 32'(1 << NVU_EVT_DETECT));
+  irq_rise[TAG].delete();
+  fork
+    begin
+      wr(TAG, NVU_REG_DX_TIME_LO, 32'(rx_cycle * 1024));
+      wr(TAG, NVU_REG_DX_TIME_HI, 32'((rx_cycle * 1024) >> 32));
+      wr(TAG, NVU_REG_CTRL, 32'((1 << NVU_CTRL_COMMIT) | (1 << NVU_CTRL_RX_START)
+                                | (1 << NVU_CTRL_DELAYED)));
+    end
+    begin
+      wr(ANCHOR, NVU_REG_DX_TIME_LO, rmarker[31:0]);
+      wr(ANCHOR, NVU_REG_DX_TIME_HI, {24'd0, rmarker[39:32]});
+      wr(ANCHOR, NVU_REG_CTRL, 32'((1 << NVU_CTRL_COMMIT) | (1 << NVU_CTRL_TX_START)
+                                   | (1 << NVU_CTRL_DELAYED)));
+    end
+  join
+  check_true("schedule written ahead of the start", sys_cycle[TAG] < rx_cycle - 8,
+             $sformatf("now %0d, start %0d", sys_cycle[TAG], rx_cycle));
+
+  delta = -1;
+  if (irq_mode) begin
+    // DETECT raises irq, then only SFD may raise it again
+    while (irq_rise[TAG].size() == 0 && sys_cycle[TAG] < rx_cycle + rx_limit()) @(posedge clk);
+    detect_index = irq_rise[TAG].size();
+    wr(TAG, NVU_REG_IRQ_EN, 32'(1 << NVU_EVT_SFD));
+    while (irq_rise[TAG].size() == detect_index && sys_cycle[TAG] < rx_cycle + rx_limit())
+      @(posedge clk);
+    if (irq_rise[TAG].size() > detect_index)
+      delta = irq_rise[TAG][detect_index] - irq_rise[TAG][0];
+    wr(TAG, NVU_REG_IRQ_EN, 32'h3FFFF);
+  end
+  fork
+    check_tx(ANCHOR, rmarker);
+    collect_rx(TAG, rx_limit() + int'(base), r);
+  join
+  clear_events(ANCHOR);
+endtask
+
+task automatic test_sfdto_edge();
+  rx_result_t r;
+  longint     rmarker;
+  longint     delta;
+  longint     unused;
+  longint     shift_one;
+  logic [39:0] first_ts;
+
+  noise_sigma = 0.0;
+  pick_shift();
+  draw_antenna_delays();
+  draw_channel(1, 0.0);
+  for (int d = 0; d < 2; d++) check_time_base(d);
+  configure(ANCHOR);
+  trace_channel("sfdto");
+
+  // run 1: no SFD timeout, measure detection to confirmation
+  scheduled_frame(0, 1, r, rmarker, delta);
+  check_true("detection and SFD seen on irq", delta > 0, $sformatf("delta %0d", delta));
+  check_rx(TAG, ANCHOR, rmarker, r, "sfdto measure");
+  first_ts = r.rx_ts;
+  shift_one = edge_shift;
+  if (delta <= 0) return;
+  trace($sformatf("#sfdto delta %0d", delta));
+  $display("sfdto: detection to SFD confirmation %0d cycles", delta);
+
+  // run 2: the timeout expires in the confirmation cycle, the SFD wins
+  scheduled_frame(int'(delta), 0, r, rmarker, unused);
+  check_true("SFD confirmed on the SFDTO expiry cycle wins",
+             r.done && !r.events[NVU_EVT_SFDTO] && r.events[NVU_EVT_SFD],
+             $sformatf("events 0x%0h", r.events));
+  check_rx(TAG, ANCHOR, rmarker, r, "sfdto equal");
+  check_eq("same schedule gives the same timestamp", wrap(longint'(first_ts)
+           + 1024 * (edge_shift - shift_one)), longint'(r.rx_ts));
+
+  // run 3: one cycle shorter, the timeout fails the reception
+  scheduled_frame(int'(delta) - 1, 0, r, rmarker, unused);
+  check_true("SFDTO one cycle before the confirmation fails the frame",
+             !r.done && r.events[NVU_EVT_SFDTO] && !r.events[NVU_EVT_SFD]
+             && r.frame[NVU_RES_FAILED] && !r.frame[NVU_RES_TS_VALID],
+             $sformatf("events 0x%0h, RES_FRAME 0x%08h", r.events, r.frame));
+endtask
+
+// ============================================================================
+// Last SFD symbol fails confirmation, then the auto re-arm receives
+// ============================================================================
+function automatic logic [31:0] flip_last(logic [31:0] table_words);
+  logic [31:0] result;
+  int          last;
+  last = sfd_symbols() - 1;
+  result = table_words;
+  result[2*last+:2] = (table_words[2*last+:2] == NVU_TERN_POS) ? NVU_TERN_NEG : NVU_TERN_POS;
+  return result;
+endfunction
+
+task automatic test_sfd_fail();
+  rx_result_t  r;
+  longint      rmarker;
+  logic [31:0] before_frame;
+
+  pick_shift();
+  draw_antenna_delays();
+  draw_channel(1, 0.0);
+  configure(ANCHOR);
+  configure(TAG, 1);
+  trace_channel("sfd_fail");
+  rd(TAG, NVU_REG_RES_FRAME, before_frame);
+
+  // TX table differs from the receiver's in the last element
+  set_tx_table(flip_last(rx_sfd_table));
+  one_frame("sfd_fail", rx_limit(), r, rmarker);
+  check_true("last SFD symbol mismatch raises SFD_FAIL",
+             r.events[NVU_EVT_SFD_FAIL] && !r.events[NVU_EVT_RX_DONE] && !r.events[NVU_EVT_SFD],
+             $sformatf("events 0x%0h", r.events));
+  check_true("failed set without timestamps", r.frame[NVU_RES_FAILED]
+             && !r.frame[NVU_RES_TS_VALID] && !r.frame[NVU_RES_IS_TX],
+             $sformatf("RES_FRAME 0x%08h", r.frame));
+  check_eq("one set opened by the cancelled frame", (before_frame[15:0] + 1) & 16'hFFFF,
+           longint'(r.frame[15:0]));
+  check_true("cancelled frame publishes no CIR", !r.events[NVU_EVT_CIR_PUB]
+             && !r.events[NVU_EVT_TS_READY], $sformatf("events 0x%0h", r.events));
+  begin
+    bit seen;
+    wait_events(TAG, 1 << NVU_EVT_REARM, 100, seen);
+    check_true("receiver re-armed after SFD_FAIL", seen);
+  end
+
+  // the re-armed receiver takes the next good frame without a new start
+  set_tx_table(rx_sfd_table);
+  clear_events(TAG);
+  send_frame(ANCHOR, frame_lead(), rmarker);
+  fork
+    check_tx(ANCHOR, rmarker);
+    collect_rx(TAG, rx_limit(), r);
+  join
+  check_rx(TAG, ANCHOR, rmarker, r, "after re-arm");
+endtask
+
+// ============================================================================
+// Auto re-arm after PTO, SFDTO and SFD_FAIL
+// ============================================================================
+task automatic test_rearm();
+  rx_result_t  r;
+  longint      rmarker;
+  bit          seen;
+  int          pto;
+  int          sfdto;
+  logic [31:0] count_before;
+  logic [31:0] count_after;
+  logic [31:0] set_before;
+  logic [31:0] all_ones;
+
+  psr = 128;
+  mode_name = describe_mode();
+  pick_shift();
+  draw_antenna_delays();
+  draw_channel(1, 0.0);
+  pto   = 10 * acq_m * symbol() / 8;
+  sfdto = int'(shr_samples() / 8) + 40 * symbol() / 8;
+  configure(ANCHOR);
+  configure(TAG, 1, pto, sfdto, 0);
+  trace_channel("rearm");
+  rd(TAG, NVU_REG_FRAME_CNT, count_before);
+  rd(TAG, NVU_REG_RES_FRAME, set_before);
+
+  // no frame: PTO and re-arm repeat
+  start_rx(TAG);
+  wait_events(TAG, 1 << NVU_EVT_PTO, pto + 200, seen);
+  check_true("PTO without a preamble", seen);
+  wait_events(TAG, 1 << NVU_EVT_REARM, 200, seen);
+  check_true("re-arm after PTO", seen);
+  check_true("afe_rx_en stays high through the re-arm", afe_rx_en[TAG] === 1'b1);
+
+  // a frame whose SFD is all +1 never ends its preamble: SFDTO, re-arm
+  all_ones = '0;
+  for (int j = 0; j < sfd_symbols(); j++) all_ones[2*j+:2] = NVU_TERN_POS;
+  set_tx_table(all_ones);
+  clear_events(TAG);
+  send_frame(ANCHOR, frame_lead(), rmarker);
+  check_tx(ANCHOR, rmarker);
+  wait_events(TAG, 1 << NVU_EVT_SFDTO, sfdto + pto + 2000, seen);
+  check_true("SFDTO on a frame without an SFD", seen && events_of(TAG)[NVU_EVT_DETECT],
+             $sformatf("events 0x%0h", events_of(TAG)));
+  wait_events(TAG, 1 << NVU_EVT_REARM, 200, seen);
+  check_true("re-arm after SFDTO", seen);
+
+  // last SFD symbol wrong: SFD_FAIL, re-arm
+  set_tx_table(flip_last(rx_sfd_table));
+  clear_events(TAG);
+  send_frame(ANCHOR, frame_lead(), rmarker);
+  check_tx(ANCHOR, rmarker);
+  wait_events(TAG, 1 << NVU_EVT_SFD_FAIL, pto + 3000, seen);
+  check_true("SFD_FAIL on a wrong last SFD symbol", seen,
+             $sformatf("events 0x%0h", events_of(TAG)));
+  wait_events(TAG, 1 << NVU_EVT_REARM, 200, seen);
+  check_true("re-arm after SFD_FAIL", seen);
+
+  // good frame, received by the re-armed receiver
+  set_tx_table(rx_sfd_table);
+  clear_events(TAG);
+  send_frame(ANCHOR, frame_lead(), rmarker);
+  fork
+    check_tx(ANCHOR, rmarker);
+    begin
+      wait_events(TAG, 1 << NVU_EVT_RX_DONE, rx_limit() + pto, seen);
+      collect_rx(TAG, 10, r);
+    end
+  join
+  check_rx(TAG, ANCHOR, rmarker, r, "rearm good frame");
+
+  // every ended operation opened one set
+  rd(TAG, NVU_REG_FRAME_CNT, count_after);
+  check_eq("result sets opened equal operations ended", longint'(count_after - count_before),
+           longint'((r.frame[15:0] - set_before[15:0]) & 16'hFFFF));
+  check_true("several failures counted", count_after - count_before >= 4,
+             $sformatf("%0d", count_after - count_before));
+endtask
+
+// ============================================================================
+// Back-to-back frames with different delays
+// ============================================================================
+task automatic test_back_to_back();
+  localparam int FRAMES = 3;
+  rx_result_t r        [FRAMES];
+  longint     rmarker  [FRAMES];
+  real        delays   [FRAMES];
+  int         gap;
+
+  pick_shift();
+  draw_antenna_delays();
+  draw_channel(1, 0.0);
+  for (int k = 0; k < FRAMES; k++) delays[k] = path_delay[0] + 3.37 * real'(k);
+  configure(ANCHOR);
+  configure(TAG);
+  trace_channel("b2b");
+  gap = 1500 + 2 * acq_m * symbol() / 8;
+
+  fork
+    // anchor: frames one gap apart, channel delay changed between them
+    for (int k = 0; k < FRAMES; k++) begin
+      path_delay[0] = delays[k];
+      apply_channel(ANCHOR, 0);
+      send_frame(ANCHOR, (k == 0) ? frame_lead() : gap, rmarker[k]);
+      trace($sformatf("#send b2b%0d %0d delay %.9g", k, rmarker[k], delays[k]));
+      check_tx(ANCHOR, rmarker[k]);
+      repeat (40) @(posedge clk);
+    end
+
+    // tag: re-arm at once, then read the published CIR of the last frame
+    begin
+      start_rx(TAG);
+      for (int k = 0; k < FRAMES; k++) begin
+        collect_rx(TAG, rx_limit() + gap, r[k]);
+        clear_events(TAG);
+        if (k < FRAMES - 1) start_rx(TAG);
+        if (r[k].done) begin
+          read_cir(TAG, chain, symbol(), 0);
+          dump_cir(0, chain, symbol(), $sformatf("b2b_%0d", k));
+          begin
+            real saved;
+            saved = path_delay[0];
+            path_delay[0] = delays[k];
+            check_cir_peak(0, symbol(), r[k], arrival(ANCHOR, rmarker[k], 0),
+                           $sformatf("frame %0d", k));
+            path_delay[0] = saved;
+          end
+        end
+      end
+    end
+  join
+
+  for (int k = 0; k < FRAMES; k++) begin
+    path_delay[0] = delays[k];
+    check_rx(TAG, ANCHOR, rmarker[k], r[k], $sformatf("b2b_%0d", k));
+  end
+endtask
+
+// ============================================================================
+// Host CIR reads during the next frame, with and without the results hold
+// ============================================================================
+task automatic test_cir_hold(bit hold);
+  rx_result_t  r1;
+  rx_result_t  r2;
+  rx_result_t  r3;
+  longint      rmarker;
+  longint      rmarker3;
+  logic [31:0] status;
+  logic [31:0] drops_before;
+  logic [31:0] drops_after;
+  logic [31:0] frames_before;
+  logic [31:0] frames_after;
+  logic [31:0] value;
+  logic [31:0] set_after;
+  logic [39:0] ts_after;
+  int          reads;
+  int          read_tap  [$];
+  int          read_part [$];
+  int          read_word [$];
+  int          tap;
+  int          part;
+  bit          switched;
+  bit          finished;
+  real         first_delay;
+  longint      read_deadline;
+
+  pick_shift();
+  draw_antenna_delays();
+  draw_channel(1, 0.0);
+  first_delay = path_delay[0];
+  configure(ANCHOR);
+  configure(TAG);
+  trace_channel("hold");
+
+  // frame 1 and its CIR
+  one_frame("hold1", rx_limit(), r1, rmarker);
+  check_rx(TAG, ANCHOR, rmarker, r1, "frame 1");
+  if (!r1.done) return;
+  read_cir(TAG, 0, symbol(), 0);
+  check_cir_peak(0, symbol(), r1, arrival(ANCHOR, rmarker, 0), "frame 1");
+  clear_events(TAG);
+
+  if (hold) begin
+    wr(TAG, NVU_REG_HOLD, 32'h1);
+    rd(TAG, NVU_REG_STATUS, status);
+    check_true("STATUS.HELD after HOLD", status[NVU_STATUS_HELD], $sformatf("0x%08h", status));
+  end
+  rd(TAG, NVU_REG_DROP_CNT, drops_before);
+  rd(TAG, NVU_REG_FRAME_CNT, frames_before);
+
+  // frame 2 from a farther point, CIR read tap by tap while it runs
+  path_delay[0] = first_delay + 6.5;
+  apply_channel(ANCHOR, 0);
+  start_rx(TAG);
+  send_frame(ANCHOR, frame_lead(), rmarker);
+  fork
+    check_tx(ANCHOR, rmarker);
+    begin
+      set_idle(TAG, 0, 8);
+      read_deadline = abs_cycle + longint'(rx_limit());
+      reads = 0;
+      tap = 0;
+      part = 0;
+      switched = 1'b0;
+      finished = 1'b0;
+      while (!finished) begin
+        logic signed [23:0] old_word;
+        rd(TAG, (16'(NVU_WIN_CIR0) + 16'(8 * tap + 4 * part)), value);
+        old_word = part ? cir_q[0][tap] : cir_i[0][tap];
+        if (value[23:0] != old_word) begin
+          switched = 1'b1;
+          check_true("CIR under hold keeps the held frame", !hold,
+                     $sformatf("tap %0d part %0d: 0x%06h, held 0x%06h", tap, part, value[23:0],
+                               old_word));
+        end
+        read_tap.push_back(tap);
+        read_part.push_back(part);
+        read_word.push_back(int'($signed(value[23:0])));
+        reads++;
+        part = 1 - part;
+        if (part == 0) tap = (tap + 1) % symbol();
+        if (irq[TAG] === 1'b1) begin
+          poll_events(TAG);
+          finished = (events_of(TAG) & (32'(1 << NVU_EVT_RX_DONE) | EVT_RX_FAIL)) != 0;
+        end
+        if (abs_cycle > read_deadline) finished = 1'b1;
+      end
+      set_idle(TAG, 3, 8);
+      collect_rx(TAG, 10, r2);
+    end
+  join
+  check_true("CIR reads made during frame 2", reads > 100, $sformatf("%0d", reads));
+  rd(TAG, NVU_REG_DROP_CNT, drops_after);
+  rd(TAG, NVU_REG_FRAME_CNT, frames_after);
+  check_eq("FRAME_CNT counts frame 2", longint'(frames_before + 1), longint'(frames_after));
+
+  if (hold) begin
+    // results and CIR stay those of frame 1
+    check_true("held frame 2 ends", r2.events[NVU_EVT_DROPPED] && !r2.events[NVU_EVT_CIR_PUB]
+               && !r2.events[NVU_EVT_TS_READY], $sformatf("events 0x%0h", r2.events));
+    check_eq("DROP_CNT after a held frame", longint'(drops_before[15:0] + 1),
+             longint'(drops_after[15:0]));
+    check_eq("RES_FRAME kept under hold", longint'(r1.frame), longint'(r2.frame));
+    check_eq("RX_TS kept under hold", longint'(r1.rx_ts), longint'(r2.rx_ts));
+    check_eq("RMARKER kept under hold", longint'(r1.rmarker), longint'(r2.rmarker));
+    check_eq("FP_INDEX kept under hold", longint'(r1.fp_index), longint'(r2.fp_index));
+    read_cir(TAG, 0, symbol(), 1);
+    for (int k = 0; k < symbol(); k++) begin
+      check_count++;
+      if (cir_i[1][k] != cir_i[0][k] || cir_q[1][k] != cir_q[0][k]) begin
+        fail("published CIR after a held frame", $sformatf("tap %0d of frame 1", k), "changed");
+        break;
+      end
+    end
+
+    // released: the next frame publishes and fills a new set
+    wr(TAG, NVU_REG_HOLD, 32'h0);
+    clear_events(TAG);
+    one_frame("hold3", rx_limit(), r3, rmarker3);
+    check_rx(TAG, ANCHOR, rmarker3, r3, "frame 3 after the hold");
+    check_eq("set number after the hold", longint'((r1.frame[15:0] + 1) & 16'hFFFF),
+             longint'(r3.frame[15:0]));
+    read_cir(TAG, 0, symbol(), 1);
+    check_cir_peak(1, symbol(), r3, arrival(ANCHOR, rmarker3, 0), "frame 3");
+  end else begin
+    // frame 2 publishes, so the reads end on its CIR
+    check_rx(TAG, ANCHOR, rmarker, r2, "frame 2");
+    check_true("frame 2 published its CIR", r2.events[NVU_EVT_CIR_PUB],
+               $sformatf("events 0x%0h", r2.events));
+    check_eq("DROP_CNT without hold", longint'(drops_before[15:0]), longint'(drops_after[15:0]));
+    read_cir(TAG, 0, symbol(), 1);
+    check_cir_peak(1, symbol(), r2, arrival(ANCHOR, rmarker, 0), "frame 2");
+
+    // each live read is frame 1 or frame 2, and frame 1 never returns
+    switched = 1'b0;
+    for (int i = 0; i < reads; i++) begin
+      int old_word;
+      int new_word;
+      old_word = int'(read_part[i] ? cir_q[0][read_tap[i]] : cir_i[0][read_tap[i]]);
+      new_word = int'(read_part[i] ? cir_q[1][read_tap[i]] : cir_i[1][read_tap[i]]);
+      check_count++;
+      if (read_word[i] != old_word && read_word[i] != new_word) begin
+        fail("live CIR read is one frame's tap", $sformatf("%0d or %0d", old_word, new_word),
+             $sformatf("%0d (read %0d, tap %0d)", read_word[i], i, read_tap[i]));
+        break;
+      end
+      if (read_word[i] == new_word && new_word != old_word) switched = 1'b1;
+      if (switched && read_word[i] == old_word && new_word != old_word) begin
+        fail("live CIR reads switch once to the new frame", "frame 2 tap",
+             $sformatf("frame 1 tap at read %0d", i));
+        break;
+      end
+    end
+    check_true("live reads saw the switch to frame 2", switched);
+    rd(TAG, NVU_REG_RES_FRAME, set_after);
+    rd_time(TAG, NVU_REG_RX_TS_LO, ts_after);
+    check_eq("set number advanced by frame 2", longint'((r1.frame[15:0] + 1) & 16'hFFFF),
+             longint'(set_after[15:0]));
+  end
+endtask
+
+// ============================================================================
+// Reset of the tag in mid-frame, and accesses around its release
+// ============================================================================
+task automatic test_reset_mid();
+  rx_result_t  r;
+  longint      rmarker;
+  logic [31:0] value;
+  logic        err;
+  bit          seen;
+  longint      release_cycle;
+
+  pick_shift();
+  draw_antenna_delays();
+  draw_channel(1, 0.0);
+  configure(ANCHOR);
+  configure(TAG);
+  trace_channel("reset");
+
+  // reset the tag while it tracks the preamble
+  start_rx(TAG);
+  send_frame(ANCHOR, frame_lead(), rmarker);
+  wait_events(TAG, 1 << NVU_EVT_DETECT, rx_limit(), seen);
+  check_true("tag detects before the reset", seen);
+  repeat ($urandom_range(200, 20)) @(posedge clk);
+  @(negedge clk);
+  rst_n[TAG] = 1'b0;
+  set_idle(TAG, 0, 64);
+
+  // a read started in reset is held and completes after the release
+  fork
+    device[1].fw.host.apb_read(NVU_REG_ID, value, err);
+    begin
+      repeat ($urandom_range(10, 3)) @(posedge clk);
+      @(negedge clk);
+      rst_n[TAG] = 1'b1;
+      release_cycle = abs_cycle;
+    end
+  join
+  check_eq("ID read held through reset", longint'(NVU_ID_VALUE), longint'(value));
+  check_true("held read completes after the release", !err
+             && device[1].fw.host.done_cycle >= release_cycle + 2,
+             $sformatf("done %0d release %0d err %0d", device[1].fw.host.done_cycle,
+                       release_cycle, err));
+  check_tx(ANCHOR, rmarker);
+
+  // register contents after reset
+  rd(TAG, NVU_REG_STATUS, value);
+  check_eq("STATUS after reset", 0, longint'(value));
+  rd(TAG, NVU_REG_MODE, value);
+  check_eq("MODE after reset", 0, longint'(value));
+  rd(TAG, NVU_REG_RES_FRAME, value);
+  check_eq("RES_FRAME after reset", 0, longint'(value));
+  rd(TAG, NVU_WIN_CIR0, value);
+  check_eq("CIR window before any publication", 0, longint'(value));
+  check_time_base(TAG);
+
+  // second reset, with a read whose setup phase is the first cycle after it.
+  // The host model drives its setup phase one cycle after the call, so the
+  // call is made at the first rising edge after the release.
+  @(negedge clk);
+  rst_n[TAG] = 1'b0;
+  repeat ($urandom_range(6, 2)) @(posedge clk);
+  @(negedge clk);
+  rst_n[TAG] = 1'b1;
+  @(posedge clk);
+  set_idle(TAG, 0, 8);
+  device[1].fw.host.apb_read(NVU_REG_SYS_TIME_LO, value, err);
+  check_eq("setup phase of the read in the first cycle after reset", 0, last_lo_setup[TAG]);
+  check_eq("SYS_TIME_LO read set up in the first cycle after reset", 0, longint'(value));
+  check_eq("no wait state in the first cycle after reset", 0,
+           longint'(device[1].fw.host.last_waits));
+  check_true("no error in the first cycle after reset", !err);
+  set_idle(TAG, 3, 8);
+
+  // the tag works again under a new configuration and time base
+  configure(TAG);
+  check_time_base(TAG);
+  clear_events(ANCHOR);
+  one_frame("after reset", rx_limit(), r, rmarker);
+  check_rx(TAG, ANCHOR, rmarker, r, "frame after reset");
+endtask
+
+// ============================================================================
+// Dispatch
+// ============================================================================
+task automatic run_test(string name);
+  case (name)
+    "frame":      test_frame();
+    "twr":        test_twr();
+    "sfdto_edge": test_sfdto_edge();
+    "sfd_fail":   test_sfd_fail();
+    "rearm":      test_rearm();
+    "back2back":  test_back_to_back();
+    "cir_hold":   test_cir_hold(1'b1);
+    "cir_live":   test_cir_hold(1'b0);
+    "reset_mid":  test_reset_mid();
+    default:      fail("test name", "a known test", name);
+  endcase
+endtask
