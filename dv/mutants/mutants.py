@@ -147,10 +147,11 @@ def run_mutant(row, build, jobs):
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
+    environment = dict(os.environ, NVU_FAST_BUILD="1")
     result = subprocess.run([sys.executable, "dv/run_tests.py", "--build", os.path.join(copy, "build"),
                              "--jobs", str(jobs), "--only", f"^{re.escape(row['test'])}$",
                              "--timeout", "300"],
-                            cwd=copy, capture_output=True, text=True)
+                            cwd=copy, capture_output=True, text=True, env=environment)
     text = result.stdout
     if "BUILD FAILED" in text:
         return row, "does not build"
@@ -174,12 +175,14 @@ def run(args):
                 waived[key] = reason
     os.makedirs(args.build, exist_ok=True)
     killed = failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        results = list(pool.map(lambda row: run_mutant(row, args.build, 2), rows))
+    to_run = [row for row in rows if row["id"] not in waived]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = list(pool.map(lambda row: run_mutant(row, args.build, 1), to_run))
+    results += [(row, "not run") for row in rows if row["id"] in waived]
     for row, outcome in results:
         if outcome == "killed":
             killed += 1
-        elif row["id"] in waived:
+        elif row["id"] in waived and outcome in ("survived", "not run"):
             killed += 1
             outcome += f", waived: {waived[row['id']]}"
         else:
