@@ -53,19 +53,19 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
      - The despreader could read the banks while a resumed or restarted accumulation wrote them.
      - Despreading starts after SFD confirmation and the drain. A new accumulation waits for an
        idle despreader.
-     - Not yet covered
+     - ``cir_mixed_*`` (restart requests during despreading wait for the idle despreader), ``cir_abort_n124``. The ``cir_banks`` proof covers the bank arbitration only, not the drain.
    * - DR-6
      - high
      - The first-path unit read the published buffer, which was published only after it
        finished.
      - ``nvu_fp`` reads the working buffer named by the despreader's done. Publishing switches
        only the host's window.
-     - Not yet covered
+     - ``cir_mixed_*`` (working buffer named by done, publish on ``fp_done``), ``e2e_back2back_n124`` (back-to-back frames with different delays, each timestamp checked), ``e2e_cir_live_n124``
    * - DR-7
      - high
      - Without STS the SFD was confirmed after the RMARKER, so the first PHR symbols were lost.
      - Frame timing is committed from the first S-1 SFD symbols and confirmed by the last.
-     - Not yet covered (``nvu_sfd`` not built)
+     - ``e2e_sfd_fail_n124``, ``e2e_sfd_fail_n62_s16`` (a wrong last SFD symbol cancels the frame). The PHR start reaching ``nvu_dem`` in time is not yet covered (``nvu_dem`` not built).
    * - DR-8
      - high
      - PDoA at the leading-edge tap gave about 5.3 degrees RMS.
@@ -80,27 +80,27 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
      - medium
      - A short frame published a new CIR while the host was still reading the previous one.
      - The results hold bit stops later frames from latching or publishing.
-     - Not yet covered
+     - ``e2e_cir_hold_n124``, ``e2e_cir_live_n124``, ``host_result_set``, ``host_hold_sweep``
    * - DR-11
      - medium
      - A +6 dB AGC step left the CFAR noise estimate 6 dB low and caused false detections.
      - The noise estimate is rescaled by the known step and one clean round is required.
-     - Not yet covered
+     - ``rx_agc_noise_p0``, ``rx_agc_noise_p1`` (steps without a preamble), ``rx_agc_preamble_p0``, ``rx_agc_preamble_p1``
    * - DR-12
      - medium
      - An auto re-arm copied a half-written register set.
      - A commit bit copies the whole shadow set. Start and re-arm use the committed set.
-     - Not yet covered
+     - ``top_commit_rearm``
    * - DR-13
      - medium
      - Unused low bits of the delayed time made the TX timestamp differ from the schedule.
      - Bits [6:0] of the delayed time are read-only zero.
-     - Not yet covered
+     - ``top_tx_ts``, ``top_tx_pulse_*`` (exact TX timestamps over random schedules). The 40-bit wrap cannot be reached at the top level.
    * - DR-14
      - medium
      - The leading-edge search read the result RAM tap by tap through the host's port.
      - Peak and noise come from the despreader stream and a tap window is captured in flops.
-     - Not yet covered (``nvu_fp`` not built)
+     - ``e2e_*`` (FP_INDEX bit-exact against the first-path model on the CIR read back), the fixed-latency assertion of ``nvu_fp_chk``
    * - SR-1
      - high
      - The STS frame counter rule was open. A receiver that missed one frame generated the
@@ -134,10 +134,10 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
        drop the current frame's own statistics.
      - One numbered result set per operation with valid flags. Hold blocks new sets but lets the
        owning operation complete its own.
-     - Not yet covered
+     - ``host_result_set``, ``host_hold_sweep``, ``host_rx_hold_sweep``
    * - SR-6
      - high
      - A slip that takes effect at a cycle boundary sends lane 7 of one cycle and lane 0 of the
        next to one entry while the first read-modify-write is in flight, losing a sample.
      - The bank pipeline forwards the in-flight sum to a back-to-back access of one entry.
-     - Not yet covered
+     - ``cir_hazard_n62``, ``cir_hazard_n508`` (slip at lane 0), the ``cir_banks`` proof (bounded at 11 steps)

@@ -322,7 +322,9 @@ STATS_VALID   the operation ends                      ACC_COUNT, CFO_PPM, CFO_NC
 ATTACK is set with FP_VALID or STS_VALID when the disagreement is reported. FAILED is also set when
 the operation ends in failure. The set number, FRAME_CNT and DROP_CNT wrap around.
 The statistics and STATS_VALID are taken four cycles after the operation ends, so that the
-clip counts include the port cycles still inside the front end.
+clip counts include the port cycles still inside the front end. The end events (TX_DONE, RX_DONE
+and the failures) come four cycles earlier, so firmware must check STATS_VALID before it reads
+the statistics.
 
 While RESULTS_HOLD is set, no new set opens, and an operation that would open one leaves every result
 register and the published CIR unchanged, increments DROP_CNT and raises the DROPPED event. The
@@ -449,6 +451,16 @@ Signal                      Width                       Destination   Meaning
 ``rfe_gain_delta``          3                           acq           Signed steps of that change
 ``rfe_clip_cnt``            COUNT_W                     host          ADC clip count of the operation
 ``rfe_nco_phase``           NCO_W                       checker       NCO phase, for the equal-phase check
+``rfe_dly_i``, ``_q``       LANES x SMP_W               cir, sts,     Samples delayed by NVU_RFE_DLY_CYC
+                                                        dem
+``rfe_dly_valid``           1                           cir, sts,     Delayed samples valid
+                                                        dem
+``rfe_dly_cyc``             CYC_W                       cir, sts,     Cycle tag of the delayed samples
+                                                        dem
+``rfe_dly_slip``            1                           cir, sts,     Slip command, delayed with the samples
+                                                        dem
+``rfe_dly_slip_dir``        1                           same          REPEAT or SKIP
+``rfe_dly_slip_lane``       LANE_W                      same          First affected lane
 ``acq_detect``              1                           seq, rfe,     Preamble detected
                                                         sfd, cfo
 ``acq_peak_time``           TIME_W                      sfd, seq      Time of the coarse peak sample

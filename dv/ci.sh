@@ -20,6 +20,16 @@ for target in lint elab formal; do
   fi
 done
 
+# Reference model self-test
+if python3 dv/model/tests/test_air.py > build/model.log 2>&1; then
+  echo "check model: PASS"
+  passed=$((passed + 1))
+else
+  echo "check model: FAIL (see build/model.log)"
+  tail -n 30 build/model.log
+  failed=$((failed + 1))
+fi
+
 # Checks that count their own cases
 for target in test mutants; do
   make --no-print-directory "$target" 2>&1 | tee "build/$target.log"

@@ -76,8 +76,36 @@ numpy, scipy, cryptography, galois and reedsolo.
 
 ## Measured results
 
-Results are filled in from the runs named with them.
+The figures below come from the make targets named with them, run on this repository.
+
+| Figure | Result | Measured by |
+|---|---|---|
+| Lint, both builds | clean | `make lint` |
+| Elaboration, latches, loops, drivers | clean | `make elab` |
+| Abort to idle | within 8 cycles, unbounded proof | `make formal` (`seq_abort`) |
+| CIR bank arbitration loses no sample | proved, bounded at 11 steps, small size | `make formal` (`cir_banks`) |
+| Despreading, largest mode | within the 1,100-cycle budget | `make test` (`cir_mixed_n508`) |
+| TX timestamp | DX_TIME plus TX antenna delay, exact | `make test` (`top_tx_ts`) |
+| RX timestamp at tap resolution | within one sample of the true delay | `make test` (`e2e_*`) |
+| Two-way ranging round trip | within two samples of twice the true delay | `make test` (`e2e_twr_*`) |
+| Deliberate faults caught | see the mutant summary line | `make mutants` |
+
+The accuracy targets of the requirements (40 ps RMS, 20 ps bias, 3 degrees PDoA, 0.1 ppm) have
+not been measured, because the units they depend on are not built.
 
 ## Known issues
 
-Known issues are listed in `dv/tests/known_issues.list` (failing tests) and below.
+Failing tests are listed with their reasons in `dv/tests/known_issues.list`. The other known
+issues are listed below.
+
+| Issue | Reason |
+|---|---|
+| `nvu_cfo`, `nvu_sts` and `nvu_dem` are not built | STS, PHR and payload are neither sent nor received, and frames run at 0 ppm or with the true offset in NCO_INIT |
+| First-path interpolation, PDoA and the STS agreement check are not built | timestamps are at tap resolution |
+| Accuracy targets not measured | they need the units above |
+| 40-bit time wrap in a frame not tested at the top | the time cannot be set from the host and wraps after 2^30 cycles |
+| Synthesis, timing and layout not run | generic gate counts put the CIR bank add-and-saturate, the first-path threshold multiply and the sequencer schedule subtract above the intended logic depth |
+| Accumulation-bank saturation not exercised | it needs more than 16,384 accumulated symbols |
+| Mutant M04 waived | the RX buffer write port is driven only by `nvu_dem` |
+| Bound checkers start after the first clock edge | flops behind the reset synchronizer keep their power-up state until then in simulation |
+| The end events come four cycles before STATS_VALID | firmware must check STATS_VALID before it reads the statistics |
