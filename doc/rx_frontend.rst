@@ -63,6 +63,9 @@ Port                  Dir   Width  Description
 ``acq_detect``        in    1      Preamble detected, freezes the AGC
 ``cfo_nco_word``      in    24     NCO frequency word, two's complement
 ``cfo_nco_load``      in    1      Load ``cfo_nco_word``
+``cfo_slip``          in    1      Slip command, aligned with ``rfe_i``/``rfe_q``
+``cfo_slip_dir``      in    1      0: REPEAT, 1: SKIP
+``cfo_slip_lane``     in    3      First affected lane
 ``cfg_agc_en``        in    1      AGC enable
 ``cfg_agc_init``      in    5      Gain word loaded at every start
 ``cfg_agc_high``      in    7      Upper level threshold
@@ -77,6 +80,13 @@ Port                  Dir   Width  Description
 ``rfe_gain_delta``    out   3      Signed gain change in steps, zero without a step
 ``rfe_clip_cnt``      out   16     Clipped ADC samples of the operation, saturating
 ``rfe_nco_phase``     out   24     NCO phase of lane 0 of the current port cycle
+``rfe_dly_i``         out   80     ``rfe_i`` delayed by ``NVU_RFE_DLY_CYC`` cycles
+``rfe_dly_q``         out   80     ``rfe_q`` delayed by the same amount
+``rfe_dly_valid``     out   1      ``rfe_valid`` delayed by the same amount
+``rfe_dly_cyc``       out   30     Cycle tag of the delayed samples
+``rfe_dly_slip``      out   1      ``cfo_slip`` delayed by the same amount
+``rfe_dly_slip_dir``  out   1      ``cfo_slip_dir`` delayed by the same amount
+``rfe_dly_slip_lane`` out   3      ``cfo_slip_lane`` delayed by the same amount
 ====================  ====  =====  ==============================================================
 
 2.2 Operation and latency
@@ -196,6 +206,48 @@ samples of port cycle p+8, and ``rfe_gain_step`` is set with ``rfe_gain_delta`` 
 cycle p+13, the output cycle of port cycle p+8. ``rfe_gain_delta`` is zero in every other cycle.
 Steps are therefore at least 72 port cycles apart. The threshold compare is unsigned, with the
 7-bit thresholds zero-extended.
+
+2.8 Delayed stream
+------------------
+
+The units that follow frame timing (``nvu_cir``, ``nvu_sts`` and ``nvu_dem``) take a second copy of
+the output stream that runs ``NVU_RFE_DLY_CYC`` = 96 cycles behind ``rfe_i``/``rfe_q``.
+``nvu_acq`` keeps the undelayed stream. The delay lets ``nvu_sfd``, which works on the correlator
+output, issue its CIR commands and its frame timing before the samples they refer to reach these
+units. In output cycle c::
+
+   rfe_dly_i(c)     = rfe_i(c - 96)            (likewise rfe_dly_q, rfe_dly_valid)
+   rfe_dly_cyc(c)   = rfe_cyc(c) - 96
+   rfe_dly_slip(c)  = cfo_slip(c - 96)         (likewise the direction and the lane)
+
+The cycle tag stays the port time of the delayed samples, so every command given as a time, such as
+``sfd_acc_time``, needs no change. The tag is derived from the undelayed tag rather than stored,
+which is exact because ``seq_time`` advances by one cycle tag per cycle.
+
+Slip commands are defined against the undelayed stream (NVU-1 Interface Specification, section
+5.1). Every consumer of the delayed stream must apply each slip ``NVU_RFE_DLY_CYC`` cycles after
+it arrives, that is, in the cycle whose delayed samples carry the tag that the slip refers to.
+``nvu_rfe`` carries the slip with the samples on ``rfe_dly_slip``, ``rfe_dly_slip_dir`` and
+``rfe_dly_slip_lane`` for units that take it from there. A unit that reads ``cfo_slip`` directly
+and follows the delayed stream delays it by the same amount itself.
+
+The delay is a circular buffer of 128 words of 166 bits in ``nvu_ram_2p``. Port A writes the
+current output cycle and port B reads the word written 95 cycles earlier, whose data appear one
+cycle later. Samples, valid bit and slip command are stored. The buffer runs while the stream is
+valid or a slip arrives, and for 96 cycles after that, so every word behind the read pointer holds a
+clear valid bit when it stops. After reset ``rfe_dly_valid`` and ``rfe_dly_slip`` stay low until
+the buffer has been filled once, which takes 96 cycles. After ``seq_abort`` the delayed stream
+still delivers up to 96 cycles of the aborted run, which the consumers ignore because the abort
+has already returned them to idle.
+
+The delay follows from the SFD timing of the NVU-1 SFD Unit Specification, sections 8.2 and 10.
+The preamble-end decision is made about 81 cycles after the start of the window of its symbol in
+the undelayed stream, and the next CIR symbol can start only 2 cycles after that window start when
+``cfg_cir_peak`` is N - 1, so the freeze needs a delay above 81 cycles to act from the next symbol
+in every mode. The commit comes about 83 cycles after the start of the window of SFD symbol S-2,
+and the RMARKER sample about N/4 + 2 cycles after it, so the commit needs a delay above 81 - N/4
+cycles, that is 66 at N = 62. The value 96 leaves at least 13 cycles for the freeze and 30 for the
+commit, and the delay still fits a 128-word buffer.
 
 3 nvu_acq
 =========

@@ -23,6 +23,12 @@ The unit works on the correlator stream only, so every time it reports is derive
 stream and contains no RAM. The template is held in flops and is read by ``nvu_dem`` for its rake
 fingers.
 
+``nvu_cir`` accumulates the delayed ``rfe`` stream, which runs ``NVU_RFE_DLY_CYC`` = 96 cycles
+behind the stream that feeds ``nvu_acq`` (NVU-1 Receive Front-End Specification, section 2.8).
+The unit places every CIR command against that delayed stream, so the CIR takes exactly the
+symbols that the template takes, and the frame timing is known before the RMARKER sample reaches
+the units that follow frame timing.
+
 Port names and the cycle-tag convention are those of the NVU-1 Interface Specification, section 5.
 The correlator output is defined in the NVU-1 Receive Front-End Specification, section 3, and the
 CIR commands in the NVU-1 CIR Unit Specification, section 4.
@@ -60,8 +66,8 @@ Port                    Dir  Width  Description
 ``sfd_tpl_data``        out  48     Template tap, I in [23:0], Q in [47:24]
 ``sfd_acc_start``       out  1      Start a CIR accumulation, one cycle
 ``sfd_acc_time``        out  33     Sample time of tap 0 of the first CIR symbol
-``sfd_acc_freeze``      out  1      Freeze the CIR from its next symbol, one cycle
-``sfd_acc_resume``      out  1      Resume the CIR from its next symbol, one cycle
+``sfd_acc_freeze``      out  1      Freeze the CIR from its next symbol, one cycle (section 8.2)
+``sfd_acc_resume``      out  1      Resume the CIR from its next symbol, one cycle (section 8.2)
 ``sfd_commit``          out  1      Frame timing committed, one cycle
 ``sfd_confirm``         out  1      SFD confirmed, one cycle
 ``sfd_cancel``          out  1      Frame cancelled, one cycle
@@ -70,7 +76,7 @@ Port                    Dir  Width  Description
 ``sfd_proj_i``          out  24     Projection, real part
 ``sfd_proj_q``          out  24     Projection, imaginary part
 ``sfd_proj_tpl``        out  1      The projection is onto the template (0: onto the previous window)
-``sfd_acc_count``       out  13     Coherent symbol count of the CIR, valid after ``sfd_confirm``
+``sfd_acc_count``       out  13     Coherent symbol count of the CIR, section 8.3
 ======================  ===  =====  ==============================================================
 
 ``cfg_*`` and ``host_sfd_tbl`` are sampled at ``acq_detect`` and must not change until the unit is
@@ -132,9 +138,13 @@ least 256 cycles apart, so one held slip is enough.
 
 The CIR start and the RMARKER follow the same windows. A slip that arrives two or more cycles
 before ``sfd_acc_start`` moves ``sfd_acc_time`` (section 8.1). A slip that arrives in the cycle
-before ``sfd_acc_start``, or later with s at or before ``sfd_acc_time``, is dropped, because
-``nvu_cir`` ignores it and the RMARKER must stay on the CIR tap grid. A slip at or before the
-RMARKER moves ``sfd_rmarker`` (section 7.3).
+before ``sfd_acc_start`` while the start lies ahead of the undelayed stream, or later with s at or
+before ``sfd_acc_time``, is dropped, because ``nvu_cir`` ignores it and the RMARKER must stay on
+the CIR tap grid. A slip at or before the RMARKER moves ``sfd_rmarker`` (section 7.3).
+
+``nvu_cir`` receives every slip ``NVU_RFE_DLY_CYC`` cycles after the unit, together with the
+delayed samples it refers to. The unit applies the same delay wherever it models the CIR symbol
+grid (section 8.3).
 
 5 Template and projection
 =========================
@@ -256,21 +266,43 @@ before the RMARKER sample moves ``sfd_rmarker`` by one sample two cycles after i
 In the cycle after the FIRST update, the unit takes the start w and the symbol index v of the
 window that the tracker will capture next and searches for the first CIR symbol. The candidate
 for its tap 0 is a = w + 16 - ``cfg_cir_peak`` + k N, k = 0, 1, 2 and so on, one candidate per
-cycle. A candidate is taken when a[32:3] is at least ``acq_corr_cyc`` + 68 + 4, that is, at least four
-cycles ahead of the ``rfe`` stream. ``sfd_acc_start`` is then set for one cycle with
-``sfd_acc_time`` = a, so the coarse peak lands on tap ``cfg_cir_peak`` and CIR symbol 0 is window
-symbol v + k. Every slip that is held when the search starts or arrives during it, up to the cycle
-before the candidate is taken, moves ``sfd_acc_time`` by one sample, because such a slip always
-lies before the first CIR sample.
-``sfd_acc_time`` holds its value until the next start.
+cycle. With r = ``acq_corr_cyc`` + 68, the cycle tag of the undelayed stream, a candidate is taken
+when a[32:3] is at least r - 96 + 4, that is, four cycles ahead of the delayed stream, and one of
+the following holds:
+
+* a[32:3] is at least r + 4, so the candidate lies ahead of the undelayed stream as well;
+* a[32:3] is at most r - 3, no slip arrived in the previous cycle, and a exceeds the sample time
+  of every earlier slip of the frame by more than 2.
+
+``sfd_acc_start`` is then set for one cycle with ``sfd_acc_time`` = a, so the coarse peak lands on
+tap ``cfg_cir_peak`` and CIR symbol 0 is window symbol v + k. Every slip that is held when the
+search starts or arrives during it, up to the cycle before the candidate is taken, moves
+``sfd_acc_time`` by one sample, because the rules above place every such slip before the first
+CIR sample. A slip in the cycle of the decision is dropped when the candidate lies ahead of the
+undelayed stream. Otherwise it lies after the first CIR sample and is tracked like any later slip.
+``sfd_acc_time`` holds its value until the next start. The search ends within 24 cycles of the
+FIRST update.
 
 8.2 Freeze, resume and stop
 ---------------------------
 
-``sfd_acc_freeze`` and ``sfd_acc_resume`` are issued in the cycle after the decision that causes
-them and act in ``nvu_cir`` from the next CIR symbol that starts in the ``rfe`` stream. The unit
-never issues both in one cycle. ``sfd_confirm`` stops the accumulation and ``sfd_cancel`` discards
-it.
+A freeze decided at the preamble end u, and a resume decided at symbol u_s + S - 2, must act
+from CIR symbol u+1 and u_s + S - 1 respectively, the same symbols from which the template
+freezes and resumes. ``nvu_cir`` applies a command from the first symbol that starts in the input
+cycle of the command or later. The unit therefore queues each command with its symbol index and
+issues it in the second cycle after the cycle in which the delayed stream carries the first sample
+of the decided CIR symbol, or in the cycle after the decision when that symbol has already started.
+The queue holds ``NVU_SFD_CMD_DEPTH`` = 4 commands. Commands leave it in order, so freeze and
+resume still alternate, and the unit never issues both in one cycle. ``sfd_confirm`` stops the
+accumulation and ``sfd_cancel`` discards it. Either one, a new start or an abort empties the queue.
+
+With the delay of section 1, the decision always comes before the next CIR symbol starts in the
+delayed stream. The closest case is ``cfg_cir_peak`` = N - 1, where the command leads that start
+by at least 13 cycles. When the decided symbol starts after the decision, which happens for small
+``cfg_cir_peak``, the command leads the next start by about N/8 - 2 cycles. At most one SFD symbol,
+the preamble-end symbol u, therefore enters the CIR, as it enters the template. When u has not
+started in the delayed stream by ``sfd_confirm``, no SFD symbol enters. This can happen only when
+the preamble end falls on one of the last SFD symbols.
 
 When the sequencer leaves the receive phases (a timeout or a failure elsewhere) while an
 accumulation that the unit started is neither confirmed nor cancelled, the unit sets
@@ -280,24 +312,22 @@ because it is no longer in RX_TRACK or RX_SFD.
 8.3 Accumulation count
 ----------------------
 
-Note that the correlator output lags the ``rfe`` stream by 68 cycles plus the decision latency of
-section 10, so the CIR accumulates the symbols that pass the ``rfe`` stream before the freeze
-acts. At N = 508 these are one or two SFD symbols, and at N = 62 the whole SFD and the start of the
-STS field can enter. The template freezes exactly from the symbol after the preamble end.
+To report the coherent count, the unit replays the CIR symbol grid in delayed time. Every CIR
+symbol start is found from ``sfd_acc_time``, N and the slips, each slip taken
+``NVU_RFE_DLY_CYC`` + 1 cycles after its arrival. A start enters when the target state after the
+commands of its cycle is accumulate and no ``sfd_confirm`` or ``sfd_cancel`` is present. The
+replay keeps the number of entered symbols and which of the last 16 starts entered. At
+``sfd_confirm``::
 
-To report the coherent count, the unit replays the CIR symbol grid in ``rfe`` time. Every CIR
-symbol start is found from ``sfd_acc_time``, N and the slips, and records whether the CIR target
-state after the commands of that cycle is accumulate. The replay applies a slip one cycle after its
-arrival. When window symbol u is decided, that record
-is attached to it. At ``sfd_confirm``::
+   sfd_acc_count = a + sum over j = 0 .. S-1 of (s_j - 1) e_j
 
-   sfd_acc_count = a_pre + sum over j = 0 .. S-1 of s_j e_j
-
-where a_pre counts the accumulated symbols before u_s and e_j is 1 when SFD symbol j was
-accumulated. Symbols after the SFD that entered add no coherent signal and are not counted. The
-count saturates to 0 to 8,191. It is valid from the cycle after ``sfd_confirm``, is zero from the
-second cycle after the next ``acq_detect``, and holds its value in between. ``nvu_cir`` reports the skipped
-symbols itself on ``cir_skip_count``.
+where a counts every entered symbol, e_j is 1 when SFD symbol j entered, and s_j is the table
+element with 2'b10 taken as 0. A symbol that has not started by ``sfd_confirm`` never enters. Only
+the preamble-end symbol can enter with an element other than +1, so the count is the number of
+accumulated preamble symbols plus the polarity of the preamble-end symbol when it entered. The count saturates to 0 to
+8,191. It is valid from the third cycle after ``sfd_confirm``, is zero from the second cycle after
+the next ``acq_detect``, and holds its value in between. ``nvu_cir`` reports the skipped symbols
+itself on ``cir_skip_count``.
 
 9 Abort, phase exit and reset
 =============================
@@ -333,35 +363,33 @@ The latencies below are in cycles. The window end cycle of a symbol is the cycle
 Item                                                               Value
 =================================================================  ========================
 Window end cycle to ``sfd_proj_valid``                             7
-Window end cycle to ``sfd_acc_freeze`` or ``sfd_acc_resume``       9
+Window end cycle to ``sfd_acc_freeze`` or ``sfd_acc_resume``       at least 10 (section 8.2)
 Window end cycle of symbol u_s + S - 2 to ``sfd_commit``           11
 Window end cycle of symbol u_s + S - 1 to ``sfd_confirm``          9
 or ``sfd_cancel``
-``sfd_confirm`` to a valid ``sfd_acc_count``                        1
+``sfd_confirm`` to a valid ``sfd_acc_count``                        3
 ``acq_detect`` to the end of the first-window search               at most 12
 FIRST update to ``sfd_acc_start``                                  at most 24
 ``seq_abort`` to idle                                              1
 ``dem_tpl_addr`` to ``sfd_tpl_data``                               1
 =================================================================  ========================
 
-Note that the correlator output lags the ``rfe`` stream by 68 cycles. When the window of symbol
-u_s + S - 2 starts in cycle C, ``sfd_commit`` is asserted while ``nvu_rfe`` delivers the cycle
-tagged about C + 83, and the RMARKER sample leaves ``nvu_rfe`` in the cycle tagged about
-C + 2 + N/4. The commit therefore leads the RMARKER at ``nvu_rfe`` by about N/4 - 81 cycles, as
-the table below gives.
+Note that the correlator output lags the undelayed ``rfe`` stream by 68 cycles. When the window
+of symbol u_s + S - 2 starts in cycle C, ``sfd_commit`` is asserted while ``nvu_rfe`` delivers the
+undelayed cycle tagged about C + 83, and the RMARKER sample leaves the delayed stream in the cycle
+tagged about C + 2 + N/4 + 96. The commit therefore leads the RMARKER in the delayed stream by about
+N/4 + 15 cycles, as the table below gives.
 
 =======  ====================================
 N        Commit ahead of the RMARKER, cycles
 =======  ====================================
-508      46
-254      -17
-124      -50
-62       -65
+508      142
+254      78
+124      46
+62       30
 =======  ====================================
 
-Only N = 508 meets the aim that ``nvu_dem`` knows the PHR start before the RMARKER reaches it. In the
-other modes a frame without STS needs ``nvu_dem`` to delay its samples by at least 81 - N/4 cycles
-before the PHR.
+``nvu_dem`` therefore knows the PHR start before the RMARKER sample reaches it in every mode.
 
 11 Template read port
 =====================
@@ -381,6 +409,8 @@ The unit relies on the following properties of its neighbours.
   for a run.
 * ``acq_corr_cyc`` + ``NVU_ACQ_CORR_LAT`` is the ``rfe_cyc`` of the same cycle. The unit uses it to
   stamp slips and to place the CIR start.
+* ``nvu_cir`` takes its samples and slips from the delayed stream of ``nvu_rfe``, whose tag is
+  ``rfe_cyc`` - ``NVU_RFE_DLY_CYC``.
 * ``acq_peak_time`` is the first sample of the peak slot in a symbol that has already left the
   correlator, and the true peak lies within the L samples after it. The coarse peak position is
   therefore tap 16 and the slot spans taps 16 to 15 + L.
@@ -411,6 +441,7 @@ The first window has tap 16 within one sample of the coarse peak   ``a_window_dr
 plus whole symbols
 No output pulse and idle within ``NVU_ABORT_BOUND`` cycles after   ``a_abort_idle``
 ``seq_abort``
-The CIR symbol record never underflows or overflows                ``a_record_fifo``,
-                                                                   ``a_record_room``
+No CIR symbol after the preamble end enters the CIR until a         ``a_one_sfd_symbol``
+resume reopens it
+The CIR command queue never overflows                              ``a_command_room``
 =================================================================  ================================

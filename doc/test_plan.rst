@@ -79,19 +79,19 @@ top_reg_reset            Reset value of every register, three resets with random
                          publish, ``afe_gain`` and ``irq`` after reset
 top_reg_access           RW read-back with random data, WO reads zero, CMD reads zero,        written
                          PSLVERR for unmapped and misaligned addresses, partial strobes, RO
-                         writes, RX buffer and CIR writes, PSR 31/32/4096/4097 and M 0 to 31,
-                         TX_START with RX_START, DIRTY set by shadow writes only and cleared
-                         by COMMIT, HOLD and HELD, ABORT while idle, back-to-back traffic,
-                         wait states of registers and windows
+                         writes, RX buffer and CIR writes, PSR 31/32/4096/4097 and M 0 to
+                         31, TX_START with RX_START, DIRTY set by shadow writes only and
+                         cleared by COMMIT, HOLD and HELD, ABORT while idle, back-to-back
+                         traffic, wait states of registers and windows
 top_reg_shadow           An uncommitted shadow set leaves the frame on the committed set,     written
                          COMMIT with TX_START uses the new set, ABORT with TX_START and
                          COMMIT commits and starts nothing
-top_reset_traffic        A read held through reset completes in cycle 0, a write set up in    written
-                         the last reset cycle completes in cycle 0 and takes effect, a TX
-                         buffer write whose wait state meets reset completes after it, reset
-                         in a frame and in a reception, reset values afterwards, a clean
-                         frame afterwards
-top_tx_pulse_p62_c31     Every sample of each frame against ``air.py``, RMARKER on DX_TIME,    written
+top_reset_traffic        A read held through reset and a write set up in the last reset       written
+                         cycle complete one cycle after reset ends (interface 2.1), a TX
+                         buffer write whose wait state meets reset completes in cycle 2,
+                         reset in a frame and in a reception, reset values afterwards, a
+                         clean frame afterwards
+top_tx_pulse_p62_c31     Every sample of each frame against ``air.py``, RMARKER on DX_TIME,   written
 top_tx_pulse_p62_c127    ``afe_tx_en`` span, TX_TS, pulse count, phases TX_WAIT and TX_SHR,
 top_tx_pulse_p124_c31    BUSY, TX_DONE, RES_FRAME. Both SFD lengths, PSR 32 to 4,096, random
 top_tx_pulse_p124_c127   codes (entries 2'b10 included), example codes, random schedules and
@@ -107,8 +107,8 @@ top_abort                ABORT in TX_WAIT, TX_SHR, TX_STS, TX_DATA, RX_WAIT and 
                          twice each: PHASE idle by W+8 polled every other cycle, ABORTED irq
                          by W+9, enables low from W+2, pulses stopped, tables, TX buffer and
                          results kept, a frame afterwards
-top_busy                 Table, key, IV and TX buffer writes while busy in TX and in RX:      written
-                         no PSLVERR, ignored (read-back and pulses unchanged), ERR flags and
+top_busy                 Table, key, IV and TX buffer writes while busy in TX and in RX: no   written
+                         PSLVERR, ignored (read-back and pulses unchanged), ERR flags and
                          BUSY_WR, TX_START and RX_START while busy set CMD_BUSY, shadow
                          writes and COMMIT accepted, ERR sticky and W1C per bit
 top_rx_timeout           Immediate and delayed RX on noise: ``afe_rx_en`` from H, PTO and     written
@@ -119,8 +119,21 @@ top_commit_rearm         Auto re-arm on PTO with COMMIT from three cycles before
 top_irq                  IRQ_EN masking, W1C of other bits and of zero, LATE, TX_DONE after   written
                          the last sample, BUSY_WR, PTO, W1C from three cycles before the PTO
                          event to two after it (same cycle leaves the bit set)
-top_sfd_timeout          SFDTO and SFD_FAIL at the top level                                 planned
-top_hold                 RESULTS_HOLD with back-to-back frames, DROPPED and DROP_CNT          planned
+top_phase_edges          Phase changes of frames with one STS segment to the cycle: TX_SHR    written
+                         at the first sample, TX_STS at the RMARKER cycle, TX_END after the
+                         STS, IDLE after the last sample, by back-to-back STATUS reads
+top_abort_built          The same as top_abort without the TX_STS and TX_DATA aborts, whose   written
+                         fields are not transmitted yet
+sts_frame_counter        A receiver that misses one frame and re-arms keeps STS correlation   planned
+                         on the next frame, because the counter is loaded from STS_FRAME at
+                         every start and re-arm (plan review case SR-1)
+sts_forged               Frames with random STS polarities: no trusted STS first path,        planned
+                         ATTACK set, STS_TS not reported, over many seeds (SR-2)
+sts_drift_40ppm          Honest frames at +40 and -40 ppm with one STS segment and a slip     planned
+                         inside it: no ATTACK with the smallest margin that the residual
+                         rule allows (SR-3)
+fp_long_preamble         Timestamp bias at 1,024 and 4,096 preamble symbols at 40 ppm, with   planned
+                         the template chosen from the span after slips (SR-4)
 =======================  ===================================================================  =======
 
 4 Cover Points

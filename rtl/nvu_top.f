@@ -18,6 +18,7 @@ rtl/rfe/nvu_rfe_nco.v
 rtl/rfe/nvu_rfe_dc.v
 rtl/rfe/nvu_rfe_rot.v
 rtl/rfe/nvu_rfe_agc.v
+rtl/rfe/nvu_rfe_dly.v
 rtl/rfe/nvu_rfe.v
 rtl/acq/nvu_acq_tree.v
 rtl/acq/nvu_acq_stat.v

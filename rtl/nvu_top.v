@@ -184,6 +184,13 @@ module nvu_top (
   wire [                 NVU_CHAINS-1:0] rfe_gain_step;
   wire [NVU_CHAINS*NVU_GAIN_DELTA_W-1:0] rfe_gain_delta;
   wire [     NVU_CHAINS*NVU_COUNT_W-1:0] rfe_clip_cnt;
+  wire [       NVU_CHAINS*ChainSmpW-1:0] rfe_dly_i;
+  wire [       NVU_CHAINS*ChainSmpW-1:0] rfe_dly_q;
+  wire [                 NVU_CHAINS-1:0] rfe_dly_valid;
+  wire [       NVU_CHAINS*NVU_CYC_W-1:0] rfe_dly_cyc;
+  wire [                 NVU_CHAINS-1:0] rfe_dly_slip;
+  wire [                 NVU_CHAINS-1:0] rfe_dly_slip_dir;
+  wire [      NVU_CHAINS*NVU_LANE_W-1:0] rfe_dly_slip_lane;
   // Read by the equal-phase checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [       NVU_CHAINS*NVU_NCO_W-1:0] rfe_nco_phase;
@@ -526,33 +533,43 @@ module nvu_top (
     for (chain = 0; chain < NVU_CHAINS; chain = chain + 1) begin : g_chain
 
       nvu_rfe u_rfe (
-          .clk           (clk),
-          .rst_n         (rst_sync_n),
-          .adc_i         (adc_i[chain*ChainAdcW+:ChainAdcW]),
-          .adc_q         (adc_q[chain*ChainAdcW+:ChainAdcW]),
-          .seq_time      (seq_time),
-          .seq_phase     (seq_phase),
-          .seq_rx_start  (seq_rx_start),
-          .seq_rx_on     (seq_rx_on),
-          .seq_frame_end (seq_frame_end),
-          .seq_abort     (seq_abort),
-          .acq_detect    (acq_detect),
-          .cfo_nco_word  (cfo_nco_word),
-          .cfo_nco_load  (cfo_nco_load),
-          .cfg_agc_en    (cfg_agc_en),
-          .cfg_agc_init  (cfg_agc_init),
-          .cfg_agc_high  (cfg_agc_high),
-          .cfg_agc_low   (cfg_agc_low),
-          .cfg_dc_shift  (cfg_dc_shift),
-          .rfe_i         (rfe_i[chain*ChainSmpW+:ChainSmpW]),
-          .rfe_q         (rfe_q[chain*ChainSmpW+:ChainSmpW]),
-          .rfe_valid     (rfe_valid[chain]),
-          .rfe_cyc       (rfe_cyc[chain*NVU_CYC_W+:NVU_CYC_W]),
-          .rfe_gain      (afe_gain[chain*NVU_GAIN_W+:NVU_GAIN_W]),
-          .rfe_gain_step (rfe_gain_step[chain]),
-          .rfe_gain_delta(rfe_gain_delta[chain*NVU_GAIN_DELTA_W+:NVU_GAIN_DELTA_W]),
-          .rfe_clip_cnt  (rfe_clip_cnt[chain*NVU_COUNT_W+:NVU_COUNT_W]),
-          .rfe_nco_phase (rfe_nco_phase[chain*NVU_NCO_W+:NVU_NCO_W])
+          .clk              (clk),
+          .rst_n            (rst_sync_n),
+          .adc_i            (adc_i[chain*ChainAdcW+:ChainAdcW]),
+          .adc_q            (adc_q[chain*ChainAdcW+:ChainAdcW]),
+          .seq_time         (seq_time),
+          .seq_phase        (seq_phase),
+          .seq_rx_start     (seq_rx_start),
+          .seq_rx_on        (seq_rx_on),
+          .seq_frame_end    (seq_frame_end),
+          .seq_abort        (seq_abort),
+          .acq_detect       (acq_detect),
+          .cfo_nco_word     (cfo_nco_word),
+          .cfo_nco_load     (cfo_nco_load),
+          .cfo_slip         (cfo_slip),
+          .cfo_slip_dir     (cfo_slip_dir),
+          .cfo_slip_lane    (cfo_slip_lane),
+          .cfg_agc_en       (cfg_agc_en),
+          .cfg_agc_init     (cfg_agc_init),
+          .cfg_agc_high     (cfg_agc_high),
+          .cfg_agc_low      (cfg_agc_low),
+          .cfg_dc_shift     (cfg_dc_shift),
+          .rfe_i            (rfe_i[chain*ChainSmpW+:ChainSmpW]),
+          .rfe_q            (rfe_q[chain*ChainSmpW+:ChainSmpW]),
+          .rfe_valid        (rfe_valid[chain]),
+          .rfe_cyc          (rfe_cyc[chain*NVU_CYC_W+:NVU_CYC_W]),
+          .rfe_gain         (afe_gain[chain*NVU_GAIN_W+:NVU_GAIN_W]),
+          .rfe_gain_step    (rfe_gain_step[chain]),
+          .rfe_gain_delta   (rfe_gain_delta[chain*NVU_GAIN_DELTA_W+:NVU_GAIN_DELTA_W]),
+          .rfe_clip_cnt     (rfe_clip_cnt[chain*NVU_COUNT_W+:NVU_COUNT_W]),
+          .rfe_nco_phase    (rfe_nco_phase[chain*NVU_NCO_W+:NVU_NCO_W]),
+          .rfe_dly_i        (rfe_dly_i[chain*ChainSmpW+:ChainSmpW]),
+          .rfe_dly_q        (rfe_dly_q[chain*ChainSmpW+:ChainSmpW]),
+          .rfe_dly_valid    (rfe_dly_valid[chain]),
+          .rfe_dly_cyc      (rfe_dly_cyc[chain*NVU_CYC_W+:NVU_CYC_W]),
+          .rfe_dly_slip     (rfe_dly_slip[chain]),
+          .rfe_dly_slip_dir (rfe_dly_slip_dir[chain]),
+          .rfe_dly_slip_lane(rfe_dly_slip_lane[chain*NVU_LANE_W+:NVU_LANE_W])
       );
 
       nvu_cir u_cir (
@@ -560,10 +577,10 @@ module nvu_top (
           .rst_n         (rst_sync_n),
           .seq_abort     (seq_abort),
           .seq_phase     (seq_phase),
-          .rfe_i         (rfe_i[chain*ChainSmpW+:ChainSmpW]),
-          .rfe_q         (rfe_q[chain*ChainSmpW+:ChainSmpW]),
-          .rfe_valid     (rfe_valid[chain]),
-          .rfe_cyc       (rfe_cyc[chain*NVU_CYC_W+:NVU_CYC_W]),
+          .rfe_i         (rfe_dly_i[chain*ChainSmpW+:ChainSmpW]),
+          .rfe_q         (rfe_dly_q[chain*ChainSmpW+:ChainSmpW]),
+          .rfe_valid     (rfe_dly_valid[chain]),
+          .rfe_cyc       (rfe_dly_cyc[chain*NVU_CYC_W+:NVU_CYC_W]),
           .cfg_prf       (cfg_prf),
           .cfg_code_len  (cfg_code_len),
           .cfg_cir_shift (cfg_cir_shift),
@@ -574,9 +591,9 @@ module nvu_top (
           .sfd_acc_resume(sfd_acc_resume),
           .sfd_confirm   (sfd_confirm),
           .sfd_cancel    (sfd_cancel),
-          .cfo_slip      (cfo_slip),
-          .cfo_slip_dir  (cfo_slip_dir),
-          .cfo_slip_lane (cfo_slip_lane),
+          .cfo_slip      (rfe_dly_slip[chain]),
+          .cfo_slip_dir  (rfe_dly_slip_dir[chain]),
+          .cfo_slip_lane (rfe_dly_slip_lane[chain*NVU_LANE_W+:NVU_LANE_W]),
           .fp_done       (fp_done),
           .host_pub_en   (host_pub_en),
           .host_cir_rd   (host_cir_rd & (host_cir_chain == chain)),

@@ -6,14 +6,28 @@
 // Per-chain checks, bound to every nvu_rfe
 // ----------------------------------------------------------------------------
 module nvu_rfe_chk (
-    input wire       clk,
-    input wire       rst_n,
-    input wire       seq_rx_start,
-    input wire [3:0] seq_phase,
-    input wire [4:0] cfg_agc_init,
-    input wire [4:0] rfe_gain,
-    input wire       rfe_gain_step,
-    input wire [2:0] rfe_gain_delta
+    input wire         clk,
+    input wire         rst_n,
+    input wire         seq_rx_start,
+    input wire [3:0]   seq_phase,
+    input wire [4:0]   cfg_agc_init,
+    input wire [4:0]   rfe_gain,
+    input wire         rfe_gain_step,
+    input wire [2:0]   rfe_gain_delta,
+    input wire [79:0]  rfe_i,
+    input wire [79:0]  rfe_q,
+    input wire         rfe_valid,
+    input wire [29:0]  rfe_cyc,
+    input wire         cfo_slip,
+    input wire         cfo_slip_dir,
+    input wire [2:0]   cfo_slip_lane,
+    input wire [79:0]  rfe_dly_i,
+    input wire [79:0]  rfe_dly_q,
+    input wire         rfe_dly_valid,
+    input wire [29:0]  rfe_dly_cyc,
+    input wire         rfe_dly_slip,
+    input wire         rfe_dly_slip_dir,
+    input wire [2:0]   rfe_dly_slip_lane
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -86,6 +100,56 @@ module nvu_rfe_chk (
   a_step_align :
   assert property (p_step_align)
   else $error("rfe: gain step flag not aligned with the gain change");
+
+  // ==========================================================================
+  // Delayed stream
+  // ==========================================================================
+  localparam integer DLY = NVU_RFE_DLY_CYC;
+
+  integer dly_settled;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dly_settled <= 0;
+    else if (dly_settled <= DLY) dly_settled <= dly_settled + 1;
+  end
+
+  wire dly_history_ok = (dly_settled > DLY);
+
+  // Valid and slips are exact copies of the undelayed ones
+  property p_dly_valid;
+    @(posedge clk) disable iff (!rst_n || !dly_history_ok)
+      (rfe_dly_valid == $past(rfe_valid, DLY)) && (rfe_dly_slip == $past(cfo_slip, DLY));
+  endproperty
+  a_dly_valid :
+  assert property (p_dly_valid)
+  else $error("rfe: delayed valid or slip differs from the stream %0d cycles earlier", DLY);
+
+  // Samples and tag while valid, slip fields with every slip
+  property p_dly_data;
+    @(posedge clk) disable iff (!rst_n || !dly_history_ok)
+      rfe_dly_valid |-> (rfe_dly_i == $past(rfe_i, DLY)) && (rfe_dly_q == $past(rfe_q, DLY)) &&
+                        (rfe_dly_cyc == $past(rfe_cyc, DLY));
+  endproperty
+  a_dly_data :
+  assert property (p_dly_data)
+  else $error("rfe: delayed samples or tag differ from the stream %0d cycles earlier", DLY);
+
+  property p_dly_slip;
+    @(posedge clk) disable iff (!rst_n || !dly_history_ok)
+      rfe_dly_slip |-> (rfe_dly_slip_dir == $past(cfo_slip_dir, DLY)) &&
+                       (rfe_dly_slip_lane == $past(cfo_slip_lane, DLY));
+  endproperty
+  a_dly_slip :
+  assert property (p_dly_slip)
+  else $error("rfe: delayed slip fields differ");
+
+  // Nothing valid comes out before the buffer has filled
+  property p_dly_fill;
+    @(posedge clk) disable iff (!rst_n) !dly_history_ok |-> !rfe_dly_valid && !rfe_dly_slip;
+  endproperty
+  a_dly_fill :
+  assert property (p_dly_fill)
+  else $error("rfe: delayed stream valid before the buffer filled");
 
 endmodule
 

@@ -16,9 +16,12 @@ module nvu_sfd_chk (
     input wire        slip_dir,
     input wire        chunk_valid,
     input wire [ 1:0] chunk_idx,
-    input wire        rec_push,
-    input wire        rec_pop,
-    input wire [ 5:0] rec_level,
+    input wire        cmd_freeze,
+    input wire        cmd_resume,
+    input wire [15:0] cmd_sym,
+    input wire [ 2:0] cmd_level,
+    input wire        cir_entered,
+    input wire [15:0] cir_sym,
     input wire        sfd_acc_start,
     input wire        sfd_acc_freeze,
     input wire        sfd_acc_resume,
@@ -132,21 +135,57 @@ module nvu_sfd_chk (
   else $error("sfd: first window not at the coarse peak");
 
   // ==========================================================================
-  // Abort and record
+  // SFD symbols in the CIR
+  // ==========================================================================
+  // A preamble end at window symbol u bars symbols u+1 on from the CIR until a
+  // resume decided at symbol v, which reopens it from v+1. The queue can hold
+  // commands while older ones wait, so the barred ranges are kept per frame.
+  bit barred[int];
+  bit bar_open;
+  int bar_from;
+  int entered_sym;
+  bit entered_barred;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      barred.delete();
+      bar_open <= 1'b0;
+      bar_from <= 0;
+    end else if (seek_go || seq_abort) begin
+      barred.delete();
+      bar_open <= 1'b0;
+    end else if (cmd_freeze) begin
+      bar_open <= 1'b1;
+      bar_from <= int'(cmd_sym) + 1;
+    end else if (cmd_resume && bar_open) begin
+      for (int s = bar_from; s <= int'(cmd_sym); s++) barred[s & 16'hffff] = 1'b1;
+      bar_open <= 1'b0;
+    end
+  end
+
+  always @(*) begin
+    entered_sym    = int'(cir_sym);
+    entered_barred = barred.exists(entered_sym) ||
+                     (bar_open && (((entered_sym - bar_from) & 16'h8000) == 0));
+  end
+
+  a_one_sfd_symbol :
+  assert property (@(posedge clk) disable iff (!rst_n) cir_entered |-> !entered_barred)
+  else $error("sfd: CIR symbol %0d entered after the preamble end", entered_sym);
+
+  a_command_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cmd_freeze || cmd_resume) |-> (cmd_level < NVU_SFD_CMD_DEPTH))
+  else $error("sfd: CIR command queue full");
+
+  // ==========================================================================
+  // Abort
   // ==========================================================================
   a_abort_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_abort |=> !sfd_active && !win_track && !sfd_acc_start && !sfd_acc_freeze && !sfd_acc_resume &&
                   !sfd_commit && !sfd_confirm && !sfd_cancel)
   else $error("sfd: not idle after abort");
-
-  a_record_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_pop |-> rec_level != 6'd0)
-  else $error("sfd: CIR symbol record read while empty");
-
-  a_record_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_push |-> rec_level != 6'd32)
-  else $error("sfd: CIR symbol record written while full");
 
 endmodule
 

@@ -11,6 +11,14 @@ localparam integer NVU_AFE_GAIN_LAT = 4;
 localparam integer NVU_RFE_STEP_DLY = NVU_AFE_GAIN_LAT + NVU_RFE_LAT;
 
 // ----------------------------------------------------------------------------
+// Delayed stream for the frame-timing consumers
+// ----------------------------------------------------------------------------
+localparam integer NVU_RFE_DLY_CYC   = 96;
+localparam integer NVU_RFE_DLY_WORDS = 128;
+localparam integer NVU_RFE_DLY_AW    = 7;
+localparam integer NVU_RFE_DLY_CNT_W = 7;
+
+// ----------------------------------------------------------------------------
 // AGC
 // ----------------------------------------------------------------------------
 localparam integer NVU_AGC_WIN      = 64;

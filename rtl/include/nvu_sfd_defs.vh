@@ -65,8 +65,7 @@ localparam [2:0]   NVU_SFD_ST_COMMIT  = 3'd3;
 localparam [2:0]   NVU_SFD_ST_LOCK    = 3'd4;
 
 // ----------------------------------------------------------------------------
-// CIR symbol record
+// CIR command queue
 // ----------------------------------------------------------------------------
-localparam integer NVU_SFD_REC_DEPTH  = 32;
-localparam integer NVU_SFD_REC_AW     = 5;
-localparam integer NVU_SFD_SUM_W      = 6;
+localparam integer NVU_SFD_CMD_DEPTH  = 4;
+localparam integer NVU_SFD_CMD_AW     = 2;

@@ -15,6 +15,9 @@ module nvu_rfe (
     acq_detect,
     cfo_nco_word,
     cfo_nco_load,
+    cfo_slip,
+    cfo_slip_dir,
+    cfo_slip_lane,
     cfg_agc_en,
     cfg_agc_init,
     cfg_agc_high,
@@ -28,7 +31,14 @@ module nvu_rfe (
     rfe_gain_step,
     rfe_gain_delta,
     rfe_clip_cnt,
-    rfe_nco_phase
+    rfe_nco_phase,
+    rfe_dly_i,
+    rfe_dly_q,
+    rfe_dly_valid,
+    rfe_dly_cyc,
+    rfe_dly_slip,
+    rfe_dly_slip_dir,
+    rfe_dly_slip_lane
 );
 
   // Shared constants, most of them used by other units
@@ -54,6 +64,9 @@ module nvu_rfe (
   input wire acq_detect;
   input wire [NVU_NCO_W-1:0] cfo_nco_word;
   input wire cfo_nco_load;
+  input wire cfo_slip;
+  input wire cfo_slip_dir;
+  input wire [NVU_LANE_W-1:0] cfo_slip_lane;
   input wire cfg_agc_en;
   input wire [NVU_GAIN_W-1:0] cfg_agc_init;
   input wire [NVU_AGC_LEVEL_W-1:0] cfg_agc_high;
@@ -68,6 +81,13 @@ module nvu_rfe (
   output wire [NVU_GAIN_DELTA_W-1:0] rfe_gain_delta;
   output wire [NVU_COUNT_W-1:0] rfe_clip_cnt;
   output wire [NVU_NCO_W-1:0] rfe_nco_phase;
+  output wire [NVU_LANES*NVU_SMP_W-1:0] rfe_dly_i;
+  output wire [NVU_LANES*NVU_SMP_W-1:0] rfe_dly_q;
+  output wire rfe_dly_valid;
+  output wire [NVU_CYC_W-1:0] rfe_dly_cyc;
+  output wire rfe_dly_slip;
+  output wire rfe_dly_slip_dir;
+  output wire [NVU_LANE_W-1:0] rfe_dly_slip_lane;
 
   // ==========================================================================
   // Input stage
@@ -169,6 +189,28 @@ module nvu_rfe (
       .dc_q_s2    (dc_q_s2),
       .rot_i_s5   (rfe_i),
       .rot_q_s5   (rfe_q)
+  );
+
+  // ==========================================================================
+  // Delayed copy for the frame-timing consumers
+  // ==========================================================================
+  nvu_rfe_dly u_dly (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rfe_i            (rfe_i),
+      .rfe_q            (rfe_q),
+      .rfe_valid        (rfe_valid),
+      .rfe_cyc          (rfe_cyc),
+      .cfo_slip         (cfo_slip),
+      .cfo_slip_dir     (cfo_slip_dir),
+      .cfo_slip_lane    (cfo_slip_lane),
+      .rfe_dly_i        (rfe_dly_i),
+      .rfe_dly_q        (rfe_dly_q),
+      .rfe_dly_valid    (rfe_dly_valid),
+      .rfe_dly_cyc      (rfe_dly_cyc),
+      .rfe_dly_slip     (rfe_dly_slip),
+      .rfe_dly_slip_dir (rfe_dly_slip_dir),
+      .rfe_dly_slip_lane(rfe_dly_slip_lane)
   );
 
   // ==========================================================================

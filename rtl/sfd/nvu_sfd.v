@@ -43,6 +43,7 @@ module nvu_sfd (
   /* verilator lint_off UNUSEDPARAM */
   `include "nvu_params.vh"
   `include "nvu_acq_defs.vh"
+  `include "nvu_rfe_defs.vh"
   `include "nvu_sfd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -109,8 +110,11 @@ module nvu_sfd (
   // Internal nets
   // ==========================================================================
   localparam [NVU_CYC_W-1:0] CORR_LAT = NVU_ACQ_CORR_LAT[NVU_CYC_W-1:0];
+  localparam integer DLY_BACK = NVU_ACQ_CORR_LAT - NVU_RFE_DLY_CYC;
+  localparam [NVU_CYC_W-1:0] DLY_LAT = DLY_BACK[NVU_CYC_W-1:0];
 
   wire [NVU_CYC_W-1:0] rfe_cyc = acq_corr_cyc + CORR_LAT;
+  wire [NVU_CYC_W-1:0] rfe_dly_cyc = acq_corr_cyc + DLY_LAT;
 
   wire win_clear;
   wire proj_clear;
@@ -125,7 +129,11 @@ module nvu_sfd (
   wire [NVU_SFD_IDX_W-1:0] acc_sym;
   wire sfd_follow;
   wire acc_live;
-  wire acc_ok;
+  wire acc_void;
+  wire cmd_freeze;
+  wire cmd_resume;
+  wire [NVU_SFD_IDX_W-1:0] cmd_sym;
+  wire [NVU_SFD_IDX_W-1:0] commit_sym;
   wire slip_prev;
   wire [NVU_SMPT_W-1:0] slip_prev_time;
   wire slip_prev_dir;
@@ -143,9 +151,10 @@ module nvu_sfd (
   wire win_track;
   wire win_step;
   wire sfd_active;
-  wire rec_push;
-  wire rec_pop;
-  wire [NVU_SFD_REC_AW:0] rec_level;
+  wire cir_begin;
+  wire cir_entered;
+  wire [NVU_SFD_IDX_W-1:0] cir_sym;
+  wire [NVU_SFD_CMD_AW:0] cmd_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire chunk_valid;
@@ -173,7 +182,7 @@ module nvu_sfd (
       .win_arm       (sfd_follow),
       .acc_live      (acc_live),
       .acc_time      (sfd_acc_time),
-      .acc_ok        (acc_ok),
+      .acc_ok        (acc_void),
       .seek_go       (seek_go),
       .seek_peak     (seek_peak),
       .sym_len       (sym_len),
@@ -253,6 +262,7 @@ module nvu_sfd (
       .cfg_sfd       (cfg_sfd),
       .host_sfd_tbl  (host_sfd_tbl),
       .rfe_cyc       (rfe_cyc),
+      .rfe_dly_cyc   (rfe_dly_cyc),
       .slip_evt      (slip_evt),
       .slip_prev     (slip_prev),
       .slip_prev_time(slip_prev_time),
@@ -285,11 +295,13 @@ module nvu_sfd (
       .sfd_active    (sfd_active),
       .sfd_follow    (sfd_follow),
       .acc_live      (acc_live),
-      .acc_ok        (acc_ok),
+      .acc_void      (acc_void),
+      .cmd_freeze    (cmd_freeze),
+      .cmd_resume    (cmd_resume),
+      .cmd_sym       (cmd_sym),
+      .commit_sym    (commit_sym),
       .sfd_acc_start (sfd_acc_start),
       .sfd_acc_time  (sfd_acc_time),
-      .sfd_acc_freeze(sfd_acc_freeze),
-      .sfd_acc_resume(sfd_acc_resume),
       .sfd_commit    (sfd_commit),
       .sfd_confirm   (sfd_confirm),
       .sfd_cancel    (sfd_cancel),
@@ -297,32 +309,34 @@ module nvu_sfd (
   );
 
   // ==========================================================================
-  // CIR symbol record and count
+  // CIR command timing and count
   // ==========================================================================
   nvu_sfd_rec u_rec (
       .clk           (clk),
       .rst_n         (rst_n),
       .rec_clear     (proj_clear),
       .rec_start     (seek_go),
-      .rec_follow    (sfd_follow),
-      .rfe_cyc       (rfe_cyc),
+      .rfe_dly_cyc   (rfe_dly_cyc),
       .sym_len       (sym_len),
       .sfd_long      (sfd_long),
       .sfd_tbl       (sfd_tbl),
       .acc_sym       (acc_sym),
+      .cmd_freeze    (cmd_freeze),
+      .cmd_resume    (cmd_resume),
+      .cmd_sym       (cmd_sym),
+      .commit_sym    (commit_sym),
       .sfd_acc_start (sfd_acc_start),
       .sfd_acc_time  (sfd_acc_time),
-      .sfd_acc_freeze(sfd_acc_freeze),
-      .sfd_acc_resume(sfd_acc_resume),
       .sfd_confirm   (sfd_confirm),
       .sfd_cancel    (sfd_cancel),
       .slip_evt      (slip_prev),
       .slip_dir      (slip_prev_dir),
-      .dec_valid     (dec_valid),
-      .dec_sym       (dec_sym),
-      .rec_push      (rec_push),
-      .rec_pop       (rec_pop),
-      .rec_level     (rec_level),
+      .sfd_acc_freeze(sfd_acc_freeze),
+      .sfd_acc_resume(sfd_acc_resume),
+      .cir_begin     (cir_begin),
+      .cir_entered   (cir_entered),
+      .cir_sym       (cir_sym),
+      .cmd_level     (cmd_level),
       .sfd_acc_count (sfd_acc_count)
   );
 

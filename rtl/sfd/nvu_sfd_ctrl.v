@@ -15,6 +15,7 @@ module nvu_sfd_ctrl (
     cfg_sfd,
     host_sfd_tbl,
     rfe_cyc,
+    rfe_dly_cyc,
     slip_evt,
     slip_dir,
     slip_prev,
@@ -47,11 +48,13 @@ module nvu_sfd_ctrl (
     sfd_active,
     sfd_follow,
     acc_live,
-    acc_ok,
+    acc_void,
+    cmd_freeze,
+    cmd_resume,
+    cmd_sym,
+    commit_sym,
     sfd_acc_start,
     sfd_acc_time,
-    sfd_acc_freeze,
-    sfd_acc_resume,
     sfd_commit,
     sfd_confirm,
     sfd_cancel,
@@ -67,6 +70,8 @@ module nvu_sfd_ctrl (
   localparam integer HIST = NVU_SFD_MAX - 1;
   localparam [NVU_CYC_W-1:0] ACC_LEAD = NVU_SFD_ACC_LEAD[NVU_CYC_W-1:0];
   localparam [NVU_SFD_IDX_W-1:0] RM_AHEAD = 2;
+  localparam [NVU_CYC_W-1:0] BEHIND = -3;
+  localparam [NVU_SMPT_W-1:0] SLIP_GUARD = 2;
 
   // ==========================================================================
   // Ports
@@ -88,6 +93,7 @@ module nvu_sfd_ctrl (
   input wire [NVU_APB_DW-1:0] cfg_sfd;
   input wire [NVU_SFD_TBL_W-1:0] host_sfd_tbl;
   input wire [NVU_CYC_W-1:0] rfe_cyc;
+  input wire [NVU_CYC_W-1:0] rfe_dly_cyc;
 
   input wire slip_evt;
   input wire slip_dir;
@@ -123,12 +129,14 @@ module nvu_sfd_ctrl (
   output wire sfd_active;
   output wire sfd_follow;
   output wire acc_live;
-  output wire acc_ok;
+  output wire acc_void;
+  output reg cmd_freeze;
+  output reg cmd_resume;
+  output reg [NVU_SFD_IDX_W-1:0] cmd_sym;
+  output wire [NVU_SFD_IDX_W-1:0] commit_sym;
 
   output reg sfd_acc_start;
   output reg [NVU_SMPT_W-1:0] sfd_acc_time;
-  output reg sfd_acc_freeze;
-  output reg sfd_acc_resume;
   output reg sfd_commit;
   output reg sfd_confirm;
   output reg sfd_cancel;
@@ -267,6 +275,8 @@ module nvu_sfd_ctrl (
   reg [3:0] j_q;
   reg [NVU_SFD_IDX_W-1:0] commit_sym_q;
 
+  assign commit_sym = commit_sym_q;
+
   wire [NVU_PULSE_W*HIST-1:0] hist_next = {hist_q[NVU_PULSE_W*(HIST-1)-1:0], dec_tern};
 
   // The oldest entry only feeds the shift
@@ -303,12 +313,39 @@ module nvu_sfd_ctrl (
 
   wire [NVU_SMPT_W-1:0] sym_len_ext = {{(NVU_SMPT_W - NVU_SFD_N_W) {1'b0}}, sym_len};
   wire [NVU_SMPT_W-1:0] peak_tap_ext = {{(NVU_SMPT_W - NVU_TAP_W) {1'b0}}, peak_tap_q};
-  wire [NVU_CYC_W-1:0] acc_lead = acc_cand_q[NVU_SMPT_W-1:NVU_LANE_W] - rfe_cyc;
-  assign acc_ok = srch_q & ~acc_lead[NVU_CYC_W-1] & (acc_lead >= ACC_LEAD);
+  reg last_v_q;
+  reg [NVU_SMPT_W-1:0] last_q;
+
+  // The CIR sees the delayed stream, so a candidate may also lie behind the
+  // undelayed one. It is then taken only when it follows every slip received,
+  // because such a slip is already in the window grid and nvu_cir ignores it.
+  wire [NVU_CYC_W-1:0] acc_cand_cyc = acc_cand_q[NVU_SMPT_W-1:NVU_LANE_W];
+  wire [NVU_CYC_W-1:0] acc_lead = acc_cand_cyc - rfe_cyc;
+  wire [NVU_CYC_W-1:0] dly_lead = acc_cand_cyc - rfe_dly_cyc;
+  wire [NVU_SMPT_W-1:0] slip_lead = acc_cand_q - last_q;
+  wire dly_ahead = ~dly_lead[NVU_CYC_W-1] & (dly_lead >= ACC_LEAD);
+  wire rfe_ahead = ~acc_lead[NVU_CYC_W-1] & (acc_lead >= ACC_LEAD);
+  wire rfe_behind = acc_lead[NVU_CYC_W-1] & (acc_lead <= BEHIND);
+  wire slips_before = ~slip_prev & (~last_v_q | (~slip_lead[NVU_SMPT_W-1] & (slip_lead != 0)));
+  wire acc_ok = srch_q & dly_ahead & (rfe_ahead | (rfe_behind & slips_before));
+  assign acc_void = acc_ok & rfe_ahead;
   wire signed [2:0] slip_step = ~slip_evt ? 3'sd0 : (slip_dir == NVU_SLIP_SKIP) ? -3'sd1 : 3'sd1;
   wire signed [2:0] hold_step = ~hold_valid ? 3'sd0 : (hold_dir == NVU_SLIP_SKIP) ? -3'sd1 : 3'sd1;
   wire [NVU_SMPT_W-1:0] srch_adj_ext = {{(NVU_SMPT_W - 3) {srch_adj_q[2]}}, srch_adj_q};
   wire srch_go = first_evt & st_follow & ~acc_started_q & ~srch_q & ~drop & ~seq_abort;
+
+  // Latest slip of the frame, with the search guard added
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_v_q <= 1'b0;
+      last_q   <= {NVU_SMPT_W{1'b0}};
+    end else if (start || seq_abort) begin
+      last_v_q <= 1'b0;
+    end else if (slip_prev) begin
+      last_v_q <= 1'b1;
+      last_q   <= slip_prev_time + SLIP_GUARD;
+    end
+  end
 
   // ==========================================================================
   // RMARKER
@@ -357,41 +394,42 @@ module nvu_sfd_ctrl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      st_q           <= NVU_SFD_ST_IDLE;
-      acc_open_q     <= 1'b0;
-      acc_started_q  <= 1'b0;
-      tpl_frozen     <= 1'b0;
-      j_q            <= 4'd0;
-      hist_q         <= {(NVU_PULSE_W * HIST) {1'b0}};
-      commit_sym_q   <= {NVU_SFD_IDX_W{1'b0}};
-      srch_q         <= 1'b0;
-      acc_cand_q     <= {NVU_SMPT_W{1'b0}};
-      acc_idx_q      <= {NVU_SFD_IDX_W{1'b0}};
-      srch_adj_q     <= 3'sd0;
-      acc_sym        <= {NVU_SFD_IDX_W{1'b0}};
-      c4_q           <= 1'b0;
-      c5_q           <= 1'b0;
-      rm_base_q      <= {NVU_SMPT_W{1'b0}};
-      pend_v_q       <= 1'b0;
-      pend_t_q       <= {NVU_SMPT_W{1'b0}};
-      pend_d_q       <= 1'b0;
-      sfd_acc_start  <= 1'b0;
-      sfd_acc_time   <= {NVU_SMPT_W{1'b0}};
-      sfd_acc_freeze <= 1'b0;
-      sfd_acc_resume <= 1'b0;
-      sfd_commit     <= 1'b0;
-      sfd_confirm    <= 1'b0;
-      sfd_cancel     <= 1'b0;
-      sfd_rmarker    <= {NVU_TIME_W{1'b0}};
+      st_q          <= NVU_SFD_ST_IDLE;
+      acc_open_q    <= 1'b0;
+      acc_started_q <= 1'b0;
+      tpl_frozen    <= 1'b0;
+      j_q           <= 4'd0;
+      hist_q        <= {(NVU_PULSE_W * HIST) {1'b0}};
+      commit_sym_q  <= {NVU_SFD_IDX_W{1'b0}};
+      srch_q        <= 1'b0;
+      acc_cand_q    <= {NVU_SMPT_W{1'b0}};
+      acc_idx_q     <= {NVU_SFD_IDX_W{1'b0}};
+      srch_adj_q    <= 3'sd0;
+      acc_sym       <= {NVU_SFD_IDX_W{1'b0}};
+      c4_q          <= 1'b0;
+      c5_q          <= 1'b0;
+      rm_base_q     <= {NVU_SMPT_W{1'b0}};
+      pend_v_q      <= 1'b0;
+      pend_t_q      <= {NVU_SMPT_W{1'b0}};
+      pend_d_q      <= 1'b0;
+      sfd_acc_start <= 1'b0;
+      sfd_acc_time  <= {NVU_SMPT_W{1'b0}};
+      cmd_freeze    <= 1'b0;
+      cmd_resume    <= 1'b0;
+      cmd_sym       <= {NVU_SFD_IDX_W{1'b0}};
+      sfd_commit    <= 1'b0;
+      sfd_confirm   <= 1'b0;
+      sfd_cancel    <= 1'b0;
+      sfd_rmarker   <= {NVU_TIME_W{1'b0}};
     end else begin
-      sfd_acc_start  <= 1'b0;
-      sfd_acc_freeze <= 1'b0;
-      sfd_acc_resume <= 1'b0;
-      sfd_commit     <= 1'b0;
-      sfd_confirm    <= 1'b0;
-      sfd_cancel     <= 1'b0;
-      c4_q           <= 1'b0;
-      c5_q           <= 1'b0;
+      sfd_acc_start <= 1'b0;
+      cmd_freeze    <= 1'b0;
+      cmd_resume    <= 1'b0;
+      sfd_commit    <= 1'b0;
+      sfd_confirm   <= 1'b0;
+      sfd_cancel    <= 1'b0;
+      c4_q          <= 1'b0;
+      c5_q          <= 1'b0;
 
       if (seq_abort) begin
         st_q          <= NVU_SFD_ST_IDLE;
@@ -420,17 +458,19 @@ module nvu_sfd_ctrl (
 
         // Preamble end and SFD symbols
         if (depart_evt && !commit_fail) begin
-          sfd_acc_freeze <= 1'b1;
-          tpl_frozen     <= 1'b1;
+          cmd_freeze <= 1'b1;
+          cmd_sym    <= dec_sym;
+          tpl_frozen <= 1'b1;
         end
         if (commit_pass) begin
           st_q         <= NVU_SFD_ST_COMMIT;
           commit_sym_q <= dec_sym;
           c4_q         <= 1'b1;
         end else if (commit_fail) begin
-          st_q           <= NVU_SFD_ST_TRACK;
-          sfd_acc_resume <= ~depart_evt;
-          tpl_frozen     <= 1'b0;
+          st_q       <= NVU_SFD_ST_TRACK;
+          cmd_resume <= ~depart_evt;
+          cmd_sym    <= dec_sym;
+          tpl_frozen <= 1'b0;
         end else if (in_sfd) begin
           st_q <= NVU_SFD_ST_SFD;
           j_q  <= j_cur + 1'b1;

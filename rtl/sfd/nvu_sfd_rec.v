@@ -1,37 +1,44 @@
 // ============================================================================
-// nvu_sfd_rec.v : CIR symbol record and coherent count
+// nvu_sfd_rec.v : CIR command timing, symbol replay and count
 // ============================================================================
 module nvu_sfd_rec (
     clk,
     rst_n,
     rec_clear,
     rec_start,
-    rec_follow,
-    rfe_cyc,
+    rfe_dly_cyc,
     sym_len,
     sfd_long,
     sfd_tbl,
     acc_sym,
+    cmd_freeze,
+    cmd_resume,
+    cmd_sym,
+    commit_sym,
     sfd_acc_start,
     sfd_acc_time,
-    sfd_acc_freeze,
-    sfd_acc_resume,
     sfd_confirm,
     sfd_cancel,
     slip_evt,
     slip_dir,
-    dec_valid,
-    dec_sym,
-    rec_push,
-    rec_pop,
-    rec_level,
+    sfd_acc_freeze,
+    sfd_acc_resume,
+    cir_begin,
+    cir_entered,
+    cir_sym,
+    cmd_level,
     sfd_acc_count
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "nvu_params.vh"
+  `include "nvu_rfe_defs.vh"
   `include "nvu_sfd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer WAIT_BACK = NVU_RFE_DLY_CYC - 1;
+  localparam [NVU_RFE_DLY_CNT_W-1:0] SLIP_WAIT = WAIT_BACK[NVU_RFE_DLY_CNT_W-1:0];
+  localparam [NVU_ACCCNT_W-1:0] CNT_MAX = {NVU_ACCCNT_W{1'b1}};
 
   // ==========================================================================
   // Ports
@@ -40,28 +47,30 @@ module nvu_sfd_rec (
   input wire rst_n;
   input wire rec_clear;
   input wire rec_start;
-  input wire rec_follow;
-  input wire [NVU_CYC_W-1:0] rfe_cyc;
+  input wire [NVU_CYC_W-1:0] rfe_dly_cyc;
   input wire [NVU_SFD_N_W-1:0] sym_len;
   input wire sfd_long;
   input wire [NVU_SFD_TBL_W-1:0] sfd_tbl;
   input wire [NVU_SFD_IDX_W-1:0] acc_sym;
 
+  input wire cmd_freeze;
+  input wire cmd_resume;
+  input wire [NVU_SFD_IDX_W-1:0] cmd_sym;
+  input wire [NVU_SFD_IDX_W-1:0] commit_sym;
+
   input wire sfd_acc_start;
   input wire [NVU_SMPT_W-1:0] sfd_acc_time;
-  input wire sfd_acc_freeze;
-  input wire sfd_acc_resume;
   input wire sfd_confirm;
   input wire sfd_cancel;
   input wire slip_evt;
   input wire slip_dir;
 
-  input wire dec_valid;
-  input wire [NVU_SFD_IDX_W-1:0] dec_sym;
-
-  output wire rec_push;
-  output wire rec_pop;
-  output reg [NVU_SFD_REC_AW:0] rec_level;
+  output reg sfd_acc_freeze;
+  output reg sfd_acc_resume;
+  output wire cir_begin;
+  output wire cir_entered;
+  output wire [NVU_SFD_IDX_W-1:0] cir_sym;
+  output reg [NVU_SFD_CMD_AW:0] cmd_level;
   output reg [NVU_ACCCNT_W-1:0] sfd_acc_count;
 
   integer k;
@@ -82,137 +91,226 @@ module nvu_sfd_rec (
   endfunction
 
   // ==========================================================================
-  // CIR symbol grid in rfe time
+  // Slips in delayed time
   // ==========================================================================
+  // nvu_cir takes its slips with the delayed stream. Slips are at least 256
+  // cycles apart, longer than the delay, so one slot is enough.
   reg run_q;
-  reg started_q;
-  reg target_q;
-  reg [NVU_SMPT_W-1:0] sym_next_q;
+  reg wait_v_q;
+  reg wait_dir_q;
+  reg [NVU_RFE_DLY_CNT_W-1:0] wait_cnt_q;
 
-  wire [NVU_SMPT_W-1:0] sym_len_ext = {{(NVU_SMPT_W - NVU_SFD_N_W) {1'b0}}, sym_len};
-  wire [NVU_CYC_W-1:0] sym_lag = rfe_cyc - sym_next_q[NVU_SMPT_W-1:NVU_LANE_W];
-  wire sym_begin = run_q & ~sym_lag[NVU_CYC_W-1];
-  wire target_now = sfd_acc_freeze ? 1'b0 : sfd_acc_resume ? 1'b1 : target_q;
-  wire stop = sfd_confirm | sfd_cancel;
-  wire [NVU_SMPT_W-1:0] slip_ext = ~slip_evt ? {NVU_SMPT_W{1'b0}} :
-                                   (slip_dir == NVU_SLIP_SKIP) ? {NVU_SMPT_W{1'b1}} :
-                                   {{(NVU_SMPT_W - 1) {1'b0}}, 1'b1};
+  wire slip_dly = wait_v_q & (wait_cnt_q == {NVU_RFE_DLY_CNT_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_q      <= 1'b0;
-      started_q  <= 1'b0;
-      target_q   <= 1'b0;
-      sym_next_q <= {NVU_SMPT_W{1'b0}};
+      wait_v_q   <= 1'b0;
+      wait_dir_q <= 1'b0;
+      wait_cnt_q <= {NVU_RFE_DLY_CNT_W{1'b0}};
     end else if (rec_clear) begin
-      run_q     <= 1'b0;
-      started_q <= 1'b0;
-      target_q  <= 1'b0;
-    end else if (sfd_acc_start) begin
-      run_q      <= 1'b1;
-      started_q  <= 1'b1;
-      target_q   <= 1'b1;
-      sym_next_q <= sfd_acc_time;
-    end else if (run_q) begin
-      target_q <= target_now;
-      if (stop) run_q <= 1'b0;
-      if (sym_begin) sym_next_q <= sym_next_q + sym_len_ext + slip_ext;
-      else sym_next_q <= sym_next_q + slip_ext;
+      wait_v_q <= 1'b0;
+    end else if (slip_evt && (run_q || sfd_acc_start)) begin
+      wait_v_q   <= 1'b1;
+      wait_dir_q <= slip_dir;
+      wait_cnt_q <= SLIP_WAIT;
+    end else if (slip_dly) begin
+      wait_v_q <= 1'b0;
+    end else if (wait_v_q) begin
+      wait_cnt_q <= wait_cnt_q - 1'b1;
     end
   end
 
   // ==========================================================================
-  // Record FIFO, one bit per CIR symbol
+  // CIR symbol grid in delayed time
   // ==========================================================================
-  reg [NVU_SFD_REC_DEPTH-1:0] rec_bits;
-  reg [NVU_SFD_REC_AW-1:0] wr_q;
-  reg [NVU_SFD_REC_AW-1:0] rd_q;
+  reg target_q;
+  reg [NVU_SMPT_W-1:0] sym_next_q;
+  reg [NVU_SFD_IDX_W-1:0] next_sym_q;
 
-  wire [NVU_SFD_IDX_W-1:0] sym_from_start = dec_sym - acc_sym;
-  wire in_cir = started_q & ~sym_from_start[NVU_SFD_IDX_W-1];
+  wire [NVU_SMPT_W-1:0] sym_len_ext = {{(NVU_SMPT_W - NVU_SFD_N_W) {1'b0}}, sym_len};
+  wire [NVU_CYC_W-1:0] sym_lag = rfe_dly_cyc - sym_next_q[NVU_SMPT_W-1:NVU_LANE_W];
+  wire sym_begin = run_q & ~sym_lag[NVU_CYC_W-1];
+  wire target_now = sfd_acc_freeze ? 1'b0 : sfd_acc_resume ? 1'b1 : target_q;
+  wire stop = sfd_confirm | sfd_cancel;
+  wire [NVU_SMPT_W-1:0] slip_ext = ~slip_dly ? {NVU_SMPT_W{1'b0}} :
+                                   (wait_dir_q == NVU_SLIP_SKIP) ? {NVU_SMPT_W{1'b1}} :
+                                   {{(NVU_SMPT_W - 1) {1'b0}}, 1'b1};
 
-  assign rec_push = sym_begin & ~stop & ~rec_clear;
-  assign rec_pop  = dec_valid & in_cir & rec_follow & ~rec_clear;
-
-  wire entered = rec_pop & rec_bits[rd_q];
+  assign cir_begin   = sym_begin & ~rec_clear;
+  assign cir_entered = cir_begin & target_now & ~stop;
+  assign cir_sym     = next_sym_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_bits  <= {NVU_SFD_REC_DEPTH{1'b0}};
-      wr_q      <= {NVU_SFD_REC_AW{1'b0}};
-      rd_q      <= {NVU_SFD_REC_AW{1'b0}};
-      rec_level <= {(NVU_SFD_REC_AW + 1) {1'b0}};
-    end else if (rec_clear || sfd_acc_start) begin
-      wr_q      <= {NVU_SFD_REC_AW{1'b0}};
-      rd_q      <= {NVU_SFD_REC_AW{1'b0}};
-      rec_level <= {(NVU_SFD_REC_AW + 1) {1'b0}};
-    end else begin
-      if (rec_push) begin
-        rec_bits[wr_q] <= target_now;
-        wr_q           <= wr_q + 1'b1;
+      run_q      <= 1'b0;
+      target_q   <= 1'b0;
+      sym_next_q <= {NVU_SMPT_W{1'b0}};
+      next_sym_q <= {NVU_SFD_IDX_W{1'b0}};
+    end else if (rec_clear) begin
+      run_q    <= 1'b0;
+      target_q <= 1'b0;
+    end else if (sfd_acc_start) begin
+      run_q      <= 1'b1;
+      target_q   <= 1'b1;
+      sym_next_q <= sfd_acc_time;
+      next_sym_q <= acc_sym;
+    end else if (run_q) begin
+      target_q <= target_now;
+      if (stop) run_q <= 1'b0;
+      if (sym_begin) begin
+        sym_next_q <= sym_next_q + sym_len_ext + slip_ext;
+        next_sym_q <= next_sym_q + 1'b1;
+      end else begin
+        sym_next_q <= sym_next_q + slip_ext;
       end
-      if (rec_pop) rd_q <= rd_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Freeze and resume queue
+  // ==========================================================================
+  // A command decided for window symbol u is held until CIR symbol u has
+  // started in the delayed stream, so that it acts exactly from symbol u+1.
+  reg [NVU_SFD_CMD_DEPTH-1:0] q_freeze;
+  reg [NVU_SFD_IDX_W-1:0] q_sym[0:NVU_SFD_CMD_DEPTH-1];
+  reg [NVU_SFD_CMD_AW-1:0] q_wr;
+  reg [NVU_SFD_CMD_AW-1:0] q_rd;
+
+  wire [NVU_SFD_IDX_W-1:0] head_lead = next_sym_q - q_sym[q_rd];
+  wire head_ready = (cmd_level != 0) & ~head_lead[NVU_SFD_IDX_W-1] & (head_lead != 0);
+  wire q_push = cmd_freeze | cmd_resume;
+  wire q_flush = rec_clear | sfd_acc_start | stop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_freeze       <= {NVU_SFD_CMD_DEPTH{1'b0}};
+      q_wr           <= {NVU_SFD_CMD_AW{1'b0}};
+      q_rd           <= {NVU_SFD_CMD_AW{1'b0}};
+      cmd_level      <= {(NVU_SFD_CMD_AW + 1) {1'b0}};
+      sfd_acc_freeze <= 1'b0;
+      sfd_acc_resume <= 1'b0;
+      for (k = 0; k < NVU_SFD_CMD_DEPTH; k = k + 1) q_sym[k] <= {NVU_SFD_IDX_W{1'b0}};
+    end else if (q_flush) begin
+      q_wr           <= {NVU_SFD_CMD_AW{1'b0}};
+      q_rd           <= {NVU_SFD_CMD_AW{1'b0}};
+      cmd_level      <= {(NVU_SFD_CMD_AW + 1) {1'b0}};
+      sfd_acc_freeze <= 1'b0;
+      sfd_acc_resume <= 1'b0;
+    end else begin
+      sfd_acc_freeze <= head_ready & q_freeze[q_rd];
+      sfd_acc_resume <= head_ready & ~q_freeze[q_rd];
+      if (q_push) begin
+        q_freeze[q_wr] <= cmd_freeze;
+        q_sym[q_wr]    <= cmd_sym;
+        q_wr           <= q_wr + 1'b1;
+      end
+      if (head_ready) q_rd <= q_rd + 1'b1;
       case ({
-        rec_push, rec_pop
+        q_push, head_ready
       })
-        2'b10:   rec_level <= rec_level + 1'b1;
-        2'b01:   rec_level <= rec_level - 1'b1;
-        default: rec_level <= rec_level;
+        2'b10:   cmd_level <= cmd_level + 1'b1;
+        2'b01:   cmd_level <= cmd_level - 1'b1;
+        default: cmd_level <= cmd_level;
       endcase
     end
   end
 
   // ==========================================================================
-  // Coherent count
+  // Entered symbols
   // ==========================================================================
-  reg [NVU_SFD_MAX-1:0] ent_hist;
-  reg [NVU_ACCCNT_W-1:0] old_cnt;
-  wire leaving = sfd_long ? ent_hist[NVU_SFD_MAX-1] : ent_hist[NVU_SFD_MAX/2-1];
-
-  reg [NVU_SFD_MAX-1:0] pos_hit;
-  reg [NVU_SFD_MAX-1:0] neg_hit;
-  integer pos;
-
-  // SFD element j sits at history position S-1-j once the last symbol is in
-  always @(*) begin
-    pos_hit = {NVU_SFD_MAX{1'b0}};
-    neg_hit = {NVU_SFD_MAX{1'b0}};
-    for (k = 0; k < NVU_SFD_MAX; k = k + 1) begin
-      pos = (sfd_long ? NVU_SFD_MAX - 1 : NVU_SFD_MAX / 2 - 1) - k;
-      if (pos >= 0 && ent_hist[pos[3:0]]) begin
-        pos_hit[k] = (sfd_tbl[2*k+:2] == NVU_TERN_POS);
-        neg_hit[k] = (sfd_tbl[2*k+:2] == NVU_TERN_NEG);
-      end
-    end
-  end
-
-  wire [4:0] pos_sum = ones16(pos_hit);
-  wire [4:0] neg_sum = ones16(neg_hit);
-  wire signed [NVU_SFD_SUM_W-1:0] sfd_sum = $signed({1'b0, pos_sum}) - $signed({1'b0, neg_sum});
-
-  wire signed [NVU_ACCCNT_W+1:0] total = $signed(
-      {2'b00, old_cnt}
-  ) + {{(NVU_ACCCNT_W + 2 - NVU_SFD_SUM_W) {sfd_sum[NVU_SFD_SUM_W-1]}}, sfd_sum};
+  reg [ NVU_SFD_MAX-1:0] ent_hist;
+  reg [NVU_ACCCNT_W-1:0] ent_cnt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ent_hist      <= {NVU_SFD_MAX{1'b0}};
-      old_cnt       <= {NVU_ACCCNT_W{1'b0}};
+      ent_hist <= {NVU_SFD_MAX{1'b0}};
+      ent_cnt  <= {NVU_ACCCNT_W{1'b0}};
+    end else if (rec_start || sfd_acc_start) begin
+      ent_hist <= {NVU_SFD_MAX{1'b0}};
+      ent_cnt  <= {NVU_ACCCNT_W{1'b0}};
+    end else if (cir_begin) begin
+      ent_hist <= {ent_hist[NVU_SFD_MAX-2:0], cir_entered};
+      if (cir_entered && ent_cnt != CNT_MAX) ent_cnt <= ent_cnt + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Coherent count, three stages after the confirm
+  // ==========================================================================
+  // SFD symbol j is window symbol commit_sym - (S-2) + j. The history holds the
+  // symbols that have started, newest in bit 0, so symbol j sits at bit rel-1-j
+  // with rel the number of started symbols from SFD symbol 0 on. Symbols that
+  // have not started at the confirm never enter.
+  localparam [NVU_SFD_IDX_W-1:0] COMMIT_SHORT = 6;
+  localparam [NVU_SFD_IDX_W-1:0] COMMIT_LONG = 14;
+  localparam [NVU_SFD_IDX_W-1:0] REL_MAX = 32;
+
+  reg snap_v_q;
+  reg [NVU_SFD_MAX-1:0] snap_hist_q;
+  reg [NVU_SFD_IDX_W-1:0] snap_rel_q;
+  reg [NVU_ACCCNT_W-1:0] snap_cnt_q;
+  reg sum_v_q;
+  reg [4:0] neg_sum_q;
+  reg [4:0] zero_sum_q;
+  reg [NVU_ACCCNT_W-1:0] sum_cnt_q;
+
+  wire [NVU_SFD_IDX_W-1:0] commit_back = sfd_long ? COMMIT_LONG : COMMIT_SHORT;
+  wire [5:0] rel = snap_rel_q[NVU_SFD_IDX_W-1] ? 6'd0 :
+                   (snap_rel_q > REL_MAX) ? 6'd32 : snap_rel_q[5:0];
+  wire [5:0] shift = 6'd32 - rel;
+  reg [NVU_SFD_MAX-1:0] hist_rev;
+  // Only the low word of the shift is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3*NVU_SFD_MAX-1:0] hist_wide = {{NVU_SFD_MAX{1'b0}}, hist_rev, {NVU_SFD_MAX{1'b0}}} >> shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NVU_SFD_MAX-1:0] sfd_mask = sfd_long ? {NVU_SFD_MAX{1'b1}} : {{(NVU_SFD_MAX / 2) {1'b0}}, {(NVU_SFD_MAX / 2) {1'b1}}};
+  wire [NVU_SFD_MAX-1:0] sfd_ent = hist_wide[NVU_SFD_MAX-1:0] & sfd_mask;
+  reg [NVU_SFD_MAX-1:0] neg_hit;
+  reg [NVU_SFD_MAX-1:0] zero_hit;
+
+  always @(*) begin
+    for (k = 0; k < NVU_SFD_MAX; k = k + 1) begin
+      hist_rev[k] = snap_hist_q[NVU_SFD_MAX-1-k];
+      neg_hit[k] = sfd_ent[k] & (sfd_tbl[2*k+:2] == NVU_TERN_NEG);
+      zero_hit[k] = sfd_ent[k] & (sfd_tbl[2*k+:2] != NVU_TERN_NEG) & (sfd_tbl[2*k+:2] != NVU_TERN_POS);
+    end
+  end
+
+  wire [NVU_ACCCNT_W+1:0] loss = {{(NVU_ACCCNT_W - 4) {1'b0}}, neg_sum_q, 1'b0} + {{(NVU_ACCCNT_W - 3) {1'b0}}, zero_sum_q};
+  wire [NVU_ACCCNT_W+1:0] total = {2'b00, sum_cnt_q} - loss;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_v_q      <= 1'b0;
+      snap_hist_q   <= {NVU_SFD_MAX{1'b0}};
+      snap_rel_q    <= {NVU_SFD_IDX_W{1'b0}};
+      snap_cnt_q    <= {NVU_ACCCNT_W{1'b0}};
+      sum_v_q       <= 1'b0;
+      neg_sum_q     <= 5'd0;
+      zero_sum_q    <= 5'd0;
+      sum_cnt_q     <= {NVU_ACCCNT_W{1'b0}};
       sfd_acc_count <= {NVU_ACCCNT_W{1'b0}};
     end else if (rec_start) begin
-      ent_hist      <= {NVU_SFD_MAX{1'b0}};
-      old_cnt       <= {NVU_ACCCNT_W{1'b0}};
+      snap_v_q      <= 1'b0;
+      sum_v_q       <= 1'b0;
       sfd_acc_count <= {NVU_ACCCNT_W{1'b0}};
     end else begin
-      if (rec_pop || (dec_valid && rec_follow)) begin
-        ent_hist <= {ent_hist[NVU_SFD_MAX-2:0], entered};
-        if (leaving && old_cnt != {NVU_ACCCNT_W{1'b1}}) old_cnt <= old_cnt + 1'b1;
-      end
+      snap_v_q <= sfd_confirm;
       if (sfd_confirm) begin
-        if (total < 0) sfd_acc_count <= {NVU_ACCCNT_W{1'b0}};
-        else if (total > $signed({2'b00, {NVU_ACCCNT_W{1'b1}}}))
-          sfd_acc_count <= {NVU_ACCCNT_W{1'b1}};
-        else sfd_acc_count <= total[NVU_ACCCNT_W-1:0];
+        snap_hist_q <= ent_hist;
+        snap_rel_q  <= next_sym_q - commit_sym + commit_back;
+        snap_cnt_q  <= ent_cnt;
+      end
+
+      sum_v_q <= snap_v_q;
+      if (snap_v_q) begin
+        neg_sum_q  <= ones16(neg_hit);
+        zero_sum_q <= ones16(zero_hit);
+        sum_cnt_q  <= snap_cnt_q;
+      end
+
+      if (sum_v_q) begin
+        sfd_acc_count <= total[NVU_ACCCNT_W+1] ? {NVU_ACCCNT_W{1'b0}} : total[NVU_ACCCNT_W-1:0];
       end
     end
   end
