@@ -16,6 +16,9 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
+    # The benches inline their test tasks into large functions that take many minutes to
+    # optimize, and the tests are short, so the C++ is compiled without optimization.
+    "-CFLAGS", "-O0",
 ]
 FAIL_PATTERN = re.compile(r"TEST FAILED|%Error|Assertion failed|%Fatal")
 
@@ -63,12 +66,7 @@ def read_known(path):
 def build(bench, build_dir, jobs):
     mdir = os.path.join(build_dir, bench)
     log = os.path.join(build_dir, f"{bench}.build.log")
-    flags = list(VERILATOR_FLAGS)
-    if os.environ.get("NVU_FAST_BUILD"):
-        # Mutant copies are built once and run one short test, so compile time is what counts
-        flags[flags.index("-O2")] = "-O0"
-        flags += ["-CFLAGS", "-O0"]
-    command = ["verilator", *flags, "-j", str(jobs), "-Idv/tb", "-Irtl/include",
+    command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "-Idv/tb", "-Irtl/include",
                "-f", f"dv/benches/{bench}.f", "--top-module", bench, "-Mdir", mdir]
     with open(log, "w") as handle:
         result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)

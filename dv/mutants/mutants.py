@@ -147,11 +147,10 @@ def run_mutant(row, build, jobs):
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    environment = dict(os.environ, NVU_FAST_BUILD="1")
     result = subprocess.run([sys.executable, "dv/run_tests.py", "--build", os.path.join(copy, "build"),
                              "--jobs", str(jobs), "--only", f"^{re.escape(row['test'])}$",
                              "--timeout", "300"],
-                            cwd=copy, capture_output=True, text=True, env=environment)
+                            cwd=copy, capture_output=True, text=True)
     text = result.stdout
     if "BUILD FAILED" in text:
         return row, "does not build"
