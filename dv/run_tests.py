@@ -113,6 +113,7 @@ def main():
     parser.add_argument("--list", action="append", default=[])
     parser.add_argument("--timeout", type=int, default=600)
     args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
 
     lists = args.list or sorted(
         os.path.join(ROOT, "dv", "tests", name)
@@ -145,7 +146,10 @@ def main():
             else:
                 results[test["name"]] = (False, "bench did not build", 0.0)
         for future in concurrent.futures.as_completed(futures):
-            results[futures[future]["name"]] = future.result()
+            try:
+                results[futures[future]["name"]] = future.result()
+            except OSError as error:
+                results[futures[future]["name"]] = (False, f"could not run: {error}", 0.0)
 
     for test in tests:
         ok, reason, seconds = results[test["name"]]

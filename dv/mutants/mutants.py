@@ -165,6 +165,7 @@ def run_mutant(row, build, jobs):
 
 def run(args):
     rows = read_table()
+    args.build = os.path.abspath(args.build)
     waived = {}
     waiver_file = os.path.join(ROOT, "dv", "mutants", "waived.tsv")
     if os.path.exists(waiver_file):
