@@ -503,9 +503,9 @@ Signal                      Width                       Destination   Meaning
 ``sfd_acc_count``           ACCCNT_W                    fp            Accumulated symbols, SFD polarities applied
 ``cfo_nco_word``            NCO_W                       rfe x2        NCO frequency word
 ``cfo_nco_load``            1                           rfe x2        Load the word, both chains together
-``cfo_slip``                1                           cir, sts,     Slip command
-                                                        sfd, dem,
-                                                        seq
+``cfo_slip``                1                           rfe, sfd,     Slip command, on the undelayed
+                                                        seq           stream (rfe delays it for cir,
+                                                                      sts and dem)
 ``cfo_slip_dir``            1                           same          REPEAT or SKIP
 ``cfo_slip_lane``           LANE_W                      same          First affected lane
 ``cfo_coarse_done``         1                           sfd           Coarse frequency loaded

@@ -6,6 +6,7 @@
 +incdir+dv/tests/cases
 -f rtl/nvu_top.f
 -f dv/checkers/checkers.f
+dv/checkers/nvu_top_chk.sv
 dv/tb/nvu_apb_host.sv
 dv/tb/nvu_channel_model.sv
 dv/tb/nvu_adc_model.sv
