@@ -16,9 +16,6 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
-    # The benches inline their test tasks into large functions that take many minutes to
-    # optimize, and the tests are short, so the C++ is compiled without optimization.
-    "-CFLAGS", "-O0",
 ]
 FAIL_PATTERN = re.compile(r"TEST FAILED|%Error|Assertion failed|%Fatal")
 
@@ -63,10 +60,12 @@ def read_known(path):
     return known
 
 
-def build(bench, build_dir, jobs):
+def build(bench, build_dir, jobs, fast):
     mdir = os.path.join(build_dir, bench)
     log = os.path.join(build_dir, f"{bench}.build.log")
-    command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "-Idv/tb", "-Irtl/include",
+    # A fast build skips C++ optimization, for copies that run one short test
+    flags = VERILATOR_FLAGS + (["-CFLAGS", "-O0"] if fast else [])
+    command = ["verilator", *flags, "-j", str(jobs), "-Idv/tb", "-Irtl/include",
                "-f", f"dv/benches/{bench}.f", "--top-module", bench, "-Mdir", mdir]
     with open(log, "w") as handle:
         result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
@@ -112,6 +111,7 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--list", action="append", default=[])
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--fast-build", action="store_true")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
 
@@ -128,7 +128,7 @@ def main():
     built = {}
     build_jobs = max(1, args.jobs // max(1, len(benches)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(len(benches), args.jobs))) as pool:
-        futures = {pool.submit(build, bench, args.build, build_jobs): bench for bench in benches}
+        futures = {pool.submit(build, bench, args.build, build_jobs, args.fast_build): bench for bench in benches}
         for future in concurrent.futures.as_completed(futures):
             bench = futures[future]
             built[bench] = future.result()

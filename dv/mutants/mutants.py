@@ -149,7 +149,7 @@ def run_mutant(row, build, jobs):
         handle.write("\n".join(lines))
     result = subprocess.run([sys.executable, "dv/run_tests.py", "--build", os.path.join(copy, "build"),
                              "--jobs", str(jobs), "--only", f"^{re.escape(row['test'])}$",
-                             "--timeout", "300"],
+                             "--timeout", "300", "--fast-build"],
                             cwd=copy, capture_output=True, text=True)
     text = result.stdout
     if "BUILD FAILED" in text:
