@@ -175,6 +175,8 @@ def run(args):
                 waived[key] = reason
     os.makedirs(args.build, exist_ok=True)
     killed = failed = 0
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only.split(",")]
     to_run = [row for row in rows if row["id"] not in waived]
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         results = list(pool.map(lambda row: run_mutant(row, args.build, 1), to_run))
@@ -204,6 +206,7 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("--only", default="", help="comma-separated row ids")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
