@@ -88,7 +88,8 @@ The figures below come from the make targets named with them, run on this reposi
 | TX timestamp | DX_TIME plus TX antenna delay, exact | `make test` (`top_tx_ts`) |
 | RX timestamp at tap resolution | within one sample of the true delay | `make test` (`e2e_*`) |
 | Two-way ranging round trip | within two samples of twice the true delay | `make test` (`e2e_twr_*`) |
-| Deliberate faults caught | see the mutant summary line | `make mutants` |
+| Deliberate one-line faults (22 drawn so far) | 20 caught by their tests, 2 waived with reasons | `make mutants` |
+| Tests | 70 listed, 67 pass and 3 fail as listed known issues | `make test` |
 
 The accuracy targets of the requirements (40 ps RMS, 20 ps bias, 3 degrees PDoA, 0.1 ppm) have
 not been measured, because the units they depend on are not built.
