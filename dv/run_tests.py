@@ -90,8 +90,9 @@ def run_one(test, build_dir, timeout):
     text = open(log, errors="replace").read()
     if code != 0:
         return False, f"exit code {code}", time.time() - start
-    if FAIL_PATTERN.search(text):
-        return False, FAIL_PATTERN.search(text).group(0), time.time() - start
+    failure = FAIL_PATTERN.search(text)
+    if failure:
+        return False, failure.group(0), time.time() - start
     if "TEST PASSED" not in text:
         return False, "no TEST PASSED line", time.time() - start
     if test["post"]:
