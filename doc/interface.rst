@@ -168,7 +168,9 @@ Offset      Name         Access  Reset         Fields
                                                MARGIN (1/16 sample), [23:16] minimum STS PNR (Q4.4)
 0x07C       STS_FRAME    RW      0             STS frame counter value loaded at every start and re-arm
 0x080       TX_LEN       RW      0             [9:0] payload length in octets
-0x084       CFO_CFG      RW      0             Carrier loop and ppm scale, defined with ``nvu_cfo``
+0x084       CFO_CFG      RW      0             [15:0] SCALE (2^-22 ppm per NCO LSB, 0 selects 19231),
+                                               [19:16] KP, [23:20] KI (loop gain shifts, 0 selects 3
+                                               and 7)
 0x088       SFD_CFG      RW      0             [7:0] END, [15:8] TERN (unsigned Q0.8, 0 selects 0.5),
                                                [19:16] ERRS, [23:20] ARM (0 selects 8)
 ==========  ===========  ======  ============  ===========================================================
@@ -501,19 +503,28 @@ Signal                      Width                       Destination   Meaning
 ``sfd_tpl_data``            2 x CIR_W                   dem           Template tap, one cycle later
 ``sfd_proj_tpl``            1                           cfo           Projection taken against the template
 ``sfd_acc_count``           ACCCNT_W                    fp            Accumulated symbols, SFD polarities applied
-``cfo_nco_word``            NCO_W                       rfe x2        NCO frequency word
+``cfo_nco_word``            NCO_W                       rfe x2, host  NCO frequency word
 ``cfo_nco_load``            1                           rfe x2        Load the word, both chains together
 ``cfo_slip``                1                           rfe, sfd,     Slip command, on the undelayed
                                                         seq           stream (rfe delays it for cir,
                                                                       sts and dem)
 ``cfo_slip_dir``            1                           same          REPEAT or SKIP
-``cfo_slip_lane``           LANE_W                      same          First affected lane
+``cfo_slip_lane``           LANE_W                      same          First affected lane, always 0
+``cfo_slip_cnt``            16                          host          Slips of the operation, signed
 ``cfo_coarse_done``         1                           sfd           Coarse frequency loaded
 ``cfo_ppm``                 32                          host          Clock offset, 2^-16 ppm
 ``cfo_res_rmarker``         16                          seq           Residual at the RMARKER, 1/128 sample
 ``cfo_res_mean``            16                          seq, fp       Mean residual of the preamble CIR
 ``cfo_res_sts``             16                          seq, fp       Mean residual of the STS CIR
 ``cfo_res_span``            8                           fp            Residual span after slips, 1/128 sample
+``cfo_res_valid``           1                           fp            Mean and span valid
+``sfd_acc_on``              1                           cfo           Previous delayed cycle enters the CIR
+``sts_pd_valid``            1                           cfo           STS phase-detector value valid
+``sts_pd_i``, ``_q``        24                          cfo           STS partial sum projected onto the
+                                                                      STS CIR so far
+``sts_acc_on``              1                           cfo           Previous delayed cycle enters the
+                                                                      STS CIR
+``dem_phase_valid``         1                           cfo           Data phase error valid
 ``sts_tx_bit``              1                           tx            Keystream polarity bit
 ``sts_tx_valid``            1                           tx            Keystream bit available
 ``sts_cir_*``               read port                   fp            STS CIR per chain, 64 taps
@@ -532,7 +543,8 @@ Signal                      Width                       Destination   Meaning
 ``dem_done``                1                           seq           Payload finished
 ``dem_pay_err``             1                           seq, host     Payload error
 ``dem_buf_*``               write port                  host          RX buffer writes
-``dem_phase_err``           16                          cfo           Decision-directed phase error
+``dem_phase_err``           16                          cfo           Decision-directed phase error,
+                                                                      2^16 per turn
 ``host_cmd_tx``             1                           seq           TX_START
 ``host_cmd_rx``             1                           seq           RX_START
 ``host_cmd_delayed``        1                           seq           DELAYED with the start
@@ -576,5 +588,6 @@ Bus                 Width   Field               Bus                 Width   Fiel
 ``cfg_agc_high``    7       AGC_CFG.HIGH        ``host_sts_iv``     128     STS_IV0..3
 ==================  ======  ==================  ==================  ======  ==================
 
-Until ``nvu_cfo`` is built, ``cfo_nco_word`` is the active NCO_INIT, loaded at every operation start,
-and no slip is issued.
+``nvu_cfo`` loads the active NCO_INIT at every operation start and steers the word from the coarse
+estimate on. The phase-detector inputs from ``nvu_sts`` and ``nvu_dem`` are defined in the NVU-1
+Offset Tracker Specification, section 2, which also gives the timing of every ``cfo_`` signal.

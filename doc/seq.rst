@@ -77,7 +77,7 @@ Port                   Dir  Width          Use in the sequencer
 ``dem_phr_err``        in   1              PHR_ERR failure
 ``dem_done``           in   1              Ends RX_DATA
 ``dem_pay_err``        in   1              PAY_ERR event
-``cfo_slip``           in   1              Not used
+``cfo_slip``           in   1              Not used, ``sfd_rmarker`` carries the slips
 ``cfo_slip_dir``       in   1              Not used
 ``cfo_slip_lane``      in   LANE_W         Not used
 ``cfo_res_rmarker``    in   16             Residual at the RMARKER
@@ -256,8 +256,12 @@ programmed CIR tap PEAK_TAP. ``fp_index`` and ``fp_sts_index`` are unsigned tap 
 in the tap numbering of the preamble CIR, and the residuals are signed in units of 1/128 sample.
 The timestamps are formed modulo 2^40 as follows::
 
-   RX_TS  = sfd_rmarker + fp_index     - 128 PEAK_TAP + (cfo_res_rmarker - cfo_res_mean) + RX_ANT_DLY
-   STS_TS = sfd_rmarker + fp_sts_index - 128 PEAK_TAP + (cfo_res_rmarker - cfo_res_sts)  + RX_ANT_DLY
+   RX_TS  = sfd_rmarker + fp_index     - 128 PEAK_TAP + (cfo_res_rmarker - cfo_res_mean) - RX_ANT_DLY
+   STS_TS = sfd_rmarker + fp_sts_index - 128 PEAK_TAP + (cfo_res_rmarker - cfo_res_sts)  - RX_ANT_DLY
+
+The RX antenna delay is subtracted because the timestamps refer to the antenna, which the signal
+passes before it reaches the ADC port. In a two-way exchange the RX and TX delays of both devices
+then cancel against their physical delays.
 
 The sequencer takes the first ``fp_done`` after ``sfd_confirm``, in any phase from RX_STS to
 RX_END, and samples ``fp_index``, ``fp_sts_index``, ``fp_attack`` and the three residuals in that

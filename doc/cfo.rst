@@ -1,0 +1,393 @@
+.. ============================================================================
+.. cfo.rst : carrier and clock offset tracker
+.. ============================================================================
+
+=====================================
+NVU-1 Offset Tracker Specification
+=====================================
+
+1 Design
+========
+
+``nvu_cfo`` measures the carrier offset of a received frame, steers the NCO of both ``nvu_rfe``
+chains, and derives the sample-clock drift from the same estimate, because carrier and sample clock
+share one crystal. It issues the whole-sample slips that keep the receive timing on the signal and
+reports the fractional residuals that the timestamp needs.
+
+After ``acq_detect`` the unit adds four successive-window products of ``nvu_sfd`` (the DIFF
+projections), takes their angle, and converts it to a coarse frequency word, which it loads into both
+NCOs. It then raises ``cfo_coarse_done``, so ``nvu_sfd`` starts its template and the CIR
+accumulation. From then on a second-order loop runs on the angle of partial accumulations of the
+projections onto the template, and later on the STS and data phase detectors, until the frame ends.
+
+The frequency estimate is multiplied by the programmed scale to give the offset in ppm, and the ppm
+figure by a constant to give the drift per cycle. The drift is integrated into a residual R in
+1/128 sample. A slip is issued whenever R has moved by a whole sample from its reference, and R is
+corrected by the slip. A copy of R delayed by ``NVU_RFE_DLY_CYC`` = 96 cycles follows the delayed
+sample stream, from which the unit forms the mean and span of R over the samples accumulated into
+the CIR, the mean over the STS samples, and R at the RMARKER.
+
+Angles come from one pipelined CORDIC in vectoring mode (``nvu_cfo_cordic``). The unit contains no
+divide operator. The mean residual is formed by a shift-and-subtract engine once per accumulation.
+
+Signal names and the cycle-tag convention are those of the NVU-1 Interface Specification, section 5.
+The NCO and the delayed stream are specified in the NVU-1 Receive Front-End Specification, sections
+2.5 and 2.8, the projections in the NVU-1 SFD Unit Specification, section 5.2, and the use of the
+residuals in the NVU-1 Ranging Results Specification, section 2.
+
+2 Ports
+=======
+
+The ports are listed below. All outputs are registers unless the description says otherwise.
+
+======================  ===  =====  ==============================================================
+Port                    Dir  Width  Description
+======================  ===  =====  ==============================================================
+``clk``                 in   1      Clock, 62.4 MHz
+``rst_n``               in   1      Asynchronous reset, active low
+``seq_phase``           in   4      Sequencer phase
+``seq_abort``           in   1      Abort pulse
+``seq_rx_start``        in   1      Hunting starts, loads NCO_INIT
+``seq_frame_end``       in   1      Operation ended, latches the ppm figure
+``cfg_prf``             in   1      0: L = 4, 1: L = 2
+``cfg_code_len``        in   1      0: Lc = 31, 1: Lc = 127
+``cfg_nco_init``        in   24     NCO_INIT
+``cfg_cfo``             in   32     CFO_CFG, section 3
+``acq_detect``          in   1      Preamble detected
+``rfe_dly_cyc``         in   30     Cycle tag of the delayed stream (chain 0)
+``sfd_proj_valid``      in   1      Projection valid
+``sfd_proj_i``          in   24     Projection, real part
+``sfd_proj_q``          in   24     Projection, imaginary part
+``sfd_proj_tpl``        in   1      1: onto the template, 0: onto the previous window (DIFF)
+``sfd_acc_start``       in   1      CIR accumulation started
+``sfd_acc_time``        in   33     Sample time of the first CIR sample
+``sfd_acc_on``          in   1      Delayed samples of the previous cycle enter the CIR
+``sfd_commit``          in   1      Frame timing committed
+``sfd_confirm``         in   1      SFD confirmed
+``sfd_cancel``          in   1      Frame cancelled
+``sfd_rmarker``         in   40     RMARKER time
+``sts_pd_valid``        in   1      STS phase-detector value valid
+``sts_pd_i``            in   24     STS phase-detector value, real part
+``sts_pd_q``            in   24     STS phase-detector value, imaginary part
+``sts_acc_on``          in   1      Delayed samples of the previous cycle enter the STS CIR
+``sts_done``            in   1      STS accumulation finished
+``dem_phase_valid``     in   1      Data phase error valid
+``dem_phase_err``       in   16     Data phase error, 2^16 per turn, signed
+``cfo_nco_word``        out  24     NCO frequency word (a multiplexer, section 5)
+``cfo_nco_load``        out  1      Load the word into both NCOs
+``cfo_coarse_done``     out  1      Coarse word loaded, level
+``cfo_slip``            out  1      Slip command on the undelayed stream
+``cfo_slip_dir``        out  1      0: REPEAT, 1: SKIP
+``cfo_slip_lane``       out  3      First affected lane, always 0
+``cfo_slip_cnt``        out  16     Slips of the operation, signed
+``cfo_ppm``             out  32     Clock offset latched at frame end, 2^-16 ppm, signed
+``cfo_res_rmarker``     out  16     R at the RMARKER, 1/128 sample, signed
+``cfo_res_mean``        out  16     Mean R over the preamble CIR samples, 1/128 sample, signed
+``cfo_res_span``        out  8      Span of R over the preamble CIR samples, 1/128 sample
+``cfo_res_sts``         out  16     Mean R over the STS CIR samples, 1/128 sample, signed
+``cfo_res_valid``       out  1      ``cfo_res_mean`` and ``cfo_res_span`` valid, level
+======================  ===  =====  ==============================================================
+
+``nvu_sts`` and ``nvu_dem`` take their slips from ``rfe_dly_slip``, ``rfe_dly_slip_dir`` and
+``rfe_dly_slip_lane``, which carry ``cfo_slip`` with the delay of their samples. The STS and data
+inputs are tied to zero until those units are built. The loop then receives no update after the SFD
+and holds its last frequency through the STS, PHR and payload, and ``cfo_res_sts`` stays zero.
+
+The STS value is the projection of a partial STS CIR sum onto the STS CIR accumulated before it,
+with the keystream polarities removed, so that its angle is the carrier phase error. The data value
+is the decision-directed phase error of the rake-combined symbols. Each of the two sources must
+deliver one value per 512 samples of its own stream, because the loop normalizes them to that
+period (section 6.3).
+
+3 Configuration
+===============
+
+Register CFO_CFG (0x084) holds the fields below. A zero field selects the default, so the reset
+value 0 is a working setting for a 6.4896 GHz carrier (13 times the sample rate).
+
+=======  =======  ========  ==================================================================
+Bits     Field    Default   Meaning
+=======  =======  ========  ==================================================================
+[15:0]   SCALE    19231     ppm per frequency-word LSB, unsigned, in 2^-22 ppm
+[19:16]  KP       3         Proportional gain shift of the last gear
+[23:20]  KI       7         Integral gain shift of the last gear
+=======  =======  ========  ==================================================================
+
+For a carrier of C times the sample rate, SCALE = round(2^22 / (C x 2^24 x 10^-6)), so 19231 for
+C = 13 and 15625 for C = 16. KP and KI must be at least 2 and 4.
+
+4 Phase measurement
+===================
+
+Every angle is computed by the CORDIC below from a complex value (x, y) of 28-bit two's
+complement, sign-extended from the source. The datapath is 30 bits wide and angles z are held
+modulo 2^20 per turn.
+
+1. Pre-rotation. When x < 0, x0 = -x, y0 = -y and z0 = 2^19. Otherwise x0 = x, y0 = y, z0 = 0.
+2. Sixteen micro-rotations, i = 0 to 15, with arithmetic right shifts:
+   when y_i >= 0, x_(i+1) = x_i + (y_i >>> i), y_(i+1) = y_i - (x_i >>> i), z_(i+1) = z_i + A_i,
+   otherwise x_(i+1) = x_i - (y_i >>> i), y_(i+1) = y_i + (x_i >>> i), z_(i+1) = z_i - A_i.
+3. The angle is e = ((z_16 + 8) >>> 4) mod 2^16, read as a signed 16-bit value (2^16 per turn).
+
+The constants A_i = round(2^20 atan(2^-i) / 2 pi) are listed below.
+
+====  ========  ====  ========  ====  ========  ====  ========
+i     A_i       i     A_i       i     A_i       i     A_i
+====  ========  ====  ========  ====  ========  ====  ========
+0     131072    4     10417     8     652       12    41
+1     77376     5     5213      9     326       13    20
+2     40884     6     2607      10    163       14    10
+3     20753     7     1304      11    81        15    5
+====  ========  ====  ========  ====  ========  ====  ========
+
+The CORDIC accepts one value per cycle and gives its angle ``NVU_CFO_CORDIC_LAT`` = 18 cycles
+after the value is presented.
+
+5 NCO word and coarse estimate
+==============================
+
+5.1 NCO word
+------------
+
+The unit holds the word W (24 bits) that the NCOs run on. ``cfo_nco_word`` is ``cfg_nco_init`` in a
+cycle with ``seq_rx_start`` and W otherwise, and ``cfo_nco_load`` is set with ``seq_rx_start`` and in
+every cycle in which W takes a new value. ``seq_rx_start`` also sets W to ``cfg_nco_init``, so
+NCO_INIT remains the starting word of every operation, and it clears the loop state of section 6.
+W keeps its value when the unit goes idle.
+
+The unit keeps a frequency estimate F beside W. F is the word without the proportional term of the
+loop (section 6.3). Outside the fine loop F equals W.
+
+5.2 Coarse estimate
+-------------------
+
+``acq_detect`` while ``seq_phase`` is RX_HUNT starts a frame (section 9). The unit adds the first
+``NVU_CFO_COARSE_SYM`` = 4 DIFF projections (``sfd_proj_tpl`` clear) that follow, without
+rounding, into D = D_I + j D_Q. In the cycle after the fourth one, D is presented to the CORDIC,
+which gives its angle d (2^16 per turn). The coarse word is::
+
+   Wc = W + ((d x RS) >>> 16)      (mod 2^24)
+
+where RS = round(2^24 / N) for the symbol length N of the mode, given below. W takes Wc, and the
+load is issued, 21 cycles after the fourth DIFF projection. ``cfo_coarse_done`` is raised
+``NVU_CFO_SETTLE_CYC`` = 16 cycles after the load and stays high until the unit goes idle.
+
+The table gives the constants of each mode.
+
+=====  ======  ======  ===  ======
+N      RS      RB      B    B x N
+=====  ======  ======  ===  ======
+62     270600  33825   8    496
+124    135300  33825   4    496
+254    66052   33026   2    508
+508    33026   33026   1    508
+=====  ======  ======  ===  ======
+
+The product d x RS removes the phase advance of one symbol. At 40 ppm and a carrier of 16 times
+the sample rate that advance is 0.33 turn at N = 508, so the estimate is unambiguous at every
+symbol length. Note that the DIFF projections that ``nvu_sfd`` gives between the load and
+``cfo_coarse_done`` are ignored.
+
+6 Fine loop
+===========
+
+6.1 Projection blocks
+---------------------
+
+From ``cfo_coarse_done`` on, every projection with ``sfd_proj_tpl`` set is taken with its polarity
+removed: when ``sfd_proj_i`` is negative, the value is negated (on 25 bits). This is the symbol
+decision of ``nvu_sfd``, so SFD symbols of polarity -1 count like preamble symbols, and it holds
+before the SFD is confirmed, which is needed because projections stop at ``sfd_confirm``. The
+values are added into a block sum Q, and after B values (section 5.2) Q is presented to the CORDIC
+in the next cycle and cleared. A block is never carried across the end of the frame, and a partial
+block at the end is dropped.
+
+6.2 STS and data sources
+------------------------
+
+An ``sts_pd_valid`` value is presented to the CORDIC in the cycle after it arrives, like a full
+block. A ``dem_phase_valid`` value is used as the angle directly, in the cycle after it arrives. In
+a cycle in which more than one source delivers, only the first of projection block, STS and data is
+used.
+
+6.3 Loop filter
+---------------
+
+Each update has an angle e (2^16 per turn, signed) and a normalization constant R_e: RB of the
+table in section 5.2 for a projection block and 32768 (2^24 / 512) for the STS and data sources.
+The frequency error that would turn e over one block is::
+
+   f = (e x R_e) >>> 16
+
+The loop keeps an integral I (26 bits, signed), cleared at ``seq_rx_start`` and at ``acq_detect``.
+With k the number of updates before this one since ``cfo_coarse_done`` rose, the gear is
+g = min(k >>> 3, 2), and the shifts are sp = KP - 2 + g and si = KI - 4 + 2 g. The update is::
+
+   I = I + (f >>> si)
+   F = Wc + I                         (mod 2^24)
+   W = Wc + I + (f >>> sp)            (mod 2^24)
+
+with the new I on the right, and the load is issued with the new W. The shifts start wide so that
+the loop pulls in the coarse error within the first eight updates, and reach KP and KI after 16.
+
+The updates of each source reach W a fixed time after the source delivers. The table gives the
+cycles from the delivering input to the load.
+
+==============================================  ======
+Source                                           Cycles
+==============================================  ======
+Fourth DIFF projection (coarse)                  21
+Last projection of a block                       21
+``sts_pd_valid``                                 21
+``dem_phase_valid``                              3
+==============================================  ======
+
+7 Clock offset, drift and slips
+===============================
+
+7.1 Offset in ppm
+-----------------
+
+The offset is computed continuously from F in a four-stage pipeline::
+
+   P(t+2)    = sat32((F(t) x SCALE) >>> 6)          (2^-16 ppm)
+   rate(t+4) = -((P(t+2) x 17180) >>> 20)           (2^-20 of 1/128 sample per cycle)
+
+F is taken as a signed 24-bit value. 17180 is round(2^14 x 10^-6 x 2^20), so rate is the drift of
+8 samples at offset P. A positive offset (the transmitter's crystal fast against the receiver's, a
+positive W) shortens the received symbols, so the signal moves towards earlier CIR taps and the
+rate is negative. ``cfo_ppm`` takes P in the cycle of ``seq_frame_end`` and holds it until the next
+one. The offset range of the design is +-1,000 ppm.
+
+7.2 Residual
+------------
+
+R is a signed residual of 32 bits with 20 fraction bits, in 1/128 sample. R(t) is the residual of
+the undelayed samples that ``nvu_rfe`` delivers in cycle t, so R > 0 means that the signal lies
+later than the receive timing assumes. ``acq_detect`` (section 5.2) clears R, its reference R_ref
+and the slip hold-off, and from the next cycle on::
+
+   R(t+1) = R(t) + rate(t) - 2^27 s(t+1)
+
+where s(t+1) is +1 for a REPEAT slip issued in cycle t+1, -1 for a SKIP, and 0 otherwise. R stops
+with the frame and holds its value.
+
+7.3 Slips
+---------
+
+A slip is issued in cycle t+1 when all of the following hold in cycle t:
+
+* R(t) - R_ref >= 2^27 (REPEAT) or R(t) - R_ref <= -2^27 (SKIP), so the drift since the reference
+  has reached a whole sample;
+* slips are enabled (below);
+* no slip was issued in the 255 cycles up to and including cycle t.
+
+Slips are therefore at least ``NVU_SLIP_MIN_CYC`` = 256 cycles apart. ``cfo_slip_lane`` is always
+0, so a slip applies to the whole cycle t+1. ``cfo_slip_cnt`` counts REPEAT slips as +1 and SKIP
+slips as -1, saturating at the 16-bit limits. It is cleared at ``acq_detect`` and holds its value
+after the frame.
+
+Slips are enabled from ``acq_detect`` until the coarse load, and again from the capture of the
+accumulation reference until the unit goes idle. The reference R_ref is zero until the capture. At
+``sfd_acc_start`` the unit takes the cycle tag a = ``sfd_acc_time[32:3]`` of the first CIR sample,
+and in the cycle t in which ``rfe_dly_cyc`` equals a it sets R_ref to the delayed residual
+R_d(t) of section 8.1. Slips are disabled in between, so no slip can fall between the first CIR
+sample and the capture. From then on a slip comes exactly when the drift since the start of the
+accumulation has reached a whole sample, and the residual over the accumulation is one contiguous
+sawtooth.
+
+8 Residual reports
+==================
+
+8.1 Delayed residual
+--------------------
+
+The unit writes V(t) = R(t) >>> 16 (16 bits, 1/128 sample with 4 fraction bits) into a 128-word
+circular buffer every cycle and reads it back so that the delayed residual is::
+
+   R_d(t) = V(t - 96)
+
+which belongs to the delayed samples of cycle t, tagged ``rfe_dly_cyc(t)``. The buffer is
+``nvu_ram_2p``. R_d is valid from the 97th cycle after ``acq_detect``.
+
+8.2 Accumulation statistics
+---------------------------
+
+``sfd_acc_on`` in cycle t states that the delayed samples of cycle t-1 enter the CIR, and
+``sts_acc_on`` the same for the STS CIR. The unit keeps, over every such cycle, the sum S and the
+count n of R_d(t-1), and its smallest and largest value. The preamble set is cleared at
+``sfd_acc_start``. The STS set is cleared at ``sfd_confirm``.
+
+The residual at the RMARKER is taken after ``sfd_commit``, in the first cycle t in which
+``rfe_dly_cyc`` equals ``sfd_rmarker[39:10]``::
+
+   cfo_res_rmarker = (R_d(t) + 8) >>> 4
+
+The statistics of the preamble CIR are closed two cycles after ``sfd_confirm``. Then::
+
+   cfo_res_span = min(255, (max - min + 8) >>> 4)
+   cfo_res_mean = sign(S) x floor((|S| + 8 n) / (16 n))      (0 when n = 0)
+
+and ``cfo_res_valid`` rises with the mean. ``cfo_res_sts`` is formed by the same rule from the STS
+set when ``sts_done`` arrives. Both quotients come from one shift-and-subtract engine of 36 steps,
+so ``cfo_res_mean`` and ``cfo_res_valid`` are valid 40 cycles after ``sfd_confirm`` and
+``cfo_res_sts`` 40 cycles after ``sts_done``. Every cycle is weighted equally, so a CIR symbol
+start in the middle of a cycle counts the whole cycle, which moves the mean by less than 0.05 LSB
+in every mode.
+
+``acq_detect`` clears the four reports and ``cfo_res_valid``, and they hold their values after the
+frame. With ``sfd_cancel`` no mean is formed.
+
+8.3 Use of the reports
+----------------------
+
+``nvu_seq`` adds ``cfo_res_rmarker`` - ``cfo_res_mean`` to the RX timestamp and
+``cfo_res_rmarker`` - ``cfo_res_sts`` to the STS timestamp. Because R is the position of the signal
+against the receive timing, the first path in the CIR lies at its mean residual and the RMARKER at
+its own, and the difference moves the first path to the RMARKER. The whole slips are contained in
+``sfd_rmarker``. ``nvu_fp`` selects its smeared pulse template by ``cfo_res_span``.
+
+9 Frame control, abort and reset
+================================
+
+The unit is idle after reset. ``acq_detect`` with ``seq_phase`` RX_HUNT starts a frame in any state.
+The conditions below end it, and the unit is idle in the next cycle.
+
+======================  ================================================================
+Condition               Effect
+======================  ================================================================
+``seq_abort``           Idle, no update, load or slip after the abort cycle
+``seq_rx_start``        Idle, W = ``cfg_nco_init`` loaded, I cleared
+``seq_frame_end``       Idle, ``cfo_ppm`` latched
+Phase exit              ``seq_phase`` outside RX_HUNT to RX_END while active
+``rst_n`` low           Every register clears, W = 0, ``cfo_coarse_done`` low
+======================  ================================================================
+
+An update whose angle is still in the CORDIC when the unit goes idle is discarded. W, F, the
+reports, ``cfo_slip_cnt`` and ``cfo_ppm`` keep their values while the unit is idle, so the host
+statistics taken four cycles after ``seq_frame_end`` see the frame's values.
+
+10 Assertions
+=============
+
+The bound checker ``nvu_cfo_chk`` checks the rules below in every bench that instantiates the top.
+
+=================================================================  ==========================
+Rule                                                               Property
+=================================================================  ==========================
+Slips are at least 256 cycles apart                                ``a_slip_spacing``
+No slip while the unit is idle or between the coarse load and      ``a_slip_window``
+the reference capture
+``cfo_slip_lane`` is 0 whenever ``cfo_slip`` is set                 ``a_slip_lane``
+The count follows every slip by one in its direction               ``a_slip_count``
+``cfo_coarse_done`` only in an active frame, and only after a      ``a_coarse_order``
+coarse load in that frame
+``cfo_nco_load`` with ``seq_rx_start`` carries ``cfg_nco_init``     ``a_nco_start``
+``cfo_nco_word`` changes only with ``cfo_nco_load``                 ``a_nco_stable``
+No load after ``seq_abort`` until the next frame                    ``a_abort_quiet``
+Outside a frame R_d - R_ref stays within one sample plus the       ``a_residual_bound``
+drift of 256 cycles
+``cfo_res_span`` covers ``cfo_res_rmarker`` - ``cfo_res_mean``      ``a_span_mean``
+only within 1 when no slip fell after the accumulation
+The divider is never started while busy                            ``a_div_busy``
+=================================================================  ==========================
