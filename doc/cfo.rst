@@ -51,6 +51,7 @@ Port                    Dir  Width  Description
 ``seq_frame_end``       in   1      Operation ended, latches the ppm figure
 ``cfg_prf``             in   1      0: L = 4, 1: L = 2
 ``cfg_code_len``        in   1      0: Lc = 31, 1: Lc = 127
+``cfg_sts_segs``        in   2      STS segments, 0, 1, 2 or 4
 ``cfg_nco_init``        in   24     NCO_INIT
 ``cfg_cfo``             in   32     CFO_CFG, section 3
 ``acq_detect``          in   1      Preamble detected
@@ -66,11 +67,9 @@ Port                    Dir  Width  Description
 ``sfd_confirm``         in   1      SFD confirmed
 ``sfd_cancel``          in   1      Frame cancelled
 ``sfd_rmarker``         in   40     RMARKER time
-``sts_pd_valid``        in   1      STS phase-detector value valid
-``sts_pd_i``            in   24     STS phase-detector value, real part
-``sts_pd_q``            in   24     STS phase-detector value, imaginary part
-``sts_acc_on``          in   1      Delayed samples of the previous cycle enter the STS CIR
-``sts_done``            in   1      STS accumulation finished
+``sts_part_valid``      in   1      STS partial sum valid
+``sts_part_i``          in   48     STS partial sum, real part, chain 0 in [23:0]
+``sts_part_q``          in   48     STS partial sum, imaginary part, same layout
 ``dem_phase_valid``     in   1      Data phase error valid
 ``dem_phase_err``       in   16     Data phase error, 2^16 per turn, signed
 ``cfo_nco_word``        out  24     NCO frequency word (a multiplexer, section 5)
@@ -91,13 +90,12 @@ Port                    Dir  Width  Description
 ``nvu_sts`` and ``nvu_dem`` take their slips from ``rfe_dly_slip``, ``rfe_dly_slip_dir`` and
 ``rfe_dly_slip_lane``, which carry ``cfo_slip`` with the delay of their samples. The STS and data
 inputs are tied to zero until those units are built. The loop then receives no update after the SFD
-and holds its last frequency through the STS, PHR and payload, and ``cfo_res_sts`` stays zero.
+and holds its last frequency through the STS, PHR and payload.
 
-The STS value is the projection of a partial STS CIR sum onto the STS CIR accumulated before it,
-with the keystream polarities removed, so that its angle is the carrier phase error. The data value
-is the decision-directed phase error of the rake-combined symbols. Each of the two sources must
-deliver one value per 512 samples of its own stream, because the loop normalizes them to that
-period (section 6.3).
+An STS partial sum is the sum of the keystream-weighted terms that ``nvu_sts`` adds into the STS CIR
+tap of the coarse peak over 1,024 samples, as the NVU-1 STS Unit Specification defines it. Only
+chain 0 is used. The data value is the decision-directed phase error of the rake-combined symbols,
+one value per 512 samples. The loop normalizes each source to its period (section 6.3).
 
 3 Configuration
 ===============
@@ -111,10 +109,17 @@ Bits     Field    Default   Meaning
 [15:0]   SCALE    19231     ppm per frequency-word LSB, unsigned, in 2^-22 ppm
 [19:16]  KP       3         Proportional gain shift of the last gear
 [23:20]  KI       7         Integral gain shift of the last gear
+[24]     HOLD     0         Open loop, W stays NCO_INIT for the whole frame
 =======  =======  ========  ==================================================================
 
 For a carrier of C times the sample rate, SCALE = round(2^22 / (C x 2^24 x 10^-6)), so 19231 for
 C = 13 and 15625 for C = 16. KP and KI must be at least 2 and 4.
+
+With HOLD set, ``acq_detect`` raises ``cfo_coarse_done`` in the next cycle, no coarse estimate is
+made and the loop never updates W, so the frame runs on NCO_INIT as a preloaded offset. The ppm
+figure, the drift, the slips and the residual reports follow from NCO_INIT as usual, except that
+slips stay disabled from ``acq_detect`` until the accumulation reference is captured. HOLD serves
+production test and bit-exact comparisons against a fixed NCO word.
 
 4 Phase measurement
 ===================
@@ -127,7 +132,8 @@ modulo 2^20 per turn.
 2. Sixteen micro-rotations, i = 0 to 15, with arithmetic right shifts:
    when y_i >= 0, x_(i+1) = x_i + (y_i >>> i), y_(i+1) = y_i - (x_i >>> i), z_(i+1) = z_i + A_i,
    otherwise x_(i+1) = x_i - (y_i >>> i), y_(i+1) = y_i + (x_i >>> i), z_(i+1) = z_i - A_i.
-3. The angle is e = ((z_16 + 8) >>> 4) mod 2^16, read as a signed 16-bit value (2^16 per turn).
+3. The angle is e = ((z_16 + 8) >>> 4) mod 2^16, read as a signed 16-bit value (2^16 per turn),
+   and the magnitude is M = x_16, which is never negative and fits 29 bits.
 
 The constants A_i = round(2^20 atan(2^-i) / 2 pi) are listed below.
 
@@ -169,8 +175,11 @@ which gives its angle d (2^16 per turn). The coarse word is::
    Wc = W + ((d x RS) >>> 16)      (mod 2^24)
 
 where RS = round(2^24 / N) for the symbol length N of the mode, given below. W takes Wc, and the
-load is issued, 21 cycles after the fourth DIFF projection. ``cfo_coarse_done`` is raised
-``NVU_CFO_SETTLE_CYC`` = 16 cycles after the load and stays high until the unit goes idle.
+load is issued, 22 cycles after the fourth DIFF projection. ``cfo_coarse_done`` is raised
+``NVU_CFO_SETTLE_CYC`` = 80 cycles after the load and stays high until the unit goes idle. The wait
+covers the front end and the correlator latency of 68 cycles, so the first template window and
+nearly all of the CIR see the coarse word. A template that starts on a window from before the load
+holds a phase offset, which the loop would take for a frequency error.
 
 The table gives the constants of each mode.
 
@@ -202,19 +211,29 @@ values are added into a block sum Q, and after B values (section 5.2) Q is prese
 in the next cycle and cleared. A block is never carried across the end of the frame, and a partial
 block at the end is dropped.
 
+A block that carries no signal, such as an SFD symbol of polarity 0 with B = 1, has a random angle,
+so weak blocks are dropped by their magnitude. The unit keeps the mean magnitude A of the accepted
+blocks, cleared at ``acq_detect``. A block whose 4 M is below A is dropped and does not count as an
+update. An accepted block sets A to M when A is zero, and to A + ((M - A) >>> 3) otherwise, with
+the difference taken on 30 bits and the result truncated to 29.
+
 6.2 STS and data sources
 ------------------------
 
-An ``sts_pd_valid`` value is presented to the CORDIC in the cycle after it arrives, like a full
-block. A ``dem_phase_valid`` value is used as the angle directly, in the cycle after it arrives. In
-a cycle in which more than one source delivers, only the first of projection block, STS and data is
-used.
+An ``sts_part_valid`` value is presented to the CORDIC in the cycle after it arrives, like a full
+block, and a block presented in the same cycle wins over it. The angle of the first STS partial sum
+of a frame becomes the reference r_s and gives no update. Every later one gives the update angle
+e = (angle - r_s) mod 2^16. A ``dem_phase_valid`` value is used as
+the angle directly, in the cycle after it arrives, and is dropped when a CORDIC angle comes out in
+that cycle. The sources are never active together in a frame, so these rules only settle
+collisions of a faulty neighbour.
 
 6.3 Loop filter
 ---------------
 
 Each update has an angle e (2^16 per turn, signed) and a normalization constant R_e: RB of the
-table in section 5.2 for a projection block and 32768 (2^24 / 512) for the STS and data sources.
+table in section 5.2 for a projection block, 16384 (2^24 / 1,024) for the STS and 32768
+(2^24 / 512) for the data source.
 The frequency error that would turn e over one block is::
 
    f = (e x R_e) >>> 16
@@ -227,7 +246,10 @@ g = min(k >>> 3, 2), and the shifts are sp = KP - 2 + g and si = KI - 4 + 2 g. T
    F = Wc + I                         (mod 2^24)
    W = Wc + I + (f >>> sp)            (mod 2^24)
 
-with the new I on the right, and the load is issued with the new W. The shifts start wide so that
+with the new I on the right, and the load is issued with the new W. Both shifts round half up:
+for s > 0, f >>> s stands for (f + 2^(s-1)) >>> s on 21 bits, and f >>> 0 is f. A floored shift
+would settle the loop on a small positive phase error, whose proportional term keeps F several LSB
+below W. The shifts start wide so that
 the loop pulls in the coarse error within the first eight updates, and reach KP and KI after 16.
 
 The updates of each source reach W a fixed time after the source delivers. The table gives the
@@ -236,10 +258,10 @@ cycles from the delivering input to the load.
 ==============================================  ======
 Source                                           Cycles
 ==============================================  ======
-Fourth DIFF projection (coarse)                  21
-Last projection of a block                       21
-``sts_pd_valid``                                 21
-``dem_phase_valid``                              3
+Fourth DIFF projection (coarse)                  22
+Last projection of a block                       22
+``sts_part_valid``                               22
+``dem_phase_valid``                              4
 ==============================================  ======
 
 7 Clock offset, drift and slips
@@ -290,8 +312,8 @@ after the frame.
 Slips are enabled from ``acq_detect`` until the coarse load, and again from the capture of the
 accumulation reference until the unit goes idle. The reference R_ref is zero until the capture. At
 ``sfd_acc_start`` the unit takes the cycle tag a = ``sfd_acc_time[32:3]`` of the first CIR sample,
-and in the cycle t in which ``rfe_dly_cyc`` equals a it sets R_ref to the delayed residual
-R_d(t) of section 8.1. Slips are disabled in between, so no slip can fall between the first CIR
+and in the cycle t in which ``rfe_dly_cyc`` equals a it takes the delayed residual R_d(t) of section
+8.1. From cycle t+2 on, R_ref = 2^16 R_d(t) and slips are enabled. Slips are disabled in between, so no slip can fall between the first CIR
 sample and the capture. From then on a slip comes exactly when the drift since the start of the
 accumulation has reached a whole sample, and the residual over the accumulation is one contiguous
 sawtooth.
@@ -313,10 +335,16 @@ which belongs to the delayed samples of cycle t, tagged ``rfe_dly_cyc(t)``. The 
 8.2 Accumulation statistics
 ---------------------------
 
-``sfd_acc_on`` in cycle t states that the delayed samples of cycle t-1 enter the CIR, and
-``sts_acc_on`` the same for the STS CIR. The unit keeps, over every such cycle, the sum S and the
-count n of R_d(t-1), and its smallest and largest value. The preamble set is cleared at
-``sfd_acc_start``. The STS set is cleared at ``sfd_confirm``.
+``sfd_acc_on`` in cycle t states that the delayed samples of cycle t-1 enter the CIR. The unit
+keeps, over every such cycle, the sum S and the count n of R_d(t-1), and its smallest and largest
+value. The preamble set is cleared at ``sfd_acc_start``.
+
+The STS set is found from the RMARKER, without help from ``nvu_sts``. With t_m the cycle of the
+RMARKER capture below and d = t - t_m, the set holds R_d(t) of every cycle with
+64 + 4,160 g <= d < 4,160 (g + 1) for g = 0 to G - 1, where G is the number of STS segments. These
+are the 32,768 samples of each segment after its 512-sample gap, in whole cycles. The slips that
+fall inside the STS move the segments by at most five samples at 40 ppm and are ignored. The STS
+set is cleared at ``sfd_confirm``.
 
 The residual at the RMARKER is taken after ``sfd_commit``, in the first cycle t in which
 ``rfe_dly_cyc`` equals ``sfd_rmarker[39:10]``::
@@ -329,9 +357,9 @@ The statistics of the preamble CIR are closed two cycles after ``sfd_confirm``. 
    cfo_res_mean = sign(S) x floor((|S| + 8 n) / (16 n))      (0 when n = 0)
 
 and ``cfo_res_valid`` rises with the mean. ``cfo_res_sts`` is formed by the same rule from the STS
-set when ``sts_done`` arrives. Both quotients come from one shift-and-subtract engine of 36 steps,
-so ``cfo_res_mean`` and ``cfo_res_valid`` are valid 40 cycles after ``sfd_confirm`` and
-``cfo_res_sts`` 40 cycles after ``sts_done``. Every cycle is weighted equally, so a CIR symbol
+set, starting two cycles after its last cycle. Both quotients come from one shift-and-subtract engine of 36 steps,
+so ``cfo_res_mean`` and ``cfo_res_valid`` are valid 39 cycles after ``sfd_confirm`` and
+``cfo_res_sts`` 39 cycles after the last cycle of the STS set. Every cycle is weighted equally, so a CIR symbol
 start in the middle of a cycle counts the whole cycle, which moves the mean by less than 0.05 LSB
 in every mode.
 
@@ -376,18 +404,19 @@ The bound checker ``nvu_cfo_chk`` checks the rules below in every bench that ins
 Rule                                                               Property
 =================================================================  ==========================
 Slips are at least 256 cycles apart                                ``a_slip_spacing``
-No slip while the unit is idle or between the coarse load and      ``a_slip_window``
-the reference capture
+A slip follows a cycle in which the unit was active and slips      ``a_slip_window``
+were enabled
 ``cfo_slip_lane`` is 0 whenever ``cfo_slip`` is set                 ``a_slip_lane``
-The count follows every slip by one in its direction               ``a_slip_count``
-``cfo_coarse_done`` only in an active frame, and only after a      ``a_coarse_order``
-coarse load in that frame
-``cfo_nco_load`` with ``seq_rx_start`` carries ``cfg_nco_init``     ``a_nco_start``
+The count follows every slip by one in its direction and holds     ``a_slip_count``
+otherwise
+Once the reference is taken, R stays within two samples of it      ``a_residual_bound``
+``seq_rx_start`` loads ``cfg_nco_init``                             ``a_nco_start``
 ``cfo_nco_word`` changes only with ``cfo_nco_load``                 ``a_nco_stable``
-No load after ``seq_abort`` until the next frame                    ``a_abort_quiet``
-Outside a frame R_d - R_ref stays within one sample plus the       ``a_residual_bound``
-drift of 256 cycles
-``cfo_res_span`` covers ``cfo_res_rmarker`` - ``cfo_res_mean``      ``a_span_mean``
-only within 1 when no slip fell after the accumulation
+``cfo_coarse_done`` rises exactly 80 cycles after the coarse load   ``a_coarse_order``
+of the frame, or at once with HOLD
+No load other than the start and no slip from an idle unit         ``a_idle_quiet``
+Idle, without ``cfo_coarse_done`` or slip, after ``seq_abort``      ``a_abort_quiet``
 The divider is never started while busy                            ``a_div_busy``
+``cfo_res_valid`` rises only after a confirmed SFD                  ``a_mean_order``
+In a frame with slips the span is at most 130                      ``a_span_bound``
 =================================================================  ==========================

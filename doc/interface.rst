@@ -13,8 +13,9 @@ NVU-1 is a two-chain impulse-radio UWB ranging baseband. It runs on one clock, `
 and one asynchronous active-low reset, ``rst_n``. Every sample port carries eight samples per cycle,
 lane 0 first in time. The host sees the block through one APB4 slave and one interrupt line. The air
 format is specified in the NVU-1 Air Format Specification, the receive front end and acquisition in the
-NVU-1 Receive Front-End Specification, the CIR unit in the NVU-1 CIR Unit Specification and the
-sequencer in the NVU-1 Sequencer Specification.
+NVU-1 Receive Front-End Specification, the CIR unit in the NVU-1 CIR Unit Specification, the offset
+tracker in the NVU-1 Offset Tracker Specification and the sequencer in the NVU-1 Sequencer
+Specification.
 
 1.1 Time base
 -------------
@@ -170,7 +171,7 @@ Offset      Name         Access  Reset         Fields
 0x080       TX_LEN       RW      0             [9:0] payload length in octets
 0x084       CFO_CFG      RW      0             [15:0] SCALE (2^-22 ppm per NCO LSB, 0 selects 19231),
                                                [19:16] KP, [23:20] KI (loop gain shifts, 0 selects 3
-                                               and 7)
+                                               and 7), [24] HOLD (open loop)
 0x088       SFD_CFG      RW      0             [7:0] END, [15:8] TERN (unsigned Q0.8, 0 selects 0.5),
                                                [19:16] ERRS, [23:20] ARM (0 selects 8)
 ==========  ===========  ======  ============  ===========================================================
@@ -519,11 +520,8 @@ Signal                      Width                       Destination   Meaning
 ``cfo_res_span``            8                           fp            Residual span after slips, 1/128 sample
 ``cfo_res_valid``           1                           fp            Mean and span valid
 ``sfd_acc_on``              1                           cfo           Previous delayed cycle enters the CIR
-``sts_pd_valid``            1                           cfo           STS phase-detector value valid
-``sts_pd_i``, ``_q``        24                          cfo           STS partial sum projected onto the
-                                                                      STS CIR so far
-``sts_acc_on``              1                           cfo           Previous delayed cycle enters the
-                                                                      STS CIR
+``sts_part_valid``          1                           cfo           STS partial sum valid
+``sts_part_i``, ``_q``      2 x 24                      cfo           STS partial sum at the peak tap
 ``dem_phase_valid``         1                           cfo           Data phase error valid
 ``sts_tx_bit``              1                           tx            Keystream polarity bit
 ``sts_tx_valid``            1                           tx            Keystream bit available

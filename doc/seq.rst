@@ -19,7 +19,10 @@ timestamp terms in two registered stages. The internal steps and constants are i
 The system time is a 30-bit cycle counter placed in bits [39:10] of ``seq_time``. It is zero after
 reset and advances by one every cycle, so ``seq_time`` advances by 1,024 units. Every compare
 against a scheduled time is an equality on the cycle count, and every difference is taken modulo
-2^30 cycles, so a schedule is unaffected when the time wraps.
+2^30 cycles, so a schedule is unaffected when the time wraps. The counter is the register
+``cyc_q`` of ``nvu_seq``, instance ``u_seq`` of ``nvu_top``. A testbench that needs the wrap within
+a short run deposits a value into ``u_seq.cyc_q`` while the block is idle, and no port exists for
+this.
 
 Timing is given relative to the reference cycles below.
 

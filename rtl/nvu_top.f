@@ -36,6 +36,11 @@ rtl/sfd/nvu_sfd_proj.v
 rtl/sfd/nvu_sfd_ctrl.v
 rtl/sfd/nvu_sfd_rec.v
 rtl/sfd/nvu_sfd.v
+rtl/cfo/nvu_cfo_cordic.v
+rtl/cfo/nvu_cfo_loop.v
+rtl/cfo/nvu_cfo_drift.v
+rtl/cfo/nvu_cfo_res.v
+rtl/cfo/nvu_cfo.v
 rtl/fp/nvu_fp_mag.v
 rtl/fp/nvu_fp_chain.v
 rtl/fp/nvu_fp_search.v

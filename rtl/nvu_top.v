@@ -32,6 +32,7 @@ module nvu_top (
   `include "nvu_rfe_defs.vh"
   `include "nvu_acq_defs.vh"
   `include "nvu_sfd_defs.vh"
+  `include "nvu_cfo_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ChainSmpW = NVU_LANES * NVU_SMP_W;
@@ -122,10 +123,7 @@ module nvu_top (
   wire [                 NVU_APB_DW-1:0] cfg_sts_frame;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [               NVU_TX_LEN_W-1:0] cfg_tx_len;
-  // Read by units not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [                 NVU_APB_DW-1:0] cfg_cfo;
-  /* verilator lint_on UNUSEDSIGNAL */
   // Read by units not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                 NVU_APB_DW-1:0] cfg_sfd;
@@ -231,13 +229,32 @@ module nvu_top (
   wire                                   sfd_cancel;
   wire [                 NVU_TIME_W-1:0] sfd_rmarker;
   wire [               NVU_ACCCNT_W-1:0] sfd_acc_count;
-  // Read by nvu_cfo and nvu_dem, not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [                2*NVU_CIR_W-1:0] sfd_tpl_data;
+  wire                                   sfd_acc_on;
   wire                                   sfd_proj_valid;
   wire [             NVU_SFD_PROJ_W-1:0] sfd_proj_i;
   wire [             NVU_SFD_PROJ_W-1:0] sfd_proj_q;
   wire                                   sfd_proj_tpl;
+  // Read by nvu_dem, not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                2*NVU_CIR_W-1:0] sfd_tpl_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Offset tracker
+  wire [                  NVU_NCO_W-1:0] cfo_nco_word;
+  wire                                   cfo_nco_load;
+  wire                                   cfo_coarse_done;
+  wire                                   cfo_slip;
+  wire                                   cfo_slip_dir;
+  wire [                 NVU_LANE_W-1:0] cfo_slip_lane;
+  wire [            NVU_HOST_SLIP_W-1:0] cfo_slip_cnt;
+  wire [             NVU_HOST_PPM_W-1:0] cfo_ppm;
+  wire [              NVU_CFO_REP_W-1:0] cfo_res_rmarker;
+  wire [              NVU_CFO_REP_W-1:0] cfo_res_mean;
+  wire [              NVU_CFO_REP_W-1:0] cfo_res_sts;
+  // Read by the first-path refinement, not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [             NVU_CFO_SPAN_W-1:0] cfo_res_span;
+  wire                                   cfo_res_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // First path
@@ -274,26 +291,19 @@ module nvu_top (
   // ==========================================================================
   // Units not yet built
   // ==========================================================================
-  // nvu_cfo, nvu_sts and nvu_dem are not instantiated yet, nor the STS comparison and PDoA of
-  // nvu_fp. Their outputs are held inactive here. The NCO runs on the committed NCO_INIT word
-  // from every operation start, so the coarse frequency counts as loaded at once.
-  wire                                   cfo_coarse_done = 1'b1;
+  // nvu_sts and nvu_dem are not instantiated yet, nor the STS comparison and PDoA of nvu_fp.
+  // Their outputs are held inactive here, so the carrier loop holds its frequency after the SFD.
   wire [             NVU_SFD_TAP_AW-1:0] dem_tpl_addr = {NVU_SFD_TAP_AW{1'b0}};
   wire [           NVU_HOST_INDEX_W-1:0] fp_sts_index = {NVU_HOST_INDEX_W{1'b0}};
   wire                                   fp_sts_valid = 1'b0;
   wire                                   fp_attack = 1'b0;
   wire [            NVU_HOST_PDOA_W-1:0] fp_pdoa = {NVU_HOST_PDOA_W{1'b0}};
-  wire [                  NVU_NCO_W-1:0] cfo_nco_word = cfg_nco_init;
-  wire                                   cfo_nco_load = seq_rx_start;
-  wire                                   cfo_slip = 1'b0;
-  wire                                   cfo_slip_dir = NVU_SLIP_REPEAT;
-  wire [                 NVU_LANE_W-1:0] cfo_slip_lane = {NVU_LANE_W{1'b0}};
-  wire [            NVU_HOST_SLIP_W-1:0] cfo_slip_cnt = {NVU_HOST_SLIP_W{1'b0}};
-  wire [             NVU_HOST_PPM_W-1:0] cfo_ppm = {NVU_HOST_PPM_W{1'b0}};
-  wire [                           15:0] cfo_res_rmarker = 16'd0;
-  wire [                           15:0] cfo_res_mean = 16'd0;
-  wire [                           15:0] cfo_res_sts = 16'd0;
   wire                                   sts_done = 1'b0;
+  wire                                   sts_part_valid = 1'b0;
+  wire [           2*NVU_CFO_PROJ_W-1:0] sts_part_i = {(2 * NVU_CFO_PROJ_W) {1'b0}};
+  wire [           2*NVU_CFO_PROJ_W-1:0] sts_part_q = {(2 * NVU_CFO_PROJ_W) {1'b0}};
+  wire                                   dem_phase_valid = 1'b0;
+  wire [              NVU_CFO_ANG_W-1:0] dem_phase_err = {NVU_CFO_ANG_W{1'b0}};
   wire                                   sts_tx_bit = 1'b0;
   wire                                   sts_tx_valid = 1'b0;
   wire                                   sts_cir_sat = 1'b0;
@@ -649,6 +659,7 @@ module nvu_top (
       .sfd_acc_time   (sfd_acc_time),
       .sfd_acc_freeze (sfd_acc_freeze),
       .sfd_acc_resume (sfd_acc_resume),
+      .sfd_acc_on     (sfd_acc_on),
       .sfd_commit     (sfd_commit),
       .sfd_confirm    (sfd_confirm),
       .sfd_cancel     (sfd_cancel),
@@ -658,6 +669,54 @@ module nvu_top (
       .sfd_proj_q     (sfd_proj_q),
       .sfd_proj_tpl   (sfd_proj_tpl),
       .sfd_acc_count  (sfd_acc_count)
+  );
+
+  // ==========================================================================
+  // Offset tracker
+  // ==========================================================================
+  nvu_cfo u_cfo (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .seq_phase      (seq_phase),
+      .seq_abort      (seq_abort),
+      .seq_rx_start   (seq_rx_start),
+      .seq_frame_end  (seq_frame_end),
+      .cfg_prf        (cfg_prf),
+      .cfg_code_len   (cfg_code_len),
+      .cfg_sts_segs   (cfg_sts_segs),
+      .cfg_nco_init   (cfg_nco_init),
+      .cfg_cfo        (cfg_cfo),
+      .acq_detect     (acq_detect),
+      .rfe_dly_cyc    (rfe_dly_cyc[0+:NVU_CYC_W]),
+      .sfd_proj_valid (sfd_proj_valid),
+      .sfd_proj_i     (sfd_proj_i),
+      .sfd_proj_q     (sfd_proj_q),
+      .sfd_proj_tpl   (sfd_proj_tpl),
+      .sfd_acc_start  (sfd_acc_start),
+      .sfd_acc_time   (sfd_acc_time),
+      .sfd_acc_on     (sfd_acc_on),
+      .sfd_commit     (sfd_commit),
+      .sfd_confirm    (sfd_confirm),
+      .sfd_cancel     (sfd_cancel),
+      .sfd_rmarker    (sfd_rmarker),
+      .sts_part_valid (sts_part_valid),
+      .sts_part_i     (sts_part_i),
+      .sts_part_q     (sts_part_q),
+      .dem_phase_valid(dem_phase_valid),
+      .dem_phase_err  (dem_phase_err),
+      .cfo_nco_word   (cfo_nco_word),
+      .cfo_nco_load   (cfo_nco_load),
+      .cfo_coarse_done(cfo_coarse_done),
+      .cfo_slip       (cfo_slip),
+      .cfo_slip_dir   (cfo_slip_dir),
+      .cfo_slip_lane  (cfo_slip_lane),
+      .cfo_slip_cnt   (cfo_slip_cnt),
+      .cfo_ppm        (cfo_ppm),
+      .cfo_res_rmarker(cfo_res_rmarker),
+      .cfo_res_mean   (cfo_res_mean),
+      .cfo_res_span   (cfo_res_span),
+      .cfo_res_sts    (cfo_res_sts),
+      .cfo_res_valid  (cfo_res_valid)
   );
 
   // ==========================================================================

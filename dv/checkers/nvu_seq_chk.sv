@@ -118,12 +118,12 @@ module nvu_seq_chk (
             cfo_res_rmarker
         ) - sext16(
             cfo_res_mean
-        ) + 40'(cfg_rx_ant_dly);
+        ) - 40'(cfg_rx_ant_dly);
         cap_sts_ofs <= 40'(fp_sts_index) - 40'(128 * cfg_cir_peak) + sext16(
             cfo_res_rmarker
         ) - sext16(
             cfo_res_sts
-        ) + 40'(cfg_rx_ant_dly);
+        ) - 40'(cfg_rx_ant_dly);
       end
       if (seq_phase == NVU_PH_IDLE || seq_phase == NVU_PH_ABORT || seq_phase == NVU_PH_REARM) begin
         fp_pending <= 1'b0;

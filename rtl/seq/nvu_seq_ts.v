@@ -77,8 +77,8 @@ module nvu_seq_ts (
     end else begin
       sum_valid_q <= ts_take & ~ts_kill;
       if (ts_take) begin
-        rx_ofs_q  <= fp_ofs - peak_ofs + res_marker - res_mean + ant_dly;
-        sts_ofs_q <= fp_sts_ofs - peak_ofs + res_marker - res_sts + ant_dly;
+        rx_ofs_q  <= fp_ofs - peak_ofs + res_marker - res_mean - ant_dly;
+        sts_ofs_q <= fp_sts_ofs - peak_ofs + res_marker - res_sts - ant_dly;
       end
     end
   end

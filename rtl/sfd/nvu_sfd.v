@@ -29,6 +29,7 @@ module nvu_sfd (
     sfd_acc_time,
     sfd_acc_freeze,
     sfd_acc_resume,
+    sfd_acc_on,
     sfd_commit,
     sfd_confirm,
     sfd_cancel,
@@ -94,6 +95,7 @@ module nvu_sfd (
   output wire [NVU_SMPT_W-1:0] sfd_acc_time;
   output wire sfd_acc_freeze;
   output wire sfd_acc_resume;
+  output wire sfd_acc_on;
   output wire sfd_commit;
   output wire sfd_confirm;
   output wire sfd_cancel;
@@ -336,6 +338,7 @@ module nvu_sfd (
       .cir_begin     (cir_begin),
       .cir_entered   (cir_entered),
       .cir_sym       (cir_sym),
+      .cir_acc_on    (sfd_acc_on),
       .cmd_level     (cmd_level),
       .sfd_acc_count (sfd_acc_count)
   );

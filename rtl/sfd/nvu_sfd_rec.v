@@ -26,6 +26,7 @@ module nvu_sfd_rec (
     cir_begin,
     cir_entered,
     cir_sym,
+    cir_acc_on,
     cmd_level,
     sfd_acc_count
 );
@@ -70,6 +71,7 @@ module nvu_sfd_rec (
   output wire cir_begin;
   output wire cir_entered;
   output wire [NVU_SFD_IDX_W-1:0] cir_sym;
+  output reg cir_acc_on;
   output reg [NVU_SFD_CMD_AW:0] cmd_level;
   output reg [NVU_ACCCNT_W-1:0] sfd_acc_count;
 
@@ -163,6 +165,17 @@ module nvu_sfd_rec (
       end else begin
         sym_next_q <= sym_next_q + slip_ext;
       end
+    end
+  end
+
+  // Accumulate state of the delayed cycle just passed
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cir_acc_on <= 1'b0;
+    end else if (rec_clear || !run_q || stop) begin
+      cir_acc_on <= 1'b0;
+    end else if (cir_begin) begin
+      cir_acc_on <= cir_entered;
     end
   end
 

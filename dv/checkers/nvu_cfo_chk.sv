@@ -1,0 +1,158 @@
+// ============================================================================
+// nvu_cfo_chk.sv : offset tracker assertions
+// ============================================================================
+module nvu_cfo_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        seq_abort,
+    input wire        seq_rx_start,
+    input wire [23:0] cfg_nco_init,
+    input wire        hold,
+    input wire        frame_go,
+    input wire        go_idle,
+    input wire        active,
+    input wire        slip_en,
+    input wire        ref_seen_q,
+    input wire        loop_coarse_load,
+    input wire        cfo_nco_load,
+    input wire [23:0] cfo_nco_word,
+    input wire        cfo_coarse_done,
+    input wire        cfo_slip,
+    input wire        cfo_slip_dir,
+    input wire [ 2:0] cfo_slip_lane,
+    input wire [15:0] cfo_slip_cnt,
+    input wire        cfo_res_valid,
+    input wire [ 7:0] cfo_res_span,
+    input wire        sfd_confirm,
+    input wire [31:0] res_lead,
+    input wire        div_go,
+    input wire        div_busy
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "nvu_params.vh"
+  `include "nvu_cfo_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ==========================================================================
+  // Frame bookkeeping
+  // ==========================================================================
+  int slip_gap;
+  int load_age;
+  bit coarse_seen;
+  bit confirm_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_gap     <= NVU_SLIP_MIN_CYC;
+      load_age     <= 0;
+      coarse_seen  <= 1'b0;
+      confirm_seen <= 1'b0;
+    end else begin
+      if (cfo_slip) slip_gap <= 1;
+      else if (slip_gap < NVU_SLIP_MIN_CYC) slip_gap <= slip_gap + 1;
+      if (frame_go || go_idle) begin
+        coarse_seen  <= 1'b0;
+        confirm_seen <= 1'b0;
+      end else begin
+        if (loop_coarse_load) begin
+          coarse_seen <= 1'b1;
+          load_age    <= 1;
+        end else begin
+          load_age <= load_age + 1;
+        end
+        if (sfd_confirm) confirm_seen <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Slips
+  // ==========================================================================
+  a_slip_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) cfo_slip |-> slip_gap >= NVU_SLIP_MIN_CYC)
+  else $error("cfo: slips %0d cycles apart", slip_gap);
+
+  a_slip_window :
+  assert property (@(posedge clk) disable iff (!rst_n) cfo_slip |-> $past(
+      active && !go_idle && slip_en
+  ))
+  else $error("cfo: slip outside its window");
+
+  a_slip_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) cfo_slip |-> cfo_slip_lane == 3'd0)
+  else $error("cfo: slip lane not zero");
+
+  a_slip_count :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      frame_go
+  ) |-> (cfo_slip ? (cfo_slip_cnt == $past(
+      cfo_slip_cnt
+  ) + ((cfo_slip_dir == NVU_SLIP_SKIP) ? 16'hFFFF : 16'h0001) || cfo_slip_cnt == 16'h7FFF ||
+      cfo_slip_cnt == 16'h8000) : cfo_slip_cnt == $past(
+      cfo_slip_cnt
+  )))
+  else $error("cfo: slip count does not follow the slips");
+
+  a_residual_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) (active && ref_seen_q) |-> ($signed(
+      res_lead
+  ) < 32'sd268435456) && ($signed(
+      res_lead
+  ) > -32'sd268435456))
+  else $error("cfo: residual two samples away from its reference");
+
+  // ==========================================================================
+  // NCO word
+  // ==========================================================================
+  a_nco_start :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_rx_start |-> cfo_nco_load && cfo_nco_word == cfg_nco_init)
+  else $error("cfo: start does not load NCO_INIT");
+
+  a_nco_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !cfo_nco_load |-> $stable(cfo_nco_word))
+  else $error("cfo: NCO word changed without a load");
+
+  a_coarse_order :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      cfo_coarse_done
+  ) |-> hold || (coarse_seen && load_age == NVU_CFO_SETTLE_CYC))
+  else $error("cfo: coarse done without its load, or %0d cycles after it", load_age);
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cfo_nco_load && !seq_rx_start) || cfo_slip |-> $past(
+      active && !go_idle
+  ))
+  else $error("cfo: load or slip from an idle unit");
+
+  a_abort_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_abort |=> !active && !cfo_coarse_done && !cfo_slip)
+  else $error("cfo: not idle after abort");
+
+  // ==========================================================================
+  // Reports
+  // ==========================================================================
+  a_div_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) div_go |-> !div_busy)
+  else $error("cfo: divider started while busy");
+
+  a_mean_order :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(cfo_res_valid) |-> confirm_seen)
+  else $error("cfo: mean residual without a confirmed SFD");
+
+  a_span_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ($rose(
+      cfo_res_valid
+  ) && cfo_slip_cnt != 16'd0) |-> cfo_res_span <= 8'd130)
+  else $error("cfo: span %0d beyond one sample", cfo_res_span);
+
+endmodule
+
+bind nvu_cfo nvu_cfo_chk u_cfo_chk (
+    .*,
+    .res_lead(u_drift.res_lead),
+    .div_go  (u_res.div_go),
+    .div_busy(u_res.div_busy_q)
+);

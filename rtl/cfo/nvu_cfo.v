@@ -1,0 +1,290 @@
+// ============================================================================
+// nvu_cfo.v : carrier and clock offset tracker
+// ============================================================================
+module nvu_cfo (
+    clk,
+    rst_n,
+    seq_phase,
+    seq_abort,
+    seq_rx_start,
+    seq_frame_end,
+    cfg_prf,
+    cfg_code_len,
+    cfg_sts_segs,
+    cfg_nco_init,
+    cfg_cfo,
+    acq_detect,
+    rfe_dly_cyc,
+    sfd_proj_valid,
+    sfd_proj_i,
+    sfd_proj_q,
+    sfd_proj_tpl,
+    sfd_acc_start,
+    sfd_acc_time,
+    sfd_acc_on,
+    sfd_commit,
+    sfd_confirm,
+    sfd_cancel,
+    sfd_rmarker,
+    sts_part_valid,
+    sts_part_i,
+    sts_part_q,
+    dem_phase_valid,
+    dem_phase_err,
+    cfo_nco_word,
+    cfo_nco_load,
+    cfo_coarse_done,
+    cfo_slip,
+    cfo_slip_dir,
+    cfo_slip_lane,
+    cfo_slip_cnt,
+    cfo_ppm,
+    cfo_res_rmarker,
+    cfo_res_mean,
+    cfo_res_span,
+    cfo_res_sts,
+    cfo_res_valid
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "nvu_params.vh"
+  `include "nvu_cfo_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer SETTLE_BACK = NVU_CFO_SETTLE_CYC - 2;
+  localparam [NVU_CFO_SETTLE_W-1:0] SETTLE_LAST = SETTLE_BACK[NVU_CFO_SETTLE_W-1:0];
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  input wire clk;
+  input wire rst_n;
+
+  // Sequencer and active set
+  input wire [NVU_PHASE_W-1:0] seq_phase;
+  input wire seq_abort;
+  input wire seq_rx_start;
+  input wire seq_frame_end;
+  input wire cfg_prf;
+  input wire cfg_code_len;
+  input wire [NVU_STSSEG_W-1:0] cfg_sts_segs;
+  input wire [NVU_NCO_W-1:0] cfg_nco_init;
+  // Bits above HOLD are reserved
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NVU_APB_DW-1:0] cfg_cfo;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Acquisition, delayed stream and frame lock
+  input wire acq_detect;
+  input wire [NVU_CYC_W-1:0] rfe_dly_cyc;
+  input wire sfd_proj_valid;
+  input wire [NVU_CFO_PROJ_W-1:0] sfd_proj_i;
+  input wire [NVU_CFO_PROJ_W-1:0] sfd_proj_q;
+  input wire sfd_proj_tpl;
+  input wire sfd_acc_start;
+  input wire [NVU_SMPT_W-1:0] sfd_acc_time;
+  input wire sfd_acc_on;
+  input wire sfd_commit;
+  input wire sfd_confirm;
+  // A cancelled frame simply forms no mean
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire sfd_cancel;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [NVU_TIME_W-1:0] sfd_rmarker;
+
+  // STS and data phase detectors
+  input wire sts_part_valid;
+  input wire [2*NVU_CFO_PROJ_W-1:0] sts_part_i;
+  input wire [2*NVU_CFO_PROJ_W-1:0] sts_part_q;
+  input wire dem_phase_valid;
+  input wire [NVU_CFO_ANG_W-1:0] dem_phase_err;
+
+  // NCO, slips and reports
+  output wire [NVU_NCO_W-1:0] cfo_nco_word;
+  output wire cfo_nco_load;
+  output wire cfo_coarse_done;
+  output wire cfo_slip;
+  output wire cfo_slip_dir;
+  output wire [NVU_LANE_W-1:0] cfo_slip_lane;
+  output wire [NVU_CFO_SLIP_CNT_W-1:0] cfo_slip_cnt;
+  output wire [NVU_CFO_PPM_W-1:0] cfo_ppm;
+  output wire [NVU_CFO_REP_W-1:0] cfo_res_rmarker;
+  output wire [NVU_CFO_REP_W-1:0] cfo_res_mean;
+  output wire [NVU_CFO_SPAN_W-1:0] cfo_res_span;
+  output wire [NVU_CFO_REP_W-1:0] cfo_res_sts;
+  output wire cfo_res_valid;
+
+  // ==========================================================================
+  // Configuration and mode constants
+  // ==========================================================================
+  wire [NVU_CFO_SCALE_W-1:0] cfg_scale = cfg_cfo[15:0];
+  wire [NVU_CFO_SHIFT_W-1:0] cfg_kp = cfg_cfo[19:16];
+  wire [NVU_CFO_SHIFT_W-1:0] cfg_ki = cfg_cfo[23:20];
+  wire hold = cfg_cfo[24];
+
+  wire [NVU_CFO_SCALE_W-1:0] scale = (cfg_scale == 16'd0) ? NVU_CFO_SCALE_DEF : cfg_scale;
+  wire [NVU_CFO_SHIFT_W-1:0] kp = (cfg_kp == 4'd0) ? NVU_CFO_KP_DEF : cfg_kp;
+  wire [NVU_CFO_SHIFT_W-1:0] ki = (cfg_ki == 4'd0) ? NVU_CFO_KI_DEF : cfg_ki;
+
+  reg [NVU_CFO_RECIP_W-1:0] recip_sym;
+  reg [NVU_CFO_RECIP_W-1:0] recip_blk;
+  reg [NVU_CFO_BLK_W-1:0] blk_len;
+
+  always @(*) begin
+    case ({
+      cfg_prf, cfg_code_len
+    })
+      2'b10: begin
+        recip_sym = NVU_CFO_RS_62;
+        recip_blk = NVU_CFO_RB_496;
+        blk_len   = 4'd8;
+      end
+      2'b00: begin
+        recip_sym = NVU_CFO_RS_124;
+        recip_blk = NVU_CFO_RB_496;
+        blk_len   = 4'd4;
+      end
+      2'b11: begin
+        recip_sym = NVU_CFO_RS_254;
+        recip_blk = NVU_CFO_RB_508;
+        blk_len   = 4'd2;
+      end
+      default: begin
+        recip_sym = NVU_CFO_RS_508;
+        recip_blk = NVU_CFO_RB_508;
+        blk_len   = 4'd1;
+      end
+    endcase
+  end
+
+  // ==========================================================================
+  // Frame state
+  // ==========================================================================
+  reg [NVU_CFO_ST_W-1:0] state_q;
+  reg [NVU_CFO_SETTLE_W-1:0] settle_q;
+  reg ref_seen_q;
+
+  wire loop_coarse_load;
+  wire res_ref_load;
+  wire rx_phase = (seq_phase >= NVU_PH_RX_HUNT) & (seq_phase <= NVU_PH_RX_END);
+  wire active = (state_q != NVU_CFO_IDLE);
+  wire go_idle = seq_abort | seq_rx_start | seq_frame_end | (active & ~rx_phase);
+  wire frame_go = acq_detect & (seq_phase == NVU_PH_RX_HUNT) & ~go_idle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q    <= NVU_CFO_IDLE;
+      settle_q   <= {NVU_CFO_SETTLE_W{1'b0}};
+      ref_seen_q <= 1'b0;
+    end else if (go_idle) begin
+      state_q    <= NVU_CFO_IDLE;
+      ref_seen_q <= 1'b0;
+    end else if (frame_go) begin
+      state_q    <= hold ? NVU_CFO_TRACK : NVU_CFO_COARSE;
+      ref_seen_q <= 1'b0;
+    end else begin
+      if (res_ref_load) ref_seen_q <= 1'b1;
+      case (state_q)
+        NVU_CFO_COARSE: begin
+          if (loop_coarse_load) begin
+            state_q  <= NVU_CFO_SETTLE;
+            settle_q <= SETTLE_LAST;
+          end
+        end
+        NVU_CFO_SETTLE: begin
+          if (settle_q == {NVU_CFO_SETTLE_W{1'b0}}) begin
+            state_q <= NVU_CFO_TRACK;
+          end else begin
+            settle_q <= settle_q - 1'b1;
+          end
+        end
+        default: state_q <= state_q;
+      endcase
+    end
+  end
+
+  // Slips wait from the coarse load for the accumulation reference
+  wire slip_en = ((state_q == NVU_CFO_COARSE) & ~loop_coarse_load) | ref_seen_q;
+  wire loop_track = cfo_coarse_done & ~hold;
+
+  assign cfo_coarse_done = (state_q == NVU_CFO_TRACK);
+  assign cfo_slip_lane   = {NVU_LANE_W{1'b0}};
+
+  // ==========================================================================
+  // Loop, drift and reports
+  // ==========================================================================
+  wire [NVU_NCO_W-1:0] loop_word_f;
+  wire [NVU_CFO_VAL_W-1:0] drift_res;
+  wire [NVU_CFO_VAL_W-1:0] res_ref_value;
+
+  nvu_cfo_loop u_loop (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .seq_rx_start    (seq_rx_start),
+      .cfg_nco_init    (cfg_nco_init),
+      .loop_flush      (go_idle | ~active),
+      .loop_begin      (frame_go),
+      .loop_coarse     (state_q == NVU_CFO_COARSE),
+      .loop_track      (loop_track),
+      .loop_rs         (recip_sym),
+      .loop_rb         (recip_blk),
+      .loop_blk_len    (blk_len),
+      .loop_kp         (kp),
+      .loop_ki         (ki),
+      .sfd_proj_valid  (sfd_proj_valid),
+      .sfd_proj_i      (sfd_proj_i),
+      .sfd_proj_q      (sfd_proj_q),
+      .sfd_proj_tpl    (sfd_proj_tpl),
+      .sts_part_valid  (sts_part_valid),
+      .sts_part_i      (sts_part_i),
+      .sts_part_q      (sts_part_q),
+      .dem_phase_valid (dem_phase_valid),
+      .dem_phase_err   (dem_phase_err),
+      .cfo_nco_word    (cfo_nco_word),
+      .cfo_nco_load    (cfo_nco_load),
+      .loop_coarse_load(loop_coarse_load),
+      .loop_word_f     (loop_word_f)
+  );
+
+  nvu_cfo_drift u_drift (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_frame_end  (seq_frame_end),
+      .drift_begin    (frame_go),
+      .drift_active   (active & ~go_idle),
+      .drift_slip_en  (slip_en),
+      .drift_scale    (scale),
+      .drift_ref_load (res_ref_load),
+      .drift_ref_value(res_ref_value),
+      .loop_word_f    (loop_word_f),
+      .cfo_slip       (cfo_slip),
+      .cfo_slip_dir   (cfo_slip_dir),
+      .cfo_slip_cnt   (cfo_slip_cnt),
+      .cfo_ppm        (cfo_ppm),
+      .drift_res      (drift_res)
+  );
+
+  nvu_cfo_res u_res (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .res_begin      (frame_go),
+      .res_active     (active & ~go_idle),
+      .drift_res      (drift_res),
+      .rfe_dly_cyc    (rfe_dly_cyc),
+      .sfd_acc_start  (sfd_acc_start),
+      .sfd_acc_time   (sfd_acc_time),
+      .sfd_acc_on     (sfd_acc_on),
+      .sfd_commit     (sfd_commit),
+      .sfd_confirm    (sfd_confirm),
+      .sfd_rmarker    (sfd_rmarker),
+      .cfg_sts_segs   (cfg_sts_segs),
+      .res_ref_load   (res_ref_load),
+      .res_ref_value  (res_ref_value),
+      .cfo_res_rmarker(cfo_res_rmarker),
+      .cfo_res_mean   (cfo_res_mean),
+      .cfo_res_span   (cfo_res_span),
+      .cfo_res_sts    (cfo_res_sts),
+      .cfo_res_valid  (cfo_res_valid)
+  );
+
+endmodule

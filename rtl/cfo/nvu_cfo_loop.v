@@ -1,0 +1,417 @@
+// ============================================================================
+// nvu_cfo_loop.v : coarse estimate, carrier loop filter and NCO word
+// ============================================================================
+module nvu_cfo_loop (
+    clk,
+    rst_n,
+    seq_rx_start,
+    cfg_nco_init,
+    loop_flush,
+    loop_begin,
+    loop_coarse,
+    loop_track,
+    loop_rs,
+    loop_rb,
+    loop_blk_len,
+    loop_kp,
+    loop_ki,
+    sfd_proj_valid,
+    sfd_proj_i,
+    sfd_proj_q,
+    sfd_proj_tpl,
+    sts_part_valid,
+    sts_part_i,
+    sts_part_q,
+    dem_phase_valid,
+    dem_phase_err,
+    cfo_nco_word,
+    cfo_nco_load,
+    loop_coarse_load,
+    loop_word_f
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "nvu_params.vh"
+  `include "nvu_cfo_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer TAG_W = 2;
+  localparam [TAG_W-1:0] TAG_COARSE = 2'd0;
+  localparam [TAG_W-1:0] TAG_BLOCK = 2'd1;
+  localparam [TAG_W-1:0] TAG_STS = 2'd2;
+  localparam [TAG_W-1:0] TAG_DEM = 2'd3;
+  localparam integer EXT_W = NVU_CFO_PROJ_W + 1;
+  localparam integer COARSE_BACK = NVU_CFO_COARSE_SYM - 1;
+  localparam [2:0] COARSE_LAST = COARSE_BACK[2:0];
+  localparam integer UPD_TOP = NVU_CFO_GEAR_UPD * NVU_CFO_GEARS;
+  localparam [NVU_CFO_UPD_W-1:0] UPD_MAX = UPD_TOP[NVU_CFO_UPD_W-1:0];
+  localparam [NVU_CFO_UPD_W-1:0] UPD_GEAR = NVU_CFO_GEAR_UPD[NVU_CFO_UPD_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire seq_rx_start;
+  input wire [NVU_NCO_W-1:0] cfg_nco_init;
+
+  // Unit control
+  input wire loop_flush;
+  input wire loop_begin;
+  input wire loop_coarse;
+  input wire loop_track;
+  input wire [NVU_CFO_RECIP_W-1:0] loop_rs;
+  input wire [NVU_CFO_RECIP_W-1:0] loop_rb;
+  input wire [NVU_CFO_BLK_W-1:0] loop_blk_len;
+  input wire [NVU_CFO_SHIFT_W-1:0] loop_kp;
+  input wire [NVU_CFO_SHIFT_W-1:0] loop_ki;
+
+  // Phase-detector sources
+  input wire sfd_proj_valid;
+  input wire [NVU_CFO_PROJ_W-1:0] sfd_proj_i;
+  input wire [NVU_CFO_PROJ_W-1:0] sfd_proj_q;
+  input wire sfd_proj_tpl;
+  input wire sts_part_valid;
+  // Chain 1 carries the same carrier and is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [2*NVU_CFO_PROJ_W-1:0] sts_part_i;
+  input wire [2*NVU_CFO_PROJ_W-1:0] sts_part_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire dem_phase_valid;
+  input wire [NVU_CFO_ANG_W-1:0] dem_phase_err;
+
+  // NCO word and estimate
+  output wire [NVU_NCO_W-1:0] cfo_nco_word;
+  output wire cfo_nco_load;
+  output reg loop_coarse_load;
+  output reg [NVU_NCO_W-1:0] loop_word_f;
+
+  // ==========================================================================
+  // Coarse sum of DIFF projections
+  // ==========================================================================
+  wire signed [EXT_W-1:0] proj_i = {sfd_proj_i[NVU_CFO_PROJ_W-1], sfd_proj_i};
+  wire signed [EXT_W-1:0] proj_q = {sfd_proj_q[NVU_CFO_PROJ_W-1], sfd_proj_q};
+  wire coarse_take = loop_coarse & sfd_proj_valid & ~sfd_proj_tpl;
+
+  reg signed [NVU_CFO_IN_W-1:0] diff_i_q;
+  reg signed [NVU_CFO_IN_W-1:0] diff_q_q;
+  reg [2:0] diff_cnt_q;
+  reg diff_go_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diff_i_q   <= {NVU_CFO_IN_W{1'b0}};
+      diff_q_q   <= {NVU_CFO_IN_W{1'b0}};
+      diff_cnt_q <= 3'd0;
+      diff_go_q  <= 1'b0;
+    end else if (loop_begin || loop_flush) begin
+      diff_i_q   <= {NVU_CFO_IN_W{1'b0}};
+      diff_q_q   <= {NVU_CFO_IN_W{1'b0}};
+      diff_cnt_q <= 3'd0;
+      diff_go_q  <= 1'b0;
+    end else begin
+      diff_go_q <= coarse_take & (diff_cnt_q == COARSE_LAST);
+      if (coarse_take && diff_cnt_q != COARSE_LAST + 1'b1) begin
+        diff_i_q   <= diff_i_q + {{(NVU_CFO_IN_W - EXT_W) {proj_i[EXT_W-1]}}, proj_i};
+        diff_q_q   <= diff_q_q + {{(NVU_CFO_IN_W - EXT_W) {proj_q[EXT_W-1]}}, proj_q};
+        diff_cnt_q <= diff_cnt_q + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Projection blocks, polarity removed by the sign of the real part
+  // ==========================================================================
+  wire block_take = loop_track & sfd_proj_valid & sfd_proj_tpl;
+  wire flip = proj_i[EXT_W-1];
+  wire signed [EXT_W-1:0] pol_i = flip ? -proj_i : proj_i;
+  wire signed [EXT_W-1:0] pol_q = flip ? -proj_q : proj_q;
+
+  reg signed [NVU_CFO_IN_W-1:0] blk_i_q;
+  reg signed [NVU_CFO_IN_W-1:0] blk_q_q;
+  reg [NVU_CFO_BLK_W-1:0] blk_cnt_q;
+  reg blk_go_q;
+
+  wire blk_last = (blk_cnt_q == loop_blk_len - 1'b1);
+  wire signed [NVU_CFO_IN_W-1:0] blk_i_base = blk_go_q ? {NVU_CFO_IN_W{1'b0}} : blk_i_q;
+  wire signed [NVU_CFO_IN_W-1:0] blk_q_base = blk_go_q ? {NVU_CFO_IN_W{1'b0}} : blk_q_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blk_i_q   <= {NVU_CFO_IN_W{1'b0}};
+      blk_q_q   <= {NVU_CFO_IN_W{1'b0}};
+      blk_cnt_q <= {NVU_CFO_BLK_W{1'b0}};
+      blk_go_q  <= 1'b0;
+    end else if (loop_begin || loop_flush) begin
+      blk_i_q   <= {NVU_CFO_IN_W{1'b0}};
+      blk_q_q   <= {NVU_CFO_IN_W{1'b0}};
+      blk_cnt_q <= {NVU_CFO_BLK_W{1'b0}};
+      blk_go_q  <= 1'b0;
+    end else begin
+      blk_go_q <= block_take & blk_last;
+      if (block_take) begin
+        blk_i_q   <= blk_i_base + {{(NVU_CFO_IN_W - EXT_W) {pol_i[EXT_W-1]}}, pol_i};
+        blk_q_q   <= blk_q_base + {{(NVU_CFO_IN_W - EXT_W) {pol_q[EXT_W-1]}}, pol_q};
+        blk_cnt_q <= blk_last ? {NVU_CFO_BLK_W{1'b0}} : blk_cnt_q + 1'b1;
+      end else if (blk_go_q) begin
+        blk_i_q <= {NVU_CFO_IN_W{1'b0}};
+        blk_q_q <= {NVU_CFO_IN_W{1'b0}};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // STS and data sources
+  // ==========================================================================
+  reg sts_go_q;
+  reg signed [NVU_CFO_IN_W-1:0] sts_i_q;
+  reg signed [NVU_CFO_IN_W-1:0] sts_q_q;
+  reg dem_go_q;
+  reg [NVU_CFO_ANG_W-1:0] dem_err_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_go_q  <= 1'b0;
+      sts_i_q   <= {NVU_CFO_IN_W{1'b0}};
+      sts_q_q   <= {NVU_CFO_IN_W{1'b0}};
+      dem_go_q  <= 1'b0;
+      dem_err_q <= {NVU_CFO_ANG_W{1'b0}};
+    end else begin
+      sts_go_q <= loop_track & sts_part_valid & ~loop_flush;
+      dem_go_q <= loop_track & dem_phase_valid & ~loop_flush;
+      if (sts_part_valid) begin
+        sts_i_q <= {
+          {(NVU_CFO_IN_W - NVU_CFO_PROJ_W) {sts_part_i[NVU_CFO_PROJ_W-1]}},
+          sts_part_i[NVU_CFO_PROJ_W-1:0]
+        };
+        sts_q_q <= {
+          {(NVU_CFO_IN_W - NVU_CFO_PROJ_W) {sts_part_q[NVU_CFO_PROJ_W-1]}},
+          sts_part_q[NVU_CFO_PROJ_W-1:0]
+        };
+      end
+      if (dem_phase_valid) dem_err_q <= dem_phase_err;
+    end
+  end
+
+  // ==========================================================================
+  // Angle
+  // ==========================================================================
+  // Coarse and block sums never meet, because the coarse sum ends before the
+  // fine loop starts. A block wins over an STS value in the same cycle.
+  wire cordic_valid = diff_go_q | blk_go_q | sts_go_q;
+  wire [TAG_W-1:0] cordic_tag = diff_go_q ? TAG_COARSE : blk_go_q ? TAG_BLOCK : TAG_STS;
+  wire [NVU_CFO_IN_W-1:0] cordic_x = diff_go_q ? diff_i_q : blk_go_q ? blk_i_q : sts_i_q;
+  wire [NVU_CFO_IN_W-1:0] cordic_y = diff_go_q ? diff_q_q : blk_go_q ? blk_q_q : sts_q_q;
+  wire angle_valid;
+  wire [TAG_W-1:0] angle_tag;
+  wire [NVU_CFO_ANG_W-1:0] angle;
+  wire [NVU_CFO_MAG_W-1:0] magnitude;
+
+  nvu_cfo_cordic u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (loop_flush),
+      .in_valid (cordic_valid),
+      .in_tag   (cordic_tag),
+      .in_x     (cordic_x),
+      .in_y     (cordic_y),
+      .out_valid(angle_valid),
+      .out_tag  (angle_tag),
+      .out_angle(angle),
+      .out_mag  (magnitude)
+  );
+
+  // ==========================================================================
+  // Block magnitude gate
+  // ==========================================================================
+  // A block far below the running mean magnitude carries no phase, as for an
+  // SFD symbol of polarity 0, so it is dropped before it reaches the loop.
+  reg [NVU_CFO_MAG_W-1:0] mag_avg_q;
+
+  wire block_out = angle_valid & (angle_tag == TAG_BLOCK);
+  wire [NVU_CFO_MAG_W+1:0] mag_x4 = {magnitude, 2'b00};
+  wire block_weak = block_out & (mag_x4 < {2'b00, mag_avg_q});
+  wire signed [NVU_CFO_MAG_W:0] mag_diff = $signed({1'b0, magnitude}) - $signed({1'b0, mag_avg_q});
+  // The step is at most an eighth of the magnitude, so its top bit is a sign copy
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [NVU_CFO_MAG_W:0] mag_step = mag_diff >>> 3;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mag_avg_q <= {NVU_CFO_MAG_W{1'b0}};
+    end else if (loop_begin) begin
+      mag_avg_q <= {NVU_CFO_MAG_W{1'b0}};
+    end else if (block_out && !block_weak) begin
+      if (mag_avg_q == {NVU_CFO_MAG_W{1'b0}}) begin
+        mag_avg_q <= magnitude;
+      end else begin
+        mag_avg_q <= mag_avg_q + mag_step[NVU_CFO_MAG_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Frequency error, one multiplier stage
+  // ==========================================================================
+  // The first STS partial sum of a frame sets the phase reference of the
+  // later ones and is not an update. A data value that meets a CORDIC angle
+  // is dropped.
+  reg sts_ref_seen_q;
+  reg [NVU_CFO_ANG_W-1:0] sts_ref_q;
+
+  wire sts_out = angle_valid & (angle_tag == TAG_STS);
+  wire sts_first = sts_out & ~sts_ref_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_ref_seen_q <= 1'b0;
+      sts_ref_q      <= {NVU_CFO_ANG_W{1'b0}};
+    end else if (loop_begin) begin
+      sts_ref_seen_q <= 1'b0;
+    end else if (sts_first) begin
+      sts_ref_seen_q <= 1'b1;
+      sts_ref_q      <= angle;
+    end
+  end
+
+  wire use_dem = dem_go_q & ~angle_valid;
+  wire err_valid = (angle_valid & ~block_weak & ~sts_first) | use_dem;
+  wire [TAG_W-1:0] err_tag = angle_valid ? angle_tag : TAG_DEM;
+  wire signed [NVU_CFO_ANG_W-1:0] err_angle = ~angle_valid ? dem_err_q :
+                                              sts_out ? angle - sts_ref_q : angle;
+  wire [NVU_CFO_RECIP_W-1:0] err_recip = (err_tag == TAG_COARSE) ? loop_rs :
+                                         (err_tag == TAG_BLOCK) ? loop_rb :
+                                         (err_tag == TAG_STS) ? NVU_CFO_RB_STS : NVU_CFO_RB_DEM;
+
+  reg prod_v_q;
+  reg [TAG_W-1:0] prod_tag_q;
+  reg signed [NVU_CFO_PROD_W-1:0] prod_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prod_v_q   <= 1'b0;
+      prod_tag_q <= {TAG_W{1'b0}};
+    end else begin
+      prod_v_q   <= err_valid & ~loop_flush;
+      prod_tag_q <= err_tag;
+    end
+  end
+
+  always @(posedge clk) begin
+    prod_q <= err_angle * $signed({1'b0, err_recip});
+  end
+
+  // ==========================================================================
+  // Gear and shifted terms
+  // ==========================================================================
+  reg [NVU_CFO_UPD_W-1:0] upd_cnt_q;
+  wire [1:0] gear = (upd_cnt_q >= UPD_MAX) ? 2'd2 : (upd_cnt_q >= UPD_GEAR) ? 2'd1 : 2'd0;
+  wire [NVU_CFO_SHIFT_W:0] kp_gear = {1'b0, loop_kp} + {3'b000, gear};
+  wire [NVU_CFO_SHIFT_W:0] ki_gear = {1'b0, loop_ki} + {2'b00, gear, 1'b0};
+  wire [NVU_CFO_SHIFT_W:0] sp = (kp_gear < 5'd2) ? 5'd0 : kp_gear - 5'd2;
+  wire [NVU_CFO_SHIFT_W:0] si = (ki_gear < 5'd4) ? 5'd0 : ki_gear - 5'd4;
+
+  // The 16 product bits below the error only carry into it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [NVU_CFO_PROD_W-1:0] prod_ferr = prod_q >>> 16;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [NVU_CFO_FERR_W-1:0] ferr = prod_ferr[NVU_CFO_FERR_W-1:0];
+
+  reg step_v_q;
+  reg [TAG_W-1:0] step_tag_q;
+  reg signed [NVU_CFO_FERR_W-1:0] step_full_q;
+  reg signed [NVU_CFO_FERR_W-1:0] step_p_q;
+  reg signed [NVU_CFO_FERR_W-1:0] step_i_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_v_q   <= 1'b0;
+      step_tag_q <= {TAG_W{1'b0}};
+    end else begin
+      step_v_q   <= prod_v_q & ~loop_flush;
+      step_tag_q <= prod_tag_q;
+    end
+  end
+
+  // Both shifts round half up, because a floored shift settles the loop on a
+  // phase error whose proportional term would bias F against W.
+  wire signed [NVU_CFO_FERR_W:0] ferr_ext = {ferr[NVU_CFO_FERR_W-1], ferr};
+  wire signed [NVU_CFO_FERR_W:0] half_p = (sp == 5'd0) ? {(NVU_CFO_FERR_W + 1) {1'b0}} : ({{NVU_CFO_FERR_W{1'b0}}, 1'b1} <<< (sp - 5'd1));
+  wire signed [NVU_CFO_FERR_W:0] half_i = (si == 5'd0) ? {(NVU_CFO_FERR_W + 1) {1'b0}} : ({{NVU_CFO_FERR_W{1'b0}}, 1'b1} <<< (si - 5'd1));
+  // The shifted sums fit the error width again
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [NVU_CFO_FERR_W:0] round_p = (ferr_ext + half_p) >>> sp;
+  wire signed [NVU_CFO_FERR_W:0] round_i = (ferr_ext + half_i) >>> si;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    step_full_q <= ferr;
+    step_p_q    <= round_p[NVU_CFO_FERR_W-1:0];
+    step_i_q    <= round_i[NVU_CFO_FERR_W-1:0];
+  end
+
+  // ==========================================================================
+  // Loop filter and NCO word
+  // ==========================================================================
+  reg [NVU_NCO_W-1:0] word_q;
+  reg [NVU_NCO_W-1:0] word_c_q;
+  reg signed [NVU_CFO_INT_W-1:0] int_q;
+  reg load_q;
+
+  wire signed [NVU_CFO_INT_W-1:0] int_next = int_q + {{(NVU_CFO_INT_W - NVU_CFO_FERR_W) {step_i_q[NVU_CFO_FERR_W-1]}}, step_i_q};
+  wire [NVU_NCO_W-1:0] step_p_ext = {
+    {(NVU_NCO_W - NVU_CFO_FERR_W) {step_p_q[NVU_CFO_FERR_W-1]}}, step_p_q
+  };
+  wire [NVU_NCO_W-1:0] step_full_ext = {
+    {(NVU_NCO_W - NVU_CFO_FERR_W) {step_full_q[NVU_CFO_FERR_W-1]}}, step_full_q
+  };
+  wire [NVU_NCO_W-1:0] freq_next = word_c_q + int_next[NVU_NCO_W-1:0];
+  wire [NVU_NCO_W-1:0] coarse_next = word_q + step_full_ext;
+  wire step_coarse = step_v_q & (step_tag_q == TAG_COARSE);
+  wire step_fine = step_v_q & (step_tag_q != TAG_COARSE) & loop_track;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_q           <= {NVU_NCO_W{1'b0}};
+      word_c_q         <= {NVU_NCO_W{1'b0}};
+      loop_word_f      <= {NVU_NCO_W{1'b0}};
+      int_q            <= {NVU_CFO_INT_W{1'b0}};
+      upd_cnt_q        <= {NVU_CFO_UPD_W{1'b0}};
+      load_q           <= 1'b0;
+      loop_coarse_load <= 1'b0;
+    end else if (seq_rx_start) begin
+      word_q           <= cfg_nco_init;
+      word_c_q         <= cfg_nco_init;
+      loop_word_f      <= cfg_nco_init;
+      int_q            <= {NVU_CFO_INT_W{1'b0}};
+      upd_cnt_q        <= {NVU_CFO_UPD_W{1'b0}};
+      load_q           <= 1'b0;
+      loop_coarse_load <= 1'b0;
+    end else if (loop_begin) begin
+      word_c_q         <= word_q;
+      loop_word_f      <= word_q;
+      int_q            <= {NVU_CFO_INT_W{1'b0}};
+      upd_cnt_q        <= {NVU_CFO_UPD_W{1'b0}};
+      load_q           <= 1'b0;
+      loop_coarse_load <= 1'b0;
+    end else begin
+      load_q           <= 1'b0;
+      loop_coarse_load <= 1'b0;
+      if (step_coarse && !loop_flush) begin
+        word_q           <= coarse_next;
+        word_c_q         <= coarse_next;
+        loop_word_f      <= coarse_next;
+        load_q           <= 1'b1;
+        loop_coarse_load <= 1'b1;
+      end else if (step_fine && !loop_flush) begin
+        int_q       <= int_next;
+        loop_word_f <= freq_next;
+        word_q      <= freq_next + step_p_ext;
+        load_q      <= 1'b1;
+        if (upd_cnt_q != UPD_MAX) upd_cnt_q <= upd_cnt_q + 1'b1;
+      end
+    end
+  end
+
+  assign cfo_nco_word = seq_rx_start ? cfg_nco_init : word_q;
+  assign cfo_nco_load = seq_rx_start | load_q;
+
+endmodule

@@ -1,0 +1,365 @@
+// ============================================================================
+// nvu_cfo_res.v : delayed residual, accumulation statistics and reports
+// ============================================================================
+module nvu_cfo_res (
+    clk,
+    rst_n,
+    res_begin,
+    res_active,
+    drift_res,
+    rfe_dly_cyc,
+    sfd_acc_start,
+    sfd_acc_time,
+    sfd_acc_on,
+    sfd_commit,
+    sfd_confirm,
+    sfd_rmarker,
+    cfg_sts_segs,
+    res_ref_load,
+    res_ref_value,
+    cfo_res_rmarker,
+    cfo_res_mean,
+    cfo_res_span,
+    cfo_res_sts,
+    cfo_res_valid
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "nvu_params.vh"
+  `include "nvu_rfe_defs.vh"
+  `include "nvu_cfo_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer READ_BACK = NVU_RFE_DLY_CYC - 1;
+  localparam [NVU_CFO_RAM_AW-1:0] READ_LAG = READ_BACK[NVU_CFO_RAM_AW-1:0];
+  localparam integer DIVISOR_W = NVU_CFO_CNT_W + 4;
+  localparam integer REM_W = DIVISOR_W + 1;
+  localparam integer STEP_BACK = NVU_CFO_DIV_STEPS - 1;
+  localparam [NVU_CFO_DIV_STEP_W-1:0] LAST_STEP = STEP_BACK[NVU_CFO_DIV_STEP_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire res_begin;
+  input wire res_active;
+  input wire [NVU_CFO_VAL_W-1:0] drift_res;
+  input wire [NVU_CYC_W-1:0] rfe_dly_cyc;
+  input wire sfd_acc_start;
+  input wire sfd_acc_on;
+  input wire sfd_commit;
+  input wire sfd_confirm;
+  // Only the cycle tags of the start and the RMARKER are compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NVU_SMPT_W-1:0] sfd_acc_time;
+  input wire [NVU_TIME_W-1:0] sfd_rmarker;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [NVU_STSSEG_W-1:0] cfg_sts_segs;
+  output reg res_ref_load;
+  output reg [NVU_CFO_VAL_W-1:0] res_ref_value;
+  output reg [NVU_CFO_REP_W-1:0] cfo_res_rmarker;
+  output reg [NVU_CFO_REP_W-1:0] cfo_res_mean;
+  output reg [NVU_CFO_SPAN_W-1:0] cfo_res_span;
+  output reg [NVU_CFO_REP_W-1:0] cfo_res_sts;
+  output reg cfo_res_valid;
+
+  // ==========================================================================
+  // Delayed residual
+  // ==========================================================================
+  reg [NVU_CFO_RAM_AW-1:0] wr_ptr_q;
+  wire [NVU_CFO_VAL_W-1:0] dly_res;
+  reg signed [NVU_CFO_VAL_W-1:0] dly_res_q;
+
+  // Port A only writes
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NVU_CFO_VAL_W-1:0] ram_a_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q <= {NVU_CFO_RAM_AW{1'b0}};
+    end else begin
+      wr_ptr_q <= wr_ptr_q + 1'b1;
+    end
+  end
+
+  nvu_ram_2p #(
+      .DEPTH(NVU_CFO_RAM_DEPTH),
+      .WIDTH(NVU_CFO_VAL_W),
+      .AW   (NVU_CFO_RAM_AW)
+  ) u_ram (
+      .clk    (clk),
+      .a_en   (1'b1),
+      .a_we   (1'b1),
+      .a_addr (wr_ptr_q),
+      .a_wdata(drift_res),
+      .a_rdata(ram_a_rdata),
+      .b_en   (1'b1),
+      .b_we   (1'b0),
+      .b_addr (wr_ptr_q - READ_LAG),
+      .b_wdata({NVU_CFO_VAL_W{1'b0}}),
+      .b_rdata(dly_res)
+  );
+
+  always @(posedge clk) begin
+    dly_res_q <= dly_res;
+  end
+
+  // ==========================================================================
+  // Reference capture and RMARKER residual
+  // ==========================================================================
+  reg [NVU_CYC_W-1:0] start_cyc_q;
+  reg ref_arm_q;
+  reg mark_arm_q;
+
+  wire signed [NVU_CFO_VAL_W-1:0] dly_signed = dly_res;
+  wire signed [NVU_CFO_VAL_W-1:0] dly_round = (dly_signed + 16'sd8) >>> 4;
+  wire ref_hit = ref_arm_q & (rfe_dly_cyc == start_cyc_q);
+  wire mark_hit = mark_arm_q & (rfe_dly_cyc == sfd_rmarker[NVU_TIME_W-1:NVU_CYC_LSB]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_cyc_q     <= {NVU_CYC_W{1'b0}};
+      ref_arm_q       <= 1'b0;
+      mark_arm_q      <= 1'b0;
+      res_ref_load    <= 1'b0;
+      res_ref_value   <= {NVU_CFO_VAL_W{1'b0}};
+      cfo_res_rmarker <= {NVU_CFO_REP_W{1'b0}};
+    end else if (res_begin || !res_active) begin
+      ref_arm_q    <= 1'b0;
+      mark_arm_q   <= 1'b0;
+      res_ref_load <= 1'b0;
+      if (res_begin) cfo_res_rmarker <= {NVU_CFO_REP_W{1'b0}};
+    end else begin
+      res_ref_load <= ref_hit;
+      if (sfd_acc_start) begin
+        start_cyc_q <= sfd_acc_time[NVU_SMPT_W-1:NVU_LANE_W];
+        ref_arm_q   <= 1'b1;
+      end else if (ref_hit) begin
+        ref_arm_q <= 1'b0;
+      end
+      if (ref_hit) res_ref_value <= dly_res;
+      if (sfd_commit) begin
+        mark_arm_q <= 1'b1;
+      end else if (mark_hit) begin
+        mark_arm_q      <= 1'b0;
+        cfo_res_rmarker <= dly_round;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sums over the accumulated cycles
+  // ==========================================================================
+  reg signed [NVU_CFO_SUM_W-1:0] pre_sum_q;
+  reg [NVU_CFO_CNT_W-1:0] pre_cnt_q;
+  reg signed [NVU_CFO_VAL_W-1:0] pre_min_q;
+  reg signed [NVU_CFO_VAL_W-1:0] pre_max_q;
+  reg signed [NVU_CFO_SUM_W-1:0] sts_sum_q;
+  reg [NVU_CFO_CNT_W-1:0] sts_cnt_q;
+
+  wire signed [NVU_CFO_SUM_W-1:0] dly_ext = {
+    {(NVU_CFO_SUM_W - NVU_CFO_VAL_W) {dly_res_q[NVU_CFO_VAL_W-1]}}, dly_res_q
+  };
+  // STS segments in delayed time, counted from the RMARKER cycle
+  reg sts_run_q;
+  reg [NVU_CFO_STS_CYC_W-1:0] sts_pos_q;
+  reg [2:0] sts_seg_q;
+  reg sts_end_q;
+
+  wire [2:0] sts_segs = (cfg_sts_segs == NVU_STS_FOUR) ? 3'd4 : {1'b0, cfg_sts_segs};
+  wire sts_in = sts_run_q & (sts_pos_q >= NVU_CFO_STS_GAP_CYC[NVU_CFO_STS_CYC_W-1:0]);
+  wire sts_wrap = sts_run_q & (sts_pos_q == NVU_CFO_STS_PERIOD_CYC[NVU_CFO_STS_CYC_W-1:0] - 1'b1);
+  wire sts_last = sts_wrap & (sts_seg_q == sts_segs - 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_run_q <= 1'b0;
+      sts_pos_q <= {NVU_CFO_STS_CYC_W{1'b0}};
+      sts_seg_q <= 3'd0;
+      sts_end_q <= 1'b0;
+    end else if (res_begin || !res_active) begin
+      sts_run_q <= 1'b0;
+      sts_end_q <= 1'b0;
+    end else begin
+      sts_end_q <= sts_last;
+      if (mark_hit) begin
+        sts_run_q <= (sts_segs != 3'd0);
+        sts_pos_q <= {{(NVU_CFO_STS_CYC_W - 1) {1'b0}}, 1'b1};
+        sts_seg_q <= 3'd0;
+      end else if (sts_last) begin
+        sts_run_q <= 1'b0;
+      end else if (sts_wrap) begin
+        sts_pos_q <= {NVU_CFO_STS_CYC_W{1'b0}};
+        sts_seg_q <= sts_seg_q + 1'b1;
+      end else if (sts_run_q) begin
+        sts_pos_q <= sts_pos_q + 1'b1;
+      end
+    end
+  end
+
+  wire pre_take = res_active & sfd_acc_on;
+  wire sts_take = res_active & sts_in;
+  wire signed [NVU_CFO_SUM_W-1:0] dly_now_ext = {
+    {(NVU_CFO_SUM_W - NVU_CFO_VAL_W) {dly_signed[NVU_CFO_VAL_W-1]}}, dly_signed
+  };
+  wire pre_first = (pre_cnt_q == {NVU_CFO_CNT_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_sum_q <= {NVU_CFO_SUM_W{1'b0}};
+      pre_cnt_q <= {NVU_CFO_CNT_W{1'b0}};
+      pre_min_q <= {NVU_CFO_VAL_W{1'b0}};
+      pre_max_q <= {NVU_CFO_VAL_W{1'b0}};
+    end else if (res_begin || sfd_acc_start) begin
+      pre_sum_q <= {NVU_CFO_SUM_W{1'b0}};
+      pre_cnt_q <= {NVU_CFO_CNT_W{1'b0}};
+      pre_min_q <= {NVU_CFO_VAL_W{1'b0}};
+      pre_max_q <= {NVU_CFO_VAL_W{1'b0}};
+    end else if (pre_take) begin
+      pre_sum_q <= pre_sum_q + dly_ext;
+      if (pre_cnt_q != {NVU_CFO_CNT_W{1'b1}}) pre_cnt_q <= pre_cnt_q + 1'b1;
+      if (pre_first || dly_res_q < pre_min_q) pre_min_q <= dly_res_q;
+      if (pre_first || dly_res_q > pre_max_q) pre_max_q <= dly_res_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_sum_q <= {NVU_CFO_SUM_W{1'b0}};
+      sts_cnt_q <= {NVU_CFO_CNT_W{1'b0}};
+    end else if (res_begin || sfd_confirm) begin
+      sts_sum_q <= {NVU_CFO_SUM_W{1'b0}};
+      sts_cnt_q <= {NVU_CFO_CNT_W{1'b0}};
+    end else if (sts_take) begin
+      sts_sum_q <= sts_sum_q + dly_now_ext;
+      if (sts_cnt_q != {NVU_CFO_CNT_W{1'b1}}) sts_cnt_q <= sts_cnt_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Closing the preamble set, two cycles after the confirm
+  // ==========================================================================
+  reg [1:0] close_q;
+  reg sts_req_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_q <= 2'b00;
+    end else if (res_begin || !res_active) begin
+      close_q <= 2'b00;
+    end else begin
+      close_q <= {close_q[0], sfd_confirm};
+    end
+  end
+
+  wire close_pre = close_q[1];
+  // The four fraction bits only carry into the rounded span
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [NVU_CFO_VAL_W:0] span_wide = {pre_max_q[NVU_CFO_VAL_W-1], pre_max_q}
+                                          - {pre_min_q[NVU_CFO_VAL_W-1], pre_min_q} + 17'sd8;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NVU_CFO_VAL_W-4:0] span_round = span_wide[NVU_CFO_VAL_W:4];
+  wire [NVU_CFO_SPAN_W-1:0] span_sat = (span_round > 13'd255) ? 8'd255 : span_round[NVU_CFO_SPAN_W-1:0];
+
+  // ==========================================================================
+  // Shift-and-subtract mean
+  // ==========================================================================
+  reg div_busy_q;
+  reg div_sts_q;
+  reg div_neg_q;
+  reg [NVU_CFO_DIV_STEP_W-1:0] div_step_q;
+  reg [NVU_CFO_SUM_W-1:0] div_num_q;
+  reg [DIVISOR_W-1:0] div_den_q;
+  reg [DIVISOR_W-1:0] div_rem_q;
+
+  wire div_go_pre = close_pre;
+  wire div_go_sts = sts_req_q & ~div_busy_q & ~div_go_pre;
+  wire div_go = div_go_pre | div_go_sts;
+  wire [NVU_CFO_SUM_W-1:0] go_sum = div_go_pre ? pre_sum_q : sts_sum_q;
+  wire [NVU_CFO_CNT_W-1:0] go_cnt = div_go_pre ? pre_cnt_q : sts_cnt_q;
+  wire go_neg = go_sum[NVU_CFO_SUM_W-1];
+  wire [NVU_CFO_SUM_W-1:0] go_mag = go_neg ? -go_sum : go_sum;
+  wire [NVU_CFO_SUM_W-1:0] go_num = go_mag + {{(NVU_CFO_SUM_W - NVU_CFO_CNT_W - 3) {1'b0}}, go_cnt, 3'b000};
+  wire [DIVISOR_W-1:0] go_den = {go_cnt, 4'b0000};
+
+  wire [REM_W-1:0] rem_shift = {div_rem_q, div_num_q[NVU_CFO_SUM_W-1]};
+  wire [REM_W-1:0] den_ext = {1'b0, div_den_q};
+  wire rem_ge = (rem_shift >= den_ext);
+  // A remainder is always below the divisor, so its top bit is zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REM_W-1:0] rem_diff = rem_shift - den_ext;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire div_last = div_busy_q & (div_step_q == LAST_STEP);
+  wire [NVU_CFO_SUM_W-1:0] quot_next = {div_num_q[NVU_CFO_SUM_W-2:0], rem_ge};
+  wire [NVU_CFO_REP_W-1:0] quot_cut = quot_next[NVU_CFO_REP_W-1:0];
+  wire [NVU_CFO_REP_W-1:0] quot_signed = div_neg_q ? -quot_cut : quot_cut;
+  wire zero_count = (div_den_q == {DIVISOR_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_req_q <= 1'b0;
+    end else if (res_begin || !res_active) begin
+      sts_req_q <= 1'b0;
+    end else if (sts_end_q) begin
+      sts_req_q <= 1'b1;
+    end else if (div_go_sts) begin
+      sts_req_q <= 1'b0;
+    end
+  end
+
+  // The quotient bits shift in behind the dividend bits, so one register holds both
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_busy_q <= 1'b0;
+      div_sts_q  <= 1'b0;
+      div_neg_q  <= 1'b0;
+      div_step_q <= {NVU_CFO_DIV_STEP_W{1'b0}};
+      div_num_q  <= {NVU_CFO_SUM_W{1'b0}};
+      div_den_q  <= {DIVISOR_W{1'b0}};
+      div_rem_q  <= {DIVISOR_W{1'b0}};
+    end else if (res_begin || !res_active) begin
+      div_busy_q <= 1'b0;
+    end else if (div_go) begin
+      div_busy_q <= 1'b1;
+      div_sts_q  <= div_go_sts;
+      div_neg_q  <= go_neg;
+      div_step_q <= {NVU_CFO_DIV_STEP_W{1'b0}};
+      div_num_q  <= go_num;
+      div_den_q  <= go_den;
+      div_rem_q  <= {DIVISOR_W{1'b0}};
+    end else if (div_busy_q) begin
+      div_num_q  <= quot_next;
+      div_rem_q  <= rem_ge ? rem_diff[DIVISOR_W-1:0] : rem_shift[DIVISOR_W-1:0];
+      div_step_q <= div_step_q + 1'b1;
+      if (div_last) div_busy_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Reports
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfo_res_mean  <= {NVU_CFO_REP_W{1'b0}};
+      cfo_res_span  <= {NVU_CFO_SPAN_W{1'b0}};
+      cfo_res_sts   <= {NVU_CFO_REP_W{1'b0}};
+      cfo_res_valid <= 1'b0;
+    end else if (res_begin) begin
+      cfo_res_mean  <= {NVU_CFO_REP_W{1'b0}};
+      cfo_res_span  <= {NVU_CFO_SPAN_W{1'b0}};
+      cfo_res_sts   <= {NVU_CFO_REP_W{1'b0}};
+      cfo_res_valid <= 1'b0;
+    end else begin
+      if (close_pre) begin
+        cfo_res_span <= pre_first ? {NVU_CFO_SPAN_W{1'b0}} : span_sat;
+      end
+      if (div_last && res_active && !div_sts_q) begin
+        cfo_res_mean  <= zero_count ? {NVU_CFO_REP_W{1'b0}} : quot_signed;
+        cfo_res_valid <= 1'b1;
+      end
+      if (div_last && res_active && div_sts_q) begin
+        cfo_res_sts <= zero_count ? {NVU_CFO_REP_W{1'b0}} : quot_signed;
+      end
+    end
+  end
+
+endmodule

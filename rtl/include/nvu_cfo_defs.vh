@@ -1,0 +1,90 @@
+// ============================================================================
+// nvu_cfo_defs.vh : offset tracker widths, constants and states
+// ============================================================================
+// Included inside module bodies after nvu_params.vh, localparams only.
+
+// ----------------------------------------------------------------------------
+// CORDIC
+// ----------------------------------------------------------------------------
+localparam integer NVU_CFO_IN_W        = 28;
+localparam integer NVU_CFO_XY_W        = 30;
+localparam integer NVU_CFO_Z_W         = 20;
+localparam integer NVU_CFO_ANG_W       = 16;
+localparam integer NVU_CFO_MAG_W       = 29;
+localparam integer NVU_CFO_ITER        = 16;
+localparam integer NVU_CFO_CORDIC_LAT  = 18;
+
+// ----------------------------------------------------------------------------
+// Coarse estimate and loop
+// ----------------------------------------------------------------------------
+localparam integer NVU_CFO_COARSE_SYM  = 4;
+localparam integer NVU_CFO_SETTLE_CYC  = 80;
+localparam integer NVU_CFO_SETTLE_W    = 7;
+localparam integer NVU_CFO_PROJ_W      = 24;
+localparam integer NVU_CFO_RECIP_W     = 19;
+localparam integer NVU_CFO_PROD_W      = NVU_CFO_ANG_W + NVU_CFO_RECIP_W + 1;
+localparam integer NVU_CFO_FERR_W      = NVU_CFO_PROD_W - 16;
+localparam integer NVU_CFO_INT_W       = 26;
+localparam integer NVU_CFO_GEAR_UPD    = 8;
+localparam integer NVU_CFO_GEARS       = 2;
+localparam integer NVU_CFO_UPD_W       = 5;
+localparam integer NVU_CFO_BLK_W       = 4;
+
+// Reciprocals of one symbol (RS) and one block (RB), round(2^24 / length)
+localparam [18:0]  NVU_CFO_RS_62       = 19'd270600;
+localparam [18:0]  NVU_CFO_RS_124      = 19'd135300;
+localparam [18:0]  NVU_CFO_RS_254      = 19'd66052;
+localparam [18:0]  NVU_CFO_RS_508      = 19'd33026;
+localparam [18:0]  NVU_CFO_RB_496      = 19'd33825;
+localparam [18:0]  NVU_CFO_RB_508      = 19'd33026;
+localparam [18:0]  NVU_CFO_RB_STS      = 19'd16384;
+localparam [18:0]  NVU_CFO_RB_DEM      = 19'd32768;
+
+// ----------------------------------------------------------------------------
+// CFO_CFG fields and defaults
+// ----------------------------------------------------------------------------
+localparam integer NVU_CFO_SCALE_W     = 16;
+localparam integer NVU_CFO_SHIFT_W     = 4;
+localparam [15:0]  NVU_CFO_SCALE_DEF   = 16'd19231;
+localparam [3:0]   NVU_CFO_KP_DEF      = 4'd3;
+localparam [3:0]   NVU_CFO_KI_DEF      = 4'd7;
+
+// ----------------------------------------------------------------------------
+// ppm, drift and residual
+// ----------------------------------------------------------------------------
+localparam integer NVU_CFO_PPM_W       = 32;
+localparam integer NVU_CFO_PPM_SHIFT   = 6;
+localparam [14:0]  NVU_CFO_DRIFT_K     = 15'd17180;
+localparam integer NVU_CFO_DRIFT_SHIFT = 20;
+localparam integer NVU_CFO_RATE_W      = 28;
+localparam integer NVU_CFO_RES_W       = 32;
+localparam integer NVU_CFO_RES_FRAC    = 20;
+localparam integer NVU_CFO_SLIP_HOLD   = NVU_SLIP_MIN_CYC - 1;
+localparam integer NVU_CFO_HOLD_W      = 8;
+localparam integer NVU_CFO_SLIP_CNT_W  = 16;
+
+// ----------------------------------------------------------------------------
+// Delayed residual and statistics
+// ----------------------------------------------------------------------------
+localparam integer NVU_CFO_VAL_W       = 16;
+localparam integer NVU_CFO_RAM_DEPTH   = 128;
+localparam integer NVU_CFO_RAM_AW      = 7;
+localparam integer NVU_CFO_CNT_W       = 20;
+localparam integer NVU_CFO_SUM_W       = 36;
+localparam integer NVU_CFO_DIV_STEPS   = 36;
+localparam integer NVU_CFO_DIV_STEP_W  = 6;
+localparam integer NVU_CFO_REP_W       = 16;
+localparam integer NVU_CFO_SPAN_W      = 8;
+localparam integer NVU_CFO_STS_CYC_W   = 13;
+localparam integer NVU_CFO_STS_GAP_CYC = NVU_STS_GAP / NVU_LANES;
+localparam integer NVU_CFO_STS_PERIOD_CYC = (NVU_STS_GAP + NVU_STS_ACTIVE) / NVU_LANES;
+
+// ----------------------------------------------------------------------------
+// Unit states
+// ----------------------------------------------------------------------------
+localparam integer NVU_CFO_ST_W        = 3;
+localparam [2:0]   NVU_CFO_IDLE        = 3'd0;
+localparam [2:0]   NVU_CFO_COARSE      = 3'd1;
+localparam [2:0]   NVU_CFO_CALC        = 3'd2;
+localparam [2:0]   NVU_CFO_SETTLE      = 3'd3;
+localparam [2:0]   NVU_CFO_TRACK       = 3'd4;

@@ -25,6 +25,10 @@ through an APB4 slave, one interrupt line and a C register header (`sw/nvu_regs.
                  |  nvu_cir   |-->|  nvu_fp   |------+
                  |    (x2)    |   +-----------+
                  +------------+
+
+            +-----------+  projections  +-----------+  NCO word        --> nvu_rfe (both chains)
+            |  nvu_sfd  |-------------->|  nvu_cfo  |  slips           --> nvu_rfe, nvu_sfd, nvu_cir
+            +-----------+               +-----------+  residuals, ppm  --> nvu_seq, nvu_fp, nvu_host
 ```
 
 ## Features
@@ -43,7 +47,7 @@ built are in the RTL.
 | Tracking window, template, preamble-end and SFD detection, frame timing | built |
 | First path at tap resolution with noise floor and quality figures | built |
 | STS keystream and STS CIR (`nvu_sts`) | not built |
-| Carrier and clock offset tracking (`nvu_cfo`) | not built |
+| Carrier and clock offset tracking (`nvu_cfo`): coarse estimate, second-order loop on both NCOs, ppm, drift, slips, residual reports | built |
 | PHR and payload coding and demodulation (`nvu_dem`) | not built |
 | First path interpolation to 1/128 sample, PDoA, STS agreement check | not built |
 
@@ -101,7 +105,7 @@ issues are listed below.
 
 | Issue | Reason |
 |---|---|
-| `nvu_cfo`, `nvu_sts` and `nvu_dem` are not built | STS, PHR and payload are neither sent nor received, and frames run at 0 ppm or with the true offset in NCO_INIT |
+| `nvu_sts` and `nvu_dem` are not built | STS, PHR and payload are neither sent nor received, and the carrier loop holds its frequency after the SFD |
 | First-path interpolation, PDoA and the STS agreement check are not built | timestamps are at tap resolution |
 | Accuracy targets not measured | they need the units above |
 | 40-bit time wrap in a frame not tested at the top | the time cannot be set from the host and wraps after 2^30 cycles |
