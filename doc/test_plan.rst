@@ -310,8 +310,8 @@ a_tx_ts                TX_TS less ANT_DLY.TX is the RMARKER of a sent frame: its
                        sample, 128 (PSR + S) N earlier, is in the ``afe_tx_en`` rise cycle, and the
                        frame ends at or after the sample before the RMARKER
 a_rmarker_window       A read RMARKER lies in a cycle in which ``afe_rx_en`` was high
-a_rx_ts_window         RX_TS plus ANT_DLY.RX lies in [RMARKER - 128 PEAK_TAP - 256, RMARKER + 128
-                       (516 - PEAK_TAP) - 256]
+a_rx_ts_window         RX_TS less ANT_DLY.RX lies in [RMARKER - 128 PEAK_TAP, RMARKER + 128 (514 -
+                       PEAK_TAP)]
 a_pulse_enable         No pulse while ``afe_tx_en`` is low
 a_no_reserved_code     No lane carries 2'b10
 a_tx_rx_exclusive      ``afe_tx_en`` and ``afe_rx_en`` are never high together

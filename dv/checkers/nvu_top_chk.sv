@@ -236,8 +236,7 @@ module nvu_top_chk (
                   value, rx_first[rx_first.size()-1]);
   endfunction
 
-  // RX_TS lies within the CIR span from the RMARKER, less the antenna delay. The
-  // drift residuals can move it by up to two samples either way.
+  // RX_TS lies within the CIR span from the RMARKER, plus the antenna delay.
   // The pair is judged once both were read since the last receiver start.
   logic [39:0] pair_rx_ts;
   logic [39:0] pair_rmarker;
@@ -249,8 +248,8 @@ module nvu_top_chk (
     bit     found;
     found = 1'b0;
     foreach (rx_first[i]) begin
-      offset = wrap(longint'(pair_rx_ts) + rx_ant[i] + 128 * rx_peak[i] + 256 - longint'(pair_rmarker));
-      if (offset <= 128 * (NVU_CIR_TAPS + 4)) found = 1'b1;
+      offset = wrap(longint'(pair_rx_ts) - rx_ant[i] + 128 * rx_peak[i] - longint'(pair_rmarker));
+      if (offset <= 128 * (NVU_CIR_TAPS + 2)) found = 1'b1;
     end
     if (rx_first.size() > 0 && rx_set_seen)
       a_rx_ts_window :
