@@ -79,6 +79,7 @@ Port                    Dir  Width  Description
 ``cfo_slip_dir``        out  1      0: REPEAT, 1: SKIP
 ``cfo_slip_lane``       out  3      First affected lane, always 0
 ``cfo_slip_cnt``        out  16     Slips of the operation, signed
+``cfo_tpl_renew``       out  1      Renew the SFD template, one cycle
 ``cfo_ppm``             out  32     Clock offset latched at frame end, 2^-16 ppm, signed
 ``cfo_res_rmarker``     out  16     R at the RMARKER, 1/128 sample, signed
 ``cfo_res_mean``        out  16     Mean R over the preamble CIR samples, 1/128 sample, signed
@@ -174,7 +175,10 @@ which gives its angle d (2^16 per turn). The coarse word is::
 
    Wc = W + ((d x RS) >>> 16)      (mod 2^24)
 
-where RS = round(2^24 / N) for the symbol length N of the mode, given below. W takes Wc, and the
+where RS = round(2^24 / N) for the symbol length N of the mode, given below. When the CORDIC
+magnitude of D is below ``NVU_CFO_COARSE_MIN`` = 128, d is taken as 0 and Wc = W. Such a sum
+carries only a few LSB of the projections, whose angle is noise. This happens with a very clean
+or very weak correlator output, and the fine loop then starts from W. W takes Wc, and the
 load is issued, 22 cycles after the fourth DIFF projection. ``cfo_coarse_done`` is raised
 ``NVU_CFO_SETTLE_CYC`` = 80 cycles after the load and stays high until the unit goes idle. The wait
 covers the front end and the correlator latency of 68 cycles, so the first template window and
@@ -223,9 +227,8 @@ the difference taken on 30 bits and the result truncated to 29.
 An ``sts_part_valid`` value is presented to the CORDIC in the cycle after it arrives, like a full
 block, and a block presented in the same cycle wins over it. The angle of the first STS partial sum
 of a frame becomes the reference r_s and gives no update. Every later one gives the update angle
-e = (angle - r_s) mod 2^16. A ``dem_phase_valid`` value is used as
-the angle directly, in the cycle after it arrives, and is dropped when a CORDIC angle comes out in
-that cycle. The sources are never active together in a frame, so these rules only settle
+e = (angle - r_s) mod 2^16. A ``dem_phase_valid`` value is used as the angle directly, in the
+cycle after it arrives, and is dropped when a CORDIC angle comes out in that cycle. The sources are never active together in a frame, so these rules only settle
 collisions of a faulty neighbour.
 
 6.3 Loop filter
@@ -233,8 +236,7 @@ collisions of a faulty neighbour.
 
 Each update has an angle e (2^16 per turn, signed) and a normalization constant R_e: RB of the
 table in section 5.2 for a projection block, 16384 (2^24 / 1,024) for the STS and 32768
-(2^24 / 512) for the data source.
-The frequency error that would turn e over one block is::
+(2^24 / 512) for the data source. The frequency error that would turn e over one block is::
 
    f = (e x R_e) >>> 16
 
@@ -249,8 +251,9 @@ g = min(k >>> 3, 2), and the shifts are sp = KP - 2 + g and si = KI - 4 + 2 g. T
 with the new I on the right, and the load is issued with the new W. Both shifts round half up:
 for s > 0, f >>> s stands for (f + 2^(s-1)) >>> s on 21 bits, and f >>> 0 is f. A floored shift
 would settle the loop on a small positive phase error, whose proportional term keeps F several LSB
-below W. The shifts start wide so that
-the loop pulls in the coarse error within the first eight updates, and reach KP and KI after 16.
+below W. The shifts start wide so that the loop pulls in the coarse error within the first eight
+updates, and they reach KP and KI after 16. An update from any source counts towards k, except a
+dropped block and the first STS partial sum.
 
 The updates of each source reach W a fixed time after the source delivers. The table gives the
 cycles from the delivering input to the load.
@@ -313,10 +316,24 @@ Slips are enabled from ``acq_detect`` until the coarse load, and again from the 
 accumulation reference until the unit goes idle. The reference R_ref is zero until the capture. At
 ``sfd_acc_start`` the unit takes the cycle tag a = ``sfd_acc_time[32:3]`` of the first CIR sample,
 and in the cycle t in which ``rfe_dly_cyc`` equals a it takes the delayed residual R_d(t) of section
-8.1. From cycle t+2 on, R_ref = 2^16 R_d(t) and slips are enabled. Slips are disabled in between, so no slip can fall between the first CIR
-sample and the capture. From then on a slip comes exactly when the drift since the start of the
+8.1. From cycle t+2 on, R_ref = 2^16 R_d(t) and slips are enabled. Slips are disabled in between,
+so no slip can fall between the first CIR sample and the capture. From then on a slip comes exactly when the drift since the start of the
 accumulation has reached a whole sample, and the residual over the accumulation is one contiguous
 sawtooth.
+
+7.4 Template renewal
+--------------------
+
+``nvu_sfd`` builds its template from the windows right after the accumulation starts, where
+R = R_ref, while the whole-sample rule lets the windows drift up to a full sample away from it
+before each slip. Near a full sample the projection falls to the level of an SFD symbol of polarity
+0, and ``nvu_sfd`` would take a preamble symbol for the preamble end. The unit therefore sets
+``cfo_tpl_renew`` for one cycle, once per frame, in the cycle after the first cycle from the
+reference capture on in which R - R_ref >= 2^26 or R - R_ref <= -2^26 (half a sample).
+``nvu_sfd`` then restarts a full template from its next window (NVU-1 SFD Unit Specification,
+section 5.1), so the new template lies half a sample into the ramp and every later window stays
+within about half a sample of it. A template that is not yet full when the request comes is kept,
+because it already spans a large part of the ramp.
 
 8 Residual reports
 ==================
@@ -357,11 +374,14 @@ The statistics of the preamble CIR are closed two cycles after ``sfd_confirm``. 
    cfo_res_mean = sign(S) x floor((|S| + 8 n) / (16 n))      (0 when n = 0)
 
 and ``cfo_res_valid`` rises with the mean. ``cfo_res_sts`` is formed by the same rule from the STS
-set, starting two cycles after its last cycle. Both quotients come from one shift-and-subtract engine of 36 steps,
-so ``cfo_res_mean`` and ``cfo_res_valid`` are valid 39 cycles after ``sfd_confirm`` and
-``cfo_res_sts`` 39 cycles after the last cycle of the STS set. Every cycle is weighted equally, so a CIR symbol
-start in the middle of a cycle counts the whole cycle, which moves the mean by less than 0.05 LSB
-in every mode.
+set, starting two cycles after its last cycle. Both quotients come from one shift-and-subtract
+engine of 36 steps, so ``cfo_res_mean`` and ``cfo_res_valid`` are valid 39 cycles after
+``sfd_confirm`` and ``cfo_res_sts`` 39 cycles after the last cycle of the STS set. Note that the
+RMARKER passes the delayed stream up to about 80 cycles after ``sfd_confirm``, so
+``cfo_res_rmarker`` can settle after ``cfo_res_valid``. Both are final long before ``fp_done``.
+
+Every cycle is weighted equally, so a CIR symbol start in the middle of a cycle counts the whole
+cycle, which moves the mean by less than 0.05 LSB in every mode.
 
 ``acq_detect`` clears the four reports and ``cfo_res_valid``, and they hold their values after the
 frame. With ``sfd_cancel`` no mean is formed.
@@ -416,6 +436,8 @@ Once the reference is taken, R stays within two samples of it      ``a_residual_
 of the frame, or at once with HOLD
 No load other than the start and no slip from an idle unit         ``a_idle_quiet``
 Idle, without ``cfo_coarse_done`` or slip, after ``seq_abort``      ``a_abort_quiet``
+At most one template renewal per frame, and only after the          ``a_renew_once``
+reference capture
 The divider is never started while busy                            ``a_div_busy``
 ``cfo_res_valid`` rises only after a confirmed SFD                  ``a_mean_order``
 In a frame with slips the span is at most 130                      ``a_span_bound``

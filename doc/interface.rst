@@ -513,6 +513,7 @@ Signal                      Width                       Destination   Meaning
 ``cfo_slip_lane``           LANE_W                      same          First affected lane, always 0
 ``cfo_slip_cnt``            16                          host          Slips of the operation, signed
 ``cfo_coarse_done``         1                           sfd           Coarse frequency loaded
+``cfo_tpl_renew``           1                           sfd           Renew the template, one cycle
 ``cfo_ppm``                 32                          host          Clock offset, 2^-16 ppm
 ``cfo_res_rmarker``         16                          seq           Residual at the RMARKER, 1/128 sample
 ``cfo_res_mean``            16                          seq, fp       Mean residual of the preamble CIR

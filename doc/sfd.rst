@@ -53,6 +53,7 @@ Port                    Dir  Width  Description
 ``acq_corr_valid``      in   1      Correlator output valid
 ``acq_corr_cyc``        in   30     Cycle tag of the correlator output
 ``cfo_coarse_done``     in   1      Coarse carrier offset loaded, level
+``cfo_tpl_renew``       in   1      Renew a full template, one cycle (section 5.1)
 ``cfo_slip``            in   1      Slip command, aligned with the ``rfe`` stream
 ``cfo_slip_dir``        in   1      0: REPEAT, 1: SKIP
 ``cfo_slip_lane``       in   3      First affected lane
@@ -164,12 +165,18 @@ DIFF        ``cfo_coarse_done`` has not been  T = w_u, the template count n is 1
             seen high
 FIRST       ``cfo_coarse_done`` is high and   T = w_u, n = 1, the template starts with this
             the template has not started      symbol and the CIR start search begins
+RENEW       the template has started, is not  T = w_u, n = 1, as FIRST but without a new CIR
+            frozen, n = 64 and a renewal is   start search
+            pending
 ADD         the template has started, is not  T = T + w_u, n = n + 1
             frozen and n < 64
 HOLD        otherwise                         none
 ==========  ================================  ===============================================
 
-A frozen template is one whose preamble end has been seen and not yet resumed. The cap of
+A renewal becomes pending with ``cfo_tpl_renew`` and is cleared by the next mode choice, whether it
+acts or not, and by the unit going idle. RENEW keeps the window mode of the projections
+(``sfd_proj_tpl`` stays set), and the preamble-end test pauses until n reaches ARM again. A frozen
+template is one whose preamble end has been seen and not yet resumed. The cap of
 ``NVU_SFD_TPL_MAX`` = 64 symbols keeps T within 18 bits. Note that the template keeps its last
 contents when the unit goes idle and is overwritten by the next FIRST or DIFF update.
 

@@ -243,6 +243,7 @@ module nvu_top (
   wire [                  NVU_NCO_W-1:0] cfo_nco_word;
   wire                                   cfo_nco_load;
   wire                                   cfo_coarse_done;
+  wire                                   cfo_tpl_renew;
   wire                                   cfo_slip;
   wire                                   cfo_slip_dir;
   wire [                 NVU_LANE_W-1:0] cfo_slip_lane;
@@ -644,6 +645,7 @@ module nvu_top (
       .acq_corr_valid (acq_corr_valid),
       .acq_corr_cyc   (acq_corr_cyc),
       .cfo_coarse_done(cfo_coarse_done),
+      .cfo_tpl_renew  (cfo_tpl_renew),
       .cfo_slip       (cfo_slip),
       .cfo_slip_dir   (cfo_slip_dir),
       .cfo_slip_lane  (cfo_slip_lane),
@@ -711,6 +713,7 @@ module nvu_top (
       .cfo_slip_dir   (cfo_slip_dir),
       .cfo_slip_lane  (cfo_slip_lane),
       .cfo_slip_cnt   (cfo_slip_cnt),
+      .cfo_tpl_renew  (cfo_tpl_renew),
       .cfo_ppm        (cfo_ppm),
       .cfo_res_rmarker(cfo_res_rmarker),
       .cfo_res_mean   (cfo_res_mean),

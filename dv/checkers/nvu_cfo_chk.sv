@@ -21,6 +21,7 @@ module nvu_cfo_chk (
     input wire        cfo_slip_dir,
     input wire [ 2:0] cfo_slip_lane,
     input wire [15:0] cfo_slip_cnt,
+    input wire        cfo_tpl_renew,
     input wire        cfo_res_valid,
     input wire [ 7:0] cfo_res_span,
     input wire        sfd_confirm,
@@ -41,6 +42,7 @@ module nvu_cfo_chk (
   int load_age;
   bit coarse_seen;
   bit confirm_seen;
+  bit renew_seen;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -48,13 +50,16 @@ module nvu_cfo_chk (
       load_age     <= 0;
       coarse_seen  <= 1'b0;
       confirm_seen <= 1'b0;
+      renew_seen   <= 1'b0;
     end else begin
       if (cfo_slip) slip_gap <= 1;
       else if (slip_gap < NVU_SLIP_MIN_CYC) slip_gap <= slip_gap + 1;
       if (frame_go || go_idle) begin
         coarse_seen  <= 1'b0;
         confirm_seen <= 1'b0;
+        renew_seen   <= 1'b0;
       end else begin
+        if (cfo_tpl_renew) renew_seen <= 1'b1;
         if (loop_coarse_load) begin
           coarse_seen <= 1'b1;
           load_age    <= 1;
@@ -130,6 +135,12 @@ module nvu_cfo_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_abort |=> !active && !cfo_coarse_done && !cfo_slip)
   else $error("cfo: not idle after abort");
+
+  a_renew_once :
+  assert property (@(posedge clk) disable iff (!rst_n) cfo_tpl_renew |-> !renew_seen && $past(
+      ref_seen_q
+  ))
+  else $error("cfo: second template renewal or renewal before the reference");
 
   // ==========================================================================
   // Reports

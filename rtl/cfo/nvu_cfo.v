@@ -38,6 +38,7 @@ module nvu_cfo (
     cfo_slip_dir,
     cfo_slip_lane,
     cfo_slip_cnt,
+    cfo_tpl_renew,
     cfo_ppm,
     cfo_res_rmarker,
     cfo_res_mean,
@@ -107,6 +108,7 @@ module nvu_cfo (
   output wire cfo_slip_dir;
   output wire [NVU_LANE_W-1:0] cfo_slip_lane;
   output wire [NVU_CFO_SLIP_CNT_W-1:0] cfo_slip_cnt;
+  output wire cfo_tpl_renew;
   output wire [NVU_CFO_PPM_W-1:0] cfo_ppm;
   output wire [NVU_CFO_REP_W-1:0] cfo_res_rmarker;
   output wire [NVU_CFO_REP_W-1:0] cfo_res_mean;
@@ -253,6 +255,7 @@ module nvu_cfo (
       .drift_begin    (frame_go),
       .drift_active   (active & ~go_idle),
       .drift_slip_en  (slip_en),
+      .drift_renew_en (ref_seen_q),
       .drift_scale    (scale),
       .drift_ref_load (res_ref_load),
       .drift_ref_value(res_ref_value),
@@ -260,6 +263,7 @@ module nvu_cfo (
       .cfo_slip       (cfo_slip),
       .cfo_slip_dir   (cfo_slip_dir),
       .cfo_slip_cnt   (cfo_slip_cnt),
+      .cfo_tpl_renew  (cfo_tpl_renew),
       .cfo_ppm        (cfo_ppm),
       .drift_res      (drift_res)
   );

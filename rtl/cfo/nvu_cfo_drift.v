@@ -8,6 +8,7 @@ module nvu_cfo_drift (
     drift_begin,
     drift_active,
     drift_slip_en,
+    drift_renew_en,
     drift_scale,
     drift_ref_load,
     drift_ref_value,
@@ -15,6 +16,7 @@ module nvu_cfo_drift (
     cfo_slip,
     cfo_slip_dir,
     cfo_slip_cnt,
+    cfo_tpl_renew,
     cfo_ppm,
     drift_res
 );
@@ -34,6 +36,7 @@ module nvu_cfo_drift (
     {(SAT_W - NVU_CFO_PPM_W + 1) {1'b1}}, {(NVU_CFO_PPM_W - 1) {1'b0}}
   };
   localparam signed [NVU_CFO_RES_W-1:0] ONE_SAMPLE = 1 <<< (NVU_CFO_RES_FRAC + NVU_FRAC_W);
+  localparam signed [NVU_CFO_RES_W-1:0] HALF_SAMPLE = 1 <<< (NVU_CFO_RES_FRAC + NVU_FRAC_W - 1);
   localparam [NVU_CFO_HOLD_W-1:0] HOLD_START = NVU_CFO_SLIP_HOLD[NVU_CFO_HOLD_W-1:0];
   localparam signed [NVU_CFO_SLIP_CNT_W-1:0] CNT_MAX = {1'b0, {(NVU_CFO_SLIP_CNT_W - 1) {1'b1}}};
   localparam signed [NVU_CFO_SLIP_CNT_W-1:0] CNT_MIN = {1'b1, {(NVU_CFO_SLIP_CNT_W - 1) {1'b0}}};
@@ -44,6 +47,7 @@ module nvu_cfo_drift (
   input wire drift_begin;
   input wire drift_active;
   input wire drift_slip_en;
+  input wire drift_renew_en;
   input wire [NVU_CFO_SCALE_W-1:0] drift_scale;
   input wire drift_ref_load;
   input wire [NVU_CFO_VAL_W-1:0] drift_ref_value;
@@ -51,6 +55,7 @@ module nvu_cfo_drift (
   output reg cfo_slip;
   output reg cfo_slip_dir;
   output reg [NVU_CFO_SLIP_CNT_W-1:0] cfo_slip_cnt;
+  output reg cfo_tpl_renew;
   output reg [NVU_CFO_PPM_W-1:0] cfo_ppm;
   output wire [NVU_CFO_VAL_W-1:0] drift_res;
 
@@ -140,6 +145,33 @@ module nvu_cfo_drift (
   end
 
   assign drift_res = res_q[NVU_CFO_RES_W-1-:NVU_CFO_VAL_W];
+
+  // ==========================================================================
+  // Template renewal
+  // ==========================================================================
+  // The SFD template is built where the accumulation starts, but slips keep the
+  // whole-sample rule, so the windows drift up to a sample off it before each
+  // slip. One renewal half a sample into the first ramp centres the template
+  // on the ramp, which keeps every later window within half a sample of it.
+  reg  renew_done_q;
+
+  wire half_off = (res_lead >= HALF_SAMPLE) | (res_lead <= -HALF_SAMPLE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      renew_done_q  <= 1'b0;
+      cfo_tpl_renew <= 1'b0;
+    end else if (drift_begin) begin
+      renew_done_q  <= 1'b0;
+      cfo_tpl_renew <= 1'b0;
+    end else begin
+      cfo_tpl_renew <= 1'b0;
+      if (drift_active && drift_renew_en && !renew_done_q && half_off) begin
+        renew_done_q  <= 1'b1;
+        cfo_tpl_renew <= 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Frame-end figure

@@ -272,10 +272,14 @@ module nvu_cfo_loop (
     end
   end
 
+  // A coarse sum of a few LSB has no usable angle, so the coarse step is zero
+  wire coarse_weak = angle_valid & (angle_tag == TAG_COARSE) & (magnitude < NVU_CFO_COARSE_MIN);
+
   wire use_dem = dem_go_q & ~angle_valid;
   wire err_valid = (angle_valid & ~block_weak & ~sts_first) | use_dem;
   wire [TAG_W-1:0] err_tag = angle_valid ? angle_tag : TAG_DEM;
   wire signed [NVU_CFO_ANG_W-1:0] err_angle = ~angle_valid ? dem_err_q :
+                                              coarse_weak ? {NVU_CFO_ANG_W{1'b0}} :
                                               sts_out ? angle - sts_ref_q : angle;
   wire [NVU_CFO_RECIP_W-1:0] err_recip = (err_tag == TAG_COARSE) ? loop_rs :
                                          (err_tag == TAG_BLOCK) ? loop_rb :

@@ -18,6 +18,7 @@ localparam integer NVU_CFO_CORDIC_LAT  = 18;
 // Coarse estimate and loop
 // ----------------------------------------------------------------------------
 localparam integer NVU_CFO_COARSE_SYM  = 4;
+localparam [28:0]  NVU_CFO_COARSE_MIN  = 29'd128;
 localparam integer NVU_CFO_SETTLE_CYC  = 80;
 localparam integer NVU_CFO_SETTLE_W    = 7;
 localparam integer NVU_CFO_PROJ_W      = 24;

@@ -14,6 +14,7 @@ module nvu_sfd (
     acq_corr_valid,
     acq_corr_cyc,
     cfo_coarse_done,
+    cfo_tpl_renew,
     cfo_slip,
     cfo_slip_dir,
     cfo_slip_lane,
@@ -74,6 +75,7 @@ module nvu_sfd (
 
   // Offset tracker
   input wire cfo_coarse_done;
+  input wire cfo_tpl_renew;
   input wire cfo_slip;
   input wire cfo_slip_dir;
   input wire [NVU_LANE_W-1:0] cfo_slip_lane;
@@ -224,6 +226,7 @@ module nvu_sfd (
       .rst_n          (rst_n),
       .proj_clear     (proj_clear),
       .cfo_coarse_done(cfo_coarse_done),
+      .cfo_tpl_renew  (cfo_tpl_renew),
       .tpl_frozen     (tpl_frozen),
       .thr_end        (thr_end),
       .thr_tern       (thr_tern),
