@@ -211,13 +211,18 @@ Offset      Name            Fields
 0x180       CFO_PPM         Clock offset, signed, 2^-16 ppm
 0x184       CFO_NCO         [23:0] NCO word at frame end
 0x188       SLIPS           [15:0] whole-sample slips, signed
-0x18C       AGC_STAT        [4:0] chain 0 gain, [12:8] chain 1 gain, [23:16] gain steps
+0x18C       AGC_STAT        [4:0] chain 0 gain, [12:8] chain 1 gain, [23:16] chain 0 gain
+                            steps, [31:24] chain 1 gain steps, steps saturating at 255
 0x190       CLIP_CNT        [15:0] chain 0 clipped samples, [31:16] chain 1, saturating
-0x194       CIR_STAT        [0] chain 0 CIR saturated, [1] chain 1, [2] STS CIR saturated
+0x194       CIR_STAT        [0] chain 0 CIR saturated, [1] chain 1, [2] chain 0 STS CIR
+                            saturated, [3] chain 1
 0x198       FRAME_CNT       Operations ended since reset
 0x19C       DROP_CNT        [15:0] operations whose results were dropped under hold
-0x1A0       RX_INFO         [9:0] received payload length, [16] rate, [17] PHR valid
+0x1A0       RX_INFO         [9:0] received payload length, [16] rate, [17] PHR valid,
+                            [18] PHR CRC error, [19] RS block uncorrectable, [20] payload
+                            CRC error
 0x1A4       ACQ_NOISE       Acquisition noise estimate at detection
+0x1A8       RS_CORR         [15:0] RS symbols corrected in the payload
 ==========  ==============  =================================================================
 
 3.5 Windows
@@ -316,15 +321,19 @@ FP_VALID      the preamble first path is finished     FP_INDEX, FP_AMP, PEAK_AMP
 STS_VALID     the STS first path is found and         STS_FP_INDEX
               trusted
 STATS_VALID   the operation ends                      ACC_COUNT, CFO_PPM, CFO_NCO, SLIPS, AGC_STAT,
-                                                      CLIP_CNT, CIR_STAT, RX_INFO, ACQ_NOISE
+                                                      CLIP_CNT, CIR_STAT, RX_INFO, ACQ_NOISE,
+                                                      RS_CORR
 ============  ======================================  ===============================================
 
 ATTACK is set with FP_VALID or STS_VALID when the disagreement is reported. FAILED is also set when
 the operation ends in failure. The set number, FRAME_CNT and DROP_CNT wrap around.
-The statistics and STATS_VALID are taken four cycles after the operation ends, so that the
-clip counts include the port cycles still inside the front end. The end events (TX_DONE, RX_DONE
-and the failures) come four cycles earlier, so firmware must check STATS_VALID before it reads
-the statistics.
+The statistics and STATS_VALID are taken ``NVU_HOST_STAT_DLY`` = 4 cycles after the operation
+ends, so that the clip counts include the port cycles still inside the front end. The end events
+(TX_DONE, RX_DONE, PTO, SFDTO, FTO, SFD_FAIL and PHR_ERR) and PAY_ERR are raised in the same cycle
+as STATS_VALID is set, so an interrupt handler always finds the statistics of its event valid.
+They are delayed the same way when the results are dropped under hold. ABORTED is raised when the
+abort completes, within the abort bound, and the statistics of an aborted operation follow four
+cycles later. The gain steps are counted from one statistics cycle to the next.
 
 While RESULTS_HOLD is set, no new set opens, and an operation that would open one leaves every result
 register and the published CIR unchanged, increments DROP_CNT and raises the DROPPED event. The
@@ -510,6 +519,7 @@ Signal                      Width                       Destination   Meaning
 ``cfo_slip_lane``           LANE_W                      same          First affected lane
 ``cfo_coarse_done``         1                           sfd           Coarse frequency loaded
 ``cfo_ppm``                 32                          host          Clock offset, 2^-16 ppm
+``cfo_slip_cnt``            16                          host          Whole slips of the frame, signed
 ``cfo_res_rmarker``         16                          seq           Residual at the RMARKER, 1/128 sample
 ``cfo_res_mean``            16                          seq, fp       Mean residual of the preamble CIR
 ``cfo_res_sts``             16                          seq, fp       Mean residual of the STS CIR
@@ -518,6 +528,7 @@ Signal                      Width                       Destination   Meaning
 ``sts_tx_valid``            1                           tx            Keystream bit available
 ``sts_cir_*``               read port                   fp            STS CIR per chain, 64 taps
 ``sts_done``                1                           fp, seq       STS accumulation finished
+``sts_cir_sat``             CHAINS                      host          STS CIR saturated, sticky per chain
 ``fp_done``                 1                           cir, seq      First path finished on the working buffer
 ``fp_index``                16                          seq, host     First path, tap x 128 + fraction
 ``fp_sts_index``            16                          seq, host     STS first path
@@ -528,9 +539,14 @@ Signal                      Width                       Destination   Meaning
 ``fp_acc_count``            ACCCNT_W                    host          Accumulation count taken with the results
 ``fp_pdoa``                 16                          host          Phase difference
 ``dem_phr_valid``           1                           seq, host     PHR decoded
-``dem_phr_err``             1                           seq           PHR CRC failed
+``dem_phr_err``             1                           seq, host     PHR CRC failed
 ``dem_done``                1                           seq           Payload finished
-``dem_pay_err``             1                           seq, host     Payload error
+``dem_pay_err``             1                           seq           Payload error
+``dem_rs_fail``             1                           host          An RS block was uncorrectable
+``dem_crc_err``             1                           host          Payload CRC failed
+``dem_rs_corr``             16                          host          RS symbols corrected in the payload
+``dem_rx_len``              10                          host          Received payload length in octets
+``dem_rx_rate``             1                           host          Received payload rate
 ``dem_buf_*``               write port                  host          RX buffer writes
 ``dem_phase_err``           16                          cfo           Decision-directed phase error
 ``host_cmd_tx``             1                           seq           TX_START
@@ -541,6 +557,12 @@ Signal                      Width                       Destination   Meaning
 ``host_tx_buf_rdata``       32                          tx            TX buffer read data, one cycle later
 ``cfg_*``                   per field                   units         Active set fields
 ==========================  ==========================  ============  =========================================
+
+The statistics inputs of the host (``rfe_clip_cnt``, ``acq_noise``, the ``cir_`` counts and flags,
+``sts_cir_sat``, ``cfo_ppm``, ``cfo_nco_word``, ``cfo_slip_cnt`` and the ``dem_`` status and
+length signals) are levels that describe the current operation. Each must hold its value from the
+end of the operation until ``NVU_HOST_STAT_DLY`` cycles after ``seq_frame_end``, when the host
+takes them.
 
 ``seq_tx_start`` is asserted ``NVU_TX_LAT`` = 2 cycles before the cycle whose time holds the first
 preamble sample, and ``nvu_tx`` drives that sample on lane ``seq_tx_lane`` of that cycle. The lanes

@@ -172,9 +172,8 @@ The bench makes the assumptions below where the specification leaves a detail op
 * A TX buffer write held through reset may complete in the first or the second cycle after reset,
   because its wait state may be served again.
 * ``afe_rx_en`` falls within two cycles after the PTO or FTO expiry cycle H + PTO, and the PTO
-  interrupt rises two to four cycles after it. The event itself is raised in the cycle after the
-  expiry, as the NVU-1 Frame Sequencer specification gives, and the W1C sweep of top_irq relies on
-  that cycle.
+  interrupt rises six to eight cycles after it. The event itself is raised with STATS_VALID, four
+  cycles after the cycle that follows the expiry, and the W1C sweep of top_irq relies on that cycle.
 * The REARM interrupt follows the copy cycle by one to three cycles, and that latency is then
   required to stay constant. The copy cycle and the restart three cycles after it are taken from
   the NVU-1 Frame Sequencer specification, because the interface specification only says that

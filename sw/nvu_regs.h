@@ -126,6 +126,7 @@
 #define NVU_REG_DROP_CNT         0x19Cu
 #define NVU_REG_RX_INFO          0x1A0u
 #define NVU_REG_ACQ_NOISE        0x1A4u
+#define NVU_REG_RS_CORR          0x1A8u
 #define NVU_RES_NUM_LSB          0u
 #define NVU_RES_NUM_W            16u
 #define NVU_RES_IS_TX            16u
@@ -135,6 +136,17 @@
 #define NVU_RES_STS_VALID        20u
 #define NVU_RES_ATTACK           21u
 #define NVU_RES_FAILED           22u
+#define NVU_ACC_SKIP_LSB         16u
+#define NVU_AGC_GAIN1_LSB        8u
+#define NVU_AGC_STEPS0_LSB       16u
+#define NVU_AGC_STEPS1_LSB       24u
+#define NVU_CLIP_CHAIN1_LSB      16u
+#define NVU_CIR_STAT_STS_LSB     2u
+#define NVU_RX_INFO_RATE         16u
+#define NVU_RX_INFO_PHR          17u
+#define NVU_RX_INFO_PHR_ERR      18u
+#define NVU_RX_INFO_RS_FAIL      19u
+#define NVU_RX_INFO_CRC_ERR      20u
 #define NVU_WIN_TX_BUF           0x1000u
 #define NVU_WIN_RX_BUF           0x1400u
 #define NVU_WIN_CIR0             0x2000u

@@ -729,9 +729,10 @@ module nvu_tb_host;
     check_true("PTO reads set at the same cycle in both runs",
                seen[0] == seen[1] + 1 || seen[1] == seen[0] + 1, $sformatf(
                "%0d and %0d", seen[0], seen[1]));
-    open_offset = ((seen[0] < seen[1]) ? seen[0] : seen[1]) - 1;
-    $display("PTO event %0d cycles after the RX start", open_offset);
-    check_eq("PTO event in the cycle after the expiry at H + PTO", NVU_RX_IMM_CYC + SWEEP_PTO + 1,
+    // The end events rise with STATS_VALID, STATS_DELAY cycles after the failure opens its set
+    open_offset = ((seen[0] < seen[1]) ? seen[0] : seen[1]) - 1 - STATS_DELAY;
+    $display("PTO failure %0d cycles after the RX start", open_offset);
+    check_eq("PTO failure in the cycle after the expiry at H + PTO", NVU_RX_IMM_CYC + SWEEP_PTO + 1,
              open_offset);
 
     for (longint offset = -3; offset <= 2; offset++) begin
@@ -1011,8 +1012,8 @@ module nvu_tb_host;
 
     // TX_DONE, raised by the sequencer
     w1c_sweep(NVU_EVT_TX_DONE, "TX_DONE", visible);
-    check_eq("TX_DONE visible two cycles after the last afe_tx_en cycle",
-             tx_last - write_cycle_of_last_tx + 2, visible);
+    check_eq("TX_DONE visible with STATS_VALID, two cycles plus STATS_DELAY after the last sample",
+             tx_last - write_cycle_of_last_tx + 2 + STATS_DELAY, visible);
     check_true("irq compared on IRQ_PEND reads", irq_samples - first_samples > 300, $sformatf(
                "%0d", irq_samples - first_samples));
 

@@ -2050,12 +2050,12 @@ class nvu_tb_env;
     hunt = longint'(rx.dx >> 10);
     repeat (140) @(posedge clk);
     rx_window = 1'b0;
-    check_true("PTO irq after the timeout event", irq_rise >= hunt + 102 && irq_rise <= hunt + 104,
+    check_true("PTO irq after the timeout event", irq_rise >= hunt + 106 && irq_rise <= hunt + 108,
                $sformatf("rise at hunt %0d", irq_rise - hunt));
 
-    // W1C around the event. The PTO event is raised in the cycle after the
-    // expiry at H + PTO. A clear that completes in that cycle or earlier
-    // leaves the bit set, a later one clears it.
+    // W1C around the event. The PTO event is raised with STATS_VALID, four
+    // cycles after the cycle that follows the expiry at H + PTO. A clear that
+    // completes in that cycle or earlier leaves the bit set, a later one clears it.
     for (int delta = -3; delta <= 2; delta++) begin
       longint target;
       longint event_cycle;
@@ -2063,7 +2063,7 @@ class nvu_tb_env;
       clear_events();
       host.idle_max = 0;
       start_rx(0, 0, rx);
-      event_cycle = rx.ctrl_cycle + NVU_RX_IMM_CYC + 100 + 1;
+      event_cycle = rx.ctrl_cycle + NVU_RX_IMM_CYC + 100 + 1 + 4;
       target = event_cycle + delta;
       while (sys_cycle < target - 2) @(negedge clk);
       wr(NVU_REG_IRQ_PEND, 32'h1 << NVU_EVT_PTO);

@@ -96,6 +96,10 @@ module nvu_host (
     cfo_slip_cnt,
     cfo_slip_defer,
     dem_phr_valid,
+    dem_phr_err,
+    dem_rs_fail,
+    dem_crc_err,
+    dem_rs_corr,
     dem_rx_len,
     dem_rx_rate,
     host_cir_rd,
@@ -213,7 +217,7 @@ module nvu_host (
   input wire [NVU_CHAINS-1:0] cir_sat;
   input wire cir_pub;
   input wire cir_pub_valid;
-  input wire sts_cir_sat;
+  input wire [NVU_CHAINS-1:0] sts_cir_sat;
   input wire fp_done;
   input wire [NVU_HOST_INDEX_W-1:0] fp_index;
   input wire [NVU_HOST_INDEX_W-1:0] fp_sts_index;
@@ -228,6 +232,10 @@ module nvu_host (
   input wire [NVU_HOST_SLIP_W-1:0] cfo_slip_cnt;
   input wire cfo_slip_defer;
   input wire dem_phr_valid;
+  input wire dem_phr_err;
+  input wire dem_rs_fail;
+  input wire dem_crc_err;
+  input wire [NVU_HOST_RS_CORR_W-1:0] dem_rs_corr;
   input wire [NVU_HOST_RX_LEN_W-1:0] dem_rx_len;
   input wire dem_rx_rate;
 
@@ -437,7 +445,6 @@ module nvu_host (
       .rfe_clip_cnt  (rfe_clip_cnt),
       .rfe_gain      (rfe_gain),
       .rfe_gain_step (rfe_gain_step),
-      .seq_cfg_load  (seq_cfg_load),
       .acq_noise     (acq_noise),
       .cir_acc_count (cir_acc_count),
       .cir_skip_count(cir_skip_count),
@@ -457,6 +464,10 @@ module nvu_host (
       .cfo_nco_word  (cfo_nco_word),
       .cfo_slip_cnt  (cfo_slip_cnt),
       .dem_phr_valid (dem_phr_valid),
+      .dem_phr_err   (dem_phr_err),
+      .dem_rs_fail   (dem_rs_fail),
+      .dem_crc_err   (dem_crc_err),
+      .dem_rs_corr   (dem_rs_corr),
       .dem_rx_len    (dem_rx_len),
       .dem_rx_rate   (dem_rx_rate),
       .host_hold     (hold),

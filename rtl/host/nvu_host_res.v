@@ -24,7 +24,6 @@ module nvu_host_res (
     rfe_clip_cnt,
     rfe_gain,
     rfe_gain_step,
-    seq_cfg_load,
     acq_noise,
     cir_acc_count,
     cir_skip_count,
@@ -44,6 +43,10 @@ module nvu_host_res (
     cfo_nco_word,
     cfo_slip_cnt,
     dem_phr_valid,
+    dem_phr_err,
+    dem_rs_fail,
+    dem_crc_err,
+    dem_rs_corr,
     dem_rx_len,
     dem_rx_rate,
     host_hold,
@@ -91,13 +94,12 @@ module nvu_host_res (
   input wire [NVU_CHAINS*NVU_COUNT_W-1:0] rfe_clip_cnt;
   input wire [NVU_CHAINS*NVU_GAIN_W-1:0] rfe_gain;
   input wire [NVU_CHAINS-1:0] rfe_gain_step;
-  input wire seq_cfg_load;
   input wire [NVU_HOST_AMP_W-1:0] acq_noise;
   input wire [NVU_ACCCNT_W-1:0] cir_acc_count;
   input wire [NVU_ACCCNT_W-1:0] cir_skip_count;
   input wire [NVU_CHAINS-1:0] cir_sat;
   input wire cir_pub;
-  input wire sts_cir_sat;
+  input wire [NVU_CHAINS-1:0] sts_cir_sat;
   input wire fp_done;
   input wire [NVU_HOST_INDEX_W-1:0] fp_index;
   input wire [NVU_HOST_INDEX_W-1:0] fp_sts_index;
@@ -111,6 +113,10 @@ module nvu_host_res (
   input wire [NVU_NCO_W-1:0] cfo_nco_word;
   input wire [NVU_HOST_SLIP_W-1:0] cfo_slip_cnt;
   input wire dem_phr_valid;
+  input wire dem_phr_err;
+  input wire dem_rs_fail;
+  input wire dem_crc_err;
+  input wire [NVU_HOST_RS_CORR_W-1:0] dem_rs_corr;
   input wire [NVU_HOST_RX_LEN_W-1:0] dem_rx_len;
   input wire dem_rx_rate;
 
@@ -150,15 +156,19 @@ module nvu_host_res (
   // The statistics are taken NVU_HOST_STAT_DLY cycles after the end, so that the clip counts
   // include the last port cycles still inside the front end. A new set cancels older takes.
   reg  [NVU_HOST_STAT_DLY-1:0] stats_dly_q;
+  reg  [NVU_HOST_STAT_DLY-1:0] end_dly_q;
   wire                         take_stats_late = stats_dly_q[NVU_HOST_STAT_DLY-1];
+  wire                         end_late = end_dly_q[NVU_HOST_STAT_DLY-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stats_dly_q <= {NVU_HOST_STAT_DLY{1'b0}};
+      end_dly_q   <= {NVU_HOST_STAT_DLY{1'b0}};
     end else begin
       stats_dly_q <= {
         stats_dly_q[NVU_HOST_STAT_DLY-2:0] & {(NVU_HOST_STAT_DLY - 1) {~open_taken}}, take_stats
       };
+      end_dly_q <= {end_dly_q[NVU_HOST_STAT_DLY-2:0], seq_frame_end};
     end
   end
 
@@ -290,35 +300,46 @@ module nvu_host_res (
     end
   end
 
-  // Gain steps of the operation, both chains
-  reg  [NVU_HOST_STEP_W-1:0] step_cnt_q;
-  wire [NVU_HOST_STEP_W-1:0] step_cnt_add = step_cnt_q + rfe_gain_step[0] + rfe_gain_step[1];
+  // Gain steps per chain, counted from one take point to the next. A re-arm loads the
+  // configuration in the cycle of the end, so the count is cleared at the take point instead.
+  reg [NVU_CHAINS*NVU_HOST_STEP_W-1:0] step_cnt_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_cnt_q <= {NVU_HOST_STEP_W{1'b0}};
-    end else if (seq_cfg_load) begin
-      step_cnt_q <= {NVU_HOST_STEP_W{1'b0}};
-    end else if (|rfe_gain_step && step_cnt_q < {NVU_HOST_STEP_W{1'b1}} - 1'b1) begin
-      step_cnt_q <= step_cnt_add;
+  genvar chain;
+  generate
+    for (chain = 0; chain < NVU_CHAINS; chain = chain + 1) begin : g_steps
+      wire [NVU_HOST_STEP_W-1:0] count = step_cnt_q[chain*NVU_HOST_STEP_W+:NVU_HOST_STEP_W];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          step_cnt_q[chain*NVU_HOST_STEP_W+:NVU_HOST_STEP_W] <= {NVU_HOST_STEP_W{1'b0}};
+        end else if (end_late) begin
+          step_cnt_q[chain*NVU_HOST_STEP_W+:NVU_HOST_STEP_W] <= {NVU_HOST_STEP_W{1'b0}};
+        end else if (rfe_gain_step[chain] && count != {NVU_HOST_STEP_W{1'b1}}) begin
+          step_cnt_q[chain*NVU_HOST_STEP_W+:NVU_HOST_STEP_W] <= count + 1'b1;
+        end
+      end
     end
-  end
+  endgenerate
 
   // Frame-end statistics
-  reg [          NVU_ACCCNT_W-1:0] acc_count_q;
-  reg [          NVU_ACCCNT_W-1:0] skip_count_q;
-  reg [        NVU_HOST_PPM_W-1:0] cfo_ppm_q;
-  reg [             NVU_NCO_W-1:0] cfo_nco_q;
-  reg [       NVU_HOST_SLIP_W-1:0] slips_q;
-  reg [ NVU_CHAINS*NVU_GAIN_W-1:0] gain_q;
-  reg [       NVU_HOST_STEP_W-1:0] steps_q;
-  reg [NVU_CHAINS*NVU_COUNT_W-1:0] clip_q;
-  reg [            NVU_CHAINS-1:0] cir_sat_q;
-  reg                              sts_sat_q;
-  reg [     NVU_HOST_RX_LEN_W-1:0] rx_len_q;
-  reg                              rx_rate_q;
-  reg                              rx_phr_q;
-  reg [        NVU_HOST_AMP_W-1:0] acq_noise_q;
+  reg [              NVU_ACCCNT_W-1:0] acc_count_q;
+  reg [              NVU_ACCCNT_W-1:0] skip_count_q;
+  reg [            NVU_HOST_PPM_W-1:0] cfo_ppm_q;
+  reg [                 NVU_NCO_W-1:0] cfo_nco_q;
+  reg [           NVU_HOST_SLIP_W-1:0] slips_q;
+  reg [     NVU_CHAINS*NVU_GAIN_W-1:0] gain_q;
+  reg [NVU_CHAINS*NVU_HOST_STEP_W-1:0] steps_q;
+  reg [    NVU_CHAINS*NVU_COUNT_W-1:0] clip_q;
+  reg [                NVU_CHAINS-1:0] cir_sat_q;
+  reg [                NVU_CHAINS-1:0] sts_sat_q;
+  reg [         NVU_HOST_RX_LEN_W-1:0] rx_len_q;
+  reg                                  rx_rate_q;
+  reg                                  rx_phr_q;
+  reg                                  rx_phr_err_q;
+  reg                                  rx_rs_fail_q;
+  reg                                  rx_crc_err_q;
+  reg [        NVU_HOST_RS_CORR_W-1:0] rs_corr_q;
+  reg [            NVU_HOST_AMP_W-1:0] acq_noise_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -328,13 +349,17 @@ module nvu_host_res (
       cfo_nco_q    <= {NVU_NCO_W{1'b0}};
       slips_q      <= {NVU_HOST_SLIP_W{1'b0}};
       gain_q       <= {(NVU_CHAINS * NVU_GAIN_W) {1'b0}};
-      steps_q      <= {NVU_HOST_STEP_W{1'b0}};
+      steps_q      <= {(NVU_CHAINS * NVU_HOST_STEP_W) {1'b0}};
       clip_q       <= {(NVU_CHAINS * NVU_COUNT_W) {1'b0}};
       cir_sat_q    <= {NVU_CHAINS{1'b0}};
-      sts_sat_q    <= 1'b0;
+      sts_sat_q    <= {NVU_CHAINS{1'b0}};
       rx_len_q     <= {NVU_HOST_RX_LEN_W{1'b0}};
       rx_rate_q    <= 1'b0;
       rx_phr_q     <= 1'b0;
+      rx_phr_err_q <= 1'b0;
+      rx_rs_fail_q <= 1'b0;
+      rx_crc_err_q <= 1'b0;
+      rs_corr_q    <= {NVU_HOST_RS_CORR_W{1'b0}};
       acq_noise_q  <= {NVU_HOST_AMP_W{1'b0}};
     end else if (take_stats_late & ~open_taken) begin
       acc_count_q  <= cir_acc_count;
@@ -350,6 +375,10 @@ module nvu_host_res (
       rx_len_q     <= dem_rx_len;
       rx_rate_q    <= dem_rx_rate;
       rx_phr_q     <= dem_phr_valid;
+      rx_phr_err_q <= dem_phr_err;
+      rx_rs_fail_q <= dem_rs_fail;
+      rx_crc_err_q <= dem_crc_err;
+      rs_corr_q    <= dem_rs_corr;
       acq_noise_q  <= acq_noise;
     end
   end
@@ -357,6 +386,27 @@ module nvu_host_res (
   // ==========================================================================
   // Events and errors
   // ==========================================================================
+  // The end events and PAY_ERR are held back to the take point, so that an interrupt handler
+  // finds STATS_VALID set with them. ABORTED is not, because it must come within the abort bound.
+  localparam [NVU_EVT_W-1:0] END_EVT = (1 << NVU_EVT_TX_DONE) | (1 << NVU_EVT_RX_DONE) |
+      (1 << NVU_EVT_PTO) | (1 << NVU_EVT_SFDTO) | (1 << NVU_EVT_FTO) | (1 << NVU_EVT_SFD_FAIL) |
+      (1 << NVU_EVT_PHR_ERR);
+
+  reg [NVU_HOST_STAT_DLY*NVU_EVT_W-1:0] end_evt_q;
+  reg pay_err_q;
+  wire [NVU_EVT_W-1:0] end_evt_late = end_evt_q[(NVU_HOST_STAT_DLY-1)*NVU_EVT_W+:NVU_EVT_W];
+  wire pay_err_any = pay_err_q | seq_evt[NVU_EVT_PAY_ERR];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_evt_q <= {(NVU_HOST_STAT_DLY * NVU_EVT_W) {1'b0}};
+      pay_err_q <= 1'b0;
+    end else begin
+      end_evt_q <= {end_evt_q[(NVU_HOST_STAT_DLY-1)*NVU_EVT_W-1:0], seq_evt & END_EVT};
+      pay_err_q <= pay_err_any & ~end_late;
+    end
+  end
+
   // DROPPED is raised here, where the hold is judged, and the sequencer's own copy is ignored.
   reg [NVU_EVT_W-1:0] pend_q;
   reg [NVU_EVT_W-1:0] irq_en_q;
@@ -364,7 +414,8 @@ module nvu_host_res (
   reg [NVU_EVT_W-1:0] host_evt;
 
   always @(*) begin
-    host_evt                   = seq_evt;
+    host_evt                   = (seq_evt & ~END_EVT) | end_evt_late;
+    host_evt[NVU_EVT_PAY_ERR]  = end_late & pay_err_any;
     host_evt[NVU_EVT_DROPPED]  = open_dropped;
     host_evt[NVU_EVT_TS_READY] = seq_evt[NVU_EVT_TS_READY] & owner;
     host_evt[NVU_EVT_BUSY_WR]  = seq_evt[NVU_EVT_BUSY_WR] | busy_wr;
@@ -434,14 +485,15 @@ module nvu_host_res (
       NVU_REG_CFO_NCO:      rd_data[NVU_NCO_W-1:0] = cfo_nco_q;
       NVU_REG_SLIPS:        rd_data[NVU_HOST_SLIP_W-1:0] = slips_q;
       NVU_REG_AGC_STAT: begin
-        rd_data[NVU_GAIN_W-1:0]                     = gain_q[NVU_GAIN_W-1:0];
-        rd_data[NVU_AGC_GAIN1_LSB+:NVU_GAIN_W]      = gain_q[NVU_GAIN_W+:NVU_GAIN_W];
-        rd_data[NVU_AGC_STEPS_LSB+:NVU_HOST_STEP_W] = steps_q;
+        rd_data[NVU_GAIN_W-1:0]                      = gain_q[NVU_GAIN_W-1:0];
+        rd_data[NVU_AGC_GAIN1_LSB+:NVU_GAIN_W]       = gain_q[NVU_GAIN_W+:NVU_GAIN_W];
+        rd_data[NVU_AGC_STEPS0_LSB+:NVU_HOST_STEP_W] = steps_q[NVU_HOST_STEP_W-1:0];
+        rd_data[NVU_AGC_STEPS1_LSB+:NVU_HOST_STEP_W] = steps_q[NVU_HOST_STEP_W+:NVU_HOST_STEP_W];
       end
       NVU_REG_CLIP_CNT:     rd_data = clip_q;
       NVU_REG_CIR_STAT: begin
-        rd_data[NVU_CHAINS-1:0]   = cir_sat_q;
-        rd_data[NVU_CIR_STAT_STS] = sts_sat_q;
+        rd_data[NVU_CHAINS-1:0]                   = cir_sat_q;
+        rd_data[NVU_CIR_STAT_STS_LSB+:NVU_CHAINS] = sts_sat_q;
       end
       NVU_REG_FRAME_CNT:    rd_data = frame_cnt_q;
       NVU_REG_DROP_CNT:     rd_data[NVU_COUNT_W-1:0] = drop_cnt_q;
@@ -449,7 +501,11 @@ module nvu_host_res (
         rd_data[NVU_HOST_RX_LEN_W-1:0] = rx_len_q;
         rd_data[NVU_RX_INFO_RATE]      = rx_rate_q;
         rd_data[NVU_RX_INFO_PHR]       = rx_phr_q;
+        rd_data[NVU_RX_INFO_PHR_ERR]   = rx_phr_err_q;
+        rd_data[NVU_RX_INFO_RS_FAIL]   = rx_rs_fail_q;
+        rd_data[NVU_RX_INFO_CRC_ERR]   = rx_crc_err_q;
       end
+      NVU_REG_RS_CORR:      rd_data[NVU_HOST_RS_CORR_W-1:0] = rs_corr_q;
       NVU_REG_ACQ_NOISE:    rd_data[NVU_HOST_AMP_W-1:0] = acq_noise_q;
       default:              rd_data = {NVU_APB_DW{1'b0}};
     endcase

@@ -166,6 +166,7 @@ localparam [15:0]  NVU_REG_FRAME_CNT    = 16'h0198;
 localparam [15:0]  NVU_REG_DROP_CNT     = 16'h019C;
 localparam [15:0]  NVU_REG_RX_INFO      = 16'h01A0;
 localparam [15:0]  NVU_REG_ACQ_NOISE    = 16'h01A4;
+localparam [15:0]  NVU_REG_RS_CORR      = 16'h01A8;
 
 // RES_FRAME fields
 localparam integer NVU_RES_NUM_LSB      = 0;
@@ -177,6 +178,19 @@ localparam integer NVU_RES_STATS_VALID  = 19;
 localparam integer NVU_RES_STS_VALID    = 20;
 localparam integer NVU_RES_ATTACK       = 21;
 localparam integer NVU_RES_FAILED       = 22;
+
+// Statistics fields
+localparam integer NVU_ACC_SKIP_LSB     = 16;
+localparam integer NVU_AGC_GAIN1_LSB    = 8;
+localparam integer NVU_AGC_STEPS0_LSB   = 16;
+localparam integer NVU_AGC_STEPS1_LSB   = 24;
+localparam integer NVU_CLIP_CHAIN1_LSB  = 16;
+localparam integer NVU_CIR_STAT_STS_LSB = 2;
+localparam integer NVU_RX_INFO_RATE     = 16;
+localparam integer NVU_RX_INFO_PHR      = 17;
+localparam integer NVU_RX_INFO_PHR_ERR  = 18;
+localparam integer NVU_RX_INFO_RS_FAIL  = 19;
+localparam integer NVU_RX_INFO_CRC_ERR  = 20;
 
 // ----------------------------------------------------------------------------
 // Buffers and CIR windows

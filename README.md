@@ -109,5 +109,4 @@ issues are listed below.
 | Accumulation-bank saturation not exercised | it needs more than 16,384 accumulated symbols |
 | Mutant M04 waived | the RX buffer write port is driven only by `nvu_dem` |
 | Bound checkers start after the first clock edge | flops behind the reset synchronizer keep their power-up state until then in simulation |
-| The end events come four cycles before STATS_VALID | firmware must check STATS_VALID before it reads the statistics |
 | The top-level timestamp checker runs in the end-to-end bench only | it takes every TX_TS read as the stamp of a transmitted frame, which does not hold for the reset value read under results hold |
