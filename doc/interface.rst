@@ -125,7 +125,7 @@ Offset      Name         Access  Reset         Fields
 0x014       IRQ_PEND     W1C     0             [17:0] event flags, section 4.6
 0x018       IRQ_EN       RW      0             [17:0] event enables
 0x01C       ERR          W1C     0             [0] BUSY_KEY, [1] BUSY_TABLE, [2] BUSY_TXBUF, [3] CMD_BUSY,
-                                               [4] SLIP_DEFER, [5] CMD_ILLEGAL
+                                               [4] SLIP_DEFER, [5] CMD_ILLEGAL, [6] STS_UNDERRUN
 0x020       SYS_TIME_LO  RO      0             System time [31:0], reading it captures [39:32]
 0x024       SYS_TIME_HI  RO      0             [7:0] system time [39:32] as captured
 ==========  ===========  ======  ============  ===========================================================
@@ -214,15 +214,14 @@ Offset      Name            Fields
 0x18C       AGC_STAT        [4:0] chain 0 gain, [12:8] chain 1 gain, [23:16] chain 0 gain
                             steps, [31:24] chain 1 gain steps, steps saturating at 255
 0x190       CLIP_CNT        [15:0] chain 0 clipped samples, [31:16] chain 1, saturating
-0x194       CIR_STAT        [0] chain 0 CIR saturated, [1] chain 1, [2] chain 0 STS CIR
-                            saturated, [3] chain 1
+0x194       CIR_STAT        [0] chain 0 CIR saturated, [1] chain 1, [2] STS CIR saturated
 0x198       FRAME_CNT       Operations ended since reset
 0x19C       DROP_CNT        [15:0] operations whose results were dropped under hold
 0x1A0       RX_INFO         [9:0] received payload length, [16] rate, [17] PHR valid,
-                            [18] PHR CRC error, [19] RS block uncorrectable, [20] payload
-                            CRC error
+                            [18] PHR CRC error, [19] payload error (an RS block
+                            uncorrectable or the payload CRC failed)
 0x1A4       ACQ_NOISE       Acquisition noise estimate at detection
-0x1A8       RS_CORR         [15:0] RS symbols corrected in the payload
+0x1A8       RS_CORR         [10:0] RS symbols corrected in the payload
 ==========  ==============  =================================================================
 
 3.5 Windows
@@ -528,7 +527,8 @@ Signal                      Width                       Destination   Meaning
 ``sts_tx_valid``            1                           tx            Keystream bit available
 ``sts_cir_*``               read port                   fp            STS CIR per chain, 64 taps
 ``sts_done``                1                           fp, seq       STS accumulation finished
-``sts_cir_sat``             CHAINS                      host          STS CIR saturated, sticky per chain
+``sts_cir_sat``             1                           host          STS CIR saturated, sticky
+``sts_underrun``            1                           host          Keystream FIFO underrun (ERR.STS_UNDERRUN)
 ``fp_done``                 1                           cir, seq      First path finished on the working buffer
 ``fp_index``                16                          seq, host     First path, tap x 128 + fraction
 ``fp_sts_index``            16                          seq, host     STS first path
@@ -541,10 +541,8 @@ Signal                      Width                       Destination   Meaning
 ``dem_phr_valid``           1                           seq, host     PHR decoded
 ``dem_phr_err``             1                           seq, host     PHR CRC failed
 ``dem_done``                1                           seq           Payload finished
-``dem_pay_err``             1                           seq           Payload error
-``dem_rs_fail``             1                           host          An RS block was uncorrectable
-``dem_crc_err``             1                           host          Payload CRC failed
-``dem_rs_corr``             16                          host          RS symbols corrected in the payload
+``dem_pay_err``             1                           seq, host     Payload error
+``dem_rs_fixed``            11                          host          RS symbols corrected in the payload
 ``dem_rx_len``              10                          host          Received payload length in octets
 ``dem_rx_rate``             1                           host          Received payload rate
 ``dem_buf_*``               write port                  host          RX buffer writes

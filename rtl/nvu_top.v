@@ -296,14 +296,13 @@ module nvu_top (
   wire                                   sts_done = 1'b0;
   wire                                   sts_tx_bit = 1'b0;
   wire                                   sts_tx_valid = 1'b0;
-  wire [                 NVU_CHAINS-1:0] sts_cir_sat = {NVU_CHAINS{1'b0}};
+  wire                                   sts_cir_sat = 1'b0;
+  wire                                   sts_underrun = 1'b0;
   wire                                   dem_phr_valid = 1'b0;
   wire                                   dem_phr_err = 1'b0;
   wire                                   dem_done = 1'b0;
   wire                                   dem_pay_err = 1'b0;
-  wire                                   dem_rs_fail = 1'b0;
-  wire                                   dem_crc_err = 1'b0;
-  wire [         NVU_HOST_RS_CORR_W-1:0] dem_rs_corr = {NVU_HOST_RS_CORR_W{1'b0}};
+  wire [        NVU_HOST_RS_FIXED_W-1:0] dem_rs_fixed = {NVU_HOST_RS_FIXED_W{1'b0}};
   wire [          NVU_HOST_RX_LEN_W-1:0] dem_rx_len = {NVU_HOST_RX_LEN_W{1'b0}};
   wire                                   dem_rx_rate = 1'b0;
   wire                                   dem_buf_we = 1'b0;
@@ -409,9 +408,9 @@ module nvu_top (
       .cfo_slip_defer   (|cir_slip_defer),
       .dem_phr_valid    (dem_phr_valid),
       .dem_phr_err      (dem_phr_err),
-      .dem_rs_fail      (dem_rs_fail),
-      .dem_crc_err      (dem_crc_err),
-      .dem_rs_corr      (dem_rs_corr),
+      .dem_pay_err      (dem_pay_err),
+      .dem_rs_fixed     (dem_rs_fixed),
+      .sts_underrun     (sts_underrun),
       .dem_rx_len       (dem_rx_len),
       .dem_rx_rate      (dem_rx_rate),
       .host_cir_rd      (host_cir_rd),

@@ -111,7 +111,7 @@ class nvu_tb_env;
     add_reg(NVU_REG_STATUS, "STATUS", ACC_RO, 0, 32'hFF, 0, 0, 0);
     add_reg(NVU_REG_IRQ_PEND, "IRQ_PEND", ACC_W1C, 0, 32'h3FFFF, 0, 0, 0);
     add_reg(NVU_REG_IRQ_EN, "IRQ_EN", ACC_RW, 0, 32'h3FFFF);
-    add_reg(NVU_REG_ERR, "ERR", ACC_W1C, 0, 32'h3F, 0, 0, 0);
+    add_reg(NVU_REG_ERR, "ERR", ACC_W1C, 0, 32'h7F, 0, 0, 0);
     add_reg(NVU_REG_SYS_TIME_LO, "SYS_TIME_LO", ACC_RO, 0, 0, 0, 0, 0);
     add_reg(NVU_REG_SYS_TIME_HI, "SYS_TIME_HI", ACC_RO, 0, 32'hFF, 0, 0, 0);
 
@@ -150,7 +150,7 @@ class nvu_tb_env;
     add_reg(NVU_REG_SFD_TABLE, "SFD_TABLE", ACC_RW, 0, 32'hFFFF_FFFF, 0, 1);
 
     // results
-    for (logic [15:0] a = NVU_REG_RES_FRAME; a <= NVU_REG_ACQ_NOISE; a += 4)
+    for (logic [15:0] a = NVU_REG_RES_FRAME; a <= NVU_REG_RS_CORR; a += 4)
       add_reg(a, $sformatf("RES_%03h", a), ACC_RO, 0, 0, 0, 0, 0);
   endfunction
 

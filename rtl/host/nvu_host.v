@@ -97,9 +97,9 @@ module nvu_host (
     cfo_slip_defer,
     dem_phr_valid,
     dem_phr_err,
-    dem_rs_fail,
-    dem_crc_err,
-    dem_rs_corr,
+    dem_pay_err,
+    dem_rs_fixed,
+    sts_underrun,
     dem_rx_len,
     dem_rx_rate,
     host_cir_rd,
@@ -217,7 +217,7 @@ module nvu_host (
   input wire [NVU_CHAINS-1:0] cir_sat;
   input wire cir_pub;
   input wire cir_pub_valid;
-  input wire [NVU_CHAINS-1:0] sts_cir_sat;
+  input wire sts_cir_sat;
   input wire fp_done;
   input wire [NVU_HOST_INDEX_W-1:0] fp_index;
   input wire [NVU_HOST_INDEX_W-1:0] fp_sts_index;
@@ -233,9 +233,9 @@ module nvu_host (
   input wire cfo_slip_defer;
   input wire dem_phr_valid;
   input wire dem_phr_err;
-  input wire dem_rs_fail;
-  input wire dem_crc_err;
-  input wire [NVU_HOST_RS_CORR_W-1:0] dem_rs_corr;
+  input wire dem_pay_err;
+  input wire [NVU_HOST_RS_FIXED_W-1:0] dem_rs_fixed;
+  input wire sts_underrun;
   input wire [NVU_HOST_RX_LEN_W-1:0] dem_rx_len;
   input wire dem_rx_rate;
 
@@ -409,13 +409,14 @@ module nvu_host (
   reg  [ NVU_ERR_W-1:0] err_set;
 
   always @(*) begin
-    err_set                      = {NVU_ERR_W{1'b0}};
-    err_set[NVU_ERR_BUSY_KEY]    = key_refused;
-    err_set[NVU_ERR_BUSY_TABLE]  = table_refused;
-    err_set[NVU_ERR_BUSY_TXBUF]  = txbuf_refused;
-    err_set[NVU_ERR_CMD_BUSY]    = cmd_refused;
-    err_set[NVU_ERR_SLIP_DEFER]  = cfo_slip_defer;
-    err_set[NVU_ERR_CMD_ILLEGAL] = cmd_illegal;
+    err_set                       = {NVU_ERR_W{1'b0}};
+    err_set[NVU_ERR_BUSY_KEY]     = key_refused;
+    err_set[NVU_ERR_BUSY_TABLE]   = table_refused;
+    err_set[NVU_ERR_BUSY_TXBUF]   = txbuf_refused;
+    err_set[NVU_ERR_CMD_BUSY]     = cmd_refused;
+    err_set[NVU_ERR_SLIP_DEFER]   = cfo_slip_defer;
+    err_set[NVU_ERR_CMD_ILLEGAL]  = cmd_illegal;
+    err_set[NVU_ERR_STS_UNDERRUN] = sts_underrun;
   end
 
   wire busy_wr = key_refused | table_refused | txbuf_refused;
@@ -465,9 +466,8 @@ module nvu_host (
       .cfo_slip_cnt  (cfo_slip_cnt),
       .dem_phr_valid (dem_phr_valid),
       .dem_phr_err   (dem_phr_err),
-      .dem_rs_fail   (dem_rs_fail),
-      .dem_crc_err   (dem_crc_err),
-      .dem_rs_corr   (dem_rs_corr),
+      .dem_pay_err   (dem_pay_err),
+      .dem_rs_fixed  (dem_rs_fixed),
       .dem_rx_len    (dem_rx_len),
       .dem_rx_rate   (dem_rx_rate),
       .host_hold     (hold),

@@ -76,7 +76,7 @@ module nvu_host_apb (
   wire in_window = in_tx_buf | in_rx_buf | in_cir;
 
   wire in_tables = word_addr >= NVU_REG_STS_KEY0 && word_addr <= NVU_REG_SFD_TABLE;
-  wire in_results = word_addr >= NVU_REG_RES_FRAME && word_addr <= NVU_REG_ACQ_NOISE;
+  wire in_results = word_addr >= NVU_REG_RES_FRAME && word_addr <= NVU_REG_RS_CORR;
 
   wire both_starts = pwdata[NVU_CTRL_TX_START] & pwdata[NVU_CTRL_RX_START];
   wire [NVU_PSR_W-1:0] psr_value = pwdata[NVU_PSR_W-1:0];

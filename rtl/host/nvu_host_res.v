@@ -44,9 +44,8 @@ module nvu_host_res (
     cfo_slip_cnt,
     dem_phr_valid,
     dem_phr_err,
-    dem_rs_fail,
-    dem_crc_err,
-    dem_rs_corr,
+    dem_pay_err,
+    dem_rs_fixed,
     dem_rx_len,
     dem_rx_rate,
     host_hold,
@@ -99,7 +98,7 @@ module nvu_host_res (
   input wire [NVU_ACCCNT_W-1:0] cir_skip_count;
   input wire [NVU_CHAINS-1:0] cir_sat;
   input wire cir_pub;
-  input wire [NVU_CHAINS-1:0] sts_cir_sat;
+  input wire sts_cir_sat;
   input wire fp_done;
   input wire [NVU_HOST_INDEX_W-1:0] fp_index;
   input wire [NVU_HOST_INDEX_W-1:0] fp_sts_index;
@@ -114,9 +113,8 @@ module nvu_host_res (
   input wire [NVU_HOST_SLIP_W-1:0] cfo_slip_cnt;
   input wire dem_phr_valid;
   input wire dem_phr_err;
-  input wire dem_rs_fail;
-  input wire dem_crc_err;
-  input wire [NVU_HOST_RS_CORR_W-1:0] dem_rs_corr;
+  input wire dem_pay_err;
+  input wire [NVU_HOST_RS_FIXED_W-1:0] dem_rs_fixed;
   input wire [NVU_HOST_RX_LEN_W-1:0] dem_rx_len;
   input wire dem_rx_rate;
 
@@ -331,14 +329,13 @@ module nvu_host_res (
   reg [NVU_CHAINS*NVU_HOST_STEP_W-1:0] steps_q;
   reg [    NVU_CHAINS*NVU_COUNT_W-1:0] clip_q;
   reg [                NVU_CHAINS-1:0] cir_sat_q;
-  reg [                NVU_CHAINS-1:0] sts_sat_q;
+  reg                                  sts_sat_q;
   reg [         NVU_HOST_RX_LEN_W-1:0] rx_len_q;
   reg                                  rx_rate_q;
   reg                                  rx_phr_q;
   reg                                  rx_phr_err_q;
-  reg                                  rx_rs_fail_q;
-  reg                                  rx_crc_err_q;
-  reg [        NVU_HOST_RS_CORR_W-1:0] rs_corr_q;
+  reg                                  rx_pay_err_q;
+  reg [       NVU_HOST_RS_FIXED_W-1:0] rs_fixed_q;
   reg [            NVU_HOST_AMP_W-1:0] acq_noise_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -352,14 +349,13 @@ module nvu_host_res (
       steps_q      <= {(NVU_CHAINS * NVU_HOST_STEP_W) {1'b0}};
       clip_q       <= {(NVU_CHAINS * NVU_COUNT_W) {1'b0}};
       cir_sat_q    <= {NVU_CHAINS{1'b0}};
-      sts_sat_q    <= {NVU_CHAINS{1'b0}};
+      sts_sat_q    <= 1'b0;
       rx_len_q     <= {NVU_HOST_RX_LEN_W{1'b0}};
       rx_rate_q    <= 1'b0;
       rx_phr_q     <= 1'b0;
       rx_phr_err_q <= 1'b0;
-      rx_rs_fail_q <= 1'b0;
-      rx_crc_err_q <= 1'b0;
-      rs_corr_q    <= {NVU_HOST_RS_CORR_W{1'b0}};
+      rx_pay_err_q <= 1'b0;
+      rs_fixed_q   <= {NVU_HOST_RS_FIXED_W{1'b0}};
       acq_noise_q  <= {NVU_HOST_AMP_W{1'b0}};
     end else if (take_stats_late & ~open_taken) begin
       acc_count_q  <= cir_acc_count;
@@ -376,9 +372,8 @@ module nvu_host_res (
       rx_rate_q    <= dem_rx_rate;
       rx_phr_q     <= dem_phr_valid;
       rx_phr_err_q <= dem_phr_err;
-      rx_rs_fail_q <= dem_rs_fail;
-      rx_crc_err_q <= dem_crc_err;
-      rs_corr_q    <= dem_rs_corr;
+      rx_pay_err_q <= dem_pay_err;
+      rs_fixed_q   <= dem_rs_fixed;
       acq_noise_q  <= acq_noise;
     end
   end
@@ -492,8 +487,8 @@ module nvu_host_res (
       end
       NVU_REG_CLIP_CNT:     rd_data = clip_q;
       NVU_REG_CIR_STAT: begin
-        rd_data[NVU_CHAINS-1:0]                   = cir_sat_q;
-        rd_data[NVU_CIR_STAT_STS_LSB+:NVU_CHAINS] = sts_sat_q;
+        rd_data[NVU_CHAINS-1:0]   = cir_sat_q;
+        rd_data[NVU_CIR_STAT_STS] = sts_sat_q;
       end
       NVU_REG_FRAME_CNT:    rd_data = frame_cnt_q;
       NVU_REG_DROP_CNT:     rd_data[NVU_COUNT_W-1:0] = drop_cnt_q;
@@ -502,10 +497,9 @@ module nvu_host_res (
         rd_data[NVU_RX_INFO_RATE]      = rx_rate_q;
         rd_data[NVU_RX_INFO_PHR]       = rx_phr_q;
         rd_data[NVU_RX_INFO_PHR_ERR]   = rx_phr_err_q;
-        rd_data[NVU_RX_INFO_RS_FAIL]   = rx_rs_fail_q;
-        rd_data[NVU_RX_INFO_CRC_ERR]   = rx_crc_err_q;
+        rd_data[NVU_RX_INFO_PAY_ERR]   = rx_pay_err_q;
       end
-      NVU_REG_RS_CORR:      rd_data[NVU_HOST_RS_CORR_W-1:0] = rs_corr_q;
+      NVU_REG_RS_CORR:      rd_data[NVU_HOST_RS_FIXED_W-1:0] = rs_fixed_q;
       NVU_REG_ACQ_NOISE:    rd_data[NVU_HOST_AMP_W-1:0] = acq_noise_q;
       default:              rd_data = {NVU_APB_DW{1'b0}};
     endcase

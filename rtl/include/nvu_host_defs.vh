@@ -14,7 +14,7 @@ localparam integer NVU_HOST_PPM_W       = 32;
 localparam integer NVU_HOST_SLIP_W      = 16;
 localparam integer NVU_HOST_STEP_W      = 8;
 localparam integer NVU_HOST_RX_LEN_W    = 10;
-localparam integer NVU_HOST_RS_CORR_W   = 16;
+localparam integer NVU_HOST_RS_FIXED_W  = 11;
 localparam integer NVU_HOST_STAT_DLY    = 4;
 
 // ----------------------------------------------------------------------------

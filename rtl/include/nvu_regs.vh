@@ -35,13 +35,14 @@ localparam integer NVU_STATUS_DIRTY     = 6;
 localparam integer NVU_STATUS_HELD      = 7;
 
 // ERR sticky flags, write one to clear
-localparam integer NVU_ERR_W            = 6;
+localparam integer NVU_ERR_W            = 7;
 localparam integer NVU_ERR_BUSY_KEY     = 0;
 localparam integer NVU_ERR_BUSY_TABLE   = 1;
 localparam integer NVU_ERR_BUSY_TXBUF   = 2;
 localparam integer NVU_ERR_CMD_BUSY     = 3;
 localparam integer NVU_ERR_SLIP_DEFER   = 4;
 localparam integer NVU_ERR_CMD_ILLEGAL  = 5;
+localparam integer NVU_ERR_STS_UNDERRUN = 6;
 
 // ----------------------------------------------------------------------------
 // Shadowed configuration
@@ -185,12 +186,11 @@ localparam integer NVU_AGC_GAIN1_LSB    = 8;
 localparam integer NVU_AGC_STEPS0_LSB   = 16;
 localparam integer NVU_AGC_STEPS1_LSB   = 24;
 localparam integer NVU_CLIP_CHAIN1_LSB  = 16;
-localparam integer NVU_CIR_STAT_STS_LSB = 2;
+localparam integer NVU_CIR_STAT_STS     = 2;
 localparam integer NVU_RX_INFO_RATE     = 16;
 localparam integer NVU_RX_INFO_PHR      = 17;
 localparam integer NVU_RX_INFO_PHR_ERR  = 18;
-localparam integer NVU_RX_INFO_RS_FAIL  = 19;
-localparam integer NVU_RX_INFO_CRC_ERR  = 20;
+localparam integer NVU_RX_INFO_PAY_ERR  = 19;
 
 // ----------------------------------------------------------------------------
 // Buffers and CIR windows

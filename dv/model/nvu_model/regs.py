@@ -34,7 +34,7 @@ def build_map():
         Register(0x010, "STATUS", RO, 0, 0xFF, exact=False),
         Register(0x014, "IRQ_PEND", W1C, 0, 0x3FFFF, exact=False),
         Register(0x018, "IRQ_EN", RW, 0, 0x3FFFF),
-        Register(0x01C, "ERR", W1C, 0, 0x3F, exact=False),
+        Register(0x01C, "ERR", W1C, 0, 0x7F, exact=False),
         Register(0x020, "SYS_TIME_LO", RO, 0, 0xFFFFFFFF, exact=False),
         Register(0x024, "SYS_TIME_HI", RO, 0, 0xFF, exact=False),
     ]
@@ -70,7 +70,7 @@ def build_map():
     for i in range(8):
         regs.append(Register(0x0E0 + 4 * i, f"CODE{i}", RW, 0, 0xFFFFFFFF, table=True))
     regs.append(Register(0x100, "SFD_TABLE", RW, 0, 0xFFFFFFFF, table=True))
-    for offset in range(0x140, 0x1A8, 4):
+    for offset in range(0x140, 0x1AC, 4):
         regs.append(Register(offset, f"RES_{offset:03X}", RO, 0, 0, exact=False))
     return {reg.offset: reg for reg in regs}
 
