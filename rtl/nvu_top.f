@@ -12,6 +12,10 @@ rtl/host/nvu_host_cfg.v
 rtl/host/nvu_host_buf.v
 rtl/host/nvu_host_res.v
 rtl/host/nvu_host.v
+rtl/dem/nvu_dem_crc.v
+rtl/tx/nvu_tx_rs.v
+rtl/tx/nvu_tx_mod.v
+rtl/tx/nvu_tx_data.v
 rtl/tx/nvu_tx.v
 rtl/rfe/nvu_rfe_sin_rom.v
 rtl/rfe/nvu_rfe_nco.v

@@ -1302,6 +1302,35 @@ class nvu_tb_env;
     end
   endtask
 
+  // PHR and payload in every PRF, rate and code length, without STS so that the data
+  // fields follow the SFD directly
+  task automatic t_tx_data();
+    frame_cfg_t cfg;
+    tx_result_t result;
+    int         lengths[8] = '{1, 127, 1023, 0, 55, 68, 2, 0};
+    apply_reset();
+    for (int k = 0; k < 8; k++) begin
+      cfg = default_cfg();
+      cfg.prf = k % 2;
+      cfg.code_len = (k / 2) % 2;
+      random_code(cfg);
+      random_sfd(cfg);
+      cfg.psr = 32 + $urandom_range(40, 0);
+      cfg.sts = 2'd0;
+      cfg.payload = 1'b1;
+      cfg.rate = (k / 4) % 2 == (k % 2);
+      cfg.tx_len = k == 7 ? $urandom_range(1023, 1) : lengths[k];
+      cfg.ant_tx = $urandom;
+      mode_name = $sformatf("prf %0d code %0d rate %0d len %0d", cfg.prf, cfg.code_len, cfg.rate,
+                            cfg.tx_len);
+      program_tables(cfg);
+      for (int w = 0; w < 256; w++) wr(NVU_WIN_TX_BUF + 16'(4 * w), $urandom);
+      program_shadow(cfg);
+      clear_events();
+      send_frame(cfg, k % 3 != 1, NVU_TX_SETUP_CYC * 8 + $urandom_range(2000, 0), result);
+    end
+  endtask
+
   // ============================================================================
   // TX timestamps and immediate timing
   // ============================================================================
@@ -2089,6 +2118,7 @@ class nvu_tb_env;
       "reset_traffic": t_reset_traffic();
       "tx_pulse":      t_tx_pulse();
       "tx_full":       t_tx_full();
+      "tx_data":       t_tx_data();
       "tx_ts":         t_tx_ts();
       "phase_edges":   t_phase_edges();
       "late":          t_late();

@@ -47,7 +47,7 @@ module nvu_tx (
   input wire [NVU_LANE_W-1:0] seq_tx_lane;
   input wire seq_abort;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Phase, rate, length, keystream and buffer data serve the STS and data parts
+  // Phase and keystream serve the STS part
   input wire [NVU_PHASE_W-1:0] seq_phase;
 
   // Active configuration
@@ -65,8 +65,8 @@ module nvu_tx (
   // Keystream and TX buffer
   input wire sts_tx_bit;
   input wire sts_tx_valid;
-  input wire [NVU_APB_DW-1:0] host_tx_buf_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [NVU_APB_DW-1:0] host_tx_buf_rdata;
 
   // Pulse port and status
   output wire [NVU_LANES*NVU_PULSE_W-1:0] tx_pulse;
@@ -98,6 +98,9 @@ module nvu_tx (
   wire in_shr;
   wire [NVU_LANES-1:0] lane_wrap;
   wire [NVU_LANES*NVU_PULSE_W-1:0] pulse_next;
+  wire [NVU_LANES*NVU_PULSE_W-1:0] data_pulse;
+  wire data_frame;
+  wire data_done;
 
   assign start_ok = seq_tx_start & ~seq_abort & (state_q == NVU_TX_ST_IDLE);
   assign start_lane0 = (seq_tx_lane == {NVU_LANE_W{1'b0}});
@@ -186,10 +189,12 @@ module nvu_tx (
           end
         end
 
-        // Silent STS part
+        // Silent STS part, then PHR and payload when the frame has them
         NVU_TX_ST_TAIL: begin
           if (tail_q == {NVU_TX_TAIL_W{1'b0}}) begin
-            state_q <= NVU_TX_ST_DONE;
+            if (~data_frame | data_done) begin
+              state_q <= NVU_TX_ST_DONE;
+            end
           end else begin
             tail_q <= tail_q - 1'b1;
           end
@@ -270,22 +275,49 @@ module nvu_tx (
     end else if (seq_abort) begin
       tx_pulse_q <= {(NVU_LANES * NVU_PULSE_W) {1'b0}};
     end else begin
-      tx_pulse_q <= pulse_next;
+      tx_pulse_q <= pulse_next | data_pulse;
     end
   end
 
   // ==========================================================================
+  // PHR and payload
+  // ==========================================================================
+  // The RMARKER falls in the word that carries the end of the last SFD symbol
+  wire shr_end = in_shr & lane_wrap[0] & (sym_q == shr_len_q);
+  wire [NVU_LANE_W-1:0] rmarker_lane = sym_len[NVU_LANE_W-1:0] - g_lane[0].pos_q[NVU_LANE_W-1:0];
+
+  nvu_tx_data u_data (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .data_start       (start_ok),
+      .seq_abort        (seq_abort),
+      .cfg_prf          (cfg_prf),
+      .cfg_rate         (cfg_rate),
+      .cfg_payload      (cfg_payload),
+      .cfg_tx_len       (cfg_tx_len),
+      .cfg_sts_segs     (cfg_sts_segs),
+      .host_code        (host_code),
+      .shr_end          (shr_end),
+      .rmarker_lane     (rmarker_lane),
+      .host_tx_buf_rdata(host_tx_buf_rdata),
+      .tx_buf_rd        (tx_buf_rd),
+      .tx_buf_addr      (tx_buf_addr),
+      .data_pulse       (data_pulse),
+      .data_frame       (data_frame),
+      .data_done        (data_done)
+  );
+
+  // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign tx_pulse    = tx_pulse_q;
-  assign tx_busy     = (state_q != NVU_TX_ST_IDLE);
+  assign tx_pulse = tx_pulse_q;
+  assign tx_busy = (state_q != NVU_TX_ST_IDLE);
   // Done marks the cycle that carries the last frame sample, so the sequencer can drop
   // afe_tx_en right after it
-  assign tx_done     = (state_q == NVU_TX_ST_TAIL) && (tail_q == {NVU_TX_TAIL_W{1'b0}});
+  assign tx_done     = data_frame ? data_done :
+      (state_q == NVU_TX_ST_TAIL) && (tail_q == {NVU_TX_TAIL_W{1'b0}});
 
-  // STS pulses and PHR/payload are not generated yet, so keystream and buffer stay idle
-  assign tx_buf_rd   = 1'b0;
-  assign tx_buf_addr = {NVU_BUF_AW{1'b0}};
-  assign tx_sts_req  = 1'b0;
+  // STS pulses are not generated yet, so the keystream stays idle
+  assign tx_sts_req = 1'b0;
 
 endmodule
