@@ -97,3 +97,38 @@ module nvu_tx_chk (
 endmodule
 
 bind nvu_tx nvu_tx_chk u_nvu_tx_chk (.*);
+
+// ============================================================================
+// PHR and payload source
+// ============================================================================
+module nvu_tx_data_chk (
+    clk,
+    rst_n,
+    data_underrun,
+    tx_buf_rd,
+    data_frame,
+    data_done
+);
+
+  input logic clk;
+  input logic rst_n;
+  input logic data_underrun;
+  input logic tx_buf_rd;
+  input logic data_frame;
+  input logic data_done;
+
+  a_tx_data_underrun :
+  assert property (@(posedge clk) disable iff (!rst_n) !data_underrun)
+  else $error("nvu_tx_data: modulator ran out of coded bits");
+
+  a_tx_data_buf_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_buf_rd |-> data_frame)
+  else $error("nvu_tx_data: TX buffer read outside a payload frame");
+
+  a_tx_data_done_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) data_done |-> data_frame)
+  else $error("nvu_tx_data: data done outside a payload frame");
+
+endmodule
+
+bind nvu_tx_data nvu_tx_data_chk u_nvu_tx_data_chk (.*);

@@ -1,0 +1,580 @@
+// ============================================================================
+// nvu_dec_tb.sv : unit bench for the Viterbi, RS and CRC decoders
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module nvu_dec_tb;
+
+  `include "nvu_params.vh"
+  `include "nvu_code_defs.vh"
+
+  localparam real    CLK_NS       = 16.0256;
+  localparam integer WATCHDOG_CYC = 4000000;
+  localparam integer DRAIN_CYC    = 2000;
+  localparam integer SOFT_MAX     = 7;
+  localparam integer RS_SHORT_IDLE = 120;
+  localparam integer VIT_LOSS_DIV  = 10;
+  localparam integer VIT_LOSS_BITS = 8;
+
+  // ==========================================================================
+  // Clock, reset and units
+  // ==========================================================================
+  logic       clk = 1'b0;
+  logic       rst_n = 1'b1;
+  logic       dem_clear = 1'b0;
+
+  logic       vit_in_valid = 1'b0;
+  logic       vit_in_first = 1'b0;
+  logic       vit_in_last = 1'b0;
+  logic [3:0] vit_in_pos = '0;
+  logic [3:0] vit_in_pol = '0;
+  logic       vit_out_valid;
+  logic       vit_out_bit;
+  logic       vit_out_last;
+  logic       vit_busy;
+
+  logic       rs_in_valid = 1'b0;
+  logic       rs_in_first = 1'b0;
+  logic [5:0] rs_in_k = '0;
+  logic [5:0] rs_in_sym = '0;
+  logic       rs_out_valid;
+  logic [5:0] rs_out_sym;
+  logic       rs_out_last;
+  logic       rs_out_fail;
+  logic [2:0] rs_out_nerr;
+  logic       rs_busy;
+
+  logic       crc_init = 1'b0;
+  logic       crc_valid = 1'b0;
+  logic [7:0] crc_octet = '0;
+  logic [15:0] crc_value;
+  logic       crc_zero;
+
+  always #(CLK_NS / 2.0) clk = ~clk;
+
+  nvu_dem_vit u_vit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dem_clear    (dem_clear),
+      .vit_in_valid (vit_in_valid),
+      .vit_in_first (vit_in_first),
+      .vit_in_last  (vit_in_last),
+      .vit_in_pos   (vit_in_pos),
+      .vit_in_pol   (vit_in_pol),
+      .vit_out_valid(vit_out_valid),
+      .vit_out_bit  (vit_out_bit),
+      .vit_out_last (vit_out_last),
+      .vit_busy     (vit_busy)
+  );
+
+  nvu_dem_rs u_rs (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .dem_clear   (dem_clear),
+      .rs_in_valid (rs_in_valid),
+      .rs_in_first (rs_in_first),
+      .rs_in_k     (rs_in_k),
+      .rs_in_sym   (rs_in_sym),
+      .rs_out_valid(rs_out_valid),
+      .rs_out_sym  (rs_out_sym),
+      .rs_out_last (rs_out_last),
+      .rs_out_fail (rs_out_fail),
+      .rs_out_nerr (rs_out_nerr),
+      .rs_busy     (rs_busy)
+  );
+
+  nvu_dem_crc #(
+      .DATA_W(8)
+  ) u_crc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .dem_clear(dem_clear),
+      .crc_init (crc_init),
+      .crc_valid(crc_valid),
+      .crc_octet(crc_octet),
+      .crc_value(crc_value),
+      .crc_zero (crc_zero)
+  );
+
+  // ==========================================================================
+  // Results
+  // ==========================================================================
+  string test_name;
+  string seed_name;
+  int    failures = 0;
+  int    checks = 0;
+  longint cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string what);
+    $display("TEST FAILED: %s, seed %s, cycle %0d, %s", test_name, seed_name, cycle, what);
+    failures++;
+  endfunction
+
+  function automatic void check_eq(string what, longint expected, longint seen);
+    checks++;
+    if (expected != seen) fail($sformatf("%s: expected %0d, seen %0d", what, expected, seen));
+  endfunction
+
+  initial begin
+    #(CLK_NS * WATCHDOG_CYC);
+    fail("watchdog");
+    $finish;
+  end
+
+  // ==========================================================================
+  // Reference coding, written from the air format
+  // ==========================================================================
+  function automatic logic [5:0] gf_mul_ref(logic [5:0] a, logic [5:0] b);
+    logic [5:0] product = '0;
+    logic [5:0] shifted = a;
+    for (int i = 0; i < 6; i++) begin
+      if (b[i]) product ^= shifted;
+      shifted = {shifted[4:0], 1'b0} ^ (shifted[5] ? 6'h03 : 6'h00);
+    end
+    return product;
+  endfunction
+
+  // Parity p_7..p_0 of a message, by long division with g(x) built from its roots
+  function automatic void rs_encode_ref(input int message[$], output int parity[8]);
+    logic [5:0] gen[9];
+    logic [5:0] root = 6'd1;
+    logic [5:0] rem[8];
+    logic [5:0] feedback;
+    gen[0] = 6'd1;
+    for (int j = 1; j < 9; j++) gen[j] = '0;
+    for (int r = 1; r <= 8; r++) begin
+      root = gf_mul_ref(root, 6'd2);
+      for (int j = 8; j > 0; j--) gen[j] = gen[j] ^ gf_mul_ref(gen[j-1], root);
+    end
+    foreach (rem[j]) rem[j] = '0;
+    foreach (message[i]) begin
+      feedback = 6'(message[i]) ^ rem[0];
+      for (int j = 0; j < 7; j++) rem[j] = rem[j+1] ^ gf_mul_ref(feedback, gen[j+1]);
+      rem[7] = gf_mul_ref(feedback, gen[8]);
+    end
+    foreach (rem[j]) parity[j] = rem[j];
+  endfunction
+
+  function automatic void conv_encode_ref(input bit bits[$], output bit pos[$], output bit pol[$]);
+    bit [5:0] mem = '0;
+    pos = {};
+    pol = {};
+    foreach (bits[k]) begin
+      pos.push_back(bits[k] ^ mem[1] ^ mem[2] ^ mem[4] ^ mem[5]);
+      pol.push_back(bits[k] ^ mem[0] ^ mem[1] ^ mem[2] ^ mem[5]);
+      mem = {mem[4:0], bits[k]};
+    end
+  endfunction
+
+  // Maximum-likelihood decision over the whole block, ending in state 0, with the
+  // decoder's cost (-m for a coded 1, m for a coded 0) and ties to the lower state
+  function automatic void viterbi_ref(input int pos_soft[$], input int pol_soft[$],
+                                      output bit bits[$]);
+    int metric[64];
+    int next_metric[64];
+    bit [63:0] choice[$];
+    bit [63:0] word;
+    int state;
+    for (int s = 0; s < 64; s++) metric[s] = (s == 0) ? 0 : 1 << 20;
+    foreach (pos_soft[k]) begin
+      for (int s = 0; s < 64; s++) begin
+        int best = 0;
+        for (int x = 0; x < 2; x++) begin
+          bit [5:0] sv = 6'(s);
+          int pred = ((s & 31) << 1) | x;
+          bit b_pos = sv[5] ^ sv[3] ^ sv[2] ^ sv[0] ^ x[0];
+          bit b_pol = sv[5] ^ sv[4] ^ sv[3] ^ sv[2] ^ x[0];
+          int cost = metric[pred] + (b_pos ? -pos_soft[k] : pos_soft[k]) +
+                     (b_pol ? -pol_soft[k] : pol_soft[k]);
+          if (x == 0 || cost < best) begin
+            best = cost;
+            word[s] = x[0];
+          end
+        end
+        next_metric[s] = best;
+      end
+      metric = next_metric;
+      choice.push_back(word);
+    end
+    bits = {};
+    state = 0;
+    for (int k = pos_soft.size() - 1; k >= 0; k--) begin
+      bits.push_front(state[5]);
+      state = ((state & 31) << 1) | int'(choice[k][state]);
+    end
+  endfunction
+
+  function automatic logic [15:0] crc_ref(logic [15:0] start, logic [7:0] octet);
+    logic [15:0] r = start;
+    for (int i = 0; i < 8; i++) r = (r[0] ^ octet[i]) ? (r >> 1) ^ 16'h8408 : r >> 1;
+    return r;
+  endfunction
+
+  // Roughly Gaussian integer noise, sum of four uniforms
+  function automatic int noise(int spread);
+    int sum = 0;
+    if (spread == 0) return 0;
+    for (int i = 0; i < 4; i++) sum += $urandom_range(2 * spread, 0) - spread;
+    return sum / 2;
+  endfunction
+
+  function automatic int clip_soft(int value);
+    return value > SOFT_MAX ? SOFT_MAX : value < -SOFT_MAX ? -SOFT_MAX : value;
+  endfunction
+
+  // ==========================================================================
+  // Viterbi
+  // ==========================================================================
+  bit vit_expect[$];
+  bit vit_expect_last[$];
+  int vit_seen;
+  bit vit_cut = 1'b0;
+  bit vit_truth[$];
+  bit vit_stat = 1'b0;
+  int vit_ml_errors = 0;
+  int vit_errors = 0;
+  int vit_differ = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && vit_out_valid) begin
+      if (vit_expect.size() == 0) begin
+        // Bits of a block that a clear cuts short have no reference
+        if (!vit_cut) fail("Viterbi bit with none expected");
+      end else begin
+        bit want;
+        bit want_last;
+        bit truth;
+        want = vit_expect.pop_front();
+        want_last = vit_expect_last.pop_front();
+        truth = vit_truth.pop_front();
+        vit_ml_errors += (want != truth);
+        vit_errors += (vit_out_bit != truth);
+        vit_differ += (vit_out_bit != want);
+        checks++;
+        if (want_last != vit_out_last || (!vit_stat && want != vit_out_bit))
+          fail($sformatf("Viterbi bit %0d: expected %0d last %0d, seen %0d last %0d", vit_seen,
+                         want, want_last, vit_out_bit, vit_out_last));
+        vit_seen++;
+      end
+    end
+  end
+
+  // One coded block, returns the channel sign errors it carries
+  // A block cut short after stop_after symbols is expected to be dropped by a clear
+  task automatic vit_block(int data_bits, int amplitude, int spread, int erase_pct,
+                           int gap, output int sign_errors, input int stop_after = 0);
+    bit data[$];
+    bit pos[$];
+    bit pol[$];
+    bit decoded[$];
+    int pos_soft[$];
+    int pol_soft[$];
+    sign_errors = 0;
+    for (int i = 0; i < data_bits; i++) data.push_back($urandom_range(1, 0));
+    for (int i = 0; i < NVU_CONV_TAIL; i++) data.push_back(1'b0);
+    conv_encode_ref(data, pos, pol);
+    foreach (pos[k]) begin
+      int a;
+      int b;
+      a = clip_soft((pos[k] ? amplitude : -amplitude) + noise(spread));
+      b = clip_soft((pol[k] ? amplitude : -amplitude) + noise(spread));
+      if ($urandom_range(99, 0) < erase_pct) a = 0;
+      if ($urandom_range(99, 0) < erase_pct) b = 0;
+      sign_errors += ((a > 0) != pos[k]) + ((b > 0) != pol[k]);
+      pos_soft.push_back(a);
+      pol_soft.push_back(b);
+    end
+    viterbi_ref(pos_soft, pol_soft, decoded);
+    checks++;
+    if (sign_errors == 0 && decoded != data) fail("reference Viterbi misses an error-free block");
+    if (stop_after == 0) begin
+      foreach (decoded[k]) begin
+        vit_expect.push_back(decoded[k]);
+        vit_expect_last.push_back(k == decoded.size() - 1);
+        vit_truth.push_back(data[k]);
+      end
+    end
+    foreach (pos_soft[k]) begin
+      if (stop_after != 0 && k == stop_after) break;
+      vit_in_valid <= 1'b1;
+      vit_in_first <= (k == 0);
+      vit_in_last  <= (k == pos_soft.size() - 1);
+      vit_in_pos   <= 4'(pos_soft[k]);
+      vit_in_pol   <= 4'(pol_soft[k]);
+      @(posedge clk);
+      vit_in_valid <= 1'b0;
+      repeat (gap - 1) @(posedge clk);
+    end
+  endtask
+
+  task automatic vit_drain();
+    int waited = 0;
+    while ((vit_busy || vit_expect.size() != 0) && waited < DRAIN_CYC) begin
+      @(posedge clk);
+      waited++;
+    end
+    check_eq("Viterbi bits still expected after the drain", 0, vit_expect.size());
+  endtask
+
+  task automatic t_vit(int amplitude, int spread, int erase_pct);
+    int errors;
+    int total = 0;
+    int lengths[$] = '{32, 1, 300, 32, 2000, 43, 88, 89, 137, 500};
+    foreach (lengths[i]) begin
+      vit_block(lengths[i], amplitude, spread, erase_pct, i == 4 ? 8 : 2, errors);
+      total += errors;
+    end
+    for (int i = 0; i < 20; i++) begin
+      vit_block($urandom_range(600, 1), amplitude, spread, erase_pct, 2, errors);
+      total += errors;
+    end
+    vit_drain();
+    $display("Viterbi: %0d bits checked, %0d channel sign errors", vit_seen, total);
+    $display("Viterbi: %0d bit errors, %0d for the full-block reference, %0d bits differ",
+             vit_errors, vit_ml_errors, vit_differ);
+    // Under heavy noise the trace-back depth may lose a little against the full block
+    if (vit_stat) begin
+      checks++;
+      if (vit_errors > vit_ml_errors + vit_ml_errors / VIT_LOSS_DIV + VIT_LOSS_BITS)
+        fail($sformatf("Viterbi bit errors %0d against %0d for the reference", vit_errors,
+                       vit_ml_errors));
+    end else begin
+      check_eq("Viterbi bit errors against the reference", vit_ml_errors, vit_errors);
+    end
+  endtask
+
+  // ==========================================================================
+  // RS
+  // ==========================================================================
+  class rs_block_t;
+    int data[$];
+    int received[$];
+    int errors;
+  endclass
+
+  rs_block_t rs_expect[$];
+  int rs_out_index = 0;
+  int rs_out_data[$];
+  int rs_blocks_done = 0;
+  int rs_failed_blocks = 0;
+
+  function automatic int distance(int a[$], int b[$]);
+    int count = 0;
+    foreach (a[i]) count += (a[i] != b[i]);
+    return count;
+  endfunction
+
+  function automatic void rs_block_check(rs_block_t block, bit failed, int nerr);
+    int k = block.data.size();
+    int parity[8];
+    int candidate[$];
+    int received_data[$];
+    received_data = block.received[0:k-1];
+    checks++;
+    if (block.errors <= NVU_RS_T) begin
+      if (failed) fail($sformatf("RS block %0d: %0d errors flagged uncorrectable", rs_blocks_done,
+                                 block.errors));
+      check_eq($sformatf("RS block %0d corrected count", rs_blocks_done), block.errors, nerr);
+      if (rs_out_data != block.data) fail($sformatf("RS block %0d: data not restored", rs_blocks_done));
+    end else if (failed) begin
+      rs_failed_blocks++;
+      check_eq("RS corrected count of a failed block", 0, nerr);
+      if (rs_out_data != received_data)
+        fail($sformatf("RS block %0d: failed block not passed through", rs_blocks_done));
+    end else begin
+      // A decode beyond the limit must still land on a codeword within four symbols
+      rs_encode_ref(rs_out_data, parity);
+      candidate = rs_out_data;
+      foreach (parity[j]) candidate.push_back(parity[j]);
+      check_eq($sformatf("RS block %0d miscorrection distance", rs_blocks_done), nerr,
+               distance(candidate, block.received));
+      if (nerr > NVU_RS_T) fail("RS corrected count above four");
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && rs_out_valid) begin
+      rs_out_data.push_back(rs_out_sym);
+      if (rs_out_last) begin
+        if (rs_expect.size() == 0) begin
+          fail("RS block with none expected");
+        end else begin
+          rs_block_t block;
+          block = rs_expect.pop_front();
+          check_eq("RS symbols per block", block.data.size(), rs_out_data.size());
+          if (rs_out_data.size() == block.data.size()) rs_block_check(block, rs_out_fail, rs_out_nerr);
+        end
+        rs_out_data = {};
+        rs_blocks_done++;
+      end else if (rs_out_fail || rs_out_nerr != 0) begin
+        fail("RS status outside the last symbol");
+      end
+    end
+  end
+
+  task automatic rs_block(int k, int errors, int gap, int stop_after = 0);
+    rs_block_t block = new;
+    int parity[8];
+    int positions[$];
+    for (int i = 0; i < k; i++) block.data.push_back($urandom_range(63, 0));
+    rs_encode_ref(block.data, parity);
+    block.received = block.data;
+    foreach (parity[j]) block.received.push_back(parity[j]);
+    while (positions.size() < errors) begin
+      int p;
+      p = $urandom_range(k + 7, 0);
+      if (!(p inside {positions})) positions.push_back(p);
+    end
+    foreach (positions[i]) block.received[positions[i]] ^= $urandom_range(63, 1);
+    block.errors = errors;
+    if (stop_after == 0) rs_expect.push_back(block);
+    foreach (block.received[i]) begin
+      if (stop_after != 0 && i == stop_after) break;
+      rs_in_valid <= 1'b1;
+      rs_in_first <= (i == 0);
+      rs_in_k     <= 6'(k);
+      rs_in_sym   <= 6'(block.received[i]);
+      @(posedge clk);
+      rs_in_valid <= 1'b0;
+      repeat (gap - 1) @(posedge clk);
+    end
+  endtask
+
+  task automatic rs_drain();
+    int waited = 0;
+    while ((rs_busy || rs_expect.size() != 0) && waited < DRAIN_CYC) begin
+      @(posedge clk);
+      waited++;
+    end
+    check_eq("RS blocks still expected after the drain", 0, rs_expect.size());
+  endtask
+
+  // Payloads of full blocks and one shortened last block, which is followed by idle time
+  task automatic t_rs(int max_errors);
+    int blocks;
+    int gap;
+    for (int frame = 0; frame < 60; frame++) begin
+      blocks = $urandom_range(8, 1);
+      gap = ($urandom_range(3, 0) == 0) ? 12 : 2;
+      for (int b = 1; b < blocks; b++) rs_block(55, $urandom_range(max_errors, 0), gap);
+      rs_block((frame % 5 == 0) ? 1 : $urandom_range(55, 1), $urandom_range(max_errors, 0), gap);
+      repeat (RS_SHORT_IDLE) @(posedge clk);
+    end
+    rs_drain();
+    $display("RS: %0d blocks checked, %0d flagged uncorrectable", rs_blocks_done, rs_failed_blocks);
+  endtask
+
+  // ==========================================================================
+  // CRC
+  // ==========================================================================
+  // Inputs change 1 ns after the edge, so the result of the octet is readable on return
+  task automatic crc_feed(logic [7:0] octet, bit first);
+    crc_init  = first;
+    crc_valid = 1'b1;
+    crc_octet = octet;
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic crc_idle();
+    crc_init  = 1'b0;
+    crc_valid = 1'b0;
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic t_crc();
+    string check_string = "123456789";
+    logic [15:0] expected;
+    int length;
+    foreach (check_string[i]) crc_feed(check_string[i], i == 0);
+    crc_idle();
+    check_eq("CRC of 123456789", 16'h2189, crc_value);
+    check_eq("CRC of 123456789 held", 0, crc_zero);
+    for (int round = 0; round < 200; round++) begin
+      length = $urandom_range(1023, 0);
+      expected = '0;
+      for (int i = 0; i < length; i++) begin
+        logic [7:0] octet;
+        octet = 8'($urandom);
+        expected = crc_ref(expected, octet);
+        crc_feed(octet, i == 0);
+        if ($urandom_range(1, 0)) crc_idle();
+      end
+      crc_idle();
+      if (length > 0) check_eq("CRC of a random message", expected, crc_value);
+      crc_feed(expected[7:0], length == 0);
+      crc_feed(expected[15:8], 1'b0);
+      crc_idle();
+      check_eq("CRC over a message and its CRC is zero", 1, crc_zero);
+    end
+    $display("CRC: %0d checks", checks);
+  endtask
+
+  // ==========================================================================
+  // Clear in mid-block
+  // ==========================================================================
+  task automatic t_clear();
+    int errors;
+    for (int round = 0; round < 6; round++) begin
+      vit_block(400, 5, 0, 0, 2, errors);
+      rs_block(55, 3, 2);
+      vit_cut = 1'b1;
+      vit_block(300, 5, 0, 0, 2, errors, $urandom_range(299, 1));
+      rs_block(55, 2, 2, $urandom_range(62, 1));
+      repeat ($urandom_range(200, 0)) @(posedge clk);
+      dem_clear <= 1'b1;
+      @(posedge clk);
+      dem_clear <= 1'b0;
+      vit_cut = 1'b0;
+      vit_expect.delete();
+      vit_expect_last.delete();
+      vit_truth.delete();
+      rs_expect.delete();
+      rs_out_data = {};
+      @(posedge clk);
+      checks++;
+      if (vit_out_valid || rs_out_valid) fail("output after dem_clear");
+      vit_block(100, 5, 2, 0, 2, errors);
+      rs_block(20, 2, 2);
+      vit_drain();
+      rs_drain();
+    end
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "missing";
+    if (!$value$plusargs("seedname=%s", seed_name)) seed_name = "none";
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    case (test_name)
+      "vit_clean": t_vit(5, 0, 0);
+      "vit_noisy": t_vit(3, 3, 5);
+      "vit_heavy": begin
+        vit_stat = 1'b1;
+        t_vit(3, 4, 8);
+      end
+      "rs_limit":  t_rs(4);
+      "rs_beyond": t_rs(8);
+      "crc":       t_crc();
+      "clear":     t_clear();
+      default:     fail("unknown test name");
+    endcase
+
+    repeat (10) @(posedge clk);
+    if (checks == 0) fail("no checks made");
+    if (failures == 0) $display("TEST PASSED: %s, %0d checks", test_name, checks);
+    else $display("TEST FAILED: %s, %0d of %0d checks failed", test_name, failures, checks);
+    $finish;
+  end
+
+endmodule
