@@ -13,8 +13,9 @@ NVU-1 is a two-chain impulse-radio UWB ranging baseband. It runs on one clock, `
 and one asynchronous active-low reset, ``rst_n``. Every sample port carries eight samples per cycle,
 lane 0 first in time. The host sees the block through one APB4 slave and one interrupt line. The air
 format is specified in the NVU-1 Air Format Specification, the receive front end and acquisition in the
-NVU-1 Receive Front-End Specification, the CIR unit in the NVU-1 CIR Unit Specification and the
-sequencer in the NVU-1 Sequencer Specification.
+NVU-1 Receive Front-End Specification, the CIR unit in the NVU-1 CIR Unit Specification, the
+sequencer in the NVU-1 Sequencer Specification and the PHR and payload encoders and decoders in the
+NVU-1 Channel Coding Specification.
 
 1.1 Time base
 -------------

@@ -98,6 +98,9 @@ top_tx_pulse_p124_c127   codes (entries 2'b10 included), example codes, random s
                          antenna delays, delayed and immediate starts
 top_tx_full              Frames with 1, 2 and 4 STS segments and payloads at both rates and   written
                          both PRFs, compared sample by sample
+top_tx_data              PHR and payload without STS at both PRFs, both rates and both code   written
+                         lengths, LEN 0, 1, 2, 55, 68, 127, 1,023 and random, compared sample
+                         by sample, afe_tx_en falling after the last payload sample
 top_tx_ts                TX_TS = DX_TIME + ANT_DLY.TX modulo 2^40 with random schedules and   written
                          delays (0, 65,535 and random), immediate TX at lane 0 of W+16
 top_late                 Delayed TX at 0, -1, 127, 128, 129 samples from W+16 and far in the  written
@@ -149,7 +152,7 @@ Cover point                    Covered by
 PRF x code length x SFD        top_tx_pulse_* (all eight)
 PSR 32 and 4,096               top_tx_pulse_p62_c31, top_tx_pulse_p124_c31
 STS 1, 2, 4 segments           top_tx_full
-Payload at 6.8 and 27.2 Mb/s   top_tx_full
+Payload at 6.8 and 27.2 Mb/s   top_tx_full, top_tx_data
 First sample on lanes 1 to 7   top_tx_pulse_*, top_tx_ts (random)
 Late boundary, TX and RX       top_late (one sample either side)
 Abort per phase                top_abort (six phases)

@@ -16,6 +16,9 @@ module nvu_dec_tb;
   localparam integer RS_SHORT_IDLE = 120;
   localparam integer VIT_LOSS_DIV  = 10;
   localparam integer VIT_LOSS_BITS = 8;
+  localparam integer VIT_SHORT_LAT = 12;
+  localparam integer VIT_LONG_LAT  = 300;
+  localparam integer RS_LAT        = 200;
 
   // ==========================================================================
   // Clock, reset and units
@@ -232,6 +235,11 @@ module nvu_dec_tb;
   bit vit_expect_last[$];
   int vit_seen;
   bit vit_cut = 1'b0;
+  longint vit_last_in[$];
+  int vit_last_len[$];
+  bit vit_last_idle[$];
+  int vit_short_worst = 0;
+  int vit_long_worst = 0;
   bit vit_truth[$];
   bit vit_stat = 1'b0;
   int vit_ml_errors = 0;
@@ -254,6 +262,22 @@ module nvu_dec_tb;
         vit_errors += (vit_out_bit != truth);
         vit_differ += (vit_out_bit != want);
         checks++;
+        if (vit_out_last && vit_last_in.size() != 0) begin
+          int latency;
+          int length;
+          bit idle;
+          latency = int'(cycle - vit_last_in.pop_front());
+          length = vit_last_len.pop_front();
+          idle = vit_last_idle.pop_front();
+          // A block started on an idle decoder, like the PHR, has its own bound
+          if (idle && length <= NVU_VIT_SPAN) begin
+            if (latency > 2 * length + VIT_SHORT_LAT) fail($sformatf(
+                "Viterbi latency %0d for a block of %0d symbols", latency, length));
+            if (latency - 2 * length > vit_short_worst) vit_short_worst = latency - 2 * length;
+          end
+          if (latency > VIT_LONG_LAT) fail($sformatf("Viterbi latency %0d", latency));
+          if (latency > vit_long_worst) vit_long_worst = latency;
+        end
         if (want_last != vit_out_last || (!vit_stat && want != vit_out_bit))
           fail($sformatf("Viterbi bit %0d: expected %0d last %0d, seen %0d last %0d", vit_seen,
                          want, want_last, vit_out_bit, vit_out_last));
@@ -297,11 +321,16 @@ module nvu_dec_tb;
         vit_truth.push_back(data[k]);
       end
     end
+    if (stop_after == 0) vit_last_idle.push_back(!vit_busy);
     foreach (pos_soft[k]) begin
       if (stop_after != 0 && k == stop_after) break;
       vit_in_valid <= 1'b1;
       vit_in_first <= (k == 0);
       vit_in_last  <= (k == pos_soft.size() - 1);
+      if (k == pos_soft.size() - 1 && stop_after == 0) begin
+        vit_last_in.push_back(cycle + 1);
+        vit_last_len.push_back(pos_soft.size());
+      end
       vit_in_pos   <= 4'(pos_soft[k]);
       vit_in_pol   <= 4'(pol_soft[k]);
       @(posedge clk);
@@ -332,9 +361,18 @@ module nvu_dec_tb;
       total += errors;
     end
     vit_drain();
+    for (int i = 0; i < 4; i++) begin
+      vit_block(i == 0 ? 32 : $urandom_range(82, 1), amplitude, spread, erase_pct, 8, errors);
+      total += errors;
+      vit_block($urandom_range(300, 100), amplitude, spread, erase_pct, 2, errors);
+      total += errors;
+      vit_drain();
+    end
     $display("Viterbi: %0d bits checked, %0d channel sign errors", vit_seen, total);
     $display("Viterbi: %0d bit errors, %0d for the full-block reference, %0d bits differ",
              vit_errors, vit_ml_errors, vit_differ);
+    $display("Viterbi: last-bit latency at most 2n + %0d from idle, %0d for any block",
+             vit_short_worst, vit_long_worst);
     // Under heavy noise the trace-back depth may lose a little against the full block
     if (vit_stat) begin
       checks++;
@@ -356,6 +394,9 @@ module nvu_dec_tb;
   endclass
 
   rs_block_t rs_expect[$];
+  longint rs_end_cycle[$];
+  int rs_latency_worst = 0;
+  int rs_latency_best = 1000;
   int rs_out_index = 0;
   int rs_out_data[$];
   int rs_blocks_done = 0;
@@ -397,6 +438,13 @@ module nvu_dec_tb;
 
   always @(posedge clk) begin
     if (rst_n && rs_out_valid) begin
+      if (rs_out_data.size() == 0 && rs_end_cycle.size() != 0) begin
+        int latency;
+        latency = int'(cycle - rs_end_cycle.pop_front());
+        if (latency > rs_latency_worst) rs_latency_worst = latency;
+        if (latency < rs_latency_best) rs_latency_best = latency;
+        if (latency > RS_LAT) fail($sformatf("RS output %0d cycles after the block", latency));
+      end
       rs_out_data.push_back(rs_out_sym);
       if (rs_out_last) begin
         if (rs_expect.size() == 0) begin
@@ -437,6 +485,7 @@ module nvu_dec_tb;
       rs_in_first <= (i == 0);
       rs_in_k     <= 6'(k);
       rs_in_sym   <= 6'(block.received[i]);
+      if (i == block.received.size() - 1 && stop_after == 0) rs_end_cycle.push_back(cycle + 1);
       @(posedge clk);
       rs_in_valid <= 1'b0;
       repeat (gap - 1) @(posedge clk);
@@ -465,6 +514,8 @@ module nvu_dec_tb;
     end
     rs_drain();
     $display("RS: %0d blocks checked, %0d flagged uncorrectable", rs_blocks_done, rs_failed_blocks);
+    $display("RS: first output %0d to %0d cycles after the last symbol", rs_latency_best,
+             rs_latency_worst);
   endtask
 
   // ==========================================================================
@@ -533,7 +584,11 @@ module nvu_dec_tb;
       vit_expect.delete();
       vit_expect_last.delete();
       vit_truth.delete();
+      vit_last_in.delete();
+      vit_last_len.delete();
+      vit_last_idle.delete();
       rs_expect.delete();
+      rs_end_cycle.delete();
       rs_out_data = {};
       @(posedge clk);
       checks++;
