@@ -577,9 +577,21 @@ module nvu_dec_tb;
       vit_block(300, 5, 0, 0, 2, errors, $urandom_range(299, 1));
       rs_block(55, 2, 2, $urandom_range(62, 1));
       repeat ($urandom_range(200, 0)) @(posedge clk);
-      dem_clear <= 1'b1;
-      @(posedge clk);
-      dem_clear <= 1'b0;
+
+      // Odd rounds reset the units asynchronously instead, between two edges
+      if (round % 2 == 0) begin
+        dem_clear <= 1'b1;
+        @(posedge clk);
+        dem_clear <= 1'b0;
+      end else begin
+        #(CLK_NS / 3.0);
+        rst_n = 1'b0;
+        @(posedge clk);
+        #(CLK_NS / 3.0);
+        checks++;
+        if (vit_out_valid || rs_out_valid || vit_busy || rs_busy) fail("activity in reset");
+        rst_n = 1'b1;
+      end
       vit_cut = 1'b0;
       vit_expect.delete();
       vit_expect_last.delete();
@@ -590,11 +602,17 @@ module nvu_dec_tb;
       rs_expect.delete();
       rs_end_cycle.delete();
       rs_out_data = {};
-      @(posedge clk);
-      checks++;
-      if (vit_out_valid || rs_out_valid) fail("output after dem_clear");
-      vit_block(100, 5, 2, 0, 2, errors);
-      rs_block(20, 2, 2);
+      if (round % 2 == 0) begin
+        @(posedge clk);
+        checks++;
+        if (vit_out_valid || rs_out_valid) fail("output after dem_clear");
+      end
+
+      // Both units take a block from the first cycle after the clear or reset
+      fork
+        vit_block(100, 5, 2, 0, 2, errors);
+        rs_block(20, 2, 2);
+      join
       vit_drain();
       rs_drain();
     end

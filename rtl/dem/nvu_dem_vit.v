@@ -204,25 +204,28 @@ module nvu_dem_vit (
   reg [GROUPS_B*SW-1:0] best_b_idx_q;
   reg [SW-1:0] best_q;
 
-  // Smallest of four wrapped metrics with its state, the earliest on a tie
+  // Smaller of two wrapped metrics with its state, the first one on a tie
+  function automatic [PW+SW-1:0] pick_min2;
+    input [PW+SW-1:0] first;
+    input [PW+SW-1:0] second;
+    reg [PW-1:0] diff;
+    begin
+      diff = second[PW-1:0] - first[PW-1:0];
+      pick_min2 = diff[PW-1] ? second : first;
+    end
+  endfunction
+
+  // Smallest of four as a balanced pair of compares
   function automatic [PW+SW-1:0] pick_min4;
     input [4*PW-1:0] metrics;
     input [4*SW-1:0] states;
-    reg [PW-1:0] keep;
-    reg [SW-1:0] keep_state;
-    reg [PW-1:0] diff;
-    integer i;
+    reg [PW+SW-1:0] low_pair;
+    reg [PW+SW-1:0] high_pair;
     begin
-      keep = metrics[0+:PW];
-      keep_state = states[0+:SW];
-      for (i = 1; i < 4; i = i + 1) begin
-        diff = metrics[i*PW+:PW] - keep;
-        if (diff[PW-1]) begin
-          keep = metrics[i*PW+:PW];
-          keep_state = states[i*SW+:SW];
-        end
-      end
-      pick_min4 = {keep_state, keep};
+      low_pair = pick_min2({states[0+:SW], metrics[0+:PW]}, {states[SW+:SW], metrics[PW+:PW]});
+      high_pair =
+          pick_min2({states[2*SW+:SW], metrics[2*PW+:PW]}, {states[3*SW+:SW], metrics[3*PW+:PW]});
+      pick_min4 = pick_min2(low_pair, high_pair);
     end
   endfunction
 
