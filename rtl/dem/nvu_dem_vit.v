@@ -204,28 +204,45 @@ module nvu_dem_vit (
   reg [GROUPS_B*SW-1:0] best_b_idx_q;
   reg [SW-1:0] best_q;
 
-  // Smaller of two wrapped metrics with its state, the first one on a tie
-  function automatic [PW+SW-1:0] pick_min2;
-    input [PW+SW-1:0] first;
-    input [PW+SW-1:0] second;
+  // Wrapped metric a below b
+  function automatic below;
+    input [PW-1:0] a;
+    input [PW-1:0] b;
     reg [PW-1:0] diff;
     begin
-      diff = second[PW-1:0] - first[PW-1:0];
-      pick_min2 = diff[PW-1] ? second : first;
+      diff  = a - b;
+      below = diff[PW-1];
     end
   endfunction
 
-  // Smallest of four as a balanced pair of compares
+  // Smallest of four with its state, the first one on a tie. The six compares run in
+  // parallel to keep one subtractor in the path.
   function automatic [PW+SW-1:0] pick_min4;
     input [4*PW-1:0] metrics;
     input [4*SW-1:0] states;
-    reg [PW+SW-1:0] low_pair;
-    reg [PW+SW-1:0] high_pair;
+    reg lt10;
+    reg lt20;
+    reg lt30;
+    reg lt21;
+    reg lt31;
+    reg lt32;
+    reg [3:0] win;
+    integer i;
     begin
-      low_pair = pick_min2({states[0+:SW], metrics[0+:PW]}, {states[SW+:SW], metrics[PW+:PW]});
-      high_pair =
-          pick_min2({states[2*SW+:SW], metrics[2*PW+:PW]}, {states[3*SW+:SW], metrics[3*PW+:PW]});
-      pick_min4 = pick_min2(low_pair, high_pair);
+      lt10 = below(metrics[PW+:PW], metrics[0+:PW]);
+      lt20 = below(metrics[2*PW+:PW], metrics[0+:PW]);
+      lt30 = below(metrics[3*PW+:PW], metrics[0+:PW]);
+      lt21 = below(metrics[2*PW+:PW], metrics[PW+:PW]);
+      lt31 = below(metrics[3*PW+:PW], metrics[PW+:PW]);
+      lt32 = below(metrics[3*PW+:PW], metrics[2*PW+:PW]);
+      win[0] = ~lt10 & ~lt20 & ~lt30;
+      win[1] = lt10 & ~lt21 & ~lt31;
+      win[2] = lt20 & lt21 & ~lt32;
+      win[3] = lt30 & lt31 & lt32;
+      pick_min4 = {(PW + SW) {1'b0}};
+      for (i = 0; i < 4; i = i + 1) begin
+        pick_min4 = pick_min4 | ({(PW + SW) {win[i]}} & {states[i*SW+:SW], metrics[i*PW+:PW]});
+      end
     end
   endfunction
 

@@ -282,9 +282,22 @@ module nvu_tx (
   // ==========================================================================
   // PHR and payload
   // ==========================================================================
-  // The RMARKER falls in the word that carries the end of the last SFD symbol
-  wire shr_end = in_shr & lane_wrap[0] & (sym_q == shr_len_q);
-  wire [NVU_LANE_W-1:0] rmarker_lane = sym_len[NVU_LANE_W-1:0] - g_lane[0].pos_q[NVU_LANE_W-1:0];
+  // The RMARKER falls in the word that carries the end of the last SFD symbol. Both are
+  // taken from the next lane 0 position and registered, so the data path starts from flops.
+  wire [NVU_SYM_W-1:0] pos0_next = g_lane[0].pos_q + (lane_wrap[0] ? wrap_step_q : LANE_STEP);
+  wire [NVU_PSR_W-1:0] sym_next = sym_q + {{(NVU_PSR_W - 1) {1'b0}}, lane_wrap[0]};
+  reg shr_end;
+  reg [NVU_LANE_W-1:0] rmarker_lane;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shr_end      <= 1'b0;
+      rmarker_lane <= {NVU_LANE_W{1'b0}};
+    end else begin
+      shr_end      <= in_shr & ~seq_abort & (pos0_next >= wrap_at_q) & (sym_next == shr_len_q);
+      rmarker_lane <= sym_len[NVU_LANE_W-1:0] - pos0_next[NVU_LANE_W-1:0];
+    end
+  end
 
   nvu_tx_data u_data (
       .clk              (clk),

@@ -432,7 +432,7 @@ module nvu_tx_data (
   reg end_late_q;
 
   wire shr_done = shr_end & payload_q;
-  wire go_now = shr_done & (delay == {NVU_TX_TAIL_W{1'b0}});
+  wire go_now = shr_done & (cfg_sts_segs == NVU_STS_NONE) & (rmarker_lane != {NVU_LANE_W{1'b0}});
   wire go_wait = waiting_q & (wait_q == {{(NVU_TX_TAIL_W - 1) {1'b0}}, 1'b1});
 
   assign run = go_now | go_wait | run_q;
