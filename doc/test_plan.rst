@@ -99,7 +99,8 @@ top_tx_pulse_p124_c127   codes (entries 2'b10 included), example codes, random s
 top_tx_full              Frames with 1, 2 and 4 STS segments and payloads at both rates and   written
                          both PRFs, compared sample by sample
 top_tx_data              PHR and payload without STS at both PRFs, both rates and both code   written
-                         lengths, LEN 0, 1, 2, 55, 68, 127, 1,023 and random, compared sample
+                         lengths, LEN 0, 1, 2, 39, 55, 68, 80, 127, 1,023 and random (39 and
+                         80 fill one and two RS blocks exactly), compared sample
                          by sample, afe_tx_en falling after the last payload sample
 top_tx_ts                TX_TS = DX_TIME + ANT_DLY.TX modulo 2^40 with random schedules and   written
                          delays (0, 65,535 and random), immediate TX at lane 0 of W+16

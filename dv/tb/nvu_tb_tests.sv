@@ -1307,9 +1307,10 @@ class nvu_tb_env;
   task automatic t_tx_data();
     frame_cfg_t cfg;
     tx_result_t result;
-    int         lengths[8] = '{1, 127, 1023, 0, 55, 68, 2, 0};
+    // 39 and 80 octets fill exactly one and two RS blocks, 1, 55 and 127 end on a symbol
+    int         lengths[10] = '{1, 127, 1023, 0, 55, 68, 2, 0, 39, 80};
     apply_reset();
-    for (int k = 0; k < 8; k++) begin
+    for (int k = 0; k < 10; k++) begin
       cfg = default_cfg();
       cfg.prf = k % 2;
       cfg.code_len = (k / 2) % 2;
