@@ -81,6 +81,7 @@ Port                    Dir  Width  Description
 ``cfo_slip_cnt``        out  16     Slips of the operation, signed
 ``cfo_tpl_renew``       out  1      Renew the SFD template, one cycle
 ``cfo_ppm``             out  32     Clock offset latched at frame end, 2^-16 ppm, signed
+``cfo_nco_end``         out  24     W latched at frame end, for the host statistics
 ``cfo_res_rmarker``     out  16     R at the RMARKER, 1/128 sample, signed
 ``cfo_res_mean``        out  16     Mean R over the preamble CIR samples, 1/128 sample, signed
 ``cfo_res_span``        out  8      Span of R over the preamble CIR samples, 1/128 sample
@@ -284,6 +285,24 @@ positive W) shortens the received symbols, so the signal moves towards earlier C
 rate is negative. ``cfo_ppm`` takes P in the cycle of ``seq_frame_end`` and holds it until the next
 one. The offset range of the design is +-1,000 ppm.
 
+The ppm figure depends on how many loop updates a frame gives. The table states the error that a
+test may expect at frame end for frames without STS and data updates, at the peak-to-noise ratio
+of the accuracy targets. The requirement of 0.1 ppm RMS applies to the default mode only and is
+measured by the target run of the end-to-end bench. The other figures are bounds for tests. They
+were set from a loop model and from single frames of the end-to-end bench at offsets up to
++-40 ppm, and they are not measurements.
+
+======  ===========  ========================
+N       PSR          Expected ppm error
+======  ===========  ========================
+508     64 or more   0.1 RMS (requirement)
+254     32 or more   0.3
+124     64 or more   0.5
+124     32           1
+62      64 or more   1
+62      32           3
+======  ===========  ========================
+
 7.2 Residual
 ------------
 
@@ -406,14 +425,15 @@ Condition               Effect
 ======================  ================================================================
 ``seq_abort``           Idle, no update, load or slip after the abort cycle
 ``seq_rx_start``        Idle, W = ``cfg_nco_init`` loaded, I cleared
-``seq_frame_end``       Idle, ``cfo_ppm`` latched
+``seq_frame_end``       Idle, ``cfo_ppm`` and ``cfo_nco_end`` latched
 Phase exit              ``seq_phase`` outside RX_HUNT to RX_END while active
 ``rst_n`` low           Every register clears, W = 0, ``cfo_coarse_done`` low
 ======================  ================================================================
 
-An update whose angle is still in the CORDIC when the unit goes idle is discarded. W, F, the
-reports, ``cfo_slip_cnt`` and ``cfo_ppm`` keep their values while the unit is idle, so the host
-statistics taken four cycles after ``seq_frame_end`` see the frame's values.
+An update whose angle is still in the CORDIC when the unit goes idle is discarded. The reports,
+``cfo_slip_cnt``, ``cfo_ppm`` and ``cfo_nco_end`` keep their values while the unit is idle, so the
+host statistics taken four cycles after ``seq_frame_end`` see the frame's values also when an auto
+re-arm loads NCO_INIT in between. W and F keep their values until the next ``seq_rx_start``.
 
 10 Assertions
 =============

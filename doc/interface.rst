@@ -513,7 +513,8 @@ Signal                      Width                       Destination   Meaning
 ``sfd_tpl_data``            2 x CIR_W                   dem           Template tap, one cycle later
 ``sfd_proj_tpl``            1                           cfo           Projection taken against the template
 ``sfd_acc_count``           ACCCNT_W                    fp            Accumulated symbols, SFD polarities applied
-``cfo_nco_word``            NCO_W                       rfe x2, host  NCO frequency word
+``cfo_nco_word``            NCO_W                       rfe x2        NCO frequency word
+``cfo_nco_end``             NCO_W                       host          NCO word latched at frame end
 ``cfo_nco_load``            1                           rfe x2        Load the word, both chains together
 ``cfo_slip``                1                           rfe, sfd,     Slip command, on the undelayed
                                                         seq           stream (rfe delays it for cir,

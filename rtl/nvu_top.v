@@ -241,6 +241,7 @@ module nvu_top (
 
   // Offset tracker
   wire [                  NVU_NCO_W-1:0] cfo_nco_word;
+  wire [                  NVU_NCO_W-1:0] cfo_nco_end;
   wire                                   cfo_nco_load;
   wire                                   cfo_coarse_done;
   wire                                   cfo_tpl_renew;
@@ -414,7 +415,7 @@ module nvu_top (
       .fp_noise         (fp_noise),
       .fp_pdoa          (fp_pdoa),
       .cfo_ppm          (cfo_ppm),
-      .cfo_nco_word     (cfo_nco_word),
+      .cfo_nco_word     (cfo_nco_end),
       .cfo_slip_cnt     (cfo_slip_cnt),
       .cfo_slip_defer   (|cir_slip_defer),
       .dem_phr_valid    (dem_phr_valid),
@@ -721,6 +722,7 @@ module nvu_top (
       .cfo_slip_cnt   (cfo_slip_cnt),
       .cfo_tpl_renew  (cfo_tpl_renew),
       .cfo_ppm        (cfo_ppm),
+      .cfo_nco_end    (cfo_nco_end),
       .cfo_res_rmarker(cfo_res_rmarker),
       .cfo_res_mean   (cfo_res_mean),
       .cfo_res_span   (cfo_res_span),

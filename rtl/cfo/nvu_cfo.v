@@ -40,6 +40,7 @@ module nvu_cfo (
     cfo_slip_cnt,
     cfo_tpl_renew,
     cfo_ppm,
+    cfo_nco_end,
     cfo_res_rmarker,
     cfo_res_mean,
     cfo_res_span,
@@ -110,6 +111,7 @@ module nvu_cfo (
   output wire [NVU_CFO_SLIP_CNT_W-1:0] cfo_slip_cnt;
   output wire cfo_tpl_renew;
   output wire [NVU_CFO_PPM_W-1:0] cfo_ppm;
+  output reg [NVU_NCO_W-1:0] cfo_nco_end;
   output wire [NVU_CFO_REP_W-1:0] cfo_res_rmarker;
   output wire [NVU_CFO_REP_W-1:0] cfo_res_mean;
   output wire [NVU_CFO_SPAN_W-1:0] cfo_res_span;
@@ -211,6 +213,16 @@ module nvu_cfo (
 
   assign cfo_coarse_done = (state_q == NVU_CFO_TRACK);
   assign cfo_slip_lane   = {NVU_LANE_W{1'b0}};
+
+  // A re-arm loads NCO_INIT two cycles after the frame end, before the host
+  // takes its statistics, so the frame's word is kept here.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfo_nco_end <= {NVU_NCO_W{1'b0}};
+    end else if (seq_frame_end) begin
+      cfo_nco_end <= cfo_nco_word;
+    end
+  end
 
   // ==========================================================================
   // Loop, drift and reports
