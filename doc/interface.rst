@@ -516,8 +516,11 @@ Signal                      Width                       Destination   Meaning
 ``cfo_res_span``            8                           fp            Residual span after slips, 1/128 sample
 ``sts_tx_bit``              1                           tx            Keystream polarity bit
 ``sts_tx_valid``            1                           tx            Keystream bit available
-``sts_cir_*``               read port                   fp            STS CIR per chain, 64 taps
+``sts_cir_i``, ``_q``      2 x CIR_W                   fp            STS CIR tap of both chains, section 5.5
+``sts_cir_sat``             1                           host          STS CIR saturated, sticky
 ``sts_done``                1                           fp, seq       STS accumulation finished
+``fp_sts_rd``               1                           sts           STS CIR read strobe, section 5.5
+``fp_sts_addr``             6                           sts           STS CIR tap address
 ``fp_done``                 1                           cir, seq      First path finished on the working buffer
 ``fp_index``                16                          seq, host     First path, tap x 128 + fraction
 ``fp_sts_index``            16                          seq, host     STS first path
@@ -578,3 +581,28 @@ Bus                 Width   Field               Bus                 Width   Fiel
 
 Until ``nvu_cfo`` is built, ``cfo_nco_word`` is the active NCO_INIT, loaded at every operation start,
 and no slip is issued.
+
+5.5 STS CIR read port
+---------------------
+
+``nvu_fp`` reads the STS CIR of both chains through the port below after ``sts_done``. STS tap j
+(0 to 63) holds the sum for preamble-CIR tap PEAK_TAP + OFFSET + j, where OFFSET is the signed
+STS_CFG.OFFSET field, so both CIRs share one tap numbering.
+
+=================  ====  ==========  ========================================================
+Signal             Dir   Width       Description
+=================  ====  ==========  ========================================================
+``fp_sts_rd``      fp    1           Read strobe
+``fp_sts_addr``    fp    6           STS tap j
+``sts_cir_i``      sts   2 x 24      I of tap j, chain c in bits ``[c*24 +: 24]``, two's complement
+``sts_cir_q``      sts   2 x 24      Q of tap j, same layout
+``sts_done``       sts   1           STS accumulation finished, one cycle
+=================  ====  ==========  ========================================================
+
+The read data belong to the address of the previous cycle and are valid in the cycle after the
+strobe. A read costs nothing else, and ``nvu_fp`` may read one tap in every cycle. The STS CIR must
+hold its contents from ``sts_done`` until the next operation start, because ``nvu_fp`` reads all
+64 taps once, in increasing order, starting in the cycle after ``sts_done``. ``sts_done`` is
+asserted once per frame with STS, after the last STS pulse has entered the STS CIR, and never in
+a frame without STS. A tap that has saturated holds its saturated value.
+
