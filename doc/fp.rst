@@ -9,38 +9,41 @@ NVU-1 First-Path Unit Specification
 1 Design
 ========
 
-``nvu_fp`` finds the first path of a received frame in the preamble CIR at tap resolution. It
-watches the despread tap streams of both ``nvu_cir`` instances as they are written into the working
-buffers, and it never reads the result RAM. While the taps pass, each chain's stream gives its
-peak, its noise floor and a 32-tap window of magnitudes around the programmed peak tap, all held in
-flops. When both despreads have finished, a fixed pipeline forms the thresholds from the chain
-selected by ``cfg_chain``, searches that chain's window for the leading edge and publishes the
-results with a one-cycle ``fp_done``.
+``nvu_fp`` finds the first path of a received frame in the preamble CIR, refines it to 1/128
+sample, measures the phase difference of the two chains there and, in a frame with STS, does the
+same search and refinement in the STS CIR and checks that the two first paths agree. It watches
+the despread tap streams of both ``nvu_cir`` instances as they are written into the working
+buffers and never reads the result RAM. While the taps pass, each chain's stream gives its peak,
+its noise floor and a 32-tap window of magnitudes and complex values around the programmed peak
+tap, all held in flops. The STS CIR of ``nvu_sts`` is read once through its read port after
+``sts_done`` and handled the same way. Every step takes a fixed number of cycles.
 
-The unit is built from the four modules listed below. The internal widths and constants are in
+The unit is built from the modules listed below. The internal widths and constants are in
 ``nvu_fp_defs.vh``.
 
-===================  ================================================================
-Module               Contents
-===================  ================================================================
-``nvu_fp``           Window and noise bounds, despread pair tracking
-``nvu_fp_chain``     One per chain: magnitude, peak, noise sum and window capture
-``nvu_fp_mag``       Three-stage magnitude pipeline
-``nvu_fp_search``    Thresholds, leading-edge search and result registers
-===================  ================================================================
+======================  ==============================================================
+Module                  Contents
+======================  ==============================================================
+``nvu_fp``              Window and noise bounds, job control, STS reads, agreement
+``nvu_fp_chain``        Magnitude, peak, noise sum and window capture of one stream
+``nvu_fp_mag``          Three-stage magnitude pipeline
+``nvu_fp_search``       Thresholds and leading-edge search
+``nvu_fp_refine``       Lobe tap, fraction, interpolation and PDoA
+``nvu_fp_div``          Ten-step restoring divider for the lobe ratio
+``nvu_fp_cordic``       Pipelined CORDIC for the phase of each chain
+``nvu_fp_tpl_rom``      Smeared-pulse fraction table, generated
+======================  ==============================================================
 
-This form of the unit stops at tap resolution. Interpolation to 1/128 sample, PDoA and the STS
-first path are later work, so ``fp_pdoa``, ``fp_sts_index``, ``fp_sts_valid`` and ``fp_attack``
-are not ports of this form. Until that work is built, the top level drives the sequencer inputs
-``fp_sts_index`` and ``fp_attack`` with zero.
+The fraction table ``nvu_fp_tpl_rom.v`` is written by ``rtl/fp/gen_nvu_fp_tpl_rom.py`` (Python with
+NumPy) and must not be edited by hand.
 
-The unit runs from ``clk`` and ``rst_n`` only and never stalls the despreader.
+The unit runs from ``clk`` and ``rst_n`` only and never stalls the despreader or the STS unit.
 
 2 Ports
 =======
 
 The ports are listed below. Chain c of a per-chain vector is held in bit c, or in bits
-``[c*9 +: 9]`` for ``cir_dsp_tap`` and ``[c*24 +: 24]`` for ``cir_dsp_i`` and ``cir_dsp_q``.
+``[c*9 +: 9]`` for ``cir_dsp_tap`` and ``[c*24 +: 24]`` for the tap values.
 
 ======================  ===  =====  ===========================================================
 Port                    Dir  Width  Description
@@ -56,24 +59,41 @@ Port                    Dir  Width  Description
 ``cir_dsp_done``        in   2      Despreading finished, one cycle, per chain
 ``cir_dsp_buf``         in   2      Working buffer, per chain, read by the checker only
 ``cir_acc_count``       in   13     Symbols accumulated, from chain 0
+``sts_done``            in   1      STS accumulation finished, one cycle
+``sts_cir_i``           in   48     STS tap I, per chain, one cycle after ``fp_sts_addr``
+``sts_cir_q``           in   48     STS tap Q, same layout
+``cfo_res_span``        in   8      Residual span of the preamble CIR, 1/128 sample
+``cfo_res_mean``        in   16     Mean residual of the preamble CIR, signed, 1/128 sample
+``cfo_res_sts``         in   16     Mean residual of the STS CIR, signed, 1/128 sample
 ``cfg_chain``           in   1      Chain whose CIR gives the first path
 ``cfg_cir_peak``        in   9      CIR_CFG.PEAK_TAP
 ``cfg_fp_noise``        in   8      FP_CFG.NOISE, unsigned Q4.4
 ``cfg_fp_peak``         in   8      FP_CFG.PEAK, unsigned Q0.8
+``cfg_sts_segs``        in   2      MODE.STS, nonzero for a frame with STS
+``cfg_sts_offset``      in   8      STS_CFG.OFFSET, signed taps
+``cfg_sts_margin``      in   8      STS_CFG.MARGIN, 1/16 sample
+``cfg_sts_pnr``         in   8      STS_CFG.PNR, unsigned Q4.4
+``fp_sts_rd``           out  1      STS CIR read strobe
+``fp_sts_addr``         out  6      STS CIR tap address
 ``fp_done``             out  1      Results valid and the working buffers released, one cycle
-``fp_index``            out  16     First path, tap x 128, fraction bits [6:0] zero
-``fp_amp``              out  24     Magnitude at the first-path tap
+``fp_index``            out  16     Preamble first path, tap x 128 + fraction
+``fp_amp``              out  24     Magnitude at the lobe tap of the first path
 ``fp_peak``             out  24     Peak magnitude
 ``fp_noise``            out  24     Noise floor
 ``fp_acc_count``        out  13     ``cir_acc_count`` taken for the quality metrics
+``fp_pdoa``             out  16     Phase of chain 1 less phase of chain 0, 2^16 per turn
+``fp_sts_index``        out  16     STS first path, tap x 128 + fraction, preamble tap numbering
+``fp_sts_valid``        out  1      STS first path found and trusted
+``fp_attack``           out  1      First paths disagree beyond the margin
 ======================  ===  =====  ===========================================================
 
 The ``cfg_*`` inputs must hold their values from two cycles before the first tap of a despread
 to its ``fp_done``, because the window and noise bounds are registered from ``cfg_cir_peak``. The
-active set satisfies this because it changes only at an operation start or a re-arm.
+active set satisfies this because it changes only at an operation start or a re-arm. The three
+``cfo_res_*`` inputs must be stable from ``sfd_confirm`` to ``fp_done``.
 
-3 Operation
-===========
+3 Preamble first path
+=====================
 
 3.1 Magnitude
 -------------
@@ -83,7 +103,8 @@ Every tap is reduced to an unsigned 24-bit magnitude::
     m = max(abs(I), abs(Q)) + floor(min(abs(I), abs(Q)) / 2)
 
 The absolute values are exact, so abs(-2^23) = 2^23, and the largest m is 12,582,912. The estimate
-lies between 1.0 and 1.118 times the true modulus. Every figure of this document is computed from m.
+lies between 1.0 and 1.118 times the true modulus. Peak, noise, thresholds and the lobe search use
+m, and the refinement uses the complex values.
 
 3.2 Peak and noise floor
 ------------------------
@@ -103,11 +124,11 @@ PEAK_TAP = 32 the noise taps are 0 to 7. A PEAK_TAP of 152 or more gives the ful
 3.3 Window
 ----------
 
-Each chain captures the magnitudes of taps W to W + 31 (PEAK_TAP - 24 to PEAK_TAP + 7) into 32
-window slots, slot s holding tap W + s. The window is cleared when tap 0 of a despread arrives, so
-a slot whose tap is negative or not below the symbol length N holds zero. PEAK_TAP + 7 must be below
-N for the window to be complete. The window lengths before and after PEAK_TAP allow a first path up
-to 24 taps (about 48 ns) ahead of the coarse peak.
+Each chain captures the magnitude and the complex value of taps W to W + 31 (PEAK_TAP - 24 to
+PEAK_TAP + 7) into 32 window slots, slot s holding tap W + s. The window is cleared when tap 0 of
+a despread arrives, so a slot whose tap is negative or not below the symbol length N holds zero.
+PEAK_TAP + 7 must be below N for the window to be complete. The window lengths before and after
+PEAK_TAP allow a first path up to 24 taps (about 48 ns) ahead of the coarse peak.
 
 3.4 Leading-edge search
 -----------------------
@@ -122,50 +143,216 @@ and T is the larger of the two. Slot s qualifies when both conditions below hold
 * m of slot s is greater than T, and
 * its tap W + s is not above the peak tap P.
 
-The first path is the tap of the lowest qualifying slot. When no slot qualifies, the first path is
-the peak tap P and ``fp_amp`` is the peak. The search treats all 32 slots in parallel and takes the
-same number of cycles for every frame.
+The edge slot e is the lowest qualifying slot. When no slot qualifies, there is no edge and the
+first path is the peak tap P without refinement (section 3.7). The search treats all 32 slots in
+parallel.
 
 The search runs forward from the window start because a first path well below the peak is often
 separated from the peak by a dip below the thresholds. A search backward from the peak would stop
 at that dip and report a later lobe. The forward search accepts the earliest crossing instead, and
 only the noise threshold keeps it from starting on noise.
 
-The second condition keeps the first path at or before the peak in every case. When P lies after
-the window, every slot can qualify. When P lies before the window, no slot can qualify and the
-first path is P.
-
 A path 20 dB below the peak has a tap magnitude of about 0.1 of the peak. It can be found only when
-PEAK is 25 (0.098) or lower and its tap also exceeds T_noise. The reset value PEAK = 64 (0.25) finds paths down to about
-12 dB below the peak.
+PEAK is 25 (0.098) or lower and its tap also exceeds T_noise. The reset value PEAK = 64 (0.25)
+finds paths down to about 12 dB below the peak.
 
-3.5 Results
+3.5 Lobe tap
+------------
+
+The refinement is anchored on the top of the lobe that the edge belongs to, not on the edge slot,
+so the result does not move when the threshold decision moves between neighbouring taps of one
+lobe. With M(s) the magnitude of slot s of the selected chain, and M(s) = 0 for s above 31, the
+lobe slot is::
+
+    l = e + d, d the smallest of 0, 1, 2 with M(e + d) >= M(e + d + 1)
+    l = e + 3  when there is no such d
+
+The lobe tap W + l is never above P, because M(P - W) is not below M(P - W + 1).
+
+3.6 Fraction
+------------
+
+The fraction is found from the slots l - 1, l and l + 1 of both chains. A slot outside 0 to 31
+contributes zero. Each chain c is first scaled to 16 bits by its own shift::
+
+    k_c = max(0, bitlength(M_c(l)) - 15)
+    v   = sat16(x >>> k_c)     for I and Q of each of the three slots
+
+where M_c(l) is the magnitude of slot l in chain c, bitlength(0) = 0, ``>>>`` is the arithmetic
+shift (rounding towards minus infinity) and sat16 limits to -32,768 to 32,767. With (I_-, Q_-),
+(I_0, Q_0) and (I_+, Q_+) the scaled slots l - 1, l and l + 1 of the selected chain, the taps are
+projected onto the phase of the lobe tap::
+
+    a   = I_- I_0 + Q_- Q_0
+    b   = I_0 I_0 + Q_0 Q_0
+    c   = I_+ I_0 + Q_+ Q_0
+    num = c - a
+    den = 2 b - a - c
+
+The ratio is quantized to 10 fraction bits without a divide::
+
+    q = 1024                            when den <= 0 or abs(num) >= den
+    q = floor(1024 abs(num) / den)      otherwise
+
+so q lies in 0 to 1,024. The fraction table (section 3.8) maps q to a fraction u in 1/1024 sample
+for the span bin B = floor(cfo_res_span / 16), 0 to 15. With j = floor(q / 32) and r = q mod 32::
+
+    u = TPL(B, j) + floor((TPL(B, j + 1) - TPL(B, j)) x r / 32)    for j < 32
+    u = TPL(B, 32)                                                    for j = 32
+
+The fraction in 1/128 sample is then::
+
+    g = floor((u + 4) / 8)              0 to 64
+    f = -g when num < 0, else g
+    f = min(f, 63)
+
+The limit at 63 keeps the first path inside the lobe tap, so floor(fp_index / 128) is never above
+P. The first path is::
+
+    fp_index = max(0, 128 (W + l) + f)
+
+3.7 Results
 -----------
 
-The outputs are registered together and change only in the cycle of ``fp_done``. They hold their
-values until the next ``fp_done`` and are zero after reset. The mapping to the result registers is
-given below.
+When there is an edge, ``fp_index`` is given by section 3.6 and ``fp_amp`` is M(l). When there is
+none, ``fp_index`` is 128 P, ``fp_amp`` is the peak and ``fp_pdoa`` is zero. The mapping to the
+result registers is given below.
 
 ================  ==============  ================================================================
 Output            Register        Value
 ================  ==============  ================================================================
-``fp_index``      FP_INDEX        128 x first-path tap
-``fp_amp``        FP_AMP          m of the first-path tap
+``fp_index``      FP_INDEX        First path, tap x 128 + fraction
+``fp_amp``        FP_AMP          m of the lobe tap
 ``fp_peak``       PEAK_AMP        Peak magnitude of the selected chain
 ``fp_noise``      NOISE           Noise floor of the selected chain
 ``fp_acc_count``  ACC_COUNT       ``cir_acc_count`` in the cycle the search starts
+``fp_pdoa``       PDOA            Section 4
 ================  ==============  ================================================================
+
+The peak-to-noise ratio of a frame is PEAK_AMP / NOISE. It is not a register and is formed by
+software. The outputs are registered together and change only in the cycle of ``fp_done``. They
+hold their values until the next ``fp_done`` and are zero after reset.
 
 The sequencer forms RX_TS from ``fp_index`` with the RMARKER, the residuals and the antenna delay.
 A first path on PEAK_TAP therefore adds no offset to the RMARKER time.
 
-3.6 Despread pair and publishing
---------------------------------
+3.8 Fraction table
+------------------
+
+The table holds, for every span bin B from 0 to 15 and every point j from 0 to 32, the fraction
+at which the noise-free ratio of the smeared pulse equals j / 32::
+
+    TPL(B, j) = floor(1024 x phi + 1/2),  phi in [0, 1/2] with R_B(phi) = j / 32
+
+The smeared pulse is the pulse p(t) of the NVU-1 Air Format Specification (section 7) averaged over
+a box of width s_B = (16 B + 8) / 128 sample centred on zero::
+
+    p_B(t) = (1 / s_B) x integral of p(t - x) dx over -s_B / 2 <= x <= s_B / 2
+
+and the ratio of a lobe whose centre lies phi after its tap is::
+
+    R_B(phi) = (p_B(1 - phi) - p_B(-1 - phi)) / (2 p_B(-phi) - p_B(-1 - phi) - p_B(1 - phi))
+
+R_B rises from 0 at phi = 0 to 1 at phi = 1/2 for every bin, so TPL(B, 0) = 0 and TPL(B, 32) = 512.
+The generator checks the rise, evaluates the box by the midpoint rule over 4,096 points and solves
+for phi by 60 bisection steps. Table entry {B, j} is ROM address 64 B + j. A lobe with a negative
+ratio is the mirror image, because p_B is even, so the table needs no negative half.
+
+The box is centred, so the refined first path refers to the middle of the smeared lobe. Over a
+sawtooth of residuals this is their mean, which the sequencer removes with ``cfo_res_mean``.
+
+4 Phase difference
+==================
+
+The complex amplitude of each chain is interpolated linearly at the refined first path from the
+scaled slots of section 3.6. With g' = abs(f) (0 to 64) and the neighbour slot n = l + 1 when
+f >= 0, else n = l - 1::
+
+    z_c = (128 - g') v_c(l) + g' v_c(n)          for I and Q separately
+    x_c = Re(z_c) >>> 5,  y_c = Im(z_c) >>> 5
+
+Each (x_c, y_c) gives the angle theta_c in 2^16 per turn by the CORDIC below, in 21-bit two's
+complement arithmetic, where all three updates of a step use the values before the step::
+
+    theta = 0
+    if x < 0: x = -x, y = -y, theta = 32768
+    for i = 0 to 13:
+        if y >= 0: x = x + (y >>> i), y = y - (x >>> i), theta = theta + A_i
+        else:      x = x - (y >>> i), y = y + (x >>> i), theta = theta - A_i
+    theta_c = theta mod 2^16
+
+The step angles A_0 to A_13 are round(2^16 atan(2^-i) / (2 pi)): 8192, 4836, 2555, 1297, 651,
+326, 163, 81, 41, 20, 10, 5, 3 and 1. The result is::
+
+    fp_pdoa = (theta_1 - theta_0) mod 2^16
+
+read as a signed value, so a positive PDOA means that chain 1 leads chain 0. Both chains are
+scaled by their own shift, which changes neither angle.
+
+5 STS first path
+================
+
+5.1 Reads and window
+--------------------
+
+In a frame with STS (``cfg_sts_segs`` nonzero) the unit reads STS taps 0 to 63 of the selected
+chain through the read port in the 64 cycles that follow ``sts_done``, one per cycle in increasing
+order. STS tap j corresponds to preamble tap PEAK_TAP + OFFSET + j, with OFFSET the signed
+STS_CFG.OFFSET. The STS taps run through the steps of section 3 with their own figures, which are
+listed below. Both chains are read in each cycle, and the STS result uses the selected chain
+only, so the STS refinement computes no phase difference.
+
+=========================  ==================================================================
+Figure                     STS value
+=========================  ==================================================================
+Peak and peak tap P_s      Largest m over STS taps 0 to 63, earliest on a tie
+Noise floor                floor(sum of m over STS taps 0 to 7 / 8)
+Window                     STS taps 8 to 39 in slots 0 to 31
+Thresholds                 Section 3.4 with the STS noise and peak, same NOISE and PEAK
+Span bin                   Section 3.6 with the same ``cfo_res_span``
+=========================  ==================================================================
+
+With the reset OFFSET of -16 the STS window covers preamble taps PEAK_TAP - 8 to PEAK_TAP + 23.
+The STS first path in the preamble tap numbering is::
+
+    fp_sts_index = max(0, 128 (PEAK_TAP + OFFSET + 8 + l_s) + f_s)
+
+where l_s and f_s are the lobe slot and fraction of the STS search. The sum is formed in 17-bit
+two's complement and limited to 0 to 65,535. When the STS search has no edge, ``fp_sts_index`` is
+128 (PEAK_TAP + OFFSET + P_s), limited the same way.
+
+5.2 Agreement
+-------------
+
+The STS first path is trusted when the STS search found an edge and its peak and noise satisfy::
+
+    16 x peak_s >= PNR x noise_s
+
+with PNR the STS_CFG.PNR field. Both first paths are referred to the RMARKER with their own mean
+residuals, as the NVU-1 Ranging Results Specification states (section 3)::
+
+    d = (fp_sts_index - cfo_res_sts) - (fp_index - cfo_res_mean)
+
+in 19-bit two's complement. ``fp_sts_valid`` is the trust bit. ``fp_attack`` is set when the STS
+first path is not trusted or when abs(d) > 8 x MARGIN. In a frame without STS, ``fp_sts_index``
+is zero and ``fp_sts_valid`` and ``fp_attack`` are clear.
+
+5.3 Results and publishing
+--------------------------
+
+In a frame without STS, ``fp_done`` follows the preamble search. In a frame with STS, the preamble
+results are held inside the unit and every output changes in the single ``fp_done`` that follows
+the STS search, because the sequencer samples both first paths and the attack flag in that cycle.
+The outputs ``fp_index``, ``fp_amp``, ``fp_peak``, ``fp_noise``, ``fp_acc_count`` and ``fp_pdoa``
+always describe the preamble CIR.
+
+6 Despread pair and publishing
+==============================
 
 Both ``nvu_cir`` instances despread after every ``sfd_confirm``. A chain's despread is finished by
-its ``cir_dsp_done``. When both chains have finished, the search starts, and ``fp_done`` follows
-exactly ``NVU_FP_LATENCY`` = 10 cycles after the cycle of the later ``cir_dsp_done``. Both pulses
-may fall in one cycle. ``fp_done`` is asserted exactly once per finished pair.
+its ``cir_dsp_done``. When both chains have finished, the preamble search starts. ``fp_done`` is
+asserted exactly once per finished pair, or, in a frame with STS, once per finished pair and
+``sts_done``, whichever comes later. Both ``cir_dsp_done`` pulses may fall in one cycle.
 
 ``fp_done`` goes to both ``nvu_cir`` instances and to ``nvu_seq``. Because the unit never reads
 the result RAM, each ``nvu_cir`` publishes on ``fp_done`` the working buffer that its own
@@ -174,64 +361,40 @@ the result RAM, each ``nvu_cir`` publishes on ``fp_done`` the working buffer tha
 A tap 0 on a chain starts a new despread for that chain and reloads its peak, noise sum and
 window. A chain that has finished must not deliver taps again before ``fp_done`` or an abort,
 because the search reads the chain figures in place. The despreaders meet this rule because a new
-accumulation takes hundreds of cycles.
+accumulation takes hundreds of cycles. ``sts_done`` before the preamble pair has finished is
+accepted, and the STS results wait for the preamble.
 
-4 Configuration
+7 Configuration
 ===============
 
 The register fields used by the unit are given below.
 
-====================  =================  ======  ===================================================
-Field                 Bus                Reset   Use
-====================  =================  ======  ===================================================
-MODE.CHAIN            ``cfg_chain``      0       Chain searched and reported (also acquisition)
-CIR_CFG.PEAK_TAP      ``cfg_cir_peak``   32      Window and noise taps
-FP_CFG.NOISE          ``cfg_fp_noise``   48      Noise factor, unsigned Q4.4 (3.0)
-FP_CFG.PEAK           ``cfg_fp_peak``    64      Peak fraction, unsigned Q0.8 (0.25)
-====================  =================  ======  ===================================================
+====================  ===================  ======  ================================================
+Field                 Bus                  Reset   Use
+====================  ===================  ======  ================================================
+MODE.CHAIN            ``cfg_chain``        0       Chain searched and reported (also acquisition)
+MODE.STS              ``cfg_sts_segs``     0       Frame with STS when nonzero
+CIR_CFG.PEAK_TAP      ``cfg_cir_peak``     32      Window and noise taps
+FP_CFG.NOISE          ``cfg_fp_noise``     48      Noise factor, unsigned Q4.4 (3.0)
+FP_CFG.PEAK           ``cfg_fp_peak``      64      Peak fraction, unsigned Q0.8 (0.25)
+STS_CFG.OFFSET        ``cfg_sts_offset``   -16     STS tap 0 relative to PEAK_TAP
+STS_CFG.MARGIN        ``cfg_sts_margin``   32      Agreement margin, 1/16 sample (2 samples)
+STS_CFG.PNR           ``cfg_sts_pnr``      16      Minimum STS peak-to-noise ratio, Q4.4 (1.0)
+====================  ===================  ======  ================================================
 
 With NOISE at 3.0 a tap of Rayleigh noise crosses T_noise with a probability of about 10^-3, so
 about 2% of frames start the search on noise over a full window. A NOISE of 4.0 lowers this to
 about 4 x 10^-6 per tap.
 
-5 Abort and reset
+8 Abort and reset
 =================
 
-``seq_abort`` clears every stream stage, the finished state of both chains and the search
-pipeline. The unit is idle from the cycle after ``seq_abort``, well inside the bound of 7 cycles.
-Taps and ``cir_dsp_done`` in the cycle of ``seq_abort`` are ignored, and no ``fp_done`` follows
-for a pair interrupted by an abort. A ``fp_done`` already due in the cycle of ``seq_abort`` is
-still asserted in that cycle. The result outputs keep their values.
+``seq_abort`` clears every stream stage, the finished state of both chains, the STS reads, the
+search and the refinement. The unit is idle from the cycle after ``seq_abort``, well inside the
+bound of 7 cycles. Taps, ``cir_dsp_done`` and ``sts_done`` in the cycle of ``seq_abort`` are
+ignored, and no ``fp_done`` follows for a job interrupted by an abort. A ``fp_done`` already due in
+the cycle of ``seq_abort`` is still asserted in that cycle. The result outputs keep their values.
 
 ``rst_n`` low clears every register, including the result outputs. The window and noise bounds
 are registered from ``cfg_cir_peak`` again from the first cycle after reset, so the two-cycle rule
 of section 2 also applies after reset.
-
-6 Latencies
-===========
-
-The timing figures a testbench needs are summarised below, in cycles.
-
-============================================================  ========
-Item                                                          Value
-============================================================  ========
-Later ``cir_dsp_done`` to ``fp_done``                         10
-``seq_abort`` to idle                                         1
-============================================================  ========
-
-The first path is therefore ready 10 cycles after the despreaders finish, which leaves nearly the
-whole of the 1,800-cycle budget after the RMARKER to the despreaders.
-
-7 Checker
-=========
-
-``dv/checkers/nvu_fp_chk.sv`` is bound to every ``nvu_fp`` and asserts the rules below.
-
-* Whenever ``fp_done`` is high, ``fp_index`` divided by 128 is not above the peak tap of the
-  selected chain, which the checker finds from the tap stream on its own. ``fp_peak`` equals that
-  peak magnitude, ``fp_amp`` is not above it and bits [6:0] of ``fp_index`` are zero.
-* ``fp_done`` is high exactly 10 cycles after the later ``cir_dsp_done`` of every pair not
-  interrupted by an abort, and in no other cycle.
-* No chain delivers a tap between its ``cir_dsp_done`` and the next ``fp_done`` or abort.
-* Each ``cir_dsp_buf`` holds its value from the chain's ``cir_dsp_done`` to ``fp_done``.
-* The unit is idle in the cycle after ``seq_abort``.
