@@ -398,3 +398,41 @@ the cycle of ``seq_abort`` is still asserted in that cycle. The result outputs k
 ``rst_n`` low clears every register, including the result outputs. The window and noise bounds
 are registered from ``cfg_cir_peak`` again from the first cycle after reset, so the two-cycle rule
 of section 2 also applies after reset.
+
+9 Latencies
+===========
+
+The timing figures a testbench needs are given below, in cycles. The refinement rotates each
+window once through a fixed 33-cycle pass and then runs a fixed pipeline, so neither figure depends
+on the data.
+
+============================================================  ========
+Item                                                          Value
+============================================================  ========
+Later ``cir_dsp_done`` to ``fp_done``, frame without STS      86
+``sts_done`` to ``fp_done``, preamble result already due      134
+``sts_done`` to the first ``fp_sts_rd``                       1
+``seq_abort`` to idle                                         1
+============================================================  ========
+
+In a frame with STS, ``fp_done`` comes 134 cycles after ``sts_done`` or 86 cycles after the later
+``cir_dsp_done``, whichever is later. The preamble first path is therefore ready 86 cycles after
+the despreaders finish, well inside the 1,800-cycle budget after the RMARKER, and the results of an
+STS frame are complete 134 cycles after ``sts_done``.
+
+10 Checker
+==========
+
+``dv/checkers/nvu_fp_chk.sv`` is bound to every ``nvu_fp`` and asserts the rules below.
+
+* Whenever ``fp_done`` is high, floor(``fp_index`` / 128) is not above the peak tap of the
+  selected chain, which the checker finds from the tap stream on its own. ``fp_peak`` equals that
+  peak magnitude and ``fp_amp`` is not above it.
+* ``fp_done`` is high exactly at the times of section 9 and in no other cycle.
+* No chain delivers a tap between its ``cir_dsp_done`` and the next ``fp_done`` or abort, nor while
+  its window rotates. The STS window rotates only after the STS reads.
+* Each ``cir_dsp_buf`` holds its value from the chain's ``cir_dsp_done`` to ``fp_done``.
+* STS reads start at address 0 in the cycle after ``sts_done`` of a frame with STS and step by one.
+* A frame without STS reports no STS first path and no attack, and an untrusted STS first path is
+  always reported as an attack.
+* The unit is idle in the cycle after ``seq_abort``.

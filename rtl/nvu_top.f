@@ -39,5 +39,9 @@ rtl/sfd/nvu_sfd.v
 rtl/fp/nvu_fp_mag.v
 rtl/fp/nvu_fp_chain.v
 rtl/fp/nvu_fp_search.v
+rtl/fp/nvu_fp_tpl_rom.v
+rtl/fp/nvu_fp_div.v
+rtl/fp/nvu_fp_cordic.v
+rtl/fp/nvu_fp_refine.v
 rtl/fp/nvu_fp.v
 rtl/nvu_top.v

@@ -247,6 +247,15 @@ module nvu_top (
   wire [             NVU_HOST_AMP_W-1:0] fp_peak;
   wire [             NVU_HOST_AMP_W-1:0] fp_noise;
   wire [               NVU_ACCCNT_W-1:0] fp_acc_count;
+  wire [            NVU_HOST_PDOA_W-1:0] fp_pdoa;
+  wire [           NVU_HOST_INDEX_W-1:0] fp_sts_index;
+  wire                                   fp_sts_valid;
+  wire                                   fp_attack;
+  // The STS CIR read port waits for nvu_sts
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                   fp_sts_rd;
+  wire [              NVU_FP_STS_AW-1:0] fp_sts_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // CIR units
   wire [     NVU_CHAINS*2*NVU_CIR_W-1:0] cir_host_rdata;
@@ -274,15 +283,11 @@ module nvu_top (
   // ==========================================================================
   // Units not yet built
   // ==========================================================================
-  // nvu_cfo, nvu_sts and nvu_dem are not instantiated yet, nor the STS comparison and PDoA of
-  // nvu_fp. Their outputs are held inactive here. The NCO runs on the committed NCO_INIT word
+  // nvu_cfo, nvu_sts and nvu_dem are not instantiated yet. Their outputs are held inactive
+  // here. The NCO runs on the committed NCO_INIT word
   // from every operation start, so the coarse frequency counts as loaded at once.
   wire                                   cfo_coarse_done = 1'b1;
   wire [             NVU_SFD_TAP_AW-1:0] dem_tpl_addr = {NVU_SFD_TAP_AW{1'b0}};
-  wire [           NVU_HOST_INDEX_W-1:0] fp_sts_index = {NVU_HOST_INDEX_W{1'b0}};
-  wire                                   fp_sts_valid = 1'b0;
-  wire                                   fp_attack = 1'b0;
-  wire [            NVU_HOST_PDOA_W-1:0] fp_pdoa = {NVU_HOST_PDOA_W{1'b0}};
   wire [                  NVU_NCO_W-1:0] cfo_nco_word = cfg_nco_init;
   wire                                   cfo_nco_load = seq_rx_start;
   wire                                   cfo_slip = 1'b0;
@@ -294,6 +299,9 @@ module nvu_top (
   wire [                           15:0] cfo_res_mean = 16'd0;
   wire [                           15:0] cfo_res_sts = 16'd0;
   wire                                   sts_done = 1'b0;
+  wire [       NVU_CHAINS*NVU_CIR_W-1:0] sts_cir_i = {(NVU_CHAINS * NVU_CIR_W) {1'b0}};
+  wire [       NVU_CHAINS*NVU_CIR_W-1:0] sts_cir_q = {(NVU_CHAINS * NVU_CIR_W) {1'b0}};
+  wire [              NVU_FP_SPAN_W-1:0] cfo_res_span = {NVU_FP_SPAN_W{1'b0}};
   wire                                   sts_tx_bit = 1'b0;
   wire                                   sts_tx_valid = 1'b0;
   wire                                   sts_cir_sat = 1'b0;
@@ -664,27 +672,43 @@ module nvu_top (
   // First path
   // ==========================================================================
   nvu_fp u_fp (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .seq_abort    (seq_abort),
-      .seq_phase    (seq_phase),
-      .cir_dsp_valid(cir_dsp_valid),
-      .cir_dsp_tap  (cir_dsp_tap),
-      .cir_dsp_i    (cir_dsp_i),
-      .cir_dsp_q    (cir_dsp_q),
-      .cir_dsp_done (cir_dsp_done),
-      .cir_dsp_buf  (cir_dsp_buf),
-      .cir_acc_count(sfd_acc_count),
-      .cfg_chain    (cfg_chain),
-      .cfg_cir_peak (cfg_cir_peak),
-      .cfg_fp_noise (cfg_fp_noise),
-      .cfg_fp_peak  (cfg_fp_peak),
-      .fp_done      (fp_done),
-      .fp_index     (fp_index),
-      .fp_amp       (fp_amp),
-      .fp_peak      (fp_peak),
-      .fp_noise     (fp_noise),
-      .fp_acc_count (fp_acc_count)
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .seq_abort     (seq_abort),
+      .seq_phase     (seq_phase),
+      .cir_dsp_valid (cir_dsp_valid),
+      .cir_dsp_tap   (cir_dsp_tap),
+      .cir_dsp_i     (cir_dsp_i),
+      .cir_dsp_q     (cir_dsp_q),
+      .cir_dsp_done  (cir_dsp_done),
+      .cir_dsp_buf   (cir_dsp_buf),
+      .cir_acc_count (sfd_acc_count),
+      .sts_done      (sts_done),
+      .sts_cir_i     (sts_cir_i),
+      .sts_cir_q     (sts_cir_q),
+      .cfo_res_span  (cfo_res_span),
+      .cfo_res_mean  (cfo_res_mean),
+      .cfo_res_sts   (cfo_res_sts),
+      .cfg_chain     (cfg_chain),
+      .cfg_cir_peak  (cfg_cir_peak),
+      .cfg_fp_noise  (cfg_fp_noise),
+      .cfg_fp_peak   (cfg_fp_peak),
+      .cfg_sts_segs  (cfg_sts_segs),
+      .cfg_sts_offset(cfg_sts_offset),
+      .cfg_sts_margin(cfg_sts_margin),
+      .cfg_sts_pnr   (cfg_sts_pnr),
+      .fp_sts_rd     (fp_sts_rd),
+      .fp_sts_addr   (fp_sts_addr),
+      .fp_done       (fp_done),
+      .fp_index      (fp_index),
+      .fp_amp        (fp_amp),
+      .fp_peak       (fp_peak),
+      .fp_noise      (fp_noise),
+      .fp_acc_count  (fp_acc_count),
+      .fp_pdoa       (fp_pdoa),
+      .fp_sts_index  (fp_sts_index),
+      .fp_sts_valid  (fp_sts_valid),
+      .fp_attack     (fp_attack)
   );
 
   // ==========================================================================

@@ -12,10 +12,19 @@ module nvu_fp_chk (
     input logic [ 1:0] cir_dsp_done,
     input logic [ 1:0] cir_dsp_buf,
     input logic        cfg_chain,
+    input logic        sts_done,
+    input logic        sts_frame,
+    input logic        fp_sts_rd,
+    input logic [ 5:0] fp_sts_addr,
+    input logic        pre_rotate,
+    input logic        sts_rotate,
     input logic        fp_done,
     input logic [15:0] fp_index,
     input logic [23:0] fp_amp,
     input logic [23:0] fp_peak,
+    input logic [15:0] fp_sts_index,
+    input logic        fp_sts_valid,
+    input logic        fp_attack,
     input logic [ 1:0] chain_fin
 );
 
@@ -59,25 +68,48 @@ module nvu_fp_chk (
   // ==========================================================================
   // Expected fp_done
   // ==========================================================================
-  logic [               1:0] seen;
-  logic [               1:0] seen_next;
-  logic                      pair_now;
-  logic [NVU_FP_LATENCY-1:0] done_pipe;
-  logic [               1:0] wait_pub;
-  logic [               1:0] held_buf;
+  // The preamble result is due NVU_FP_LATENCY cycles after the later
+  // despread, the STS result NVU_FP_STS_LATENCY cycles after sts_done. A
+  // frame with STS reports once both are due.
+  logic [                   1:0] seen;
+  logic [                   1:0] seen_next;
+  logic                          pair_now;
+  logic [    NVU_FP_LATENCY-1:0] pre_pipe;
+  logic [NVU_FP_STS_LATENCY-1:0] sts_pipe;
+  logic                          pre_due;
+  logic                          sts_due;
+  logic                          pre_fire;
+  logic                          sts_fire;
+  logic                          expect_done;
+  logic [                   1:0] wait_pub;
+  logic [                   1:0] held_buf;
 
   assign seen_next = seen | (cir_dsp_done & {2{!seq_abort}});
   assign pair_now  = (&seen_next) && !seq_abort;
+  assign pre_fire  = pre_pipe[NVU_FP_LATENCY-1];
+  assign sts_fire  = sts_pipe[NVU_FP_STS_LATENCY-1];
+  assign expect_done = sts_frame ? ((pre_fire || pre_due) && (sts_fire || sts_due)) : pre_fire;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seen      <= '0;
-      done_pipe <= '0;
-      wait_pub  <= '0;
-      held_buf  <= '0;
+      seen     <= '0;
+      pre_pipe <= '0;
+      sts_pipe <= '0;
+      pre_due  <= 1'b0;
+      sts_due  <= 1'b0;
+      wait_pub <= '0;
+      held_buf <= '0;
     end else begin
-      seen      <= (pair_now || seq_abort) ? 2'b00 : seen_next;
-      done_pipe <= seq_abort ? '0 : {done_pipe[NVU_FP_LATENCY-2:0], pair_now};
+      seen     <= (pair_now || seq_abort) ? 2'b00 : seen_next;
+      pre_pipe <= seq_abort ? '0 : {pre_pipe[NVU_FP_LATENCY-2:0], pair_now};
+      sts_pipe <= seq_abort ? '0 : {sts_pipe[NVU_FP_STS_LATENCY-2:0], sts_done && sts_frame};
+      if (seq_abort || expect_done || pair_now) begin
+        pre_due <= 1'b0;
+        sts_due <= 1'b0;
+      end else begin
+        pre_due <= pre_due || pre_fire;
+        sts_due <= sts_due || sts_fire;
+      end
       for (int c = 0; c < 2; c++) begin
         if (seq_abort || fp_done) begin
           wait_pub[c] <= 1'b0;
@@ -94,25 +126,47 @@ module nvu_fp_chk (
   // ==========================================================================
   a_fp_before_peak :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fp_done |-> fp_index[15:7] <= peak_tap[cfg_chain] && fp_index[6:0] == 7'd0);
+      fp_done |-> fp_index[15:7] <= peak_tap[cfg_chain]);
 
   a_fp_peak_value :
   assert property (@(posedge clk) disable iff (!rst_n)
       fp_done |-> fp_peak == peak_mag[cfg_chain] && fp_amp <= fp_peak);
 
   a_fp_done_once_fixed :
-  assert property (@(posedge clk) disable iff (!rst_n) fp_done == done_pipe[NVU_FP_LATENCY-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) fp_done == expect_done);
 
   a_no_tap_before_pub :
   assert property (@(posedge clk) disable iff (!rst_n) (wait_pub & cir_dsp_valid) == 2'b00);
+
+  a_no_tap_in_rotation :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_rotate |-> cir_dsp_valid == 2'b00);
+
+  a_sts_rotation_after_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) sts_rotate |-> !fp_sts_rd);
 
   a_buf_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((cir_dsp_buf ^ held_buf) & wait_pub) == 2'b00);
 
+  a_sts_reads_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fp_sts_rd && fp_sts_addr != 6'd0 |-> $past(fp_sts_rd) && fp_sts_addr == $past(fp_sts_addr) + 6'd1);
+
+  a_sts_reads_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fp_sts_rd && !$past(fp_sts_rd) |-> fp_sts_addr == 6'd0 && $past(sts_done && sts_frame));
+
+  a_no_sts_results :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fp_done && !sts_frame |-> !fp_attack && !fp_sts_valid && fp_sts_index == 16'd0);
+
+  a_untrusted_is_attack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fp_done && sts_frame && !fp_sts_valid |-> fp_attack);
+
   a_abort_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_abort |=> chain_fin == 2'b00 && !fp_done);
+      seq_abort |=> chain_fin == 2'b00 && !fp_done && !fp_sts_rd);
 
 endmodule
 

@@ -86,7 +86,8 @@ def render(rows):
     for span_bin, row in enumerate(rows):
         for point, value in enumerate(row):
             index = span_bin * 64 + point
-            lines.append(f"      10'd{index}: rom_value = 10'd{value};")
+            label = f"10'd{index}:"
+            lines.append(f"      {label:<8} rom_value = 10'd{value};")
     lines += [
         "      default: rom_value = 10'd0;",
         "    endcase",

@@ -1,5 +1,5 @@
 // ============================================================================
-// nvu_fp.v : first-path unit, tap resolution
+// nvu_fp.v : first path, PDoA and STS agreement
 // ============================================================================
 module nvu_fp (
     clk,
@@ -13,16 +13,32 @@ module nvu_fp (
     cir_dsp_done,
     cir_dsp_buf,
     cir_acc_count,
+    sts_done,
+    sts_cir_i,
+    sts_cir_q,
+    cfo_res_span,
+    cfo_res_mean,
+    cfo_res_sts,
     cfg_chain,
     cfg_cir_peak,
     cfg_fp_noise,
     cfg_fp_peak,
+    cfg_sts_segs,
+    cfg_sts_offset,
+    cfg_sts_margin,
+    cfg_sts_pnr,
+    fp_sts_rd,
+    fp_sts_addr,
     fp_done,
     fp_index,
     fp_amp,
     fp_peak,
     fp_noise,
-    fp_acc_count
+    fp_acc_count,
+    fp_pdoa,
+    fp_sts_index,
+    fp_sts_valid,
+    fp_attack
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -47,16 +63,32 @@ module nvu_fp (
   input wire [NVU_CHAINS-1:0] cir_dsp_buf;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [NVU_ACCCNT_W-1:0] cir_acc_count;
+  input wire sts_done;
+  input wire [NVU_CHAINS*NVU_CIR_W-1:0] sts_cir_i;
+  input wire [NVU_CHAINS*NVU_CIR_W-1:0] sts_cir_q;
+  input wire [NVU_FP_SPAN_W-1:0] cfo_res_span;
+  input wire [NVU_FP_INDEX_W-1:0] cfo_res_mean;
+  input wire [NVU_FP_INDEX_W-1:0] cfo_res_sts;
   input wire cfg_chain;
   input wire [NVU_TAP_W-1:0] cfg_cir_peak;
   input wire [NVU_FP_CFG_W-1:0] cfg_fp_noise;
   input wire [NVU_FP_CFG_W-1:0] cfg_fp_peak;
-  output wire fp_done;
-  output wire [NVU_FP_INDEX_W-1:0] fp_index;
-  output wire [NVU_FP_MAG_W-1:0] fp_amp;
-  output wire [NVU_FP_MAG_W-1:0] fp_peak;
-  output wire [NVU_FP_MAG_W-1:0] fp_noise;
-  output wire [NVU_ACCCNT_W-1:0] fp_acc_count;
+  input wire [NVU_STSSEG_W-1:0] cfg_sts_segs;
+  input wire [NVU_FP_CFG_W-1:0] cfg_sts_offset;
+  input wire [NVU_FP_CFG_W-1:0] cfg_sts_margin;
+  input wire [NVU_FP_CFG_W-1:0] cfg_sts_pnr;
+  output reg fp_sts_rd;
+  output reg [NVU_FP_STS_AW-1:0] fp_sts_addr;
+  output reg fp_done;
+  output reg [NVU_FP_INDEX_W-1:0] fp_index;
+  output reg [NVU_FP_MAG_W-1:0] fp_amp;
+  output reg [NVU_FP_MAG_W-1:0] fp_peak;
+  output reg [NVU_FP_MAG_W-1:0] fp_noise;
+  output reg [NVU_ACCCNT_W-1:0] fp_acc_count;
+  output reg [NVU_FP_ANGLE_W-1:0] fp_pdoa;
+  output reg [NVU_FP_INDEX_W-1:0] fp_sts_index;
+  output reg fp_sts_valid;
+  output reg fp_attack;
 
   // ==========================================================================
   // Window and noise taps
@@ -114,13 +146,17 @@ module nvu_fp (
   end
 
   // ==========================================================================
-  // Chain streams
+  // Preamble chain streams
   // ==========================================================================
   wire [                 NVU_CHAINS-1:0] chain_done;
   wire [    NVU_CHAINS*NVU_FP_MAG_W-1:0] chain_peak;
   wire [       NVU_CHAINS*NVU_TAP_W-1:0] chain_peak_tap;
   wire [   NVU_CHAINS*NVU_FP_NSUM_W-1:0] chain_noise_sum;
   wire [NVU_CHAINS*NVU_FP_WIN_MAG_W-1:0] chain_win;
+  wire                                   pre_rotate;
+  wire [    NVU_CHAINS*NVU_FP_MAG_W-1:0] pre_head_mag;
+  wire [       NVU_CHAINS*NVU_CIR_W-1:0] pre_head_i;
+  wire [       NVU_CHAINS*NVU_CIR_W-1:0] pre_head_q;
 
   genvar chain;
 
@@ -141,7 +177,11 @@ module nvu_fp (
           .chain_peak     (chain_peak[chain*NVU_FP_MAG_W+:NVU_FP_MAG_W]),
           .chain_peak_tap (chain_peak_tap[chain*NVU_TAP_W+:NVU_TAP_W]),
           .chain_noise_sum(chain_noise_sum[chain*NVU_FP_NSUM_W+:NVU_FP_NSUM_W]),
-          .chain_win      (chain_win[chain*NVU_FP_WIN_MAG_W+:NVU_FP_WIN_MAG_W])
+          .chain_win      (chain_win[chain*NVU_FP_WIN_MAG_W+:NVU_FP_WIN_MAG_W]),
+          .rotate         (pre_rotate),
+          .head_mag       (pre_head_mag[chain*NVU_FP_MAG_W+:NVU_FP_MAG_W]),
+          .head_i         (pre_head_i[chain*NVU_CIR_W+:NVU_CIR_W]),
+          .head_q         (pre_head_q[chain*NVU_CIR_W+:NVU_CIR_W])
       );
     end
   endgenerate
@@ -167,8 +207,16 @@ module nvu_fp (
   end
 
   // ==========================================================================
-  // Search
+  // Preamble search and refinement
   // ==========================================================================
+  wire                     pre_srch_done;
+  wire                     pre_srch_found;
+  wire [NVU_FP_SLOT_W-1:0] pre_srch_slot;
+  wire [ NVU_FP_MAG_W-1:0] pre_srch_peak;
+  wire [    NVU_TAP_W-1:0] pre_srch_peak_tap;
+  wire [ NVU_FP_MAG_W-1:0] pre_srch_noise;
+  wire [ NVU_ACCCNT_W-1:0] pre_srch_acc;
+
   nvu_fp_search u_search (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -184,12 +232,326 @@ module nvu_fp (
       .chain_peak_tap (chain_peak_tap),
       .chain_noise_sum(chain_noise_sum),
       .chain_win      (chain_win),
-      .fp_done        (fp_done),
-      .fp_index       (fp_index),
-      .fp_amp         (fp_amp),
-      .fp_peak        (fp_peak),
-      .fp_noise       (fp_noise),
-      .fp_acc_count   (fp_acc_count)
+      .srch_done      (pre_srch_done),
+      .srch_found     (pre_srch_found),
+      .srch_slot      (pre_srch_slot),
+      .srch_peak      (pre_srch_peak),
+      .srch_peak_tap  (pre_srch_peak_tap),
+      .srch_noise     (pre_srch_noise),
+      .srch_acc_count (pre_srch_acc)
   );
+
+  wire                      pre_done;
+  wire [NVU_FP_INDEX_W-1:0] pre_index;
+  wire [  NVU_FP_MAG_W-1:0] pre_amp;
+  wire [NVU_FP_ANGLE_W-1:0] pre_pdoa;
+
+  nvu_fp_refine #(
+      .PDOA_EN(1)
+  ) u_refine (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (seq_abort),
+      .start    (pre_srch_done),
+      .sel_chain(cfg_chain),
+      .found    (pre_srch_found),
+      .edge_slot(pre_srch_slot),
+      .tap_base (win_start_q),
+      .peak_pos ({{(NVU_FP_POS_W - NVU_TAP_W) {1'b0}}, pre_srch_peak_tap}),
+      .peak_mag (pre_srch_peak),
+      .span     (cfo_res_span),
+      .rotate   (pre_rotate),
+      .head_mag (pre_head_mag),
+      .head_i   (pre_head_i),
+      .head_q   (pre_head_q),
+      .done     (pre_done),
+      .index    (pre_index),
+      .amp      (pre_amp),
+      .pdoa     (pre_pdoa)
+  );
+
+  // ==========================================================================
+  // STS reads
+  // ==========================================================================
+  wire sts_frame;
+
+  assign sts_frame = (cfg_sts_segs != {NVU_STSSEG_W{1'b0}});
+
+  reg                     sts_tap_valid_q;
+  reg [NVU_FP_STS_AW-1:0] sts_tap_q;
+  reg                     sts_tap_last_q;
+  reg                     sts_sel_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fp_sts_rd       <= 1'b0;
+      fp_sts_addr     <= {NVU_FP_STS_AW{1'b0}};
+      sts_tap_valid_q <= 1'b0;
+      sts_tap_q       <= {NVU_FP_STS_AW{1'b0}};
+      sts_tap_last_q  <= 1'b0;
+      sts_sel_q       <= 1'b0;
+    end else if (seq_abort) begin
+      fp_sts_rd       <= 1'b0;
+      fp_sts_addr     <= {NVU_FP_STS_AW{1'b0}};
+      sts_tap_valid_q <= 1'b0;
+      sts_tap_last_q  <= 1'b0;
+    end else begin
+      sts_tap_valid_q <= fp_sts_rd;
+      sts_tap_q       <= fp_sts_addr;
+      sts_tap_last_q  <= fp_sts_rd && (&fp_sts_addr);
+      if (sts_done && sts_frame && !fp_sts_rd) begin
+        fp_sts_rd   <= 1'b1;
+        fp_sts_addr <= {NVU_FP_STS_AW{1'b0}};
+        sts_sel_q   <= cfg_chain;
+      end else if (fp_sts_rd) begin
+        fp_sts_rd   <= ~&fp_sts_addr;
+        fp_sts_addr <= fp_sts_addr + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // STS stream, search and refinement
+  // ==========================================================================
+  localparam signed [NVU_FP_POS_W-1:0] STS_WIN = NVU_FP_STS_WIN;
+
+  wire                        sts_chain_done;
+  wire [    NVU_FP_MAG_W-1:0] sts_chain_peak;
+  wire [       NVU_TAP_W-1:0] sts_chain_peak_tap;
+  wire [   NVU_FP_NSUM_W-1:0] sts_chain_noise_sum;
+  wire [NVU_FP_WIN_MAG_W-1:0] sts_chain_win;
+  wire                        sts_rotate;
+  wire [    NVU_FP_MAG_W-1:0] sts_head_mag;
+  wire [       NVU_CIR_W-1:0] sts_head_i;
+  wire [       NVU_CIR_W-1:0] sts_head_q;
+
+  nvu_fp_chain u_sts_chain (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (seq_abort),
+      .dsp_valid      (sts_tap_valid_q),
+      .dsp_tap        ({{(NVU_TAP_W - NVU_FP_STS_AW) {1'b0}}, sts_tap_q}),
+      .dsp_i          (sts_cir_i[sts_sel_q*NVU_CIR_W+:NVU_CIR_W]),
+      .dsp_q          (sts_cir_q[sts_sel_q*NVU_CIR_W+:NVU_CIR_W]),
+      .dsp_done       (sts_tap_last_q),
+      .win_start      (STS_WIN),
+      .noise_start    ({NVU_FP_POS_W{1'b0}}),
+      .chain_done     (sts_chain_done),
+      .chain_peak     (sts_chain_peak),
+      .chain_peak_tap (sts_chain_peak_tap),
+      .chain_noise_sum(sts_chain_noise_sum),
+      .chain_win      (sts_chain_win),
+      .rotate         (sts_rotate),
+      .head_mag       (sts_head_mag),
+      .head_i         (sts_head_i),
+      .head_q         (sts_head_q)
+  );
+
+  wire                     sts_srch_done;
+  wire                     sts_srch_found;
+  wire [NVU_FP_SLOT_W-1:0] sts_srch_slot;
+  wire [ NVU_FP_MAG_W-1:0] sts_srch_peak;
+  wire [    NVU_TAP_W-1:0] sts_srch_peak_tap;
+  wire [ NVU_FP_MAG_W-1:0] sts_srch_noise;
+  // The STS search reports no accumulation count
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ NVU_ACCCNT_W-1:0] sts_srch_acc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Both chain inputs carry the selected STS chain
+  nvu_fp_search u_sts_search (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (seq_abort),
+      .start          (sts_chain_done & ~seq_abort),
+      .cfg_chain      (1'b0),
+      .cfg_fp_noise   (cfg_fp_noise),
+      .cfg_fp_peak    (cfg_fp_peak),
+      .win_start      (STS_WIN),
+      .noise_log2     (NVU_FP_STS_NLOG),
+      .acc_count      ({NVU_ACCCNT_W{1'b0}}),
+      .chain_peak     ({NVU_CHAINS{sts_chain_peak}}),
+      .chain_peak_tap ({NVU_CHAINS{sts_chain_peak_tap}}),
+      .chain_noise_sum({NVU_CHAINS{sts_chain_noise_sum}}),
+      .chain_win      ({NVU_CHAINS{sts_chain_win}}),
+      .srch_done      (sts_srch_done),
+      .srch_found     (sts_srch_found),
+      .srch_slot      (sts_srch_slot),
+      .srch_peak      (sts_srch_peak),
+      .srch_peak_tap  (sts_srch_peak_tap),
+      .srch_noise     (sts_srch_noise),
+      .srch_acc_count (sts_srch_acc)
+  );
+
+  // STS tap 0 sits at PEAK_TAP + OFFSET in the preamble numbering
+  wire signed [NVU_FP_POS_W-1:0] sts_origin;
+  wire signed [NVU_FP_POS_W-1:0] sts_base;
+  wire signed [NVU_FP_POS_W-1:0] sts_peak_pos;
+
+  assign sts_origin = peak_pos + {{(NVU_FP_POS_W - NVU_FP_CFG_W) {cfg_sts_offset[NVU_FP_CFG_W-1]}},
+                                  cfg_sts_offset};
+  assign sts_base = sts_origin + STS_WIN;
+  assign sts_peak_pos = sts_origin + {{(NVU_FP_POS_W - NVU_TAP_W) {1'b0}}, sts_srch_peak_tap};
+
+  wire                      sts_ref_done;
+  wire [NVU_FP_INDEX_W-1:0] sts_ref_index;
+  // The STS refinement measures no phase difference, and its amplitude is
+  // not reported
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  NVU_FP_MAG_W-1:0] sts_ref_amp;
+  wire [NVU_FP_ANGLE_W-1:0] sts_ref_pdoa;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  nvu_fp_refine #(
+      .PDOA_EN(0)
+  ) u_sts_refine (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (seq_abort),
+      .start    (sts_srch_done),
+      .sel_chain(1'b0),
+      .found    (sts_srch_found),
+      .edge_slot(sts_srch_slot),
+      .tap_base (sts_base),
+      .peak_pos (sts_peak_pos),
+      .peak_mag (sts_srch_peak),
+      .span     (cfo_res_span),
+      .rotate   (sts_rotate),
+      .head_mag ({NVU_CHAINS{sts_head_mag}}),
+      .head_i   ({NVU_CHAINS{sts_head_i}}),
+      .head_q   ({NVU_CHAINS{sts_head_q}}),
+      .done     (sts_ref_done),
+      .index    (sts_ref_index),
+      .amp      (sts_ref_amp),
+      .pdoa     (sts_ref_pdoa)
+  );
+
+  // ==========================================================================
+  // Agreement
+  // ==========================================================================
+  // Trust needs 16 peak >= PNR noise. The 8x24 product is split by nibble
+  // like the search thresholds.
+  localparam integer PNR_HALF_W = NVU_FP_MAG_W + 4;
+  localparam integer PNR_W = NVU_FP_MAG_W + NVU_FP_CFG_W;
+
+  reg                              agr_valid_q;
+  reg                              agr_found_q;
+  reg         [    PNR_HALF_W-1:0] pnr_lo_q;
+  reg         [    PNR_HALF_W-1:0] pnr_hi_q;
+  reg         [         PNR_W-1:0] peak_x16_q;
+  reg signed  [ NVU_FP_DIFF_W-1:0] diff_q;
+  reg         [NVU_FP_INDEX_W-1:0] sts_index_q;
+
+  wire signed [ NVU_FP_DIFF_W-1:0] sts_ref;
+  wire signed [ NVU_FP_DIFF_W-1:0] pre_ref;
+
+  assign sts_ref = $signed(
+      {3'b000, sts_ref_index}
+  ) - $signed(
+      {{(NVU_FP_DIFF_W - NVU_FP_INDEX_W) {cfo_res_sts[NVU_FP_INDEX_W-1]}}, cfo_res_sts}
+  );
+  assign pre_ref = $signed(
+      {3'b000, pre_index}
+  ) - $signed(
+      {{(NVU_FP_DIFF_W - NVU_FP_INDEX_W) {cfo_res_mean[NVU_FP_INDEX_W-1]}}, cfo_res_mean}
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agr_valid_q <= 1'b0;
+      agr_found_q <= 1'b0;
+      pnr_lo_q    <= {PNR_HALF_W{1'b0}};
+      pnr_hi_q    <= {PNR_HALF_W{1'b0}};
+      peak_x16_q  <= {PNR_W{1'b0}};
+      diff_q      <= {NVU_FP_DIFF_W{1'b0}};
+      sts_index_q <= {NVU_FP_INDEX_W{1'b0}};
+    end else begin
+      agr_valid_q <= sts_ref_done & ~seq_abort;
+      if (sts_ref_done) begin
+        agr_found_q <= sts_srch_found;
+        pnr_lo_q    <= cfg_sts_pnr[3:0] * sts_srch_noise;
+        pnr_hi_q    <= cfg_sts_pnr[7:4] * sts_srch_noise;
+        peak_x16_q  <= {4'd0, sts_srch_peak, 4'd0};
+        diff_q      <= sts_ref - pre_ref;
+        sts_index_q <= sts_ref_index;
+      end
+    end
+  end
+
+  wire [        PNR_W-1:0] pnr_prod;
+  wire [NVU_FP_DIFF_W-1:0] diff_abs;
+  wire [NVU_FP_DIFF_W-1:0] margin_units;
+  wire                     sts_trusted;
+
+  assign pnr_prod     = {pnr_hi_q, 4'd0} + {4'd0, pnr_lo_q};
+  assign diff_abs     = diff_q[NVU_FP_DIFF_W-1] ? -diff_q : diff_q;
+  assign margin_units = {{(NVU_FP_DIFF_W - NVU_FP_CFG_W - 3) {1'b0}}, cfg_sts_margin, 3'd0};
+  assign sts_trusted  = agr_found_q && (peak_x16_q >= pnr_prod);
+
+  reg                       sts_ready_q;
+  reg                       sts_valid_q;
+  reg                       sts_attack_q;
+  reg  [NVU_FP_INDEX_W-1:0] sts_result_q;
+
+  // ==========================================================================
+  // Results
+  // ==========================================================================
+  // In a frame with STS the preamble results wait for the STS agreement, so
+  // every output changes in one fp_done.
+  reg                       pre_ready_q;
+  wire                      commit;
+
+  assign commit = pre_ready_q && (!sts_frame || sts_ready_q) && !seq_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_ready_q  <= 1'b0;
+      sts_ready_q  <= 1'b0;
+      sts_valid_q  <= 1'b0;
+      sts_attack_q <= 1'b0;
+      sts_result_q <= {NVU_FP_INDEX_W{1'b0}};
+    end else if (seq_abort || commit || search_start) begin
+      pre_ready_q <= 1'b0;
+      sts_ready_q <= 1'b0;
+    end else begin
+      if (pre_done) begin
+        pre_ready_q <= 1'b1;
+      end
+      if (agr_valid_q) begin
+        sts_ready_q  <= 1'b1;
+        sts_valid_q  <= sts_trusted;
+        sts_attack_q <= ~sts_trusted || (diff_abs > margin_units);
+        sts_result_q <= sts_index_q;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fp_done      <= 1'b0;
+      fp_index     <= {NVU_FP_INDEX_W{1'b0}};
+      fp_amp       <= {NVU_FP_MAG_W{1'b0}};
+      fp_peak      <= {NVU_FP_MAG_W{1'b0}};
+      fp_noise     <= {NVU_FP_MAG_W{1'b0}};
+      fp_acc_count <= {NVU_ACCCNT_W{1'b0}};
+      fp_pdoa      <= {NVU_FP_ANGLE_W{1'b0}};
+      fp_sts_index <= {NVU_FP_INDEX_W{1'b0}};
+      fp_sts_valid <= 1'b0;
+      fp_attack    <= 1'b0;
+    end else begin
+      fp_done <= commit;
+      if (commit) begin
+        fp_index     <= pre_index;
+        fp_amp       <= pre_amp;
+        fp_peak      <= pre_srch_peak;
+        fp_noise     <= pre_srch_noise;
+        fp_acc_count <= pre_srch_acc;
+        fp_pdoa      <= pre_pdoa;
+        fp_sts_index <= sts_frame ? sts_result_q : {NVU_FP_INDEX_W{1'b0}};
+        fp_sts_valid <= sts_frame && sts_valid_q;
+        fp_attack    <= sts_frame && sts_attack_q;
+      end
+    end
+  end
 
 endmodule

@@ -16,7 +16,11 @@ module nvu_fp_chain (
     chain_peak,
     chain_peak_tap,
     chain_noise_sum,
-    chain_win
+    chain_win,
+    rotate,
+    head_mag,
+    head_i,
+    head_q
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -39,11 +43,15 @@ module nvu_fp_chain (
   output reg [NVU_TAP_W-1:0] chain_peak_tap;
   output reg [NVU_FP_NSUM_W-1:0] chain_noise_sum;
   output reg [NVU_FP_WIN_MAG_W-1:0] chain_win;
+  input wire rotate;
+  output wire [NVU_FP_MAG_W-1:0] head_mag;
+  output wire [NVU_CIR_W-1:0] head_i;
+  output wire [NVU_CIR_W-1:0] head_q;
 
   // ==========================================================================
   // Tap classification
   // ==========================================================================
-  localparam integer TAG_W = NVU_TAP_W + NVU_FP_SLOT_W + 3;
+  localparam integer TAG_W = 2 * NVU_CIR_W + NVU_TAP_W + NVU_FP_SLOT_W + 3;
 
   wire signed [NVU_FP_POS_W-1:0] tap_pos;
   wire signed [NVU_FP_POS_W-1:0] win_pos;
@@ -61,7 +69,9 @@ module nvu_fp_chain (
   assign tap_first = (dsp_tap == {NVU_TAP_W{1'b0}});
   assign tap_in_noise = (tap_pos >= noise_pos) && (tap_pos < win_pos);
   assign tap_in_win = ~|win_offset[NVU_FP_POS_W-1:NVU_FP_SLOT_W];
-  assign tap_tag = {tap_first, tap_in_noise, tap_in_win, win_offset[NVU_FP_SLOT_W-1:0], dsp_tap};
+  assign tap_tag = {
+    dsp_i, dsp_q, tap_first, tap_in_noise, tap_in_win, win_offset[NVU_FP_SLOT_W-1:0], dsp_tap
+  };
 
   // ==========================================================================
   // Magnitude
@@ -93,8 +103,10 @@ module nvu_fp_chain (
   wire                     mag_in_win;
   wire [NVU_FP_SLOT_W-1:0] mag_slot;
   wire [    NVU_TAP_W-1:0] mag_tap;
+  wire [    NVU_CIR_W-1:0] mag_i;
+  wire [    NVU_CIR_W-1:0] mag_q;
 
-  assign {mag_first, mag_in_noise, mag_in_win, mag_slot, mag_tap} = mag_tag;
+  assign {mag_i, mag_q, mag_first, mag_in_noise, mag_in_win, mag_slot, mag_tap} = mag_tag;
 
   // ==========================================================================
   // Peak and noise sum
@@ -130,22 +142,45 @@ module nvu_fp_chain (
   end
 
   // ==========================================================================
-  // Window capture
+  // Window capture and rotation
   // ==========================================================================
-  integer slot;
+  // The refinement reads the window through slot 0 while it rotates by one
+  // slot per cycle. Thirty-two steps restore the original order, and taps
+  // never arrive during a rotation.
+  reg     [NVU_CIR_W-1:0] win_i[0:NVU_FP_WIN_TAPS-1];
+  reg     [NVU_CIR_W-1:0] win_q[0:NVU_FP_WIN_TAPS-1];
+  integer                 slot;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chain_win <= {NVU_FP_WIN_MAG_W{1'b0}};
+      for (slot = 0; slot < NVU_FP_WIN_TAPS; slot = slot + 1) begin
+        win_i[slot] <= {NVU_CIR_W{1'b0}};
+        win_q[slot] <= {NVU_CIR_W{1'b0}};
+      end
+    end else if (rotate) begin
+      chain_win <= {chain_win[NVU_FP_MAG_W-1:0], chain_win[NVU_FP_WIN_MAG_W-1:NVU_FP_MAG_W]};
+      for (slot = 0; slot < NVU_FP_WIN_TAPS; slot = slot + 1) begin
+        win_i[slot] <= win_i[(slot+1)%NVU_FP_WIN_TAPS];
+        win_q[slot] <= win_q[(slot+1)%NVU_FP_WIN_TAPS];
+      end
     end else if (mag_valid) begin
       for (slot = 0; slot < NVU_FP_WIN_TAPS; slot = slot + 1) begin
         if (mag_in_win && (mag_slot == slot[NVU_FP_SLOT_W-1:0])) begin
           chain_win[slot*NVU_FP_MAG_W+:NVU_FP_MAG_W] <= mag;
+          win_i[slot] <= mag_i;
+          win_q[slot] <= mag_q;
         end else if (mag_first) begin
           chain_win[slot*NVU_FP_MAG_W+:NVU_FP_MAG_W] <= {NVU_FP_MAG_W{1'b0}};
+          win_i[slot] <= {NVU_CIR_W{1'b0}};
+          win_q[slot] <= {NVU_CIR_W{1'b0}};
         end
       end
     end
   end
+
+  assign head_mag = chain_win[NVU_FP_MAG_W-1:0];
+  assign head_i   = win_i[0];
+  assign head_q   = win_q[0];
 
 endmodule

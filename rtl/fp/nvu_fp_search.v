@@ -16,12 +16,13 @@ module nvu_fp_search (
     chain_peak_tap,
     chain_noise_sum,
     chain_win,
-    fp_done,
-    fp_index,
-    fp_amp,
-    fp_peak,
-    fp_noise,
-    fp_acc_count
+    srch_done,
+    srch_found,
+    srch_slot,
+    srch_peak,
+    srch_peak_tap,
+    srch_noise,
+    srch_acc_count
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -43,12 +44,13 @@ module nvu_fp_search (
   input wire [NVU_CHAINS*NVU_TAP_W-1:0] chain_peak_tap;
   input wire [NVU_CHAINS*NVU_FP_NSUM_W-1:0] chain_noise_sum;
   input wire [NVU_CHAINS*NVU_FP_WIN_MAG_W-1:0] chain_win;
-  output reg fp_done;
-  output reg [NVU_FP_INDEX_W-1:0] fp_index;
-  output reg [NVU_FP_MAG_W-1:0] fp_amp;
-  output reg [NVU_FP_MAG_W-1:0] fp_peak;
-  output reg [NVU_FP_MAG_W-1:0] fp_noise;
-  output reg [NVU_ACCCNT_W-1:0] fp_acc_count;
+  output reg srch_done;
+  output reg srch_found;
+  output reg [NVU_FP_SLOT_W-1:0] srch_slot;
+  output reg [NVU_FP_MAG_W-1:0] srch_peak;
+  output reg [NVU_TAP_W-1:0] srch_peak_tap;
+  output reg [NVU_FP_MAG_W-1:0] srch_noise;
+  output reg [NVU_ACCCNT_W-1:0] srch_acc_count;
 
   // ==========================================================================
   // Stage 1, chain figures
@@ -90,18 +92,54 @@ module nvu_fp_search (
   end
 
   // ==========================================================================
-  // Stage 2, threshold products
+  // Stage 2, threshold partial products
+  // ==========================================================================
+  // Each 8x24 product is split by factor nibble and summed in the next stage,
+  // which keeps the multiply inside one cycle at 62.4 MHz.
+  localparam integer HALF_W = NVU_FP_MAG_W + 4;
+
+  wire signed [NVU_FP_POS_W-1:0] peak_pos;
+
+  assign peak_pos = {{(NVU_FP_POS_W - NVU_TAP_W) {1'b0}}, sel_peak_tap_q};
+
+  reg                           part_valid_q;
+  reg        [      HALF_W-1:0] noise_lo_q;
+  reg        [      HALF_W-1:0] noise_hi_q;
+  reg        [      HALF_W-1:0] peak_lo_q;
+  reg        [      HALF_W-1:0] peak_hi_q;
+  reg signed [NVU_FP_POS_W-1:0] part_limit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_valid_q <= 1'b0;
+      noise_lo_q   <= {HALF_W{1'b0}};
+      noise_hi_q   <= {HALF_W{1'b0}};
+      peak_lo_q    <= {HALF_W{1'b0}};
+      peak_hi_q    <= {HALF_W{1'b0}};
+      part_limit_q <= {NVU_FP_POS_W{1'b0}};
+    end else begin
+      part_valid_q <= sel_valid_q & ~flush;
+      if (sel_valid_q) begin
+        noise_lo_q   <= cfg_fp_noise[3:0] * sel_noise_q;
+        noise_hi_q   <= cfg_fp_noise[7:4] * sel_noise_q;
+        peak_lo_q    <= cfg_fp_peak[3:0] * sel_peak_q;
+        peak_hi_q    <= cfg_fp_peak[7:4] * sel_peak_q;
+        part_limit_q <= peak_pos - win_start;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2b, threshold products
   // ==========================================================================
   // Fraction bits are dropped, so each threshold is the floor of its product
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [NVU_FP_PROD_W-1:0] noise_prod;
-  wire        [NVU_FP_PROD_W-1:0] peak_prod;
+  wire [NVU_FP_PROD_W-1:0] noise_prod;
+  wire [NVU_FP_PROD_W-1:0] peak_prod;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [ NVU_FP_POS_W-1:0] peak_pos;
 
-  assign noise_prod = cfg_fp_noise * sel_noise_q;
-  assign peak_prod  = cfg_fp_peak * sel_peak_q;
-  assign peak_pos   = {{(NVU_FP_POS_W - NVU_TAP_W) {1'b0}}, sel_peak_tap_q};
+  assign noise_prod = {noise_hi_q, 4'd0} + {4'd0, noise_lo_q};
+  assign peak_prod  = {peak_hi_q, 4'd0} + {4'd0, peak_lo_q};
 
   reg                           thr_valid_q;
   reg        [NVU_FP_THR_W-1:0] thr_noise_q;
@@ -115,11 +153,11 @@ module nvu_fp_search (
       thr_peak_q   <= {NVU_FP_MAG_W{1'b0}};
       slot_limit_q <= {NVU_FP_POS_W{1'b0}};
     end else begin
-      thr_valid_q <= sel_valid_q & ~flush;
-      if (sel_valid_q) begin
+      thr_valid_q <= part_valid_q & ~flush;
+      if (part_valid_q) begin
         thr_noise_q  <= noise_prod[NVU_FP_PROD_W-1:NVU_FP_NOISE_FRAC];
         thr_peak_q   <= peak_prod[NVU_FP_PROD_W-1:NVU_FP_PEAK_FRAC];
-        slot_limit_q <= peak_pos - win_start;
+        slot_limit_q <= part_limit_q;
       end
     end
   end
@@ -205,53 +243,24 @@ module nvu_fp_search (
     end
   end
 
-  reg                     edge_valid_q;
-  reg                     edge_found_q;
-  reg [NVU_FP_SLOT_W-1:0] edge_slot_q;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      edge_valid_q <= 1'b0;
-      edge_found_q <= 1'b0;
-      edge_slot_q  <= {NVU_FP_SLOT_W{1'b0}};
+      srch_done      <= 1'b0;
+      srch_found     <= 1'b0;
+      srch_slot      <= {NVU_FP_SLOT_W{1'b0}};
+      srch_peak      <= {NVU_FP_MAG_W{1'b0}};
+      srch_peak_tap  <= {NVU_TAP_W{1'b0}};
+      srch_noise     <= {NVU_FP_MAG_W{1'b0}};
+      srch_acc_count <= {NVU_ACCCNT_W{1'b0}};
     end else begin
-      edge_valid_q <= qual_valid_q & ~flush;
-      if (qual_valid_q) begin
-        edge_found_q <= |qual_q;
-        edge_slot_q  <= first_slot;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Stage 6, results
-  // ==========================================================================
-  // A qualifying slot never holds a negative tap, because taps ahead of tap 0
-  // stay cleared, so the tap index takes the low bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [NVU_FP_POS_W-1:0] edge_pos;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire        [   NVU_TAP_W-1:0] edge_tap;
-
-  assign edge_pos = win_start + {{(NVU_FP_POS_W - NVU_FP_SLOT_W) {1'b0}}, edge_slot_q};
-  assign edge_tap = edge_found_q ? edge_pos[NVU_TAP_W-1:0] : sel_peak_tap_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fp_done      <= 1'b0;
-      fp_index     <= {NVU_FP_INDEX_W{1'b0}};
-      fp_amp       <= {NVU_FP_MAG_W{1'b0}};
-      fp_peak      <= {NVU_FP_MAG_W{1'b0}};
-      fp_noise     <= {NVU_FP_MAG_W{1'b0}};
-      fp_acc_count <= {NVU_ACCCNT_W{1'b0}};
-    end else begin
-      fp_done <= edge_valid_q & ~flush;
-      if (edge_valid_q & ~flush) begin
-        fp_index     <= {edge_tap, {NVU_FRAC_W{1'b0}}};
-        fp_amp       <= edge_found_q ? sel_win[edge_slot_q*NVU_FP_MAG_W+:NVU_FP_MAG_W] : sel_peak_q;
-        fp_peak      <= sel_peak_q;
-        fp_noise     <= sel_noise_q;
-        fp_acc_count <= sel_acc_q;
+      srch_done <= qual_valid_q & ~flush;
+      if (qual_valid_q & ~flush) begin
+        srch_found     <= |qual_q;
+        srch_slot      <= first_slot;
+        srch_peak      <= sel_peak_q;
+        srch_peak_tap  <= sel_peak_tap_q;
+        srch_noise     <= sel_noise_q;
+        srch_acc_count <= sel_acc_q;
       end
     end
   end

@@ -31,7 +31,50 @@ localparam integer NVU_FP_PROD_W      = NVU_FP_MAG_W + NVU_FP_CFG_W;
 localparam integer NVU_FP_THR_W       = NVU_FP_PROD_W - NVU_FP_NOISE_FRAC;
 
 // ----------------------------------------------------------------------------
+// Lobe refinement
+// ----------------------------------------------------------------------------
+localparam integer NVU_FP_ROT_CYC     = 33;
+localparam integer NVU_FP_ROT_W       = 6;
+localparam integer NVU_FP_LOBE_REACH  = 3;
+localparam integer NVU_FP_V_W         = 16;
+localparam integer NVU_FP_SHIFT_W     = 4;
+localparam integer NVU_FP_PROD_HALF_W = NVU_FP_V_W + 8;
+localparam integer NVU_FP_PROJ_W      = 2 * NVU_FP_V_W + 1;
+localparam integer NVU_FP_RATIO_W     = NVU_FP_PROJ_W + 2;
+localparam integer NVU_FP_Q_BITS      = 10;
+localparam integer NVU_FP_Q_W         = NVU_FP_Q_BITS + 1;
+localparam integer NVU_FP_SPAN_W      = 8;
+localparam integer NVU_FP_TPL_W       = 10;
+localparam integer NVU_FP_TPL_AW      = 10;
+localparam integer NVU_FP_FRAC_MAX    = 63;
+localparam integer NVU_FP_WEIGHT_W    = 8;
+localparam integer NVU_FP_Z_W         = NVU_FP_V_W + NVU_FP_WEIGHT_W + 1;
+localparam integer NVU_FP_Z_SHIFT     = 5;
+
+// ----------------------------------------------------------------------------
+// CORDIC
+// ----------------------------------------------------------------------------
+// Step angles are round(2^16 atan(2^-i) / (2 pi))
+localparam integer NVU_FP_CORDIC_W     = 21;
+localparam integer NVU_FP_CORDIC_STEPS = 14;
+localparam integer NVU_FP_ANGLE_W      = 16;
+localparam [NVU_FP_CORDIC_STEPS*NVU_FP_ANGLE_W-1:0] NVU_FP_ATAN = {
+  16'd1,    16'd3,    16'd5,    16'd10,   16'd20,   16'd41,   16'd81,
+  16'd163,  16'd326,  16'd651,  16'd1297, 16'd2555, 16'd4836, 16'd8192
+};
+
+// ----------------------------------------------------------------------------
+// STS search
+// ----------------------------------------------------------------------------
+localparam integer NVU_FP_STS_TAPS    = 64;
+localparam integer NVU_FP_STS_AW      = 6;
+localparam [10:0]  NVU_FP_STS_WIN     = 11'd8;
+localparam [2:0]   NVU_FP_STS_NLOG    = 3'd3;
+localparam integer NVU_FP_DIFF_W      = 19;
+
+// ----------------------------------------------------------------------------
 // Results
 // ----------------------------------------------------------------------------
 localparam integer NVU_FP_INDEX_W     = 16;
-localparam integer NVU_FP_LATENCY     = 10;
+localparam integer NVU_FP_LATENCY     = 86;
+localparam integer NVU_FP_STS_LATENCY = 134;
