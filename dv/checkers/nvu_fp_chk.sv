@@ -13,6 +13,10 @@ module nvu_fp_chk (
     input logic [ 1:0] cir_dsp_buf,
     input logic        cfg_chain,
     input logic        sts_done,
+    input logic [47:0] sts_cir_i,
+    input logic [47:0] sts_cir_q,
+    input logic [ 8:0] cfg_cir_peak,
+    input logic [ 7:0] cfg_sts_offset,
     input logic        sts_frame,
     input logic        fp_sts_rd,
     input logic [ 5:0] fp_sts_addr,
@@ -60,6 +64,38 @@ module nvu_fp_chk (
         if (cir_dsp_valid[c] && !seq_abort && (t == 9'd0 || m > peak_mag[c])) begin
           peak_mag[c] <= m;
           peak_tap[c] <= t;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Peak seen in the STS reads
+  // ==========================================================================
+  logic        sts_read_q;
+  logic [ 5:0] sts_addr_q;
+  logic [23:0] sts_peak_mag;
+  logic [ 5:0] sts_peak_tap;
+  logic signed [11:0] sts_peak_pos;
+
+  assign sts_peak_pos = $signed({3'b000, cfg_cir_peak}) + $signed({{4{cfg_sts_offset[7]}}, cfg_sts_offset})
+      + $signed({6'd0, sts_peak_tap});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_read_q   <= 1'b0;
+      sts_addr_q   <= '0;
+      sts_peak_mag <= '0;
+      sts_peak_tap <= '0;
+    end else begin
+      sts_read_q <= fp_sts_rd && !seq_abort;
+      sts_addr_q <= fp_sts_addr;
+      if (sts_read_q) begin
+        logic [23:0] m;
+        m = modulus(sts_cir_i[cfg_chain*24+:24], sts_cir_q[cfg_chain*24+:24]);
+        if (sts_addr_q == 6'd0 || m > sts_peak_mag) begin
+          sts_peak_mag <= m;
+          sts_peak_tap <= sts_addr_q;
         end
       end
     end
@@ -127,6 +163,11 @@ module nvu_fp_chk (
   a_fp_before_peak :
   assert property (@(posedge clk) disable iff (!rst_n)
       fp_done |-> fp_index[15:7] <= peak_tap[cfg_chain]);
+
+  a_sts_fp_before_peak :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fp_done && sts_frame |-> $signed({3'b000, fp_sts_index[15:7]}) <= sts_peak_pos
+                               || fp_sts_index == 16'd0);
 
   a_fp_peak_value :
   assert property (@(posedge clk) disable iff (!rst_n)
