@@ -41,11 +41,11 @@ built are in the RTL.
 | 8-lane matched correlator, noncoherent combining, CFAR detection and coarse timing | built |
 | CIR accumulation with slips in eight two-port banks, despreading, double-buffered result RAM | built |
 | Tracking window, template, preamble-end and SFD detection, frame timing | built |
-| First path at tap resolution with noise floor and quality figures | built |
+| First path with noise floor, quality figures and refinement to 1/128 sample | built |
+| PDoA at the refined first path, STS first path and agreement check | built, STS path waits for `nvu_sts` |
 | STS keystream and STS CIR (`nvu_sts`) | not built |
 | Carrier and clock offset tracking (`nvu_cfo`) | not built |
 | PHR and payload coding and demodulation (`nvu_dem`) | not built |
-| First path interpolation to 1/128 sample, PDoA, STS agreement check | not built |
 
 ## Repository
 
@@ -102,10 +102,9 @@ issues are listed below.
 | Issue | Reason |
 |---|---|
 | `nvu_cfo`, `nvu_sts` and `nvu_dem` are not built | STS, PHR and payload are neither sent nor received, and frames run at 0 ppm or with the true offset in NCO_INIT |
-| First-path interpolation, PDoA and the STS agreement check are not built | timestamps are at tap resolution |
 | Accuracy targets not measured | they need the units above |
 | 40-bit time wrap in a frame not tested at the top | the time cannot be set from the host and wraps after 2^30 cycles |
-| Synthesis, timing and layout not run | generic gate counts put the CIR bank add-and-saturate, the first-path threshold multiply and the sequencer schedule subtract above the intended logic depth |
+| Synthesis, timing and layout not run | generic gate counts put the CIR bank add-and-saturate and the sequencer schedule subtract above the intended logic depth (the first-path threshold multiply is now split over two stages) |
 | Accumulation-bank saturation not exercised | it needs more than 16,384 accumulated symbols |
 | Mutant M04 waived | the RX buffer write port is driven only by `nvu_dem` |
 | Bound checkers start after the first clock edge | flops behind the reset synchronizer keep their power-up state until then in simulation |
