@@ -90,7 +90,9 @@ Port                    Dir  Width  Description
 The ``cfg_*`` inputs must hold their values from two cycles before the first tap of a despread
 to its ``fp_done``, because the window and noise bounds are registered from ``cfg_cir_peak``. The
 active set satisfies this because it changes only at an operation start or a re-arm. The three
-``cfo_res_*`` inputs must be stable from ``sfd_confirm`` to ``fp_done``.
+``cfo_res_*`` inputs must hold their final values from 40 cycles after ``sfd_confirm`` to
+``fp_done``. The span is read 60 cycles after the later ``cir_dsp_done`` and 125 cycles after
+``sts_done``, and the residual means 131 cycles after ``sts_done``.
 
 3 Preamble first path
 =====================
@@ -317,8 +319,8 @@ The STS first path in the preamble tap numbering is::
 
     fp_sts_index = max(0, 128 (PEAK_TAP + OFFSET + 8 + l_s) + f_s)
 
-where l_s and f_s are the lobe slot and fraction of the STS search. The sum is formed in 17-bit
-two's complement and limited to 0 to 65,535. When the STS search has no edge, ``fp_sts_index`` is
+where l_s and f_s are the lobe slot and fraction of the STS search, and the result is limited to
+0 to 65,535. When the STS search has no edge, ``fp_sts_index`` is
 128 (PEAK_TAP + OFFSET + P_s), limited the same way.
 
 5.2 Agreement

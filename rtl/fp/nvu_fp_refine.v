@@ -65,7 +65,6 @@ module nvu_fp_refine #(
   reg signed [ NVU_FP_POS_W-1:0] base_q;
   reg signed [ NVU_FP_POS_W-1:0] peak_pos_q;
   reg        [ NVU_FP_MAG_W-1:0] peak_mag_q;
-  reg        [              3:0] span_bin_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -75,7 +74,6 @@ module nvu_fp_refine #(
       base_q     <= {NVU_FP_POS_W{1'b0}};
       peak_pos_q <= {NVU_FP_POS_W{1'b0}};
       peak_mag_q <= {NVU_FP_MAG_W{1'b0}};
-      span_bin_q <= 4'd0;
     end else if (start) begin
       sel_q      <= sel_chain;
       found_q    <= found;
@@ -83,7 +81,6 @@ module nvu_fp_refine #(
       base_q     <= tap_base;
       peak_pos_q <= peak_pos;
       peak_mag_q <= peak_mag;
-      span_bin_q <= span[NVU_FP_SPAN_W-1:NVU_FP_SPAN_W-4];
     end
   end
 
@@ -451,7 +448,9 @@ module nvu_fp_refine #(
   // ==========================================================================
   // Fraction table
   // ==========================================================================
-  // One table port serves both points, the lower one first.
+  // One table port serves both points, the lower one first. The span is
+  // taken here, as late as possible, to give the offset tracker time.
+  reg  [              3:0] span_bin_q;
   reg                      tpl_first_q;
   reg                      tpl_second_q;
   reg                      tpl_ready_q;
@@ -477,6 +476,7 @@ module nvu_fp_refine #(
       tpl_first_q  <= 1'b0;
       tpl_second_q <= 1'b0;
       tpl_ready_q  <= 1'b0;
+      span_bin_q   <= 4'd0;
       tpl_point_q  <= 6'd0;
       tpl_rest_q   <= 5'd0;
       tpl_low_q    <= {NVU_FP_TPL_W{1'b0}};
@@ -486,6 +486,7 @@ module nvu_fp_refine #(
       tpl_second_q <= tpl_first_q & ~flush;
       tpl_ready_q  <= tpl_second_q & ~flush;
       if (div_done) begin
+        span_bin_q  <= span[NVU_FP_SPAN_W-1:NVU_FP_SPAN_W-4];
         tpl_point_q <= div_quotient[NVU_FP_Q_W-1:5];
         tpl_rest_q  <= div_quotient[4:0];
       end
