@@ -13,8 +13,9 @@ NVU-1 is a two-chain impulse-radio UWB ranging baseband. It runs on one clock, `
 and one asynchronous active-low reset, ``rst_n``. Every sample port carries eight samples per cycle,
 lane 0 first in time. The host sees the block through one APB4 slave and one interrupt line. The air
 format is specified in the NVU-1 Air Format Specification, the receive front end and acquisition in the
-NVU-1 Receive Front-End Specification, the CIR unit in the NVU-1 CIR Unit Specification and the
-sequencer in the NVU-1 Sequencer Specification.
+NVU-1 Receive Front-End Specification, the CIR unit in the NVU-1 CIR Unit Specification, the
+sequencer in the NVU-1 Sequencer Specification and the PHR and payload encoders and decoders in the
+NVU-1 Channel Coding Specification.
 
 1.1 Time base
 -------------
@@ -125,7 +126,7 @@ Offset      Name         Access  Reset         Fields
 0x014       IRQ_PEND     W1C     0             [17:0] event flags, section 4.6
 0x018       IRQ_EN       RW      0             [17:0] event enables
 0x01C       ERR          W1C     0             [0] BUSY_KEY, [1] BUSY_TABLE, [2] BUSY_TXBUF, [3] CMD_BUSY,
-                                               [4] SLIP_DEFER, [5] CMD_ILLEGAL
+                                               [4] SLIP_DEFER, [5] CMD_ILLEGAL, [6] STS_UNDERRUN
 0x020       SYS_TIME_LO  RO      0             System time [31:0], reading it captures [39:32]
 0x024       SYS_TIME_HI  RO      0             [7:0] system time [39:32] as captured
 ==========  ===========  ======  ============  ===========================================================
@@ -211,13 +212,17 @@ Offset      Name            Fields
 0x180       CFO_PPM         Clock offset, signed, 2^-16 ppm
 0x184       CFO_NCO         [23:0] NCO word at frame end
 0x188       SLIPS           [15:0] whole-sample slips, signed
-0x18C       AGC_STAT        [4:0] chain 0 gain, [12:8] chain 1 gain, [23:16] gain steps
+0x18C       AGC_STAT        [4:0] chain 0 gain, [12:8] chain 1 gain, [23:16] chain 0 gain
+                            steps, [31:24] chain 1 gain steps, steps saturating at 255
 0x190       CLIP_CNT        [15:0] chain 0 clipped samples, [31:16] chain 1, saturating
 0x194       CIR_STAT        [0] chain 0 CIR saturated, [1] chain 1, [2] STS CIR saturated
 0x198       FRAME_CNT       Operations ended since reset
 0x19C       DROP_CNT        [15:0] operations whose results were dropped under hold
-0x1A0       RX_INFO         [9:0] received payload length, [16] rate, [17] PHR valid
+0x1A0       RX_INFO         [9:0] received payload length, [16] rate, [17] PHR valid,
+                            [18] PHR CRC error, [19] payload error (an RS block
+                            uncorrectable or the payload CRC failed)
 0x1A4       ACQ_NOISE       Acquisition noise estimate at detection
+0x1A8       RS_CORR         [10:0] RS symbols corrected in the payload
 ==========  ==============  =================================================================
 
 3.5 Windows
@@ -316,15 +321,19 @@ FP_VALID      the preamble first path is finished     FP_INDEX, FP_AMP, PEAK_AMP
 STS_VALID     the STS first path is found and         STS_FP_INDEX
               trusted
 STATS_VALID   the operation ends                      ACC_COUNT, CFO_PPM, CFO_NCO, SLIPS, AGC_STAT,
-                                                      CLIP_CNT, CIR_STAT, RX_INFO, ACQ_NOISE
+                                                      CLIP_CNT, CIR_STAT, RX_INFO, ACQ_NOISE,
+                                                      RS_CORR
 ============  ======================================  ===============================================
 
 ATTACK is set with FP_VALID or STS_VALID when the disagreement is reported. FAILED is also set when
 the operation ends in failure. The set number, FRAME_CNT and DROP_CNT wrap around.
-The statistics and STATS_VALID are taken four cycles after the operation ends, so that the
-clip counts include the port cycles still inside the front end. The end events (TX_DONE, RX_DONE
-and the failures) come four cycles earlier, so firmware must check STATS_VALID before it reads
-the statistics.
+The statistics and STATS_VALID are taken ``NVU_HOST_STAT_DLY`` = 4 cycles after the operation
+ends, so that the clip counts include the port cycles still inside the front end. The end events
+(TX_DONE, RX_DONE, PTO, SFDTO, FTO, SFD_FAIL and PHR_ERR) and PAY_ERR are raised in the same cycle
+as STATS_VALID is set, so an interrupt handler always finds the statistics of its event valid.
+They are delayed the same way when the results are dropped under hold. ABORTED is raised when the
+abort completes, within the abort bound, and the statistics of an aborted operation follow four
+cycles later. The gain steps are counted from one statistics cycle to the next.
 
 While RESULTS_HOLD is set, no new set opens, and an operation that would open one leaves every result
 register and the published CIR unchanged, increments DROP_CNT and raises the DROPPED event. The
@@ -510,6 +519,7 @@ Signal                      Width                       Destination   Meaning
 ``cfo_slip_lane``           LANE_W                      same          First affected lane
 ``cfo_coarse_done``         1                           sfd           Coarse frequency loaded
 ``cfo_ppm``                 32                          host          Clock offset, 2^-16 ppm
+``cfo_slip_cnt``            16                          host          Whole slips of the frame, signed
 ``cfo_res_rmarker``         16                          seq           Residual at the RMARKER, 1/128 sample
 ``cfo_res_mean``            16                          seq, fp       Mean residual of the preamble CIR
 ``cfo_res_sts``             16                          seq, fp       Mean residual of the STS CIR
@@ -519,6 +529,7 @@ Signal                      Width                       Destination   Meaning
 ``sts_cir_i``, ``_q``      2 x CIR_W                   fp            STS CIR tap of both chains, section 5.5
 ``sts_cir_sat``             1                           host          STS CIR saturated, sticky
 ``sts_done``                1                           fp, seq       STS accumulation finished
+``sts_underrun``            1                           host          Keystream FIFO underrun (ERR.STS_UNDERRUN)
 ``fp_sts_rd``               1                           sts           STS CIR read strobe, section 5.5
 ``fp_sts_addr``             6                           sts           STS CIR tap address
 ``fp_done``                 1                           cir, seq      First path finished on the working buffer
@@ -531,9 +542,12 @@ Signal                      Width                       Destination   Meaning
 ``fp_acc_count``            ACCCNT_W                    host          Accumulation count taken with the results
 ``fp_pdoa``                 16                          host          Phase difference
 ``dem_phr_valid``           1                           seq, host     PHR decoded
-``dem_phr_err``             1                           seq           PHR CRC failed
+``dem_phr_err``             1                           seq, host     PHR CRC failed
 ``dem_done``                1                           seq           Payload finished
 ``dem_pay_err``             1                           seq, host     Payload error
+``dem_rs_fixed``            11                          host          RS symbols corrected in the payload
+``dem_rx_len``              10                          host          Received payload length in octets
+``dem_rx_rate``             1                           host          Received payload rate
 ``dem_buf_*``               write port                  host          RX buffer writes
 ``dem_phase_err``           16                          cfo           Decision-directed phase error
 ``host_cmd_tx``             1                           seq           TX_START
@@ -544,6 +558,12 @@ Signal                      Width                       Destination   Meaning
 ``host_tx_buf_rdata``       32                          tx            TX buffer read data, one cycle later
 ``cfg_*``                   per field                   units         Active set fields
 ==========================  ==========================  ============  =========================================
+
+The statistics inputs of the host (``rfe_clip_cnt``, ``acq_noise``, the ``cir_`` counts and flags,
+``sts_cir_sat``, ``cfo_ppm``, ``cfo_nco_word``, ``cfo_slip_cnt`` and the ``dem_`` status and
+length signals) are levels that describe the current operation. Each must hold its value from the
+end of the operation until ``NVU_HOST_STAT_DLY`` cycles after ``seq_frame_end``, when the host
+takes them.
 
 ``seq_tx_start`` is asserted ``NVU_TX_LAT`` = 2 cycles before the cycle whose time holds the first
 preamble sample, and ``nvu_tx`` drives that sample on lane ``seq_tx_lane`` of that cycle. The lanes

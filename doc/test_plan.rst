@@ -98,6 +98,10 @@ top_tx_pulse_p124_c127   codes (entries 2'b10 included), example codes, random s
                          antenna delays, delayed and immediate starts
 top_tx_full              Frames with 1, 2 and 4 STS segments and payloads at both rates and   written
                          both PRFs, compared sample by sample
+top_tx_data              PHR and payload without STS at both PRFs, both rates and both code   written
+                         lengths, LEN 0, 1, 2, 39, 55, 68, 80, 127, 1,023 and random (39 and
+                         80 fill one and two RS blocks exactly), compared sample
+                         by sample, afe_tx_en falling after the last payload sample
 top_tx_ts                TX_TS = DX_TIME + ANT_DLY.TX modulo 2^40 with random schedules and   written
                          delays (0, 65,535 and random), immediate TX at lane 0 of W+16
 top_late                 Delayed TX at 0, -1, 127, 128, 129 samples from W+16 and far in the  written
@@ -149,7 +153,7 @@ Cover point                    Covered by
 PRF x code length x SFD        top_tx_pulse_* (all eight)
 PSR 32 and 4,096               top_tx_pulse_p62_c31, top_tx_pulse_p124_c31
 STS 1, 2, 4 segments           top_tx_full
-Payload at 6.8 and 27.2 Mb/s   top_tx_full
+Payload at 6.8 and 27.2 Mb/s   top_tx_full, top_tx_data
 First sample on lanes 1 to 7   top_tx_pulse_*, top_tx_ts (random)
 Late boundary, TX and RX       top_late (one sample either side)
 Abort per phase                top_abort (six phases)
@@ -172,9 +176,8 @@ The bench makes the assumptions below where the specification leaves a detail op
 * A TX buffer write held through reset may complete in the first or the second cycle after reset,
   because its wait state may be served again.
 * ``afe_rx_en`` falls within two cycles after the PTO or FTO expiry cycle H + PTO, and the PTO
-  interrupt rises two to four cycles after it. The event itself is raised in the cycle after the
-  expiry, as the NVU-1 Frame Sequencer specification gives, and the W1C sweep of top_irq relies on
-  that cycle.
+  interrupt rises six to eight cycles after it. The event itself is raised with STATS_VALID, four
+  cycles after the cycle that follows the expiry, and the W1C sweep of top_irq relies on that cycle.
 * The REARM interrupt follows the copy cycle by one to three cycles, and that latency is then
   required to stay constant. The copy cycle and the restart three cycles after it are taken from
   the NVU-1 Frame Sequencer specification, because the interface specification only says that
