@@ -363,7 +363,9 @@ the result RAM, each ``nvu_cir`` publishes on ``fp_done`` the working buffer tha
 A tap 0 on a chain starts a new despread for that chain and reloads its peak, noise sum and
 window. A chain that has finished must not deliver taps again before ``fp_done`` or an abort,
 because the search reads the chain figures in place. The despreaders meet this rule because a new
-accumulation takes hundreds of cycles. ``sts_done`` before the preamble pair has finished is
+accumulation takes hundreds of cycles. In a frame with STS the rule ends when the preamble result
+is due (section 9), because a frame can fail in its STS without ``sts_done``. A despread that starts
+after that point drops the waiting results, and no ``fp_done`` follows for the failed frame. ``sts_done`` before the preamble pair has finished is
 accepted, and the STS results wait for the preamble.
 
 7 Configuration
@@ -431,8 +433,8 @@ STS frame are complete 134 cycles after ``sts_done``.
   selected chain, which the checker finds from the tap stream on its own. ``fp_peak`` equals that
   peak magnitude and ``fp_amp`` is not above it.
 * ``fp_done`` is high exactly at the times of section 9 and in no other cycle.
-* No chain delivers a tap between its ``cir_dsp_done`` and the next ``fp_done`` or abort, nor while
-  its window rotates. The STS window rotates only after the STS reads.
+* No chain delivers a tap between its ``cir_dsp_done`` and the next ``fp_done`` or abort (in a
+  frame with STS, until the preamble result is due), nor while its window rotates. The STS window rotates only after the STS reads.
 * Each ``cir_dsp_buf`` holds its value from the chain's ``cir_dsp_done`` to ``fp_done``.
 * STS reads start at address 0 in the cycle after ``sts_done`` of a frame with STS and step by one.
 * A frame without STS reports no STS first path and no attack, and an untrusted STS first path is

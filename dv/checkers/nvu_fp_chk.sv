@@ -18,6 +18,7 @@ module nvu_fp_chk (
     input logic [ 8:0] cfg_cir_peak,
     input logic [ 7:0] cfg_sts_offset,
     input logic        sts_frame,
+    input logic        job_sts_q,
     input logic        fp_sts_rd,
     input logic [ 5:0] fp_sts_addr,
     input logic        pre_rotate,
@@ -48,22 +49,36 @@ module nvu_fp_chk (
     return (a > b) ? a + (b >> 1) : b + (a >> 1);
   endfunction
 
+  // Taps pass the same number of stages as in the unit, and an abort drops
+  // every tap still in them, as the specification states.
   logic [23:0] peak_mag[2];
   logic [ 8:0] peak_tap[2];
+  logic [ 1:0] pipe_valid[NVU_FP_MAG_LAT];
+  logic [23:0] pipe_mag[NVU_FP_MAG_LAT][2];
+  logic [ 8:0] pipe_tap[NVU_FP_MAG_LAT][2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      peak_mag <= '{default: '0};
-      peak_tap <= '{default: '0};
+      peak_mag   <= '{default: '0};
+      peak_tap   <= '{default: '0};
+      pipe_valid <= '{default: '0};
+      pipe_mag   <= '{default: '{default: '0}};
+      pipe_tap   <= '{default: '{default: '0}};
     end else begin
       for (int c = 0; c < 2; c++) begin
-        logic [23:0] m;
-        logic [ 8:0] t;
-        m = modulus(cir_dsp_i[c*24+:24], cir_dsp_q[c*24+:24]);
-        t = cir_dsp_tap[c*9+:9];
-        if (cir_dsp_valid[c] && !seq_abort && (t == 9'd0 || m > peak_mag[c])) begin
-          peak_mag[c] <= m;
-          peak_tap[c] <= t;
+        pipe_valid[0][c] <= cir_dsp_valid[c] && !seq_abort;
+        pipe_mag[0][c]   <= modulus(cir_dsp_i[c*24+:24], cir_dsp_q[c*24+:24]);
+        pipe_tap[0][c]   <= cir_dsp_tap[c*9+:9];
+        for (int k = 1; k < NVU_FP_MAG_LAT; k++) begin
+          pipe_valid[k][c] <= pipe_valid[k-1][c] && !seq_abort;
+          pipe_mag[k][c]   <= pipe_mag[k-1][c];
+          pipe_tap[k][c]   <= pipe_tap[k-1][c];
+        end
+        if (pipe_valid[NVU_FP_MAG_LAT-1][c]
+            && (pipe_tap[NVU_FP_MAG_LAT-1][c] == 9'd0 || pipe_mag[NVU_FP_MAG_LAT-1][c] > peak_mag[c]))
+        begin
+          peak_mag[c] <= pipe_mag[NVU_FP_MAG_LAT-1][c];
+          peak_tap[c] <= pipe_tap[NVU_FP_MAG_LAT-1][c];
         end
       end
     end
@@ -124,7 +139,7 @@ module nvu_fp_chk (
   assign pair_now  = (&seen_next) && !seq_abort;
   assign pre_fire  = pre_pipe[NVU_FP_LATENCY-1];
   assign sts_fire  = sts_pipe[NVU_FP_STS_LATENCY-1];
-  assign expect_done = sts_frame ? ((pre_fire || pre_due) && (sts_fire || sts_due)) : pre_fire;
+  assign expect_done = job_sts_q ? ((pre_fire || pre_due) && (sts_fire || sts_due)) : pre_fire;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,7 +162,7 @@ module nvu_fp_chk (
         sts_due <= sts_due || sts_fire;
       end
       for (int c = 0; c < 2; c++) begin
-        if (seq_abort || fp_done) begin
+        if (seq_abort || fp_done || (job_sts_q && pre_fire)) begin
           wait_pub[c] <= 1'b0;
         end else if (cir_dsp_done[c]) begin
           wait_pub[c] <= 1'b1;
@@ -166,7 +181,7 @@ module nvu_fp_chk (
 
   a_sts_fp_before_peak :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fp_done && sts_frame |-> $signed({3'b000, fp_sts_index[15:7]}) <= sts_peak_pos
+      fp_done && job_sts_q |-> $signed({3'b000, fp_sts_index[15:7]}) <= sts_peak_pos
                                || fp_sts_index == 16'd0);
 
   a_fp_peak_value :
@@ -199,11 +214,11 @@ module nvu_fp_chk (
 
   a_no_sts_results :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fp_done && !sts_frame |-> !fp_attack && !fp_sts_valid && fp_sts_index == 16'd0);
+      fp_done && !job_sts_q |-> !fp_attack && !fp_sts_valid && fp_sts_index == 16'd0);
 
   a_untrusted_is_attack :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fp_done && sts_frame && !fp_sts_valid |-> fp_attack);
+      fp_done && job_sts_q && !fp_sts_valid |-> fp_attack);
 
   a_abort_idle :
   assert property (@(posedge clk) disable iff (!rst_n)

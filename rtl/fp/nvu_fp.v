@@ -498,10 +498,21 @@ module nvu_fp (
   // ==========================================================================
   // In a frame with STS the preamble results wait for the STS agreement, so
   // every output changes in one fp_done.
+  // The STS mode is taken with the despread pair, because the active set may
+  // change before a frame whose STS failed is followed by the next despread.
   reg                       pre_ready_q;
+  reg                       job_sts_q;
   wire                      commit;
 
-  assign commit = pre_ready_q && (!sts_frame || sts_ready_q) && !seq_abort;
+  assign commit = pre_ready_q && (!job_sts_q || sts_ready_q) && !seq_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_sts_q <= 1'b0;
+    end else if (search_start) begin
+      job_sts_q <= sts_frame;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -547,9 +558,9 @@ module nvu_fp (
         fp_noise     <= pre_srch_noise;
         fp_acc_count <= pre_srch_acc;
         fp_pdoa      <= pre_pdoa;
-        fp_sts_index <= sts_frame ? sts_result_q : {NVU_FP_INDEX_W{1'b0}};
-        fp_sts_valid <= sts_frame && sts_valid_q;
-        fp_attack    <= sts_frame && sts_attack_q;
+        fp_sts_index <= job_sts_q ? sts_result_q : {NVU_FP_INDEX_W{1'b0}};
+        fp_sts_valid <= job_sts_q && sts_valid_q;
+        fp_attack    <= job_sts_q && sts_attack_q;
       end
     end
   end
