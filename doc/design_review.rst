@@ -30,19 +30,19 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
        timestamp by about 490 ps. A slip inside the window split the pulse.
      - The timestamp uses the residual at the RMARKER minus the mean residual, plus the whole
        slips. Slips inside an accumulation follow a whole sample of drift since its start.
-     - Not yet covered (``nvu_cfo`` not built)
+     - ``e2e_slip_*`` (+40 and -40 ppm in every symbol length, slips inside the accumulation, RX_TS against the truth), ``e2e_target_*`` (bias and RMS over uniform +/-40 ppm). Fail until ``nvu_cfo`` is in the top (known issues).
    * - DR-2
      - high
      - The drift smears the accumulated pulse by up to 0.85 sample at 40 ppm, moving a
        threshold-crossing estimate by up to 232 ps.
      - The first path is refined against the pulse smeared by the reported span.
-     - Not yet covered (``nvu_fp`` refinement not built)
+     - ``e2e_target_summary`` (bias per ppm bin of 0, 10, 20, 30 and 40 ppm, both signs, against 20 ps). Fails until ``nvu_cfo`` and the refinement are in the top (known issues).
    * - DR-3
      - high
      - Slips reached only the CIR and STS units, so a long preamble at 40 ppm left the SFD
        window and the RMARKER was off by a sample.
      - Slips go to every unit that holds sample timing with matched delay.
-     - Not yet covered (``nvu_cfo`` not built)
+     - ``e2e_long_n124_p4096_pos40``, ``e2e_long_n62_p4096_neg40`` (4,096 symbols at 40 ppm), ``e2e_slip_*`` (RMARKER and RX_TS on frames with slips). Fail until ``nvu_cfo`` is in the top (known issues).
    * - DR-4
      - high
      - The demodulator had no timing or carrier tracking over long payloads.
@@ -70,12 +70,12 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
      - high
      - PDoA at the leading-edge tap gave about 5.3 degrees RMS.
      - PDoA uses both chains' complex amplitudes at the refined first path.
-     - Not yet covered (``nvu_fp`` not built)
+     - ``e2e_target_summary`` (PDoA RMS against 3 degrees). Fails until the PDoA of ``nvu_fp`` is in the top (known issue).
    * - DR-9
      - medium
      - A preamble-only frequency estimate cannot reach 0.1 ppm in short modes.
      - The frequency detector runs through the whole frame and ppm is latched at frame end.
-     - Not yet covered (``nvu_cfo`` not built)
+     - ``e2e_target_summary`` (CFO_PPM RMS against 0.1 ppm in the default mode). The per-mode figures are not measured yet.
    * - DR-10
      - medium
      - A short frame published a new CIR while the host was still reading the previous one.
@@ -95,7 +95,7 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
      - medium
      - Unused low bits of the delayed time made the TX timestamp differ from the schedule.
      - Bits [6:0] of the delayed time are read-only zero.
-     - ``top_tx_ts``, ``top_tx_pulse_*`` (exact TX timestamps over random schedules). The 40-bit wrap cannot be reached at the top level.
+     - ``top_tx_ts``, ``top_tx_pulse_*`` (exact TX timestamps over random schedules), ``e2e_wrap_n124`` (TX_TS across the 40-bit wrap, a known issue until the bench can preload the time counter).
    * - DR-14
      - medium
      - The leading-edge search read the result RAM tap by tap through the host's port.
@@ -121,13 +121,13 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
        40 ppm showed up to half a sample of disagreement.
      - ``nvu_cfo`` reports a separate STS mean residual and both first paths are referred to the
        RMARKER with their own residuals before the margin compare.
-     - Not yet covered (``nvu_cfo`` not built)
+     - ``cfo_res_sts`` is modelled in ``dv/model/nvu_model/cfo.py`` (mean rule, self-tested). Its comparison test comes with the STS path and is not yet written.
    * - SR-4
      - medium
      - The smear span was drift rate times accumulation length, which ignores slips and reached
        83 samples at 4,096 symbols.
      - The span is measured on the residual after slips.
-     - Not yet covered (``nvu_cfo`` not built)
+     - ``e2e_long_*`` (1,024 and 4,096 symbols at 40 ppm, RX_TS against the truth with the template from the span after slips), span rule self-tested in ``test_cfo.py``. Fail until ``nvu_cfo`` and the refinement are in the top (known issues).
    * - SR-5
      - medium
      - Results hold could pair one frame's timestamps with the previous frame's statistics and

@@ -212,10 +212,16 @@ differ. Each device is driven by its own firmware model ``nvu_peer_model``, whic
 feeds one ``nvu_channel_model``, whose output passes through one ``nvu_adc_model`` into the ADC
 ports of the other device. Both directions use the same paths, so the channel is reciprocal. The
 tests draw a fractional delay of 2 to 32 samples, optional later paths up to 16 samples behind the
-first, a random phase per path and per antenna, Gaussian noise of 2 LSB, and random antenna delays.
-AGC is off and the gain word stays at its reset value, so the ADC has unit gain. Every bound
-checker of ``dv/checkers`` is compiled in, and ``rst_n`` falls 1 ns after time zero so that every
-asynchronous reset sees an edge.
+first, a random phase per path and per antenna, Gaussian noise of 2 LSB, and a crystal offset
+within +/-40 ppm unless the test fixes it. The offset is applied both as sample-timing drift and as
+carrier rotation, with the sender's crystal fast for a positive offset, and the drift of each frame
+is referred to its RMARKER sample, so the true delay at the RMARKER is the path delay whatever the
+offset. NCO_INIT is zero unless the test preloads the true offset. Each device has a physical
+delay from its DAC to its antenna and from its antenna to its ADC, drawn up to 20,000 units, and
+the channel adds the sender's TX delay and the receiver's RX delay to every path. ANT_DLY is
+programmed to these delays. AGC is off and the gain word stays at its reset value, so the ADC has
+unit gain. Every bound checker of ``dv/checkers`` is compiled in, and ``rst_n`` falls 1 ns after
+time zero so that every asynchronous reset sees an edge.
 
 The bench finds every time base from the ports. The system time of a device is zero in the cycle
 that starts at the second rising edge after its ``rst_n`` rises, and a SYS_TIME_LO read of each
@@ -226,7 +232,10 @@ arrival of any pulse-port time is known in the time base of the receiving device
 7.2 Expected values
 -------------------
 
-The reference model is ``dv/model/nvu_model/ranging.py``. The bench computes the float
+The reference models are ``ranging.py`` (channel truth and timestamp rules), ``fp.py`` (first-path
+search, refinement and PDoA, bit-exact and float, with its own fraction table), ``cfo.py`` (offset
+tracker arithmetic, bit-exact and float) and ``target.py`` (target figures) in
+``dv/model/nvu_model``, with self-tests in ``dv/model/tests``. The bench computes the float
 expectations in the same way and checks them during the run, and the post-check ``check_e2e``
 repeats them from the trace ``e2e_trace.txt`` and adds the bit-exact comparisons. The rules are
 listed below.
@@ -237,29 +246,39 @@ Quantity                  Expected value and tolerance
 TX_TS                     DX_TIME + ANT_DLY.TX modulo 2^40, exact
 First pulse, pulse count  First nonzero code element of the first preamble symbol, DX_TIME - 128
                           (PSR + S) N ahead of the RMARKER, exact
-RX_TS, formula            RMARKER + FP_INDEX - 128 PEAK_TAP + ANT_DLY.RX modulo 2^40, exact, with
-                          zero drift residuals because the offset tracker is not built
-RX_TS, truth              True first-path arrival at the ADC port in the receiver's time base
-                          plus ANT_DLY.RX, within 128 units (one sample)
+RX_TS, formula            RX_TS - (RMARKER + FP_INDEX - 128 PEAK_TAP - ANT_DLY.RX) modulo 2^40 is
+                          the residual difference, which lies within two samples (255 units)
+RX_TS, truth              True first-path arrival at the ADC port in the receiver's time base less
+                          ANT_DLY.RX, which is the arrival at the antenna, within 128 units (one
+                          sample) or the tolerance that the test states
+SLIPS                     At least the whole samples of drift over the accumulated symbols, at
+                          most the drift over the whole frame plus one, and SKIPs (negative) for a
+                          positive offset
 RMARKER                   Coarse peak time of the strongest path (bit-exact acquisition model on
                           the dumped ADC samples) plus the whole symbols to the true RMARKER,
                           exact, and within [-(L + 1), +1] samples of the true arrival
 DETECT                    The first interrupt after the start rises one to three cycles after the
                           bit-exact ``acq_detect`` cycle
-First-path results        FP_INDEX, FP_AMP, PEAK_AMP and NOISE from the leading-edge search of
-                          the NVU-1 First-Path Unit Specification on the published CIR read over
-                          APB, exact
-CIR                       Normalized correlation with the noise-free despread channel at least
-                          0.9 over the search window, peak within one tap of the strongest path
-Round trip                (t4 - t1) - (t3 - t2) equals the sum of the two true one-way delays
-                          plus both RX antenna delays less both TX antenna delays, within 256 units
+First-path results        FP_INDEX, FP_AMP, PEAK_AMP, NOISE and PDOA from the search, refinement
+                          and PDoA of the NVU-1 First-Path Unit Specification on both published
+                          CIRs read over APB, exact for one of the span bins within 24 units of the
+                          span that the true offset gives (the span is not readable)
+CIR                       Normalized correlation with the noise-free despread channel, smeared over
+                          the drift of the accumulation and shifted by up to 1.5 samples for the
+                          unreadable mean residual, at least 0.9 over the search window; peak within
+                          one tap of the strongest path; FP_INDEX within one tap of the first path
+                          at the best shift
+Offset                    CFO_PPM and CFO_NCO within 1 ppm of the sender's true offset, a positive
+                          offset being a fast sender
+Round trip                (t4 - t1) - (t3 - t2) equals twice the time of flight, antenna to
+                          antenna, within 256 units, because ANT_DLY equals the physical delays
 ========================  ========================================================================
 
-At tap resolution the leading-edge search with the peak fraction of 0.25 reports the first tap
-whose pulse sample exceeds a quarter of the peak, which lies between 0.9 sample before and
-0.5 sample after the true first path for a single path. The one-sample tolerance covers this and
-the magnitude approximation. A multipath test keeps the first path at most 6 dB below the
-strongest, so the search must find it.
+The one-sample tolerance on RX_TS holds for the leading-edge search at tap resolution as well as
+for the refined first path, so the general tests do not depend on the refinement. Its accuracy is
+checked bit-exactly against the model, against 32 units in the weak-path tests, and statistically
+in the target run. A multipath test keeps the first path at most 6 dB below the strongest, except
+the weak-path tests, which lower the PEAK fraction to 1/32.
 
 7.3 Tests
 ---------
@@ -273,6 +292,18 @@ e2e_frame_*              One delayed frame from the anchor to the tag. TX side, 
                          truth and the formula, RMARKER, CIR readback, bit-exact RMARKER and first path
 e2e_multipath_*          As e2e_frame with three or four paths, the first 3 or 6 dB below the strongest
 e2e_offset_n124          As e2e_frame with +20 ppm in the channel and the true offset in NCO_INIT
+e2e_slip_*               As e2e_frame at +40 and -40 ppm in every symbol length, with a preamble long
+                         enough for two or more slips inside the accumulation (DR-1, DR-3)
+e2e_long_*               As e2e_frame at 40 ppm with 1,024 and 4,096 preamble symbols, so the
+                         refinement runs on a span taken after many slips (DR-3, SR-4)
+e2e_wrap_n124            The time counter of both devices is preloaded 4,000 cycles before the 40-bit
+                         wrap by a deposit in the first cycle after a reset. Frame 1 has its first
+                         preamble sample before the wrap and its RMARKER after it at both devices.
+                         Frame 2 has TX_TS = RMARKER + ANT_DLY.TX after the anchor's wrap with the
+                         RMARKER before it, and RX_TS before the tag's wrap with the received RMARKER
+                         after it. Every check of e2e_frame applies modulo 2^40
+e2e_weak_first_*         Three paths, the first 20 dB below the strongest and at least 4 samples ahead
+                         of it, PEAK fraction 1/32, RX_TS within 32 units of the true first path
 e2e_mode_*               Every PRF and code length, SFD of 8 and 16, PSR 32, 64, 1,024 and 4,096
 e2e_twr_*                Poll from the anchor, reply from the tag's responder firmware after a
                          programmed delay, round trip from the four timestamps, reply TX_TS exact
@@ -310,7 +341,7 @@ a_tx_ts                TX_TS less ANT_DLY.TX is the RMARKER of a sent frame: its
                        sample, 128 (PSR + S) N earlier, is in the ``afe_tx_en`` rise cycle, and the
                        frame ends at or after the sample before the RMARKER
 a_rmarker_window       A read RMARKER lies in a cycle in which ``afe_rx_en`` was high
-a_rx_ts_window         RX_TS less ANT_DLY.RX lies in [RMARKER - 128 PEAK_TAP, RMARKER + 128 (514 -
+a_rx_ts_window         RX_TS plus ANT_DLY.RX lies in [RMARKER - 128 PEAK_TAP, RMARKER + 128 (514 -
                        PEAK_TAP)]
 a_pulse_enable         No pulse while ``afe_tx_en`` is low
 a_no_reserved_code     No lane carries 2'b10
@@ -321,13 +352,45 @@ a_quiet_in_reset       ``pready``, ``irq``, both enables and the pulse port are 
 7.5 Limits
 ----------
 
-The 40-bit system time wraps after 2^30 cycles and cannot be set from the host, so a wrap in a
-frame is not reachable in these tests. Offsets other than zero are run only with the true offset
-in NCO_INIT, because the offset tracker, the STS unit and the demodulator are not built. RX_TS is
-therefore checked at tap resolution, and the accuracy targets (40 ps RMS, 20 ps bias over 400
-frames) are not measured here.
+The wrap test needs the hierarchical name of the time counter inside ``nvu_top``, given to the
+bench as the define ``NVU_TB_TIME_PATH``. The top-level checker takes the applied offset in its
+``time_shift`` variable. The residuals of
+``nvu_cfo`` are not readable from the host, so RX_TS is checked against the formula only up to the
+residual difference, and exactly against the truth in the target run.
 
-7.6 Results
+7.6 Target run
+--------------
+
+The list ``dv/tests/target.list`` runs 400 line-of-sight frames in eight shards of 50 frames, in the
+mode of 62.4 MHz PRF, Lc = 127, SFD 8 and 64 preamble symbols. Each frame draws a new fractional
+delay, a new offset within +/-40 ppm and new antenna phases. The noise is set so that the
+despread peak of a path on a sample instant stands 30 dB above the RMS noise of a tap after 48
+accumulated symbols (code weight 126, path amplitude 16 LSB, noise 27.8 LSB per component). Every
+shard checks each frame as e2e_frame does, and the last shard waits for the others and prints the
+figures below with ``python3 -m nvu_model.target``. A figure that misses its target fails that
+entry.
+
+==========================================  ============================================
+Figure                                      Target
+==========================================  ============================================
+First-path RMS error against the truth      at most 40 ps
+First-path bias                             at most 20 ps in magnitude
+Frames within 2 LSB of the float model      at least 99 %
+PDoA RMS error (chain 1 less chain 0)       at most 3 degrees
+Clock-offset RMS error (CFO_PPM)            at most 0.1 ppm
+Bias per ppm bin of +/-5 ppm at 0, 10, 20,  at most 20 ps in magnitude (DR-2)
+30 and 40 ppm, both signs
+==========================================  ============================================
+
+Each shard reads the noise taps and the first-path window of both chains after every frame. The
+float model refines the first path on these taps in floating point, from the lobe tap that the
+bit-exact search of the NVU-1 First-Path Unit Specification gives, with an exact division and an
+exact inversion of the smeared-pulse ratio for the span expected from the true offset. The
+accumulation and despreading before it are integer sums, so this figure measures the fixed-point
+refinement. The same taps give the share of frames whose FP_INDEX and PDOA equal the bit-exact model
+for one of the span bins that the true offset allows, because the span itself is not readable.
+
+7.7 Results
 -----------
 
 The list was run with ``python3 dv/run_tests.py --list dv/tests/e2e.list --jobs 2`` on the top

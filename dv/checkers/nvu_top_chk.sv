@@ -50,10 +50,17 @@ module nvu_top_chk (
     end
   end
 
+  // A bench that deposits the system time sets the offset it applied
+  longint time_shift = 0;
+
   function automatic longint wrap(longint value);
     longint r;
     r = value % TIME_MOD;
     return (r < 0) ? r + TIME_MOD : r;
+  endfunction
+
+  function automatic longint time_of(longint at_cycle);
+    return wrap(at_cycle * 1024 + time_shift);
   endfunction
 
   function automatic longint symbol_of(logic [31:0] mode);
@@ -148,9 +155,9 @@ module nvu_top_chk (
         case (paddr)
           NVU_REG_SYS_TIME_LO:
           a_sys_time :
-          assert (prdata == 32'(wrap(setup_cycle * 1024)))
+          assert (prdata == 32'(time_of(setup_cycle)))
           else $error("SYS_TIME_LO 0x%08h, time base gives 0x%08h", prdata,
-                      32'(wrap(setup_cycle * 1024)));
+                      32'(time_of(setup_cycle)));
           NVU_REG_TX_TS_LO, NVU_REG_RX_TS_LO, NVU_REG_RMARKER_LO: low_word[paddr] = prdata;
           NVU_REG_RES_FRAME:
           if (prdata[NVU_RES_TS_VALID] && !prdata[NVU_RES_IS_TX]) rx_set_seen = 1'b1;
@@ -210,8 +217,9 @@ module nvu_top_chk (
       longint first;
       rmarker = wrap(longint'(value) - tx_ant[i]);
       first   = wrap(rmarker - tx_shr[i]);
-      if (first / 1024 == wrap(tx_first[i] * 1024) / 1024
-          && (tx_last[i] < 0 || wrap(rmarker - 128) / 1024 <= wrap(tx_last[i] * 1024) / 1024))
+      if (first / 1024 == time_of(tx_first[i]) / 1024
+          && (tx_last[i] < 0 || wrap(time_of(tx_last[i]) - wrap(rmarker - 128) / 1024 * 1024)
+              < TIME_MOD / 2))
         found = 1'b1;
     end
     if (tx_first.size() > 0)
@@ -226,8 +234,9 @@ module nvu_top_chk (
     bit found;
     found = 1'b0;
     foreach (rx_first[i])
-      if (longint'(value) >= wrap(rx_first[i] * 1024)
-          && (rx_last[i] < 0 || longint'(value) < wrap((rx_last[i] + 1) * 1024)))
+      if (rx_last[i] < 0 ? wrap(longint'(value) - time_of(rx_first[i])) < TIME_MOD / 2
+          : wrap(longint'(value) - time_of(rx_first[i]))
+            < wrap(time_of(rx_last[i] + 1) - time_of(rx_first[i])))
         found = 1'b1;
     if (rx_first.size() > 0 && rx_set_seen)
       a_rmarker_window :
@@ -236,7 +245,7 @@ module nvu_top_chk (
                   value, rx_first[rx_first.size()-1]);
   endfunction
 
-  // RX_TS lies within the CIR span from the RMARKER, plus the antenna delay.
+  // RX_TS plus the antenna delay lies within the CIR span from the RMARKER.
   // The pair is judged once both were read since the last receiver start.
   logic [39:0] pair_rx_ts;
   logic [39:0] pair_rmarker;
@@ -248,7 +257,7 @@ module nvu_top_chk (
     bit     found;
     found = 1'b0;
     foreach (rx_first[i]) begin
-      offset = wrap(longint'(pair_rx_ts) - rx_ant[i] + 128 * rx_peak[i] - longint'(pair_rmarker));
+      offset = wrap(longint'(pair_rx_ts) + rx_ant[i] + 128 * rx_peak[i] - longint'(pair_rmarker));
       if (offset <= 128 * (NVU_CIR_TAPS + 2)) found = 1'b1;
     end
     if (rx_first.size() > 0 && rx_set_seen)

@@ -34,6 +34,7 @@ module nvu_channel_model #(
   real         ppm           = 0.0;
   real         carrier_ratio = 13.0;
   longint      latency       = 128;
+  real         hw_delay      = 0.0;
   longint      reference     = 0;
   real         sigma         = 0.0;
   longint      sigma_start   = -1;
@@ -93,6 +94,11 @@ module nvu_channel_model #(
   function automatic void set_offset(real offset_ppm, longint drift_reference);
     ppm       = offset_ppm;
     reference = drift_reference;
+  endfunction
+
+  // TX DAC-to-antenna plus RX antenna-to-ADC delay of the link, in samples
+  function automatic void set_hw_delay(real samples);
+    hw_delay = samples;
   endfunction
 
   function automatic void set_noise(real level, longint noise_seed);
@@ -224,13 +230,13 @@ module nvu_channel_model #(
         clean_q = 0.0;
         for (int p = 0; p < path_count; p++) begin
           real base;
-          base  = (real'(n) - origin - path_delay[p]) / rate + real'(reference);
+          base  = (real'(n) - origin - path_delay[p] - hw_delay) / rate + real'(reference);
           first = longint'($ceil(base - SPAN / rate));
           last  = longint'($floor(base + SPAN / rate));
           for (longint m = first; m <= last; m++) begin
             x = stored(m);
             if (x != 0) begin
-              centre  = origin + real'(m - reference) * rate + path_delay[p];
+              centre  = origin + real'(m - reference) * rate + path_delay[p] + hw_delay;
               shape   = pulse_shape(real'(n) - centre) * x;
               clean_i += path_gain_i[p] * shape;
               clean_q += path_gain_q[p] * shape;

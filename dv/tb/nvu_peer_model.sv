@@ -49,6 +49,7 @@ module nvu_peer_model (
   logic [39:0] reply_rx_ts;
   logic [39:0] reply_dx_time;
   logic [39:0] reply_tx_ts;
+  int          replies_planned = 0;
 
   // ==========================================================================
   // Register access
@@ -182,6 +183,7 @@ module nvu_peer_model (
     dx = 40'((longint'(reply_rx_ts) + reply_units + 127) % TIME_MOD);
     dx[6:0] = 7'd0;
     reply_dx_time = dx;
+    replies_planned++;
 
     wait_events(1 << NVU_EVT_RX_DONE, limit, seen);
     if (!seen) return;

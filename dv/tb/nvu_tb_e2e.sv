@@ -223,8 +223,25 @@ module nvu_tb_e2e;
     return (d == 0) ? air[0].chan.cycle : air[1].chan.cycle;
   endfunction
 
+  // Device time in units; time_shift holds what a deposit added
+  longint time_shift [2] = '{0, 0};
+
   function automatic longint now_units(int d);
-    return (sys_cycle[d] * 1024) % TIME_MOD;
+    return wrap(sys_cycle[d] * 1024 + time_shift[d]);
+  endfunction
+
+  // Device time to the bench's reset-release time base and back
+  function automatic longint to_bench(int d, longint units);
+    return wrap(units - time_shift[d]);
+  endfunction
+
+  function automatic real to_device(int d, real units);
+    return real'(wrap(longint'($floor(units)) + time_shift[d])) + (units - $floor(units));
+  endfunction
+
+  // Difference of two device times with a fraction, modulo 2^40
+  function automatic real time_diff(real a, longint b);
+    return real'(signed_diff(longint'($floor(a)), b)) + (a - $floor(a));
   endfunction
 
   function automatic longint wrap(longint value);
@@ -250,7 +267,21 @@ module nvu_tb_e2e;
   real    noise_sigma = 2.0;
   real    amplitude = 40.0;
 
-  function automatic void apply_channel(int d, longint reference);
+  // Physical delays per device in time units: DAC to antenna, antenna to ADC
+  int     hw_tx     [2] = '{0, 0};
+  int     hw_rx     [2] = '{0, 0};
+  longint frame_ref [2] = '{0, 0};
+
+  // Offset of the sender's crystal against the receiver's
+  function automatic real link_ppm(int src);
+    return (src == ANCHOR) ? offset_ppm : -offset_ppm;
+  endfunction
+
+  function automatic real link_hw(int src);
+    return real'(hw_tx[src] + hw_rx[1-src]);
+  endfunction
+
+  function automatic void apply_channel(int d);
     for (int p = 0; p < PATHS; p++)
       if (d == 0)
         air[0].chan.set_path(p, path_delay[p], path_gain[p] * $cos(path_phase[p]),
@@ -260,17 +291,28 @@ module nvu_tb_e2e;
                              path_gain[p] * $sin(path_phase[p]));
     if (d == 0) begin
       air[0].chan.set_paths(path_count);
-      air[0].chan.set_offset(offset_ppm, reference);
+      air[0].chan.set_offset(link_ppm(0), frame_ref[0]);
+      air[0].chan.set_hw_delay(link_hw(0) / 128.0);
       air[0].chan.set_noise(noise_sigma, 64'(seed_hash() * 2 + 1));
       air[0].chan.antenna_phase[0] = 6.2831853 * real'($urandom_range(999)) / 1000.0;
       air[0].chan.antenna_phase[1] = 6.2831853 * real'($urandom_range(999)) / 1000.0;
     end else begin
       air[1].chan.set_paths(path_count);
-      air[1].chan.set_offset(offset_ppm == 0.0 ? 0.0 : -offset_ppm, reference);
+      air[1].chan.set_offset(link_ppm(1), frame_ref[1]);
+      air[1].chan.set_hw_delay(link_hw(1) / 128.0);
       air[1].chan.set_noise(noise_sigma, 64'(seed_hash() * 2 + 2));
       air[1].chan.antenna_phase[0] = 6.2831853 * real'($urandom_range(999)) / 1000.0;
       air[1].chan.antenna_phase[1] = 6.2831853 * real'($urandom_range(999)) / 1000.0;
     end
+  endfunction
+
+  // The drift of a frame is referred to its RMARKER sample, so the true delay
+  // at the RMARKER is the path delay whatever the offset. Set before the
+  // frame's first sample reaches the channel.
+  function automatic void set_frame_reference(int src, longint rmarker);
+    frame_ref[src] = to_bench(src, rmarker) / 128 - 8 * tx_offset[src];
+    if (src == 0) air[0].chan.set_offset(link_ppm(0), frame_ref[0]);
+    else air[1].chan.set_offset(link_ppm(1), frame_ref[1]);
   endfunction
 
   function automatic longint seed_hash();
@@ -280,14 +322,22 @@ module nvu_tb_e2e;
     return h;
   endfunction
 
+  // Offset from +ppm=N, otherwise uniform within +-40 ppm
+  function automatic real pick_offset();
+    int ppm;
+    if ($value$plusargs("ppm=%d", ppm)) return real'(ppm);
+    return real'($urandom_range(80000)) / 1000.0 - 40.0;
+  endfunction
+
   // Random line-of-sight or multipath channel, reciprocal in both directions
   function automatic void draw_channel(int paths, real first_db);
+    offset_ppm = pick_offset();
     path_count = paths;
     path_delay[0] = 2.0 + real'($urandom_range(30000)) / 1000.0;
     path_gain[0]  = amplitude;
     path_phase[0] = 6.2831853 * real'($urandom_range(999)) / 1000.0;
     for (int p = 1; p < PATHS; p++) begin
-      path_delay[p] = path_delay[0] + 2.0 + real'($urandom_range(14000)) / 1000.0;
+      path_delay[p] = path_delay[0] + path_gap + real'($urandom_range(14000)) / 1000.0;
       path_gain[p]  = amplitude * real'($urandom_range(500, 200)) / 1000.0;
       path_phase[p] = 6.2831853 * real'($urandom_range(999)) / 1000.0;
     end
@@ -296,8 +346,8 @@ module nvu_tb_e2e;
       path_gain[0] = amplitude * (10.0 ** (first_db / 20.0));
       path_gain[1] = amplitude;
     end
-    apply_channel(ANCHOR, 0);
-    apply_channel(TAG, 0);
+    apply_channel(ANCHOR);
+    apply_channel(TAG);
   endfunction
 
   function automatic int strongest_path();
@@ -307,18 +357,20 @@ module nvu_tb_e2e;
     return best;
   endfunction
 
-  // ADC-port time of a pulse-port time over one path, both in time units
-  function automatic real arrival(int src, longint tx_time, int path);
-    real    rate;
-    real    m;
-    real    n;
-    longint reference;
-    reference = (src == 0) ? air[0].chan.reference : air[1].chan.reference;
-    rate = 1.0 / (1.0 + ((src == 0) ? air[0].chan.ppm : air[1].chan.ppm) * 1e-6);
-    m = real'(tx_time) / 128.0 - 8.0 * real'(tx_offset[src]);
-    n = real'((src == 0) ? air[0].chan.latency : air[1].chan.latency) + real'(reference)
-        + (m - real'(reference)) * rate + path_delay[path];
-    return 128.0 * (n + 8.0 * real'(rx_offset[1-src]));
+  // ADC-port time of a frame's RMARKER over one path, in the receiver's time
+  // units. The frame's drift reference is its RMARKER, so no drift term.
+  function automatic real arrival(int src, longint rmarker, int path);
+    real m;
+    real n;
+    m = real'(to_bench(src, rmarker)) / 128.0 - 8.0 * real'(tx_offset[src]);
+    n = real'((src == 0) ? air[0].chan.latency : air[1].chan.latency) + m + path_delay[path]
+        + link_hw(src) / 128.0;
+    return to_device(1 - src, 128.0 * (n + 8.0 * real'(rx_offset[1-src])));
+  endfunction
+
+  // The same at the receiving antenna
+  function automatic real antenna_arrival(int src, longint rmarker, int path);
+    return arrival(src, rmarker, path) - real'(hw_rx[1-src]);
   endfunction
 
   // ==========================================================================
@@ -330,6 +382,11 @@ module nvu_tb_e2e;
   int          psr        = 64;
   int          acq_m      = 4;
   int          peak_tap   = 48;
+  int          fp_noise   = 'h40;
+  int          acq_cfar   = 'h40;
+  int          fp_peak    = 'h40;
+  real         path_gap   = 2.0;
+  real         ts_tolerance = 128.0;
   int          cir_shift  = 0;
   int          ant_tx [2] = '{0, 0};
   int          ant_rx [2] = '{0, 0};
@@ -337,6 +394,11 @@ module nvu_tb_e2e;
   logic [31:0] rx_sfd_table;
   logic [31:0] tx_sfd_table;
   logic [255:0] code_words;
+
+  // NCO word of a carrier offset, channel 5 carrier at 13 sample rates
+  function automatic int nco_word(real ppm);
+    return int'($floor(ppm * 1e-6 * 13.0 * 16777216.0 + 0.5));
+  endfunction
 
   function automatic int spread();
     return prf ? 2 : 4;
@@ -526,9 +588,9 @@ module nvu_tb_e2e;
     value.push_back(32'(fto));
     value.push_back(32'(nco) & 32'h00FF_FFFF);
     value.push_back(32'h1860_1000);
-    value.push_back(32'(acq_m) | (32'h40 << NVU_ACQ_CFAR_LSB));
+    value.push_back(32'(acq_m) | (32'(acq_cfar) << NVU_ACQ_CFAR_LSB));
     value.push_back(32'(peak_tap) | (32'(cir_shift) << NVU_CIR_SHIFT_LSB));
-    value.push_back(32'h0000_4040);
+    value.push_back(32'(fp_noise) | (32'(fp_peak) << 8));
     value.push_back(32'h3FFFF);
     value.push_back(32'(1 << NVU_CTRL_COMMIT));
     if (address.size() != value.size()) $fatal(1, "configure: %0d addresses, %0d values",
@@ -566,7 +628,7 @@ module nvu_tb_e2e;
   endtask
 
   function automatic longint now_from_setup(int d);
-    return wrap(last_lo_setup[d] * 1024);
+    return wrap(last_lo_setup[d] * 1024 + time_shift[d]);
   endfunction
 
   // ==========================================================================
@@ -656,6 +718,7 @@ module nvu_tb_e2e;
     now   = longint'({high[7:0], low});
     first = now + 1024 * longint'(lead) + 128 * longint'($urandom_range(7));
     rmarker = wrap(first + 128 * shr_samples());
+    set_frame_reference(d, rmarker);
     wr(d, NVU_REG_DX_TIME_LO, rmarker[31:0]);
     wr(d, NVU_REG_DX_TIME_HI, {24'd0, rmarker[39:32]});
     wr(d, NVU_REG_CTRL, 32'((1 << NVU_CTRL_COMMIT) | (1 << NVU_CTRL_TX_START)
@@ -700,7 +763,7 @@ module nvu_tb_e2e;
                $sformatf("0x%08h", frame));
 
     // pulse port against the air format
-    first = rmarker / 128 - shr_samples();
+    first = to_bench(d, rmarker) / 128 - shr_samples();
     first_code = 0;
     while (code_words[2*first_code+:2] == 2'b00 || code_words[2*first_code+:2] == 2'b10)
       first_code++;
@@ -719,8 +782,9 @@ module nvu_tb_e2e;
              tx_first_pulse[d]);
     check_eq($sformatf("device %0d pulse count", d), expected_pulses, tx_pulses[d]);
     check_true($sformatf("device %0d last pulse before the RMARKER", d),
-               tx_last_pulse[d] < rmarker / 128 && tx_last_pulse[d] >= rmarker / 128 - symbol(),
-               $sformatf("last %0d rmarker sample %0d", tx_last_pulse[d], rmarker / 128));
+               tx_last_pulse[d] < first + shr_samples()
+               && tx_last_pulse[d] >= first + shr_samples() - symbol(),
+               $sformatf("last %0d rmarker sample %0d", tx_last_pulse[d], first + shr_samples()));
   endtask
 
   // ==========================================================================
@@ -737,6 +801,10 @@ module nvu_tb_e2e;
     logic [31:0] peak_amp;
     logic [31:0] noise;
     logic [31:0] acc_count;
+    logic [31:0] pdoa;
+    logic [31:0] cfo_ppm;
+    logic [31:0] cfo_nco;
+    logic [31:0] slips;
   } rx_result_t;
 
   task automatic collect_rx(int d, int limit, output rx_result_t r);
@@ -752,6 +820,10 @@ module nvu_tb_e2e;
                 NVU_REG_NOISE};
     foreach (address[i]) rd(d, address[i], value[i]);
     rd(d, NVU_REG_ACC_COUNT, r.acc_count);
+    rd(d, NVU_REG_PDOA, r.pdoa);
+    rd(d, NVU_REG_CFO_PPM, r.cfo_ppm);
+    rd(d, NVU_REG_CFO_NCO, r.cfo_nco);
+    rd(d, NVU_REG_SLIPS, r.slips);
     r.frame    = value[0];
     r.rx_ts    = {value[2][7:0], value[1]};
     r.rmarker  = {value[4][7:0], value[3]};
@@ -769,6 +841,7 @@ module nvu_tb_e2e;
     real    expected_ts;
     real    error;
     longint exact;
+    longint residual;
     int     strongest;
     longint rmarker_error;
 
@@ -781,24 +854,61 @@ module nvu_tb_e2e;
       return;
     end
 
-    // sequencer formula, exact, with zero drift residuals (no offset tracker)
-    exact = wrap(longint'(r.rmarker) + longint'(r.fp_index[15:0]) - 128 * peak_tap + ant_rx[d]);
-    check_eq({label, ": RX_TS = RMARKER + FP_INDEX - 128 PEAK_TAP + RX antenna delay"}, exact,
-             longint'(r.rx_ts));
-    check_eq({label, ": FP_INDEX fraction at tap resolution"}, 0, longint'(r.fp_index[6:0]));
+    // sequencer formula; the residual difference lies within two samples
+    exact = wrap(longint'(r.rmarker) + longint'(r.fp_index[15:0]) - 128 * peak_tap - ant_rx[d]);
+    residual = signed_diff(longint'(r.rx_ts), exact);
+    check_true({label, ": RX_TS = RMARKER + FP_INDEX - 128 PEAK_TAP + residuals - RX antenna delay"},
+               residual > -256 && residual < 256,
+               $sformatf("RX_TS %0d, formula without residuals %0d", r.rx_ts, exact));
 
     // float truth: first path and the strongest path at the ADC port
     first_arrival  = arrival(src, tx_rmarker, 0);
     strongest      = strongest_path();
     strong_arrival = arrival(src, tx_rmarker, strongest);
-    expected_ts    = first_arrival + real'(ant_rx[d]);
+    expected_ts    = first_arrival - real'(ant_rx[d]);
     error = real'(signed_diff(longint'(r.rx_ts), longint'($floor(expected_ts))))
             - (expected_ts - $floor(expected_ts));
     check_count++;
-    if (error < -128.0 || error > 128.0)
-      fail({label, ": RX_TS against the true first path"},
-           $sformatf("%.1f within one sample (128 units)", expected_ts),
+    if (error < -ts_tolerance || error > ts_tolerance)
+      fail({label, ": RX_TS against the true first path at the antenna"},
+           $sformatf("%.1f within %.0f units", expected_ts, ts_tolerance),
            $sformatf("%0d, error %.1f units", r.rx_ts, error));
+
+    // offset figures of the frame: a gross bound here, precision in the target run
+    begin
+      real ppm_seen;
+      real word_error;
+      ppm_seen   = real'($signed(r.cfo_ppm)) / 65536.0;
+      word_error = real'($signed(r.cfo_nco[23:0]) - nco_word(link_ppm(src)));
+      check_true({label, ": CFO_PPM within 1 ppm of the sender's offset"},
+                 ppm_seen - link_ppm(src) <= 1.0 && link_ppm(src) - ppm_seen <= 1.0,
+                 $sformatf("%.4f ppm, true %.4f ppm", ppm_seen, link_ppm(src)));
+      check_true({label, ": CFO_NCO within 1 ppm of the true word"},
+                 word_error * word_error <= real'(nco_word(1.0)) * real'(nco_word(1.0)),
+                 $sformatf("word %0d, true %0d", $signed(r.cfo_nco[23:0]),
+                           nco_word(link_ppm(src))));
+    end
+
+    // whole slips: at least the drift over the accumulation, at most the
+    // drift over the whole frame
+    begin
+      real rate;
+      real accumulated;
+      real frame_drift;
+      int  slips;
+      rate = (link_ppm(src) < 0.0) ? -link_ppm(src) * 1e-6 : link_ppm(src) * 1e-6;
+      accumulated = rate * real'(r.acc_count[12:0]) * real'(symbol());
+      frame_drift = rate * real'(shr_samples());
+      slips = $signed(r.slips[15:0]);
+      if (slips < 0) slips = -slips;
+      // a fast transmitter moves the signal earlier, so its slips are SKIPs
+      check_true({label, ": SLIPS follow the drift"},
+                 real'(slips) >= $floor(accumulated) && real'(slips) <= $ceil(frame_drift) + 1.0
+                 && !(link_ppm(src) > 0.0 && $signed(r.slips[15:0]) > 0)
+                 && !(link_ppm(src) < 0.0 && $signed(r.slips[15:0]) < 0),
+                 $sformatf("%0d slips, drift %.2f samples accumulated, %.2f over the frame",
+                           $signed(r.slips[15:0]), accumulated, frame_drift));
+    end
 
     // RMARKER is the coarse peak slot start of the RMARKER symbol
     rmarker_error = signed_diff(longint'(r.rmarker), longint'($floor(strong_arrival)));
@@ -807,11 +917,13 @@ module nvu_tb_e2e;
                $sformatf("RMARKER %0d, strongest path arrival %.1f, difference %0d units",
                          r.rmarker, strong_arrival, rmarker_error));
 
-    trace($sformatf("#rx %s device %0d src %0d done 1 tx_rmarker %0d rx_ts %0d rmarker %0d fp_index %0d fp_amp %0d peak_amp %0d noise %0d acc %0d first %.3f strongest %.3f error %.2f delay0 %.9g delay_strong %.9g ant_rx %0d peak_tap %0d tx_offset %0d rx_offset %0d",
+    trace($sformatf("#rx %s device %0d src %0d done 1 tx_rmarker %0d rx_ts %0d rmarker %0d fp_index %0d fp_amp %0d peak_amp %0d noise %0d acc %0d first %.3f strongest %.3f error %.2f delay0 %.9g delay_strong %.9g ant_rx %0d peak_tap %0d tx_offset %0d rx_offset %0d hw %.1f ppm %.6f pdoa %0d cfo_ppm %0d cfo_nco %0d slips %0d residual %0d tx_shift %0d rx_shift %0d",
                     label, d, src, tx_rmarker, r.rx_ts, r.rmarker, r.fp_index[15:0], r.fp_amp,
                     r.peak_amp, r.noise, r.acc_count, first_arrival, strong_arrival, error,
                     path_delay[0], path_delay[strongest], ant_rx[d], peak_tap, tx_offset[src],
-                    rx_offset[d]));
+                    rx_offset[d], link_hw(src), link_ppm(src), $signed(r.pdoa[15:0]),
+                    $signed(r.cfo_ppm), $signed(r.cfo_nco[23:0]), $signed(r.slips[15:0]),
+                    residual, time_shift[src], time_shift[d]));
     $display("%s: RX_TS error %.1f units against the true first path", label, error);
   endtask
 
@@ -819,12 +931,12 @@ module nvu_tb_e2e;
   logic signed [23:0] cir_i [2][512];
   logic signed [23:0] cir_q [2][512];
 
-  task automatic read_cir(int d, int chain_index, int taps, int slot);
+  task automatic read_cir(int d, int chain_index, int taps, int slot, int first = 0);
     logic [31:0] value;
     logic [15:0] base;
     base = chain_index ? NVU_WIN_CIR1 : NVU_WIN_CIR0;
     set_idle(d, 0, 8);
-    for (int k = 0; k < taps; k++) begin
+    for (int k = first; k < first + taps; k++) begin
       rd(d, base + 16'(8 * k), value);
       cir_i[slot][k] = value[23:0];
       check_true("CIR window sign extension", value[31:24] == {8{value[23]}},
@@ -835,8 +947,9 @@ module nvu_tb_e2e;
     set_idle(d, 3, 8);
   endtask
 
-  function automatic void dump_cir(int slot, int chain_index, int taps, string label);
-    for (int k = 0; k < taps; k++)
+  function automatic void dump_cir(int slot, int chain_index, int taps, string label,
+                                   int first = 0);
+    for (int k = first; k < first + taps; k++)
       trace($sformatf("C %s %0d %0d %0d %0d", label, chain_index, k, cir_i[slot][k],
                       cir_q[slot][k]));
   endfunction
@@ -862,7 +975,7 @@ module nvu_tb_e2e;
         best_tap = k;
       end
     end
-    expected_tap = real'(peak_tap) + (strong_arrival - real'(r.rmarker)) / 128.0;
+    expected_tap = real'(peak_tap) + time_diff(strong_arrival, longint'(r.rmarker)) / 128.0;
     distance = real'(best_tap) - expected_tap;
     check_true({label, ": CIR peak tap at the strongest path"}, distance >= -1.0 && distance <= 1.0,
                $sformatf("peak tap %0d, expected %.2f", best_tap, expected_tap));
@@ -889,6 +1002,10 @@ module nvu_tb_e2e;
     void'($value$plusargs("psr=%d", psr));
     void'($value$plusargs("chain=%d", chain));
     void'($value$plusargs("peak=%d", peak_tap));
+    void'($value$plusargs("fpnoise=%d", fp_noise));
+    void'($value$plusargs("fppeak=%d", fp_peak));
+    void'($value$plusargs("gap=%f", path_gap));
+    void'($value$plusargs("tol=%f", ts_tolerance));
     trace_fd = $fopen({out_dir, "/e2e_trace.txt"}, "w");
     if (trace_fd == 0) begin
       $display("TEST FAILED: cannot open %s/e2e_trace.txt", out_dir);

@@ -21,15 +21,22 @@ function automatic void trace_channel(string label);
   for (int p = 0; p < path_count; p++)
     trace($sformatf("#path %s %0d %.9g %.9g %.9g", label, p, path_delay[p], path_gain[p],
                     path_phase[p]));
-  trace($sformatf("#config %s peak_tap %0d cir_shift %0d acq_m %0d ant_tx0 %0d ant_tx1 %0d ant_rx0 %0d ant_rx1 %0d chain %0d",
+  trace($sformatf("#config %s peak_tap %0d cir_shift %0d acq_m %0d ant_tx0 %0d ant_tx1 %0d ant_rx0 %0d ant_rx1 %0d chain %0d fp_noise %0d fp_peak %0d acq_cfar %0d",
                   label, peak_tap, cir_shift, acq_m, ant_tx[0], ant_tx[1], ant_rx[0], ant_rx[1],
-                  chain));
+                  chain, fp_noise, fp_peak, acq_cfar));
+  trace($sformatf("#hw %s hw_tx0 %0d hw_tx1 %0d hw_rx0 %0d hw_rx1 %0d ppm %.6f", label, hw_tx[0],
+                  hw_tx[1], hw_rx[0], hw_rx[1], offset_ppm));
 endfunction
 
+// Physical delays of both devices, with ANT_DLY programmed to match;
+// +rxdelay=N fixes both antenna-to-ADC delays
 function automatic void draw_antenna_delays();
+  int fixed_rx;
   for (int d = 0; d < 2; d++) begin
-    ant_tx[d] = $urandom_range(20000);
-    ant_rx[d] = $urandom_range(20000);
+    hw_tx[d]  = $urandom_range(20000);
+    hw_rx[d]  = $value$plusargs("rxdelay=%d", fixed_rx) ? fixed_rx : $urandom_range(20000);
+    ant_tx[d] = hw_tx[d];
+    ant_rx[d] = hw_rx[d];
   end
 endfunction
 
@@ -39,7 +46,7 @@ function automatic void check_tx_port(int d, longint rmarker, string label);
   int     first_code;
   longint expected;
   int     nonzero;
-  first = rmarker / 128 - shr_samples();
+  first = to_bench(d, rmarker) / 128 - shr_samples();
   first_code = 0;
   while (code_words[2*first_code+:2] == 2'b00 || code_words[2*first_code+:2] == 2'b10)
     first_code++;
@@ -75,24 +82,23 @@ task automatic test_frame();
   longint     rmarker;
   int         paths;
   int         first_db;
-  int         ppm;
+  int         preload;
   int         read_back;
   int         dump;
 
   if (!$value$plusargs("paths=%d", paths)) paths = 1;
   if (!$value$plusargs("firstdb=%d", first_db)) first_db = -6;
-  if (!$value$plusargs("ppm=%d", ppm)) ppm = 0;
+  if (!$value$plusargs("preload=%d", preload)) preload = 0;
   if (!$value$plusargs("cir=%d", read_back)) read_back = 0;
   if (!$value$plusargs("dump=%d", dump)) dump = 0;
   if (!$value$plusargs("sigma=%f", noise_sigma)) noise_sigma = 2.0;
 
   pick_shift();
   draw_antenna_delays();
-  offset_ppm = real'(ppm);
   draw_channel(paths, real'(first_db));
   for (int d = 0; d < 2; d++) check_time_base(d);
   configure(ANCHOR);
-  configure(TAG, 0, 0, 0, 0, int'($floor(offset_ppm * 1e-6 * 13.0 * 16777216.0 + 0.5)));
+  configure(TAG, 0, 0, 0, 0, preload ? nco_word(offset_ppm) : 0);
   trace_channel("frame");
   dump_adc[TAG] = (dump != 0);
   irq_rise[TAG].delete();
@@ -101,9 +107,201 @@ task automatic test_frame();
   if (irq_rise[TAG].size() > 0) trace($sformatf("#irq %0d %0d", TAG, irq_rise[TAG][0]));
   check_rx(TAG, ANCHOR, rmarker, r, "frame");
   if (read_back && r.done) begin
-    read_cir(TAG, chain, symbol(), 0);
-    dump_cir(0, chain, symbol(), "frame");
-    check_cir_peak(0, symbol(), r, arrival(ANCHOR, rmarker, strongest_path()), "frame");
+    for (int c = 0; c < NVU_CHAINS; c++) begin
+      read_cir(TAG, c, symbol(), c);
+      dump_cir(c, c, symbol(), "frame");
+    end
+    check_cir_peak(chain, symbol(), r, arrival(ANCHOR, rmarker, strongest_path()), "frame");
+  end
+endtask
+
+// ============================================================================
+// System time wrapping mid-frame
+// ============================================================================
+// The time counter is preloaded by a deposit into nvu_seq in the first cycle
+// after a reset, when the step assertion does not yet look back. The path
+// comes from NVU_TB_TIME_PATH, the counter's name inside nvu_top.
+localparam longint WRAP_CYCLES = 64'h4000_0000;
+localparam int     WRAP_LEAD   = 4000;
+
+task automatic deposit_time(int d, longint cycles);
+`ifdef NVU_TB_TIME_PATH
+  if (d == 0) device[0].dut.`NVU_TB_TIME_PATH = 30'(cycles);
+  else device[1].dut.`NVU_TB_TIME_PATH = 30'(cycles);
+`endif
+  time_shift[d] = wrap(cycles * 1024);
+  if (d == 0) device[0].dut.top_chk.time_shift = time_shift[0];
+  else device[1].dut.top_chk.time_shift = time_shift[1];
+endtask
+
+// Reset both devices and preload their times; the tag runs skew cycles
+// ahead of the anchor
+task automatic restart_with_time(longint anchor_cycles, longint skew);
+  @(negedge clk);
+  rst_n[ANCHOR] = 1'b0;
+  rst_n[TAG]    = 1'b0;
+  repeat (3) @(posedge clk);
+  @(negedge clk);
+  rst_n[ANCHOR] = 1'b1;
+  repeat ($urandom_range(12, 3)) @(posedge clk);
+  @(negedge clk);
+  rst_n[TAG] = 1'b1;
+  wait (sys_cycle[ANCHOR] == 0);
+  @(negedge clk);
+  deposit_time(ANCHOR, anchor_cycles);
+  wait (sys_cycle[TAG] == 0);
+  @(negedge clk);
+  deposit_time(TAG, anchor_cycles + sys_cycle[ANCHOR] + skew);
+  repeat (2) @(posedge clk);
+endtask
+
+task automatic send_frame_at(int d, longint rmarker);
+  set_frame_reference(d, rmarker);
+  wr(d, NVU_REG_DX_TIME_LO, rmarker[31:0]);
+  wr(d, NVU_REG_DX_TIME_HI, {24'd0, rmarker[39:32]});
+  wr(d, NVU_REG_CTRL, 32'((1 << NVU_CTRL_COMMIT) | (1 << NVU_CTRL_TX_START)
+                          | (1 << NVU_CTRL_DELAYED)));
+endtask
+
+task automatic wrap_frame(string label, longint rmarker, output rx_result_t r);
+  configure(ANCHOR);
+  configure(TAG);
+  for (int d = 0; d < 2; d++) check_time_base(d);
+  trace_channel(label);
+  start_rx(TAG);
+  send_frame_at(ANCHOR, rmarker);
+  fork
+    check_tx(ANCHOR, rmarker);
+    collect_rx(TAG, WRAP_LEAD + rx_limit(), r);
+  join
+  check_rx(TAG, ANCHOR, rmarker, r, label);
+endtask
+
+task automatic test_wrap();
+  rx_result_t  r;
+  longint      rmarker;
+  longint      delay_units;
+  longint      skew;
+  logic [39:0] tx_ts;
+
+`ifndef NVU_TB_TIME_PATH
+  fail("time counter path", "NVU_TB_TIME_PATH defined for the deposit", "undefined");
+  return;
+`endif
+  pick_shift();
+  draw_antenna_delays();
+  draw_channel(1, 0.0);
+
+  // frame 1: the wrap falls in the preamble at both devices, so the first
+  // preamble sample lies before it and the RMARKER after it
+  restart_with_time(WRAP_CYCLES - WRAP_LEAD, 0);
+  rmarker = wrap(128 * 20 * longint'(symbol()));
+  wrap_frame("wrap preamble", rmarker, r);
+  check_true("TX schedule straddles the wrap", rmarker < 128 * shr_samples(),
+             $sformatf("RMARKER %0d", rmarker));
+  check_true("received RMARKER lies after the wrap", r.done && longint'(r.rmarker) < TIME_HALF,
+             $sformatf("RMARKER %0d", r.rmarker));
+  delay_units = longint'(time_diff(arrival(ANCHOR, rmarker, 0), rmarker));
+
+  // frame 2: TX_TS = RMARKER + ANT_DLY.TX wraps at the anchor, and the tag's
+  // RMARKER lies after its wrap while RX_TS (less ANT_DLY.RX) lies before it
+  hw_tx[ANCHOR]  = 20000;
+  ant_tx[ANCHOR] = 20000;
+  delay_units    = delay_units - link_hw(ANCHOR);
+  hw_rx[TAG]     = 30000;
+  ant_rx[TAG]    = 30000;
+  apply_channel(ANCHOR);
+  delay_units    = delay_units + link_hw(ANCHOR);
+  rmarker        = wrap(-128 * 64);
+  skew = (10000 - (rmarker - TIME_MOD) - delay_units) / 1024;
+  restart_with_time(WRAP_CYCLES - WRAP_LEAD, skew);
+  trace($sformatf("#wrap skew %0d delay %0d", skew, delay_units));
+  wrap_frame("wrap timestamps", rmarker, r);
+  rd_time(ANCHOR, NVU_REG_TX_TS_LO, tx_ts);
+  check_true("TX_TS lies after the wrap and its RMARKER before it",
+             longint'(tx_ts) < TIME_HALF && rmarker >= TIME_HALF,
+             $sformatf("RMARKER %0d TX_TS %0d", rmarker, tx_ts));
+  check_true("RX_TS lies before the wrap and the received RMARKER after it",
+             r.done && longint'(r.rx_ts) >= TIME_HALF && longint'(r.rmarker) < TIME_HALF,
+             $sformatf("RMARKER %0d RX_TS %0d", r.rmarker, r.rx_ts));
+endtask
+
+// ============================================================================
+// Accuracy targets: line-of-sight frames at 30 dB accumulated-CIR PNR
+// ============================================================================
+// Noise is set so that the despread peak of a path on a sample instant stands
+// 30 dB above the RMS noise of a tap after TARGET_ACC symbols. The trace holds
+// one record per frame, and check_target and target_summary reduce them.
+localparam real TARGET_PNR_DB    = 30.0;
+localparam int  TARGET_ACC       = 48;
+localparam real TARGET_AMPLITUDE = 16.0;
+
+// At this PNR a symbol's correlation peak is about five times the mean noise
+// magnitude, so the slot statistic gains only twofold and CFAR drops to 1.625.
+localparam int  TARGET_CFAR      = 'h1A;
+
+function automatic real code_weight();
+  int weight;
+  weight = 0;
+  for (int i = 0; i < lc(); i++) if (code_words[2*i] == 1'b1) weight++;
+  return real'(weight);
+endfunction
+
+task automatic test_target();
+  rx_result_t r;
+  longint     rmarker;
+  int         frames;
+  real        sigma_total;
+  real        truth;
+  real        error;
+  real        phase [2];
+  int         window_first;
+  int         noise_count;
+  int         noise_first;
+
+  if (!$value$plusargs("frames=%d", frames)) frames = 10;
+  window_first = peak_tap - 24;
+  noise_count  = 1;
+  while (2 * noise_count <= window_first && 2 * noise_count <= 128) noise_count *= 2;
+  noise_first = (window_first > 0) ? window_first - noise_count : 0;
+  amplitude   = TARGET_AMPLITUDE;
+  acq_cfar    = TARGET_CFAR;
+  sigma_total = $sqrt(real'(TARGET_ACC) * code_weight() / 2.0) * amplitude
+                / (10.0 ** (TARGET_PNR_DB / 20.0));
+  noise_sigma = $sqrt(sigma_total * sigma_total - 1.0 / 12.0);
+  pick_shift();
+  draw_antenna_delays();
+  for (int d = 0; d < 2; d++) check_time_base(d);
+  trace($sformatf("#target_setup frames %0d pnr_db %.3f acc %0d amplitude %.3f sigma %.6f weight %.0f",
+                  frames, TARGET_PNR_DB, TARGET_ACC, amplitude, sigma_total, code_weight()));
+
+  for (int k = 0; k < frames; k++) begin
+    string label;
+    label = $sformatf("target%0d", k);
+    draw_channel(1, 0.0);
+    configure(ANCHOR);
+    configure(TAG);
+    trace_channel(label);
+    one_frame(label, rx_limit(), r, rmarker);
+    check_rx(TAG, ANCHOR, rmarker, r, label);
+    if (!r.done) continue;
+
+    // truth at the tag's antennas; PDoA is chain 1 less chain 0
+    truth = antenna_arrival(ANCHOR, rmarker, 0);
+    error = real'(signed_diff(longint'(r.rx_ts), longint'($floor(truth))))
+            - (truth - $floor(truth));
+    // noise taps and first-path window of both chains for the model
+    for (int c = 0; c < NVU_CHAINS; c++) begin
+      read_cir(TAG, c, peak_tap + 9 - noise_first, c, noise_first);
+      dump_cir(c, c, peak_tap + 9 - noise_first, label, noise_first);
+    end
+    phase[0] = air[0].chan.antenna_phase[0];
+    phase[1] = air[0].chan.antenna_phase[1];
+    trace($sformatf("#target %0d ppm %.6f delay %.9g truth %.3f rx_ts %0d error %.3f fp_index %0d pdoa %0d pdoa_truth %.9g cfo_ppm %0d acc %0d slips %0d peak %0d noise %0d",
+                    k, link_ppm(ANCHOR), path_delay[0], truth, r.rx_ts, error, r.fp_index[15:0],
+                    $signed(r.pdoa[15:0]), (phase[1] - phase[0]) / 6.283185307179586,
+                    $signed(r.cfo_ppm), r.acc_count[12:0], $signed(r.slips[15:0]), r.peak_amp,
+                    r.noise));
   end
 endtask
 
@@ -122,6 +320,8 @@ task automatic test_twr();
   longint      round_trip;
   real         expected;
   real         one_way [2];
+  real         air     [2];
+  bit          responder_done = 1'b0;
 
   pick_shift();
   draw_antenna_delays();
@@ -141,7 +341,16 @@ task automatic test_twr();
       start_rx(ANCHOR);
       collect_rx(ANCHOR, int'(reply_units / 1024) + rx_limit(), reply_rx);
     end
-    device[1].fw.respond(reply_units, rx_limit() + int'(reply_units / 1024), responded);
+    begin
+      device[1].fw.respond(reply_units, rx_limit() + int'(reply_units / 1024), responded);
+      responder_done = 1'b1;
+    end
+    begin
+      // the reply's drift reference, known once the responder has planned it
+      wait (device[1].fw.replies_planned > 0 || responder_done);
+      if (device[1].fw.replies_planned > 0)
+        set_frame_reference(TAG, longint'(device[1].fw.reply_dx_time));
+    end
   join
   check_true("responder completed the exchange", responded);
   if (!responded) return;
@@ -157,33 +366,38 @@ task automatic test_twr();
   t3 = longint'(device[1].fw.reply_tx_ts);
   t4 = longint'(reply_rx.rx_ts);
   round_trip = signed_diff(t4, t1) - signed_diff(t3, t2);
-  one_way[0] = arrival(ANCHOR, poll_rmarker, 0) - real'(poll_rmarker)
-               + 1024.0 * real'(sys_cycle[ANCHOR] - sys_cycle[TAG]);
-  one_way[1] = arrival(TAG, longint'(device[1].fw.reply_dx_time), 0)
-               - real'(device[1].fw.reply_dx_time) + 1024.0 * real'(sys_cycle[TAG] - sys_cycle[ANCHOR]);
-  expected = one_way[0] + one_way[1] + real'(ant_rx[ANCHOR] + ant_rx[TAG] - ant_tx[ANCHOR]
-                                              - ant_tx[TAG]);
+  one_way[0] = time_diff(arrival(ANCHOR, poll_rmarker, 0), poll_rmarker)
+               + real'(signed_diff(now_units(ANCHOR), now_units(TAG)));
+  one_way[1] = time_diff(arrival(TAG, longint'(device[1].fw.reply_dx_time), 0),
+                         longint'(device[1].fw.reply_dx_time))
+               + real'(signed_diff(now_units(TAG), now_units(ANCHOR)));
+  air[0] = one_way[0] - link_hw(ANCHOR);
+  air[1] = one_way[1] - link_hw(TAG);
+
+  // with ANT_DLY equal to the physical delays only the flight time remains
+  expected = air[0] + air[1] + real'(hw_rx[ANCHOR] - ant_rx[ANCHOR] + hw_rx[TAG] - ant_rx[TAG]
+                                     + hw_tx[ANCHOR] - ant_tx[ANCHOR] + hw_tx[TAG] - ant_tx[TAG]);
   check_count++;
   if (real'(round_trip) - expected > 256.0 || real'(round_trip) - expected < -256.0)
-    fail("round trip against twice the true delay", $sformatf("%.1f within 256 units", expected),
-         $sformatf("%0d", round_trip));
-  check_true("channel is reciprocal", one_way[0] - one_way[1] < 0.01 && one_way[1] - one_way[0] < 0.01,
-             $sformatf("%.3f %.3f", one_way[0], one_way[1]));
+    fail("round trip against twice the time of flight", $sformatf("%.1f within 256 units",
+         expected), $sformatf("%0d", round_trip));
+  check_true("time of flight is the same both ways", air[0] - air[1] < 0.01
+             && air[1] - air[0] < 0.01, $sformatf("%.3f %.3f", air[0], air[1]));
 
-  // the tag's RX_TS of the poll against the truth
+  // the tag's RX_TS of the poll against the truth at its antenna
   begin
+    real truth;
     real error;
-    error = real'(signed_diff(t2, longint'($floor(arrival(ANCHOR, poll_rmarker, 0)))))
-            - (arrival(ANCHOR, poll_rmarker, 0) - $floor(arrival(ANCHOR, poll_rmarker, 0)))
-            - real'(ant_rx[TAG]);
+    truth = arrival(ANCHOR, poll_rmarker, 0) - real'(ant_rx[TAG]);
+    error = real'(signed_diff(t2, longint'($floor(truth)))) - (truth - $floor(truth));
     check_count++;
     if (error > 128.0 || error < -128.0)
       fail("poll RX_TS at the responder against the true first path", "within 128 units",
            $sformatf("error %.1f", error));
   end
-  trace($sformatf("#twr t1 %0d t2 %0d t3 %0d t4 %0d round %0d expected %.3f", t1, t2, t3, t4,
-                  round_trip, expected));
-  $display("twr: round trip %0d units, expected %.1f, error %.1f", round_trip, expected,
+  trace($sformatf("#twr t1 %0d t2 %0d t3 %0d t4 %0d round %0d expected %.3f flight %.3f", t1, t2,
+                  t3, t4, round_trip, expected, air[0]));
+  $display("twr: round trip %0d units, twice the flight %.1f, error %.1f", round_trip, expected,
            real'(round_trip) - expected);
 endtask
 
@@ -207,6 +421,7 @@ task automatic scheduled_frame(int sfdto, int irq_mode, output rx_result_t r,
   rx_cycle = sys_cycle[TAG] + base;
   tx_first = sys_cycle[ANCHOR] + base + 2 * acq_m * symbol() / 8 + 20;
   rmarker = wrap(128 * (8 * tx_first + 3) + 128 * shr_samples());
+  set_frame_reference(ANCHOR, rmarker);
   edge_shift = rx_cycle;
   if (irq_mode) wr(TAG, NVU_REG_IRQ_EN, 32'(1 << NVU_EVT_DETECT));
   irq_rise[TAG].delete();
@@ -447,7 +662,7 @@ task automatic test_back_to_back();
     // anchor: frames one gap apart, channel delay changed between them
     for (int k = 0; k < FRAMES; k++) begin
       path_delay[0] = delays[k];
-      apply_channel(ANCHOR, 0);
+      apply_channel(ANCHOR);
       send_frame(ANCHOR, (k == 0) ? frame_lead() : gap, rmarker[k]);
       trace($sformatf("#send b2b%0d %0d delay %.9g", k, rmarker[k], delays[k]));
       check_tx(ANCHOR, rmarker[k]);
@@ -537,7 +752,7 @@ task automatic test_cir_hold(bit hold);
 
   // frame 2 from a farther point, CIR read tap by tap while it runs
   path_delay[0] = first_delay + 6.5;
-  apply_channel(ANCHOR, 0);
+  apply_channel(ANCHOR);
   start_rx(TAG);
   send_frame(ANCHOR, frame_lead(), rmarker);
   fork
@@ -733,6 +948,8 @@ endtask
 // ============================================================================
 task automatic run_test(string name);
   case (name)
+    "wrap":       test_wrap();
+    "target":     test_target();
     "frame":      test_frame();
     "twr":        test_twr();
     "sfdto_edge": test_sfdto_edge();

@@ -7,7 +7,7 @@ import os
 import re
 import sys
 
-from . import ranging, rx
+from . import fp, ranging, rx
 
 FP_NOISE = 0x40
 FP_PEAK = 0x40
@@ -102,6 +102,10 @@ def link_for(trace, record):
             link = dict(link)
             link["tx_offset"] = int(record["tx_offset"])
             link["rx_offset"] = int(record["rx_offset"])
+            link["hw"] = float(record["hw"])
+            link["ppm"] = float(record["ppm"])
+            link["tx_shift"] = int(record.get("tx_shift", 0))
+            link["rx_shift"] = int(record.get("rx_shift", 0))
             return link
     return None
 
@@ -123,42 +127,86 @@ def check_rx_record(trace, record, report):
     peak_tap = int(record["peak_tap"])
     label = record["label"]
 
-    # sequencer formula, exact with zero residuals
-    report.expect(f"{label}: RX_TS from RMARKER, FP_INDEX and the antenna delay",
-                  ranging.rx_timestamp(rmarker, fp_index, peak_tap, ant_rx), rx_ts)
+    # sequencer formula; the residual difference is within two samples
+    residual = ranging.signed_difference(
+        rx_ts, ranging.rx_timestamp(rmarker, fp_index, peak_tap, ant_rx))
+    report.within(f"{label}: RX_TS less RMARKER, FP_INDEX and the antenna delay (residuals)",
+                  0.0, residual, 2 * ranging.UNITS_PER_SAMPLE - 1)
 
     # float truth, one sample at tap resolution
     expected = ranging.expected_rx_ts(link, tx_rmarker, float(record["delay0"]), ant_rx)
     error = ranging.signed_difference(rx_ts, int(expected)) - (expected - int(expected))
-    report.within(f"{label}: RX_TS against the true first path (error in units)", 0.0, error,
-                  ranging.TAP_TOLERANCE)
+    report.within(f"{label}: RX_TS against the true first path at the antenna (error in units)",
+                  0.0, error, ranging.TAP_TOLERANCE)
     return link
+
+
+def cir_taps(trace, label, chain, symbol):
+    """Taps of one chain as read back, zero where not read, or None."""
+    rows = trace["cir"].get((label, chain))
+    if not rows:
+        return None
+    taps_i = [0] * symbol
+    taps_q = [0] * symbol
+    for tap, value_i, value_q in rows:
+        taps_i[tap] = value_i
+        taps_q[tap] = value_q
+    return taps_i, taps_q
+
+
+def span_bins(record, symbol):
+    """Span bins that the residual span of the frame can fall in.
+
+    The span is not readable, so it is bounded from the true offset: the
+    drift over the accumulation, or one sample plus the slip hold-off once
+    the drift passes a sample.
+    """
+    drift = abs(float(record.get("ppm", 0.0))) * 1e-6 * int(record["acc"]) * symbol * 128
+    span = drift if drift < 128 else 128 + 256 * 8 * abs(float(record.get("ppm", 0.0))) * 1e-6 * 128
+    return [b for b in range(fp.TABLE_BINS) if abs(16 * b + 8 - span) <= 24]
+
+
+def model_first_path(trace, record, symbol):
+    """Bit-exact first path over the candidate span bins; (result, bin) of a match or the first."""
+    label = record["label"]
+    chain = int(trace["config"]["chain"])
+    cirs = [cir_taps(trace, label, c, symbol) for c in range(2)]
+    if cirs[chain] is None:
+        return None, None, cirs
+    fp_noise = int(trace["config"].get("fp_noise", FP_NOISE))
+    fp_peak = int(trace["config"].get("fp_peak", FP_PEAK))
+    peak_tap = int(record["peak_tap"])
+    bins = span_bins(record, symbol) or [0]
+    results = [(fp.first_path(cirs, chain, peak_tap, fp_noise, fp_peak, b), b) for b in bins]
+    for result, span_bin in results:
+        if result["fp_index"] == int(record["fp_index"]):
+            return result, span_bin, cirs
+    return results[0][0], results[0][1], cirs
 
 
 def check_cir(trace, record, report, symbol, code_len):
     label = record["label"]
     chain = int(trace["config"]["chain"])
-    rows = trace["cir"].get((label, chain))
-    if not rows:
-        return
-    rows.sort()
-    taps_i = [i for _, i, _ in rows]
-    taps_q = [q for _, _, q in rows]
     peak_tap = int(record["peak_tap"])
-    if len(rows) != symbol:
-        report.expect(f"{label}: CIR taps read back", symbol, len(rows))
+    result, span_bin, cirs = model_first_path(trace, record, symbol)
+    if result is None:
         return
+    taps_i, taps_q = cirs[chain]
+    fp_noise = int(trace["config"].get("fp_noise", FP_NOISE))
+    fp_peak = int(trace["config"].get("fp_peak", FP_PEAK))
 
-    # bit-exact leading-edge search on the published CIR
-    result = ranging.first_path(taps_i, taps_q, peak_tap, FP_NOISE, FP_PEAK)
-    report.expect(f"{label}: FP_INDEX from the published CIR", result["fp_index"],
-                  int(record["fp_index"]))
+    # bit-exact first path, refinement and PDoA on the published CIRs
+    report.expect(f"{label}: FP_INDEX from the published CIR (span bin {span_bin})",
+                  result["fp_index"], int(record["fp_index"]))
     report.expect(f"{label}: FP_AMP from the published CIR", result["fp_amp"],
                   int(record["fp_amp"]))
     report.expect(f"{label}: PEAK_AMP from the published CIR", result["peak"],
                   int(record["peak_amp"]))
     report.expect(f"{label}: NOISE from the published CIR", result["noise"],
                   int(record["noise"]))
+    if all(c is not None for c in cirs):
+        report.expect(f"{label}: PDOA from both published CIRs", result["pdoa"],
+                      int(record["pdoa"]))
 
     # float shape around the peak against the channel; the common phase of
     # the link drops out of the normalized correlation
@@ -166,19 +214,28 @@ def check_cir(trace, record, report, symbol, code_len):
     if not paths:
         return
     relative = [(delay - paths[0][0], gain) for delay, gain in paths]
-    offset = peak_tap + (float(record["first"]) - int(record["rmarker"])) / ranging.UNITS_PER_SAMPLE
-    model = ranging.cir_float(relative, offset, symbol, code_len)
+    first = float(record["first"])
+    offset = peak_tap + (ranging.signed_difference(int(first), int(record["rmarker"]))
+                         + first - int(first)) / ranging.UNITS_PER_SAMPLE
+    # The CIR sits at the mean drift residual, which is not readable, and is
+    # smeared over the residual span, so the best of a range of shifts counts.
+    drift = min(abs(float(record.get("ppm", 0.0))) * 1e-6 * int(record["acc"]) * symbol, 1.0)
     low = max(peak_tap - ranging.WINDOW_PRE, 0)
     high = min(peak_tap + 8, symbol)
     measured = [complex(i, q) for i, q in zip(taps_i[low:high], taps_q[low:high])]
-    match = ranging.shape_match(measured, model[low:high])
+    best_match, best_shift = -1.0, 0.0
+    for shift in [k / 16 for k in range(-24, 25)]:
+        model = sum(ranging.cir_float(relative, offset + shift + drift * (k / 7 - 0.5), symbol,
+                                      code_len) for k in range(8)) / 8
+        match = ranging.shape_match(measured, model[low:high])
+        if match > best_match:
+            best_match, best_shift = match, shift
     report.checks += 1
-    if match < SHAPE_MIN:
+    if best_match < SHAPE_MIN:
         report.errors.append(f"TEST FAILED: {report.prefix}, {label}: CIR shape against the "
-                             f"channel: expected correlation >= {SHAPE_MIN}, seen {match:.3f}")
-    fp_float = ranging.first_path_float(model, peak_tap, FP_NOISE, FP_PEAK)
-    report.within(f"{label}: first-path tap against the float model", fp_float,
-                  int(record["fp_index"]) / 128, 1)
+                             f"channel: expected correlation >= {SHAPE_MIN}, seen {best_match:.3f}")
+    report.within(f"{label}: refined first path against the channel's first path in the CIR",
+                  offset + best_shift, int(record["fp_index"]) / 128, 1)
 
 
 def check_adc(trace, record, report, symbol, spread, length, combine):
@@ -188,7 +245,8 @@ def check_adc(trace, record, report, symbol, spread, length, combine):
         return
     chain = int(trace["config"]["chain"])
     code = rx.code_elements(trace["code"], length)
-    peak_time, detection = ranging.acquisition_peak(rows, chain, code, spread, combine, ACQ_CFAR)
+    cfar = int(trace["config"].get("acq_cfar", ACQ_CFAR))
+    peak_time, detection = ranging.acquisition_peak(rows, chain, code, spread, combine, cfar)
     if peak_time is None:
         report.expect(f"{record['label']}: bit-exact acquisition detects", "detection", "none")
         return
@@ -244,6 +302,8 @@ def main(folder):
                       ranging.round_trip(twr["t1"], twr["t2"], twr["t3"], twr["t4"]), twr["round"])
         report.within("round trip against twice the true delay", twr["expected"], twr["round"],
                       2 * ranging.TAP_TOLERANCE)
+        report.within("round trip against twice the time of flight", 2 * twr["flight"],
+                      twr["round"], 2 * ranging.TAP_TOLERANCE)
 
     for line in report.errors[:20]:
         print(line)

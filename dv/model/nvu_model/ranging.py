@@ -17,10 +17,8 @@ TIME_HALF = 1 << 39
 UNITS_PER_SAMPLE = 128
 UNITS_PER_CYCLE = 1024
 
-# First-path unit
-WINDOW_TAPS = 32
+# First-path window ahead of PEAK_TAP
 WINDOW_PRE = 24
-NOISE_TAPS_MAX = 128
 
 # Timestamp tolerance at tap resolution, one sample
 TAP_TOLERANCE = UNITS_PER_SAMPLE
@@ -39,22 +37,29 @@ def signed_difference(a, b):
 # Channel truth
 # ----------------------------------------------------------------------------
 
-def arrival(link, tx_time, delay):
-    """ADC-port time of the receiving device for a pulse-port time of the sender.
+def arrival(link, rmarker, delay):
+    """ADC-port time at the receiving device of a frame's RMARKER over one path.
 
-    link holds latency, reference and ppm of the channel model and the two
-    time maps: sample m of the pulse port is at sender cycle m/8 + tx_offset,
-    sample n at the ADC port at receiver cycle n/8 + rx_offset.
+    link holds the channel latency, the physical delay of the link (TX DAC to
+    antenna plus antenna to RX ADC, time units), the time shifts that a
+    deposit added to either device's system time and the two time maps: sample
+    m of the pulse port is at sender cycle m/8 + tx_offset, sample n at the
+    ADC port at receiver cycle n/8 + rx_offset. The channel refers each
+    frame's drift to its RMARKER sample, so the offset adds no term here.
     """
-    rate = 1.0 / (1.0 + link["ppm"] * 1e-6)
-    m = tx_time / UNITS_PER_SAMPLE - 8 * link["tx_offset"]
-    n = link["latency"] + link["reference"] + (m - link["reference"]) * rate + delay
-    return UNITS_PER_SAMPLE * (n + 8 * link["rx_offset"])
+    local = (rmarker - link.get("tx_shift", 0)) % TIME_MOD
+    m = local / UNITS_PER_SAMPLE - 8 * link["tx_offset"]
+    n = link["latency"] + m + delay + link.get("hw", 0.0) / UNITS_PER_SAMPLE
+    return (UNITS_PER_SAMPLE * (n + 8 * link["rx_offset"]) + link.get("rx_shift", 0)) % TIME_MOD
 
 
 def expected_rx_ts(link, tx_rmarker, first_delay, ant_rx):
-    """Float RX timestamp: the true first path plus the RX antenna delay."""
-    return arrival(link, tx_rmarker, first_delay) + ant_rx
+    """Float RX timestamp: the ADC-port arrival less the RX antenna delay.
+
+    With ANT_DLY.RX equal to the antenna-to-ADC delay this is the arrival at
+    the antenna.
+    """
+    return (arrival(link, tx_rmarker, first_delay) - ant_rx) % TIME_MOD
 
 
 def round_trip(t1, t2, t3, t4):
@@ -63,62 +68,17 @@ def round_trip(t1, t2, t3, t4):
 
 
 # ----------------------------------------------------------------------------
-# First path, bit-exact
+# Timestamp
 # ----------------------------------------------------------------------------
-
-def magnitude(i, q):
-    a = abs(int(i))
-    b = abs(int(q))
-    return max(a, b) + (min(a, b) >> 1)
-
-
-def noise_taps(peak_tap):
-    """Noise tap range (start, count) ahead of the window."""
-    start = peak_tap - WINDOW_PRE
-    if start <= 0:
-        return start, 0
-    count = 1 << int(math.floor(math.log2(min(start, NOISE_TAPS_MAX))))
-    return start, count
-
-
-def first_path(taps_i, taps_q, peak_tap, noise_factor, peak_fraction):
-    """Leading-edge search on one despread CIR of N taps.
-
-    Returns fp_index (tap x 128), fp_amp, peak, noise and the peak tap.
-    """
-    mags = [magnitude(i, q) for i, q in zip(taps_i, taps_q)]
-    length = len(mags)
-    peak = max(mags) if mags else 0
-    peak_index = mags.index(peak) if mags else 0
-
-    window, count = noise_taps(peak_tap)
-    noise = sum(mags[window - count:window]) // count if count else 0
-
-    slots = []
-    for s in range(WINDOW_TAPS):
-        tap = peak_tap - WINDOW_PRE + s
-        slots.append(mags[tap] if 0 <= tap < length else 0)
-
-    t_noise = (noise_factor * noise) >> 4
-    t_peak = (peak_fraction * peak) >> 8
-    threshold = max(t_noise, t_peak)
-    for s, value in enumerate(slots):
-        tap = peak_tap - WINDOW_PRE + s
-        if value > threshold and tap <= peak_index:
-            return {"fp_index": 128 * tap, "fp_amp": value, "peak": peak,
-                    "noise": noise, "peak_tap": peak_index}
-    return {"fp_index": 128 * peak_index, "fp_amp": peak, "peak": peak, "noise": noise,
-            "peak_tap": peak_index}
-
 
 def rx_timestamp(rmarker, fp_index, peak_tap, ant_rx, res_rmarker=0, res_mean=0):
-    """Sequencer formula for RX_TS."""
+    """Sequencer formula for RX_TS, referred to the antenna."""
     return wrap(rmarker + fp_index - UNITS_PER_SAMPLE * peak_tap
-                + (res_rmarker - res_mean) + ant_rx)
+                + (res_rmarker - res_mean) - ant_rx)
 
 
 # ----------------------------------------------------------------------------
-# First path, float
+# Channel CIR, float
 # ----------------------------------------------------------------------------
 
 def cir_float(paths, offset, symbol, code_len):
@@ -136,21 +96,6 @@ def cir_float(paths, offset, symbol, code_len):
         for wrap_count in (-1, 0, 1):
             taps += gain * (code_len - 1) * pulse.pulse(k - position - wrap_count * symbol)
     return taps
-
-
-def first_path_float(taps, peak_tap, noise_factor, peak_fraction):
-    """The search rule on true magnitudes (no approximation, no rounding)."""
-    mags = np.abs(taps)
-    peak_index = int(np.argmax(mags))
-    peak = mags[peak_index]
-    window, count = noise_taps(peak_tap)
-    noise = mags[window - count:window].mean() if count else 0.0
-    threshold = max(noise_factor * noise / 16.0, peak_fraction * peak / 256.0)
-    for s in range(WINDOW_TAPS):
-        tap = peak_tap - WINDOW_PRE + s
-        if 0 <= tap < len(mags) and mags[tap] > threshold and tap <= peak_index:
-            return tap
-    return peak_index
 
 
 def shape_match(measured, model):

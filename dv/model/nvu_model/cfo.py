@@ -1,0 +1,198 @@
+# ============================================================================
+# cfo.py : offset tracker reference model, bit-exact and float
+# ============================================================================
+
+import math
+
+# ----------------------------------------------------------------------------
+# Constants
+# ----------------------------------------------------------------------------
+
+CARRIER_RATIO = 13
+SCALE_DEFAULT = 19231
+KP_DEFAULT = 3
+KI_DEFAULT = 7
+RATE_CONSTANT = 17180
+STS_DATA_NORM = 32768
+COARSE_SYMBOLS = 4
+SLIP_MIN_CYCLES = 256
+ONE_SAMPLE = 1 << 27
+NCO_MOD = 1 << 24
+
+CORDIC_STEPS = 16
+CORDIC_ANGLES = [round((1 << 20) * math.atan(2.0 ** -i) / (2 * math.pi))
+                 for i in range(CORDIC_STEPS)]
+
+# Per symbol length: RS, RB, projections per block B
+MODES = {
+    62: (270600, 33825, 8),
+    124: (135300, 33825, 4),
+    254: (66052, 33026, 2),
+    508: (33026, 33026, 1),
+}
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def config_fields(word):
+    """SCALE, KP and KI of CFO_CFG, zero fields selecting the defaults."""
+    scale = word & 0xFFFF or SCALE_DEFAULT
+    kp = (word >> 16) & 0xF or KP_DEFAULT
+    ki = (word >> 20) & 0xF or KI_DEFAULT
+    return scale, kp, ki
+
+
+def scale_for(carrier_ratio):
+    return round((1 << 22) / (carrier_ratio * (1 << 24) * 1e-6))
+
+
+# ----------------------------------------------------------------------------
+# Angle
+# ----------------------------------------------------------------------------
+
+def cordic_angle(x, y):
+    """Vectoring CORDIC, 2^16 per turn, signed 16-bit result."""
+    x = signed(x, 28)
+    y = signed(y, 28)
+    if x < 0:
+        x, y, z = -x, -y, 1 << 19
+    else:
+        z = 0
+    for i in range(CORDIC_STEPS):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + CORDIC_ANGLES[i]
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - CORDIC_ANGLES[i]
+    return signed((z + 8) >> 4, 16)
+
+
+def angle_float(x, y):
+    """The same angle in float, 2^16 per turn."""
+    return math.atan2(y, x) / (2 * math.pi) * 65536.0
+
+
+# ----------------------------------------------------------------------------
+# Coarse word and loop
+# ----------------------------------------------------------------------------
+
+def coarse_word(word, diff_i, diff_q, symbol):
+    """Wc from the sum of the first four DIFF projections."""
+    rs = MODES[symbol][0]
+    angle = cordic_angle(diff_i, diff_q)
+    return (word + ((angle * rs) >> 16)) % NCO_MOD
+
+
+def coarse_word_float(word, diff, symbol):
+    return word + angle_float(diff.real, diff.imag) / 65536.0 * NCO_MOD / symbol
+
+
+class Loop:
+    """Second-order loop of the fine phase detectors, from one coarse word."""
+
+    def __init__(self, coarse, kp=KP_DEFAULT, ki=KI_DEFAULT):
+        self.coarse = coarse
+        self.kp = kp
+        self.ki = ki
+        self.integral = 0
+        self.updates = 0
+        self.frequency = coarse
+        self.word = coarse
+
+    def update(self, angle, norm):
+        gear = min(self.updates >> 3, 2)
+        shift_p = self.kp - 2 + gear
+        shift_i = self.ki - 4 + 2 * gear
+        error = (angle * norm) >> 16
+        self.integral = signed(self.integral + (error >> shift_i), 26)
+        self.frequency = (self.coarse + self.integral) % NCO_MOD
+        self.word = (self.coarse + self.integral + (error >> shift_p)) % NCO_MOD
+        self.updates += 1
+        return self.word
+
+    def block(self, values, symbol):
+        """One projection block: polarity removed, summed, angle taken."""
+        total_i = 0
+        total_q = 0
+        for value_i, value_q in values:
+            if value_i < 0:
+                value_i, value_q = -value_i, -value_q
+            total_i += value_i
+            total_q += value_q
+        return self.update(cordic_angle(total_i, total_q), MODES[symbol][1])
+
+
+# ----------------------------------------------------------------------------
+# Offset, drift and residual reports
+# ----------------------------------------------------------------------------
+
+def ppm_fixed(frequency, scale=SCALE_DEFAULT):
+    """P in 2^-16 ppm from the frequency estimate F."""
+    value = (signed(frequency, 24) * scale) >> 6
+    return max(min(value, (1 << 31) - 1), -(1 << 31))
+
+
+def drift_rate(ppm):
+    """Residual change per cycle, 2^-20 of 1/128 sample."""
+    return -((ppm * RATE_CONSTANT) >> 20)
+
+
+def ppm_float(frequency, carrier_ratio=CARRIER_RATIO):
+    return signed(frequency, 24) / (carrier_ratio * NCO_MOD * 1e-6)
+
+
+def word_for_ppm(ppm, carrier_ratio=CARRIER_RATIO):
+    return int(math.floor(ppm * 1e-6 * carrier_ratio * NCO_MOD + 0.5)) % NCO_MOD
+
+
+def residual_mean(total, count):
+    """cfo_res_mean from the sum and count of the 1/16-unit residuals."""
+    if count == 0:
+        return 0
+    quotient = (abs(total) + 8 * count) // (16 * count)
+    return -quotient if total < 0 else quotient
+
+
+def residual_span(smallest, largest):
+    return min(255, (largest - smallest + 8) >> 4)
+
+
+def residual_rmarker(delayed):
+    return (delayed + 8) >> 4
+
+
+class Drift:
+    """Residual R and slips, cycle by cycle, from the detection on."""
+
+    def __init__(self):
+        self.residual = 0
+        self.reference = 0
+        self.enabled = True
+        self.last_slip = None
+        self.slips = 0
+        self.cycle = 0
+        self.history = []
+
+    def step(self, rate):
+        """One cycle. Returns +1 (REPEAT), -1 (SKIP) or 0 for the slip of the next cycle."""
+        slip = 0
+        spaced = self.last_slip is None or self.cycle - self.last_slip >= SLIP_MIN_CYCLES
+        if self.enabled and spaced:
+            if self.residual - self.reference >= ONE_SAMPLE:
+                slip = 1
+            elif self.residual - self.reference <= -ONE_SAMPLE:
+                slip = -1
+        self.history.append(self.residual >> 16)
+        self.residual = self.residual + rate - slip * ONE_SAMPLE
+        self.cycle += 1
+        if slip:
+            self.last_slip = self.cycle
+            self.slips = max(min(self.slips + slip, 32767), -32768)
+        return slip
+
+    def delayed(self, cycle, latency=96):
+        """V of the cycle that the delayed stream carries in this cycle."""
+        index = cycle - latency
+        return self.history[index] if 0 <= index < len(self.history) else 0

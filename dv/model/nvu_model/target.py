@@ -1,0 +1,223 @@
+# ============================================================================
+# target.py : accuracy figures over the target-run shards
+# ============================================================================
+
+import glob
+import math
+import os
+import sys
+import time
+
+import numpy as np
+
+from . import check_e2e, fp
+
+UNIT_PS = 1e12 / (128 * 499.2e6)
+
+# Requirements targets
+TS_RMS_PS = 40.0
+TS_BIAS_PS = 20.0
+FLOAT_SHARE = 0.99
+FLOAT_LSB = 2
+PDOA_RMS_DEG = 3.0
+PPM_RMS = 0.1
+FRAMES = 400
+BINS_PPM = (-40, -30, -20, -10, 0, 10, 20, 30, 40)
+BIN_HALF_WIDTH = 5.0
+
+WAIT_SECONDS = 1800
+
+
+def read_shard(path):
+    """Frame records of one shard trace, or None while it is incomplete."""
+    frames = []
+    setup = None
+    done = False
+    with open(path) as handle:
+        if "#end" not in handle.read():
+            return None
+    trace = check_e2e.load(os.path.dirname(path))
+    received = {record["label"]: record for record in trace["rx"] if record.get("done") == "1"}
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if not words:
+                continue
+            if words[0] == "#target":
+                record = {"frame": int(words[1])}
+                for key, value in zip(words[2::2], words[3::2]):
+                    record[key] = float(value)
+                frames.append(record)
+            elif words[0] == "#target_setup":
+                setup = {key: float(value) for key, value in zip(words[1::2], words[2::2])}
+            elif words[0] == "#end":
+                done = True
+    for record in frames:
+        agreement(trace, received.get(f"target{record['frame']}"), record)
+    return (setup, frames) if done else None
+
+
+def agreement(trace, received, record):
+    """Float-model and bit-exact figures of one frame from its CIR taps."""
+    record["float_ok"] = math.nan
+    record["exact_ok"] = math.nan
+    if received is None or trace["config"] is None:
+        return
+    symbol = (2 if int(trace["head"].get("prf", 0)) else 4) * (
+        127 if int(trace["head"].get("code", 0)) else 31)
+    result, _, cirs = check_e2e.model_first_path(trace, received, symbol)
+    if result is None:
+        return
+    record["exact_ok"] = float(result["fp_index"] == int(received["fp_index"])
+                               and result["pdoa"] == int(received["pdoa"]))
+    if result.get("lobe") is None:
+        return
+    ppm = abs(float(received["ppm"]))
+    drift = ppm * 1e-6 * int(received["acc"]) * symbol * 128
+    span = drift if drift < 128 else 128 + 256 * 8 * ppm * 1e-6 * 128
+    lobe_tap = int(received["peak_tap"]) - fp.WINDOW_PRE + result["lobe"]
+    chain = int(trace["config"]["chain"])
+    position, _ = fp.refine_float(cirs, chain, lobe_tap, span)
+    record["float_ok"] = float(abs(int(received["fp_index"]) - 128 * position) <= FLOAT_LSB)
+
+
+def wait_for_shards(folders, binary):
+    """Wait until every shard trace is complete and no older than the bench."""
+    deadline = time.time() + WAIT_SECONDS
+    built = os.path.getmtime(binary) if os.path.exists(binary) else 0.0
+    pending = list(folders)
+    shards = {}
+    while pending and time.time() < deadline:
+        for folder in list(pending):
+            path = os.path.join(folder, "e2e_trace.txt")
+            if os.path.exists(path) and os.path.getmtime(path) >= built:
+                result = read_shard(path)
+                if result is not None:
+                    shards[folder] = result
+                    pending.remove(folder)
+        if pending:
+            time.sleep(2)
+    return shards, pending
+
+
+def wrap_turns(value):
+    return (value + 0.5) % 1.0 - 0.5
+
+
+def figures(frames):
+    errors_ps = np.array([f["error"] for f in frames]) * UNIT_PS
+    ppm = np.array([f["ppm"] for f in frames])
+    pdoa_error = np.array([wrap_turns(f["pdoa"] / 65536.0 - f["pdoa_truth"]) for f in frames])
+    ppm_error = np.array([f["cfo_ppm"] / 65536.0 - f["ppm"] for f in frames])
+    float_share = np.array([f["float_ok"] for f in frames])
+    exact_share = np.array([f["exact_ok"] for f in frames])
+    result = {
+        "frames": len(frames),
+        "float_share": float(np.nanmean(float_share)) if np.any(~np.isnan(float_share)) else math.nan,
+        "float_count": int(np.sum(~np.isnan(float_share))),
+        "exact_share": float(np.nanmean(exact_share)) if np.any(~np.isnan(exact_share)) else math.nan,
+        "ts_rms_ps": float(np.sqrt(np.mean(errors_ps ** 2))),
+        "ts_bias_ps": float(np.mean(errors_ps)),
+        "pdoa_rms_deg": float(np.sqrt(np.mean((360.0 * pdoa_error) ** 2))),
+        "ppm_rms": float(np.sqrt(np.mean(ppm_error ** 2))),
+        "acc_mean": float(np.mean([f["acc"] for f in frames])),
+        "bins": [],
+    }
+    for centre in BINS_PPM:
+        chosen = np.abs(ppm - centre) <= BIN_HALF_WIDTH
+        if np.any(chosen):
+            result["bins"].append((centre, int(np.sum(chosen)), float(np.mean(errors_ps[chosen]))))
+        else:
+            result["bins"].append((centre, 0, math.nan))
+    return result
+
+
+def summary(folders, binary):
+    shards, pending = wait_for_shards(folders, binary)
+    failures = []
+    for folder in pending:
+        failures.append(f"shard {os.path.basename(folder)} did not complete")
+    frames = []
+    setups = []
+    for folder in sorted(shards):
+        setup, records = shards[folder]
+        setups.append(setup)
+        frames.extend(records)
+    if not frames:
+        print("TEST FAILED: target summary: no frames")
+        return 1
+
+    measured = figures(frames)
+    sigma = setups[0]["sigma"] if setups and setups[0] else math.nan
+    weight = setups[0]["weight"] if setups and setups[0] else math.nan
+    amplitude = setups[0]["amplitude"] if setups and setups[0] else math.nan
+    pnr_db = (10 * math.log10(measured["acc_mean"] * weight / 2.0)
+              + 20 * math.log10(amplitude / sigma))
+
+    rows = [
+        ("frames received", f"{measured['frames']}", f"{FRAMES}",
+         measured["frames"] >= FRAMES),
+        ("first-path RMS error", f"{measured['ts_rms_ps']:.1f} ps", f"<= {TS_RMS_PS:.0f} ps",
+         measured["ts_rms_ps"] <= TS_RMS_PS),
+        ("first-path bias", f"{measured['ts_bias_ps']:+.1f} ps", f"|bias| <= {TS_BIAS_PS:.0f} ps",
+         abs(measured["ts_bias_ps"]) <= TS_BIAS_PS),
+        ("within 2 LSB of the float model", f"{100 * measured['float_share']:.1f} %",
+         f">= {100 * FLOAT_SHARE:.0f} %", measured["float_share"] >= FLOAT_SHARE
+         and measured["float_count"] == measured["frames"]),
+        ("PDoA RMS error", f"{measured['pdoa_rms_deg']:.2f} deg", f"<= {PDOA_RMS_DEG:.0f} deg",
+         measured["pdoa_rms_deg"] <= PDOA_RMS_DEG),
+        ("clock-offset RMS error", f"{measured['ppm_rms']:.3f} ppm", f"<= {PPM_RMS} ppm",
+         measured["ppm_rms"] <= PPM_RMS),
+    ]
+    for centre, count, bias in measured["bins"]:
+        ok = count > 0 and abs(bias) <= TS_BIAS_PS
+        rows.append((f"bias at {centre:+d} ppm ({count} frames)", f"{bias:+.1f} ps",
+                     f"|bias| <= {TS_BIAS_PS:.0f} ps", ok))
+
+    print(f"target run: {measured['frames']} frames, mean accumulation "
+          f"{measured['acc_mean']:.1f} symbols, accumulated-CIR PNR {pnr_db:.1f} dB, "
+          f"FP_INDEX and PDOA bit-exact with the model in {100 * measured['exact_share']:.1f} %")
+    print(f"{'figure':36s} {'measured':>14s} {'target':>16s}  result")
+    for name, value, target, ok in rows:
+        print(f"{name:36s} {value:>14s} {target:>16s}  {'pass' if ok else 'MISS'}")
+        if not ok:
+            failures.append(f"{name}: {value}, target {target}")
+    for line in failures:
+        print(f"TEST FAILED: target summary: {line}")
+    if failures:
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+def report(folder):
+    """Figures of one run without judging them, for modes that have no target."""
+    result = read_shard(os.path.join(folder, "e2e_trace.txt"))
+    if result is None or not result[1]:
+        print(f"TEST FAILED: target report: no complete trace with frames in {folder}")
+        return 1
+    measured = figures(result[1])
+    print(f"{os.path.basename(os.path.normpath(folder))}: {measured['frames']} frames, "
+          f"first-path RMS {measured['ts_rms_ps']:.1f} ps, bias {measured['ts_bias_ps']:+.1f} ps, "
+          f"PDoA RMS {measured['pdoa_rms_deg']:.2f} deg, clock-offset RMS "
+          f"{measured['ppm_rms']:.3f} ppm, mean accumulation {measured['acc_mean']:.1f} symbols")
+    return 0
+
+
+def main(argv):
+    if len(argv) > 2 and argv[1] == "--report":
+        return report(argv[2])
+    if len(argv) < 2:
+        print("TEST FAILED: usage: target <own folder> [shard pattern] | --report <folder>")
+        return 1
+    own = os.path.normpath(argv[1])
+    pattern = argv[2] if len(argv) > 2 else "e2e_target_*"
+    folders = sorted(glob.glob(os.path.join(os.path.dirname(own), pattern)))
+    if own not in folders:
+        folders.append(own)
+    binary = os.path.join(os.path.dirname(os.path.dirname(own)), "nvu_tb_e2e", "Vnvu_tb_e2e")
+    return summary(folders, binary)
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))

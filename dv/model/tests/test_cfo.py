@@ -1,0 +1,114 @@
+#!/usr/bin/env python3
+# ============================================================================
+# test_cfo.py : offset tracker model against floating point
+# ============================================================================
+
+import cmath
+import math
+import os
+import random
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+
+from nvu_model import cfo  # noqa: E402
+
+failures = []
+
+
+def expect(what, condition, detail):
+    if not condition:
+        failures.append(f"{what}: {detail}")
+
+
+# ----------------------------------------------------------------------------
+# CORDIC angle within one LSB of atan2, every quadrant and magnitude
+# ----------------------------------------------------------------------------
+generator = random.Random(0x5EED)
+worst = 0.0
+for _ in range(20000):
+    magnitude = 2 ** generator.uniform(16, 26)
+    phase = generator.uniform(-math.pi, math.pi)
+    x = int(magnitude * math.cos(phase))
+    y = int(magnitude * math.sin(phase))
+    exact = cfo.angle_float(x, y)
+    seen = cfo.cordic_angle(x, y)
+    error = (seen - exact + 32768) % 65536 - 32768
+    worst = max(worst, abs(error))
+expect("CORDIC angle", worst <= 1.5, f"worst error {worst:.2f} LSB")
+
+# ----------------------------------------------------------------------------
+# Coarse word recovers the offset from noise-free DIFF products
+# ----------------------------------------------------------------------------
+for symbol in cfo.MODES:
+    for ppm in (-40.0, -17.3, 0.0, 9.9, 40.0):
+        advance = ppm * 1e-6 * cfo.CARRIER_RATIO * symbol
+        diff = 4 * 3_000_000 * cmath.exp(2j * math.pi * advance)
+        word = cfo.coarse_word(0, int(diff.real), int(diff.imag), symbol)
+        estimate = cfo.ppm_float(word)
+        expect(f"coarse word N={symbol} at {ppm} ppm", abs(estimate - ppm) < 0.05,
+               f"{estimate:.4f} ppm")
+
+# ----------------------------------------------------------------------------
+# Loop pulls a residual error to zero; the block angle is the carrier phase
+# against the template, which integrates the frequency error
+# ----------------------------------------------------------------------------
+for symbol in cfo.MODES:
+    true_word = cfo.word_for_ppm(23.7)
+    loop = cfo.Loop(cfo.word_for_ppm(23.2))
+    blocks = cfo.MODES[symbol][2]
+    phase = 0.0
+    for _ in range(1000):
+        phase += cfo.signed(true_word - loop.word, 24) / cfo.NCO_MOD * symbol * blocks
+        value = cmath.exp(2j * math.pi * phase) * 2_000_000
+        loop.block([(int(value.real), int(value.imag))] + [(1, 0)] * (blocks - 1), symbol)
+    residual = cfo.ppm_float(loop.word) - 23.7
+    expect(f"loop N={symbol}", abs(residual) < 0.01, f"residual {residual:.4f} ppm")
+
+# ----------------------------------------------------------------------------
+# ppm scale and drift rate
+# ----------------------------------------------------------------------------
+for ppm in (-40.0, -1.0, 0.5, 40.0):
+    word = cfo.word_for_ppm(ppm)
+    fixed = cfo.ppm_fixed(word) / 65536.0
+    expect(f"ppm of the word for {ppm}", abs(fixed - ppm) < 0.01, f"{fixed:.4f}")
+    rate = cfo.drift_rate(cfo.ppm_fixed(word))
+    samples_per_cycle = -rate / 2.0 ** 20 / 128.0
+    expect(f"drift rate at {ppm}", abs(samples_per_cycle - 8 * ppm * 1e-6) < 1e-8,
+           f"{samples_per_cycle:.3e} samples per cycle")
+
+# ----------------------------------------------------------------------------
+# Slips, spacing and the sawtooth at 40 ppm
+# ----------------------------------------------------------------------------
+drift = cfo.Drift()
+rate = cfo.drift_rate(cfo.ppm_fixed(cfo.word_for_ppm(40.0)))
+slips = []
+for cycle in range(40000):
+    slip = drift.step(rate)
+    if slip:
+        slips.append((cycle, slip))
+expected = math.floor(40e-6 * 8 * 40000)
+expect("slip count at 40 ppm", abs(len(slips) - expected) <= 1, f"{len(slips)} of {expected}")
+expect("slip direction at +40 ppm is SKIP", all(s == -1 for _, s in slips), str(slips[:3]))
+spacing = min((b[0] - a[0] for a, b in zip(slips, slips[1:])), default=1 << 30)
+expect("slip spacing", spacing >= cfo.SLIP_MIN_CYCLES, f"{spacing}")
+bound = 128 * 16 + (cfo.SLIP_MIN_CYCLES * abs(rate) >> 16) + 1
+expect("residual within one sample plus the hold-off drift",
+       all(abs(v) <= bound for v in drift.history), f"{max(abs(v) for v in drift.history)}")
+
+# ----------------------------------------------------------------------------
+# Mean and span rules
+# ----------------------------------------------------------------------------
+values = [int(16 * (-40 + 80 * k / 999)) for k in range(1000)]
+mean = cfo.residual_mean(sum(values), len(values))
+expect("mean residual", abs(mean - sum(values) / len(values) / 16) <= 0.5, f"{mean}")
+expect("mean of nothing", cfo.residual_mean(0, 0) == 0, "not zero")
+expect("negative mean rounds half away", cfo.residual_mean(-24, 1) == -2, f"{cfo.residual_mean(-24, 1)}")
+expect("span", cfo.residual_span(min(values), max(values)) == 80,
+       f"{cfo.residual_span(min(values), max(values))}")
+expect("span saturates", cfo.residual_span(0, 16 * 300) == 255, "no saturation")
+
+for line in failures:
+    print(f"FAIL {line}")
+print(f"test_cfo: {len(failures)} failures")
+sys.exit(1 if failures else 0)
