@@ -352,8 +352,8 @@ a_quiet_in_reset       ``pready``, ``irq``, both enables and the pulse port are 
 7.5 Limits
 ----------
 
-The wrap test needs the hierarchical name of the time counter inside ``nvu_top``, given to the
-bench as the define ``NVU_TB_TIME_PATH``. The top-level checker takes the applied offset in its
+The wrap test deposits into the time counter ``u_seq.cyc_q`` that the NVU-1 Frame Sequencer
+specification names, given to the bench as the define ``NVU_TB_TIME_PATH`` in its file list. The top-level checker takes the applied offset in its
 ``time_shift`` variable. The residuals of
 ``nvu_cfo`` are not readable from the host, so RX_TS is checked against the formula only up to the
 residual difference, and exactly against the truth in the target run.
@@ -364,8 +364,10 @@ residual difference, and exactly against the truth in the target run.
 The list ``dv/tests/target.list`` runs 400 line-of-sight frames in eight shards of 50 frames, in the
 mode of 62.4 MHz PRF, Lc = 127, SFD 8 and 64 preamble symbols. Each frame draws a new fractional
 delay, a new offset within +/-40 ppm and new antenna phases. The noise is set so that the
-despread peak of a path on a sample instant stands 30 dB above the RMS noise of a tap after 48
-accumulated symbols (code weight 126, path amplitude 16 LSB, noise 27.8 LSB per component). Every
+despread peak of a path on a sample instant stands 30 dB above the RMS noise of a tap after 56
+accumulated symbols (code weight 126, path amplitude 16 LSB, noise 30.05 LSB per component), 56
+being the mean accumulation count measured in this mode. At this level a symbol's correlation peak
+is only about five times the mean noise magnitude, so the acquisition CFAR factor is 1.625. Every
 shard checks each frame as e2e_frame does, and the last shard waits for the others and prints the
 figures below with ``python3 -m nvu_model.target``. A figure that misses its target fails that
 entry.

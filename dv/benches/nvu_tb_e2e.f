@@ -4,6 +4,7 @@
 +incdir+rtl/include
 +incdir+dv/tb
 +incdir+dv/tests/cases
++define+NVU_TB_TIME_PATH=u_seq.cyc_q
 -f rtl/nvu_top.f
 -f dv/checkers/checkers.f
 dv/checkers/nvu_top_chk.sv

@@ -233,7 +233,7 @@ endtask
 // 30 dB above the RMS noise of a tap after TARGET_ACC symbols. The trace holds
 // one record per frame, and check_target and target_summary reduce them.
 localparam real TARGET_PNR_DB    = 30.0;
-localparam int  TARGET_ACC       = 48;
+localparam int  TARGET_ACC       = 56;
 localparam real TARGET_AMPLITUDE = 16.0;
 
 // At this PNR a symbol's correlation peak is about five times the mean noise

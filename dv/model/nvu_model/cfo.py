@@ -13,7 +13,8 @@ SCALE_DEFAULT = 19231
 KP_DEFAULT = 3
 KI_DEFAULT = 7
 RATE_CONSTANT = 17180
-STS_DATA_NORM = 32768
+STS_NORM = 16384
+DATA_NORM = 32768
 COARSE_SYMBOLS = 4
 SLIP_MIN_CYCLES = 256
 ONE_SAMPLE = 1 << 27
@@ -38,11 +39,12 @@ def signed(value, bits):
 
 
 def config_fields(word):
-    """SCALE, KP and KI of CFO_CFG, zero fields selecting the defaults."""
+    """SCALE, KP, KI and HOLD of CFO_CFG, zero fields selecting the defaults."""
     scale = word & 0xFFFF or SCALE_DEFAULT
     kp = (word >> 16) & 0xF or KP_DEFAULT
     ki = (word >> 20) & 0xF or KI_DEFAULT
-    return scale, kp, ki
+    hold = (word >> 24) & 1
+    return scale, kp, ki, hold
 
 
 def scale_for(carrier_ratio):
@@ -53,8 +55,8 @@ def scale_for(carrier_ratio):
 # Angle
 # ----------------------------------------------------------------------------
 
-def cordic_angle(x, y):
-    """Vectoring CORDIC, 2^16 per turn, signed 16-bit result."""
+def cordic(x, y):
+    """Vectoring CORDIC: signed 16-bit angle (2^16 per turn) and magnitude."""
     x = signed(x, 28)
     y = signed(y, 28)
     if x < 0:
@@ -66,7 +68,11 @@ def cordic_angle(x, y):
             x, y, z = x + (y >> i), y - (x >> i), z + CORDIC_ANGLES[i]
         else:
             x, y, z = x - (y >> i), y + (x >> i), z - CORDIC_ANGLES[i]
-    return signed((z + 8) >> 4, 16)
+    return signed((z + 8) >> 4, 16), x
+
+
+def cordic_angle(x, y):
+    return cordic(x, y)[0]
 
 
 def angle_float(x, y):
@@ -89,6 +95,13 @@ def coarse_word_float(word, diff, symbol):
     return word + angle_float(diff.real, diff.imag) / 65536.0 * NCO_MOD / symbol
 
 
+def round_shift(value, shift):
+    """Shift that rounds half up, formed on 21 bits."""
+    if shift == 0:
+        return value
+    return signed(value + (1 << (shift - 1)), 21) >> shift
+
+
 class Loop:
     """Second-order loop of the fine phase detectors, from one coarse word."""
 
@@ -100,20 +113,22 @@ class Loop:
         self.updates = 0
         self.frequency = coarse
         self.word = coarse
+        self.mean_magnitude = 0
+        self.sts_reference = None
 
     def update(self, angle, norm):
         gear = min(self.updates >> 3, 2)
         shift_p = self.kp - 2 + gear
         shift_i = self.ki - 4 + 2 * gear
         error = (angle * norm) >> 16
-        self.integral = signed(self.integral + (error >> shift_i), 26)
+        self.integral = signed(self.integral + round_shift(error, shift_i), 26)
         self.frequency = (self.coarse + self.integral) % NCO_MOD
-        self.word = (self.coarse + self.integral + (error >> shift_p)) % NCO_MOD
+        self.word = (self.coarse + self.integral + round_shift(error, shift_p)) % NCO_MOD
         self.updates += 1
         return self.word
 
     def block(self, values, symbol):
-        """One projection block: polarity removed, summed, angle taken."""
+        """One projection block: polarity removed, summed, gated by magnitude, angle taken."""
         total_i = 0
         total_q = 0
         for value_i, value_q in values:
@@ -121,7 +136,23 @@ class Loop:
                 value_i, value_q = -value_i, -value_q
             total_i += value_i
             total_q += value_q
-        return self.update(cordic_angle(total_i, total_q), MODES[symbol][1])
+        angle, size = cordic(total_i, total_q)
+        if self.mean_magnitude and 4 * size < self.mean_magnitude:
+            return self.word
+        if self.mean_magnitude == 0:
+            self.mean_magnitude = size
+        else:
+            step = signed(size - self.mean_magnitude, 30) >> 3
+            self.mean_magnitude = (self.mean_magnitude + step) & ((1 << 29) - 1)
+        return self.update(angle, MODES[symbol][1])
+
+    def sts(self, value_i, value_q):
+        """One STS partial sum; the first of a frame is the phase reference."""
+        angle = cordic_angle(value_i, value_q)
+        if self.sts_reference is None:
+            self.sts_reference = angle
+            return self.word
+        return self.update(signed(angle - self.sts_reference, 16), STS_NORM)
 
 
 # ----------------------------------------------------------------------------

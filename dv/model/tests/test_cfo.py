@@ -64,6 +64,22 @@ for symbol in cfo.MODES:
         loop.block([(int(value.real), int(value.imag))] + [(1, 0)] * (blocks - 1), symbol)
     residual = cfo.ppm_float(loop.word) - 23.7
     expect(f"loop N={symbol}", abs(residual) < 0.01, f"residual {residual:.4f} ppm")
+    offset_lsb = cfo.signed(loop.word - loop.frequency, 24)
+    # the rounded integral shift leaves a dead zone of |f| < 64 in the last gear
+    expect(f"F beside W at N={symbol}", abs(offset_lsb) <= 8, f"{offset_lsb} LSB")
+
+# ----------------------------------------------------------------------------
+# STS partial sums pull the loop from their first value's phase
+# ----------------------------------------------------------------------------
+true_word = cfo.word_for_ppm(-12.0)
+loop = cfo.Loop(cfo.word_for_ppm(-11.8))
+phase = 0.3
+for _ in range(400):
+    value = cmath.exp(2j * math.pi * phase) * 3_000_000
+    loop.sts(int(value.real), int(value.imag))
+    phase += cfo.signed(true_word - loop.word, 24) / cfo.NCO_MOD * 1024
+residual = cfo.ppm_float(loop.word) + 12.0
+expect("loop on STS partial sums", abs(residual) < 0.01, f"residual {residual:.4f} ppm")
 
 # ----------------------------------------------------------------------------
 # ppm scale and drift rate
