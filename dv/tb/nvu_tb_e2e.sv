@@ -919,7 +919,7 @@ module nvu_tb_e2e;
 
     trace($sformatf("#rx %s device %0d src %0d done 1 tx_rmarker %0d rx_ts %0d rmarker %0d fp_index %0d fp_amp %0d peak_amp %0d noise %0d acc %0d first %.3f strongest %.3f error %.2f delay0 %.9g delay_strong %.9g ant_rx %0d peak_tap %0d tx_offset %0d rx_offset %0d hw %.1f ppm %.6f pdoa %0d cfo_ppm %0d cfo_nco %0d slips %0d residual %0d tx_shift %0d rx_shift %0d",
                     label, d, src, tx_rmarker, r.rx_ts, r.rmarker, r.fp_index[15:0], r.fp_amp,
-                    r.peak_amp, r.noise, r.acc_count, first_arrival, strong_arrival, error,
+                    r.peak_amp, r.noise, r.acc_count[12:0], first_arrival, strong_arrival, error,
                     path_delay[0], path_delay[strongest], ant_rx[d], peak_tap, tx_offset[src],
                     rx_offset[d], link_hw(src), link_ppm(src), $signed(r.pdoa[15:0]),
                     $signed(r.cfo_ppm), $signed(r.cfo_nco[23:0]), $signed(r.slips[15:0]),

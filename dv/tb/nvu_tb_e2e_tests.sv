@@ -143,12 +143,12 @@ task automatic restart_with_time(longint anchor_cycles, longint skew);
   repeat (3) @(posedge clk);
   @(negedge clk);
   rst_n[ANCHOR] = 1'b1;
-  repeat ($urandom_range(12, 3)) @(posedge clk);
-  @(negedge clk);
-  rst_n[TAG] = 1'b1;
   wait (sys_cycle[ANCHOR] == 0);
   @(negedge clk);
   deposit_time(ANCHOR, anchor_cycles);
+  repeat ($urandom_range(12, 3)) @(posedge clk);
+  @(negedge clk);
+  rst_n[TAG] = 1'b1;
   wait (sys_cycle[TAG] == 0);
   @(negedge clk);
   deposit_time(TAG, anchor_cycles + sys_cycle[ANCHOR] + skew);
@@ -196,7 +196,7 @@ task automatic test_wrap();
   // preamble sample lies before it and the RMARKER after it
   restart_with_time(WRAP_CYCLES - WRAP_LEAD, 0);
   rmarker = wrap(128 * 20 * longint'(symbol()));
-  wrap_frame("wrap preamble", rmarker, r);
+  wrap_frame("wrap_preamble", rmarker, r);
   check_true("TX schedule straddles the wrap", rmarker < 128 * shr_samples(),
              $sformatf("RMARKER %0d", rmarker));
   check_true("received RMARKER lies after the wrap", r.done && longint'(r.rmarker) < TIME_HALF,
@@ -216,7 +216,7 @@ task automatic test_wrap();
   skew = (10000 - (rmarker - TIME_MOD) - delay_units) / 1024;
   restart_with_time(WRAP_CYCLES - WRAP_LEAD, skew);
   trace($sformatf("#wrap skew %0d delay %0d", skew, delay_units));
-  wrap_frame("wrap timestamps", rmarker, r);
+  wrap_frame("wrap_timestamps", rmarker, r);
   rd_time(ANCHOR, NVU_REG_TX_TS_LO, tx_ts);
   check_true("TX_TS lies after the wrap and its RMARKER before it",
              longint'(tx_ts) < TIME_HALF && rmarker >= TIME_HALF,
