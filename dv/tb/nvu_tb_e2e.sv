@@ -384,6 +384,7 @@ module nvu_tb_e2e;
   int          peak_tap   = 48;
   int          fp_noise   = 'h40;
   int          acq_cfar   = 'h40;
+  int          cfo_hold   = 0;
   int          fp_peak    = 'h40;
   real         path_gap   = 2.0;
   real         ts_tolerance = 128.0;
@@ -576,7 +577,8 @@ module nvu_tb_e2e;
     end
     address = {address, NVU_REG_SFD_TABLE, NVU_REG_MODE, NVU_REG_PSR, NVU_REG_ANT_DLY,
                NVU_REG_PTO, NVU_REG_SFDTO, NVU_REG_FTO, NVU_REG_NCO_INIT, NVU_REG_AGC_CFG,
-               NVU_REG_ACQ_CFG, NVU_REG_CIR_CFG, NVU_REG_FP_CFG, NVU_REG_IRQ_EN, NVU_REG_CTRL};
+               NVU_REG_ACQ_CFG, NVU_REG_CIR_CFG, NVU_REG_FP_CFG, NVU_REG_CFO_CFG, NVU_REG_IRQ_EN,
+               NVU_REG_CTRL};
     value.push_back((d == ANCHOR) ? tx_sfd_table : rx_sfd_table);
     value.push_back(32'((prf << NVU_MODE_PRF) | (code_len << NVU_MODE_CODE_LEN)
                         | (sfd_len << NVU_MODE_SFD_LEN) | (rearm << NVU_MODE_REARM)
@@ -591,6 +593,7 @@ module nvu_tb_e2e;
     value.push_back(32'(acq_m) | (32'(acq_cfar) << NVU_ACQ_CFAR_LSB));
     value.push_back(32'(peak_tap) | (32'(cir_shift) << NVU_CIR_SHIFT_LSB));
     value.push_back(32'(fp_noise) | (32'(fp_peak) << 8));
+    value.push_back(32'(cfo_hold) << 24);
     value.push_back(32'h3FFFF);
     value.push_back(32'(1 << NVU_CTRL_COMMIT));
     if (address.size() != value.size()) $fatal(1, "configure: %0d addresses, %0d values",
@@ -1004,6 +1007,7 @@ module nvu_tb_e2e;
     void'($value$plusargs("peak=%d", peak_tap));
     void'($value$plusargs("fpnoise=%d", fp_noise));
     void'($value$plusargs("fppeak=%d", fp_peak));
+    void'($value$plusargs("hold=%d", cfo_hold));
     void'($value$plusargs("gap=%f", path_gap));
     void'($value$plusargs("tol=%f", ts_tolerance));
     trace_fd = $fopen({out_dir, "/e2e_trace.txt"}, "w");

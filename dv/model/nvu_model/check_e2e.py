@@ -265,6 +265,59 @@ def check_adc(trace, record, report, symbol, spread, length, combine):
                   int(record["rmarker"]))
 
 
+def check_cir_exact(trace, record, report, symbol, spread, length):
+    """Published CIRs of both chains against the model on the dumped ADC samples.
+
+    The model runs the front end on the same samples and accumulates ACC_COUNT
+    symbols whose tap 0 puts the bit-exact coarse peak on PEAK_TAP. The first
+    symbol of the window is searched among the candidates, so the check covers
+    the datapath, and ACC_COUNT and the RMARKER cover the window.
+    """
+    label = record["label"]
+    device = int(record["device"])
+    rows = trace["adc"].get(device)
+    cirs = [cir_taps(trace, label, c, symbol) for c in range(2)]
+    if not rows or any(c is None for c in cirs):
+        return
+    config = trace["config"]
+    code = rx.code_elements(trace["code"], length)
+    cfar = int(config.get("acq_cfar", ACQ_CFAR))
+    peak_time, _ = ranging.acquisition_peak(rows, int(config["chain"]), code, spread,
+                                            int(config["acq_m"]), cfar)
+    streams = [ranging.front_end_samples(rows, c) for c in range(2)]
+    if peak_time is None or any(s is None for s in streams):
+        report.expect(f"{label}: model front end and acquisition on the ADC samples", "detection",
+                      "none")
+        return
+    first_cycle = streams[0][0]
+    count = int(record["acc"])
+    shift = int(config["cir_shift"])
+    base = (peak_time // ranging.UNITS_PER_SAMPLE - 8 * first_cycle - int(record["peak_tap"])) % symbol
+    length_samples = len(streams[0][1])
+    best = None
+    for start in range(base, length_samples - count * symbol + 1, symbol):
+        model = ranging.accumulated_cir(streams[0][1], streams[0][2], start, count, code, spread,
+                                        symbol, shift)
+        differences = sum(a != b for a, b in zip(model[0] + model[1], cirs[0][0] + cirs[0][1]))
+        if best is None or differences < best[1]:
+            best = (start, differences)
+        if differences == 0:
+            break
+    report.checks += 1
+    if best is None or best[1] != 0:
+        report.errors.append(f"TEST FAILED: {report.prefix}, {label}: chain 0 CIR against the model "
+                             f"accumulation of {count} symbols on the ADC samples: expected an equal "
+                             f"window, seen {best[1] if best else 'no'} taps differing at best")
+        return
+    model = ranging.accumulated_cir(streams[1][1], streams[1][2], best[0], count, code, spread,
+                                    symbol, shift)
+    differences = sum(a != b for a, b in zip(model[0] + model[1], cirs[1][0] + cirs[1][1]))
+    report.expect(f"{label}: chain 1 CIR against the model on the same window (taps differing)",
+                  0, differences)
+    print(f"{label}: CIR of both chains bit-exact, {count} symbols from sample {best[0]} of the "
+          f"received stream")
+
+
 def main(folder):
     seed_name = os.path.basename(os.path.normpath(folder))
     try:
@@ -295,6 +348,8 @@ def main(folder):
             check_cir(trace, record, report, symbol, length)
     if trace["adc"] and trace["rx"][0].get("done") == "1":
         check_adc(trace, trace["rx"][0], report, symbol, spread, length, combine)
+        if int(trace["config"].get("hold", 0)):
+            check_cir_exact(trace, trace["rx"][0], report, symbol, spread, length)
 
     if trace["twr"]:
         twr = {k: int(v) if re.fullmatch(r"-?\d+", v) else float(v) for k, v in trace["twr"].items()}

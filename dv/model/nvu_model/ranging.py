@@ -6,7 +6,7 @@ import math
 
 import numpy as np
 
-from . import pulse, rx
+from . import cir, pulse, rx
 
 # ----------------------------------------------------------------------------
 # Time base
@@ -112,14 +112,13 @@ def shape_match(measured, model):
 # RMARKER, bit-exact from the ADC samples
 # ----------------------------------------------------------------------------
 
-def acquisition_peak(rows, chain, code, spread, combine, cfar, dc_shift=8,
-                     agc=(0, 16, 0x60, 0x18)):
-    """Coarse peak time of a reception from the ADC samples at the port.
+def front_end_samples(rows, chain, dc_shift=8, agc=(0, 16, 0x60, 0x18)):
+    """Derotated samples of one chain from the ADC samples at the port.
 
     rows: (cycle, rx_en, lanes) with lanes a list of 16 (i, q) pairs, chain 0
     first, for consecutive cycles. The port cycle before the first rx_en
-    cycle is the start cycle. Returns the peak time in time units and the
-    detection record, or None without a detection.
+    cycle is the start cycle. Returns the port cycle of the first output
+    sample and the I and Q samples, or None when nothing was received.
     """
     front = rx.FrontEnd(agc[0], agc[1], agc[2], agc[3], dc_shift)
     start = next(index for index, row in enumerate(rows) if row[1])
@@ -139,13 +138,44 @@ def acquisition_peak(rows, chain, code, spread, combine, cfar, dc_shift=8,
         elif first_cycle is not None:
             break
     if first_cycle is None:
+        return None
+    return first_cycle, samples_i, samples_q
+
+
+def acquisition_peak(rows, chain, code, spread, combine, cfar, dc_shift=8,
+                     agc=(0, 16, 0x60, 0x18)):
+    """Coarse peak time of a reception from the ADC samples at the port.
+
+    Returns the peak time in time units and the detection record, or None
+    without a detection.
+    """
+    stream = front_end_samples(rows, chain, dc_shift, agc)
+    if stream is None:
         return None, None
+    first_cycle, samples_i, samples_q = stream
     acquisition = rx.Acquisition(code, spread, combine, cfar)
     detection, _, _ = acquisition.run(samples_i, samples_q)
     if detection is None:
         return None, None
     peak_time = wrap(UNITS_PER_CYCLE * first_cycle + UNITS_PER_SAMPLE * detection["peak_sample"])
     return peak_time, detection
+
+
+def accumulated_cir(samples_i, samples_q, start, count, code, spread, symbol, shift):
+    """Despread CIR of count symbols from sample start, rounded and saturated as nvu_cir does."""
+    end = start + count * symbol
+    block_i = np.asarray(samples_i[start:end], dtype=np.int64).reshape(count, symbol).sum(axis=0)
+    block_q = np.asarray(samples_q[start:end], dtype=np.int64).reshape(count, symbol).sum(axis=0)
+    taps = []
+    for block in (block_i, block_q):
+        h = np.zeros(symbol, dtype=np.int64)
+        for i, c in enumerate(code):
+            if c:
+                h += c * np.roll(block, -i * spread)
+        if shift:
+            h = (h + (1 << (shift - 1))) >> shift
+        taps.append(np.clip(h, cir.CIR_MIN, cir.CIR_MAX))
+    return [int(v) for v in taps[0]], [int(v) for v in taps[1]]
 
 
 def rmarker_from_peak(peak_time, true_rmarker, symbol, spread):
