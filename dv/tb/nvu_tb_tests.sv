@@ -111,7 +111,7 @@ class nvu_tb_env;
     add_reg(NVU_REG_STATUS, "STATUS", ACC_RO, 0, 32'hFF, 0, 0, 0);
     add_reg(NVU_REG_IRQ_PEND, "IRQ_PEND", ACC_W1C, 0, 32'h3FFFF, 0, 0, 0);
     add_reg(NVU_REG_IRQ_EN, "IRQ_EN", ACC_RW, 0, 32'h3FFFF);
-    add_reg(NVU_REG_ERR, "ERR", ACC_W1C, 0, 32'h3F, 0, 0, 0);
+    add_reg(NVU_REG_ERR, "ERR", ACC_W1C, 0, 32'h7F, 0, 0, 0);
     add_reg(NVU_REG_SYS_TIME_LO, "SYS_TIME_LO", ACC_RO, 0, 0, 0, 0, 0);
     add_reg(NVU_REG_SYS_TIME_HI, "SYS_TIME_HI", ACC_RO, 0, 32'hFF, 0, 0, 0);
 
@@ -150,7 +150,7 @@ class nvu_tb_env;
     add_reg(NVU_REG_SFD_TABLE, "SFD_TABLE", ACC_RW, 0, 32'hFFFF_FFFF, 0, 1);
 
     // results
-    for (logic [15:0] a = NVU_REG_RES_FRAME; a <= NVU_REG_ACQ_NOISE; a += 4)
+    for (logic [15:0] a = NVU_REG_RES_FRAME; a <= NVU_REG_RS_CORR; a += 4)
       add_reg(a, $sformatf("RES_%03h", a), ACC_RO, 0, 0, 0, 0, 0);
   endfunction
 
@@ -1302,6 +1302,36 @@ class nvu_tb_env;
     end
   endtask
 
+  // PHR and payload in every PRF, rate and code length, without STS so that the data
+  // fields follow the SFD directly
+  task automatic t_tx_data();
+    frame_cfg_t cfg;
+    tx_result_t result;
+    // 39 and 80 octets fill exactly one and two RS blocks, 1, 55 and 127 end on a symbol
+    int         lengths[10] = '{1, 127, 1023, 0, 55, 68, 2, 0, 39, 80};
+    apply_reset();
+    for (int k = 0; k < 10; k++) begin
+      cfg = default_cfg();
+      cfg.prf = k % 2;
+      cfg.code_len = (k / 2) % 2;
+      random_code(cfg);
+      random_sfd(cfg);
+      cfg.psr = 32 + $urandom_range(40, 0);
+      cfg.sts = 2'd0;
+      cfg.payload = 1'b1;
+      cfg.rate = (k / 4) % 2 == (k % 2);
+      cfg.tx_len = k == 7 ? $urandom_range(1023, 1) : lengths[k];
+      cfg.ant_tx = $urandom;
+      mode_name = $sformatf("prf %0d code %0d rate %0d len %0d", cfg.prf, cfg.code_len, cfg.rate,
+                            cfg.tx_len);
+      program_tables(cfg);
+      for (int w = 0; w < 256; w++) wr(NVU_WIN_TX_BUF + 16'(4 * w), $urandom);
+      program_shadow(cfg);
+      clear_events();
+      send_frame(cfg, k % 3 != 1, NVU_TX_SETUP_CYC * 8 + $urandom_range(2000, 0), result);
+    end
+  endtask
+
   // ============================================================================
   // TX timestamps and immediate timing
   // ============================================================================
@@ -2050,12 +2080,12 @@ class nvu_tb_env;
     hunt = longint'(rx.dx >> 10);
     repeat (140) @(posedge clk);
     rx_window = 1'b0;
-    check_true("PTO irq after the timeout event", irq_rise >= hunt + 102 && irq_rise <= hunt + 104,
+    check_true("PTO irq after the timeout event", irq_rise >= hunt + 106 && irq_rise <= hunt + 108,
                $sformatf("rise at hunt %0d", irq_rise - hunt));
 
-    // W1C around the event. The PTO event is raised in the cycle after the
-    // expiry at H + PTO. A clear that completes in that cycle or earlier
-    // leaves the bit set, a later one clears it.
+    // W1C around the event. The PTO event is raised with STATS_VALID, four
+    // cycles after the cycle that follows the expiry at H + PTO. A clear that
+    // completes in that cycle or earlier leaves the bit set, a later one clears it.
     for (int delta = -3; delta <= 2; delta++) begin
       longint target;
       longint event_cycle;
@@ -2063,7 +2093,7 @@ class nvu_tb_env;
       clear_events();
       host.idle_max = 0;
       start_rx(0, 0, rx);
-      event_cycle = rx.ctrl_cycle + NVU_RX_IMM_CYC + 100 + 1;
+      event_cycle = rx.ctrl_cycle + NVU_RX_IMM_CYC + 100 + 1 + 4;
       target = event_cycle + delta;
       while (sys_cycle < target - 2) @(negedge clk);
       wr(NVU_REG_IRQ_PEND, 32'h1 << NVU_EVT_PTO);
@@ -2089,6 +2119,7 @@ class nvu_tb_env;
       "reset_traffic": t_reset_traffic();
       "tx_pulse":      t_tx_pulse();
       "tx_full":       t_tx_full();
+      "tx_data":       t_tx_data();
       "tx_ts":         t_tx_ts();
       "phase_edges":   t_phase_edges();
       "late":          t_late();

@@ -96,6 +96,10 @@ module nvu_host (
     cfo_slip_cnt,
     cfo_slip_defer,
     dem_phr_valid,
+    dem_phr_err,
+    dem_pay_err,
+    dem_rs_fixed,
+    sts_underrun,
     dem_rx_len,
     dem_rx_rate,
     host_cir_rd,
@@ -228,6 +232,10 @@ module nvu_host (
   input wire [NVU_HOST_SLIP_W-1:0] cfo_slip_cnt;
   input wire cfo_slip_defer;
   input wire dem_phr_valid;
+  input wire dem_phr_err;
+  input wire dem_pay_err;
+  input wire [NVU_HOST_RS_FIXED_W-1:0] dem_rs_fixed;
+  input wire sts_underrun;
   input wire [NVU_HOST_RX_LEN_W-1:0] dem_rx_len;
   input wire dem_rx_rate;
 
@@ -401,13 +409,14 @@ module nvu_host (
   reg  [ NVU_ERR_W-1:0] err_set;
 
   always @(*) begin
-    err_set                      = {NVU_ERR_W{1'b0}};
-    err_set[NVU_ERR_BUSY_KEY]    = key_refused;
-    err_set[NVU_ERR_BUSY_TABLE]  = table_refused;
-    err_set[NVU_ERR_BUSY_TXBUF]  = txbuf_refused;
-    err_set[NVU_ERR_CMD_BUSY]    = cmd_refused;
-    err_set[NVU_ERR_SLIP_DEFER]  = cfo_slip_defer;
-    err_set[NVU_ERR_CMD_ILLEGAL] = cmd_illegal;
+    err_set                       = {NVU_ERR_W{1'b0}};
+    err_set[NVU_ERR_BUSY_KEY]     = key_refused;
+    err_set[NVU_ERR_BUSY_TABLE]   = table_refused;
+    err_set[NVU_ERR_BUSY_TXBUF]   = txbuf_refused;
+    err_set[NVU_ERR_CMD_BUSY]     = cmd_refused;
+    err_set[NVU_ERR_SLIP_DEFER]   = cfo_slip_defer;
+    err_set[NVU_ERR_CMD_ILLEGAL]  = cmd_illegal;
+    err_set[NVU_ERR_STS_UNDERRUN] = sts_underrun;
   end
 
   wire busy_wr = key_refused | table_refused | txbuf_refused;
@@ -437,7 +446,6 @@ module nvu_host (
       .rfe_clip_cnt  (rfe_clip_cnt),
       .rfe_gain      (rfe_gain),
       .rfe_gain_step (rfe_gain_step),
-      .seq_cfg_load  (seq_cfg_load),
       .acq_noise     (acq_noise),
       .cir_acc_count (cir_acc_count),
       .cir_skip_count(cir_skip_count),
@@ -457,6 +465,9 @@ module nvu_host (
       .cfo_nco_word  (cfo_nco_word),
       .cfo_slip_cnt  (cfo_slip_cnt),
       .dem_phr_valid (dem_phr_valid),
+      .dem_phr_err   (dem_phr_err),
+      .dem_pay_err   (dem_pay_err),
+      .dem_rs_fixed  (dem_rs_fixed),
       .dem_rx_len    (dem_rx_len),
       .dem_rx_rate   (dem_rx_rate),
       .host_hold     (hold),
