@@ -12,7 +12,14 @@ rtl/host/nvu_host_cfg.v
 rtl/host/nvu_host_buf.v
 rtl/host/nvu_host_res.v
 rtl/host/nvu_host.v
+rtl/tx/nvu_tx_sts.v
 rtl/tx/nvu_tx.v
+rtl/sts/nvu_sts_sbox.v
+rtl/sts/nvu_sts_aes.v
+rtl/sts/nvu_sts_ks.v
+rtl/sts/nvu_sts_track.v
+rtl/sts/nvu_sts_cir.v
+rtl/sts/nvu_sts.v
 rtl/rfe/nvu_rfe_sin_rom.v
 rtl/rfe/nvu_rfe_nco.v
 rtl/rfe/nvu_rfe_dc.v

@@ -32,6 +32,7 @@ module nvu_top (
   `include "nvu_rfe_defs.vh"
   `include "nvu_acq_defs.vh"
   `include "nvu_sfd_defs.vh"
+  `include "nvu_sts_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ChainSmpW = NVU_LANES * NVU_SMP_W;
@@ -171,9 +172,24 @@ module nvu_top (
   wire                                   tx_done;
   wire                                   tx_buf_rd;
   wire [                 NVU_BUF_AW-1:0] tx_buf_addr;
-  // Read by units not built yet
+  wire [                            1:0] tx_sts_take;
+
+  // STS unit
+  wire [                            1:0] sts_tx_bits;
+  wire                                   sts_tx_valid;
+  wire                                   sts_done;
+  wire                                   sts_cir_sat;
+  wire                                   sts_underrun;
+  // Read by the first-path and offset units once they take the STS
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                                   tx_sts_req;
+  wire                                   sts_cir_valid;
+  wire [              NVU_STS_TAP_W-1:0] sts_cir_tap;
+  wire [   NVU_CHAINS*NVU_STS_ACC_W-1:0] sts_cir_i;
+  wire [   NVU_CHAINS*NVU_STS_ACC_W-1:0] sts_cir_q;
+  wire                                   sts_part_valid;
+  wire [   NVU_CHAINS*NVU_STS_ACC_W-1:0] sts_part_i;
+  wire [   NVU_CHAINS*NVU_STS_ACC_W-1:0] sts_part_q;
+  wire                                   sts_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Receive chains, chain c at [c*W +: W]
@@ -293,10 +309,6 @@ module nvu_top (
   wire [                           15:0] cfo_res_rmarker = 16'd0;
   wire [                           15:0] cfo_res_mean = 16'd0;
   wire [                           15:0] cfo_res_sts = 16'd0;
-  wire                                   sts_done = 1'b0;
-  wire                                   sts_tx_bit = 1'b0;
-  wire                                   sts_tx_valid = 1'b0;
-  wire                                   sts_cir_sat = 1'b0;
   wire                                   dem_phr_valid = 1'b0;
   wire                                   dem_phr_err = 1'b0;
   wire                                   dem_done = 1'b0;
@@ -404,6 +416,7 @@ module nvu_top (
       .cfo_nco_word     (cfo_nco_word),
       .cfo_slip_cnt     (cfo_slip_cnt),
       .cfo_slip_defer   (|cir_slip_defer),
+      .sts_underrun     (sts_underrun),
       .dem_phr_valid    (dem_phr_valid),
       .dem_rx_len       (dem_rx_len),
       .dem_rx_rate      (dem_rx_rate),
@@ -514,7 +527,7 @@ module nvu_top (
       .cfg_tx_len       (cfg_tx_len),
       .host_code        (host_code),
       .host_sfd_tbl     (host_sfd_tbl),
-      .sts_tx_bit       (sts_tx_bit),
+      .sts_tx_bits      (sts_tx_bits),
       .sts_tx_valid     (sts_tx_valid),
       .host_tx_buf_rdata(host_tx_buf_rdata),
       .tx_pulse         (tx_pulse),
@@ -522,7 +535,48 @@ module nvu_top (
       .tx_done          (tx_done),
       .tx_buf_rd        (tx_buf_rd),
       .tx_buf_addr      (tx_buf_addr),
-      .tx_sts_req       (tx_sts_req)
+      .tx_sts_take      (tx_sts_take)
+  );
+
+  // ==========================================================================
+  // STS keystream and STS CIR
+  // ==========================================================================
+  nvu_sts u_sts (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .seq_phase        (seq_phase),
+      .seq_abort        (seq_abort),
+      .seq_tx_start     (seq_tx_start),
+      .seq_rx_start     (seq_rx_start),
+      .cfg_prf          (cfg_prf),
+      .cfg_sts_segs     (cfg_sts_segs),
+      .cfg_sts_offset   (cfg_sts_offset),
+      .cfg_sts_frame    (cfg_sts_frame),
+      .host_sts_key     (host_sts_key),
+      .host_sts_iv      (host_sts_iv),
+      .tx_sts_take      (tx_sts_take),
+      .sts_tx_bits      (sts_tx_bits),
+      .sts_tx_valid     (sts_tx_valid),
+      .rfe_dly_i        (rfe_dly_i),
+      .rfe_dly_q        (rfe_dly_q),
+      .rfe_dly_valid    (rfe_dly_valid),
+      .rfe_dly_cyc      (rfe_dly_cyc),
+      .rfe_dly_slip     (rfe_dly_slip),
+      .rfe_dly_slip_dir (rfe_dly_slip_dir),
+      .rfe_dly_slip_lane(rfe_dly_slip_lane),
+      .sfd_confirm      (sfd_confirm),
+      .sfd_rmarker      (sfd_rmarker),
+      .sts_cir_valid    (sts_cir_valid),
+      .sts_cir_tap      (sts_cir_tap),
+      .sts_cir_i        (sts_cir_i),
+      .sts_cir_q        (sts_cir_q),
+      .sts_done         (sts_done),
+      .sts_sat          (sts_cir_sat),
+      .sts_part_valid   (sts_part_valid),
+      .sts_part_i       (sts_part_i),
+      .sts_part_q       (sts_part_q),
+      .sts_underrun     (sts_underrun),
+      .sts_busy         (sts_busy)
   );
 
   // ==========================================================================

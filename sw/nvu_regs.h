@@ -27,13 +27,14 @@
 #define NVU_STATUS_CIR_VALID     5u
 #define NVU_STATUS_DIRTY         6u
 #define NVU_STATUS_HELD          7u
-#define NVU_ERR_W                6u
+#define NVU_ERR_W                7u
 #define NVU_ERR_BUSY_KEY         0u
 #define NVU_ERR_BUSY_TABLE       1u
 #define NVU_ERR_BUSY_TXBUF       2u
 #define NVU_ERR_CMD_BUSY         3u
 #define NVU_ERR_SLIP_DEFER       4u
 #define NVU_ERR_CMD_ILLEGAL      5u
+#define NVU_ERR_STS_UNDERRUN     6u
 #define NVU_REG_MODE             0x40u
 #define NVU_REG_PSR              0x44u
 #define NVU_REG_DX_TIME_LO       0x48u

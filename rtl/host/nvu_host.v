@@ -95,6 +95,7 @@ module nvu_host (
     cfo_nco_word,
     cfo_slip_cnt,
     cfo_slip_defer,
+    sts_underrun,
     dem_phr_valid,
     dem_rx_len,
     dem_rx_rate,
@@ -227,6 +228,7 @@ module nvu_host (
   input wire [NVU_NCO_W-1:0] cfo_nco_word;
   input wire [NVU_HOST_SLIP_W-1:0] cfo_slip_cnt;
   input wire cfo_slip_defer;
+  input wire sts_underrun;
   input wire dem_phr_valid;
   input wire [NVU_HOST_RX_LEN_W-1:0] dem_rx_len;
   input wire dem_rx_rate;
@@ -408,6 +410,7 @@ module nvu_host (
     err_set[NVU_ERR_CMD_BUSY]    = cmd_refused;
     err_set[NVU_ERR_SLIP_DEFER]  = cfo_slip_defer;
     err_set[NVU_ERR_CMD_ILLEGAL] = cmd_illegal;
+    err_set[NVU_ERR_STS_UNDERRUN] = sts_underrun;
   end
 
   wire busy_wr = key_refused | table_refused | txbuf_refused;

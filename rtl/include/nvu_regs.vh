@@ -35,13 +35,14 @@ localparam integer NVU_STATUS_DIRTY     = 6;
 localparam integer NVU_STATUS_HELD      = 7;
 
 // ERR sticky flags, write one to clear
-localparam integer NVU_ERR_W            = 6;
+localparam integer NVU_ERR_W            = 7;
 localparam integer NVU_ERR_BUSY_KEY     = 0;
 localparam integer NVU_ERR_BUSY_TABLE   = 1;
 localparam integer NVU_ERR_BUSY_TXBUF   = 2;
 localparam integer NVU_ERR_CMD_BUSY     = 3;
 localparam integer NVU_ERR_SLIP_DEFER   = 4;
 localparam integer NVU_ERR_CMD_ILLEGAL  = 5;
+localparam integer NVU_ERR_STS_UNDERRUN = 6;
 
 // ----------------------------------------------------------------------------
 // Shadowed configuration

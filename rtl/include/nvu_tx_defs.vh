@@ -36,3 +36,12 @@ localparam [1:0]   NVU_TX_ST_IDLE     = 2'd0;
 localparam [1:0]   NVU_TX_ST_SHR      = 2'd1;
 localparam [1:0]   NVU_TX_ST_TAIL     = 2'd2;
 localparam [1:0]   NVU_TX_ST_DONE     = 2'd3;
+
+// ----------------------------------------------------------------------------
+// STS placement, samples from the start of the active part
+// ----------------------------------------------------------------------------
+// The segment counter moves on halfway through the next gap.
+localparam integer NVU_TX_STS_POS_W   = 18;
+localparam integer NVU_TX_STS_SEG_LEN = NVU_STS_GAP + NVU_STS_ACTIVE;
+localparam integer NVU_TX_STS_SWITCH  = NVU_STS_ACTIVE + NVU_STS_GAP / 2;
+localparam integer NVU_TX_STS_LEAD    = NVU_LANES - NVU_STS_GAP;

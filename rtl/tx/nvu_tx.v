@@ -18,7 +18,7 @@ module nvu_tx (
     cfg_tx_len,
     host_code,
     host_sfd_tbl,
-    sts_tx_bit,
+    sts_tx_bits,
     sts_tx_valid,
     host_tx_buf_rdata,
     tx_pulse,
@@ -26,7 +26,7 @@ module nvu_tx (
     tx_done,
     tx_buf_rd,
     tx_buf_addr,
-    tx_sts_req
+    tx_sts_take
 );
 
   // Shared headers hold localparams for every unit
@@ -63,7 +63,7 @@ module nvu_tx (
   input wire [NVU_SFD_TBL_W-1:0] host_sfd_tbl;
 
   // Keystream and TX buffer
-  input wire sts_tx_bit;
+  input wire [1:0] sts_tx_bits;
   input wire sts_tx_valid;
   input wire [NVU_APB_DW-1:0] host_tx_buf_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -74,7 +74,7 @@ module nvu_tx (
   output wire tx_done;
   output wire tx_buf_rd;
   output wire [NVU_BUF_AW-1:0] tx_buf_addr;
-  output wire tx_sts_req;
+  output wire [1:0] tx_sts_take;
 
   // ==========================================================================
   // Frame control
@@ -212,6 +212,8 @@ module nvu_tx (
   assign lane_first   = {{(NVU_LANES - 1) {1'b0}}, 1'b1} << seq_tx_lane;
   assign lanes_before = lane_first - 1'b1;
 
+  wire [NVU_LANE_W:0] lane0_pos;
+
   genvar lane;
   generate
     for (lane = 0; lane < NVU_LANES; lane = lane + 1) begin : g_lane
@@ -230,6 +232,10 @@ module nvu_tx (
 
       // Advance by eight, wrap at N
       assign lane_wrap[lane] = (pos_q >= wrap_at_q);
+
+      if (lane == 0) begin : g_pos0
+        assign lane0_pos = pos_q[NVU_LANE_W:0];
+      end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -263,14 +269,35 @@ module nvu_tx (
     end
   endgenerate
 
-  // Registered pulse port
+  // ==========================================================================
+  // STS
+  // ==========================================================================
+  // The mark is the cycle whose lane 0 holds one of the last eight SFD samples.
+  wire sts_mark = in_shr & lane_wrap[0] & (sym_q == shr_len_q);
+  wire [NVU_LANE_W:0] mark_ofs = lane0_pos[NVU_LANE_W:0] - sym_len[NVU_LANE_W:0];
+  wire [NVU_LANES*NVU_PULSE_W-1:0] sts_pulse;
+
+  nvu_tx_sts u_sts (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .seq_abort   (seq_abort),
+      .cfg_prf     (cfg_prf),
+      .cfg_sts_segs(cfg_sts_segs),
+      .sts_mark    (sts_mark),
+      .sts_mark_ofs(mark_ofs),
+      .sts_tx_bits (sts_tx_bits),
+      .sts_pulse   (sts_pulse),
+      .tx_sts_take (tx_sts_take)
+  );
+
+  // Registered pulse port, STS never overlaps the SHR
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_pulse_q <= {(NVU_LANES * NVU_PULSE_W) {1'b0}};
     end else if (seq_abort) begin
       tx_pulse_q <= {(NVU_LANES * NVU_PULSE_W) {1'b0}};
     end else begin
-      tx_pulse_q <= pulse_next;
+      tx_pulse_q <= pulse_next | sts_pulse;
     end
   end
 
@@ -283,9 +310,8 @@ module nvu_tx (
   // afe_tx_en right after it
   assign tx_done     = (state_q == NVU_TX_ST_TAIL) && (tail_q == {NVU_TX_TAIL_W{1'b0}});
 
-  // STS pulses and PHR/payload are not generated yet, so keystream and buffer stay idle
+  // PHR and payload are not generated yet, so the buffer stays idle
   assign tx_buf_rd   = 1'b0;
   assign tx_buf_addr = {NVU_BUF_AW{1'b0}};
-  assign tx_sts_req  = 1'b0;
 
 endmodule
