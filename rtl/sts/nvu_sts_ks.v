@@ -93,7 +93,7 @@ module nvu_sts_ks (
   wire [NVU_STS_KS_CNT_W-1:0] spill = take_ext - head_cnt_q;
   wire from_head = (take_ext <= head_cnt_q);
 
-  assign ks_count = {1'b0, head_cnt_q} + {tail_full_q, {NVU_STS_KS_CNT_W{1'b0}}};
+  assign ks_count = {1'b0, head_cnt_q} + (tail_full_q ? {1'b0, FULL_BLOCK} : {(NVU_STS_KS_CNT_W + 1) {1'b0}});
   assign ks_underrun = ({1'b0, take_ext} > ks_count);
 
   // Pop
