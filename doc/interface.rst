@@ -14,7 +14,8 @@ and one asynchronous active-low reset, ``rst_n``. Every sample port carries eigh
 lane 0 first in time. The host sees the block through one APB4 slave and one interrupt line. The air
 format is specified in the NVU-1 Air Format Specification, the receive front end and acquisition in the
 NVU-1 Receive Front-End Specification, the CIR unit in the NVU-1 CIR Unit Specification and the
-sequencer in the NVU-1 Sequencer Specification.
+sequencer in the NVU-1 Sequencer Specification. The STS keystream and the STS CIR are specified in the
+NVU-1 STS Unit Specification.
 
 1.1 Time base
 -------------
@@ -125,7 +126,7 @@ Offset      Name         Access  Reset         Fields
 0x014       IRQ_PEND     W1C     0             [17:0] event flags, section 4.6
 0x018       IRQ_EN       RW      0             [17:0] event enables
 0x01C       ERR          W1C     0             [0] BUSY_KEY, [1] BUSY_TABLE, [2] BUSY_TXBUF, [3] CMD_BUSY,
-                                               [4] SLIP_DEFER, [5] CMD_ILLEGAL
+                                               [4] SLIP_DEFER, [5] CMD_ILLEGAL, [6] STS_UNDERRUN
 0x020       SYS_TIME_LO  RO      0             System time [31:0], reading it captures [39:32]
 0x024       SYS_TIME_HI  RO      0             [7:0] system time [39:32] as captured
 ==========  ===========  ======  ============  ===========================================================
@@ -441,7 +442,7 @@ Signal                      Width                       Destination   Meaning
 ``tx_done``                 1                           seq           Last frame sample has left
 ``tx_buf_rd``               1                           host          TX buffer read strobe
 ``tx_buf_addr``             BUF_AW                      host          TX buffer word address
-``tx_sts_req``              1                           sts           Keystream bit taken
+``tx_sts_take``             2                           sts           Keystream bits taken, 0 to 2
 ``rfe_i``, ``rfe_q``        LANES x SMP_W               acq, cir,     Derotated samples
                                                         sts, dem
 ``rfe_valid``               1                           acq, cir      Samples valid
@@ -514,10 +515,16 @@ Signal                      Width                       Destination   Meaning
 ``cfo_res_mean``            16                          seq, fp       Mean residual of the preamble CIR
 ``cfo_res_sts``             16                          seq, fp       Mean residual of the STS CIR
 ``cfo_res_span``            8                           fp            Residual span after slips, 1/128 sample
-``sts_tx_bit``              1                           tx            Keystream polarity bit
-``sts_tx_valid``            1                           tx            Keystream bit available
-``sts_cir_*``               read port                   fp            STS CIR per chain, 64 taps
-``sts_done``                1                           fp, seq       STS accumulation finished
+``sts_tx_bits``             2                           tx            Next two keystream bits, bit 0 first
+``sts_tx_valid``            1                           tx            At least two keystream bits held
+``sts_cir_valid``           1                           fp            STS CIR tap valid, 64 cycles
+``sts_cir_tap``             6                           fp            STS tap index, 0 to 63
+``sts_cir_i``, ``_q``       2 x CIR_W                   fp            STS tap of both chains
+``sts_done``                1                           fp, seq       STS CIR finished and streamed
+``sts_sat``                 1                           host          Sticky STS CIR saturation
+``sts_part_valid``          1                           cfo           Partial sum valid
+``sts_part_i``, ``_q``      2 x CIR_W                   cfo           Partial sums of the coarse peak tap
+``sts_underrun``            1                           host          Keystream underrun (ERR.STS_UNDERRUN)
 ``fp_done``                 1                           cir, seq      First path finished on the working buffer
 ``fp_index``                16                          seq, host     First path, tap x 128 + fraction
 ``fp_sts_index``            16                          seq, host     STS first path

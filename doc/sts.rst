@@ -117,17 +117,19 @@ bound checker asserts that no underrun occurs.
 
 In the cycle c in which ``sfd_confirm`` is high, the unit enters reception of the STS. It samples
 ``sfd_rmarker`` in cycle c + 3, because a late slip can still move it by one sample two cycles
-after the confirm, and M = ``sfd_rmarker``[39:7] is the RMARKER sample time. Tracking starts in
-cycle c + 4 with the delayed input cycle present in that cycle.
+after the confirm, and M = ``sfd_rmarker``[39:7] is the RMARKER sample time. The input cycle
+present in cycle c + 5 fixes the position count, and tracking starts with the input cycle present
+in cycle c + 6. The taps, ``sts_sat`` and the partial sums are cleared in cycle c + 6.
 
-Lane k of a tracked input cycle with tag X carries sample time u = 8X + k. Its position is
+Lane k of a tracked input cycle with tag X carries sample time u = 8X + k. The delayed stream must
+be valid in every cycle while the unit tracks, as it is for a whole reception. Its position is
 p(u) = u - M, corrected by the slips taken so far. A slip command at lane k is taken only when
 the position of lane k before the correction is greater than zero, because ``nvu_sfd`` already
 counts every slip at or before the RMARKER in ``sfd_rmarker``. A taken REPEAT subtracts one from
 the position of lane k and of every later sample, so two samples share one position. A taken SKIP
-adds one, so one position has no sample. The tracked cycle must lie before the first window
-sample, and the delayed stream runs at least 70 cycles behind ``sfd_confirm`` at the RMARKER in
-every mode, so tracking always starts early enough.
+adds one, so one position has no sample. The first tracked input cycle must lie before the RMARKER
+sample. In the shortest mode (N = 62) the delayed stream carries the RMARKER about 20 cycles after
+``sfd_confirm``, and more in the other modes, so tracking always starts early enough.
 
 4.2 Accumulation rule
 ---------------------
@@ -141,7 +143,7 @@ window of positions::
 Each sample whose position equals w_m(t) is multiplied by the polarity of keystream bit m and added
 into tap t of its chain, I and Q separately. Windows of different segments never overlap, and a
 sample can belong to the windows of 64/P pulses of one segment. The I and Q taps are 24-bit two's
-complement and start at zero in cycle c + 4. All terms from one input cycle into one tap are added
+complement. All terms from one input cycle into one tap are added
 first and then added into the tap with saturation at -2^23 and 2^23 - 1. A saturation sets
 ``sts_sat``, which stays set until the next start of tracking.
 
@@ -174,8 +176,9 @@ into tap T_pk of each chain also into a 24-bit partial register, which wraps and
 In the cycle after a tracked input cycle whose lane-0 position, counted within the segment from
 512 + O, has passed a multiple of 1,024 between 1,024 and 32,768, the partial sums are driven on
 ``sts_part_i`` and ``sts_part_q`` with ``sts_part_valid`` for one cycle, and the registers restart
-from that input cycle. Each segment therefore gives 32 partial sums, one every 128 cycles, and the
-terms after the last of them are not reported.
+from that input cycle. Each segment therefore gives 32 partial sums, one every 128 cycles. The
+registers are cleared at the segment change in the gap, so the terms after the last partial sum of
+a segment are not reported.
 
 5 Transmission
 ==============
@@ -216,6 +219,7 @@ Item                                                        Value
 Restart to the first block in the FIFO                      13 cycles
 AES block                                                   11 cycles
 ``sfd_confirm`` to ``sfd_rmarker`` sample                   3 cycles
+``sfd_confirm`` to the first tracked input cycle            6 cycles
 Last window position on the delayed stream to the stream    at most 4 cycles
 Stream length                                               64 cycles
 ``seq_abort`` to idle                                       1 cycle
@@ -230,12 +234,23 @@ The bound checker ``dv/checkers/nvu_sts_chk.sv`` asserts the properties below.
 Assertion               Property
 ======================  ======================================================================
 a_no_underrun           No take exceeds the bits held
-a_take_tx_only          ``tx_sts_take`` is zero outside transmission
-a_fifo_bound            The FIFO never holds more than 384 bits
+a_take_tx_only          ``tx_sts_take`` is at most two and zero outside TX_STS
+a_fifo_bound            The two FIFO blocks never hold more than 256 bits
 a_chains_agree          Both chains carry the same valid, cycle tag and slip
+a_stream_first          The stream starts at tap 0
 a_stream_order          ``sts_cir_tap`` counts 0 to 63 in consecutive cycles
 a_done_after_stream     ``sts_done`` follows the last tap by one cycle
 a_abort_idle            The unit is idle one cycle after ``seq_abort``
-a_track_early           Tracking starts before the first window sample
+a_track_early           The first tracked input cycle lies before the RMARKER sample
 a_key_stable            Key and IV do not change while ``sts_busy`` is set
+a_take_one_user         The transmitter takes no bits while the receiver tracks
+a_track_valid           The delayed stream stays valid while the unit tracks
+a_track_gapless         The tag of the tracked delayed stream counts by one
+a_done_phase            ``sts_done`` comes in RX_STS only
 ======================  ======================================================================
+
+The unit was checked bit-exactly against an independent NumPy implementation of section 4, with the
+keystream from the cryptography package, in a stand-alone simulation outside the test lists. It
+covered both PRFs, 1, 2 and 4 segments, offsets from -40 to +20 taps, and up to ten slips of both
+kinds and every lane, some before and some after the RMARKER. The project's own model and tests
+for the STS CIR are separate from that run.
