@@ -186,10 +186,14 @@ module nvu_sts_cir (
       /* verilator lint_on CMPCONST */
 
       wire [2:0] sel_b = {1'b1, sel_a[1:0]};
-      wire [TW-1:0] sum_i = weigh(weight_a, slot_i_q[sel_a*SW+:SW]) +
-          weigh(weight_b, slot_i_q[sel_b*SW+:SW]) + weigh(weight_8, slot_i_q[8*SW+:SW]);
-      wire [TW-1:0] sum_q = weigh(weight_a, slot_q_q[sel_a*SW+:SW]) +
-          weigh(weight_b, slot_q_q[sel_b*SW+:SW]) + weigh(weight_8, slot_q_q[8*SW+:SW]);
+      wire [TW-1:0] term_a_i = weigh(weight_a, slot_i_q[sel_a*SW+:SW]);
+      wire [TW-1:0] term_b_i = weigh(weight_b, slot_i_q[sel_b*SW+:SW]);
+      wire [TW-1:0] term_8_i = weigh(weight_8, slot_i_q[8*SW+:SW]);
+      wire [TW-1:0] term_a_q = weigh(weight_a, slot_q_q[sel_a*SW+:SW]);
+      wire [TW-1:0] term_b_q = weigh(weight_b, slot_q_q[sel_b*SW+:SW]);
+      wire [TW-1:0] term_8_q = weigh(weight_8, slot_q_q[8*SW+:SW]);
+      wire [TW-1:0] sum_i = term_a_i + term_b_i + term_8_i;
+      wire [TW-1:0] sum_q = term_a_q + term_b_q + term_8_q;
 
       assign term_i[tap*TW+:TW] = sum_i;
       assign term_q[tap*TW+:TW] = sum_q;
@@ -226,8 +230,8 @@ module nvu_sts_cir (
   wire [TW-1:0] peak_term_q = term_q[peak_tap*TW+:TW];
   wire [AW-1:0] peak_ext_i = {{(AW - TW) {peak_term_i[TW-1]}}, peak_term_i};
   wire [AW-1:0] peak_ext_q = {{(AW - TW) {peak_term_q[TW-1]}}, peak_term_q};
-  reg [AW-1:0] run_i_q;
-  reg [AW-1:0] run_q_q;
+  reg  [AW-1:0] run_i_q;
+  reg  [AW-1:0] run_q_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -213,8 +213,9 @@ module nvu_sts_track (
       2'd1: win_next = {acc_win[2*NVU_STS_WIN-3:0], enter_weight[1:0]};
       2'd2: win_next = {acc_win[2*NVU_STS_WIN-5:0], enter_weight[1:0], enter_weight[3:2]};
       default:
-      win_next = {acc_win[2*NVU_STS_WIN-7:0], enter_weight[1:0], enter_weight[3:2],
-                  enter_weight[5:4]};
+      win_next = {
+        acc_win[2*NVU_STS_WIN-7:0], enter_weight[1:0], enter_weight[3:2], enter_weight[5:4]
+      };
     endcase
   end
 

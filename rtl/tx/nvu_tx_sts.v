@@ -46,7 +46,9 @@ module nvu_tx_sts (
   reg signed [AW-1:0] act_q;
 
   wire signed [AW-1:0] act_step = act_q + 8;
-  wire signed [AW-1:0] mark_ext = {{(AW - NVU_LANE_W - 1) {sts_mark_ofs[NVU_LANE_W]}}, sts_mark_ofs};
+  wire signed [AW-1:0] mark_ext = {
+    {(AW - NVU_LANE_W - 1) {sts_mark_ofs[NVU_LANE_W]}}, sts_mark_ofs
+  };
 
   reg [2:0] segs;
 
