@@ -519,7 +519,9 @@ Signal                      Width                       Destination   Meaning
 ``sts_tx_valid``            1                           tx            At least two keystream bits held
 ``sts_cir_valid``           1                           fp            STS CIR tap valid, 64 cycles
 ``sts_cir_tap``             6                           fp            STS tap index, 0 to 63
-``sts_cir_i``, ``_q``       2 x CIR_W                   fp            STS tap of both chains
+``sts_cir_i``, ``_q``       2 x CIR_W                   fp            STS tap of both chains, stream or read
+``fp_sts_rd``               1                           sts           STS CIR read request
+``fp_sts_addr``             6                           sts           STS CIR read tap, data next cycle
 ``sts_done``                1                           fp, seq       STS CIR finished and streamed
 ``sts_sat``                 1                           host          Sticky STS CIR saturation
 ``sts_part_valid``          1                           cfo           Partial sum valid

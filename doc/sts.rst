@@ -60,10 +60,12 @@ Port                    Dir  Width  Description
 ``rfe_dly_slip_lane``   in   6      First affected lane, per chain
 ``sfd_confirm``         in   1      SFD confirmed
 ``sfd_rmarker``         in   40     RMARKER time in CIR tap numbering
+``fp_sts_rd``           in   1      STS CIR read request from ``nvu_fp``
+``fp_sts_addr``         in   6      STS CIR read tap, 0 to 63
 ``sts_cir_valid``       out  1      STS CIR tap valid
 ``sts_cir_tap``         out  6      Tap index, 0 to 63
-``sts_cir_i``           out  48     Tap I, 24 bits per chain
-``sts_cir_q``           out  48     Tap Q, 24 bits per chain
+``sts_cir_i``           out  48     Tap I, 24 bits per chain, stream or read data
+``sts_cir_q``           out  48     Tap Q, 24 bits per chain, stream or read data
 ``sts_done``            out  1      STS CIR finished, one cycle
 ``sts_sat``             out  1      Sticky saturation of either STS CIR
 ``sts_part_valid``      out  1      Partial sum valid, one cycle
@@ -164,6 +166,11 @@ the tracked input cycle that carries that position, the taps are streamed: ``sts
 high for 64 consecutive cycles with ``sts_cir_tap`` counting 0 to 63 and both chains on
 ``sts_cir_i`` and ``sts_cir_q``. ``sts_done`` is high for one cycle in the cycle after the last
 tap. The taps keep their values until the next start of tracking.
+
+From the cycle after ``sts_done`` on, ``nvu_fp`` can read any tap at random: a cycle with
+``fp_sts_rd`` high and tap ``fp_sts_addr`` gives that tap of both chains on ``sts_cir_i`` and
+``sts_cir_q`` in the next cycle, one tap per cycle. A read during the stream is ignored, because the
+stream owns the read port until ``sts_done``.
 
 Note that the stream depends on the input cycle boundaries only through the saturation rule. A
 model that keeps the sum in more than 24 bits is bit-exact whenever ``sts_sat`` stays clear.

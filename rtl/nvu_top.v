@@ -297,6 +297,8 @@ module nvu_top (
   wire [             NVU_SFD_TAP_AW-1:0] dem_tpl_addr = {NVU_SFD_TAP_AW{1'b0}};
   wire [           NVU_HOST_INDEX_W-1:0] fp_sts_index = {NVU_HOST_INDEX_W{1'b0}};
   wire                                   fp_sts_valid = 1'b0;
+  wire                                   fp_sts_rd = 1'b0;
+  wire [              NVU_STS_TAP_W-1:0] fp_sts_addr = {NVU_STS_TAP_W{1'b0}};
   wire                                   fp_attack = 1'b0;
   wire [            NVU_HOST_PDOA_W-1:0] fp_pdoa = {NVU_HOST_PDOA_W{1'b0}};
   wire [                  NVU_NCO_W-1:0] cfo_nco_word = cfg_nco_init;
@@ -552,6 +554,7 @@ module nvu_top (
       .cfg_sts_segs     (cfg_sts_segs),
       .cfg_sts_offset   (cfg_sts_offset),
       .cfg_sts_frame    (cfg_sts_frame),
+      .cfg_chain        (cfg_chain),
       .host_sts_key     (host_sts_key),
       .host_sts_iv      (host_sts_iv),
       .tx_sts_take      (tx_sts_take),
@@ -566,6 +569,8 @@ module nvu_top (
       .rfe_dly_slip_lane(rfe_dly_slip_lane),
       .sfd_confirm      (sfd_confirm),
       .sfd_rmarker      (sfd_rmarker),
+      .fp_sts_rd        (fp_sts_rd),
+      .fp_sts_addr      (fp_sts_addr),
       .sts_cir_valid    (sts_cir_valid),
       .sts_cir_tap      (sts_cir_tap),
       .sts_cir_i        (sts_cir_i),

@@ -12,6 +12,7 @@ module nvu_sts (
     cfg_sts_segs,
     cfg_sts_offset,
     cfg_sts_frame,
+    cfg_chain,
     host_sts_key,
     host_sts_iv,
     tx_sts_take,
@@ -26,6 +27,8 @@ module nvu_sts (
     rfe_dly_slip_lane,
     sfd_confirm,
     sfd_rmarker,
+    fp_sts_rd,
+    fp_sts_addr,
     sts_cir_valid,
     sts_cir_tap,
     sts_cir_i,
@@ -61,6 +64,10 @@ module nvu_sts (
   input wire [NVU_STSSEG_W-1:0] cfg_sts_segs;
   input wire [7:0] cfg_sts_offset;
   input wire [31:0] cfg_sts_frame;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Both chains are accumulated, so the acquisition chain plays no part here
+  input wire cfg_chain;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [NVU_STS_BLOCK_W-1:0] host_sts_key;
   input wire [NVU_STS_BLOCK_W-1:0] host_sts_iv;
 
@@ -82,6 +89,10 @@ module nvu_sts (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire sfd_confirm;
   input wire [NVU_TIME_W-1:0] sfd_rmarker;
+
+  // First-path read port
+  input wire fp_sts_rd;
+  input wire [NVU_STS_TAP_W-1:0] fp_sts_addr;
 
   // STS CIR stream, partial sums and status
   output reg sts_cir_valid;
@@ -213,6 +224,10 @@ module nvu_sts (
   // ==========================================================================
   wire [NVU_CHAINS-1:0] chain_sat;
 
+  // The stream has the read port to itself, fp reads only after sts_done
+  wire rd_en = out_valid | fp_sts_rd;
+  wire [NVU_STS_TAP_W-1:0] rd_tap = out_valid ? out_tap : fp_sts_addr;
+
   genvar chain;
   generate
     for (chain = 0; chain < NVU_CHAINS; chain = chain + 1) begin : g_chain
@@ -233,8 +248,8 @@ module nvu_sts (
           .part_report(part_report),
           .part_clear (part_clear),
           .peak_tap   (peak_tap),
-          .rd_en      (out_valid),
-          .rd_tap     (out_tap),
+          .rd_en      (rd_en),
+          .rd_tap     (rd_tap),
           .cir_i      (sts_cir_i[chain*NVU_STS_ACC_W+:NVU_STS_ACC_W]),
           .cir_q      (sts_cir_q[chain*NVU_STS_ACC_W+:NVU_STS_ACC_W]),
           .part_i     (sts_part_i[chain*NVU_STS_ACC_W+:NVU_STS_ACC_W]),
