@@ -23,6 +23,11 @@ held in flops. When the last window has passed, the taps are streamed to ``nvu_f
 ``sts_done`` ends the RX_STS phase. Partial sums of one tap go to ``nvu_cfo`` during the
 segments so that the carrier loop stays closed.
 
+The correlator has three stages. The input stage aligns the eight samples of a cycle to their
+positions, the window stage moves the pulse window and takes keystream bits, and the accumulate
+stage adds the weighted samples into the 64 taps of each chain. Every stage keeps up with one input
+cycle per cycle, so the unit never stalls the sample stream.
+
 The transmit half, ``nvu_tx_sts`` inside ``nvu_tx``, places the STS pulses after the SFD and
 takes their polarities from the FIFO (section 7).
 
@@ -161,7 +166,7 @@ number is incremented.
 4.4 Completion and output
 -------------------------
 
-The last window ends at position 33,280 (G - 1) + 32,768 - P + 575 + O. Within four cycles after
+The last window ends at position 33,280 (G - 1) + 32,768 - P + 575 + O. Within five cycles after
 the tracked input cycle that carries that position, the taps are streamed: ``sts_cir_valid`` is
 high for 64 consecutive cycles with ``sts_cir_tap`` counting 0 to 63 and both chains on
 ``sts_cir_i`` and ``sts_cir_q``. ``sts_done`` is high for one cycle in the cycle after the last
@@ -227,7 +232,7 @@ Restart to the first block in the FIFO                      13 cycles
 AES block                                                   11 cycles
 ``sfd_confirm`` to ``sfd_rmarker`` sample                   3 cycles
 ``sfd_confirm`` to the first tracked input cycle            6 cycles
-Last window position on the delayed stream to the stream    at most 4 cycles
+Last window position on the delayed stream to the stream    at most 5 cycles
 Stream length                                               64 cycles
 ``seq_abort`` to idle                                       1 cycle
 ==========================================================  ======================

@@ -34,7 +34,7 @@ localparam integer NVU_STS_PULSES_P4   = NVU_STS_ACTIVE / 4;
 // ----------------------------------------------------------------------------
 localparam integer NVU_STS_TAP_W       = 6;
 localparam integer NVU_STS_SLOTS       = NVU_LANES + 1;
-localparam integer NVU_STS_SLOT_W      = NVU_SMP_W + 1;
+localparam integer NVU_STS_SLOT_W      = NVU_SMP_W + 2;
 localparam integer NVU_STS_TERM_W      = NVU_SMP_W + 3;
 localparam integer NVU_STS_ACC_W       = NVU_CIR_W;
 localparam integer NVU_STS_WIN         = 18;

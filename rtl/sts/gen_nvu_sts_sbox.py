@@ -47,7 +47,7 @@ def render():
         "    case (sbox_in)",
     ]
     for value in range(256):
-        lines.append(f"      8'h{value:02X}: sbox_out = 8'h{sbox(value):02X};")
+        lines.append(f"      8'h{value:02X}:   sbox_out = 8'h{sbox(value):02X};")
     lines += [
         "      default: sbox_out = 8'h00;",
         "    endcase",

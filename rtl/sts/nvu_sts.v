@@ -173,6 +173,7 @@ module nvu_sts (
   wire rt_repeat;
   wire rt_skip;
   wire [NVU_LANE_W-1:0] rt_lane;
+  wire mid_en;
   wire acc_clear;
   wire acc_en;
   wire [2:0] acc_phase;
@@ -206,6 +207,7 @@ module nvu_sts (
       .rt_repeat    (rt_repeat),
       .rt_skip      (rt_skip),
       .rt_lane      (rt_lane),
+      .mid_en       (mid_en),
       .acc_clear    (acc_clear),
       .acc_en       (acc_en),
       .acc_phase    (acc_phase),
@@ -240,6 +242,7 @@ module nvu_sts (
           .rt_lane    (rt_lane),
           .in_i       (rfe_dly_i[chain*ChainSmpW+:ChainSmpW]),
           .in_q       (rfe_dly_q[chain*ChainSmpW+:ChainSmpW]),
+          .mid_en     (mid_en),
           .acc_clear  (acc_clear),
           .acc_en     (acc_en),
           .acc_p4     (p4_q),

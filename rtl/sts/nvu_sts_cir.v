@@ -10,6 +10,7 @@ module nvu_sts_cir (
     rt_lane,
     in_i,
     in_q,
+    mid_en,
     acc_clear,
     acc_en,
     acc_p4,
@@ -40,6 +41,7 @@ module nvu_sts_cir (
   input wire [NVU_LANE_W-1:0] rt_lane;
   input wire [NVU_LANES*NVU_SMP_W-1:0] in_i;
   input wire [NVU_LANES*NVU_SMP_W-1:0] in_q;
+  input wire mid_en;
   input wire acc_clear;
   input wire acc_en;
   input wire acc_p4;
@@ -74,7 +76,9 @@ module nvu_sts_cir (
     input [NVU_LANES*NVU_SMP_W-1:0] lanes;
     input integer index;
     begin
-      lane_of = {lanes[index*NVU_SMP_W+NVU_SMP_W-1], lanes[index*NVU_SMP_W+:NVU_SMP_W]};
+      lane_of = {
+        {(SW - NVU_SMP_W) {lanes[index*NVU_SMP_W+NVU_SMP_W-1]}}, lanes[index*NVU_SMP_W+:NVU_SMP_W]
+      };
     end
   endfunction
 
@@ -121,18 +125,40 @@ module nvu_sts_cir (
     end
   end
 
+  // Second stage waits for the pulse window and holds both signs, so the taps only select
+  reg [NVU_STS_SLOTS*SW-1:0] pos_i_q;
+  reg [NVU_STS_SLOTS*SW-1:0] pos_q_q;
+  reg [NVU_STS_SLOTS*SW-1:0] neg_i_q;
+  reg [NVU_STS_SLOTS*SW-1:0] neg_q_q;
+
+  integer n;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos_i_q <= {(NVU_STS_SLOTS * SW) {1'b0}};
+      pos_q_q <= {(NVU_STS_SLOTS * SW) {1'b0}};
+      neg_i_q <= {(NVU_STS_SLOTS * SW) {1'b0}};
+      neg_q_q <= {(NVU_STS_SLOTS * SW) {1'b0}};
+    end else if (mid_en) begin
+      pos_i_q <= slot_i_q;
+      pos_q_q <= slot_q_q;
+      for (n = 0; n < NVU_STS_SLOTS; n = n + 1) begin
+        neg_i_q[n*SW+:SW] <= -slot_i_q[n*SW+:SW];
+        neg_q_q[n*SW+:SW] <= -slot_q_q[n*SW+:SW];
+      end
+    end
+  end
+
   // ==========================================================================
   // Ternary weighting
   // ==========================================================================
   function automatic [TW-1:0] weigh;
     input [1:0] weight;
-    input [SW-1:0] value;
-    reg [TW-1:0] value_ext;
+    input [SW-1:0] plus;
+    input [SW-1:0] minus;
+    reg [SW-1:0] value;
     begin
-      value_ext = {{(TW - SW) {value[SW-1]}}, value};
-      if (!weight[0]) weigh = {TW{1'b0}};
-      else if (weight[1]) weigh = -value_ext;
-      else weigh = value_ext;
+      value = weight[1] ? minus : plus;
+      weigh = weight[0] ? {{(TW - SW) {value[SW-1]}}, value} : {TW{1'b0}};
     end
   endfunction
 
@@ -186,12 +212,12 @@ module nvu_sts_cir (
       /* verilator lint_on CMPCONST */
 
       wire [2:0] sel_b = {1'b1, sel_a[1:0]};
-      wire [TW-1:0] term_a_i = weigh(weight_a, slot_i_q[sel_a*SW+:SW]);
-      wire [TW-1:0] term_b_i = weigh(weight_b, slot_i_q[sel_b*SW+:SW]);
-      wire [TW-1:0] term_8_i = weigh(weight_8, slot_i_q[8*SW+:SW]);
-      wire [TW-1:0] term_a_q = weigh(weight_a, slot_q_q[sel_a*SW+:SW]);
-      wire [TW-1:0] term_b_q = weigh(weight_b, slot_q_q[sel_b*SW+:SW]);
-      wire [TW-1:0] term_8_q = weigh(weight_8, slot_q_q[8*SW+:SW]);
+      wire [TW-1:0] term_a_i = weigh(weight_a, pos_i_q[sel_a*SW+:SW], neg_i_q[sel_a*SW+:SW]);
+      wire [TW-1:0] term_b_i = weigh(weight_b, pos_i_q[sel_b*SW+:SW], neg_i_q[sel_b*SW+:SW]);
+      wire [TW-1:0] term_8_i = weigh(weight_8, pos_i_q[8*SW+:SW], neg_i_q[8*SW+:SW]);
+      wire [TW-1:0] term_a_q = weigh(weight_a, pos_q_q[sel_a*SW+:SW], neg_q_q[sel_a*SW+:SW]);
+      wire [TW-1:0] term_b_q = weigh(weight_b, pos_q_q[sel_b*SW+:SW], neg_q_q[sel_b*SW+:SW]);
+      wire [TW-1:0] term_8_q = weigh(weight_8, pos_q_q[8*SW+:SW], neg_q_q[8*SW+:SW]);
       wire [TW-1:0] sum_i = term_a_i + term_b_i + term_8_i;
       wire [TW-1:0] sum_q = term_a_q + term_b_q + term_8_q;
 

@@ -21,6 +21,7 @@ module nvu_sts_track (
     rt_repeat,
     rt_skip,
     rt_lane,
+    mid_en,
     acc_clear,
     acc_en,
     acc_phase,
@@ -60,6 +61,7 @@ module nvu_sts_track (
   output wire rt_repeat;
   output wire rt_skip;
   output wire [NVU_LANE_W-1:0] rt_lane;
+  output wire mid_en;
   output reg acc_clear;
   output reg acc_en;
   output reg [2:0] acc_phase;
@@ -109,9 +111,10 @@ module nvu_sts_track (
   reg [1:0] wait_q;
   reg [NVU_SMPT_W-1:0] marker_q;
   reg first_q;
+  reg drain_q;
   reg [NVU_STS_SEG_CNT_W-1:0] seg_q;
   reg signed [PW-1:0] pos_next_q;
-  reg signed [PW-1:0] jidx_q;
+  reg signed [PW-1:0] rel_next_q;
   reg switched_q;
 
   wire tracking = (state_q == NVU_STS_ST_TRACK);
@@ -127,44 +130,53 @@ module nvu_sts_track (
   wire signed [PW-1:0] first_pos = first_diff[PW-1:0] + 8;
 
   // ==========================================================================
-  // Slip and cycle base
+  // Input stage, slip and cycle base
   // ==========================================================================
   // A slip counts only after the RMARKER, since nvu_sfd has folded earlier ones into it.
+  // rel_next_q is pos_next_q referred to the RMARKER and matters in segment 0 only.
   wire signed [PW-1:0] lane_ext = {{(PW - NVU_LANE_W) {1'b0}}, in_slip_lane};
-  wire signed [PW-1:0] slip_pos = pos_next_q + lane_ext + window_lead;
+  wire signed [PW-1:0] slip_pos = rel_next_q + lane_ext;
   wire slip_take = advance & in_slip & ((seg_q != 3'd0) | (slip_pos > 0));
   wire slip_lane0 = (in_slip_lane == {NVU_LANE_W{1'b0}});
+  wire slip_skip = (in_slip_dir == NVU_SLIP_SKIP);
 
-  reg signed [PW-1:0] pos_cyc;
-  reg signed [PW-1:0] pos_step;
+  // Both neighbours of the base are formed ahead of the slip decision
+  wire signed [PW-1:0] pos_down = pos_next_q - 1;
+  wire signed [PW-1:0] pos_up = pos_next_q + 1;
+  wire signed [PW-1:0] pos_step7 = pos_next_q + 7;
+  wire signed [PW-1:0] pos_step8 = pos_next_q + 8;
+  wire signed [PW-1:0] pos_step9 = pos_next_q + 9;
 
-  always @(*) begin
-    pos_cyc  = pos_next_q;
-    pos_step = 8;
-    if (slip_take) begin
-      pos_step = (in_slip_dir == NVU_SLIP_SKIP) ? 9 : 7;
-      if (slip_lane0) begin
-        pos_cyc = (in_slip_dir == NVU_SLIP_SKIP) ? pos_next_q + 1 : pos_next_q - 1;
-      end
-    end
-  end
-
-  wire signed [PW-1:0] pos_after = pos_next_q + pos_step;
+  wire signed [PW-1:0] pos_cyc = (slip_take && slip_lane0) ? (slip_skip ? pos_up : pos_down) :
+      pos_next_q;
+  wire signed [PW-1:0] pos_after = !slip_take ? pos_step8 : slip_skip ? pos_step9 : pos_step7;
+  wire signed [PW-1:0] rel_step = !slip_take ? 8 : slip_skip ? 9 : 7;
   wire seg_switch = (pos_after >= SEG_SWITCH) & (seg_q != last_seg);
   wire seg_end = (pos_after > last_pos) & (seg_q == last_seg);
 
   assign rt_enter  = advance;
-  assign rt_repeat = slip_take & ~slip_lane0 & (in_slip_dir == NVU_SLIP_REPEAT);
-  assign rt_skip   = slip_take & ~slip_lane0 & (in_slip_dir == NVU_SLIP_SKIP);
+  assign rt_repeat = slip_take & ~slip_lane0 & ~slip_skip;
+  assign rt_skip   = slip_take & ~slip_lane0 & slip_skip;
   assign rt_lane   = in_slip_lane;
 
+  // Handed to the window stage
+  reg mid_en_q;
+  reg mid_fresh_q;
+  reg mid_switch_q;
+  reg signed [PW-1:0] mid_pos_q;
+
+  assign mid_en = mid_en_q;
+
   // ==========================================================================
-  // Pulse window
+  // Window stage
   // ==========================================================================
   // Entry 0 holds pulse J + 2 of the cycle base J = floor(pos / P). Pulses enter at the top
   // and take their keystream bits in order.
-  wire signed [PW-1:0] jidx_cyc = trk_p4 ? (pos_cyc >>> 2) : (pos_cyc >>> 3);
-  wire [1:0] shift = jidx_cyc[1:0] - jidx_q[1:0];
+  reg signed [PW-1:0] jidx_q;
+  reg [PW-NVU_STS_PART_LEN_W-1:0] block_q;
+
+  wire signed [PW-1:0] jidx_mid = trk_p4 ? (mid_pos_q >>> 2) : (mid_pos_q >>> 3);
+  wire [1:0] shift = jidx_mid[1:0] - jidx_q[1:0];
   wire signed [PW-1:0] enter_j0 = jidx_q + 3;
   wire signed [PW-1:0] enter_j1 = jidx_q + 4;
   wire signed [PW-1:0] enter_j2 = jidx_q + 5;
@@ -183,11 +195,12 @@ module nvu_sts_track (
     else lead_dead = 2'd3;
   end
 
-  wire take_en = advance & ~switched_q;
+  // The cycle after a segment change starts from an empty window and takes nothing
+  wire take_en = mid_en_q & ~mid_fresh_q;
   assign ks_take = take_en ? ({1'b0, enter_live[0]} + {1'b0, enter_live[1]} +
                               {1'b0, enter_live[2]}) : 2'd0;
 
-  // New entries, pulse enter_first + k with bit k - lead_dead
+  // New entries, pulse enter_j0 + k with bit k - lead_dead
   wire [2:0] enter_bit;
 
   assign enter_bit[0] = ks_bits[0];
@@ -219,14 +232,10 @@ module nvu_sts_track (
     endcase
   end
 
-  // ==========================================================================
   // Partial sum boundaries
-  // ==========================================================================
-  reg [PW-NVU_STS_PART_LEN_W-1:0] block_q;
-
-  wire signed [PW-1:0] block_cyc = pos_cyc >>> NVU_STS_PART_LEN_W;
-  wire block_cross = (pos_cyc[PW-1:NVU_STS_PART_LEN_W] != block_q) & (block_cyc >= 1) &
-                     (block_cyc <= PART_LAST);
+  wire signed [PW-1:0] block_mid = mid_pos_q >>> NVU_STS_PART_LEN_W;
+  wire block_cross = (mid_pos_q[PW-1:NVU_STS_PART_LEN_W] != block_q) & (block_mid >= 1) &
+                     (block_mid <= PART_LAST);
 
   // ==========================================================================
   // State
@@ -237,10 +246,16 @@ module nvu_sts_track (
       wait_q        <= 2'd0;
       marker_q      <= {NVU_SMPT_W{1'b0}};
       first_q       <= 1'b0;
+      drain_q       <= 1'b0;
       seg_q         <= {NVU_STS_SEG_CNT_W{1'b0}};
       pos_next_q    <= {PW{1'b0}};
-      jidx_q        <= {PW{1'b0}};
+      rel_next_q    <= {PW{1'b0}};
       switched_q    <= 1'b0;
+      mid_en_q      <= 1'b0;
+      mid_fresh_q   <= 1'b0;
+      mid_switch_q  <= 1'b0;
+      mid_pos_q     <= {PW{1'b0}};
+      jidx_q        <= {PW{1'b0}};
       block_q       <= {(PW - NVU_STS_PART_LEN_W) {1'b0}};
       acc_clear     <= 1'b0;
       acc_en        <= 1'b0;
@@ -258,10 +273,24 @@ module nvu_sts_track (
       part_report <= 1'b0;
       part_clear  <= 1'b0;
       out_done    <= 1'b0;
+      mid_en_q    <= 1'b0;
+
+      // Window stage
+      if (mid_en_q) begin
+        jidx_q      <= jidx_mid;
+        block_q     <= mid_pos_q[PW-1:NVU_STS_PART_LEN_W];
+        acc_en      <= 1'b1;
+        acc_phase   <= mid_pos_q[2:0];
+        acc_win     <= mid_fresh_q ? {(2 * NVU_STS_WIN) {1'b0}} : win_next;
+        part_report <= block_cross;
+        part_clear  <= mid_switch_q;
+      end
 
       if (trk_stop) begin
         state_q   <= NVU_STS_ST_IDLE;
         out_valid <= 1'b0;
+        mid_en_q  <= 1'b0;
+        acc_en    <= 1'b0;
       end else begin
         case (state_q)
           NVU_STS_ST_IDLE: begin
@@ -289,6 +318,7 @@ module nvu_sts_track (
                 first_q       <= 1'b0;
                 seg_q         <= {NVU_STS_SEG_CNT_W{1'b0}};
                 pos_next_q    <= first_pos;
+                rel_next_q    <= first_pos + window_lead;
                 trk_first_pos <= first_pos;
                 jidx_q        <= trk_p4 ? (first_pos >>> 2) : (first_pos >>> 3);
                 block_q       <= first_pos[PW-1:NVU_STS_PART_LEN_W];
@@ -298,28 +328,33 @@ module nvu_sts_track (
                 part_clear    <= 1'b1;
               end
             end else if (in_valid) begin
-              acc_en      <= 1'b1;
-              block_q     <= pos_cyc[PW-1:NVU_STS_PART_LEN_W];
-              acc_phase   <= pos_cyc[2:0];
-              part_report <= block_cross;
-              jidx_q      <= jidx_cyc;
-              acc_win     <= switched_q ? {(2 * NVU_STS_WIN) {1'b0}} : win_next;
-              switched_q  <= seg_switch;
-              part_clear  <= seg_switch;
+              mid_en_q     <= 1'b1;
+              mid_pos_q    <= pos_cyc;
+              mid_fresh_q  <= switched_q;
+              mid_switch_q <= seg_switch;
+              switched_q   <= seg_switch;
+              rel_next_q   <= rel_next_q + rel_step;
               if (seg_switch) begin
                 pos_next_q <= pos_after - SEG_LEN;
                 seg_q      <= seg_q + 1'b1;
               end else begin
                 pos_next_q <= pos_after;
               end
-              if (seg_end) state_q <= NVU_STS_ST_DRAIN;
+              if (seg_end) begin
+                state_q <= NVU_STS_ST_DRAIN;
+                drain_q <= 1'b0;
+              end
             end
           end
 
+          // Window and accumulate stages empty
           NVU_STS_ST_DRAIN: begin
-            state_q   <= NVU_STS_ST_STREAM;
-            out_valid <= 1'b1;
-            out_tap   <= {NVU_STS_TAP_W{1'b0}};
+            drain_q <= 1'b1;
+            if (drain_q) begin
+              state_q   <= NVU_STS_ST_STREAM;
+              out_valid <= 1'b1;
+              out_tap   <= {NVU_STS_TAP_W{1'b0}};
+            end
           end
 
           NVU_STS_ST_STREAM: begin
