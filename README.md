@@ -42,7 +42,7 @@ built are in the RTL.
 | CIR accumulation with slips in eight two-port banks, despreading, double-buffered result RAM | built |
 | Tracking window, template, preamble-end and SFD detection, frame timing | built |
 | First path at tap resolution with noise floor and quality figures | built |
-| STS keystream and STS CIR (`nvu_sts`) | not built |
+| STS keystream (AES-128 counter mode), STS transmission, STS CIR per chain (`nvu_sts`) | built |
 | Carrier and clock offset tracking (`nvu_cfo`) | not built |
 | PHR and payload coding and demodulation (`nvu_dem`) | not built |
 | First path interpolation to 1/128 sample, PDoA, STS agreement check | not built |
