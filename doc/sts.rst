@@ -98,7 +98,8 @@ m div 128, with the output byte o_0 in bits [127:120]. Keystream bit 0 gives pol
 gives -1. A start with ``cfg_sts_segs`` zero stops the generator and empties the FIFO.
 
 The AES core takes one cycle to load V_b XOR K and one cycle per round, so a block is finished 11
-cycles after it starts. The round keys are expanded from K alongside the rounds and are never
+cycles after it starts. The counter is added in 32-bit parts over four cycles, after the restart
+and again after every block start, while the core runs. The round keys are expanded from K alongside the rounds and are never
 stored. A block starts in the cycle after the previous one has been taken by the FIFO.
 
 3.2 FIFO
@@ -228,7 +229,7 @@ The figures below are design bounds that the tests and the bound checker use.
 ==========================================================  ======================
 Item                                                        Value
 ==========================================================  ======================
-Restart to the first block in the FIFO                      13 cycles
+Restart to the first block in the FIFO                      17 cycles
 AES block                                                   11 cycles
 ``sfd_confirm`` to ``sfd_rmarker`` sample                   3 cycles
 ``sfd_confirm`` to the first tracked input cycle            6 cycles

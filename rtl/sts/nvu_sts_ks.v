@@ -41,8 +41,14 @@ module nvu_sts_ks (
   // ==========================================================================
   // Counter blocks
   // ==========================================================================
+  // The 128-bit counter is added 32 bits per cycle, V_0 = IV + F x 2^32 after a restart and
+  // V_b + 1 after every block start. The AES rounds hide the four cycles.
   reg run_q;
   reg [NVU_STS_BLOCK_W-1:0] counter_q;
+  reg [1:0] chunk_q;
+  reg adding_q;
+  reg loading_q;
+  reg carry_q;
   reg out_held_q;
 
   wire aes_busy;
@@ -51,20 +57,43 @@ module nvu_sts_ks (
   wire out_valid = aes_done | out_held_q;
   wire out_take;
   wire flush = ks_stop | ks_restart;
-  wire aes_start = run_q & ~flush & ~aes_busy & (~out_valid | out_take);
+  wire aes_start = run_q & ~flush & ~adding_q & ~aes_busy & (~out_valid | out_take);
+
+  wire [31:0] chunk_in = counter_q[{chunk_q, 5'd0}+:32];
+  wire [31:0] addend = (loading_q && chunk_q == 2'd1) ? ks_frame :
+                       (!loading_q && chunk_q == 2'd0) ? 32'd1 : 32'd0;
+  wire [32:0] chunk_sum = {1'b0, chunk_in} + {1'b0, addend} + {32'd0, carry_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q      <= 1'b0;
       counter_q  <= {NVU_STS_BLOCK_W{1'b0}};
+      chunk_q    <= 2'd0;
+      adding_q   <= 1'b0;
+      loading_q  <= 1'b0;
+      carry_q    <= 1'b0;
       out_held_q <= 1'b0;
     end else if (flush) begin
       run_q      <= ks_restart & ~ks_stop & ks_enable;
-      counter_q  <= ks_iv + {64'd0, ks_frame, 32'd0};
+      counter_q  <= ks_iv;
+      chunk_q    <= 2'd0;
+      adding_q   <= ks_restart & ~ks_stop & ks_enable;
+      loading_q  <= 1'b1;
+      carry_q    <= 1'b0;
       out_held_q <= 1'b0;
     end else begin
       out_held_q <= out_valid & ~out_take;
-      if (aes_start) counter_q <= counter_q + 1'b1;
+      if (adding_q) begin
+        counter_q[{chunk_q, 5'd0}+:32] <= chunk_sum[31:0];
+        carry_q <= chunk_sum[32];
+        chunk_q <= chunk_q + 1'b1;
+        if (chunk_q == 2'd3) adding_q <= 1'b0;
+      end else if (aes_start) begin
+        adding_q  <= 1'b1;
+        loading_q <= 1'b0;
+        chunk_q   <= 2'd0;
+        carry_q   <= 1'b0;
+      end
     end
   end
 
