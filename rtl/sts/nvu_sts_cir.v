@@ -252,35 +252,53 @@ module nvu_sts_cir (
   // ==========================================================================
   // Saturation flag, partial sums and read port
   // ==========================================================================
-  wire [TW-1:0] peak_term_i = term_i[peak_tap*TW+:TW];
-  wire [TW-1:0] peak_term_q = term_q[peak_tap*TW+:TW];
-  wire [AW-1:0] peak_ext_i = {{(AW - TW) {peak_term_i[TW-1]}}, peak_term_i};
-  wire [AW-1:0] peak_ext_q = {{(AW - TW) {peak_term_q[TW-1]}}, peak_term_q};
-  reg  [AW-1:0] run_i_q;
-  reg  [AW-1:0] run_q_q;
+  // The peak term is registered first, so the partial sums run one cycle behind the taps
+  reg [TW-1:0] peak_term_i_q;
+  reg [TW-1:0] peak_term_q_q;
+  reg peak_en_q;
+  reg peak_report_q;
+  reg peak_clear_q;
+
+  wire [AW-1:0] peak_ext_i = {{(AW - TW) {peak_term_i_q[TW-1]}}, peak_term_i_q};
+  wire [AW-1:0] peak_ext_q = {{(AW - TW) {peak_term_q_q[TW-1]}}, peak_term_q_q};
+  reg [AW-1:0] run_i_q;
+  reg [AW-1:0] run_q_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cir_sat <= 1'b0;
-      run_i_q <= {AW{1'b0}};
-      run_q_q <= {AW{1'b0}};
-      part_i  <= {AW{1'b0}};
-      part_q  <= {AW{1'b0}};
-      cir_i   <= {AW{1'b0}};
-      cir_q   <= {AW{1'b0}};
+      cir_sat       <= 1'b0;
+      peak_term_i_q <= {TW{1'b0}};
+      peak_term_q_q <= {TW{1'b0}};
+      peak_en_q     <= 1'b0;
+      peak_report_q <= 1'b0;
+      peak_clear_q  <= 1'b0;
+      run_i_q       <= {AW{1'b0}};
+      run_q_q       <= {AW{1'b0}};
+      part_i        <= {AW{1'b0}};
+      part_q        <= {AW{1'b0}};
+      cir_i         <= {AW{1'b0}};
+      cir_q         <= {AW{1'b0}};
     end else begin
       if (acc_clear) cir_sat <= 1'b0;
       else if (|tap_sat) cir_sat <= 1'b1;
 
-      if (part_clear) begin
+      peak_en_q     <= acc_en;
+      peak_report_q <= acc_en & part_report;
+      peak_clear_q  <= part_clear;
+      if (acc_en) begin
+        peak_term_i_q <= term_i[peak_tap*TW+:TW];
+        peak_term_q_q <= term_q[peak_tap*TW+:TW];
+      end
+
+      if (peak_clear_q) begin
         run_i_q <= {AW{1'b0}};
         run_q_q <= {AW{1'b0}};
-      end else if (acc_en && part_report) begin
+      end else if (peak_report_q) begin
         part_i  <= run_i_q;
         part_q  <= run_q_q;
         run_i_q <= peak_ext_i;
         run_q_q <= peak_ext_q;
-      end else if (acc_en) begin
+      end else if (peak_en_q) begin
         run_i_q <= run_i_q + peak_ext_i;
         run_q_q <= run_q_q + peak_ext_q;
       end
