@@ -186,10 +186,10 @@ model that keeps the sum in more than 24 bits is bit-exact whenever ``sts_sat`` 
 
 Tap T_pk = -O, clamped to 0 to 63, lies on the coarse peak. The unit adds every term that it adds
 into tap T_pk of each chain also into a 24-bit partial register, which wraps and never saturates.
-In the cycle after a tracked input cycle whose lane-0 position, counted within the segment from
-512 + O, has passed a multiple of 1,024 between 1,024 and 32,768, the partial sums are driven on
-``sts_part_i`` and ``sts_part_q`` with ``sts_part_valid`` for one cycle, and the registers restart
-from that input cycle. Each segment therefore gives 32 partial sums, one every 128 cycles. The
+When the lane-0 position of a tracked input cycle, counted within the segment from 512 + O, has
+passed a multiple of 1,024 between 1,024 and 32,768, the registers restart from that input cycle.
+Their previous contents are driven on ``sts_part_i`` and ``sts_part_q`` with ``sts_part_valid`` for
+one cycle, four cycles after that input cycle. Each segment therefore gives 32 partial sums, one every 128 cycles. The
 registers are cleared at the segment change in the gap, so the terms after the last partial sum of
 a segment are not reported.
 

@@ -101,7 +101,7 @@ issues are listed below.
 
 | Issue | Reason |
 |---|---|
-| `nvu_cfo`, `nvu_sts` and `nvu_dem` are not built | STS, PHR and payload are neither sent nor received, and frames run at 0 ppm or with the true offset in NCO_INIT |
+| `nvu_cfo` and `nvu_dem` are not built | PHR and payload are neither sent nor received, and frames run at 0 ppm or with the true offset in NCO_INIT |
 | First-path interpolation, PDoA and the STS agreement check are not built | timestamps are at tap resolution |
 | Accuracy targets not measured | they need the units above |
 | 40-bit time wrap in a frame not tested at the top | the time cannot be set from the host and wraps after 2^30 cycles |
