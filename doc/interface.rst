@@ -16,7 +16,8 @@ format is specified in the NVU-1 Air Format Specification, the receive front end
 NVU-1 Receive Front-End Specification, the CIR unit in the NVU-1 CIR Unit Specification, the offset
 tracker in the NVU-1 Offset Tracker Specification, the sequencer in the NVU-1 Sequencer
 Specification and the PHR and payload encoders and decoders in the NVU-1 Channel Coding
-Specification.
+Specification. The STS keystream and the STS CIR are specified in the NVU-1 STS
+Unit Specification.
 
 1.1 Time base
 -------------
@@ -453,7 +454,7 @@ Signal                      Width                       Destination   Meaning
 ``tx_done``                 1                           seq           Last frame sample has left
 ``tx_buf_rd``               1                           host          TX buffer read strobe
 ``tx_buf_addr``             BUF_AW                      host          TX buffer word address
-``tx_sts_req``              1                           sts           Keystream bit taken
+``tx_sts_take``             2                           sts           Keystream bits taken, 0 to 2
 ``rfe_i``, ``rfe_q``        LANES x SMP_W               acq, cir,     Derotated samples
                                                         sts, dem
 ``rfe_valid``               1                           acq, cir      Samples valid
@@ -532,17 +533,19 @@ Signal                      Width                       Destination   Meaning
 ``cfo_res_span``            8                           fp            Residual span after slips, 1/128 sample
 ``cfo_res_valid``           1                           fp            Mean and span valid
 ``sfd_acc_on``              1                           cfo           Previous delayed cycle enters the CIR
-``sts_part_valid``          1                           cfo           STS partial sum valid
-``sts_part_i``, ``_q``      2 x 24                      cfo           STS partial sum at the peak tap
 ``dem_phase_valid``         1                           cfo           Data phase error valid
-``sts_tx_bit``              1                           tx            Keystream polarity bit
-``sts_tx_valid``            1                           tx            Keystream bit available
-``sts_cir_i``, ``_q``      2 x CIR_W                   fp            STS CIR tap of both chains, section 5.5
-``sts_cir_sat``             1                           host          STS CIR saturated, sticky
-``sts_done``                1                           fp, seq       STS accumulation finished
-``sts_underrun``            1                           host          Keystream FIFO underrun (ERR.STS_UNDERRUN)
-``fp_sts_rd``               1                           sts           STS CIR read strobe, section 5.5
-``fp_sts_addr``             6                           sts           STS CIR tap address
+``sts_tx_bits``             2                           tx            Next two keystream bits, bit 0 first
+``sts_tx_valid``            1                           tx            At least two keystream bits held
+``sts_cir_valid``           1                           fp            STS CIR tap valid, 64 cycles
+``sts_cir_tap``             6                           fp            STS tap index, 0 to 63
+``sts_cir_i``, ``_q``       2 x CIR_W                   fp            STS tap of both chains, stream or read
+``fp_sts_rd``               1                           sts           STS CIR read request
+``fp_sts_addr``             6                           sts           STS CIR read tap, data next cycle
+``sts_done``                1                           fp, seq       STS CIR finished and streamed
+``sts_sat``                 1                           host          Sticky STS CIR saturation
+``sts_part_valid``          1                           cfo           Partial sum valid
+``sts_part_i``, ``_q``      2 x CIR_W                   cfo           Partial sums of the coarse peak tap
+``sts_underrun``            1                           host          Keystream underrun (ERR.STS_UNDERRUN)
 ``fp_done``                 1                           cir, seq      First path finished on the working buffer
 ``fp_index``                16                          seq, host     First path, tap x 128 + fraction
 ``fp_sts_index``            16                          seq, host     STS first path

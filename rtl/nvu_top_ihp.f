@@ -16,7 +16,14 @@ rtl/dem/nvu_dem_crc.v
 rtl/tx/nvu_tx_rs.v
 rtl/tx/nvu_tx_mod.v
 rtl/tx/nvu_tx_data.v
+rtl/tx/nvu_tx_sts.v
 rtl/tx/nvu_tx.v
+rtl/sts/nvu_sts_sbox.v
+rtl/sts/nvu_sts_aes.v
+rtl/sts/nvu_sts_ks.v
+rtl/sts/nvu_sts_track.v
+rtl/sts/nvu_sts_cir.v
+rtl/sts/nvu_sts.v
 rtl/rfe/nvu_rfe_sin_rom.v
 rtl/rfe/nvu_rfe_nco.v
 rtl/rfe/nvu_rfe_dc.v

@@ -46,8 +46,8 @@ built are in the RTL.
 | CIR accumulation with slips in eight two-port banks, despreading, double-buffered result RAM | built |
 | Tracking window, template, preamble-end and SFD detection, frame timing | built |
 | First path with noise floor, quality figures and refinement to 1/128 sample | built |
-| PDoA at the refined first path, STS first path and agreement check | built, STS path waits for `nvu_sts` |
-| STS keystream and STS CIR (`nvu_sts`) | not built |
+| PDoA at the refined first path, STS first path and agreement check | built |
+| STS keystream (AES-128 counter mode), STS transmission, STS CIR per chain (`nvu_sts`) | built |
 | Carrier and clock offset tracking (`nvu_cfo`): coarse estimate, second-order loop on both NCOs, ppm, drift, slips, residual reports | built |
 | PHR and payload coding and demodulation (`nvu_dem`) | not built |
 
@@ -105,7 +105,7 @@ issues are listed below.
 
 | Issue | Reason |
 |---|---|
-| `nvu_sts` and `nvu_dem` are not built | STS, PHR and payload are neither sent nor received, and the carrier loop holds its frequency after the SFD |
+| `nvu_dem` is not built | PHR and payload are sent but not received, and the carrier loop holds its frequency through PHR and payload |
 | Accuracy targets not measured | they need the units above |
 | 40-bit time wrap in a frame not tested at the top | the time cannot be set from the host and wraps after 2^30 cycles |
 | Synthesis, timing and layout not run | generic gate counts put the CIR bank add-and-saturate and the sequencer schedule subtract above the intended logic depth (the first-path threshold multiply is now split over two stages) |
