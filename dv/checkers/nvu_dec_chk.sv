@@ -24,8 +24,8 @@ module nvu_dem_vit_chk (
   input logic req_arrive;
   input logic tb_take;
   input logic [1:0] fifo_n_q;
-  input logic [7:0] wr_idx_q;
-  input logic [7:0] out_idx_q;
+  input logic [8:0] wr_idx_q;
+  input logic [8:0] out_idx_q;
 
   a_vit_in_gap :
   assert property (@(posedge clk) disable iff (!rst_n) vit_in_valid |=> !vit_in_valid)
@@ -38,7 +38,7 @@ module nvu_dem_vit_chk (
 
   a_vit_ring_room :
   assert property (@(posedge clk) disable iff (!rst_n || dem_clear)
-      (8'(wr_idx_q - out_idx_q) < 8'd240))
+      (9'(wr_idx_q - out_idx_q) < 9'd480))
   else $error("nvu_dem_vit: decision ring about to overtake the output");
 
   a_vit_last_valid :

@@ -578,11 +578,16 @@ module nvu_dec_tb;
       rs_block(55, 2, 2, $urandom_range(62, 1));
       repeat ($urandom_range(200, 0)) @(posedge clk);
 
-      // Odd rounds reset the units asynchronously instead, between two edges
+      // Odd rounds reset the units asynchronously instead, between two edges. The
+      // references are dropped 1 ns after an edge, when the monitors have sampled.
       if (round % 2 == 0) begin
         dem_clear <= 1'b1;
         @(posedge clk);
         dem_clear <= 1'b0;
+        @(posedge clk);
+        #1;
+        checks++;
+        if (vit_out_valid || rs_out_valid) fail("output after dem_clear");
       end else begin
         #(CLK_NS / 3.0);
         rst_n = 1'b0;
@@ -590,7 +595,6 @@ module nvu_dec_tb;
         #(CLK_NS / 3.0);
         checks++;
         if (vit_out_valid || rs_out_valid || vit_busy || rs_busy) fail("activity in reset");
-        rst_n = 1'b1;
       end
       vit_cut = 1'b0;
       vit_expect.delete();
@@ -602,11 +606,7 @@ module nvu_dec_tb;
       rs_expect.delete();
       rs_end_cycle.delete();
       rs_out_data = {};
-      if (round % 2 == 0) begin
-        @(posedge clk);
-        checks++;
-        if (vit_out_valid || rs_out_valid) fail("output after dem_clear");
-      end
+      rst_n = 1'b1;
 
       // Both units take a block from the first cycle after the clear or reset
       fork

@@ -138,7 +138,7 @@ module nvu_dem_vit (
   // Trace-back requests, raised with the symbol and queued with its best state
   wire [IW-1:0] span = in_first_q ? {{(IW - 1) {1'b0}}, 1'b1} : wr_idx_q - base_q + 1'b1;
   wire req_final = in_valid_q & in_last_q;
-  wire req_block = in_valid_q & ~in_last_q & (span == {1'b0, SPAN});
+  wire req_block = in_valid_q & ~in_last_q & (span == {{(IW - TW) {1'b0}}, SPAN});
   wire [IW-1:0] base_now = in_first_q ? wr_idx_q : base_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -415,7 +415,7 @@ module nvu_dem_vit (
       // Commit the decoded span
       if (proc_last) begin
         tb_busy_q <= 1'b0;
-        commit_q  <= tb_start_q - {1'b0, tb_skip_q} + 1'b1;
+        commit_q  <= tb_start_q - {{(IW - TW) {1'b0}}, tb_skip_q} + 1'b1;
       end
     end
   end

@@ -52,11 +52,11 @@ localparam integer NVU_VIT_PM_W       = 11;
 localparam integer NVU_VIT_PM_INIT    = 128;
 
 // Trace-back commits NVU_VIT_BLK bits after NVU_VIT_DEPTH steps of convergence
-localparam integer NVU_VIT_BLK        = 48;
-localparam integer NVU_VIT_DEPTH      = 40;
+localparam integer NVU_VIT_BLK        = 64;
+localparam integer NVU_VIT_DEPTH      = 56;
 localparam integer NVU_VIT_SPAN       = NVU_VIT_BLK + NVU_VIT_DEPTH;
-localparam integer NVU_VIT_IDX_W      = 8;
-localparam integer NVU_VIT_MEM_DEPTH  = 256;
+localparam integer NVU_VIT_IDX_W      = 9;
+localparam integer NVU_VIT_MEM_DEPTH  = 512;
 localparam integer NVU_VIT_STEP_W     = 7;
 localparam integer NVU_VIT_BEST_LAT   = 4;
 
