@@ -35,13 +35,14 @@ localparam integer NVU_STATUS_DIRTY     = 6;
 localparam integer NVU_STATUS_HELD      = 7;
 
 // ERR sticky flags, write one to clear
-localparam integer NVU_ERR_W            = 6;
+localparam integer NVU_ERR_W            = 7;
 localparam integer NVU_ERR_BUSY_KEY     = 0;
 localparam integer NVU_ERR_BUSY_TABLE   = 1;
 localparam integer NVU_ERR_BUSY_TXBUF   = 2;
 localparam integer NVU_ERR_CMD_BUSY     = 3;
 localparam integer NVU_ERR_SLIP_DEFER   = 4;
 localparam integer NVU_ERR_CMD_ILLEGAL  = 5;
+localparam integer NVU_ERR_STS_UNDERRUN = 6;
 
 // ----------------------------------------------------------------------------
 // Shadowed configuration
@@ -166,6 +167,7 @@ localparam [15:0]  NVU_REG_FRAME_CNT    = 16'h0198;
 localparam [15:0]  NVU_REG_DROP_CNT     = 16'h019C;
 localparam [15:0]  NVU_REG_RX_INFO      = 16'h01A0;
 localparam [15:0]  NVU_REG_ACQ_NOISE    = 16'h01A4;
+localparam [15:0]  NVU_REG_RS_CORR      = 16'h01A8;
 
 // RES_FRAME fields
 localparam integer NVU_RES_NUM_LSB      = 0;
@@ -177,6 +179,18 @@ localparam integer NVU_RES_STATS_VALID  = 19;
 localparam integer NVU_RES_STS_VALID    = 20;
 localparam integer NVU_RES_ATTACK       = 21;
 localparam integer NVU_RES_FAILED       = 22;
+
+// Statistics fields
+localparam integer NVU_ACC_SKIP_LSB     = 16;
+localparam integer NVU_AGC_GAIN1_LSB    = 8;
+localparam integer NVU_AGC_STEPS0_LSB   = 16;
+localparam integer NVU_AGC_STEPS1_LSB   = 24;
+localparam integer NVU_CLIP_CHAIN1_LSB  = 16;
+localparam integer NVU_CIR_STAT_STS     = 2;
+localparam integer NVU_RX_INFO_RATE     = 16;
+localparam integer NVU_RX_INFO_PHR      = 17;
+localparam integer NVU_RX_INFO_PHR_ERR  = 18;
+localparam integer NVU_RX_INFO_PAY_ERR  = 19;
 
 // ----------------------------------------------------------------------------
 // Buffers and CIR windows
