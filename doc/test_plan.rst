@@ -101,7 +101,8 @@ top_tx_full              Frames with 1, 2 and 4 STS segments and payloads at bot
 top_tx_data              PHR and payload without STS at both PRFs, both rates and both code   written
                          lengths, LEN 0, 1, 2, 39, 55, 68, 80, 127, 1,023 and random (39 and
                          80 fill one and two RS blocks exactly), compared sample
-                         by sample, afe_tx_en falling after the last payload sample
+                         by sample, afe_tx_en falling after the last payload sample, reset in
+                         the payload of a 1,023-octet frame and a clean frame after it
 top_tx_ts                TX_TS = DX_TIME + ANT_DLY.TX modulo 2^40 with random schedules and   written
                          delays (0, 65,535 and random), immediate TX at lane 0 of W+16
 top_late                 Delayed TX at 0, -1, 127, 128, 129 samples from W+16 and far in the  written

@@ -1330,6 +1330,40 @@ class nvu_tb_env;
       clear_events();
       send_frame(cfg, k % 3 != 1, NVU_TX_SETUP_CYC * 8 + $urandom_range(2000, 0), result);
     end
+
+    // Reset in the payload of a long frame, then a clean frame from the first idle cycles
+    for (int round = 0; round < 2; round++) begin
+      cfg = default_cfg();
+      cfg.prf = round;
+      random_code(cfg);
+      random_sfd(cfg);
+      cfg.psr = 32;
+      cfg.sts = 2'd0;
+      cfg.payload = 1'b1;
+      cfg.rate = 1'b0;
+      cfg.tx_len = 1023;
+      mode_name = $sformatf("reset in payload, prf %0d", cfg.prf);
+      program_tables(cfg);
+      for (int w = 0; w < 256; w++) wr(NVU_WIN_TX_BUF + 16'(4 * w), $urandom);
+      program_shadow(cfg);
+      frame_id++;
+      wr(NVU_REG_CTRL, (32'h1 << NVU_CTRL_COMMIT) | (32'h1 << NVU_CTRL_TX_START));
+      record_frame(frame_id, committed_cfg(cfg), 0, 0, last_access_cycle, 0);
+      pulse_window = 1'b1;
+      repeat ($urandom_range(20000, 3000)) @(posedge clk);
+      check_eq("afe_tx_en before the reset in the payload", 1, afe_tx_en);
+      apply_reset();
+      check_reset_values();
+      check_status("after a reset in the payload", NVU_PH_IDLE, 0);
+
+      cfg.tx_len = $urandom_range(200, 1);
+      mode_name = $sformatf("after a reset in payload, prf %0d len %0d", cfg.prf, cfg.tx_len);
+      program_tables(cfg);
+      for (int w = 0; w < 256; w++) wr(NVU_WIN_TX_BUF + 16'(4 * w), $urandom);
+      program_shadow(cfg);
+      clear_events();
+      send_frame(cfg, 1'b0, 0, result);
+    end
   endtask
 
   // ============================================================================
