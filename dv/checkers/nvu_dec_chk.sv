@@ -12,7 +12,14 @@ module nvu_dem_vit_chk (
     tb_take,
     fifo_n_q,
     wr_idx_q,
-    out_idx_q
+    out_idx_q,
+    dec_valid_q,
+    dec_idx_q,
+    tb_rd,
+    tb_rd_addr,
+    out_wr,
+    out_rd,
+    proc_addr_q
 );
 
   input logic clk;
@@ -26,6 +33,24 @@ module nvu_dem_vit_chk (
   input logic [1:0] fifo_n_q;
   input logic [8:0] wr_idx_q;
   input logic [8:0] out_idx_q;
+  input logic dec_valid_q;
+  input logic [8:0] dec_idx_q;
+  input logic tb_rd;
+  input logic [8:0] tb_rd_addr;
+  input logic out_wr;
+  input logic out_rd;
+  input logic [8:0] proc_addr_q;
+
+  // The two-port macros do not resolve a read and a write of one address
+  a_vit_dec_ram_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dec_valid_q && tb_rd) |-> (dec_idx_q != tb_rd_addr))
+  else $error("nvu_dem_vit: decision RAM read and write of one address");
+
+  a_vit_out_ram_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_wr && out_rd) |-> (proc_addr_q != out_idx_q))
+  else $error("nvu_dem_vit: output RAM read and write of one address");
 
   a_vit_in_gap :
   assert property (@(posedge clk) disable iff (!rst_n) vit_in_valid |=> !vit_in_valid)
@@ -57,7 +82,11 @@ module nvu_dem_rs_chk (
     rs_out_fail,
     blk_end,
     hold_q,
-    solve_start
+    solve_start,
+    slot_w_q,
+    cnt_now,
+    rd_en,
+    rd_addr
 );
 
   input logic clk;
@@ -70,6 +99,15 @@ module nvu_dem_rs_chk (
   input logic blk_end;
   input logic hold_q;
   input logic solve_start;
+  input logic [1:0] slot_w_q;
+  input logic [6:0] cnt_now;
+  input logic rd_en;
+  input logic [7:0] rd_addr;
+
+  a_rs_ram_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rs_in_valid && rd_en) |-> ({slot_w_q, cnt_now[5:0]} != rd_addr))
+  else $error("nvu_dem_rs: block RAM read and write of one address");
 
   a_rs_in_gap :
   assert property (@(posedge clk) disable iff (!rst_n) rs_in_valid |=> !rs_in_valid)
