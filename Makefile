@@ -1,11 +1,12 @@
 # ============================================================================
-# Makefile : lint, test, elaboration, formal and mutant runs
+# Makefile : lint, test, elaboration, formal, mutant and synthesis runs
 # ============================================================================
 BUILD    ?= build
 JOBS     ?= $(shell nproc)
 PYTHON   ?= python3
 export TMPDIR ?= /tmp
 export PDK_ROOT ?= /opt/pdk
+export FLOW_HOME ?= /opt/orfs/flow
 
 SIM_F    := rtl/nvu_top.f
 IHP_F    := rtl/nvu_top_ihp.f
@@ -55,6 +56,22 @@ formal:
 # ----------------------------------------------------------------------------
 mutants:
 	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+
+# ----------------------------------------------------------------------------
+# Synthesis and pre-placement timing, outside CI
+# ----------------------------------------------------------------------------
+SYN_DIR ?= $(if $(filter /%,$(BUILD)),$(BUILD)/synth,/tmp/nvu_synth)
+SYN_OUT := $(SYN_DIR)/results/ihp-sg13g2/nvu/base
+
+synth:
+	mkdir -p $(SYN_DIR)
+	cd $(SYN_DIR) && env -u MAKEFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SYNTH_HIERARCHICAL=1 synth
+	DESIGN_NAME=nvu_top NVU_NETLIST=$(SYN_OUT)/1_2_yosys.v NVU_SDC=$(CURDIR)/syn/constraints.sdc \
+	  NVU_PLATFORM_DIR=$(FLOW_HOME)/platforms/ihp-sg13g2 \
+	  NVU_SRAM_DIR=$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib \
+	  openroad -no_splash -exit syn/sta.tcl > $(SYN_DIR)/synth_report.txt
+	grep -v '^\[INFO' $(SYN_DIR)/synth_report.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -29,11 +29,19 @@ export CORNERS              = slow fast
 # ----------------------------------------------------------------------------
 # SRAM macros
 # ----------------------------------------------------------------------------
-NVU_MACROS = RM_IHPSG13_1P_256x32_c2_bm_bist \
-             RM_IHPSG13_1P_1024x32_c2_bm_bist \
+# Every macro that the RAM wrappers can select, so a new memory needs no change here
+NVU_MACROS = RM_IHPSG13_1P_256x16_c2_bm_bist \
+             RM_IHPSG13_1P_256x32_c2_bm_bist \
+             RM_IHPSG13_1P_512x16_c2_bm_bist \
+             RM_IHPSG13_1P_512x32_c2_bm_bist \
              RM_IHPSG13_1P_1024x16_c2_bm_bist \
+             RM_IHPSG13_1P_1024x32_c2_bm_bist \
+             RM_IHPSG13_2P_256x16_c2_bm_bist \
              RM_IHPSG13_2P_256x32_c2_bm_bist \
-             RM_IHPSG13_2P_256x16_c2_bm_bist
+             RM_IHPSG13_2P_512x16_c2_bm_bist \
+             RM_IHPSG13_2P_512x32_c2_bm_bist \
+             RM_IHPSG13_2P_1024x16_c2_bm_bist \
+             RM_IHPSG13_2P_1024x32_c2_bm_bist
 
 export ADDITIONAL_LEFS      = $(foreach m,$(NVU_MACROS),$(NVU_SRAM)/lef/$(m).lef)
 export ADDITIONAL_SLOW_LIBS = $(foreach m,$(NVU_MACROS),$(NVU_SRAM)/lib/$(m)_slow_1p08V_125C.lib)
