@@ -20,15 +20,18 @@ for target in lint elab formal; do
   fi
 done
 
-# Reference model self-test
-if python3 dv/model/tests/test_air.py > build/model.log 2>&1; then
-  echo "check model: PASS"
-  passed=$((passed + 1))
-else
-  echo "check model: FAIL (see build/model.log)"
-  tail -n 30 build/model.log
-  failed=$((failed + 1))
-fi
+# Reference model self-tests
+for script in dv/model/tests/test_*.py; do
+  name=$(basename "$script" .py)
+  if python3 "$script" > "build/model_$name.log" 2>&1; then
+    echo "check model $name: PASS"
+    passed=$((passed + 1))
+  else
+    echo "check model $name: FAIL (see build/model_$name.log)"
+    tail -n 30 "build/model_$name.log"
+    failed=$((failed + 1))
+  fi
+done
 
 # Checks that count their own cases
 for target in test mutants; do
