@@ -12,7 +12,7 @@ from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
-from nvu_model import air, pulse, sts  # noqa: E402
+from nvu_model import air, check_sts, pulse, sts  # noqa: E402
 
 results = {"passed": 0, "failed": 0}
 
@@ -125,8 +125,69 @@ def test_cir():
               f"prf {prf_field}")
 
 
+# ----------------------------------------------------------------------------
+# Bit-exact STS CIR against the float one
+# ----------------------------------------------------------------------------
+
+def unit_cycles(samples, first_tag, slips):
+    cycles = []
+    for index in range(len(samples) // 8):
+        tag = first_tag + index
+        lanes = samples[8 * index:8 * index + 8]
+        slip = slips.get(tag)
+        cycles.append({"tag": tag, "slip": int(slip is not None),
+                       "skip": slip[0] if slip else 0, "lane": slip[1] if slip else 0,
+                       "i": np.stack([lanes.real, -lanes.real]).astype(np.int64),
+                       "q": np.stack([lanes.imag, lanes.imag]).astype(np.int64)})
+    return cycles
+
+
+def test_bit_exact():
+    rng = np.random.default_rng(33)
+    for prf, segments, offset in ((0, 1, -20), (1, 2, 5), (0, 4, -40)):
+        count = segments * sts.pulses_per_segment(prf)
+        bits = sts.keystream(0x77, 0x88, 2, count)
+        signs = 1 - 2 * bits.astype(np.int64)
+        length = 64 * ((sts.sts_length(segments) + 4000) // 64)
+        rmarker = 803
+        samples = (rng.integers(-40, 41, length) + 1j * rng.integers(-40, 41, length))
+        place = rmarker + sts.pulse_offsets(prf, segments) + offset + 17
+        samples[place] += 60 * signs
+        cycles = unit_cycles(samples, 0, {})
+        tap_i, tap_q, saturated = check_sts.sts_cir(cycles, rmarker, prf, segments, offset, bits)
+        reference = sts.cir(samples, rmarker, prf, segments, signs, offset)
+        label = f"prf {prf} segments {segments} offset {offset}"
+        check("bit-exact cir equals the float cir without slips",
+              np.array_equal(tap_i[:, 0], reference.real.astype(np.int64))
+              and np.array_equal(tap_q[:, 0], reference.imag.astype(np.int64))
+              and np.array_equal(tap_i[:, 1], -tap_i[:, 0]) and not saturated, label)
+        check("bit-exact cir peak", int(np.argmax(np.abs(tap_i[:, 0] + 1j * tap_q[:, 0]))) == 17,
+              label)
+
+        # a REPEAT after the RMARKER moves every later sample one tap earlier
+        slip_tag = (rmarker + sts.GAP) // 8 + 40
+        slipped = check_sts.sts_cir(unit_cycles(samples, 0, {slip_tag: (0, 3)}), rmarker, prf,
+                                    segments, offset, bits)
+        check("repeat slip moves the peak", int(np.argmax(np.abs(
+            slipped[0][:, 0] + 1j * slipped[1][:, 0]))) == 16, label)
+
+        # a slip at or before the RMARKER is left to the SFD unit
+        early = check_sts.sts_cir(unit_cycles(samples, 0, {rmarker // 8 - 2: (1, 0)}), rmarker,
+                                  prf, segments, offset, bits)
+        check("slip before the RMARKER not taken", np.array_equal(early[0], tap_i), label)
+
+    # full-scale aligned pulses saturate at 2^23 - 1
+    count = 4 * sts.pulses_per_segment(1)
+    bits = sts.keystream(0x99, 0xAA, 0, count)
+    length = 64 * ((sts.sts_length(4) + 2000) // 64)
+    samples = np.zeros(length, dtype=complex)
+    samples[100 + sts.pulse_offsets(1, 4) + 3] = 511 * (1 - 2 * bits.astype(np.int64))
+    tap_i, _, saturated = check_sts.sts_cir(unit_cycles(samples, 0, {}), 100, 1, 4, 0, bits)
+    check("saturation", saturated and tap_i[3, 0] == 2**23 - 1 and tap_i[3, 1] == -2**23)
+
+
 def main():
-    for test in (test_keystream, test_placement, test_cir):
+    for test in (test_keystream, test_placement, test_cir, test_bit_exact):
         try:
             test()
         except Exception as error:
