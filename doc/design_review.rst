@@ -47,7 +47,9 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
      - high
      - The demodulator had no timing or carrier tracking over long payloads.
      - Slips move the rake fingers and the carrier loop stays closed for the whole frame.
-     - Not yet covered (``nvu_dem`` not built)
+     - ``data_dr4_p40``, ``data_dr4_m40`` (1,023 octets at 6.8 Mb/s, +40 and -40 ppm, NCO_INIT = 0,
+       9.0 dB per-sample SNR at which the float reference decodes without error),
+       ``data_dr4_r272_p40``. Written, failing until ``nvu_cfo`` and ``nvu_dem`` are built.
    * - DR-5
      - high
      - The despreader could read the banks while a resumed or restarted accumulation wrote them.
@@ -65,7 +67,7 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
      - high
      - Without STS the SFD was confirmed after the RMARKER, so the first PHR symbols were lost.
      - Frame timing is committed from the first S-1 SFD symbols and confirmed by the last.
-     - ``e2e_sfd_fail_n124``, ``e2e_sfd_fail_n62_s16`` (a wrong last SFD symbol cancels the frame). The PHR start reaching ``nvu_dem`` in time is not yet covered (``nvu_dem`` not built).
+     - ``e2e_sfd_fail_n124``, ``e2e_sfd_fail_n62_s16`` (a wrong last SFD symbol cancels the frame), ``data_dr7_no_sts`` (a frame without STS with payload in each of the eight preamble modes, and a cancelled frame that decodes no PHR). Written, failing until ``nvu_dem`` is built.
    * - DR-8
      - high
      - PDoA at the leading-edge tap gave about 5.3 degrees RMS.
@@ -107,21 +109,25 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
        wrong keystream for every later frame, and busy writes could not repair it.
      - The counter is the committed field STS_FRAME, loaded at every start and re-arm and never
        advanced by the hardware.
-     - Not yet covered (``nvu_sts`` not built)
+     - ``sts_frame_counter`` (frames F, F+2 and F+4 keep an honest STS after F+1 is lost and F+3
+       fails its SFD). Written, failing until ``nvu_sts`` is built.
    * - SR-2
      - high
      - A forged frame with random STS polarities gave a noise-only STS CIR whose random first
        path agreed with the preamble in about 8% of frames.
      - An STS first path that is missing or below the STS peak-to-noise threshold counts as
        disagreement. The attack flag is set and the STS timestamp is not reported.
-     - Not yet covered (``nvu_fp`` and ``nvu_sts`` not built)
+     - ``sts_forged`` (six frames with a wrong key), ``sts_early_preamble`` (an attacker's
+       preamble six samples early and six samples late). Written, failing until ``nvu_sts`` and
+       the STS part of ``nvu_fp`` are built.
    * - SR-3
      - high
      - The STS and preamble CIRs cover different parts of the drift ramp, so an honest frame at
        40 ppm showed up to half a sample of disagreement.
      - ``nvu_cfo`` reports a separate STS mean residual and both first paths are referred to the
        RMARKER with their own residuals before the margin compare.
-     - Not yet covered (``nvu_cfo`` not built)
+     - ``sts_drift_40ppm`` (three frames each at +40 and -40 ppm, N = 62, four segments, default
+       margin), ``sts_slip_40ppm``. Written, failing until ``nvu_cfo`` and ``nvu_sts`` are built.
    * - SR-4
      - medium
      - The smear span was drift rate times accumulation length, which ignores slips and reached

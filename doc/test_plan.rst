@@ -124,14 +124,6 @@ top_phase_edges          Phase changes of frames with one STS segment to the cyc
                          STS, IDLE after the last sample, by back-to-back STATUS reads
 top_abort_built          The same as top_abort without the TX_STS and TX_DATA aborts, whose   written
                          fields are not transmitted yet
-sts_frame_counter        A receiver that misses one frame and re-arms keeps STS correlation   planned
-                         on the next frame, because the counter is loaded from STS_FRAME at
-                         every start and re-arm (plan review case SR-1)
-sts_forged               Frames with random STS polarities: no trusted STS first path,        planned
-                         ATTACK set, STS_TS not reported, over many seeds (SR-2)
-sts_drift_40ppm          Honest frames at +40 and -40 ppm with one STS segment and a slip     planned
-                         inside it: no ATTACK with the smallest margin that the residual
-                         rule allows (SR-3)
 fp_long_preamble         Timestamp bias at 1,024 and 4,096 preamble symbols at 40 ppm, with   planned
                          the template chosen from the span after slips (SR-4)
 =======================  ===================================================================  =======
@@ -354,3 +346,150 @@ e2e_cir_hold_n124      pass    CIR, results and set kept under hold, DROP_CNT co
 e2e_cir_live_n124      pass    Live reads switch once from frame 1 to frame 2
 e2e_reset_mid_n124     pass    Reset rules and a good frame afterwards
 =====================  ======  ============================================================
+
+8 STS and Data Path
+===================
+
+8.1 Benches
+-----------
+
+The STS and data tests run in two benches. The unit bench ``nvu_sts_tb`` drives ``nvu_sts``
+through the ports of the NVU-1 STS Unit Specification. It first takes every keystream bit of a
+frame through ``tx_sts_take`` at a random rate, then drives the delayed sample stream of both chains
+with a synthetic STS response built from those bits, random noise and slips, and records the 64
+streamed taps. The top-level tests run in ``nvu_tb_e2e`` (section 7) through the tasks of
+``dv/tb/nvu_tb_e2e_data.sv``, which set MODE.STS, RATE and PAYLOAD, the key, IV, STS_FRAME and
+TX_LEN on top of the end-to-end configuration. The anchor's pulses are written to the trace as
+``P`` records while a test asks for them, and the tag's ADC samples while a noise burst is placed.
+
+8.2 Reference models
+--------------------
+
+The models below are written from the NVU-1 Air Format Specification (sections 5 and 6) and the
+NVU-1 STS Unit Specification, and checked by their own self-tests in ``dv/model/tests``.
+
+==================  ==========================================================================
+Model               Contents and its independent check
+==================  ==========================================================================
+``sts.py``          Keystream, pulse placement and float STS CIR. The keystream is compared
+                    with AES-CTR of the ``cryptography`` package for nine keys, IVs and frame
+                    counters, including carries out of the low 32 bits and the 2^128 wrap
+``check_sts.py``    Bit-exact STS CIR from the delayed stream: positions with the slips taken
+                    only after the RMARKER, windows of 64 taps per pulse, per-cycle saturating
+                    addition at 24 bits. Checked against the float STS CIR without slips
+``coding.py``       CRC-16, convolutional encoder, soft Viterbi decoder (64 states), RS(63,55)
+                    encoder and decoder. The decoder is compared with ``galois`` and
+                    ``reedsolo`` for 0 to 8 symbol errors in full and shortened blocks, and the
+                    Viterbi decoder with an exhaustive search up to ten bits and with a plain
+                    second decoder on long noisy blocks
+``data.py``         Float BPM-BPSK receiver with a known channel (rake over the pulse taps,
+                    soft position and polarity, Viterbi, RS, CRC) and the reference link used
+                    for the SNR statements
+``check_data.py``   Post-check of the end-to-end STS and data tests
+==================  ==========================================================================
+
+``check_data`` rebuilds every dumped frame with ``air.py`` and requires the nonzero pulses of
+the port to equal the frame's, sample by sample, with no pulse outside a frame. For a frame hit by a
+noise burst it decodes the dumped ADC samples of the selected chain with ``data.py``, using the
+true path gain, phase and arrival, and requires PHR_ERR and PAY_ERR to match the model's PHR CRC
+and its RS or payload CRC outcome, and the RX buffer to equal the payload when the model
+corrects the frame. For a test run at an SNR below the default it requires that the float
+reference decodes the same payload without error at that SNR.
+
+SNR is given per sample as A^2 / (2 sigma^2), where A is the path amplitude at the ADC port and
+sigma the noise deviation of I and of Q. The default of A = 40 and sigma = 2 is 23 dB.
+
+8.3 Checks in the bench
+-----------------------
+
+The rules that the bench applies to every received frame are listed below.
+
+========================  ========================================================================
+Quantity                  Expected value
+========================  ========================================================================
+TX of a frame             TX_DONE, TX_TS = DX_TIME + ANT_DLY.TX, ``afe_tx_en`` from the first
+                          preamble cycle to the cycle of the last STS, PHR or payload sample
+Good reception            RX_DONE, no PHR_ERR or PAY_ERR, TS_VALID, not FAILED
+PHR fields                RX_INFO length, rate and PHR valid equal to the sent frame, PHR valid
+                          clear without payload
+Payload                   Every octet of the RX buffer equal to the sent payload
+Honest STS                STS_VALID set, ATTACK clear, STS_FP_INDEX within 256 units (the default
+                          margin of two samples) of FP_INDEX
+TS_READY latency          From the cycle of the last STS pulse's first-path arrival at the ADC
+                          port to the ``irq`` rise of TS_READY, at most 2,496 cycles. The
+                          interrupt latency is included, so the figure is an upper bound
+Forged or shifted STS     ATTACK event and RES_FRAME.ATTACK, STS_VALID clear, TS_VALID still set
+========================  ========================================================================
+
+8.4 Tests
+---------
+
+The unit tests are listed in ``dv/tests/sts_unit.list`` and the top-level tests in
+``dv/tests/sts.list`` and ``dv/tests/data.list``.
+
+=============================  ===================================================================
+Test                           Checks
+=============================  ===================================================================
+sts_unit_ks_*                  Every keystream bit of a four-segment frame at both PRFs against
+                               AES-CTR, one with an IV that carries out of its low word
+sts_unit_cir_*                 STS CIR of both chains bit-exact against the model at both PRFs
+                               and 1, 2 and 4 segments, offsets from -63 to 31, up to eight slips
+                               of both kinds after the RMARKER and one before it, partial-sum count
+sts_unit_sat_p4_g4             Full-scale aligned pulses over four segments: the saturated taps
+                               and ``sts_sat`` equal the model's
+sts_unit_abort_p4_g2           Abort in the first segment: idle in the next cycle, no stream, then
+                               a complete frame
+sts_s{0,1,2,4}_p{62,124}       One frame per STS mode: TX pulses against the air model, honest
+                               STS, TS_READY latency (worst case printed)
+sts_slip_40ppm                 One frame at +40 and one at -40 ppm with NCO_INIT = 0, a slip inside
+                               the segment: honest STS, SLIPS not zero
+sts_drift_40ppm                Three frames at +40 and three at -40 ppm with N = 62 and four
+                               segments: never flagged at the default margin (SR-3)
+sts_forged                     Six frames whose anchor key differs from the tag's (SR-2)
+sts_early_preamble             An attacker's preamble and SFD in the tag's code, sent by the channel
+                               model, with the anchor's valid STS and no anchor preamble: aligned
+                               (trusted), six samples early (late STS) and six samples late
+                               (advanced STS), both flagged
+sts_frame_counter              Frames F, F+2 and F+4 received after F+1 is lost in the channel and
+                               F+3 fails its SFD, with the tag firmware setting STS_FRAME before
+                               each re-arm (SR-1)
+sts_abort_mid                  ABORT inside the first segment: idle within the abort bound,
+                               ABORTED, ``afe_rx_en`` low, then a frame with its STS
+sts_fto_mid                    FTO expiring a third into the first segment: FTO, failed set,
+                               re-arm, then a frame with its STS
+sts_reset_mid                  Tag reset inside the first segment, reset values, then a frame
+sts_busy_key                   Key and IV writes after DETECT: ERR.BUSY_KEY, BUSY_WR, the frame
+                               and the next one keep an honest STS
+data_none_r68, data_len*       No payload, 0, 1, 127 and 1,023 octets at both rates
+data_mode_*                    Both PRFs, both code lengths, SFD 8 and 16, STS 0, 1, 2 and 4 and
+                               both rates in four frames
+data_rs_fix, data_rs_fail      A noise burst over 3 or 90 payload symbols, outcome against the
+                               float receiver on the same samples (RS corrects, or PAY_ERR)
+data_phr_err                   A burst over 24 PHR symbols: PHR_ERR, failed set, RX buffer
+                               unchanged, auto re-arm, then the next frame received
+data_back2back                 Three frames of 37, 127 and 5 octets, re-armed at once
+data_twr                       Two-way ranging with 90 octets in the poll and 48 in the reply,
+                               round trip within 256 units
+data_rx_buffer                 RX buffer sweeps with one wait state while 1,023 octets arrive: every
+                               read is the old or the new word
+data_irq_all                   Every event of the interrupt table seen in IRQ_PEND, ``irq`` low when
+                               masked
+data_dr4_p40, data_dr4_m40     1,023 octets at 6.8 Mb/s at +40 and -40 ppm with NCO_INIT = 0 at
+                               9.0 dB SNR (sigma 10), where the float reference decodes without
+                               error (DR-4)
+data_dr4_r272_p40              The same at 27.2 Mb/s and 17.0 dB SNR (sigma 4)
+data_dr7_no_sts                A frame without STS with payload in each of the eight preamble modes,
+                               and a frame with a wrong last SFD symbol that is cancelled with no
+                               PHR decoded and the RX buffer unchanged (DR-7)
+=============================  ===================================================================
+
+8.5 Limits
+----------
+
+The STS CIR is not readable through the host, so its bit-exact comparison is made in the unit
+bench. The accumulator saturation is likewise reached only there. At the top level a front-end
+sample is at most 254 (twice the ADC code) before derotation, and 32,768 pulses of it stay below
+2^23, so only a rotation that the bench does not control could saturate a tap. The burst tests place
+their errors with noise, so the number of corrected RS symbols is whatever the float receiver
+finds on the same samples, and the exact limit of four symbols per block is checked on the
+decoder model against ``galois`` and ``reedsolo``.

@@ -742,6 +742,6 @@ task automatic run_test(string name);
     "cir_hold":   test_cir_hold(1'b1);
     "cir_live":   test_cir_hold(1'b0);
     "reset_mid":  test_reset_mid();
-    default:      fail("test name", "a known test", name);
+    default:      run_data_test(name);
   endcase
 endtask
