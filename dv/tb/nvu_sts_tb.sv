@@ -157,11 +157,14 @@ module nvu_sts_tb;
         fail("keystream underrun", "none", "sts_underrun");
       end
       if (sts_cir_valid === 1'b1) begin
+        logic signed [NVU_CIR_W-1:0] tap_value [4];
+        tap_value[0] = sts_cir_i[0+:NVU_CIR_W];
+        tap_value[1] = sts_cir_q[0+:NVU_CIR_W];
+        tap_value[2] = sts_cir_i[NVU_CIR_W+:NVU_CIR_W];
+        tap_value[3] = sts_cir_q[NVU_CIR_W+:NVU_CIR_W];
         if (fd != 0)
-          $fdisplay(fd, "O %0d %0d %0d %0d %0d", sts_cir_tap,
-                    $signed(sts_cir_i[0+:NVU_CIR_W]), $signed(sts_cir_q[0+:NVU_CIR_W]),
-                    $signed(sts_cir_i[NVU_CIR_W+:NVU_CIR_W]),
-                    $signed(sts_cir_q[NVU_CIR_W+:NVU_CIR_W]));
+          $fdisplay(fd, "O %0d %0d %0d %0d %0d", sts_cir_tap, tap_value[0], tap_value[1],
+                    tap_value[2], tap_value[3]);
         stream_taps++;
       end
       if (sts_part_valid === 1'b1) part_count++;
