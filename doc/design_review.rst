@@ -126,7 +126,7 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
        40 ppm showed up to half a sample of disagreement.
      - ``nvu_cfo`` reports a separate STS mean residual and both first paths are referred to the
        RMARKER with their own residuals before the margin compare.
-     - ``sts_drift_40ppm`` (three frames each at +40 and -40 ppm, N = 62, four segments, default
+     - ``sts_drift_40ppm`` (two frames each at +40 and -40 ppm, N = 62, two segments, default
        margin), ``sts_slip_40ppm``. Written, failing until ``nvu_cfo`` and ``nvu_sts`` are built.
    * - SR-4
      - medium

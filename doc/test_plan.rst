@@ -443,7 +443,7 @@ sts_s{0,1,2,4}_p{62,124}       One frame per STS mode: TX pulses against the air
                                STS, TS_READY latency (worst case printed)
 sts_slip_40ppm                 One frame at +40 and one at -40 ppm with NCO_INIT = 0, a slip inside
                                the segment: honest STS, SLIPS not zero
-sts_drift_40ppm                Three frames at +40 and three at -40 ppm with N = 62 and four
+sts_drift_40ppm                Two frames at +40 and two at -40 ppm with N = 62 and two
                                segments: never flagged at the default margin (SR-3)
 sts_forged                     Six frames whose anchor key differs from the tag's (SR-2)
 sts_early_preamble             An attacker's preamble and SFD in the tag's code, sent by the channel
