@@ -463,8 +463,9 @@ sts_busy_key                   Key and IV writes after DETECT: ERR.BUSY_KEY, BUS
 data_none_r68, data_len*       No payload, 0, 1, 127 and 1,023 octets at both rates
 data_mode_*                    Both PRFs, both code lengths, SFD 8 and 16, STS 0, 1, 2 and 4 and
                                both rates in four frames
-data_rs_fix, data_rs_fail      A noise burst over 3 or 90 payload symbols, outcome against the
-                               float receiver on the same samples (RS corrects, or PAY_ERR)
+data_rs_fix, data_rs_fail      A noise burst over 16 or 90 payload symbols, outcome against the
+                               float receiver on the same samples, which must find corrected RS
+                               symbols within the limit, or an uncorrectable block (PAY_ERR)
 data_phr_err                   A burst over 24 PHR symbols: PHR_ERR, failed set, RX buffer
                                unchanged, auto re-arm, then the next frame received
 data_back2back                 Three frames of 37, 127 and 5 octets, re-armed at once

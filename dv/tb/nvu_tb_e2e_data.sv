@@ -796,7 +796,7 @@ task automatic test_data_errors();
   load_payload(ANCHOR);
 
   case (kind)
-    "fix":  begin first = 200; symbols = 3;  sigma = 300.0; end
+    "fix":  begin first = 200; symbols = 16; sigma = 300.0; end
     "fail": begin first = 300; symbols = 90; sigma = 300.0; end
     default: begin first = 4;  symbols = 24; sigma = 300.0; end
   endcase

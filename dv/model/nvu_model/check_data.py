@@ -153,6 +153,12 @@ def check_bursts(trace, failures):
         print(f"{label}: model PHR error {model_phr_error}, payload error {model_pay_error}, "
               f"RS corrections {payload and payload['rs_counts']}; design PHR_ERR "
               f"{phr_error}, PAY_ERR {pay_error}")
+        intended = {"fix": not model_phr_error and not model_pay_error
+                           and any(payload["rs_counts"]),
+                    "fail": not model_phr_error and model_pay_error,
+                    "phr": model_phr_error}
+        if not intended.get(label, True):
+            failures.append(f"{label}: the burst did not give the intended case in the model")
         if model_phr_error != phr_error:
             failures.append(f"{label}: PHR_ERR {phr_error}, model {model_phr_error}")
         elif not model_phr_error and model_pay_error != pay_error:
