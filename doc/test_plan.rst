@@ -497,3 +497,34 @@ sample is at most 254 (twice the ADC code) before derotation, and 32,768 pulses 
 their errors with noise, so the number of corrected RS symbols is whatever the float receiver
 finds on the same samples, and the exact limit of four symbols per block is checked on the
 decoder model against ``galois`` and ``reedsolo``.
+
+8.6 Results
+-----------
+
+The model self-tests pass (``python3 dv/model/tests/test_coding.py``, 536 checks, and
+``test_sts.py``, 78 checks). The lists were run with ``python3 dv/run_tests.py --fast-build`` on
+this branch after merging main, and on scratch merges of the designers' branches where main does
+not yet hold the unit. The outcome is given below.
+
+==============================  ==============  =============================================================
+Tests                           Design          Result
+==============================  ==============  =============================================================
+sts_s0_p62, sts_s0_p124,        main            pass, every pulse of the SHR equal to ``air.py``
+data_none_r68
+data_len1_r68,                  main            every PHR and payload pulse equal to ``air.py``. Reception
+data_len127_r272,                               fails because ``nvu_dem`` is not on main (known issue)
+data_mode_p62_c31_s16_t0_r68
+sts_unit_* (nine)               branch sts      pass once the ``cfg_chain`` pin is removed, which the
+                                                specification lists and the design lacks: keystream
+                                                bit-exact with AES-CTR, STS CIR bit-exact with the model
+sts_s1_*, sts_s2_*, sts_s4_*    branch sts      every STS pulse equal to ``air.py`` at both PRFs. STS_VALID
+                                                and the TS_READY latency fail because the STS first path
+                                                of ``nvu_fp`` is not built, so TS_READY comes before the STS
+data_rs_fix, data_rs_fail,      branch dem      transmit side as above, and the float receiver gives the
+data_phr_err                                    intended case on the dumped samples. Reception fails because
+                                                ``nvu_dem`` is not yet wired in the top
+==============================  ==============  =============================================================
+
+The other tests of both lists were not run to completion against a design that holds their
+units, so their results are not stated. The TS_READY latency and its worst case over the modes
+have not been measured for the same reason.
