@@ -728,6 +728,7 @@ task automatic test_data_back_to_back();
     string label;
     label = $sformatf("b2b_data%0d", k);
     draw_payload(lengths[k]);
+    mode_name = data_mode();
     configure_data(ANCHOR);
     load_payload(ANCHOR);
     send_frame(ANCHOR, (k == 0) ? data_lead() : 200, rmarker);
