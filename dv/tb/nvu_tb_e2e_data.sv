@@ -1033,8 +1033,16 @@ task automatic test_data_irq();
   set_offset(0.0);
 
   // good frame: TX_DONE, RX_DONE, DETECT, SFD, TS_READY, CIR_PUB
-  data_frame("irq_good", r, rmarker);
-  seen_events |= r.events | events_of(ANCHOR) | (32'h1 << NVU_EVT_TX_DONE);
+  start_rx(TAG);
+  send_frame(ANCHOR, data_lead(), rmarker);
+  fork
+    begin
+      wait_events(ANCHOR, 1 << NVU_EVT_TX_DONE, data_limit(), seen);
+      seen_events |= events_of(ANCHOR);
+    end
+    collect_data(TAG, data_limit(), r);
+  join
+  seen_events |= r.events;
   check_data_rx(r, "irq_good");
   clear_events(TAG);
   clear_events(ANCHOR);
