@@ -520,9 +520,13 @@ sts_unit_* (nine)               branch sts      pass once the ``cfg_chain`` pin 
 sts_s1_*, sts_s2_*, sts_s4_*    branch sts      every STS pulse equal to ``air.py`` at both PRFs. STS_VALID
                                                 and the TS_READY latency fail because the STS first path
                                                 of ``nvu_fp`` is not built, so TS_READY comes before the STS
-data_rs_fix, data_rs_fail,      branch dem      transmit side as above, and the float receiver gives the
-data_phr_err                                    intended case on the dumped samples. Reception fails because
-                                                ``nvu_dem`` is not yet wired in the top
+data_len1_r68,                  branch dem      pass: pulses, PHR fields, statuses and every octet of the
+data_len127_r272,               e286957         RX buffer. The 16-symbol burst leaves two RS symbols for
+data_mode_p62_c31_s16_t0_r68,                   the decoder and the frame is received intact, the 90-symbol
+data_back2back, data_rs_fix,                    burst gives PAY_ERR, the PHR burst gives PHR_ERR with the
+data_rs_fail, data_phr_err                      RX buffer unchanged and the re-armed receiver takes the
+                                                next frame, each as the float receiver finds on the same
+                                                samples
 ==============================  ==============  =============================================================
 
 The other tests of both lists were not run to completion against a design that holds their
