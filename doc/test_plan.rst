@@ -387,7 +387,8 @@ Model               Contents and its independent check
                     second decoder on long noisy blocks
 ``data.py``         Float BPM-BPSK receiver with a known channel (rake over the pulse taps,
                     soft position and polarity, Viterbi, RS, CRC) and the reference link used
-                    for the SNR statements
+                    for the SNR statements. The self-test decodes 1,023 octets without error
+                    at 9.0 dB (6.8 Mb/s) and 17.0 dB (27.2 Mb/s)
 ``check_data.py``   Post-check of the end-to-end STS and data tests
 ==================  ==========================================================================
 
@@ -501,7 +502,7 @@ decoder model against ``galois`` and ``reedsolo``.
 8.6 Results
 -----------
 
-The model self-tests pass (``python3 dv/model/tests/test_coding.py``, 536 checks, and
+The model self-tests pass (``python3 dv/model/tests/test_coding.py``, 538 checks, and
 ``test_sts.py``, 78 checks). The lists were run with ``python3 dv/run_tests.py --fast-build`` on
 this branch after merging main, and on scratch merges of the designers' branches where main does
 not yet hold the unit. The outcome is given below.

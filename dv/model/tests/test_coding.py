@@ -210,8 +210,22 @@ def test_receiver():
           and outcome["payload"]["octets"] == bytes(range(20)))
 
 
+def test_reference_snr():
+    """The SNR points of the long-payload tests decode without error."""
+    rng = np.random.default_rng(25)
+    for rate, sigma in ((air.RATE_LOW, 10.0), (air.RATE_HIGH, 4.0)):
+        config = air.default_config()
+        config.update(rate=rate, payload=bytes(rng.integers(0, 256, 1023, dtype=np.uint8)))
+        outcome = data.reference_link(config, 40.0, sigma, 5.37, rng)
+        payload = outcome["payload"]
+        check("reference link at the test SNR", outcome["phr"]["crc_ok"] and payload is not None
+              and payload["octets"] == config["payload"] and not any(payload["rs_counts"]),
+              f"rate {rate} sigma {sigma} ({data.snr_db(40.0, sigma):.1f} dB)")
+
+
 def main():
-    for test in (test_viterbi, test_rs_decoder, test_payload_decode, test_receiver):
+    for test in (test_viterbi, test_rs_decoder, test_payload_decode, test_receiver,
+                 test_reference_snr):
         try:
             test()
         except Exception as error:
