@@ -932,6 +932,12 @@ task automatic test_data_no_sts();
     set_offset(0.0);
     data_frame(label, r, rmarker);
     check_data_rx(r, label);
+
+    // a receiver left busy by a lost frame would refuse the next mode
+    if (!r.done) begin
+      wr(TAG, NVU_REG_CTRL, 32'(1 << NVU_CTRL_ABORT));
+      repeat (20) @(posedge clk);
+    end
     clear_events(TAG);
   end
   kept = r.octets;
