@@ -366,8 +366,8 @@ endtask
 // Offset in the channel after the channel draw, NCO_INIT stays zero
 function automatic void set_offset(real ppm);
   offset_ppm = ppm;
-  apply_channel(ANCHOR, 0);
-  apply_channel(TAG, 0);
+  apply_channel(ANCHOR);
+  apply_channel(TAG);
 endfunction
 
 // ============================================================================
@@ -514,13 +514,13 @@ task automatic test_sts_frame_counter();
   set_frame_counter(TAG, base + 1);
   start_rx(TAG);
   path_gain[0] = 0.0;
-  apply_channel(ANCHOR, 0);
+  apply_channel(ANCHOR);
   send_frame(ANCHOR, data_lead(), rmarker);
   check_data_tx(ANCHOR, rmarker, "counter_lost");
   wait_events(TAG, 1 << NVU_EVT_PTO, pto + data_limit(), seen);
   check_true("counter_lost: PTO for the lost frame", seen);
   path_gain[0] = amplitude;
-  apply_channel(ANCHOR, 0);
+  apply_channel(ANCHOR);
   set_frame_counter(TAG, base + 2);
   clear_events(TAG);
   wait_events(TAG, 1 << NVU_EVT_REARM, pto + 400, seen);
