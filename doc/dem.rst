@@ -1,0 +1,278 @@
+.. ============================================================================
+.. dem.rst : PHR and payload receiver
+.. ============================================================================
+
+==================================
+NVU-1 Demodulator Specification
+==================================
+
+1 Design
+========
+
+``nvu_dem`` receives the PHR and the payload of a frame and writes the decoded octets into the RX
+buffer. It works on the delayed sample stream of the acquisition chain (``cfg_chain``), which
+carries the frame timing of ``nvu_sfd`` ahead of the samples it refers to. At ``sfd_commit`` the
+unit reads the 32 taps of the SFD template, keeps the four strongest as rake fingers, and schedules
+every data burst from ``sfd_rmarker``. Each finger despreads both candidate bursts of a symbol with
+the scrambler chip polarities, the fingers are combined with the conjugate template taps as
+weights, and the combined values give the soft position and polarity bits of the symbol. A soft
+Viterbi decoder turns them into the PHR bits and, after the PHR has been checked, into the payload
+bits, which pass through the RS decoder and the payload CRC on their way into the RX buffer. Once
+per 512 samples the unit gives ``nvu_cfo`` a decision-directed phase error, so the carrier loop
+stays closed through PHR and payload.
+
+The air format (burst positions, scrambler, code, PHR fields, RS blocks and CRC) is the one of the
+NVU-1 Air Format Specification, section 6. The unit runs from ``clk`` and ``rst_n``, never stalls
+the stream, and sustains 27.2 Mb/s, one symbol every two cycles.
+
+The receiver takes the payload rate and length from the PHR. Because they are known only after
+the PHR has been decoded, the payload is demodulated from a replay buffer that runs further behind
+the delayed stream than the PHR does (section 3.2).
+
+2 Ports
+=======
+
+The ports are listed below. Lane vectors hold lane k at ``[k*W +: W]`` and chain vectors hold
+chain 0 in the low half.
+
+=======================  ===  =====  ===========================================================
+Port                     Dir  Width  Description
+=======================  ===  =====  ===========================================================
+``clk``                  in   1      Clock, 62.4 MHz
+``rst_n``                in   1      Asynchronous reset, active low
+``seq_phase``            in   4      Sequencer phase
+``seq_abort``            in   1      Abort pulse
+``seq_rx_start``         in   1      Operation start or re-arm, clears the results
+``cfg_prf``              in   1      0: 62.4 MHz, 1: 124.8 MHz mean PRF
+``cfg_chain``            in   1      Acquisition chain, whose delayed stream is demodulated
+``cfg_payload``          in   1      The frame carries PHR and payload
+``cfg_sts_segs``         in   2      STS segments, 0, 1, 2 or 4
+``host_code``            in   256    Preamble code, elements 0 to 13 seed the scrambler
+``rfe_dly_*``            in          Delayed stream of both chains with its slips
+``sfd_commit``           in   1      Frame timing committed, starts the unit
+``sfd_confirm``          in   1      SFD confirmed
+``sfd_cancel``           in   1      Frame cancelled
+``sfd_rmarker``          in   40     RMARKER time
+``dem_tpl_addr``         out  5      Template read tap
+``sfd_tpl_data``         in   48     Template tap, one cycle after the address
+``dem_phr_valid``        out  1      PHR decoded with a good CRC, level
+``dem_phr_err``          out  1      PHR decoded with a CRC error, level
+``dem_done``             out  1      Payload finished, level
+``dem_pay_err``          out  1      Payload error, level, valid with ``dem_done``
+``dem_rx_len``           out  10     PHR LEN field, valid with ``dem_phr_valid``
+``dem_rx_rate``          out  1      PHR RATE field, valid with ``dem_phr_valid``
+``dem_rs_fixed``         out  11     RS symbols corrected in the payload, valid with ``dem_done``
+``dem_buf_we``           out  1      RX buffer write
+``dem_buf_addr``         out  8      RX buffer word address
+``dem_buf_wdata``        out  32     RX buffer word, octet 4a + b in bits [8b+7:8b]
+``dem_phase_valid``      out  1      Phase error valid, one cycle per 512-sample block
+``dem_phase_err``        out  16     Phase error, 2^16 per turn, signed
+=======================  ===  =====  ===========================================================
+
+3 Frame timing
+==============
+
+3.1 Start
+---------
+
+The unit starts at ``sfd_commit`` when ``cfg_payload`` is set and ``seq_phase`` is one of RX_TRACK
+to RX_END. It takes ``sfd_rmarker`` at the commit and again at ``sfd_confirm``, because a slip that
+arrives between the two can still move the RMARKER. The PHR starts at sample::
+
+   P0 = sfd_rmarker[39:7] + L_sts
+
+with L_sts = 0 without STS and G x 33,280 + 512 with G segments. Template tap t of the finger
+stands for the path at sample offset t - 16 from this position (NVU-1 SFD Unit Specification,
+section 11). The first PHR burst is scheduled once the finger scan of section 4 has finished and
+the SFD has been confirmed.
+
+3.2 Replay buffer
+-----------------
+
+From the start, every word of the delayed stream of chain ``cfg_chain`` (samples, valid bit and
+slip command) is written into a circular buffer of 256 words in ``nvu_ram_2p``. The unit reads the
+buffer ``NVU_DEM_LAG_PHR`` = 24 cycles behind the write for the PHR, so that the finger scan
+(36 cycles after the commit) ends before the first PHR sample is read even at N = 62, where the
+commit leads the RMARKER in the delayed stream by only 30 cycles. Once the PHR has been decoded
+with a good CRC the read falls back to ``NVU_DEM_LAG_PAY`` = 240 cycles. The cycle tag of every
+word read is the tag of the delayed stream in the cycle of the read minus the lag, so a jump back
+only replays words. The payload must therefore be ready to start within 216 cycles of the moment
+at which the read of the PHR reaches the payload start. With the decoder latencies of section 11
+it is ready after about 100 cycles.
+
+3.3 Slips
+---------
+
+A slip read from the buffer with sample time s = {tag, ``rfe_dly_slip_lane``} moves every burst
+that has not started and starts at or after s by +1 sample (REPEAT) or -1 sample (SKIP). Slips at or
+before the RMARKER are already counted in ``sfd_rmarker`` and are ignored, and so is every slip
+whose sample time is not after the last one taken, because the replay reads the same words twice.
+The fingers keep their offsets from the burst.
+
+4 Rake fingers
+==============
+
+At the start the unit reads template taps 0 to 31, one per cycle. Each tap T = I + jQ (18 bits per
+part) is ranked by |I| + |Q|. The four largest are kept in order, and a tap replaces an entry only
+when it is strictly larger, so of two equal taps the lower tap index ranks first. The weights are
+scaled by one common shift s, the smallest value for which every part of every kept tap satisfies
+|part| < 2^(7+s)::
+
+   w_f = (I_f >>> s) + j (Q_f >>> s)          (8 bits per part, two's complement)
+
+Finger f has the offset d_f = t_f - 16 samples. The fingers, weights and shift are fixed for the
+whole frame. The table gives the latencies.
+
+==========================================  ======
+Step                                        Cycles
+==========================================  ======
+``sfd_commit`` to the first template read   1
+``sfd_commit`` to fingers and weights       36
+==========================================  ======
+
+5 Bursts
+========
+
+5.1 Schedule
+------------
+
+Symbol j of the PHR starts at n_0 = P0 + 64 j, and symbol j of the payload at
+n_0 = P0 + 2,432 + N_d j, both moved by the slips. The hop h and the chip polarities come from the
+scrambler of the NVU-1 Air Format Specification, section 6.2, seeded from ``host_code`` at the PHR
+start and run on into the payload. Every symbol gives two candidate bursts, bin 0 at
+n_0 + h N_cpb and bin 1 at n_0 + N_d/2 + h N_cpb, each with the chip reference
+r_i = 1 - 2 z_{q+i} for i = 0 to N_cpb - 1.
+
+5.2 Despreading
+---------------
+
+For finger f and bin b the despread sum is::
+
+   S_{f,b} = sum over i of r_i x[n_b + i + d_f]
+
+where x is the complex sample of the acquisition chain (10 bits per part) and n_b the burst start.
+S has 15 bits per part. The combined value of bin b is::
+
+   Y_b = sum over f of conj(w_f) S_{f,b}          (26 bits per part)
+
+6 Soft metrics
+==============
+
+With A_b = Re(Y_b) the symbol gives::
+
+   sel   = 1 when |A_1| > |A_0|, otherwise 0
+   m_pos = |A_1| - |A_0|
+   m_pol = -A_sel
+
+so a positive metric favours a coded 1 in both cases. The metrics are scaled by a running
+amplitude V. Let a = max(|A_0|, |A_1|). V is set to a by the first PHR symbol and then follows::
+
+   V = V + ((a - V) >>> 3)
+
+after every symbol, and it is divided by 4 (V >> 2) at the start of a payload at 27.2 Mb/s,
+because the burst has a quarter of the PHR chips. Symbol j is scaled with the V left by symbol j-1
+(with its own a for the first PHR symbol). With p the position of the leading one of V and
+k = max(p - 2, 0), the soft value of a metric m is::
+
+   soft(m) = sign(m) x min(|m| >> k, 7)           (4 bits, two's complement)
+
+so the mean amplitude maps to 4 to 7 and zero is an erasure. The pair (soft(m_pos), soft(m_pol))
+goes to the Viterbi decoder, m_pos for generator 133 and m_pol for generator 171.
+
+7 Decoding and framing
+======================
+
+7.1 PHR
+-------
+
+The PHR is one coded block of 38 symbols, 32 header bits and six tail bits. The header bits h_0 to
+h_31 are packed into four octets, h_{8k} in bit 0 of octet k, and run through the CRC-16. The PHR
+is good when the CRC register is zero after all four octets, that is when PHR_CRC matches. LEN is
+h_0 to h_9 and RATE is h_10, and RSVD is ignored.
+
+7.2 Payload
+-----------
+
+From LEN the unit derives M = LEN + 2, D = ceil(8M / 6), B = ceil(D / 55), the size
+k' = D - 55 (B - 1) of the last block and the symbol count N_pay = 6 (D + 8B) + 6. The divisions
+are done by constant reciprocals that are exact over the LEN range. The payload is one coded block
+of N_pay symbols. Its decoded bits, without the tail, are grouped into 6-bit RS symbols, the first
+bit in bit 0, and passed block by block, k data symbols then 8 parity symbols, to the RS decoder.
+The D corrected data symbols are unpacked into octets, the first bit in bit 0. The first LEN octets
+are written into the RX buffer and all M octets run through the CRC-16, which must end at zero.
+
+7.3 RX buffer
+-------------
+
+Octet i is written into word i/4, bits [8(i mod 4)+7 : 8(i mod 4)]. A word is written when its
+fourth octet is complete or when it holds the last octet, and the bytes of a last partial word
+above the last octet are zero. Words are written in order, once each, and never in consecutive
+cycles. Nothing is written for a PHR with a CRC error.
+
+8 Phase error
+=============
+
+For every symbol the decided bin gives the value E = |A_sel| + j Im(Y_sel) sign(A_sel), which
+removes the BPSK modulation. The values of eight symbols at 6.8 Mb/s, or 32 symbols at 27.2 Mb/s,
+that is of one 512-sample block, are summed. The PHR and the payload start new blocks, and a
+partial block at the end of the PHR is dropped. The angle of the sum is taken by a 15-iteration
+vectoring CORDIC, after the sum has been shifted right until both parts fit in 16 bits, and leaves
+on ``dem_phase_err`` (2^16 per turn) with ``dem_phase_valid``. Because the weights are the conjugate template, the angle is the carrier phase against
+the template, which the loop of ``nvu_cfo`` drives to zero. Note that payload values lag the
+delayed stream by ``NVU_DEM_LAG_PAY`` cycles more than those of the PHR.
+
+9 Results and errors
+====================
+
+The results are held from the PHR verdict until the next ``seq_rx_start`` or ``seq_abort``, which
+clear them, so the statistics taken at frame end see them. The table gives the outcomes.
+
+=========================  =============================================  ======================
+Case                       Outputs                                        Sequencer
+=========================  =============================================  ======================
+PHR CRC good               ``dem_phr_valid``, ``dem_rx_len``,             RX_PHR to RX_DATA
+                           ``dem_rx_rate``
+PHR CRC error              ``dem_phr_err``, unit idle, no buffer write    PHR_ERR failure,
+                                                                          re-arm when enabled
+Payload good               ``dem_done``                                   RX_DATA to RX_END
+RS block uncorrectable     ``dem_done`` with ``dem_pay_err``, octets      PAY_ERR, frame
+or payload CRC error       written as decoded                             completes
+=========================  =============================================  ======================
+
+The unit returns to idle in the cycle after ``seq_abort``, ``seq_rx_start``, ``sfd_cancel`` or a
+``seq_phase`` outside RX_TRACK to RX_END, and after its own PHR error or payload end. A frame
+without payload never starts it. ``rst_n`` clears every control register and the results.
+
+10 Latencies
+============
+
+The latencies below are in cycles.
+
+=================================================================  ========================
+Item                                                               Value
+=================================================================  ========================
+``sfd_commit`` to the fingers                                      36
+Replay lag of the PHR and of the payload                           24 and 240
+Combined value Y of a symbol to its soft pair                      2
+Last combined value of a block to ``dem_phase_valid``               19
+``seq_abort`` to idle                                              1
+=================================================================  ========================
+
+11 Decoder interfaces
+=====================
+
+The decoders are separate modules inside the unit. Each has ``dem_clear``, which returns it to
+idle in the next cycle, and none applies backpressure.
+
+``nvu_dem_vit`` takes one soft pair at a time, never in consecutive cycles, with ``vit_in_first``
+on the first symbol of a block and ``vit_in_last`` on its last. It gives one bit per symbol, tail
+bits included, in order, with ``vit_out_last`` on the last bit of the block. A block of at most 88
+symbols ends within 2n + 12 cycles of its last input and any block within 300 cycles.
+
+``nvu_dem_rs`` takes one 6-bit symbol at a time, at least two cycles apart, with ``rs_in_first``
+and the data count ``rs_in_k`` on the first symbol of a block. It gives the k corrected data
+symbols in order, one per cycle, with ``rs_out_last`` on the last, and with it ``rs_out_fail``
+(block uncorrectable, output as received) and ``rs_out_nerr`` (symbols corrected, 0 to 4).
+
+``nvu_dem_crc`` holds the CRC-16 register. ``crc_init`` clears it, ``crc_valid`` adds one octet
+bit 0 first, and ``crc_zero`` reports a zero register one cycle after the octet.

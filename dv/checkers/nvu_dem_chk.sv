@@ -1,0 +1,196 @@
+// ============================================================================
+// nvu_dem_chk.sv : data receiver assertions
+// ============================================================================
+module nvu_dem_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       seq_abort,
+    input wire       seq_rx_start,
+    input wire       sfd_cancel,
+    input wire [2:0] state_q,
+    input wire       go,
+    input wire       flush,
+    input wire       start_phr,
+    input wire       start_pay,
+    input wire       finger_done,
+    input wire       sched_busy,
+    input wire       sched_late,
+    input wire       frame_phr_done,
+    input wire       frame_phr_ok,
+    input wire       frame_pay_done,
+    input wire       vit_in_valid,
+    input wire       vit_in_first,
+    input wire       vit_in_last,
+    input wire       vit_out_valid,
+    input wire       vit_out_last,
+    input wire       rs_in_valid,
+    input wire       rs_in_first,
+    input wire       rs_out_valid,
+    input wire       crc_valid,
+    input wire       dem_phr_valid,
+    input wire       dem_phr_err,
+    input wire       dem_done,
+    input wire       dem_pay_err,
+    input wire       dem_buf_we,
+    input wire [7:0] dem_buf_addr,
+    input wire       dem_phase_valid
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "nvu_params.vh"
+  `include "nvu_dem_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ==========================================================================
+  // Frame bookkeeping
+  // ==========================================================================
+  logic       in_block;
+  logic       wrote;
+  logic [7:0] next_addr;
+  logic       scanning;
+  logic [5:0] scan_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scanning <= 1'b0;
+      scan_age <= 6'd0;
+    end else if (go) begin
+      scanning <= 1'b1;
+      scan_age <= 6'd1;
+    end else if (flush || finger_done) begin
+      scanning <= 1'b0;
+    end else if (scanning) begin
+      scan_age <= scan_age + 6'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_block  <= 1'b0;
+      wrote     <= 1'b0;
+      next_addr <= 8'd0;
+    end else if (flush || go) begin
+      in_block  <= 1'b0;
+      wrote     <= 1'b0;
+      next_addr <= 8'd0;
+    end else begin
+      if (vit_in_valid && vit_in_first) in_block <= 1'b1;
+      if (vit_in_valid && vit_in_last) in_block <= 1'b0;
+      if (dem_buf_we) begin
+        wrote     <= 1'b1;
+        next_addr <= dem_buf_addr + 8'd1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Handshakes with the decoders
+  // ==========================================================================
+  a_vit_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) vit_in_valid |=> !vit_in_valid);
+
+  a_vit_framed :
+  assert property (@(posedge clk) disable iff (!rst_n) vit_in_valid && !vit_in_first |-> in_block);
+
+  a_vit_first_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) vit_in_valid && vit_in_first |-> !in_block);
+
+  a_vit_out_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) vit_out_last |-> vit_out_valid);
+
+  a_rs_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_in_valid |=> !rs_in_valid);
+
+  a_rs_first_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_in_first |-> rs_in_valid);
+
+  a_rs_idle_out :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_out_valid |-> state_q == NVU_DEM_ST_PAY);
+
+  a_crc_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crc_valid |-> state_q != NVU_DEM_ST_IDLE && state_q != NVU_DEM_ST_SCAN);
+
+  // ==========================================================================
+  // Schedule and replay
+  // ==========================================================================
+  a_fingers_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scanning && scan_age == 6'd36 |-> finger_done);
+
+  a_fingers_only_then :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      finger_done |-> scanning && scan_age == 6'd36);
+
+  a_no_late_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) !sched_late);
+
+  a_pay_after_phr :
+  assert property (@(posedge clk) disable iff (!rst_n) start_pay |-> !sched_busy);
+
+  a_phr_once :
+  assert property (@(posedge clk) disable iff (!rst_n) start_phr |-> state_q == NVU_DEM_ST_SCAN);
+
+  // ==========================================================================
+  // RX buffer
+  // ==========================================================================
+  a_buf_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) dem_buf_we |=> !dem_buf_we);
+
+  a_buf_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dem_buf_we |-> dem_buf_addr == (wrote ? next_addr : 8'd0));
+
+  a_buf_payload_only :
+  assert property (@(posedge clk) disable iff (!rst_n) dem_buf_we |-> state_q == NVU_DEM_ST_PAY);
+
+  // ==========================================================================
+  // Results
+  // ==========================================================================
+  a_phr_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dem_phr_valid && dem_phr_err));
+
+  a_done_after_phr :
+  assert property (@(posedge clk) disable iff (!rst_n) dem_done |-> dem_phr_valid);
+
+  a_pay_err_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) dem_pay_err |-> dem_done);
+
+  a_phr_err_stops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_phr_done && !frame_phr_ok |=> state_q == NVU_DEM_ST_IDLE);
+
+  a_results_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_abort || seq_rx_start |=> !dem_phr_valid && !dem_phr_err && !dem_done);
+
+  a_phase_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) dem_phase_valid |=> !dem_phase_valid);
+
+  // ==========================================================================
+  // Stop conditions
+  // ==========================================================================
+  a_abort_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_abort |=> state_q == NVU_DEM_ST_IDLE && !dem_buf_we);
+
+  a_cancel_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sfd_cancel && state_q != NVU_DEM_ST_IDLE |=> state_q == NVU_DEM_ST_IDLE);
+
+  a_done_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_pay_done |=> state_q == NVU_DEM_ST_IDLE);
+
+  c_phr_good :
+  cover property (@(posedge clk) disable iff (!rst_n) frame_phr_done && frame_phr_ok);
+
+  c_phr_bad :
+  cover property (@(posedge clk) disable iff (!rst_n) frame_phr_done && !frame_phr_ok);
+
+  c_payload :
+  cover property (@(posedge clk) disable iff (!rst_n) frame_pay_done);
+
+endmodule
+
+bind nvu_dem nvu_dem_chk u_nvu_dem_chk (.*);
