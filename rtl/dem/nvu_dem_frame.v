@@ -290,7 +290,7 @@ module nvu_dem_frame (
           pay_ready   <= 1'b1;
           size_step_q <= 3'd0;
         end
-        default: size_step_q <= 3'd0;
+        default: ;
       endcase
 
       // Coded symbols into the RS decoder, block by block

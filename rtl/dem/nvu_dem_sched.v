@@ -106,29 +106,6 @@ module nvu_dem_sched (
   end
 
   // ==========================================================================
-  // Slip as seen by the stream
-  // ==========================================================================
-  // Replayed words bring their slips again, so only a slip after the last one taken counts.
-  reg [NVU_SMPT_W-1:0] slip_last_q;
-  wire [NVU_SMPT_W-1:0] slip_time = {str_cyc, str_slip_lane};
-  wire [NVU_SMPT_W-1:0] slip_ahead = slip_time - slip_last_q;
-  wire slip_take = str_slip & ~slip_ahead[NVU_SMPT_W-1] & (|slip_ahead);
-  wire [NVU_SMPT_W-1:0] slip_delta = (str_slip_dir == NVU_SLIP_SKIP) ? {NVU_SMPT_W{1'b1}} :
-      {{(NVU_SMPT_W - 1) {1'b0}}, 1'b1};
-
-  function automatic [NVU_SMPT_W-1:0] slipped;
-    input [NVU_SMPT_W-1:0] when;
-    input take;
-    input [NVU_SMPT_W-1:0] at;
-    input [NVU_SMPT_W-1:0] delta;
-    reg [NVU_SMPT_W-1:0] rel;
-    begin
-      rel = when - at;
-      slipped = (take && !rel[NVU_SMPT_W-1]) ? when + delta : when;
-    end
-  endfunction
-
-  // ==========================================================================
   // Burst generator
   // ==========================================================================
   reg [NVU_DEM_SYMCNT_W-1:0] sym_left_q;
@@ -153,6 +130,34 @@ module nvu_dem_sched (
   reg [ChipW-1:0] b_pat_q;
   reg b_bin_q;
   reg b_last_q;
+
+  // ==========================================================================
+  // Slip as seen by the stream
+  // ==========================================================================
+  // Replayed words bring their slips again, so only a slip after the last one taken counts.
+  // Once every symbol of a block is scheduled, a slip beyond the next block start is left
+  // for the replay, which brings it again.
+  reg [NVU_SMPT_W-1:0] slip_last_q;
+  wire [NVU_SMPT_W-1:0] slip_time = {str_cyc, str_slip_lane};
+  wire [NVU_SMPT_W-1:0] slip_ahead = slip_time - slip_last_q;
+  wire [NVU_SMPT_W-1:0] slip_lead = sym_start_q - slip_time;
+  wire slip_take = str_slip & ~slip_ahead[NVU_SMPT_W-1] & (|slip_ahead) &
+      ((|sym_left_q) | ~slip_lead[NVU_SMPT_W-1]);
+  wire [NVU_SMPT_W-1:0] slip_delta = (str_slip_dir == NVU_SLIP_SKIP) ? {NVU_SMPT_W{1'b1}} :
+      {{(NVU_SMPT_W - 1) {1'b0}}, 1'b1};
+
+  function automatic [NVU_SMPT_W-1:0] slipped;
+    input [NVU_SMPT_W-1:0] when;
+    input take;
+    input [NVU_SMPT_W-1:0] at;
+    input [NVU_SMPT_W-1:0] delta;
+    reg [NVU_SMPT_W-1:0] rel;
+    begin
+      rel = when - at;
+      slipped = (take && !rel[NVU_SMPT_W-1]) ? when + delta : when;
+    end
+  endfunction
+
 
   wire [NVU_SMPT_W-1:0] hop_ofs = (hop_en & znext[0]) ? chips_ext : {NVU_SMPT_W{1'b0}};
   wire [ChipW-1:0] chip_mask = (chips == 5'd16) ? {ChipW{1'b1}} : ((16'd1 << chips) - 16'd1);
