@@ -107,7 +107,9 @@ A slip read from the buffer with sample time s = {tag, ``rfe_dly_slip_lane``} mo
 that has not started and starts at or after s by +1 sample (REPEAT) or -1 sample (SKIP). Slips at or
 before the RMARKER are already counted in ``sfd_rmarker`` and are ignored, and so is every slip
 whose sample time is not after the last one taken, because the replay reads the same words twice.
-The fingers keep their offsets from the burst.
+Once every PHR symbol has been scheduled, a slip after the payload start is not taken from the PHR
+read but from the replay, so that it still moves the payload bursts. The fingers keep their
+offsets from the burst, and a burst that has started when a slip arrives keeps its position.
 
 4 Rake fingers
 ==============

@@ -13,8 +13,9 @@ NVU-1 is a two-chain impulse-radio UWB ranging baseband. It runs on one clock, `
 and one asynchronous active-low reset, ``rst_n``. Every sample port carries eight samples per cycle,
 lane 0 first in time. The host sees the block through one APB4 slave and one interrupt line. The air
 format is specified in the NVU-1 Air Format Specification, the receive front end and acquisition in the
-NVU-1 Receive Front-End Specification, the CIR unit in the NVU-1 CIR Unit Specification and the
-sequencer in the NVU-1 Sequencer Specification.
+NVU-1 Receive Front-End Specification, the CIR unit in the NVU-1 CIR Unit Specification, the
+sequencer in the NVU-1 Sequencer Specification and the PHR and payload receiver in the NVU-1
+Demodulator Specification.
 
 1.1 Time base
 -------------
@@ -527,12 +528,15 @@ Signal                      Width                       Destination   Meaning
 ``fp_noise``                24                          host          Noise floor
 ``fp_acc_count``            ACCCNT_W                    host          Accumulation count taken with the results
 ``fp_pdoa``                 16                          host          Phase difference
-``dem_phr_valid``           1                           seq, host     PHR decoded
-``dem_phr_err``             1                           seq           PHR CRC failed
-``dem_done``                1                           seq           Payload finished
-``dem_pay_err``             1                           seq, host     Payload error
+``dem_phr_valid``           1                           seq, host     PHR CRC good, level
+``dem_phr_err``             1                           seq           PHR CRC failed, level
+``dem_done``                1                           seq           Payload finished, level
+``dem_pay_err``             1                           seq, host     Payload error, level with dem_done
+``dem_rx_len``              10                          host          PHR LEN, with dem_phr_valid
+``dem_rx_rate``             1                           host          PHR RATE, with dem_phr_valid
+``dem_rs_fixed``            11                          host          RS symbols corrected
 ``dem_buf_*``               write port                  host          RX buffer writes
-``dem_phase_err``           16                          cfo           Decision-directed phase error
+``dem_phase_err``           16                          cfo           Phase error, 2^16 per turn
 ``host_cmd_tx``             1                           seq           TX_START
 ``host_cmd_rx``             1                           seq           RX_START
 ``host_cmd_delayed``        1                           seq           DELAYED with the start
