@@ -42,7 +42,7 @@ Port                     Dir  Width  Description
 ``rst_n``                in   1      Asynchronous reset, active low
 ``seq_phase``            in   4      Sequencer phase
 ``seq_abort``            in   1      Abort pulse
-``seq_rx_start``         in   1      Operation start or re-arm, clears the results
+``seq_rx_start``         in   1      Operation start or re-arm, clears the results later
 ``cfg_prf``              in   1      0: 62.4 MHz, 1: 124.8 MHz mean PRF
 ``cfg_chain``            in   1      Acquisition chain, whose delayed stream is demodulated
 ``cfg_payload``          in   1      The frame carries PHR and payload
@@ -226,8 +226,9 @@ delayed stream by ``NVU_DEM_LAG_PAY`` cycles more than those of the PHR.
 9 Results and errors
 ====================
 
-The results are held from the PHR verdict until the next ``seq_rx_start`` or ``seq_abort``, which
-clear them, so the statistics taken at frame end see them. The table gives the outcomes.
+The results are held from the PHR verdict until ``seq_abort`` or until three cycles after the next
+``seq_rx_start``, so the statistics taken four cycles after the frame end see them even when an
+auto re-arm follows at once. The table gives the outcomes.
 
 =========================  =============================================  ======================
 Case                       Outputs                                        Sequencer

@@ -5,7 +5,7 @@ module nvu_dem_chk (
     input wire       clk,
     input wire       rst_n,
     input wire       seq_abort,
-    input wire       seq_rx_start,
+    input wire [2:0] rx_start_dly_q,
     input wire       sfd_cancel,
     input wire [2:0] state_q,
     input wire       go,
@@ -162,7 +162,7 @@ module nvu_dem_chk (
 
   a_results_cleared :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_abort || seq_rx_start |=> !dem_phr_valid && !dem_phr_err && !dem_done);
+      seq_abort || rx_start_dly_q[2] |=> !dem_phr_valid && !dem_phr_err && !dem_done);
 
   a_phase_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) dem_phase_valid |=> !dem_phase_valid);

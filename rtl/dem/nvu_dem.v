@@ -179,6 +179,14 @@ module nvu_dem (
   end
 
   // Results, held from the PHR verdict to the next operation start
+  // The host takes its statistics four cycles after the frame end, and a re-arm can start two
+  // cycles after it, so the results are cleared three cycles after seq_rx_start.
+  reg [2:0] rx_start_dly_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rx_start_dly_q <= 3'b000;
+    else rx_start_dly_q <= {rx_start_dly_q[1:0], seq_rx_start};
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dem_phr_valid <= 1'b0;
@@ -187,7 +195,7 @@ module nvu_dem (
       dem_pay_err   <= 1'b0;
       dem_rx_len    <= {NVU_DEM_LEN_W{1'b0}};
       dem_rx_rate   <= 1'b0;
-    end else if (seq_abort | seq_rx_start) begin
+    end else if (seq_abort | rx_start_dly_q[2]) begin
       dem_phr_valid <= 1'b0;
       dem_phr_err   <= 1'b0;
       dem_done      <= 1'b0;
