@@ -32,6 +32,7 @@ module nvu_top (
   `include "nvu_rfe_defs.vh"
   `include "nvu_acq_defs.vh"
   `include "nvu_sfd_defs.vh"
+  `include "nvu_dem_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ChainSmpW = NVU_LANES * NVU_SMP_W;
@@ -231,9 +232,9 @@ module nvu_top (
   wire                                   sfd_cancel;
   wire [                 NVU_TIME_W-1:0] sfd_rmarker;
   wire [               NVU_ACCCNT_W-1:0] sfd_acc_count;
-  // Read by nvu_cfo and nvu_dem, not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [                2*NVU_CIR_W-1:0] sfd_tpl_data;
+  // Read by nvu_cfo, not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                                   sfd_proj_valid;
   wire [             NVU_SFD_PROJ_W-1:0] sfd_proj_i;
   wire [             NVU_SFD_PROJ_W-1:0] sfd_proj_q;
@@ -247,6 +248,24 @@ module nvu_top (
   wire [             NVU_HOST_AMP_W-1:0] fp_peak;
   wire [             NVU_HOST_AMP_W-1:0] fp_noise;
   wire [               NVU_ACCCNT_W-1:0] fp_acc_count;
+
+  // Data receiver
+  wire [             NVU_SFD_TAP_AW-1:0] dem_tpl_addr;
+  wire                                   dem_phr_valid;
+  wire                                   dem_phr_err;
+  wire                                   dem_done;
+  wire                                   dem_pay_err;
+  wire [          NVU_HOST_RX_LEN_W-1:0] dem_rx_len;
+  wire                                   dem_rx_rate;
+  wire                                   dem_buf_we;
+  wire [                 NVU_BUF_AW-1:0] dem_buf_addr;
+  wire [                 NVU_APB_DW-1:0] dem_buf_wdata;
+  // Read by nvu_cfo and the statistics, not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [          NVU_DEM_RS_DCNT_W-1:0] dem_rs_fixed;
+  wire                                   dem_phase_valid;
+  wire [            NVU_DEM_PHASE_W-1:0] dem_phase_err;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // CIR units
   wire [     NVU_CHAINS*2*NVU_CIR_W-1:0] cir_host_rdata;
@@ -274,11 +293,10 @@ module nvu_top (
   // ==========================================================================
   // Units not yet built
   // ==========================================================================
-  // nvu_cfo, nvu_sts and nvu_dem are not instantiated yet, nor the STS comparison and PDoA of
+  // nvu_cfo and nvu_sts are not instantiated yet, nor the STS comparison and PDoA of
   // nvu_fp. Their outputs are held inactive here. The NCO runs on the committed NCO_INIT word
   // from every operation start, so the coarse frequency counts as loaded at once.
   wire                                   cfo_coarse_done = 1'b1;
-  wire [             NVU_SFD_TAP_AW-1:0] dem_tpl_addr = {NVU_SFD_TAP_AW{1'b0}};
   wire [           NVU_HOST_INDEX_W-1:0] fp_sts_index = {NVU_HOST_INDEX_W{1'b0}};
   wire                                   fp_sts_valid = 1'b0;
   wire                                   fp_attack = 1'b0;
@@ -297,15 +315,6 @@ module nvu_top (
   wire                                   sts_tx_bit = 1'b0;
   wire                                   sts_tx_valid = 1'b0;
   wire                                   sts_cir_sat = 1'b0;
-  wire                                   dem_phr_valid = 1'b0;
-  wire                                   dem_phr_err = 1'b0;
-  wire                                   dem_done = 1'b0;
-  wire                                   dem_pay_err = 1'b0;
-  wire [          NVU_HOST_RX_LEN_W-1:0] dem_rx_len = {NVU_HOST_RX_LEN_W{1'b0}};
-  wire                                   dem_rx_rate = 1'b0;
-  wire                                   dem_buf_we = 1'b0;
-  wire [                 NVU_BUF_AW-1:0] dem_buf_addr = {NVU_BUF_AW{1'b0}};
-  wire [                 NVU_APB_DW-1:0] dem_buf_wdata = {NVU_APB_DW{1'b0}};
 
   // ==========================================================================
   // Host interface
@@ -722,6 +731,47 @@ module nvu_top (
       .acq_corr_valid  (acq_corr_valid),
       .acq_corr_cyc    (acq_corr_cyc),
       .acq_noise       (acq_noise)
+  );
+
+  // ==========================================================================
+  // Data receiver
+  // ==========================================================================
+  nvu_dem u_dem (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .seq_phase        (seq_phase),
+      .seq_abort        (seq_abort),
+      .seq_rx_start     (seq_rx_start),
+      .cfg_prf          (cfg_prf),
+      .cfg_chain        (cfg_chain),
+      .cfg_payload      (cfg_payload),
+      .cfg_sts_segs     (cfg_sts_segs),
+      .host_code        (host_code),
+      .rfe_dly_i        (rfe_dly_i),
+      .rfe_dly_q        (rfe_dly_q),
+      .rfe_dly_valid    (rfe_dly_valid),
+      .rfe_dly_cyc      (rfe_dly_cyc),
+      .rfe_dly_slip     (rfe_dly_slip),
+      .rfe_dly_slip_dir (rfe_dly_slip_dir),
+      .rfe_dly_slip_lane(rfe_dly_slip_lane),
+      .sfd_commit       (sfd_commit),
+      .sfd_confirm      (sfd_confirm),
+      .sfd_cancel       (sfd_cancel),
+      .sfd_rmarker      (sfd_rmarker),
+      .dem_tpl_addr     (dem_tpl_addr),
+      .sfd_tpl_data     (sfd_tpl_data),
+      .dem_phr_valid    (dem_phr_valid),
+      .dem_phr_err      (dem_phr_err),
+      .dem_done         (dem_done),
+      .dem_pay_err      (dem_pay_err),
+      .dem_rx_len       (dem_rx_len),
+      .dem_rx_rate      (dem_rx_rate),
+      .dem_rs_fixed     (dem_rs_fixed),
+      .dem_buf_we       (dem_buf_we),
+      .dem_buf_addr     (dem_buf_addr),
+      .dem_buf_wdata    (dem_buf_wdata),
+      .dem_phase_valid  (dem_phase_valid),
+      .dem_phase_err    (dem_phase_err)
   );
 
 endmodule

@@ -44,4 +44,14 @@ rtl/fp/nvu_fp_mag.v
 rtl/fp/nvu_fp_chain.v
 rtl/fp/nvu_fp_search.v
 rtl/fp/nvu_fp.v
+rtl/dem/nvu_dem_finger.v
+rtl/dem/nvu_dem_sched.v
+rtl/dem/nvu_dem_rake.v
+rtl/dem/nvu_dem_soft.v
+rtl/dem/nvu_dem_phase.v
+rtl/dem/nvu_dem_vit.v
+rtl/dem/nvu_dem_rs_solve.v
+rtl/dem/nvu_dem_rs.v
+rtl/dem/nvu_dem_frame.v
+rtl/dem/nvu_dem.v
 rtl/nvu_top.v

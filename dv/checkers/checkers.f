@@ -9,3 +9,4 @@ dv/checkers/nvu_acq_chk.sv
 dv/checkers/nvu_cir_chk.sv
 dv/checkers/nvu_fp_chk.sv
 dv/checkers/nvu_sfd_chk.sv
+dv/checkers/nvu_dem_chk.sv

@@ -8,6 +8,7 @@ rtl/dem/nvu_dem_rake.v
 rtl/dem/nvu_dem_soft.v
 rtl/dem/nvu_dem_phase.v
 rtl/dem/nvu_dem_vit.v
+rtl/dem/nvu_dem_rs_solve.v
 rtl/dem/nvu_dem_rs.v
 rtl/dem/nvu_dem_crc.v
 rtl/dem/nvu_dem_frame.v

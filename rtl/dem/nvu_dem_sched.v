@@ -75,7 +75,7 @@ module nvu_dem_sched (
   // ==========================================================================
   // Scrambler, z_k = z_{k-14} ^ z_{k-15}
   // ==========================================================================
-  // seq[j] is z_{k-15+j}: bits 0 to 14 hold the state, bits 15 to 30 the next 16 outputs.
+  // zseq[j] holds z_{k-15+j}, the state in bits 0 to 14 and the next 16 outputs above it
   reg  [      LfsrW-1:0] lfsr_q;
   wire [LfsrW+ChipW-1:0] zseq;
   wire [      ChipW-1:0] znext = zseq[LfsrW+:ChipW];
