@@ -217,9 +217,14 @@ cycles. Nothing is written for a PHR with a CRC error.
 For every symbol the decided bin gives the value E = |A_sel| + j Im(Y_sel) sign(A_sel), which
 removes the BPSK modulation. The values of eight symbols at 6.8 Mb/s, or 32 symbols at 27.2 Mb/s,
 that is of one 512-sample block, are summed. The PHR and the payload start new blocks, and a
-partial block at the end of the PHR is dropped. The angle of the sum is taken by a 15-iteration
-vectoring CORDIC, after the sum has been shifted right until both parts fit in 16 bits, and leaves
-on ``dem_phase_err`` (2^16 per turn) with ``dem_phase_valid``. Because the weights are the conjugate template, the angle is the carrier phase against
+partial block at the end of the PHR is dropped. The sum is shifted right (arithmetic) by the
+smallest amount that leaves the leading one of |Re| OR |Im| at bit 14 or below. A vector with a
+negative real part is then turned by half a turn, with the angle z starting at 2^15 instead of 0.
+Fifteen vectoring iterations i = 0 to 14 follow on 18-bit x and y: when y is negative,
+x = x - (y >>> i), y = y + (x >>> i) and z = z - a_i, otherwise x = x + (y >>> i),
+y = y - (x >>> i) and z = z + a_i, with a_i = round(2^16 atan(2^-i) / 2 pi), that is 8192, 4836,
+2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1 and 1. The final z leaves on ``dem_phase_err``
+(2^16 per turn) with ``dem_phase_valid``. Because the weights are the conjugate template, the angle is the carrier phase against
 the template, which the loop of ``nvu_cfo`` drives to zero. Note that payload values lag the
 delayed stream by ``NVU_DEM_LAG_PAY`` cycles more than those of the PHR.
 

@@ -260,9 +260,9 @@ module nvu_top (
   wire                                   dem_buf_we;
   wire [                 NVU_BUF_AW-1:0] dem_buf_addr;
   wire [                 NVU_APB_DW-1:0] dem_buf_wdata;
-  // Read by nvu_cfo and the statistics, not built yet
+  wire [        NVU_HOST_RS_FIXED_W-1:0] dem_rs_fixed;
+  // Read by nvu_cfo, not built yet
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [          NVU_DEM_RS_DCNT_W-1:0] dem_rs_fixed;
   wire                                   dem_phase_valid;
   wire [            NVU_DEM_PHASE_W-1:0] dem_phase_err;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -315,6 +315,7 @@ module nvu_top (
   wire                                   sts_tx_bit = 1'b0;
   wire                                   sts_tx_valid = 1'b0;
   wire                                   sts_cir_sat = 1'b0;
+  wire                                   sts_underrun = 1'b0;
 
   // ==========================================================================
   // Host interface
@@ -414,6 +415,10 @@ module nvu_top (
       .cfo_slip_cnt     (cfo_slip_cnt),
       .cfo_slip_defer   (|cir_slip_defer),
       .dem_phr_valid    (dem_phr_valid),
+      .dem_phr_err      (dem_phr_err),
+      .dem_pay_err      (dem_pay_err),
+      .dem_rs_fixed     (dem_rs_fixed),
+      .sts_underrun     (sts_underrun),
       .dem_rx_len       (dem_rx_len),
       .dem_rx_rate      (dem_rx_rate),
       .host_cir_rd      (host_cir_rd),
