@@ -44,7 +44,7 @@ built are in the RTL.
 | First path at tap resolution with noise floor and quality figures | built |
 | STS keystream and STS CIR (`nvu_sts`) | not built |
 | Carrier and clock offset tracking (`nvu_cfo`) | not built |
-| PHR and payload coding and demodulation (`nvu_dem`) | not built |
+| PHR and payload coding and demodulation (`nvu_dem`) | built |
 | First path interpolation to 1/128 sample, PDoA, STS agreement check | not built |
 
 ## Repository
@@ -101,7 +101,7 @@ issues are listed below.
 
 | Issue | Reason |
 |---|---|
-| `nvu_cfo`, `nvu_sts` and `nvu_dem` are not built | STS, PHR and payload are neither sent nor received, and frames run at 0 ppm or with the true offset in NCO_INIT |
+| `nvu_cfo` and `nvu_sts` are not built | STS is neither sent nor received, frames run at 0 ppm or with the true offset in NCO_INIT, and the data receiver sees no slips, so long payloads at an offset are not covered |
 | First-path interpolation, PDoA and the STS agreement check are not built | timestamps are at tap resolution |
 | Accuracy targets not measured | they need the units above |
 | 40-bit time wrap in a frame not tested at the top | the time cannot be set from the host and wraps after 2^30 cycles |
