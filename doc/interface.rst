@@ -15,9 +15,9 @@ lane 0 first in time. The host sees the block through one APB4 slave and one int
 format is specified in the NVU-1 Air Format Specification, the receive front end and acquisition in the
 NVU-1 Receive Front-End Specification, the CIR unit in the NVU-1 CIR Unit Specification, the offset
 tracker in the NVU-1 Offset Tracker Specification, the sequencer in the NVU-1 Sequencer
-Specification and the PHR and payload encoders and decoders in the NVU-1 Channel Coding
-Specification. The STS keystream and the STS CIR are specified in the NVU-1 STS
-Unit Specification.
+Specification, the PHR and payload receiver in the NVU-1 Demodulator Specification and the
+encoders and decoders in the NVU-1 Channel Coding Specification. The STS keystream and the STS CIR
+are specified in the NVU-1 STS Unit Specification.
 
 1.1 Time base
 -------------
@@ -555,13 +555,13 @@ Signal                      Width                       Destination   Meaning
 ``fp_noise``                24                          host          Noise floor
 ``fp_acc_count``            ACCCNT_W                    host          Accumulation count taken with the results
 ``fp_pdoa``                 16                          host          Phase difference
-``dem_phr_valid``           1                           seq, host     PHR decoded
-``dem_phr_err``             1                           seq, host     PHR CRC failed
-``dem_done``                1                           seq           Payload finished
-``dem_pay_err``             1                           seq, host     Payload error
+``dem_phr_valid``           1                           seq, host     PHR CRC good, level
+``dem_phr_err``             1                           seq, host     PHR CRC failed, level
+``dem_done``                1                           seq           Payload finished, level
+``dem_pay_err``             1                           seq, host     Payload error, level with dem_done
 ``dem_rs_fixed``            11                          host          RS symbols corrected in the payload
-``dem_rx_len``              10                          host          Received payload length in octets
-``dem_rx_rate``             1                           host          Received payload rate
+``dem_rx_len``              10                          host          PHR LEN, with dem_phr_valid
+``dem_rx_rate``             1                           host          PHR RATE, with dem_phr_valid
 ``dem_buf_*``               write port                  host          RX buffer writes
 ``dem_phase_err``           16                          cfo           Decision-directed phase error,
                                                                       2^16 per turn

@@ -34,6 +34,7 @@ module nvu_top (
   `include "nvu_sfd_defs.vh"
   `include "nvu_cfo_defs.vh"
   `include "nvu_sts_defs.vh"
+  `include "nvu_dem_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ChainSmpW = NVU_LANES * NVU_SMP_W;
@@ -107,38 +108,17 @@ module nvu_top (
   wire [            NVU_CIR_SHIFT_W-1:0] cfg_cir_shift;
   wire [             NVU_FP_FIELD_W-1:0] cfg_fp_noise;
   wire [             NVU_FP_FIELD_W-1:0] cfg_fp_peak;
-  // Read by units not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [           NVU_STS_OFFSET_W-1:0] cfg_sts_offset;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Read by units not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [           NVU_STS_MARGIN_W-1:0] cfg_sts_margin;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Read by units not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [              NVU_STS_PNR_W-1:0] cfg_sts_pnr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Read by units not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [                 NVU_APB_DW-1:0] cfg_sts_frame;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [               NVU_TX_LEN_W-1:0] cfg_tx_len;
   wire [                 NVU_APB_DW-1:0] cfg_cfo;
-  // Read by units not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [                 NVU_APB_DW-1:0] cfg_sfd;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [                 NVU_CODE_W-1:0] host_code;
   wire [              NVU_SFD_TBL_W-1:0] host_sfd_tbl;
-  // Read by units not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [             NVU_HOST_KEY_W-1:0] host_sts_key;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Read by units not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [             NVU_HOST_KEY_W-1:0] host_sts_iv;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                                   host_cir_rd;
   wire                                   host_cir_chain;
   wire [                  NVU_TAP_W-1:0] host_cir_addr;
@@ -178,17 +158,18 @@ module nvu_top (
   wire                                   sts_done;
   wire                                   sts_cir_sat;
   wire                                   sts_underrun;
-  // Read by the first-path and offset units once they take the STS
+  // nvu_fp reads the STS CIR through the read port, so the streamed copy and the busy flag are
+  // left unconnected and removed by synthesis
   /* verilator lint_off UNUSEDSIGNAL */
   wire                                   sts_cir_valid;
   wire [              NVU_STS_TAP_W-1:0] sts_cir_tap;
+  wire                                   sts_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [   NVU_CHAINS*NVU_STS_ACC_W-1:0] sts_cir_i;
   wire [   NVU_CHAINS*NVU_STS_ACC_W-1:0] sts_cir_q;
   wire                                   sts_part_valid;
   wire [   NVU_CHAINS*NVU_STS_ACC_W-1:0] sts_part_i;
   wire [   NVU_CHAINS*NVU_STS_ACC_W-1:0] sts_part_q;
-  wire                                   sts_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Receive chains, chain c at [c*W +: W]
   wire [       NVU_CHAINS*ChainSmpW-1:0] rfe_i;
@@ -213,26 +194,11 @@ module nvu_top (
   // Acquisition
   wire                                   acq_detect;
   wire [                 NVU_TIME_W-1:0] acq_peak_time;
-  // Read by units not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [             NVU_ACQ_SLOT_W-1:0] acq_slot;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Read by units not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [       NVU_LANES*NVU_CORR_W-1:0] acq_corr_i;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Read by units not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [       NVU_LANES*NVU_CORR_W-1:0] acq_corr_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Read by units not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                                   acq_corr_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Read by units not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [                  NVU_CYC_W-1:0] acq_corr_cyc;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [            NVU_ACQ_NOISE_W-1:0] acq_noise;
 
   // Frame lock
@@ -246,14 +212,11 @@ module nvu_top (
   wire [                 NVU_TIME_W-1:0] sfd_rmarker;
   wire [               NVU_ACCCNT_W-1:0] sfd_acc_count;
   wire                                   sfd_acc_on;
+  wire [                2*NVU_CIR_W-1:0] sfd_tpl_data;
   wire                                   sfd_proj_valid;
   wire [             NVU_SFD_PROJ_W-1:0] sfd_proj_i;
   wire [             NVU_SFD_PROJ_W-1:0] sfd_proj_q;
   wire                                   sfd_proj_tpl;
-  // Read by nvu_dem, not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [                2*NVU_CIR_W-1:0] sfd_tpl_data;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Offset tracker
   wire [                  NVU_NCO_W-1:0] cfo_nco_word;
@@ -269,9 +232,9 @@ module nvu_top (
   wire [              NVU_CFO_REP_W-1:0] cfo_res_rmarker;
   wire [              NVU_CFO_REP_W-1:0] cfo_res_mean;
   wire [              NVU_CFO_REP_W-1:0] cfo_res_sts;
-  // Read by the first-path refinement, not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [             NVU_CFO_SPAN_W-1:0] cfo_res_span;
+  // nvu_fp takes the residuals at a fixed time after sfd_confirm, so it needs no valid flag
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                                   cfo_res_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -286,11 +249,23 @@ module nvu_top (
   wire [           NVU_HOST_INDEX_W-1:0] fp_sts_index;
   wire                                   fp_sts_valid;
   wire                                   fp_attack;
-  // The STS CIR read port waits for nvu_sts
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                                   fp_sts_rd;
   wire [              NVU_FP_STS_AW-1:0] fp_sts_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Data receiver
+  wire [             NVU_SFD_TAP_AW-1:0] dem_tpl_addr;
+  wire                                   dem_phr_valid;
+  wire                                   dem_phr_err;
+  wire                                   dem_done;
+  wire                                   dem_pay_err;
+  wire [          NVU_HOST_RX_LEN_W-1:0] dem_rx_len;
+  wire                                   dem_rx_rate;
+  wire                                   dem_buf_we;
+  wire [                 NVU_BUF_AW-1:0] dem_buf_addr;
+  wire [                 NVU_APB_DW-1:0] dem_buf_wdata;
+  wire [        NVU_HOST_RS_FIXED_W-1:0] dem_rs_fixed;
+  wire                                   dem_phase_valid;
+  wire [            NVU_DEM_PHASE_W-1:0] dem_phase_err;
 
   // CIR units
   wire [     NVU_CHAINS*2*NVU_CIR_W-1:0] cir_host_rdata;
@@ -314,25 +289,6 @@ module nvu_top (
   wire [                 NVU_CHAINS-1:0] cir_pub_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [                 NVU_CHAINS-1:0] cir_slip_defer;
-
-  // ==========================================================================
-  // Units not yet built
-  // ==========================================================================
-  // nvu_sts and nvu_dem are not instantiated yet. Their outputs are held inactive here, so the
-  // carrier loop holds its frequency after the SFD.
-  wire [             NVU_SFD_TAP_AW-1:0] dem_tpl_addr = {NVU_SFD_TAP_AW{1'b0}};
-  wire                                   dem_phase_valid = 1'b0;
-  wire [              NVU_CFO_ANG_W-1:0] dem_phase_err = {NVU_CFO_ANG_W{1'b0}};
-  wire                                   dem_phr_valid = 1'b0;
-  wire                                   dem_phr_err = 1'b0;
-  wire                                   dem_done = 1'b0;
-  wire                                   dem_pay_err = 1'b0;
-  wire [        NVU_HOST_RS_FIXED_W-1:0] dem_rs_fixed = {NVU_HOST_RS_FIXED_W{1'b0}};
-  wire [          NVU_HOST_RX_LEN_W-1:0] dem_rx_len = {NVU_HOST_RX_LEN_W{1'b0}};
-  wire                                   dem_rx_rate = 1'b0;
-  wire                                   dem_buf_we = 1'b0;
-  wire [                 NVU_BUF_AW-1:0] dem_buf_addr = {NVU_BUF_AW{1'b0}};
-  wire [                 NVU_APB_DW-1:0] dem_buf_wdata = {NVU_APB_DW{1'b0}};
 
   // ==========================================================================
   // Host interface
@@ -865,6 +821,47 @@ module nvu_top (
       .acq_corr_valid  (acq_corr_valid),
       .acq_corr_cyc    (acq_corr_cyc),
       .acq_noise       (acq_noise)
+  );
+
+  // ==========================================================================
+  // Data receiver
+  // ==========================================================================
+  nvu_dem u_dem (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .seq_phase        (seq_phase),
+      .seq_abort        (seq_abort),
+      .seq_rx_start     (seq_rx_start),
+      .cfg_prf          (cfg_prf),
+      .cfg_chain        (cfg_chain),
+      .cfg_payload      (cfg_payload),
+      .cfg_sts_segs     (cfg_sts_segs),
+      .host_code        (host_code),
+      .rfe_dly_i        (rfe_dly_i),
+      .rfe_dly_q        (rfe_dly_q),
+      .rfe_dly_valid    (rfe_dly_valid),
+      .rfe_dly_cyc      (rfe_dly_cyc),
+      .rfe_dly_slip     (rfe_dly_slip),
+      .rfe_dly_slip_dir (rfe_dly_slip_dir),
+      .rfe_dly_slip_lane(rfe_dly_slip_lane),
+      .sfd_commit       (sfd_commit),
+      .sfd_confirm      (sfd_confirm),
+      .sfd_cancel       (sfd_cancel),
+      .sfd_rmarker      (sfd_rmarker),
+      .dem_tpl_addr     (dem_tpl_addr),
+      .sfd_tpl_data     (sfd_tpl_data),
+      .dem_phr_valid    (dem_phr_valid),
+      .dem_phr_err      (dem_phr_err),
+      .dem_done         (dem_done),
+      .dem_pay_err      (dem_pay_err),
+      .dem_rx_len       (dem_rx_len),
+      .dem_rx_rate      (dem_rx_rate),
+      .dem_rs_fixed     (dem_rs_fixed),
+      .dem_buf_we       (dem_buf_we),
+      .dem_buf_addr     (dem_buf_addr),
+      .dem_buf_wdata    (dem_buf_wdata),
+      .dem_phase_valid  (dem_phase_valid),
+      .dem_phase_err    (dem_phase_err)
   );
 
 endmodule

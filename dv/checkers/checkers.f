@@ -11,3 +11,4 @@ dv/checkers/nvu_fp_chk.sv
 dv/checkers/nvu_sfd_chk.sv
 dv/checkers/nvu_cfo_chk.sv
 dv/checkers/nvu_sts_chk.sv
+dv/checkers/nvu_dem_chk.sv

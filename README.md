@@ -49,7 +49,7 @@ built are in the RTL.
 | PDoA at the refined first path, STS first path and agreement check | built |
 | STS keystream (AES-128 counter mode), STS transmission, STS CIR per chain (`nvu_sts`) | built |
 | Carrier and clock offset tracking (`nvu_cfo`): coarse estimate, second-order loop on both NCOs, ppm, drift, slips, residual reports | built |
-| PHR and payload coding and demodulation (`nvu_dem`) | not built |
+| PHR and payload coding and demodulation (`nvu_dem`): rake, soft BPM-BPSK metrics, Viterbi, RS(63,55), CRC-16, RX buffer | built |
 
 ## Repository
 
@@ -105,7 +105,6 @@ issues are listed below.
 
 | Issue | Reason |
 |---|---|
-| `nvu_dem` is not built | PHR and payload are sent but not received, and the carrier loop holds its frequency through PHR and payload |
 | Accuracy targets not measured | they need the units above |
 | 40-bit time wrap in a frame not tested at the top | the time cannot be set from the host and wraps after 2^30 cycles |
 | Synthesis, timing and layout not run | generic gate counts put the CIR bank add-and-saturate and the sequencer schedule subtract above the intended logic depth (the first-path threshold multiply is now split over two stages) |
