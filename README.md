@@ -108,6 +108,8 @@ issues are listed below.
 | `nvu_sts` and `nvu_dem` are not built | STS, PHR and payload are neither sent nor received, and the carrier loop holds its frequency after the SFD |
 | First-path interpolation, PDoA and the STS agreement check are not built | timestamps are at tap resolution |
 | Accuracy targets not measured | they need the units above |
+| Noise-free frames can miss the SFD with the offset tracker in | without noise the correlator output is a few LSB, the coarse sum has no usable angle and is skipped, and in a frame seen with the end-to-end bench at zero noise (seed yellowlegs, N = 124) the SFD was not confirmed; the same frames with noise pass, and the cause is not found |
+| Clock offset in short modes | N = 62 with 32 preamble symbols gives few loop updates, and its ppm figure can be off by up to 3 ppm (NVU-1 Offset Tracker Specification, section 7.1) |
 | 40-bit time wrap in a frame not tested at the top | the time cannot be set from the host and wraps after 2^30 cycles |
 | Synthesis, timing and layout not run | generic gate counts put the CIR bank add-and-saturate, the first-path threshold multiply and the sequencer schedule subtract above the intended logic depth |
 | Accumulation-bank saturation not exercised | it needs more than 16,384 accumulated symbols |
