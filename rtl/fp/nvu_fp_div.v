@@ -55,13 +55,17 @@ module nvu_fp_div (
   // ==========================================================================
   // Steps
   // ==========================================================================
+  // The borrow of the one subtraction decides the quotient bit, so no
+  // separate compare sits beside the subtractor
   wire [         REM_W-1:0] rem_twice;
+  wire [           REM_W:0] rem_diff;
   wire [         REM_W-1:0] rem_less;
   wire                      rem_fits;
 
   assign rem_twice = {rem_q[REM_W-2:0], 1'b0};
-  assign rem_less  = rem_twice - {1'b0, den_q};
-  assign rem_fits  = (rem_twice >= {1'b0, den_q});
+  assign rem_diff  = {1'b0, rem_twice} - {2'b00, den_q};
+  assign rem_less  = rem_diff[REM_W-1:0];
+  assign rem_fits  = ~rem_diff[REM_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
