@@ -75,7 +75,7 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
      - medium
      - A preamble-only frequency estimate cannot reach 0.1 ppm in short modes.
      - The frequency detector runs through the whole frame and ppm is latched at frame end.
-     - ``e2e_target_summary`` (CFO_PPM RMS against 0.1 ppm in the default mode). The per-mode figures are not measured yet.
+     - ``e2e_target_summary`` (CFO_PPM RMS against 0.1 ppm in the default mode), ``e2e_figures_n62``, ``e2e_figures_n124``, ``e2e_figures_n254`` (figures of the other symbol lengths, reported). The specification does not yet state the expected figure of those modes. Fail until ``nvu_cfo`` is in the top (known issues).
    * - DR-10
      - medium
      - A short frame published a new CIR while the host was still reading the previous one.

@@ -299,6 +299,11 @@ e2e_slip_*               As e2e_frame at +40 and -40 ppm in every symbol length,
                          enough for two or more slips inside the accumulation (DR-1, DR-3)
 e2e_long_*               As e2e_frame at 40 ppm with 1,024 and 4,096 preamble symbols, so the
                          refinement runs on a span taken after many slips (DR-3, SR-4)
+e2e_cir_exact_*          At 0 ppm with CFO_CFG.HOLD, the published CIRs of both chains against the model:
+                         the front end of the NVU-1 Receive Front-End Specification on the dumped ADC
+                         samples, ACC_COUNT symbols accumulated from the tap 0 that puts the bit-exact
+                         coarse peak on PEAK_TAP (the first symbol found by search), despread, rounded
+                         and saturated, every tap exact
 e2e_wrap_n124            The time counter of both devices is preloaded 4,000 cycles before the 40-bit
                          wrap by a deposit in the first cycle after a reset. Frame 1 has its first
                          preamble sample before the wrap and its RMARKER after it at both devices.
@@ -398,27 +403,35 @@ for one of the span bins that the true offset allows, because the span itself is
 7.7 Results
 -----------
 
-The list was run with ``python3 dv/run_tests.py --list dv/tests/e2e.list --jobs 2`` on the top
-level that includes ``nvu_sfd``. The outcome is given below. The bench takes about five minutes to
-build, and the 23 tests take about 130 seconds on one core.
+The lists were run with ``python3 dv/run_tests.py --list dv/tests/e2e.list --jobs 2`` on two
+builds: the current top level, and a build that adds the committed ``nvu_cfo`` and its sequencer
+sign change but not yet the refinement of ``nvu_fp``. The outcome is given below. A frame takes
+about two seconds of simulation, so each target shard of 50 frames takes about 100 seconds.
 
-=====================  ======  ============================================================
-Tests                  Result  Measured
-=====================  ======  ============================================================
-e2e_frame_*            pass    RX_TS error against the true first path between -91 and +35
-                               units over the 13 single-frame tests, RMARKER and DETECT time
-                               equal to the bit-exact acquisition model, first path equal to
-                               the search on the published CIR
-e2e_multipath_*        pass    As e2e_frame_*
-e2e_offset_n124        pass    As e2e_frame_*
-e2e_mode_*             pass    As e2e_frame_*
-e2e_twr_*              pass    Round trip error of -132 and -190 units
-e2e_sfdto_edge_n124    pass    Detection to SFD confirmation of 1,083 cycles, the SFD wins
-                               at SFDTO = 1,083 and the frame fails at 1,082
-e2e_sfd_fail_*         pass    SFD_FAIL, failed set, re-arm, next frame received
-e2e_rearm_n124         pass    PTO, SFDTO and SFD_FAIL each re-armed, good frame received
-e2e_back2back_n124     pass    Three timestamps and three CIRs follow their delays
-e2e_cir_hold_n124      pass    CIR, results and set kept under hold, DROP_CNT counted
-e2e_cir_live_n124      pass    Live reads switch once from frame 1 to frame 2
-e2e_reset_mid_n124     pass    Reset rules and a good frame afterwards
-=====================  ======  ============================================================
+=============================  ==================  ======================================================
+Tests                          Top without cfo     With nvu_cfo, without the refinement
+=============================  ==================  ======================================================
+e2e_slip_*, e2e_long_*         fail, frame lost    pass
+e2e_twr_*                      fail                pass, round trip within 2.2 and 41.4 units of twice the
+                                                   time of flight
+e2e_wrap_n124                  fail                pass, RX_TS and TX_TS checked across the wrap
+e2e_offset_n124, e2e_rearm,    fail                pass
+e2e_sfd_fail_*, e2e_cir_*,
+e2e_reset_mid_n124
+e2e_frame_*, e2e_multipath_*,  fail                simulation passes, post-check fails on FP_INDEX, FP_AMP
+e2e_back2back_n124,                                and PDOA, which expect the refinement
+e2e_mode_* (most)
+e2e_mode_n62_s8_p32            fail                CFO_PPM 2.2 ppm from the true offset at PSR 32
+e2e_mode_n62_s16_p4096,        fail                frame lost (DETECT, no SFD) for the drawn timing
+e2e_sfdto_edge_n124
+e2e_weak_first_*               fail                RX_TS 48.6 units from the truth, above 32 without the
+                                                   refinement
+e2e_cir_exact_*                fail                not run on this build
+e2e_target_*                   fail, frames lost   not run on this build
+=============================  ==================  ======================================================
+
+The target pipeline was exercised on the top without ``nvu_cfo`` at 0 ppm, where 24 frames gave a
+first-path RMS error of 832 ps and a bias of -522 ps at tap resolution, a measured accumulated-CIR
+PNR of 30.7 dB and a mean of 56.4 accumulated symbols. These are not target figures, because the
+offset range and the refinement were missing. The failing tests are listed with their reasons in
+``dv/tests/known_issues.list``.
