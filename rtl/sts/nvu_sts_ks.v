@@ -42,7 +42,8 @@ module nvu_sts_ks (
   // Counter blocks
   // ==========================================================================
   // The 128-bit counter is added 32 bits per cycle, V_0 = IV + F x 2^32 after a restart and
-  // V_b + 1 after every block start. The AES rounds hide the four cycles.
+  // V_b + 1 after every block start. It rotates by one word per cycle, so the adder always
+  // sees bits [31:0], and four cycles bring it back into place behind the AES rounds.
   reg run_q;
   reg [NVU_STS_BLOCK_W-1:0] counter_q;
   reg [1:0] chunk_q;
@@ -59,7 +60,7 @@ module nvu_sts_ks (
   wire flush = ks_stop | ks_restart;
   wire aes_start = run_q & ~flush & ~adding_q & ~aes_busy & (~out_valid | out_take);
 
-  wire [31:0] chunk_in = counter_q[{chunk_q, 5'd0}+:32];
+  wire [31:0] chunk_in = counter_q[31:0];
   wire [31:0] addend = (loading_q && chunk_q == 2'd1) ? ks_frame :
                        (!loading_q && chunk_q == 2'd0) ? 32'd1 : 32'd0;
   wire [32:0] chunk_sum = {1'b0, chunk_in} + {1'b0, addend} + {32'd0, carry_q};
@@ -84,9 +85,9 @@ module nvu_sts_ks (
     end else begin
       out_held_q <= out_valid & ~out_take;
       if (adding_q) begin
-        counter_q[{chunk_q, 5'd0}+:32] <= chunk_sum[31:0];
-        carry_q <= chunk_sum[32];
-        chunk_q <= chunk_q + 1'b1;
+        counter_q <= {chunk_sum[31:0], counter_q[NVU_STS_BLOCK_W-1:32]};
+        carry_q   <= chunk_sum[32];
+        chunk_q   <= chunk_q + 1'b1;
         if (chunk_q == 2'd3) adding_q <= 1'b0;
       end else if (aes_start) begin
         adding_q  <= 1'b1;
