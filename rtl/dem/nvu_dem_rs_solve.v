@@ -129,7 +129,20 @@ module nvu_dem_rs_solve (
     end
   end
 
-  // Step s tests position 62 - s at x = alpha^(s+1), so term i starts at alpha^i
+  // The search covers the n positions of the shortened block only. Step s tests position
+  // n - 1 - s at X^-1 = beta alpha^s with beta = alpha^(64 - n), so term i starts at beta^i.
+  reg [NT*GW-1:0] beta_pow_q;
+  reg [GW-1:0] beta;
+  wire [NVU_RS_POS_W-1:0] beta_exp = 6'd0 - solve_n;
+
+  // alpha^beta_exp by its binary digits, each step a constant product
+  always @(*) begin
+    beta = 6'd1;
+    for (i = 0; i < NVU_RS_POS_W; i = i + 1) begin
+      if (beta_exp[i]) beta = gf_mul(beta, alpha_pow(1 << i));
+    end
+  end
+
   reg [NT*GW-1:0] term_lam_q;
   reg [NO*GW-1:0] term_om_q;
   reg [NT*GW-1:0] term_lam_start;
@@ -139,11 +152,11 @@ module nvu_dem_rs_solve (
 
   always @(*) begin
     for (i = 0; i < NT; i = i + 1) begin
-      term_lam_start[i*GW+:GW] = gf_mul(lambda_q[i*GW+:GW], alpha_pow(i));
+      term_lam_start[i*GW+:GW] = gf_mul(lambda_q[i*GW+:GW], beta_pow_q[i*GW+:GW]);
       term_lam_next[i*GW+:GW]  = gf_mul(term_lam_q[i*GW+:GW], alpha_pow(i));
     end
     for (i = 0; i < NO; i = i + 1) begin
-      term_om_start[i*GW+:GW] = gf_mul(omega[i*GW+:GW], alpha_pow(i));
+      term_om_start[i*GW+:GW] = gf_mul(omega[i*GW+:GW], beta_pow_q[i*GW+:GW]);
       term_om_next[i*GW+:GW]  = gf_mul(term_om_q[i*GW+:GW], alpha_pow(i));
     end
   end
@@ -173,6 +186,7 @@ module nvu_dem_rs_solve (
       iter_q     <= {ITER_W{1'b0}};
       term_lam_q <= {(NT * GW) {1'b0}};
       term_om_q  <= {(NO * GW) {1'b0}};
+      beta_pow_q <= {(NT * GW) {1'b0}};
       pos_q      <= {NVU_RS_POS_W{1'b0}};
       xinv_q     <= {GW{1'b0}};
       drain_q    <= {DRAIN_W{1'b0}};
@@ -182,22 +196,31 @@ module nvu_dem_rs_solve (
       case (state_q)
         ST_IDLE: begin
           if (solve_start) begin
-            state_q  <= ST_DELTA;
-            syn_q    <= solve_syn;
-            n_q      <= solve_n;
-            lambda_q <= {{((NL - 1) * GW) {1'b0}}, 6'd1};
-            prev_q   <= {{((NL - 2) * GW) {1'b0}}, 6'd1};
-            win_q    <= {{((NL - 1) * GW) {1'b0}}, solve_syn[0+:GW]};
-            rest_q   <= solve_syn[GW+:(NP-1)*GW];
-            gamma_q  <= 6'd1;
-            len_q    <= {LEN_W{1'b0}};
-            iter_q   <= {ITER_W{1'b0}};
+            state_q    <= ST_DELTA;
+            syn_q      <= solve_syn;
+            n_q        <= solve_n;
+            lambda_q   <= {{((NL - 1) * GW) {1'b0}}, 6'd1};
+            prev_q     <= {{((NL - 2) * GW) {1'b0}}, 6'd1};
+            win_q      <= {{((NL - 1) * GW) {1'b0}}, solve_syn[0+:GW]};
+            rest_q     <= solve_syn[GW+:(NP-1)*GW];
+            gamma_q    <= 6'd1;
+            len_q      <= {LEN_W{1'b0}};
+            iter_q     <= {ITER_W{1'b0}};
+            beta_pow_q <= {{((NT - 2) * GW) {1'b0}}, beta, 6'd1};
           end
         end
 
         ST_DELTA: begin
           state_q <= ST_UPDATE;
           delta_q <= delta;
+
+          // beta^2 in the first iteration, beta^3 and beta^4 in the second
+          if (iter_q == {ITER_W{1'b0}}) begin
+            beta_pow_q[2*GW+:GW] <= gf_mul(beta_pow_q[GW+:GW], beta_pow_q[GW+:GW]);
+          end else if (iter_q == {{(ITER_W - 1) {1'b0}}, 1'b1}) begin
+            beta_pow_q[3*GW+:GW] <= gf_mul(beta_pow_q[2*GW+:GW], beta_pow_q[GW+:GW]);
+            beta_pow_q[4*GW+:GW] <= gf_mul(beta_pow_q[2*GW+:GW], beta_pow_q[2*GW+:GW]);
+          end
         end
 
         ST_UPDATE: begin
@@ -219,8 +242,8 @@ module nvu_dem_rs_solve (
           state_q    <= ST_CHIEN;
           term_lam_q <= term_lam_start;
           term_om_q  <= term_om_start;
-          pos_q      <= NVU_RS_N[NVU_RS_POS_W-1:0] - 1'b1;
-          xinv_q     <= 6'd2;
+          pos_q      <= n_q - 1'b1;
+          xinv_q     <= beta_pow_q[GW+:GW];
         end
 
         ST_CHIEN: begin
