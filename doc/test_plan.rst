@@ -401,27 +401,33 @@ builds: the current top level, and a build that adds the committed ``nvu_cfo`` a
 sign change but not yet the refinement of ``nvu_fp``. The outcome is given below. A frame takes
 about two seconds of simulation, so each target shard of 50 frames takes about 100 seconds.
 
-<<<<<<< HEAD
-=====================  ======  ============================================================
-Tests                  Result  Measured
-=====================  ======  ============================================================
-e2e_frame_*            pass    RX_TS error against the true first path between -91 and +35
-                               units over the 13 single-frame tests, RMARKER and DETECT time
-                               equal to the bit-exact acquisition model, first path equal to
-                               the search on the published CIR
-e2e_multipath_*        pass    As e2e_frame_*
-e2e_offset_n124        pass    As e2e_frame_*
-e2e_mode_*             pass    As e2e_frame_*
-e2e_twr_*              pass    Round trip error of -132 and -190 units
-e2e_sfdto_edge_n124    pass    Detection to SFD confirmation of 1,083 cycles, the SFD wins
-                               at SFDTO = 1,083 and the frame fails at 1,082
-e2e_sfd_fail_*         pass    SFD_FAIL, failed set, re-arm, next frame received
-e2e_rearm_n124         pass    PTO, SFDTO and SFD_FAIL each re-armed, good frame received
-e2e_back2back_n124     pass    Three timestamps and three CIRs follow their delays
-e2e_cir_hold_n124      pass    CIR, results and set kept under hold, DROP_CNT counted
-e2e_cir_live_n124      pass    Live reads switch once from frame 1 to frame 2
-e2e_reset_mid_n124     pass    Reset rules and a good frame afterwards
-=====================  ======  ============================================================
+=============================  ==================  ======================================================
+Tests                          Top without cfo     With nvu_cfo, without the refinement
+=============================  ==================  ======================================================
+e2e_slip_*, e2e_long_*         fail, frame lost    pass
+e2e_twr_*                      fail                pass, round trip within 2.2 and 41.4 units of twice the
+                                                   time of flight
+e2e_wrap_n124                  fail                pass, RX_TS and TX_TS checked across the wrap
+e2e_offset_n124, e2e_rearm,    fail                pass
+e2e_sfd_fail_*, e2e_cir_*,
+e2e_reset_mid_n124
+e2e_frame_*, e2e_multipath_*,  fail                simulation passes, post-check fails on FP_INDEX, FP_AMP
+e2e_back2back_n124,                                and PDOA, which expect the refinement
+e2e_mode_* (most)
+e2e_mode_n62_s8_p32            fail                CFO_PPM 2.2 ppm from the true offset at PSR 32
+e2e_mode_n62_s16_p4096,        fail                frame lost (DETECT, no SFD) for the drawn timing
+e2e_sfdto_edge_n124
+e2e_weak_first_*               fail                RX_TS 48.6 units from the truth, above 32 without the
+                                                   refinement
+e2e_cir_exact_*                fail                not run on this build
+e2e_target_*                   fail, frames lost   not run on this build
+=============================  ==================  ======================================================
+
+The target pipeline was exercised on the top without ``nvu_cfo`` at 0 ppm, where 24 frames gave a
+first-path RMS error of 832 ps and a bias of -522 ps at tap resolution, a measured accumulated-CIR
+PNR of 30.7 dB and a mean of 56.4 accumulated symbols. These are not target figures, because the
+offset range and the refinement were missing. The failing tests are listed with their reasons in
+``dv/tests/known_issues.list``.
 
 8 STS and Data Path
 ===================
@@ -606,32 +612,3 @@ data_rs_fail, data_phr_err                      RX buffer unchanged and the re-a
 The other tests of both lists were not run to completion against a design that holds their
 units, so their results are not stated. The TS_READY latency and its worst case over the modes
 have not been measured for the same reason.
-=======
-=============================  ==================  ======================================================
-Tests                          Top without cfo     With nvu_cfo, without the refinement
-=============================  ==================  ======================================================
-e2e_slip_*, e2e_long_*         fail, frame lost    pass
-e2e_twr_*                      fail                pass, round trip within 2.2 and 41.4 units of twice the
-                                                   time of flight
-e2e_wrap_n124                  fail                pass, RX_TS and TX_TS checked across the wrap
-e2e_offset_n124, e2e_rearm,    fail                pass
-e2e_sfd_fail_*, e2e_cir_*,
-e2e_reset_mid_n124
-e2e_frame_*, e2e_multipath_*,  fail                simulation passes, post-check fails on FP_INDEX, FP_AMP
-e2e_back2back_n124,                                and PDOA, which expect the refinement
-e2e_mode_* (most)
-e2e_mode_n62_s8_p32            fail                CFO_PPM 2.2 ppm from the true offset at PSR 32
-e2e_mode_n62_s16_p4096,        fail                frame lost (DETECT, no SFD) for the drawn timing
-e2e_sfdto_edge_n124
-e2e_weak_first_*               fail                RX_TS 48.6 units from the truth, above 32 without the
-                                                   refinement
-e2e_cir_exact_*                fail                not run on this build
-e2e_target_*                   fail, frames lost   not run on this build
-=============================  ==================  ======================================================
-
-The target pipeline was exercised on the top without ``nvu_cfo`` at 0 ppm, where 24 frames gave a
-first-path RMS error of 832 ps and a bias of -522 ps at tap resolution, a measured accumulated-CIR
-PNR of 30.7 dB and a mean of 56.4 accumulated symbols. These are not target figures, because the
-offset range and the refinement were missing. The failing tests are listed with their reasons in
-``dv/tests/known_issues.list``.
->>>>>>> verrx
