@@ -70,6 +70,7 @@ The test command is `make ci`. It runs the checks below and ends with a `N passe
 | `make elab` | Yosys `read_slang` of the whole design, latch, loop and driver checks |
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests |
+| `make synth` | full-size synthesis and setup timing before placement, outside CI (`syn/README.rst`) |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Python 3.11 with
 numpy, scipy, cryptography, galois and reedsolo.
@@ -90,6 +91,10 @@ The figures below come from the make targets named with them, run on this reposi
 | Two-way ranging round trip | within two samples of twice the true delay | `make test` (`e2e_twr_*`) |
 | Deliberate one-line faults (22 drawn so far) | 20 caught by their tests, 2 waived with reasons | `make mutants` |
 | Tests | 70 listed, 67 pass and 3 fail as listed known issues | `make test` |
+| Cells as synthesized, full design | 938,352 (486,416 of them ABC buffers), 40,719 flops | `make synth` steps, flat netlist of `bcf24ed` |
+| SRAM macros | 50, 4.08 mm2 of 13.96 mm2 | `make synth` steps, flat netlist of `bcf24ed` |
+| Worst setup slack at 62.4 MHz, slow corner | +2.25 ns, no failing path (zero wire load) | `make synth` steps, flat netlist of `bcf24ed` |
+| Worst setup slack at 62.4 MHz, fast corner | +10.41 ns, no failing path (zero wire load) | `make synth` steps, flat netlist of `bcf24ed` |
 
 The accuracy targets of the requirements (40 ps RMS, 20 ps bias, 3 degrees PDoA, 0.1 ppm) have
 not been measured, because the units they depend on are not built.
@@ -105,7 +110,8 @@ issues are listed below.
 | First-path interpolation, PDoA and the STS agreement check are not built | timestamps are at tap resolution |
 | Accuracy targets not measured | they need the units above |
 | 40-bit time wrap in a frame not tested at the top | the time cannot be set from the host and wraps after 2^30 cycles |
-| Synthesis, timing and layout not run | generic gate counts put the CIR bank add-and-saturate, the first-path threshold multiply and the sequencer schedule subtract above the intended logic depth |
+| Cell count and area per unit not measured | the hierarchical `make synth` run of the full design has not been completed |
+| Layout not run | `make pnr` does not exist yet, and hold timing has not been checked |
 | Accumulation-bank saturation not exercised | it needs more than 16,384 accumulated symbols |
 | Mutant M04 waived | the RX buffer write port is driven only by `nvu_dem` |
 | Bound checkers start after the first clock edge | flops behind the reset synchronizer keep their power-up state until then in simulation |
