@@ -528,6 +528,11 @@ data_back2back, data_rs_fix,                    burst gives PAY_ERR, the PHR bur
 data_rs_fail, data_phr_err                      RX buffer unchanged and the re-armed receiver takes the
                                                 next frame, each as the float receiver finds on the same
                                                 samples
+data_dr7_no_sts                 branch dem      106 of 109 checks pass: the first PHR symbol is received in
+                                e286957         seven of the eight preamble modes and the cancelled frame
+                                                decodes no PHR and leaves the RX buffer unchanged. The mode
+                                                with N = 62 and 8 SFD symbols misses its SFD (only DETECT),
+                                                which also happens on main without any payload
 ==============================  ==============  =============================================================
 
 The other tests of both lists were not run to completion against a design that holds their
