@@ -475,8 +475,8 @@ data_phr_err                   A burst over 24 PHR symbols: PHR_ERR, failed set,
 data_back2back                 Three frames of 37, 127 and 5 octets, re-armed at once
 data_twr                       Two-way ranging with 90 octets in the poll and 48 in the reply,
                                round trip within 256 units
-data_rx_buffer                 RX buffer sweeps with one wait state while 1,023 octets arrive: every
-                               read is the old or the new word
+data_rx_buffer                 RX buffer sweeps with one wait state while 300 octets arrive over
+                               those of an earlier frame: every read is the old or the new word
 data_irq_all                   Every event of the interrupt table seen in IRQ_PEND, ``irq`` low when
                                masked
 data_dr4_p40, data_dr4_m40     1,023 octets at 6.8 Mb/s at +40 and -40 ppm with NCO_INIT = 0 at

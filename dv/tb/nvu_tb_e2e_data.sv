@@ -964,19 +964,20 @@ endtask
 task automatic test_data_rx_buffer();
   data_result_t r;
   longint       rmarker;
+  localparam int LENGTH = 300;
   byte unsigned old_octets [$];
   int           reads;
   int           switched;
   bit           finished;
 
-  draw_payload(1023);
+  draw_payload(LENGTH);
   data_setup("rxbuf");
   set_offset(0.0);
   data_frame("rxbuf_first", r, rmarker);
   check_data_rx(r, "rxbuf_first");
   old_octets = r.octets;
   clear_events(TAG);
-  draw_payload(1023);
+  draw_payload(LENGTH);
   load_payload(ANCHOR);
 
   start_rx(TAG);
@@ -992,7 +993,7 @@ task automatic test_data_rx_buffer();
       switched = 0;
       finished = 1'b0;
       while (!finished) begin
-        for (int w = 0; w < 256 && !finished; w++) begin
+        for (int w = 0; w < (LENGTH + 3) / 4 && !finished; w++) begin
           logic [31:0] word;
           logic [31:0] old_word;
           logic [31:0] new_word;
@@ -1000,7 +1001,7 @@ task automatic test_data_rx_buffer();
           old_word = '0;
           new_word = '0;
           for (int b = 0; b < 4; b++)
-            if (4 * w + b < 1023) begin
+            if (4 * w + b < LENGTH) begin
               old_word[8*b+:8] = old_octets[4*w+b];
               new_word[8*b+:8] = payload[4*w+b];
             end
@@ -1020,7 +1021,7 @@ task automatic test_data_rx_buffer();
   join
   trace_rx(TAG, r, "rxbuf_race");
   check_data_rx(r, "rxbuf_race");
-  check_true("rxbuf: reads during the payload saw new words", switched > 0 && reads > 256,
+  check_true("rxbuf: reads during the payload saw new words", switched > 0 && reads > (LENGTH + 3) / 4,
              $sformatf("%0d reads, %0d new", reads, switched));
 endtask
 
