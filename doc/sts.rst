@@ -267,3 +267,8 @@ keystream from the cryptography package, in a stand-alone simulation outside the
 covered both PRFs, 1, 2 and 4 segments, offsets from -40 to +20 taps, and up to ten slips of both
 kinds and every lane, some before and some after the RMARKER. The project's own model and tests
 for the STS CIR are separate from that run.
+
+The unit alone was synthesized with Yosys to generic gates (``synth -flatten``, then ``abc`` to
+simple gates), which gives about 149,000 cells, 8,506 of them flops. The longest path found by
+``ltp`` has 69 levels and runs through the 32-bit counter adder, which that mapping builds as a
+ripple-carry chain. Timing in IHP SG13G2 has not been run for the unit.
