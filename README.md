@@ -93,6 +93,7 @@ The figures below come from the make targets named with them, run on this reposi
 | Tests | 70 listed, 67 pass and 3 fail as listed known issues | `make test` |
 | Cells as synthesized, full design | 938,352 (486,416 of them ABC buffers), 40,719 flops | `make synth` steps, flat netlist of `bcf24ed` |
 | SRAM macros | 50, 4.08 mm2 of 13.96 mm2 | `make synth` steps, flat netlist of `bcf24ed` |
+| Cells per unit | `u_sfd` 198,265, each `u_cir` about 165,000, `u_acq` 159,780, each `u_rfe` 49,500, others below 19,000 | `make synth` synthesis step, `51fd3ff` (`syn/README.rst`) |
 | Worst setup slack at 62.4 MHz, slow corner | +2.25 ns, no failing path (zero wire load) | `make synth` steps, flat netlist of `bcf24ed` |
 | Worst setup slack at 62.4 MHz, fast corner | +10.41 ns, no failing path (zero wire load) | `make synth` steps, flat netlist of `bcf24ed` |
 
@@ -110,7 +111,7 @@ issues are listed below.
 | First-path interpolation, PDoA and the STS agreement check are not built | timestamps are at tap resolution |
 | Accuracy targets not measured | they need the units above |
 | 40-bit time wrap in a frame not tested at the top | the time cannot be set from the host and wraps after 2^30 cycles |
-| Cell count and area per unit not measured | the hierarchical `make synth` run of the full design has not been completed |
+| Timing of the hierarchical `make synth` netlist not completed | the per-unit cells come from its synthesis step; the slack figures come from the flat netlist of `bcf24ed` |
 | Layout not run | `make pnr` does not exist yet, and hold timing has not been checked |
 | Accumulation-bank saturation not exercised | it needs more than 16,384 accumulated symbols |
 | Mutant M04 waived | the RX buffer write port is driven only by `nvu_dem` |
