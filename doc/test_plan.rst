@@ -525,9 +525,10 @@ data_len1_r68,                  branch dem      pass: pulses, PHR fields, status
 data_len127_r272,               e286957         RX buffer. The 16-symbol burst leaves two RS symbols for
 data_mode_p62_c31_s16_t0_r68,                   the decoder and the frame is received intact, the 90-symbol
 data_back2back, data_rs_fix,                    burst gives PAY_ERR, the PHR burst gives PHR_ERR with the
-data_rs_fail, data_phr_err                      RX buffer unchanged and the re-armed receiver takes the
-                                                next frame, each as the float receiver finds on the same
-                                                samples
+data_rs_fail, data_phr_err,                     RX buffer unchanged and the re-armed receiver takes the
+data_rx_buffer                                  next frame, each as the float receiver finds on the same
+                                                samples. Every RX buffer read that met a receiver write
+                                                returned the old or the new word
 data_dr7_no_sts                 branch dem      106 of 109 checks pass: the first PHR symbol is received in
                                 e286957         seven of the eight preamble modes and the cancelled frame
                                                 decodes no PHR and leaves the RX buffer unchanged. The mode
