@@ -127,7 +127,8 @@ def main():
     # Benches
     benches = sorted({test["bench"] for test in tests})
     built = {}
-    build_jobs = max(1, args.jobs // max(1, len(benches)))
+    # Each build may use every core, because the end-to-end bench dominates the build time
+    build_jobs = max(1, args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(len(benches), args.jobs))) as pool:
         futures = {pool.submit(build, bench, args.build, build_jobs, args.fast_build): bench for bench in benches}
         for future in concurrent.futures.as_completed(futures):
@@ -157,7 +158,7 @@ def main():
         if ok:
             passed += 1
             state = "PASS" if test["name"] not in known else "PASS (listed as known issue)"
-        elif test["name"] in known:
+        elif test["name"] in known and reason != "bench did not build":
             known_failed += 1
             state = f"KNOWN ({reason}; {known[test['name']]})"
         else:
