@@ -18,6 +18,8 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+HEAVY_BENCHES = {"nvu_tb_e2e"}
+HEAVY_GB = 12
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 # Fixed operator list: (name, pattern, replacement)
@@ -178,8 +180,25 @@ def run(args):
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
     to_run = [row for row in rows if row["id"] not in waived]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(lambda row: run_mutant(row, args.build, 1), to_run))
+
+    # Verilating the two-device bench takes about 10 GB, so its copies are built a few at a time
+    benches = {}
+    for path in os.listdir(os.path.join(ROOT, "dv", "tests")):
+        if path.endswith(".list") and path != "known_issues.list":
+            for line in open(os.path.join(ROOT, "dv", "tests", path)):
+                fields = line.split()
+                if len(fields) >= 2 and not line.startswith("#"):
+                    benches[fields[0]] = fields[1]
+    memory_gb = os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES") / 2**30
+    heavy_jobs = max(1, min(args.jobs, int(memory_gb // HEAVY_GB)))
+    light_jobs = max(1, args.jobs - heavy_jobs)
+    heavy = [row for row in to_run if benches.get(row["test"]) in HEAVY_BENCHES]
+    light = [row for row in to_run if benches.get(row["test"]) not in HEAVY_BENCHES]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=heavy_jobs) as heavy_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=light_jobs) as light_pool:
+        heavy_futures = [heavy_pool.submit(run_mutant, row, args.build, 1) for row in heavy]
+        light_futures = [light_pool.submit(run_mutant, row, args.build, 1) for row in light]
+        results = [future.result() for future in heavy_futures + light_futures]
     results += [(row, "not run") for row in rows if row["id"] in waived]
     for row, outcome in results:
         if outcome == "killed":
