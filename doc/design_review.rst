@@ -30,7 +30,7 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
        timestamp by about 490 ps. A slip inside the window split the pulse.
      - The timestamp uses the residual at the RMARKER minus the mean residual, plus the whole
        slips. Slips inside an accumulation follow a whole sample of drift since its start.
-     - ``e2e_slip_*`` (+40 and -40 ppm in every symbol length, slips inside the accumulation, RX_TS against the truth), ``e2e_target_*`` (bias and RMS over uniform +/-40 ppm). Fail until ``nvu_cfo`` is in the top (known issues).
+     - ``e2e_slip_*`` (+40 and -40 ppm in every symbol length, slips inside the accumulation, RX_TS against the truth), ``e2e_target_*`` (bias and RMS over uniform +/-40 ppm). The slip tests pass. The target shards fail because most frames miss their SFD at the target conditions, so the figure is not yet measured (known issues).
    * - DR-2
      - high
      - The drift smears the accumulated pulse by up to 0.85 sample at 40 ppm, moving a
@@ -42,14 +42,14 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
      - Slips reached only the CIR and STS units, so a long preamble at 40 ppm left the SFD
        window and the RMARKER was off by a sample.
      - Slips go to every unit that holds sample timing with matched delay.
-     - ``e2e_long_n124_p4096_pos40``, ``e2e_long_n62_p4096_neg40`` (4,096 symbols at 40 ppm), ``e2e_slip_*`` (RMARKER and RX_TS on frames with slips). Fail until ``nvu_cfo`` is in the top (known issues).
+     - ``e2e_long_n124_p4096_pos40``, ``e2e_long_n62_p4096_neg40`` (4,096 symbols at 40 ppm), ``e2e_slip_*`` (RMARKER and RX_TS on frames with slips). Pass.
    * - DR-4
      - high
      - The demodulator had no timing or carrier tracking over long payloads.
      - Slips move the rake fingers and the carrier loop stays closed for the whole frame.
      - ``data_dr4_p40``, ``data_dr4_m40`` (1,023 octets at 6.8 Mb/s, +40 and -40 ppm, NCO_INIT = 0,
        9.0 dB per-sample SNR at which the float reference decodes without error),
-       ``data_dr4_r272_p40``. Written, failing until ``nvu_cfo`` and ``nvu_dem`` are built.
+       ``data_dr4_r272_p40``. The two 6.8 Mb/s tests pass. ``data_dr4_r272_p40`` fails on a Viterbi input-spacing assertion after a slip (known issue).
    * - DR-5
      - high
      - The despreader could read the banks while a resumed or restarted accumulation wrote them.
@@ -67,7 +67,7 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
      - high
      - Without STS the SFD was confirmed after the RMARKER, so the first PHR symbols were lost.
      - Frame timing is committed from the first S-1 SFD symbols and confirmed by the last.
-     - ``e2e_sfd_fail_n124``, ``e2e_sfd_fail_n62_s16`` (a wrong last SFD symbol cancels the frame), ``data_dr7_no_sts`` (a frame without STS with payload in each of the eight preamble modes, and a cancelled frame that decodes no PHR). Written, failing until ``nvu_dem`` is built.
+     - ``e2e_sfd_fail_n124``, ``e2e_sfd_fail_n62_s16`` (a wrong last SFD symbol cancels the frame), ``data_dr7_no_sts`` (a frame without STS with payload in each of the eight preamble modes, and a cancelled frame that decodes no PHR). ``e2e_sfd_fail_n124`` and ``data_dr7_no_sts`` pass. ``e2e_sfd_fail_n62_s16`` fails on its 1 ppm bound for CFO_NCO after the re-arm (known issue).
    * - DR-8
      - high
      - PDoA at the leading-edge tap gave about 5.3 degrees RMS.
@@ -77,7 +77,7 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
      - medium
      - A preamble-only frequency estimate cannot reach 0.1 ppm in short modes.
      - The frequency detector runs through the whole frame and ppm is latched at frame end.
-     - ``e2e_target_summary`` (CFO_PPM RMS against 0.1 ppm in the default mode), ``e2e_figures_n62``, ``e2e_figures_n124``, ``e2e_figures_n254`` (figures of the other symbol lengths, reported). The specification does not yet state the expected figure of those modes. Fail until ``nvu_cfo`` is in the top (known issues).
+     - ``e2e_target_summary`` (CFO_PPM RMS against 0.1 ppm in the default mode), ``e2e_figures_n62``, ``e2e_figures_n124``, ``e2e_figures_n254`` (figures of the other symbol lengths, reported). The NVU-1 Offset Tracker Specification, section 7.1, states the expected figure of the other modes. These tests fail because most frames miss their SFD at the target conditions (known issues).
    * - DR-10
      - medium
      - A short frame published a new CIR while the host was still reading the previous one.
@@ -110,7 +110,7 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
      - The counter is the committed field STS_FRAME, loaded at every start and re-arm and never
        advanced by the hardware.
      - ``sts_frame_counter`` (frames F, F+2 and F+4 keep an honest STS after F+1 is lost and F+3
-       fails its SFD). Written, failing until ``nvu_sts`` is built.
+       fails its SFD). Fails because one frame of its N = 62 sequence is not received (known issue).
    * - SR-2
      - high
      - A forged frame with random STS polarities gave a noise-only STS CIR whose random first
@@ -118,8 +118,8 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
      - An STS first path that is missing or below the STS peak-to-noise threshold counts as
        disagreement. The attack flag is set and the STS timestamp is not reported.
      - ``sts_forged`` (six frames with a wrong key), ``sts_early_preamble`` (an attacker's
-       preamble six samples early and six samples late). Written, failing until ``nvu_sts`` and
-       the STS part of ``nvu_fp`` are built.
+       preamble six samples early and six samples late). Both fail: neither the forged nor the
+       shifted STS raises ATTACK (known issues).
    * - SR-3
      - high
      - The STS and preamble CIRs cover different parts of the drift ramp, so an honest frame at
@@ -128,13 +128,13 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
        RMARKER with their own residuals before the margin compare.
      - ``sts_drift_40ppm`` (two frames each at +40 and -40 ppm, N = 62, two segments, default
        margin) and ``sts_slip_40ppm``; ``cfo_res_sts`` is also modelled in
-       ``dv/model/nvu_model/cfo.py`` (mean rule, self-tested).
+       ``dv/model/nvu_model/cfo.py`` (mean rule, self-tested). Both tests pass.
    * - SR-4
      - medium
      - The smear span was drift rate times accumulation length, which ignores slips and reached
        83 samples at 4,096 symbols.
      - The span is measured on the residual after slips.
-     - ``e2e_long_*`` (1,024 and 4,096 symbols at 40 ppm, RX_TS against the truth with the template from the span after slips), span rule self-tested in ``test_cfo.py``. Fail until ``nvu_cfo`` and the refinement are in the top (known issues).
+     - ``e2e_long_*`` (1,024 and 4,096 symbols at 40 ppm, RX_TS against the truth with the template from the span after slips), span rule self-tested in ``test_cfo.py``. Pass.
    * - SR-5
      - medium
      - Results hold could pair one frame's timestamps with the previous frame's statistics and

@@ -396,38 +396,37 @@ for one of the span bins that the true offset allows, because the span itself is
 7.7 Results
 -----------
 
-The lists were run with ``python3 dv/run_tests.py --list dv/tests/e2e.list --jobs 2`` on two
-builds: the current top level, and a build that adds the committed ``nvu_cfo`` and its sequencer
-sign change but not yet the refinement of ``nvu_fp``. The outcome is given below. A frame takes
-about two seconds of simulation, so each target shard of 50 frames takes about 100 seconds.
+Every list was run with ``python3 dv/run_tests.py --jobs 7`` on the integrated top level, which
+holds every unit. Of the 155 tests, 129 pass and 26 fail as listed in
+``dv/tests/known_issues.list``. The table below gives the outcome of the end-to-end and target
+lists. Section 8.6 gives the STS and data lists.
 
-=============================  ==================  ======================================================
-Tests                          Top without cfo     With nvu_cfo, without the refinement
-=============================  ==================  ======================================================
-e2e_slip_*, e2e_long_*         fail, frame lost    pass
-e2e_twr_*                      fail                pass, round trip within 2.2 and 41.4 units of twice the
-                                                   time of flight
-e2e_wrap_n124                  fail                pass, RX_TS and TX_TS checked across the wrap
-e2e_offset_n124, e2e_rearm,    fail                pass
-e2e_sfd_fail_*, e2e_cir_*,
-e2e_reset_mid_n124
-e2e_frame_*, e2e_multipath_*,  fail                simulation passes, post-check fails on FP_INDEX, FP_AMP
-e2e_back2back_n124,                                and PDOA, which expect the refinement
-e2e_mode_* (most)
-e2e_mode_n62_s8_p32            fail                CFO_PPM 2.2 ppm from the true offset at PSR 32
-e2e_mode_n62_s16_p4096,        fail                frame lost (DETECT, no SFD) for the drawn timing
-e2e_sfdto_edge_n124
-e2e_weak_first_*               fail                RX_TS 48.6 units from the truth, above 32 without the
-                                                   refinement
-e2e_cir_exact_*                fail                not run on this build
-e2e_target_*                   fail, frames lost   not run on this build
-=============================  ==================  ======================================================
+=============================  ===========================================================
+Tests                          Result
+=============================  ===========================================================
+e2e_slip_*, e2e_long_*         pass, every symbol length at +40 and -40 ppm with NCO_INIT = 0,
+                               4,096 symbols without loss of lock
+e2e_frame_n124, e2e_multipath  pass, FP_INDEX, FP_AMP and PDOA equal to the bit-exact model
+_*, e2e_mode_* (seven of eight)
+e2e_weak_first_*               pass, RX_TS within 32 units with the first path 20 dB down
+e2e_twr_*, e2e_wrap_n124       pass
+e2e_rearm, e2e_back2back,      pass
+e2e_cir_hold, e2e_cir_live,
+e2e_reset_mid, e2e_sfd_fail
+_n124
+e2e_frame_n508                 fail, RMARKER one sample from the coarse-peak model
+e2e_mode_n62_s8_p32,           fail, CFO_PPM or CFO_NCO beyond the bench's 1 ppm bound with
+e2e_sfd_fail_n62_s16           N = 62
+e2e_sfdto_edge_n124            fail, noise-free frame misses its SFD
+e2e_cir_exact_*                fail, the model's accumulation does not reproduce the
+                               published CIR
+e2e_target_*, e2e_figures_*    fail, most frames miss their SFD at the target conditions, so
+                               no figure is formed
+=============================  ===========================================================
 
-The target pipeline was exercised on the top without ``nvu_cfo`` at 0 ppm, where 24 frames gave a
-first-path RMS error of 832 ps and a bias of -522 ps at tap resolution, a measured accumulated-CIR
-PNR of 30.7 dB and a mean of 56.4 accumulated symbols. These are not target figures, because the
-offset range and the refinement were missing. The failing tests are listed with their reasons in
-``dv/tests/known_issues.list``.
+The end-to-end and target lists take about 3,700 seconds of simulation in all, of which the
+target shards take about 2,900 because every frame after a missed SFD runs to the end of its
+wait.
 
 8 STS and Data Path
 ===================
@@ -582,39 +581,31 @@ decoder model against ``galois`` and ``reedsolo``.
 -----------
 
 The model self-tests pass (``python3 dv/model/tests/test_coding.py``, 538 checks, and
-``test_sts.py``, 78 checks). The lists were run with ``python3 dv/run_tests.py --fast-build`` on
-this branch after merging main, and on scratch merges of the designers' branches where main does
-not yet hold the unit. The outcome is given below.
+``test_sts.py``, 78 checks). On the integrated top level (section 7.7) the STS and data lists
+give the outcome below.
 
-==============================  ==============  =============================================================
-Tests                           Design          Result
-==============================  ==============  =============================================================
-sts_s0_p62, sts_s0_p124,        main            pass, every pulse of the SHR equal to ``air.py``
-data_none_r68
-data_len1_r68,                  main            every PHR and payload pulse equal to ``air.py``. Reception
-data_len127_r272,                               fails because ``nvu_dem`` is not on main (known issue)
-data_mode_p62_c31_s16_t0_r68
-sts_unit_* (nine)               branch sts      pass once the ``cfg_chain`` pin is removed, which the
-                                                specification lists and the design lacks: keystream
-                                                bit-exact with AES-CTR, STS CIR bit-exact with the model
-sts_s1_*, sts_s2_*, sts_s4_*    branch sts      every STS pulse equal to ``air.py`` at both PRFs. STS_VALID
-                                                and the TS_READY latency fail because the STS first path
-                                                of ``nvu_fp`` is not built, so TS_READY comes before the STS
-data_len1_r68,                  branch dem      pass: pulses, PHR fields, statuses and every octet of the
-data_len127_r272,               e286957         RX buffer. The 16-symbol burst leaves two RS symbols for
-data_mode_p62_c31_s16_t0_r68,                   the decoder and the frame is received intact, the 90-symbol
-data_back2back, data_rs_fix,                    burst gives PAY_ERR, the PHR burst gives PHR_ERR with the
-data_rs_fail, data_phr_err,                     RX buffer unchanged and the re-armed receiver takes the
-data_rx_buffer                                  next frame, each as the float receiver finds on the same
-                                                samples. Every RX buffer read that met a receiver write
-                                                returned the old or the new word
-data_dr7_no_sts                 branch dem      106 of 109 checks pass: the first PHR symbol is received in
-                                e286957         seven of the eight preamble modes and the cancelled frame
-                                                decodes no PHR and leaves the RX buffer unchanged. The mode
-                                                with N = 62 and 8 SFD symbols misses its SFD (only DETECT),
-                                                which also happens on main without any payload
-==============================  ==============  =============================================================
+==============================  =============================================================
+Tests                           Result
+==============================  =============================================================
+sts_unit_*                      pass, keystream equal to AES-CTR and STS CIR equal to the model
+sts_s*_p62, sts_s4_p124         pass
+sts_slip_40ppm,                 pass, no honest frame flagged at +40 and -40 ppm
+sts_drift_40ppm
+sts_abort_mid, sts_fto_mid,     pass
+sts_reset_mid, sts_busy_key
+sts_s1_p124, sts_s2_p124,       fail, an N = 62 frame with 64 preamble symbols misses its SFD
+sts_frame_counter
+sts_forged, sts_early_preamble  fail, no ATTACK for a forged or shifted STS
+data_len*, data_mode_*,         pass, PHR fields, statuses and every RX buffer octet equal to
+data_rs_*, data_phr_err,        the model
+data_back2back, data_rx_buffer,
+data_dr7_no_sts
+data_dr4_p40, data_dr4_m40      pass, 1,023 octets at 9.0 dB per-sample SNR
+data_dr4_r272_p40               fail, Viterbi input-spacing assertion after a slip
+data_twr                        fail, the reply is not received at the anchor
+data_irq_all                    fail, SFDTO and PAY_ERR not raised in the bench's scenarios
+==============================  =============================================================
 
-The other tests of both lists were not run to completion against a design that holds their
-units, so their results are not stated. The TS_READY latency and its worst case over the modes
-have not been measured for the same reason.
+The worst TS_READY latency after the last STS pulse at the ADC port is 312 cycles in the tests
+that pass (``sts_s1_p62``, ``sts_s2_p62``, ``sts_s4_p62``, ``sts_s4_p124``), within the 2,496-cycle
+budget. The 124.8 MHz tests with one and two segments fail before they measure it.

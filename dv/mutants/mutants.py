@@ -9,17 +9,19 @@ the test named in the row. A mutant is killed when that test fails in the copy
 no kill."""
 import argparse
 import concurrent.futures
+import contextlib
 import hashlib
 import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
-HEAVY_BENCHES = {"nvu_tb_e2e"}
-HEAVY_GB = 12
+# Peak memory of a bench build in GB, from Verilator's resident size
+BENCH_GB = {"nvu_tb_e2e": 10, "nvu_tb_rx": 5, "nvu_tb_top": 5, "nvu_tb_host": 5}
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 # Fixed operator list: (name, pattern, replacement)
@@ -130,6 +132,29 @@ def draw(args):
             print(f"M{number:02d} {args.unit} {kind} {path}:{line} {name}")
 
 
+class Budget:
+    """Memory shared by the copies that build at the same time, in GB."""
+
+    def __init__(self, total):
+        self.total = total
+        self.free = total
+        self.condition = threading.Condition()
+
+    @contextlib.contextmanager
+    def hold(self, amount):
+        with self.condition:
+            # A copy larger than the whole budget still runs, alone
+            while self.free < min(amount, self.total):
+                self.condition.wait()
+            self.free -= amount
+        try:
+            yield
+        finally:
+            with self.condition:
+                self.free += amount
+                self.condition.notify_all()
+
+
 def run_mutant(row, build, jobs):
     copy = os.path.join(build, row["id"])
     if os.path.exists(copy):
@@ -181,7 +206,7 @@ def run(args):
         rows = [row for row in rows if row["id"] in args.only.split(",")]
     to_run = [row for row in rows if row["id"] not in waived]
 
-    # Verilating the two-device bench takes about 10 GB, so its copies are built a few at a time
+    # Verilating a bench takes up to 10 GB, so copies start only while their memory is free
     benches = {}
     for path in os.listdir(os.path.join(ROOT, "dv", "tests")):
         if path.endswith(".list") and path != "known_issues.list":
@@ -189,16 +214,17 @@ def run(args):
                 fields = line.split()
                 if len(fields) >= 2 and not line.startswith("#"):
                     benches[fields[0]] = fields[1]
-    memory_gb = os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES") / 2**30
-    heavy_jobs = max(1, min(args.jobs, int(memory_gb // HEAVY_GB)))
-    light_jobs = max(1, args.jobs - heavy_jobs)
-    heavy = [row for row in to_run if benches.get(row["test"]) in HEAVY_BENCHES]
-    light = [row for row in to_run if benches.get(row["test"]) not in HEAVY_BENCHES]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=heavy_jobs) as heavy_pool, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=light_jobs) as light_pool:
-        heavy_futures = [heavy_pool.submit(run_mutant, row, args.build, 1) for row in heavy]
-        light_futures = [light_pool.submit(run_mutant, row, args.build, 1) for row in light]
-        results = [future.result() for future in heavy_futures + light_futures]
+    budget = Budget(0.9 * os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES") / 2**30)
+
+    def run_row(row):
+        need = BENCH_GB.get(benches.get(row["test"]), 2)
+        with budget.hold(need):
+            return run_mutant(row, args.build, max(1, args.jobs * need // 20))
+
+    # The largest copies start first, so the small ones fill the cores around them
+    to_run.sort(key=lambda row: -BENCH_GB.get(benches.get(row["test"]), 2))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = list(pool.map(run_row, to_run))
     results += [(row, "not run") for row in rows if row["id"] in waived]
     for row, outcome in results:
         if outcome == "killed":

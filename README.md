@@ -27,8 +27,15 @@ through an APB4 slave, one interrupt line and a C register header (`sw/nvu_regs.
                  +------------+
 
             +-----------+  projections  +-----------+  NCO word        --> nvu_rfe (both chains)
-            |  nvu_sfd  |-------------->|  nvu_cfo  |  slips           --> nvu_rfe, nvu_sfd, nvu_cir
-            +-----------+               +-----------+  residuals, ppm  --> nvu_seq, nvu_fp, nvu_host
+            |  nvu_sfd  |-------------->|  nvu_cfo  |  slips           --> nvu_rfe, nvu_sfd, nvu_cir,
+            +-----------+               +-----------+                      nvu_sts, nvu_dem, nvu_seq
+                                          ^       ^    residuals, ppm  --> nvu_seq, nvu_fp, nvu_host
+                          STS partial sums|       |phase error
+                 +------------+           |       |          +-----------+
+  delayed    --> |  nvu_sts   |-----------+       +----------|  nvu_dem  |--> RX buffer
+  samples        | AES-128 CTR|--> keystream to nvu_tx       | rake, Vit,|
+                 | STS CIR x2 |--> STS CIR to nvu_fp         | RS, CRC   |
+                 +------------+                              +-----------+
 ```
 
 ## Features
@@ -91,18 +98,28 @@ The figures below come from the make targets named with them, run on this reposi
 | CIR bank arbitration loses no sample | proved, bounded at 11 steps, small size | `make formal` (`cir_banks`) |
 | Despreading, largest mode | within the 1,100-cycle budget | `make test` (`cir_mixed_n508`) |
 | TX timestamp | DX_TIME plus TX antenna delay, exact | `make test` (`top_tx_ts`) |
-| RX timestamp at tap resolution | within one sample of the true delay | `make test` (`e2e_*`) |
-| Two-way ranging round trip | within two samples of twice the true delay | `make test` (`e2e_twr_*`) |
-| Deliberate one-line faults (22 drawn so far) | 20 caught by their tests, 2 waived with reasons | `make mutants` |
-| Tests | 70 listed, 67 pass and 3 fail as listed known issues | `make test` |
+| TX pulses with STS, PHR and payload | equal to the model in every PRF, rate and STS mode tested | `make test` (`top_tx_full`, `top_tx_data`, `sts_s*`) |
+| Slips at +40 and -40 ppm, NCO_INIT = 0 | frames received in every symbol length, 4,096 symbols without loss of lock | `make test` (`e2e_slip_*`, `e2e_long_*`) |
+| RX timestamp, weak first path 20 dB below the peak | within 32 units of the true first path | `make test` (`e2e_weak_first_*`) |
+| First path, PDoA | equal to the bit-exact model on the published CIRs | `make test` (`e2e_*` post-checks) |
+| 40-bit time wrap in a frame | RX and TX timestamps correct across the wrap | `make test` (`e2e_wrap_n124`) |
+| STS CIR | equal to the bit-exact model, 1, 2 and 4 segments, both PRFs, with slips | `make test` (`sts_unit_*`) |
+| Keystream | equal to AES-128 counter mode of the cryptography package | `make ci` (model self-test), `make test` (`sts_unit_ks_*`) |
+| Payload decoding | 1,023 octets at both rates, RS corrections and failures, PHR CRC error, equal to the model | `make test` (`data_*`) |
+| Payload of 1,023 octets at +40 and -40 ppm, NCO_INIT = 0 | decoded without error at 9.0 dB per-sample SNR, where the float model decodes it without error | `make test` (`data_dr4_p40`, `data_dr4_m40`) |
+| Timestamps readable after the last STS pulse | at most 312 cycles (budget 2,496) in 1, 2 and 4 segments at 62.4 MHz PRF and 4 segments at 124.8 MHz | `make test` (`sts_s*`) |
+| Tests | 155 listed, 129 pass and 26 fail as listed known issues | `make test` |
+| Deliberate one-line faults | 30 drawn; rows M01 to M22 as before (20 caught, 2 waived); rows M23 to M30 of the new units drawn, see the known issues | `make mutants` |
 | Cells as synthesized, full design | 938,352 (486,416 of them ABC buffers), 40,719 flops | `make synth` steps, flat netlist of `bcf24ed` |
 | SRAM macros | 50, 4.08 mm2 of 13.96 mm2 | `make synth` steps, flat netlist of `bcf24ed` |
 | Cells per unit | `u_sfd` 198,265, each `u_cir` about 165,000, `u_acq` 159,780, each `u_rfe` 49,500, others below 19,000 | `make synth` synthesis step, `51fd3ff` (`syn/README.rst`) |
 | Worst setup slack at 62.4 MHz, slow corner | +2.25 ns, no failing path (zero wire load) | `make synth` steps, flat netlist of `bcf24ed` |
 | Worst setup slack at 62.4 MHz, fast corner | +10.41 ns, no failing path (zero wire load) | `make synth` steps, flat netlist of `bcf24ed` |
 
-The accuracy targets of the requirements (40 ps RMS, 20 ps bias, 3 degrees PDoA, 0.1 ppm) have
-not been measured, because the units they depend on are not built.
+The accuracy targets of the requirements (40 ps RMS, 20 ps bias, 99% within 2 LSB of the float
+model, 3 degrees PDoA, 0.1 ppm) are not yet measured. The target run
+(`dv/tests/target.list`) runs in `make test`, but at its conditions most frames miss their SFD, so
+it forms no figure (see the known issues).
 
 ## Known issues
 
@@ -111,13 +128,17 @@ issues are listed below.
 
 | Issue | Reason |
 |---|---|
-| Accuracy targets not measured | they need the units above |
-| Noise-free frames can miss the SFD with the offset tracker in | without noise the correlator output is a few LSB, the coarse sum has no usable angle and is skipped, and in a frame seen with the end-to-end bench at zero noise (seed yellowlegs, N = 124) the SFD was not confirmed; the same frames with noise pass, and the cause is not found |
-| Clock offset in short modes | N = 62 with 32 preamble symbols gives few loop updates, and its ppm figure can be off by up to 3 ppm (NVU-1 Offset Tracker Specification, section 7.1) |
-| 40-bit time wrap in a frame not tested at the top | the time cannot be set from the host and wraps after 2^30 cycles |
-| Timing of the hierarchical `make synth` netlist not completed | the per-unit cells come from its synthesis step; the slack figures come from the flat netlist of `bcf24ed` |
+| Accuracy targets not measured | at 30 dB accumulated-CIR PNR and a random offset within +-40 ppm most frames are detected but miss their SFD, so the target run forms no figure |
+| SFD missed after detection | seen at the target conditions, with N = 62 and 64 preamble symbols in several seeds, and in a noise-free frame where the preamble end is taken one symbol early; the cause in `nvu_acq` or `nvu_sfd` is not found |
+| STS agreement check misses forged and shifted STS | `sts_forged` and `sts_early_preamble` see no ATTACK; the cause is not found |
+| Clock offset in short modes | N = 62 with 32 preamble symbols gives few loop updates, and its ppm figure was 2.2 ppm off in one frame (NVU-1 Offset Tracker Specification, section 7.1, states 3 ppm) |
+| Viterbi input spacing at 27.2 Mb/s with slips | at +40 ppm a slip can bring two coded symbols to the decoder within two cycles, which its assertion flags |
+| Top-level CIR not yet bit-exact against the model | the model's accumulation does not reproduce the published CIR, and whether the model or the datapath is wrong is not settled |
+| New mutant rows not yet run in full | rows M23 to M30 (`nvu_sts`, `nvu_cfo`, `nvu_dem`) were drawn in this release; their outcomes come from the first full `make mutants` run |
+| Synthesis not rerun with the new units | the cell counts and slacks above are from netlists of the design before `nvu_cfo`, `nvu_sts` and `nvu_dem` were added |
 | Layout not run | `make pnr` does not exist yet, and hold timing has not been checked |
+| CI time | the two-device bench takes about 20 minutes to compile, the test lists about 75 minutes of simulation (about 50 of them in the target shards, where every frame after a missed SFD runs to the end of its wait), and each mutant copy of that bench needs about 10 GB to build, so those copies build one or two at a time; the run is well past the half-hour aim |
 | Accumulation-bank saturation not exercised | it needs more than 16,384 accumulated symbols |
-| Mutant M04 waived | the RX buffer write port is driven only by `nvu_dem` |
+| Mutant M04 waived | the RX buffer park register is reached only by a host read that meets a receiver write, which no test yet arranges |
 | Bound checkers start after the first clock edge | flops behind the reset synchronizer keep their power-up state until then in simulation |
 | The top-level timestamp checker runs in the end-to-end bench only | it takes every TX_TS read as the stamp of a transmitted frame, which does not hold for the reset value read under results hold |
