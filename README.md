@@ -139,6 +139,5 @@ issues are listed below.
 | Layout not run | `make pnr` does not exist yet, and hold timing has not been checked |
 | CI time | the two-device bench takes about 20 minutes to compile, the test lists about 75 minutes of simulation (about 50 of them in the target shards, where every frame after a missed SFD runs to the end of its wait), and each mutant copy of that bench needs about 10 GB to build, so those copies build one or two at a time; the run is well past the half-hour aim |
 | Accumulation-bank saturation not exercised | it needs more than 16,384 accumulated symbols |
-| Mutant M04 waived | the RX buffer park register is reached only by a host read that meets a receiver write, which no test yet arranges |
 | Bound checkers start after the first clock edge | flops behind the reset synchronizer keep their power-up state until then in simulation |
 | The top-level timestamp checker runs in the end-to-end bench only | it takes every TX_TS read as the stamp of a transmitted frame, which does not hold for the reset value read under results hold |
