@@ -19,6 +19,8 @@ import sys
 import threading
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+import run_tests  # noqa: E402
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 # Peak memory of a bench build in GB, from Verilator's resident size
 BENCH_GB = {"nvu_tb_e2e": 10, "nvu_tb_rx": 5, "nvu_tb_top": 5, "nvu_tb_host": 5}
@@ -207,13 +209,9 @@ def run(args):
     to_run = [row for row in rows if row["id"] not in waived]
 
     # Verilating a bench takes up to 10 GB, so copies start only while their memory is free
-    benches = {}
-    for path in os.listdir(os.path.join(ROOT, "dv", "tests")):
-        if path.endswith(".list") and path != "known_issues.list":
-            for line in open(os.path.join(ROOT, "dv", "tests", path)):
-                fields = line.split()
-                if len(fields) >= 2 and not line.startswith("#"):
-                    benches[fields[0]] = fields[1]
+    lists = [os.path.join(ROOT, "dv", "tests", name) for name in os.listdir(os.path.join(ROOT, "dv", "tests"))
+             if name.endswith(".list") and name != "known_issues.list"]
+    benches = {test["name"]: test["bench"] for test in run_tests.read_lists(lists)}
     budget = Budget(0.9 * os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES") / 2**30)
 
     def run_row(row):
