@@ -265,7 +265,9 @@ CIR                       Normalized correlation with the noise-free despread ch
                           one tap of the strongest path; FP_INDEX within one tap of the first path
                           at the best shift
 Offset                    CFO_PPM and CFO_NCO within 1 ppm of the sender's true offset, a positive
-                          offset being a fast sender
+                          offset being a fast sender. The bound is 3 ppm with N = 62 and fewer than
+                          64 preamble symbols, the error that the NVU-1 Offset Tracker
+                          Specification (section 7.1) expects there
 Round trip                (t4 - t1) - (t3 - t2) equals twice the time of flight, antenna to
                           antenna, within 256 units, because ANT_DLY equals the physical delays
 ========================  ========================================================================
@@ -362,36 +364,58 @@ residual difference, and exactly against the truth in the target run.
 7.6 Target run
 --------------
 
-The list ``dv/tests/target.list`` runs 400 line-of-sight frames in eight shards of 50 frames, in the
-mode of 62.4 MHz PRF, Lc = 127, SFD 8 and 64 preamble symbols. Each frame draws a new fractional
-delay, a new offset within +/-40 ppm and new antenna phases. The noise is set so that the
-despread peak of a path on a sample instant stands 30 dB above the RMS noise of a tap after 56
-accumulated symbols (code weight 126, path amplitude 16 LSB, noise 30.05 LSB per component), 56
-being the mean accumulation count measured in this mode. At this level a symbol's correlation peak
-is only about five times the mean noise magnitude, so the acquisition CFAR factor is 1.625. Every
-shard checks each frame as e2e_frame does, and the last shard waits for the others and prints the
-figures below with ``python3 -m nvu_model.target``. A figure that misses its target fails that
-entry.
+The list ``dv/tests/target.list`` runs 400 line-of-sight frames in sixteen shards of 25 frames
+(e2e_target_0 to e2e_target_15), in the mode of 62.4 MHz PRF, Lc = 127, SFD 8, 64 preamble symbols
+and one STS segment without payload. Each frame draws a new fractional delay, a new offset within
++/-40 ppm and new antenna phases. The noise is set so that the despread peak of a path on a sample
+instant stands 30 dB above the RMS noise of a tap after 48 accumulated symbols (code weight 126,
+path amplitude 16 LSB, noise 27.82 LSB per component), 48 being the mean ACC_COUNT of this mode.
+The summary forms the PNR from the mean ACC_COUNT of the run and fails when it is more than 0.5 dB
+from 30 dB, so a change of the accumulation count cannot move the condition unnoticed. At this
+level a symbol's correlation peak is only about five
+times the mean noise magnitude, so the acquisition CFAR factor is 1.625.
+
+The tag is programmed as firmware would program it. PTO covers the lead and the SHR, and SFDTO is
+one SHR length, so a frame whose SFD is missed fails with SFDTO. A frame that ends without RX_DONE
+is aborted with CTRL.ABORT, its events are cleared 20 cycles later and it is counted as lost, so
+the next frame finds the receiver idle. Every shard checks each received frame as e2e_frame does,
+and checks STS_VALID without ATTACK. A lost frame fails its shard. The entry
+``e2e_target_summary`` sends no frame. It waits for the sixteen shard traces of the same build, for
+at most 540 seconds because the test runner stops a post-check after 600, and prints the figures
+below with ``python3 -m nvu_model.target``. A figure that misses its target, a shard that does not
+close its trace and every lost frame fail that entry. The summary also gives how many frames were
+detected and how many had their SFD confirmed.
 
 ==========================================  ============================================
 Figure                                      Target
 ==========================================  ============================================
+Frames received                             400 of 400
 First-path RMS error against the truth      at most 40 ps
 First-path bias                             at most 20 ps in magnitude
 Frames within 2 LSB of the float model      at least 99 %
 PDoA RMS error (chain 1 less chain 0)       at most 3 degrees
 Clock-offset RMS error (CFO_PPM)            at most 0.1 ppm
+TS_READY after the last STS pulse           at most 2,496 cycles in the worst frame
 Bias per ppm bin of +/-5 ppm at 0, 10, 20,  at most 20 ps in magnitude (DR-2)
 30 and 40 ppm, both signs
 ==========================================  ============================================
 
+The truth is the arrival of the RMARKER over the first path at the tag's antennas, in the tag's
+time. The channel refers the drift of a frame to its RMARKER, so this is the path delay whatever the
+offset. RX_TS is compared with it directly, because ANT_DLY.RX equals the physical delay. The
+TS_READY latency runs from the cycle in which the last STS pulse of the first path reaches the
+tag's ADC port to the rise of ``irq`` while only TS_READY is enabled, so it includes the interrupt
+latency.
+
 Each shard reads the noise taps and the first-path window of both chains after every frame. The
 float model refines the first path on these taps in floating point, from the lobe tap that the
 bit-exact search of the NVU-1 First-Path Unit Specification gives, with an exact division and an
-exact inversion of the smeared-pulse ratio for the span expected from the true offset. The
+exact inversion of the smeared-pulse ratio. The span is not readable, so it is taken from the true
+offset as the NVU-1 Ranging Results Specification (section 2) bounds it: the drift over the
+accumulation, or one sample plus the drift of one cycle once a slip has been issued. The
 accumulation and despreading before it are integer sums, so this figure measures the fixed-point
 refinement. The same taps give the share of frames whose FP_INDEX and PDOA equal the bit-exact model
-for one of the span bins that the true offset allows, because the span itself is not readable.
+for one of the span bins that the true offset allows.
 
 7.7 Results
 -----------

@@ -881,13 +881,16 @@ module nvu_tb_e2e;
     begin
       real ppm_seen;
       real word_error;
+      real bound;
+      bound      = ppm_bound();
       ppm_seen   = real'($signed(r.cfo_ppm)) / 65536.0;
       word_error = real'($signed(r.cfo_nco[23:0]) - nco_word(link_ppm(src)));
-      check_true({label, ": CFO_PPM within 1 ppm of the sender's offset"},
-                 ppm_seen - link_ppm(src) <= 1.0 && link_ppm(src) - ppm_seen <= 1.0,
+      check_true({label, $sformatf(": CFO_PPM within %.0f ppm of the sender's offset", bound)},
+                 ppm_seen - link_ppm(src) <= bound && link_ppm(src) - ppm_seen <= bound,
                  $sformatf("%.4f ppm, true %.4f ppm", ppm_seen, link_ppm(src)));
-      check_true({label, ": CFO_NCO within 1 ppm of the true word"},
-                 word_error * word_error <= real'(nco_word(1.0)) * real'(nco_word(1.0)),
+      check_true({label, $sformatf(": CFO_NCO within %.0f ppm of the true word", bound)},
+                 word_error * word_error <= bound * bound * real'(nco_word(1.0))
+                 * real'(nco_word(1.0)),
                  $sformatf("word %0d, true %0d", $signed(r.cfo_nco[23:0]),
                            nco_word(link_ppm(src))));
     end
@@ -920,15 +923,22 @@ module nvu_tb_e2e;
                $sformatf("RMARKER %0d, strongest path arrival %.1f, difference %0d units",
                          r.rmarker, strong_arrival, rmarker_error));
 
-    trace($sformatf("#rx %s device %0d src %0d done 1 tx_rmarker %0d rx_ts %0d rmarker %0d fp_index %0d fp_amp %0d peak_amp %0d noise %0d acc %0d first %.3f strongest %.3f error %.2f delay0 %.9g delay_strong %.9g ant_rx %0d peak_tap %0d tx_offset %0d rx_offset %0d hw %.1f ppm %.6f pdoa %0d cfo_ppm %0d cfo_nco %0d slips %0d residual %0d tx_shift %0d rx_shift %0d",
+    trace($sformatf("#rx %s device %0d src %0d done 1 tx_rmarker %0d rx_ts %0d rmarker %0d fp_index %0d fp_amp %0d peak_amp %0d noise %0d acc %0d skipped %0d first %.3f strongest %.3f error %.2f delay0 %.9g delay_strong %.9g ant_rx %0d peak_tap %0d tx_offset %0d rx_offset %0d hw %.1f ppm %.6f pdoa %0d cfo_ppm %0d cfo_nco %0d slips %0d residual %0d tx_shift %0d rx_shift %0d",
                     label, d, src, tx_rmarker, r.rx_ts, r.rmarker, r.fp_index[15:0], r.fp_amp,
-                    r.peak_amp, r.noise, r.acc_count[12:0], first_arrival, strong_arrival, error,
+                    r.peak_amp, r.noise, r.acc_count[12:0], r.acc_count[28:16], first_arrival,
+                    strong_arrival, error,
                     path_delay[0], path_delay[strongest], ant_rx[d], peak_tap, tx_offset[src],
                     rx_offset[d], link_hw(src), link_ppm(src), $signed(r.pdoa[15:0]),
                     $signed(r.cfo_ppm), $signed(r.cfo_nco[23:0]), $signed(r.slips[15:0]),
                     residual, time_shift[src], time_shift[d]));
     $display("%s: RX_TS error %.1f units against the true first path", label, error);
   endtask
+
+  // Offset error allowed in one frame: 1 ppm, or the larger figure that the
+  // offset tracker specification expects for short symbols with few of them
+  function automatic real ppm_bound();
+    return (symbol() == 62 && psr < 64) ? 3.0 : 1.0;
+  endfunction
 
   // The published CIR of one chain, N taps of I and Q
   logic signed [23:0] cir_i [2][512];

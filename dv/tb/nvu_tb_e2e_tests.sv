@@ -230,10 +230,11 @@ endtask
 // Accuracy targets: line-of-sight frames at 30 dB accumulated-CIR PNR
 // ============================================================================
 // Noise is set so that the despread peak of a path on a sample instant stands
-// 30 dB above the RMS noise of a tap after TARGET_ACC symbols. The trace holds
-// one record per frame, and check_target and target_summary reduce them.
+// 30 dB above the RMS noise of a tap after the mean accumulation count, which
+// +acc=N overrides. The trace holds one record per frame, and
+// python3 -m nvu_model.target reduces them.
 localparam real TARGET_PNR_DB    = 30.0;
-localparam int  TARGET_ACC       = 56;
+localparam int  TARGET_ACC       = 48;
 localparam real TARGET_AMPLITUDE = 16.0;
 
 // At this PNR a symbol's correlation peak is about five times the mean noise
@@ -247,49 +248,133 @@ function automatic real code_weight();
   return real'(weight);
 endfunction
 
+// Only TS_READY drives irq while the frame runs, so the first irq rise is the
+// TS_READY cycle plus the fixed interrupt latency. Failures are polled.
+task automatic collect_target(int d, int limit, output rx_result_t r, output longint ts_ready);
+  longint deadline;
+  int     rises;
+
+  ts_ready = -1;
+  rises = irq_rise[d].size();
+  wr(d, NVU_REG_IRQ_EN, 32'(1 << NVU_EVT_TS_READY));
+  deadline = longint'(abs_cycle) + limit;
+  while (!(events[d][NVU_EVT_RX_DONE] && events[d][NVU_EVT_TS_READY])
+         && (events[d] & EVT_RX_FAIL) == 0 && longint'(abs_cycle) < deadline) begin
+    poll_events(d);
+    repeat (12) @(posedge clk);
+  end
+  poll_events(d);
+  if (events[d][NVU_EVT_TS_READY] && irq_rise[d].size() > rises) ts_ready = irq_rise[d][rises];
+  wr(d, NVU_REG_IRQ_EN, 32'h3FFFF);
+  collect_rx(d, 1, r);
+endtask
+
+// A lost frame can leave the receiver tracking, so it is aborted before the
+// next frame is armed
+task automatic drop_frame(int d);
+  wr(d, NVU_REG_CTRL, 32'(1 << NVU_CTRL_ABORT));
+  repeat (20) @(posedge clk);
+  clear_events(d);
+endtask
+
 task automatic test_target();
   rx_result_t r;
   longint     rmarker;
+  longint     ts_ready;
+  longint     latency;
   int         frames;
+  int         pto;
+  int         sfdto;
+  int         detected;
+  int         confirmed;
+  int         received;
   real        sigma_total;
   real        truth;
   real        error;
+  real        last_arrival;
   real        phase [2];
   int         window_first;
   int         noise_count;
   int         noise_first;
+  int         accumulated;
 
   if (!$value$plusargs("frames=%d", frames)) frames = 10;
+  if (!$value$plusargs("acc=%d", accumulated)) accumulated = TARGET_ACC;
+  if (!$value$plusargs("sts=%d", sts_segs)) sts_segs = 1;
+  mode_name    = data_mode();
   window_first = peak_tap - 24;
   noise_count  = 1;
   while (2 * noise_count <= window_first && 2 * noise_count <= 128) noise_count *= 2;
   noise_first = (window_first > 0) ? window_first - noise_count : 0;
   amplitude   = TARGET_AMPLITUDE;
   acq_cfar    = TARGET_CFAR;
-  sigma_total = $sqrt(real'(TARGET_ACC) * code_weight() / 2.0) * amplitude
+  sigma_total = $sqrt(real'(accumulated) * code_weight() / 2.0) * amplitude
                 / (10.0 ** (TARGET_PNR_DB / 20.0));
   noise_sigma = $sqrt(sigma_total * sigma_total - 1.0 / 12.0);
+
+  // timeouts as firmware sets them: detection within the lead and the SHR,
+  // SFD confirmation within one SHR of detection
+  pto   = frame_lead() + frame_cycles();
+  sfdto = frame_cycles();
+
   pick_shift();
   draw_antenna_delays();
+  draw_keys();
   for (int d = 0; d < 2; d++) check_time_base(d);
-  trace($sformatf("#target_setup frames %0d pnr_db %.3f acc %0d amplitude %.3f sigma %.6f weight %.0f",
-                  frames, TARGET_PNR_DB, TARGET_ACC, amplitude, sigma_total, code_weight()));
+  trace($sformatf("#target_setup frames %0d pnr_db %.3f acc %0d amplitude %.3f sigma %.6f weight %.0f sts %0d pto %0d sfdto %0d",
+                  frames, TARGET_PNR_DB, accumulated, amplitude, sigma_total, code_weight(),
+                  sts_segs, pto, sfdto));
 
+  detected  = 0;
+  confirmed = 0;
+  received  = 0;
   for (int k = 0; k < frames; k++) begin
     string label;
     label = $sformatf("target%0d", k);
     draw_channel(1, 0.0);
-    configure(ANCHOR);
-    configure(TAG);
+    configure_data(ANCHOR);
+    configure_data(TAG, 0, pto, sfdto, 0);
     trace_channel(label);
-    one_frame(label, rx_limit(), r, rmarker);
+
+    start_rx(TAG);
+    send_frame(ANCHOR, data_lead(), rmarker);
+    trace($sformatf("#send %s %0d", label, rmarker));
+    fork
+      check_data_tx(ANCHOR, rmarker, label);
+      collect_target(TAG, data_limit(), r, ts_ready);
+    join
     check_rx(TAG, ANCHOR, rmarker, r, label);
-    if (!r.done) continue;
+
+    // outcome of every frame, lost ones included
+    detected  += r.events[NVU_EVT_DETECT];
+    confirmed += r.events[NVU_EVT_SFD];
+    received  += r.done;
+    trace($sformatf("#target_rx %0d done %0d detect %0d sfd %0d events %0d", k, r.done,
+                    r.events[NVU_EVT_DETECT], r.events[NVU_EVT_SFD], r.events));
+    if (!r.done) begin
+      $display("%s: lost, events 0x%0h", label, r.events);
+      drop_frame(TAG);
+      continue;
+    end
+
+    // STS of an honest frame, and TS_READY after its last pulse at the ADC port
+    latency = -1;
+    if (sts_segs > 0) begin
+      check_true({label, ": STS_VALID and no ATTACK"}, r.frame[NVU_RES_STS_VALID]
+                 && !r.frame[NVU_RES_ATTACK] && !r.events[NVU_EVT_ATTACK],
+                 $sformatf("RES_FRAME 0x%08h, events 0x%0h", r.frame, r.events));
+      last_arrival = arrival(ANCHOR, rmarker + 128 * longint'(sts_samples() - NVU_STS_GAP
+                                                               - (prf ? 4 : 8)), 0);
+      if (ts_ready >= 0) latency = ts_ready - longint'($floor(last_arrival / 1024.0));
+      check_true({label, ": TS_READY within 2,496 cycles of the last STS pulse"},
+                 latency > 0 && latency <= TS_READY_BUDGET, $sformatf("%0d cycles", latency));
+    end
 
     // truth at the tag's antennas; PDoA is chain 1 less chain 0
     truth = antenna_arrival(ANCHOR, rmarker, 0);
     error = real'(signed_diff(longint'(r.rx_ts), longint'($floor(truth))))
             - (truth - $floor(truth));
+
     // noise taps and first-path window of both chains for the model
     for (int c = 0; c < NVU_CHAINS; c++) begin
       read_cir(TAG, c, peak_tap + 9 - noise_first, c, noise_first);
@@ -297,12 +382,14 @@ task automatic test_target();
     end
     phase[0] = air[0].chan.antenna_phase[0];
     phase[1] = air[0].chan.antenna_phase[1];
-    trace($sformatf("#target %0d ppm %.6f delay %.9g truth %.3f rx_ts %0d error %.3f fp_index %0d pdoa %0d pdoa_truth %.9g cfo_ppm %0d acc %0d slips %0d peak %0d noise %0d",
+    trace($sformatf("#target %0d ppm %.6f delay %.9g truth %.3f rx_ts %0d error %.3f fp_index %0d pdoa %0d pdoa_truth %.9g cfo_ppm %0d acc %0d slips %0d peak %0d noise %0d latency %0d",
                     k, link_ppm(ANCHOR), path_delay[0], truth, r.rx_ts, error, r.fp_index[15:0],
                     $signed(r.pdoa[15:0]), (phase[1] - phase[0]) / 6.283185307179586,
                     $signed(r.cfo_ppm), r.acc_count[12:0], $signed(r.slips[15:0]), r.peak_amp,
-                    r.noise));
+                    r.noise, latency));
   end
+  $display("target: %0d frames, %0d detected, %0d with SFD, %0d received", frames, detected,
+           confirmed, received);
 endtask
 
 // ============================================================================

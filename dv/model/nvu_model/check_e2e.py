@@ -154,15 +154,23 @@ def cir_taps(trace, label, chain, symbol):
     return taps_i, taps_q
 
 
-def span_bins(record, symbol):
-    """Span bins that the residual span of the frame can fall in.
+def expected_span(record, symbol):
+    """Residual span of the preamble CIR in 1/128 sample, from the true offset.
 
-    The span is not readable, so it is bounded from the true offset: the
-    drift over the accumulation, or one sample plus the slip hold-off once
-    the drift passes a sample.
+    The span is not readable. Without a slip it is the drift over the
+    accumulation, which includes the symbols skipped while it was frozen. Once
+    the drift reaches a sample, the slips keep the residual within one sample
+    plus the drift of one cycle.
     """
-    drift = abs(float(record.get("ppm", 0.0))) * 1e-6 * int(record["acc"]) * symbol * 128
-    span = drift if drift < 128 else 128 + 256 * 8 * abs(float(record.get("ppm", 0.0))) * 1e-6 * 128
+    rate = abs(float(record.get("ppm", 0.0))) * 1e-6
+    symbols = int(record["acc"]) + int(record.get("skipped", 0))
+    drift = rate * symbols * symbol * 128
+    return drift if drift < 128 else 128 + rate * 8 * 128
+
+
+def span_bins(record, symbol):
+    """Span bins that the residual span of the frame can fall in."""
+    span = expected_span(record, symbol)
     return [b for b in range(fp.TABLE_BINS) if abs(16 * b + 8 - span) <= 24]
 
 
@@ -260,9 +268,15 @@ def check_adc(trace, record, report, symbol, spread, length, combine):
                 f"TEST FAILED: {report.prefix}, cycle {detect}, {record['label']}: DETECT "
                 f"interrupt after the bit-exact detection (round {detection['round']}): expected "
                 f"cycle {detect + 1} to {detect + 3}, seen {trace['irq'][device]}")
+    # Every slip up to the RMARKER moves it by one sample, a REPEAT later. SLIPS also counts
+    # the slips after the RMARKER, so any count between zero and SLIPS is accepted.
     expected = ranging.rmarker_from_peak(peak_time, float(record["strongest"]), symbol, spread)
-    report.expect(f"{record['label']}: RMARKER from the bit-exact coarse peak", expected,
-                  int(record["rmarker"]))
+    slips = int(record.get("slips", 0))
+    candidates = [ranging.wrap(expected + ranging.UNITS_PER_SAMPLE * count)
+                  for count in range(min(0, slips), max(0, slips) + 1)]
+    seen = int(record["rmarker"])
+    report.expect(f"{record['label']}: RMARKER from the bit-exact coarse peak and up to "
+                  f"{slips} slips", expected if seen not in candidates else seen, seen)
 
 
 def check_cir_exact(trace, record, report, symbol, spread, length):
