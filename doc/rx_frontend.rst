@@ -362,7 +362,8 @@ that ends is handled as follows.
 
       E = E + ((sum(r) - E) >>> 2)
 
-A detection is made only when the test passes and all of these hold:
+A round passes when the test of step 4 passes. A detection is made at the end of a round that
+passes when the round before it, in the order above, also passed, and all of these hold:
 
 * no detection has been made in the current operation,
 * ``seq_phase`` is RX_HUNT in the cycle before ``acq_detect`` is set,
@@ -370,6 +371,14 @@ A detection is made only when the test passes and all of these hold:
   with no ``seq_abort`` since.
 
 At most one detection is made per operation. E keeps updating after it.
+
+A single passing round is not enough, because the correlator looks N samples ahead. A round that
+ends less than N samples before the preamble starts holds only the partial correlations of the
+first preamble symbol, and their sidelobes can pass in the wrong slot when E is close to zero, as
+it is for a noise-free or nearly noise-free channel ahead of the preamble. The round after it
+holds the whole first symbol and passes in the true slot. A round that is dirty, that serves to
+set or refresh E, or whose test fails breaks the sequence, so its successor can only be the first
+of a new pair.
 
 3.6 Gain steps
 --------------

@@ -101,6 +101,11 @@ Bits     Field    Default   Meaning
 [23:20]  ARM      8         Template symbols needed before the preamble-end test starts
 =======  =======  ========  ==================================================================
 
+With ERRS = 0 a single wrong symbol decision loses the frame. Near the peak-to-noise ratio of the
+accuracy targets single decisions do fail, so ERRS = 1 or 2 is recommended there. A clean preamble
+never passes as long as the first S-1 table elements hold more than ERRS elements other than +1,
+which the example tables of the NVU-1 Air Format Specification do for ERRS up to 4.
+
 4 Tracking window
 =================
 
@@ -233,13 +238,25 @@ NVU-1 Air Format Specification j0 = 0.
 7.1 Commit
 ----------
 
-When the decision of symbol u_s + S - 2 is known, the unit counts the mismatches between d_u and
-s_j for j = 0 to S-2, where SFD symbol j is u_s + j. A table element 2'b10 counts as 0. If the
-count does not exceed ERRS the frame timing is committed: ``sfd_commit`` is set for one cycle and
-``sfd_rmarker`` takes the RMARKER time in the same cycle. Otherwise no SFD was found: the unit
-issues ``sfd_acc_resume``, the template resumes from symbol u_s + S - 1, and the preamble-end test
-starts again with that symbol. When the preamble end and a failed commit fall on the same symbol,
-neither ``sfd_acc_freeze`` nor ``sfd_acc_resume`` is issued.
+The table is matched on every symbol c once the CIR accumulation has started, whether or not a
+preamble end is open. The unit counts the mismatches between d_(c-S+2+j) and s_j for j = 0 to
+S-2, taking a table element 2'b10 as 0. The test needs at least S-1 decisions since the first
+window (c at least S-2), and a table whose first S-1 elements are all +1 never passes. If the count
+does not exceed ERRS, symbol c is taken as SFD symbol S-2, so u_s = c - S + 2, and the frame timing
+is committed: ``sfd_commit`` is set for one cycle and ``sfd_rmarker`` takes the RMARKER time in
+the same cycle.
+
+A preamble end at symbol u that has not led to a commit by the decision of symbol u_s + S - 2,
+with u_s = u - j0, was false. The unit then issues ``sfd_acc_resume``, the template resumes from
+symbol u_s + S - 1, and the preamble-end test starts again with that symbol. When the preamble end
+and a failed preamble end fall on the same symbol, neither ``sfd_acc_freeze`` nor
+``sfd_acc_resume`` is issued.
+
+The match runs on every symbol because a preamble symbol whose projection falls below the END
+threshold in noise opens a false preamble end, and the true SFD can start before that false one
+has failed. A commit can therefore follow a preamble end other than the one that opened the SFD, or
+come while no preamble end is open. In the latter case template and CIR have taken the SFD
+symbols so far, and the accumulation count accounts for them (section 8.3).
 
 7.2 Confirm
 -----------
@@ -306,8 +323,9 @@ accumulation and ``sfd_cancel`` discards it. Either one, a new start or an abort
 With the delay of section 1, the decision always comes before the next CIR symbol starts in the
 delayed stream. The closest case is ``cfg_cir_peak`` = N - 1, where the command leads that start
 by at least 13 cycles. When the decided symbol starts after the decision, which happens for small
-``cfg_cir_peak``, the command leads the next start by about N/8 - 2 cycles. At most one SFD symbol,
-the preamble-end symbol u, therefore enters the CIR, as it enters the template. When u has not
+``cfg_cir_peak``, the command leads the next start by about N/8 - 2 cycles. When the commit follows an
+open preamble end, at most one SFD symbol, the preamble-end symbol u, therefore enters the CIR, as
+it enters the template. When u has not
 started in the delayed stream by ``sfd_confirm``, no SFD symbol enters. This can happen only when
 the preamble end falls on one of the last SFD symbols.
 
@@ -329,10 +347,10 @@ replay keeps the number of entered symbols and which of the last 16 starts enter
    sfd_acc_count = a + sum over j = 0 .. S-1 of (s_j - 1) e_j
 
 where a counts every entered symbol, e_j is 1 when SFD symbol j entered, and s_j is the table
-element with 2'b10 taken as 0. A symbol that has not started by ``sfd_confirm`` never enters. Only
-the preamble-end symbol can enter with an element other than +1, so the count is the number of
-accumulated preamble symbols plus the polarity of the preamble-end symbol when it entered. The count saturates to 0 to
-8,191. It is valid from the third cycle after ``sfd_confirm``, is zero from the second cycle after
+element with 2'b10 taken as 0. A symbol that has not started by ``sfd_confirm`` never enters. With an
+open preamble end, only the preamble-end symbol can enter with an element other than +1, so the
+count is the number of accumulated preamble symbols plus the polarity of that symbol when it
+entered. The count saturates to 0 to 8,191. It is valid from the third cycle after ``sfd_confirm``, is zero from the second cycle after
 the next ``acq_detect``, and holds its value in between. ``nvu_cir`` reports the skipped symbols
 itself on ``cir_skip_count``.
 

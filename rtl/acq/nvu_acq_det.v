@@ -62,6 +62,7 @@ module nvu_acq_det (
   reg need_clean;
   reg detected;
   reg armed;
+  reg pending;
 
   // ==========================================================================
   // Products
@@ -137,7 +138,13 @@ module nvu_acq_det (
   wire testable = noise_valid && !need_clean && armed && !detected;
   wire [NVU_ACQ_RHS_W-1:0] lhs_wide = {{(NVU_ACQ_RHS_W - NVU_ACQ_LHS_W) {1'b0}}, lhs_s6};
   wire hunting = (seq_phase == NVU_PH_RX_HUNT);
-  wire hit = end_s6 && !dirty_s6 && testable && hunting && (lhs_wide > rhs_s6);
+  wire pass = end_s6 && !dirty_s6 && testable && hunting && (lhs_wide > rhs_s6);
+
+  // A detection needs two passing rounds in a row and takes its timing from
+  // the second, because a round that ends just ahead of the preamble sees only
+  // the correlator's look-ahead into it, whose sidelobes can pass against a
+  // noise-free estimate in the wrong slot.
+  wire hit = pass && pending;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,6 +153,7 @@ module nvu_acq_det (
       need_clean    <= 1'b0;
       detected      <= 1'b0;
       armed         <= 1'b0;
+      pending       <= 1'b0;
       acq_detect    <= 1'b0;
       acq_peak_time <= {NVU_TIME_W{1'b0}};
       acq_slot      <= {NVU_ACQ_SLOT_W{1'b0}};
@@ -168,6 +176,12 @@ module nvu_acq_det (
         armed <= 1'b0;
       end else if (first_s6) begin
         armed <= 1'b1;
+      end
+
+      if (seq_rx_start || seq_abort || first_s6) begin
+        pending <= 1'b0;
+      end else if (end_s6) begin
+        pending <= pass && !hit;
       end
 
       if (first_s6) begin

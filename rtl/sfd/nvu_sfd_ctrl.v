@@ -297,9 +297,14 @@ module nvu_sfd_ctrl (
   wire depart_evt = dec_valid & st_track & armed & dec_depart & first_found;
   wire in_sfd = dec_valid & (st_sfd | depart_evt);
   wire [3:0] j_cur = depart_evt ? first_neg : j_q;
-  wire commit_test = in_sfd & (j_cur == commit_j);
-  wire commit_pass = commit_test & (mismatches <= {1'b0, errs_q});
-  wire commit_fail = commit_test & ~commit_pass;
+  wire hist_full = (dec_sym >= {{(NVU_SFD_IDX_W - 4) {1'b0}}, commit_j});
+
+  // The table is matched against the newest decisions on every symbol, not
+  // only S-2 symbols after a preamble end, so a false preamble end that is
+  // still open when the SFD arrives does not hide it.
+  wire commit_pass = dec_valid & (st_track | st_sfd) & acc_started_q & first_found & hist_full &
+                     (mismatches <= {1'b0, errs_q});
+  wire commit_fail = in_sfd & (j_cur == commit_j) & ~commit_pass;
   wire verdict = dec_valid & st_commit;
   wire verdict_ok = verdict & (dec_tern == last_elem);
 

@@ -251,6 +251,7 @@ class Acquisition:
         dirty_cycles = [(y - ACQ_DIRTY, y) for y, _ in steps]
         noise = None
         need_clean = False
+        pending = False
         detection = None
         history = []
         for _, _, kind, value in events:
@@ -268,6 +269,7 @@ class Acquisition:
             total = stats[r].sum()
             record = {"round": r, "peak": peak, "slot": slot, "sum": total,
                       "dirty": dirty, "noise": noise, "detect": False}
+            passed = False
             if dirty:
                 need_clean = True
             elif noise is None:
@@ -278,16 +280,19 @@ class Acquisition:
                 need_clean = False
             else:
                 if exact:
-                    hit = self.length * 16 * int(peak) > self.cfar * noise
+                    passed = self.length * 16 * int(peak) > self.cfar * noise
                 else:
-                    hit = self.length * 16 * peak > self.cfar * noise
-                if hit and detection is None:
+                    passed = self.length * 16 * peak > self.cfar * noise
+                passed = passed and detection is None
+                hit = passed and pending
+                if hit:
                     record["detect"] = True
                     detection = dict(record)
                     detection["peak_sample"] = ((r + 1) * self.combine - 1) * self.symbol \
                         + slot * self.spread
                     detection["last_cycle"] = last_cycle
                 noise = self.update(noise, total, exact)
+            pending = passed and detection is None
             history.append(record)
         return detection, history, stats
 

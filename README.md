@@ -129,9 +129,9 @@ issues are listed below.
 | Issue | Reason |
 |---|---|
 | Accuracy targets not measured | at 30 dB accumulated-CIR PNR and a random offset within +-40 ppm most frames are detected but miss their SFD, so the target run forms no figure |
-| SFD missed after detection | seen at the target conditions, with N = 62 and 64 preamble symbols in several seeds, and in a noise-free frame where the preamble end is taken one symbol early; the cause in `nvu_acq` or `nvu_sfd` is not found |
+| SFD decisions at low SNR | With the default SFD_CFG.ERRS = 0 a single wrong SFD symbol decision loses the frame, and near the PNR of the accuracy targets single decisions do fail. The NVU-1 SFD Unit Specification, section 3, recommends ERRS = 1 or 2 there. The target run has not been repeated with either. |
 | STS agreement check misses forged and shifted STS | `sts_forged` and `sts_early_preamble` see no ATTACK; the cause is not found |
-| Clock offset in short modes | N = 62 with 32 preamble symbols gives few loop updates, and its ppm figure was 2.2 ppm off in one frame (NVU-1 Offset Tracker Specification, section 7.1, states 3 ppm) |
+| Clock offset in short modes | N = 62 gives few loop updates. `e2e_mode_n62_s8_p32` (32 symbols) is 1.02 ppm off, inside the 3 ppm of the NVU-1 Offset Tracker Specification, section 7.1. `e2e_sfd_fail_n62_s16` (64 symbols, after a re-arm) is 1.03 ppm off against the 1 ppm stated there. |
 | Viterbi input spacing at 27.2 Mb/s with slips | at +40 ppm a slip can bring two coded symbols to the decoder within two cycles, which its assertion flags |
 | Top-level CIR not yet bit-exact against the model | the model's accumulation does not reproduce the published CIR, and whether the model or the datapath is wrong is not settled |
 | Four mutant waivers against the limit of two | M19, M27, M29 and M30 survive and are waived as equivalent in every reachable state, each with its reasoning in `dv/mutants/waived.tsv`; none is proved by eqy or mcy, and `make mutants` has not been run over all 30 rows at once on this design |
