@@ -24,6 +24,10 @@ export SDC_FILE             = $(NVU_ROOT)/syn/constraints.sdc
 
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
+# The largest array left to synthesis is the first-path template table (1,024 x 10 bits), a
+# constant ROM that becomes logic. Every array that holds state sits behind a RAM wrapper or is
+# at most 1,088 bits, so the limit stays just above the table.
+export SYNTH_MEMORY_MAX_BITS = 10240
 export CORNERS              = slow fast
 
 # ----------------------------------------------------------------------------
