@@ -58,7 +58,7 @@ Port                    Dir  Width  Description
 ``cir_dsp_q``           in   48     Despread tap Q, same layout
 ``cir_dsp_done``        in   2      Despreading finished, one cycle, per chain
 ``cir_dsp_buf``         in   2      Working buffer, per chain, read by the checker only
-``cir_acc_count``       in   13     Symbols accumulated, from chain 0
+``cir_acc_count``       in   13     Coherent symbol count (``sfd_acc_count``)
 ``sts_done``            in   1      STS accumulation finished, one cycle
 ``sts_cir_i``           in   48     STS tap I, per chain, one cycle after ``fp_sts_addr``
 ``sts_cir_q``           in   48     STS tap Q, same layout

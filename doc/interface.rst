@@ -211,7 +211,7 @@ Offset      Name            Fields
 0x16C       FP_AMP          [23:0] first-path amplitude
 0x170       PEAK_AMP        [23:0] peak amplitude
 0x174       NOISE           [23:0] noise floor
-0x178       ACC_COUNT       [12:0] accumulated symbols, [28:16] skipped symbols
+0x178       ACC_COUNT       [12:0] coherent symbol count, [28:16] skipped symbols
 0x17C       PDOA            [15:0] phase difference, 2^16 = one turn, signed
 0x180       CFO_PPM         Clock offset, signed, 2^-16 ppm
 0x184       CFO_NCO         [23:0] NCO word at frame end
@@ -228,6 +228,10 @@ Offset      Name            Fields
 0x1A4       ACQ_NOISE       Acquisition noise estimate at detection
 0x1A8       RS_CORR         [10:0] RS symbols corrected in the payload
 ==========  ==============  =================================================================
+
+The coherent symbol count in ACC_COUNT is the accumulated symbol count with the SFD polarities
+applied (SFD Unit Specification, section 8.3). The CIR amplitudes scale with it, not with the raw
+number of accumulated symbols.
 
 3.5 Windows
 -----------
