@@ -185,3 +185,37 @@ class Accumulation:
         if largest > CIR_MAX + 1:
             raise ValueError("accumulation beyond 24 bits, exact sums no longer apply")
         return self.entries
+
+
+# ----------------------------------------------------------------------------
+# Received stream
+# ----------------------------------------------------------------------------
+
+def accumulate_stream(samples_i, samples_q, first_tag, start, count, prf, code_len, slips=()):
+    """Accumulation of count symbols from sample start of a received stream.
+
+    The stream holds lane 0 of the cycle tagged first_tag at index 0. slips
+    lists (index, direction) of the first sample of every slip, at lane 0 of
+    its cycle. The confirmation comes one cycle after the last symbol starts,
+    so that symbol is completed and no later one enters. Returns the
+    Accumulation.
+    """
+    acc = Accumulation(prf, code_len, 8 * first_tag + start, first_tag)
+    commands = {index // 8: (index % 8, direction) for index, direction in slips}
+
+    # first sample of the last symbol
+    steps = {index: -1 if direction == REPEAT else 1 for index, direction in slips}
+    position = 0
+    index = start
+    while position < (count - 1) * acc.symbol:
+        index += 1
+        position += 1 + steps.get(index, 0)
+    confirm_cycle = index // 8 + 1
+
+    for cycle in range(len(samples_i) // 8):
+        lanes = slice(8 * cycle, 8 * cycle + 8)
+        acc.feed(cycle, first_tag + cycle, samples_i[lanes], samples_q[lanes],
+                 commands.get(cycle), False, False, cycle == confirm_cycle)
+        if acc.stopped:
+            break
+    return acc

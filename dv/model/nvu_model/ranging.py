@@ -112,13 +112,15 @@ def shape_match(measured, model):
 # RMARKER, bit-exact from the ADC samples
 # ----------------------------------------------------------------------------
 
-def front_end_samples(rows, chain, dc_shift=8, agc=(0, 16, 0x60, 0x18)):
+def front_end_samples(rows, chain, dc_shift=8, agc=(0, 16, 0x60, 0x18), nco_word=0):
     """Derotated samples of one chain from the ADC samples at the port.
 
     rows: (cycle, rx_en, lanes) with lanes a list of 16 (i, q) pairs, chain 0
     first, for consecutive cycles. The port cycle before the first rx_en
-    cycle is the start cycle. Returns the port cycle of the first output
-    sample and the I and Q samples, or None when nothing was received.
+    cycle is the start cycle, which loads nco_word (NCO_INIT) and keeps it,
+    as the offset loop does while hunting and for the whole frame under
+    CFO_CFG.HOLD. Returns the port cycle of the first output sample and the
+    I and Q samples, or None when nothing was received.
     """
     front = rx.FrontEnd(agc[0], agc[1], agc[2], agc[3], dc_shift)
     start = next(index for index, row in enumerate(rows) if row[1])
@@ -129,7 +131,9 @@ def front_end_samples(rows, chain, dc_shift=8, agc=(0, 16, 0x60, 0x18)):
         cycle, rx_en, lanes = rows[index]
         adc_i = [lanes[chain * 8 + k][0] for k in range(8)]
         adc_q = [lanes[chain * 8 + k][1] for k in range(8)]
-        out = front.step(adc_i, adc_q, rx_start=(index == start - 1), rx_on=bool(rx_en))
+        starting = index == start - 1
+        out = front.step(adc_i, adc_q, rx_start=starting, rx_on=bool(rx_en), nco_load=starting,
+                         nco_word=nco_word)
         if out["valid"]:
             if first_cycle is None:
                 first_cycle = cycle
@@ -143,13 +147,13 @@ def front_end_samples(rows, chain, dc_shift=8, agc=(0, 16, 0x60, 0x18)):
 
 
 def acquisition_peak(rows, chain, code, spread, combine, cfar, dc_shift=8,
-                     agc=(0, 16, 0x60, 0x18)):
+                     agc=(0, 16, 0x60, 0x18), nco_word=0):
     """Coarse peak time of a reception from the ADC samples at the port.
 
     Returns the peak time in time units and the detection record, or None
     without a detection.
     """
-    stream = front_end_samples(rows, chain, dc_shift, agc)
+    stream = front_end_samples(rows, chain, dc_shift, agc, nco_word)
     if stream is None:
         return None, None
     first_cycle, samples_i, samples_q = stream

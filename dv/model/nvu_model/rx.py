@@ -10,6 +10,7 @@ import numpy as np
 # Constants
 # ----------------------------------------------------------------------------
 RFE_LAT = 5
+RFE_DLY_CYC = 96
 AFE_GAIN_LAT = 4
 GAIN_WORD_LAT = 4
 STEP_SAMPLE_LAT = GAIN_WORD_LAT + AFE_GAIN_LAT
