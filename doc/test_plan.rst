@@ -251,8 +251,10 @@ SLIPS                     At least the whole samples of drift over the accumulat
                           most the drift over the whole frame plus one, and SKIPs (negative) for a
                           positive offset
 RMARKER                   Coarse peak time of the strongest path (bit-exact acquisition model on
-                          the dumped ADC samples) plus the whole symbols to the true RMARKER,
-                          exact, and within [-(L + 1), +1] samples of the true arrival
+                          the dumped ADC samples) plus the whole symbols to the true RMARKER and
+                          one sample per slip before it, exact, and within [-(L + 1), +1] samples
+                          of the true arrival. Slip times are not readable, so the count is SLIPS
+                          or, because only the last slip can follow the RMARKER, SLIPS less one
 DETECT                    The first interrupt after the start rises one to three cycles after the
                           bit-exact ``acq_detect`` cycle
 First-path results        FP_INDEX, FP_AMP, PEAK_AMP, NOISE and PDOA from the search, refinement
@@ -292,11 +294,18 @@ e2e_slip_*               As e2e_frame at +40 and -40 ppm in every symbol length,
                          enough for two or more slips inside the accumulation (DR-1, DR-3)
 e2e_long_*               As e2e_frame at 40 ppm with 1,024 and 4,096 preamble symbols, so the
                          refinement runs on a span taken after many slips (DR-3, SR-4)
-e2e_cir_exact_*          At 0 ppm with CFO_CFG.HOLD, the published CIRs of both chains against the model:
-                         the front end of the NVU-1 Receive Front-End Specification on the dumped ADC
-                         samples, ACC_COUNT symbols accumulated from the tap 0 that puts the bit-exact
-                         coarse peak on PEAK_TAP (the first symbol found by search), despread, rounded
-                         and saturated, every tap exact
+e2e_cir_exact_*          With CFO_CFG.HOLD, the published CIRs of both chains against the model, every
+                         tap exact. The front end of the NVU-1 Receive Front-End Specification runs on
+                         the dumped ADC samples with NCO_INIT, and the accumulation and despreading of
+                         the NVU-1 CIR Unit Specification run over a window that ends with the
+                         preamble-end symbol, SFD symbol j0, whose coarse peak lies (S - j0) N samples
+                         before the RMARKER. The first symbol is searched, and ACC_COUNT must equal
+                         the window length plus s_j0 - 1 (NVU-1 SFD Unit Specification, section 8.3).
+                         The slips are those of the held loop of the NVU-1 Offset Tracker
+                         Specification, section 7, from the bit-exact detection cycle, exact to the
+                         cycle. The skipped count may not exceed the S - 1 - j0 SFD symbols after the
+                         preamble end. The frames run at 0 ppm, except nco_n124 and slip_* at
+                         40 ppm with the offset held in NCO_INIT
 e2e_wrap_n124            The time counter of both devices is preloaded 4,000 cycles before the 40-bit
                          wrap by a deposit in the first cycle after a reset. Frame 1 has its first
                          preamble sample before the wrap and its RMARKER after it at both devices.
@@ -414,12 +423,16 @@ e2e_rearm, e2e_back2back,      pass
 e2e_cir_hold, e2e_cir_live,
 e2e_reset_mid, e2e_sfd_fail
 _n124
-e2e_frame_n508                 fail, RMARKER one sample from the coarse-peak model
+e2e_frame_n508                 pass, RMARKER on the coarse-peak model once the slip before
+                               it is counted
 e2e_mode_n62_s8_p32,           fail, CFO_PPM or CFO_NCO beyond the bench's 1 ppm bound with
 e2e_sfd_fail_n62_s16           N = 62
 e2e_sfdto_edge_n124            fail, noise-free frame misses its SFD
-e2e_cir_exact_*                fail, the model's accumulation does not reproduce the
-                               published CIR
+e2e_cir_exact_*                pass, both CIRs bit-exact in every symbol length, at 40 ppm
+                               held in NCO_INIT, and with two REPEAT (N = 124) and three SKIP
+                               (N = 508) slips inside the accumulation at the cycles of the
+                               held-loop rule. The window holds the preamble-end symbol, and
+                               ACC_COUNT reads the coherent count, two below the window
 e2e_target_*, e2e_figures_*    fail, most frames miss their SFD at the target conditions, so
                                no figure is formed
 =============================  ===========================================================

@@ -85,6 +85,7 @@ task automatic test_frame();
   int         preload;
   int         read_back;
   int         dump;
+  int         nco_init;
 
   if (!$value$plusargs("paths=%d", paths)) paths = 1;
   if (!$value$plusargs("firstdb=%d", first_db)) first_db = -6;
@@ -98,13 +99,19 @@ task automatic test_frame();
   draw_channel(paths, real'(first_db));
   for (int d = 0; d < 2; d++) check_time_base(d);
   configure(ANCHOR);
-  configure(TAG, 0, 0, 0, 0, preload ? nco_word(offset_ppm) : 0);
+  nco_init = preload ? nco_word(offset_ppm) : 0;
+  configure(TAG, 0, 0, 0, 0, nco_init);
   trace_channel("frame");
   dump_adc[TAG] = (dump != 0);
   irq_rise[TAG].delete();
   one_frame("frame", rx_limit(), r, rmarker);
   dump_adc[TAG] = 1'b0;
   if (irq_rise[TAG].size() > 0) trace($sformatf("#irq %0d %0d", TAG, irq_rise[TAG][0]));
+
+  // Receiver set-up for the CIR model
+  if (dump != 0)
+    trace($sformatf("#rxcfg frame sfd %08h nco %0d skip %0d", rx_sfd_table, nco_init,
+                    r.acc_count[28:16]));
   check_rx(TAG, ANCHOR, rmarker, r, "frame");
   if (read_back && r.done) begin
     for (int c = 0; c < NVU_CHAINS; c++) begin

@@ -7,7 +7,9 @@ import os
 import re
 import sys
 
-from . import fp, ranging, rx
+import numpy as np
+
+from . import cfo, cir, fp, ranging, rx
 
 FP_NOISE = 0x40
 FP_PEAK = 0x40
@@ -23,7 +25,7 @@ def parse_fields(text):
 
 def load(folder):
     trace = {"head": {}, "code": 0, "links": {}, "paths": {}, "config": None, "rx": [],
-             "adc": {}, "cir": {}, "twr": None, "irq": {}, "end": False}
+             "adc": {}, "cir": {}, "twr": None, "irq": {}, "rxcfg": None, "end": False}
     with open(os.path.join(folder, "e2e_trace.txt")) as handle:
         for line in handle:
             line = line.rstrip("\n")
@@ -56,6 +58,8 @@ def load(folder):
                 trace["rx"].append(fields)
             elif line.startswith("#twr "):
                 trace["twr"] = parse_fields(line[5:])
+            elif line.startswith("#rxcfg "):
+                trace["rxcfg"] = parse_fields(" ".join(line.split()[2:]))
             elif line.startswith("#irq "):
                 words = line.split()
                 trace["irq"][int(words[1])] = int(words[2])
@@ -246,7 +250,8 @@ def check_adc(trace, record, report, symbol, spread, length, combine):
     chain = int(trace["config"]["chain"])
     code = rx.code_elements(trace["code"], length)
     cfar = int(trace["config"].get("acq_cfar", ACQ_CFAR))
-    peak_time, detection = ranging.acquisition_peak(rows, chain, code, spread, combine, cfar)
+    peak_time, detection = ranging.acquisition_peak(rows, chain, code, spread, combine, cfar,
+                                                    nco_word=nco_init(trace))
     if peak_time is None:
         report.expect(f"{record['label']}: bit-exact acquisition detects", "detection", "none")
         return
@@ -260,62 +265,210 @@ def check_adc(trace, record, report, symbol, spread, length, combine):
                 f"TEST FAILED: {report.prefix}, cycle {detect}, {record['label']}: DETECT "
                 f"interrupt after the bit-exact detection (round {detection['round']}): expected "
                 f"cycle {detect + 1} to {detect + 3}, seen {trace['irq'][device]}")
-    expected = ranging.rmarker_from_peak(peak_time, float(record["strongest"]), symbol, spread)
-    report.expect(f"{record['label']}: RMARKER from the bit-exact coarse peak", expected,
-                  int(record["rmarker"]))
+
+    # Every slip up to the RMARKER moves it by one sample. Slip times are not
+    # readable, and at offsets within 40 ppm slips are over 3,000 cycles apart,
+    # so only the last slip of the frame can fall after the RMARKER.
+    slips = int(record.get("slips", 0))
+    before = sorted({slips, slips - (slips > 0) + (slips < 0)})
+    allowed = [ranging.rmarker_from_peak(ranging.wrap(peak_time + ranging.UNITS_PER_SAMPLE * count),
+                                         float(record["strongest"]), symbol, spread)
+               for count in before]
+    seen = int(record["rmarker"])
+    report.checks += 1
+    if seen not in allowed:
+        report.errors.append(f"TEST FAILED: {report.prefix}, {record['label']}: RMARKER from the "
+                             f"bit-exact coarse peak and {slips} slips: expected one of {allowed}, "
+                             f"seen {seen}")
+
+
+def nco_init(trace):
+    """NCO_INIT of the receiver; zero in the frames that do not record it."""
+    return int(trace["rxcfg"]["nco"]) if trace["rxcfg"] else 0
+
+
+def sfd_elements(table, count):
+    """SFD_TABLE word to ternary elements; 2'b10 acts as 0."""
+    values = {0: 0, 1: 1, 2: 0, 3: -1}
+    return [values[(table >> (2 * j)) & 3] for j in range(count)]
+
+
+def held_slips(word, detect, capture, end, lag=0):
+    """Slips of the undelayed stream while CFO_CFG.HOLD keeps W on NCO_INIT.
+
+    R runs from zero in the cycle after the detection at the rate that W
+    gives, and slips wait for the reference that the capture cycle takes
+    from the residual of the delayed stream. Returns (cycle, direction) with
+    +1 for REPEAT, for slips issued before end.
+    """
+    rate = cfo.drift_rate(cfo.ppm_fixed(word))
+    if rate == 0:
+        return []
+    origin = detect + 1 + lag
+    delayed = capture - rx.RFE_DLY_CYC
+    reference = ((rate * (delayed - origin)) >> 16 << 16) if delayed > origin else 0
+    sign = 1 if rate > 0 else -1
+    slips = []
+    check = capture + 2
+    while True:
+        reach = (len(slips) + 1) * cfo.ONE_SAMPLE + sign * reference
+        check = max(check, origin + -(-reach // abs(rate)))
+        if check + 1 >= end:
+            return slips
+        slips.append((check + 1, sign))
+        check += cfo.SLIP_MIN_CYCLES
+
+
+def window_cir(samples, start, count, slips, symbol, period, code, spread, shift):
+    """Despread CIR of one part (I or Q) over a window with slips, as numpy."""
+    values = np.asarray(samples[start:], dtype=np.int64)
+    steps = np.zeros(len(values), dtype=np.int64)
+    for index, direction in slips:
+        if index > start:
+            steps[index - start] += -1 if direction == cir.REPEAT else 1
+    positions = np.arange(len(values)) + np.cumsum(steps)
+    inside = positions < count * symbol
+    entries = np.bincount(positions[inside] % period, weights=values[inside],
+                          minlength=period).astype(np.int64)
+    folded = entries.reshape(period // symbol, symbol).sum(axis=0)
+    h = np.zeros(symbol, dtype=np.int64)
+    for i, c in enumerate(code):
+        if c:
+            h += c * np.roll(folded, -i * spread)
+    if shift:
+        h = (h + (1 << (shift - 1))) >> shift
+    return [int(v) for v in np.clip(h, cir.CIR_MIN, cir.CIR_MAX)]
 
 
 def check_cir_exact(trace, record, report, symbol, spread, length):
     """Published CIRs of both chains against the model on the dumped ADC samples.
 
-    The model runs the front end on the same samples and accumulates ACC_COUNT
-    symbols whose tap 0 puts the bit-exact coarse peak on PEAK_TAP. The first
-    symbol of the window is searched among the candidates, so the check covers
-    the datapath, and ACC_COUNT and the RMARKER cover the window.
+    The window ends with the preamble-end symbol, SFD symbol j0, whose coarse
+    peak position lies S - j0 symbols before the RMARKER on the CIR tap grid.
+    Its first symbol is searched, and ACC_COUNT then fixes the length as the
+    coherent count, in which the preamble-end symbol counts with its SFD
+    element. Slips follow from NCO_INIT, which CFO_CFG.HOLD keeps all frame.
     """
     label = record["label"]
     device = int(record["device"])
     rows = trace["adc"].get(device)
     cirs = [cir_taps(trace, label, c, symbol) for c in range(2)]
-    if not rows or any(c is None for c in cirs):
+    setup = trace["rxcfg"]
+    if not rows or any(c is None for c in cirs) or setup is None:
+        report.expect(f"{label}: ADC samples, both CIRs and the receiver set-up in the trace",
+                      "present", "missing")
         return
     config = trace["config"]
+
+    sfd_count = 16 if int(trace["head"].get("sfd16", 0)) else 8
+    elements = sfd_elements(int(setup["sfd"], 16), sfd_count)
+    first_end = next((j for j, e in enumerate(elements[:-1]) if e != 1), None)
+    if first_end is None:
+        report.expect(f"{label}: SFD table with an element other than +1", "one", "none")
+        return
+
+    # Held loop. The frozen symbols are the SFD symbols after the preamble end
+    # that start before the confirmation, and an exact contiguous window
+    # shows that none lies inside it.
+    errors = len(report.errors)
+    skipped = int(setup["skip"])
+    report.checks += 1
+    if not 0 <= skipped <= sfd_count - 1 - first_end:
+        report.errors.append(f"TEST FAILED: {report.prefix}, {label}: skipped symbols in "
+                             f"ACC_COUNT: expected 0 to {sfd_count - 1 - first_end}, seen {skipped}")
+    report.expect(f"{label}: CFO_NCO under CFO_CFG.HOLD", int(setup["nco"]) % (1 << 24),
+                  int(record["cfo_nco"]) % (1 << 24))
+    if len(report.errors) > errors:
+        return
+
+    # model front end and detection cycle
     code = rx.code_elements(trace["code"], length)
-    cfar = int(config.get("acq_cfar", ACQ_CFAR))
-    peak_time, _ = ranging.acquisition_peak(rows, int(config["chain"]), code, spread,
-                                            int(config["acq_m"]), cfar)
-    streams = [ranging.front_end_samples(rows, c) for c in range(2)]
-    if peak_time is None or any(s is None for s in streams):
-        report.expect(f"{label}: model front end and acquisition on the ADC samples", "detection",
+    word = nco_init(trace)
+    streams = [ranging.front_end_samples(rows, c, nco_word=word) for c in range(2)]
+    chain = int(config["chain"])
+    _, detection = ranging.acquisition_peak(rows, chain, code, spread, int(config["acq_m"]),
+                                            int(config.get("acq_cfar", ACQ_CFAR)), nco_word=word)
+    if any(s is None for s in streams) or detection is None:
+        report.expect(f"{label}: model front end and detection on the ADC samples", "detection",
                       "none")
         return
     first_cycle = streams[0][0]
-    count = int(record["acc"])
+    detect = first_cycle + detection["last_cycle"] + rx.RFE_LAT + rx.ACQ_DET_LAT
     shift = int(config["cir_shift"])
-    base = (peak_time // ranging.UNITS_PER_SAMPLE - 8 * first_cycle - int(record["peak_tap"])) % symbol
-    length_samples = len(streams[0][1])
+    peak_tap = int(record["peak_tap"])
+    _, _, _, period = cir.dimensions(int(trace["head"]["prf"]), int(trace["head"]["code"]))
+    rmarker = ranging.signed_difference(int(record["rmarker"]) - int(record.get("rx_shift", 0)),
+                                        ranging.UNITS_PER_CYCLE * first_cycle)
+    marker = rmarker // ranging.UNITS_PER_SAMPLE
+    end_cycle = first_cycle + marker // 8 + rx.RFE_LAT + 1
+
+    def window(start, lag):
+        """Slips as (index, direction) and the symbol count of a window from start."""
+        capture = first_cycle + start // 8 + rx.RFE_LAT + rx.RFE_DLY_CYC
+        slips = [(8 * (cycle - rx.RFE_LAT - first_cycle), cir.REPEAT if sign > 0 else cir.SKIP)
+                 for cycle, sign in held_slips(word, detect, capture, end_cycle, lag)]
+        position = marker - start + sum(-1 if direction == cir.REPEAT else 1
+                                        for index, direction in slips
+                                        if start < index <= marker)
+        if (position - peak_tap) % symbol:
+            return slips, 0
+        return slips, (position - peak_tap) // symbol - (sfd_count - first_end) + 1
+
+    # First symbol by search, latest first. A window that matches only with the
+    # slips a few cycles off the held-loop rule is reported as a slip timing fault.
+    found = None
     best = None
-    for start in range(base, length_samples - count * symbol + 1, symbol):
-        model = ranging.accumulated_cir(streams[0][1], streams[0][2], start, count, code, spread,
-                                        symbol, shift)
-        differences = sum(a != b for a, b in zip(model[0] + model[1], cirs[0][0] + cirs[0][1]))
-        if best is None or differences < best[1]:
-            best = (start, differences)
-        if differences == 0:
+    for lag in (0, -1, 1, -2, 2, -3, 3):
+        for start in range(marker - peak_tap, -1, -1):
+            slips, count = window(start, lag)
+            if count < 1:
+                continue
+            model = (window_cir(streams[0][1], start, count, slips, symbol, period, code, spread,
+                                shift) +
+                     window_cir(streams[0][2], start, count, slips, symbol, period, code, spread,
+                                shift))
+            differences = sum(a != b for a, b in zip(model, cirs[0][0] + cirs[0][1]))
+            if best is None or differences < best[0]:
+                best = (differences, start, count, lag)
+            if differences == 0:
+                found = (start, count, slips, lag)
+                break
+        if found:
             break
     report.checks += 1
-    if best is None or best[1] != 0:
-        report.errors.append(f"TEST FAILED: {report.prefix}, {label}: chain 0 CIR against the model "
-                             f"accumulation of {count} symbols on the ADC samples: expected an equal "
-                             f"window, seen {best[1] if best else 'no'} taps differing at best")
+    if found is None or found[3] != 0:
+        where = f"slips {found[3]} cycles from the held-loop rule" if found else \
+            f"{best[0] if best else 'no'} taps differing at best"
+        report.errors.append(
+            f"TEST FAILED: {report.prefix}, {label}: chain 0 CIR against the model accumulation "
+            f"ending with SFD symbol {first_end}, NCO word {word}: expected an equal window with "
+            f"the slips of the held loop, seen {where}")
         return
-    model = ranging.accumulated_cir(streams[1][1], streams[1][2], best[0], count, code, spread,
-                                    symbol, shift)
-    differences = sum(a != b for a, b in zip(model[0] + model[1], cirs[1][0] + cirs[1][1]))
-    report.expect(f"{label}: chain 1 CIR against the model on the same window (taps differing)",
-                  0, differences)
-    print(f"{label}: CIR of both chains bit-exact, {count} symbols from sample {best[0]} of the "
-          f"received stream")
+    start, count, slips, _ = found
+
+    # both chains through the superperiod accumulator and despreader
+    prf = int(trace["head"]["prf"])
+    code_len = int(trace["head"]["code"])
+    exact = True
+    for chain in range(2):
+        acc = cir.accumulate_stream(streams[chain][1], streams[chain][2], first_cycle, start,
+                                    count, prf, code_len, slips)
+        report.expect(f"{label}: chain {chain} model accumulation stopped after the window",
+                      (True, count), (acc.stopped, acc.accumulated))
+        taps, _ = cir.despread(acc.result(), code, spread, symbol, shift)
+        differences = sum(tuple(model) != (cirs[chain][0][k], cirs[chain][1][k])
+                          for k, model in enumerate(taps))
+        report.expect(f"{label}: chain {chain} CIR against the model on the window (taps "
+                      f"differing)", 0, differences)
+        exact = exact and differences == 0
+    if exact:
+        applied = sum(1 for index, _ in slips if start < index)
+        print(f"{label}: CIR of both chains bit-exact, {count} symbols from sample {start} of the "
+              f"received stream, NCO word {word}, {applied} slips")
+
+    coherent = min(max(count + elements[first_end] - 1, 0), cir.COUNT_MAX)
+    report.expect(f"{label}: ACC_COUNT of {count} symbols ending with SFD element "
+                  f"{elements[first_end]}", coherent, int(record["acc"]))
 
 
 def main(folder):

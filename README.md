@@ -102,6 +102,7 @@ The figures below come from the make targets named with them, run on this reposi
 | Slips at +40 and -40 ppm, NCO_INIT = 0 | frames received in every symbol length, 4,096 symbols without loss of lock | `make test` (`e2e_slip_*`, `e2e_long_*`) |
 | RX timestamp, weak first path 20 dB below the peak | within 32 units of the true first path | `make test` (`e2e_weak_first_*`) |
 | First path, PDoA | equal to the bit-exact model on the published CIRs | `make test` (`e2e_*` post-checks) |
+| Published CIR of both chains | equal to the bit-exact model of front end, accumulation and despreading on the dumped ADC samples, every symbol length, with SKIP and REPEAT slips inside the accumulation | `make test` (`e2e_cir_exact_*`) |
 | 40-bit time wrap in a frame | RX and TX timestamps correct across the wrap | `make test` (`e2e_wrap_n124`) |
 | STS CIR | equal to the bit-exact model, 1, 2 and 4 segments, both PRFs, with slips | `make test` (`sts_unit_*`) |
 | Keystream | equal to AES-128 counter mode of the cryptography package | `make ci` (model self-test), `make test` (`sts_unit_ks_*`) |
@@ -133,7 +134,6 @@ issues are listed below.
 | STS agreement check misses forged and shifted STS | `sts_forged` and `sts_early_preamble` see no ATTACK; the cause is not found |
 | Clock offset in short modes | N = 62 with 32 preamble symbols gives few loop updates, and its ppm figure was 2.2 ppm off in one frame (NVU-1 Offset Tracker Specification, section 7.1, states 3 ppm) |
 | Viterbi input spacing at 27.2 Mb/s with slips | at +40 ppm a slip can bring two coded symbols to the decoder within two cycles, which its assertion flags |
-| Top-level CIR not yet bit-exact against the model | the model's accumulation does not reproduce the published CIR, and whether the model or the datapath is wrong is not settled |
 | Four mutant waivers against the limit of two | M19, M27, M29 and M30 survive and are waived as equivalent in every reachable state, each with its reasoning in `dv/mutants/waived.tsv`; none is proved by eqy or mcy, and `make mutants` has not been run over all 30 rows at once on this design |
 | Synthesis not rerun with the new units | the cell counts and slacks above are from netlists of the design before `nvu_cfo`, `nvu_sts` and `nvu_dem` were added |
 | Layout not run | `make pnr` does not exist yet, and hold timing has not been checked |
