@@ -345,8 +345,8 @@ def check_cir_exact(trace, record, report, symbol, spread, length):
 
     The window ends with the preamble-end symbol, SFD symbol j0, whose coarse
     peak position lies S - j0 symbols before the RMARKER on the CIR tap grid.
-    Its first symbol is searched, and ACC_COUNT then fixes the length as the
-    coherent count, in which the preamble-end symbol counts with its SFD
+    Its first symbol is searched, and ACC_COUNT must then give the length as
+    the coherent count, in which the preamble-end symbol counts with its SFD
     element. Slips follow from NCO_INIT, which CFO_CFG.HOLD keeps all frame.
     """
     label = record["label"]
@@ -375,7 +375,8 @@ def check_cir_exact(trace, record, report, symbol, spread, length):
     report.checks += 1
     if not 0 <= skipped <= sfd_count - 1 - first_end:
         report.errors.append(f"TEST FAILED: {report.prefix}, {label}: skipped symbols in "
-                             f"ACC_COUNT: expected 0 to {sfd_count - 1 - first_end}, seen {skipped}")
+                             f"ACC_COUNT: expected 0 to {sfd_count - 1 - first_end}, "
+                             f"seen {skipped}")
     report.expect(f"{label}: CFO_NCO under CFO_CFG.HOLD", int(setup["nco"]) % (1 << 24),
                   int(record["cfo_nco"]) % (1 << 24))
     if len(report.errors) > errors:
@@ -385,8 +386,8 @@ def check_cir_exact(trace, record, report, symbol, spread, length):
     code = rx.code_elements(trace["code"], length)
     word = nco_init(trace)
     streams = [ranging.front_end_samples(rows, c, nco_word=word) for c in range(2)]
-    chain = int(config["chain"])
-    _, detection = ranging.acquisition_peak(rows, chain, code, spread, int(config["acq_m"]),
+    _, detection = ranging.acquisition_peak(rows, int(config["chain"]), code, spread,
+                                            int(config["acq_m"]),
                                             int(config.get("acq_cfar", ACQ_CFAR)), nco_word=word)
     if any(s is None for s in streams) or detection is None:
         report.expect(f"{label}: model front end and detection on the ADC samples", "detection",
