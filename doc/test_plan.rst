@@ -381,11 +381,12 @@ instant stands 30 dB above the RMS noise of a tap after 48 accumulated symbols (
 path amplitude 16 LSB, noise 27.82 LSB per component), 48 being the mean ACC_COUNT of this mode.
 The summary forms the PNR from the mean ACC_COUNT of the run and fails when it is more than 0.5 dB
 from 30 dB, so a change of the accumulation count cannot move the condition unnoticed. At this
-level a symbol's correlation peak is only about five
-times the mean noise magnitude, so the acquisition CFAR factor is 1.625.
+level a symbol's correlation peak is only about five times the mean noise magnitude, so the
+acquisition CFAR factor is 1.625.
 
 The tag is programmed as firmware would program it. PTO covers the lead and the SHR, and SFDTO is
-one SHR length, so a frame whose SFD is missed fails with SFDTO. A frame that ends without RX_DONE
+one SHR length, so a frame whose SFD is missed fails with SFDTO. SFD_CFG.ERRS is 2, as the NVU-1
+SFD Unit Specification (section 3) recommends near this PNR. A frame that ends without RX_DONE
 is aborted with CTRL.ABORT, its events are cleared 20 cycles later and it is counted as lost, so
 the next frame finds the receiver idle. Every shard checks each received frame as e2e_frame does,
 and checks STS_VALID without ATTACK. A lost frame fails its shard. The entry
@@ -421,7 +422,8 @@ float model refines the first path on these taps in floating point, from the lob
 bit-exact search of the NVU-1 First-Path Unit Specification gives, with an exact division and an
 exact inversion of the smeared-pulse ratio. The span is not readable, so it is taken from the true
 offset as the NVU-1 Ranging Results Specification (section 2) bounds it: the drift over the
-accumulation, or one sample plus the drift of one cycle once a slip has been issued. The
+accumulated and skipped symbols (ACC_COUNT), or one sample plus the drift of one cycle once a slip
+has been issued. The
 accumulation and despreading before it are integer sums, so this figure measures the fixed-point
 refinement. The same taps give the share of frames whose FP_INDEX and PDOA equal the bit-exact model
 for one of the span bins that the true offset allows.
@@ -449,21 +451,51 @@ e2e_reset_mid, e2e_sfd_fail
 _n124
 e2e_frame_n508                 pass, RMARKER on the coarse-peak model once the slip before
                                it is counted
-e2e_mode_n62_s8_p32,           fail, CFO_PPM or CFO_NCO beyond the bench's 1 ppm bound with
-e2e_sfd_fail_n62_s16           N = 62
+e2e_mode_n62_s8_p32            pass, CFO_PPM within the 3 ppm bound for N = 62 and 32 symbols
+e2e_sfd_fail_n62_s16           fail, CFO_NCO 1.03 ppm off against the 1 ppm bound for N = 62
+                               and 64 symbols
 e2e_sfdto_edge_n124            fail, noise-free frame misses its SFD
 e2e_cir_exact_*                pass, both CIRs bit-exact in every symbol length, at 40 ppm
                                held in NCO_INIT, and with two REPEAT (N = 124) and three SKIP
                                (N = 508) slips inside the accumulation at the cycles of the
                                held-loop rule. The window holds the preamble-end symbol, and
                                ACC_COUNT reads the coherent count, two below the window
-e2e_target_*, e2e_figures_*    fail, most frames miss their SFD at the target conditions, so
-                               no figure is formed
+e2e_target_*, e2e_figures_*    fail, frames lost after detection and CFO_PPM errors of
+                               about 1 ppm, figures in the table below
 =============================  ===========================================================
 
-The end-to-end and target lists take about 3,700 seconds of simulation in all, of which the
-target shards take about 2,900 because every frame after a missed SFD runs to the end of its
-wait.
+The target figures below come from 250 frames of the target run on the design before the
+two-round detection and the sliding SFD match (main at f1a1503), with SFD_CFG.ERRS = 0 and the
+noise set for 56 accumulated symbols. The mean ACC_COUNT was 47.3, so the PNR was 29.3 dB. The
+run with the current design, ERRS = 2 and the noise set for 48 symbols has not completed.
+
+==========================================  ====================  ======================
+Figure                                      Target                Measured
+==========================================  ====================  ======================
+Frames received                             400 of 400            163 of 250
+Frames detected, SFD confirmed                                    250, 163
+First-path RMS error                        at most 40 ps         40.2 ps
+First-path bias                             at most 20 ps         -2.4 ps
+Frames within 2 LSB of the float model      at least 99 %         100 %
+FP_INDEX and PDOA bit-exact with the model                        96.3 %
+PDoA RMS error                              at most 3 degrees     2.19 degrees
+Clock-offset RMS error                      at most 0.1 ppm       0.81 ppm
+TS_READY after the last STS pulse           at most 2,496 cycles  312 cycles
+Largest bias in a ppm bin                   at most 20 ps         -26.8 ps at +40 ppm
+                                                                  (4 frames)
+==========================================  ====================  ======================
+
+Lost frames follow the offset. Above 20 ppm in magnitude 70 of 127 frames were lost, from 10 to
+20 ppm 10 of 61 and below 10 ppm 7 of 62. The clock-offset error is below 0.06 ppm in two thirds of the received frames
+and between 0.35 and 2.2 ppm in the others. The six frames that are not bit-exact with the model
+have a span bin above the one that the drift over ACC_COUNT symbols gives, which the skipped
+symbols now recorded in the trace are expected to explain. In the other symbol lengths
+(e2e_figures_*, 20 frames each, same design) 5 (N = 62), 9 (N = 124) and 14 (N = 254) frames
+were received, and at N = 62 and 124 three frames with large negative offsets had CFO_PPM errors
+of 24 to 40 ppm.
+
+A target shard of 50 frames took 309 seconds of simulation, so the sixteen shards of 25 frames
+take about 2,500 seconds in all.
 
 8 STS and Data Path
 ===================

@@ -246,7 +246,9 @@ localparam real TARGET_AMPLITUDE = 16.0;
 
 // At this PNR a symbol's correlation peak is about five times the mean noise
 // magnitude, so the slot statistic gains only twofold and CFAR drops to 1.625.
+// Single SFD decisions also fail at this PNR, so two mismatches are allowed.
 localparam int  TARGET_CFAR      = 'h1A;
+localparam int  TARGET_SFD_ERRS  = 2;
 
 function automatic real code_weight();
   int weight;
@@ -328,9 +330,9 @@ task automatic test_target();
   draw_antenna_delays();
   draw_keys();
   for (int d = 0; d < 2; d++) check_time_base(d);
-  trace($sformatf("#target_setup frames %0d pnr_db %.3f acc %0d amplitude %.3f sigma %.6f weight %.0f sts %0d pto %0d sfdto %0d",
+  trace($sformatf("#target_setup frames %0d pnr_db %.3f acc %0d amplitude %.3f sigma %.6f weight %.0f sts %0d pto %0d sfdto %0d errs %0d",
                   frames, TARGET_PNR_DB, accumulated, amplitude, sigma_total, code_weight(),
-                  sts_segs, pto, sfdto));
+                  sts_segs, pto, sfdto, TARGET_SFD_ERRS));
 
   detected  = 0;
   confirmed = 0;
@@ -341,6 +343,7 @@ task automatic test_target();
     draw_channel(1, 0.0);
     configure_data(ANCHOR);
     configure_data(TAG, 0, pto, sfdto, 0);
+    wr(TAG, NVU_REG_SFD_CFG, 32'(TARGET_SFD_ERRS << NVU_SFD_ERRS_LSB));
     trace_channel(label);
 
     start_rx(TAG);

@@ -117,10 +117,21 @@ The figures below come from the make targets named with them, run on this reposi
 | Worst setup slack at 62.4 MHz, slow corner | +2.25 ns, no failing path (zero wire load) | `make synth` steps, flat netlist of `bcf24ed` |
 | Worst setup slack at 62.4 MHz, fast corner | +10.41 ns, no failing path (zero wire load) | `make synth` steps, flat netlist of `bcf24ed` |
 
-The accuracy targets of the requirements (40 ps RMS, 20 ps bias, 99% within 2 LSB of the float
-model, 3 degrees PDoA, 0.1 ppm) are not yet measured. The target run
-(`dv/tests/target.list`) runs in `make test`, but at its conditions most frames miss their SFD, so
-it forms no figure (see the known issues).
+The accuracy targets are measured by the target run (`dv/tests/target.list`), whose entry
+`e2e_target_summary` prints every figure against its target. The run has not yet completed its 400
+frames on this design. The table gives the figures of 250 frames (shards of 50 and 25 frames) on
+the design before the two-round detection and the sliding SFD match, with SFD_CFG.ERRS = 0 and an
+accumulated-CIR PNR of 29.3 dB.
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Frames received | 400 of 400 | 163 of 250, every frame detected, 87 lost to SFDTO or SFD_FAIL | `make test` (`e2e_target_*`) |
+| First-path RMS error against the true delay | at most 40 ps | 40.2 ps | `make test` (`e2e_target_summary`) |
+| First-path bias | at most 20 ps | -2.4 ps | `make test` (`e2e_target_summary`) |
+| Frames within 2 LSB of the float model | at least 99 % | 100 % | `make test` (`e2e_target_summary`) |
+| PDoA RMS error | at most 3 degrees | 2.19 degrees | `make test` (`e2e_target_summary`) |
+| Clock-offset RMS error | at most 0.1 ppm | 0.81 ppm | `make test` (`e2e_target_summary`) |
+| TS_READY after the last STS pulse | at most 2,496 cycles | 312 cycles in the worst frame | `make test` (`e2e_target_summary`) |
 
 ## Known issues
 
@@ -129,15 +140,15 @@ issues are listed below.
 
 | Issue | Reason |
 |---|---|
-| Accuracy targets not measured | at 30 dB accumulated-CIR PNR and a random offset within +-40 ppm most frames are detected but miss their SFD, so the target run forms no figure |
-| SFD decisions at low SNR | With the default SFD_CFG.ERRS = 0 a single wrong SFD symbol decision loses the frame, and near the PNR of the accuracy targets single decisions do fail. The NVU-1 SFD Unit Specification, section 3, recommends ERRS = 1 or 2 there. The target run has not been repeated with either. |
+| Accuracy targets missed | at the target conditions a third of the frames were lost after detection on the design before the SFD change, and CFO_PPM is 0.4 to 2.2 ppm off in a third of the received frames, so the clock-offset RMS error is about 0.8 ppm against 0.1 ppm |
+| SFD decisions at low SNR | With the default SFD_CFG.ERRS = 0 a single wrong SFD symbol decision loses the frame, and near the PNR of the accuracy targets single decisions do fail. The NVU-1 SFD Unit Specification, section 3, recommends ERRS = 1 or 2 there, and the target run now programs ERRS = 2. |
 | STS agreement check misses forged and shifted STS | `sts_forged` and `sts_early_preamble` see no ATTACK; the cause is not found |
-| Clock offset in short modes | N = 62 gives few loop updates. `e2e_mode_n62_s8_p32` (32 symbols) is 1.02 ppm off, inside the 3 ppm of the NVU-1 Offset Tracker Specification, section 7.1. `e2e_sfd_fail_n62_s16` (64 symbols, after a re-arm) is 1.03 ppm off against the 1 ppm stated there. |
+| Clock offset in short modes | N = 62 gives few loop updates. `e2e_mode_n62_s8_p32` (32 symbols) is 1.02 ppm off and passes, because its bench bound is the 3 ppm of the NVU-1 Offset Tracker Specification, section 7.1. `e2e_sfd_fail_n62_s16` (64 symbols, after a re-arm) is 1.03 ppm off against the 1 ppm stated there. |
 | Viterbi input spacing at 27.2 Mb/s with slips | at +40 ppm a slip can bring two coded symbols to the decoder within two cycles, which its assertion flags |
 | Four mutant waivers against the limit of two | M19, M27, M29 and M30 survive and are waived as equivalent in every reachable state, each with its reasoning in `dv/mutants/waived.tsv`; none is proved by eqy or mcy, and `make mutants` has not been run over all 30 rows at once on this design |
 | Synthesis not rerun with the new units | the cell counts and slacks above are from netlists of the design before `nvu_cfo`, `nvu_sts` and `nvu_dem` were added |
 | Layout not run | `make pnr` does not exist yet, and hold timing has not been checked |
-| CI time | the two-device bench takes about 20 minutes to compile, the test lists about 75 minutes of simulation (about 50 of them in the target shards, where every frame after a missed SFD runs to the end of its wait), and each mutant copy of that bench needs about 10 GB to build, so those copies build one or two at a time; the run is well past the half-hour aim |
+| CI time | the two-device bench takes about 20 minutes to compile and each mutant copy of it needs about 10 GB to build, so those copies build one or two at a time. A target shard of 25 frames with one STS segment takes about 150 s of simulation on an idle machine, so the sixteen shards take about 40 minutes of the run, which is well past the half-hour aim |
 | Accumulation-bank saturation not exercised | it needs more than 16,384 accumulated symbols |
 | Bound checkers start after the first clock edge | flops behind the reset synchronizer keep their power-up state until then in simulation |
 | The top-level timestamp checker runs in the end-to-end bench only | it takes every TX_TS read as the stamp of a transmitted frame, which does not hold for the reset value read under results hold |
