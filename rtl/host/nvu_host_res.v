@@ -148,7 +148,8 @@ module nvu_host_res (
   assign host_pub_en = owner;
   wire                         take_ts = owner & seq_ts_valid;
   wire                         take_fp = owner & fp_done;
-  wire                         take_sts = owner & fp_sts_valid;
+  // fp_sts_valid holds until the next fp_done, so only the fp_done cycle counts
+  wire                         take_sts = owner & fp_done & fp_sts_valid;
   wire                         take_stats = owner & seq_frame_end;
 
   // The statistics are taken NVU_HOST_STAT_DLY cycles after the end, so that the clip counts
