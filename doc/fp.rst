@@ -24,7 +24,7 @@ The unit is built from the modules listed below. The internal widths and constan
 ======================  ==============================================================
 Module                  Contents
 ======================  ==============================================================
-``nvu_fp``              Window and noise bounds, job control, STS reads, agreement
+``nvu_fp``              Window and noise bounds, job control, STS reads, sidelobes, agreement
 ``nvu_fp_chain``        Magnitude, peak, noise sum and window capture of one stream
 ``nvu_fp_mag``          Three-stage magnitude pipeline
 ``nvu_fp_search``       Thresholds and leading-edge search
@@ -83,8 +83,8 @@ Port                    Dir  Width  Description
 ``fp_acc_count``        out  13     ``cir_acc_count`` taken for the quality metrics
 ``fp_pdoa``             out  16     Phase of chain 1 less phase of chain 0, 2^16 per turn
 ``fp_sts_index``        out  16     STS first path, tap x 128 + fraction, preamble tap numbering
-``fp_sts_valid``        out  1      STS first path found and trusted
-``fp_attack``           out  1      First paths disagree beyond the margin
+``fp_sts_valid``        out  1      STS first path trusted and within the margin
+``fp_attack``           out  1      STS first path untrusted or beyond the margin
 ======================  ===  =====  ===========================================================
 
 The ``cfg_*`` inputs must hold their values from two cycles before the first tap of a despread
@@ -326,18 +326,35 @@ where l_s and f_s are the lobe slot and fraction of the STS search, and the resu
 5.2 Agreement
 -------------
 
-The STS first path is trusted when the STS search found an edge and its peak and noise satisfy::
+The STS first path is trusted when the STS search found an edge and the STS peak stands clear of
+its sidelobe taps. The sidelobe taps are the seven STS taps whose distance from P_s is a nonzero
+multiple of eight, and S_side is the sum of their m. The peak passes when::
 
-    16 x peak_s >= PNR x noise_s
+    112 x peak_s >= PNR x S_side
 
-with PNR the STS_CFG.PNR field. Both first paths are referred to the RMARKER with their own mean
-residuals, as the NVU-1 Ranging Results Specification states (section 3)::
+with PNR the STS_CFG.PNR field, so the peak must be at least PNR / 16 times the mean of the
+sidelobe taps. The noise floor of section 5.1 is not used here. A forged STS still carries one
+pulse every P samples, and its CIR repeats the channel every P taps with random gains. Taps 0 to 7
+can then hold a weak copy and give a high peak-to-noise ratio, while the sidelobe taps hold copies
+of the same order as the peak. A genuine STS leaves only correlation sidelobes near 1/64 of the
+peak on them. Eight is a multiple of P at both PRFs, so the rule does not depend on the PRF.
+
+Both first paths are referred to the RMARKER with their own mean residuals, as the NVU-1 Ranging
+Results Specification states (section 3)::
 
     d = (fp_sts_index - cfo_res_sts) - (fp_index - cfo_res_mean)
 
-in 19-bit two's complement. ``fp_sts_valid`` is the trust bit. ``fp_attack`` is set when the STS
-first path is not trusted or when abs(d) > 8 x MARGIN. In a frame without STS, ``fp_sts_index``
+in 19-bit two's complement. The STS first path agrees when it is trusted and abs(d) is not above
+8 x MARGIN. ``fp_sts_valid`` is set when it agrees, and ``fp_attack`` is set when it does not, so
+a frame with STS always reports exactly one of the two. In a frame without STS, ``fp_sts_index``
 is zero and ``fp_sts_valid`` and ``fp_attack`` are clear.
+
+The reset PNR of 6.0 was chosen with a NumPy simulation of the STS correlation that is not part
+of the repository (P = 8 and 4, one to three paths with echoes up to the first path's strength,
+thermal noise at two levels). It passed a forged STS in 0.7% to 1.0% of frames and failed a
+genuine one in at most 0.5%, all of those with a strong echo a multiple of eight taps from the
+peak. A passed forged STS still raises the attack flag unless its first path also falls within
+the margin.
 
 5.3 Results and publishing
 --------------------------
@@ -383,7 +400,7 @@ FP_CFG.NOISE          ``cfg_fp_noise``     48      Noise factor, unsigned Q4.4 (
 FP_CFG.PEAK           ``cfg_fp_peak``      64      Peak fraction, unsigned Q0.8 (0.25)
 STS_CFG.OFFSET        ``cfg_sts_offset``   -16     STS tap 0 relative to PEAK_TAP
 STS_CFG.MARGIN        ``cfg_sts_margin``   32      Agreement margin, 1/16 sample (2 samples)
-STS_CFG.PNR           ``cfg_sts_pnr``      16      Minimum STS peak-to-noise ratio, Q4.4 (1.0)
+STS_CFG.PNR           ``cfg_sts_pnr``      96      Minimum STS peak-to-sidelobe ratio, Q4.4 (6.0)
 ====================  ===================  ======  ================================================
 
 With NOISE at 3.0 a tap of Rayleigh noise crosses T_noise with a probability of about 10^-3, so
@@ -437,6 +454,6 @@ STS frame are complete 134 cycles after ``sts_done``.
   frame with STS, until the preamble result is due), nor while its window rotates. The STS window rotates only after the STS reads.
 * Each ``cir_dsp_buf`` holds its value from the chain's ``cir_dsp_done`` to ``fp_done``.
 * STS reads start at address 0 in the cycle after ``sts_done`` of a frame with STS and step by one.
-* A frame without STS reports no STS first path and no attack, and an untrusted STS first path is
-  always reported as an attack.
+* A frame without STS reports no STS first path and no attack, and a frame with STS reports
+  either a valid STS first path or an attack.
 * The unit is idle in the cycle after ``seq_abort``.

@@ -167,7 +167,7 @@ Offset      Name         Access  Reset         Fields
 0x06C       ACQ_CFG      RW      0x00004008    [4:0] M (4 to 16), [15:8] CFAR factor (unsigned Q4.4)
 0x070       CIR_CFG      RW      0x00000020    [8:0] PEAK_TAP, [15:12] despreader SHIFT
 0x074       FP_CFG       RW      0x00004030    [7:0] NOISE factor (Q4.4), [15:8] PEAK fraction (Q0.8)
-0x078       STS_CFG      RW      0x001020F0    [7:0] STS window OFFSET (signed taps), [15:8] attack
+0x078       STS_CFG      RW      0x006020F0    [7:0] STS window OFFSET (signed taps), [15:8] attack
                                                MARGIN (1/16 sample), [23:16] minimum STS PNR (Q4.4)
 0x07C       STS_FRAME    RW      0             STS frame counter value loaded at every start and re-arm
 0x080       TX_LEN       RW      0             [9:0] payload length in octets
@@ -322,15 +322,16 @@ Flag          Set when                                Registers written with it
 TS_VALID      a TX set opens                          TX_TS
 TS_VALID      the RX timestamps are formed            RX_TS, RMARKER, STS_TS
 FP_VALID      the preamble first path is finished     FP_INDEX, FP_AMP, PEAK_AMP, NOISE, PDOA
-STS_VALID     the STS first path is found and         STS_FP_INDEX
-              trusted
+STS_VALID     the STS first path is trusted and       STS_FP_INDEX
+              agrees with the preamble's
 STATS_VALID   the operation ends                      ACC_COUNT, CFO_PPM, CFO_NCO, SLIPS, AGC_STAT,
                                                       CLIP_CNT, CIR_STAT, RX_INFO, ACQ_NOISE,
                                                       RS_CORR
 ============  ======================================  ===============================================
 
-ATTACK is set with FP_VALID or STS_VALID when the disagreement is reported. FAILED is also set when
-the operation ends in failure. The set number, FRAME_CNT and DROP_CNT wrap around.
+In a frame with STS, ATTACK is set with FP_VALID when STS_VALID is not, as the NVU-1 Ranging
+Results Specification states (section 3). STS_TS is then still written but must not be used.
+FAILED is also set when the operation ends in failure. The set number, FRAME_CNT and DROP_CNT wrap around.
 The statistics and STATS_VALID are taken ``NVU_HOST_STAT_DLY`` = 4 cycles after the operation
 ends, so that the clip counts include the port cycles still inside the front end. The end events
 (TX_DONE, RX_DONE, PTO, SFDTO, FTO, SFD_FAIL and PHR_ERR) and PAY_ERR are raised in the same cycle
@@ -549,8 +550,8 @@ Signal                      Width                       Destination   Meaning
 ``fp_done``                 1                           cir, seq      First path finished on the working buffer
 ``fp_index``                16                          seq, host     First path, tap x 128 + fraction
 ``fp_sts_index``            16                          seq, host     STS first path
-``fp_sts_valid``            1                           seq, host     STS first path found and trusted
-``fp_attack``               1                           seq, host     Disagreement beyond the margin
+``fp_sts_valid``            1                           seq, host     STS first path trusted and agreeing
+``fp_attack``               1                           seq, host     STS first path untrusted or disagreeing
 ``fp_amp``, ``fp_peak``     24                          host          Amplitudes
 ``fp_noise``                24                          host          Noise floor
 ``fp_acc_count``            ACCCNT_W                    host          Accumulation count taken with the results

@@ -56,12 +56,16 @@ disagreement is::
 The STS first path is trusted only when both conditions below hold:
 
 * the leading-edge search in the STS CIR found a tap above its thresholds, and
-* the STS CIR peak exceeds its noise floor by at least STS_CFG.PNR (unsigned Q4.4 amplitude ratio).
+* the STS CIR peak exceeds the mean magnitude of its sidelobe taps, the seven STS taps a nonzero
+  multiple of eight taps away from it, by at least STS_CFG.PNR (unsigned Q4.4 amplitude ratio).
 
-A frame whose STS first path is not trusted is treated as disagreeing. In that case and whenever
-``|d|`` exceeds 8 x STS_CFG.MARGIN, ``fp_attack`` is set, the ATTACK event is raised and
-RES_FRAME.ATTACK is set. An untrusted STS first path leaves ``fp_sts_valid`` clear, so RES_FRAME.STS_VALID
-stays clear and STS_TS is not reported. The preamble timestamps are reported in every case.
+The STS first path agrees with the preamble's when it is trusted and ``|d|`` does not exceed
+8 x STS_CFG.MARGIN. A frame whose STS first path does not agree sets ``fp_attack``, raises the
+ATTACK event and sets RES_FRAME.ATTACK. Its ``fp_sts_valid`` stays clear, so RES_FRAME.STS_VALID
+stays clear, STS_FP_INDEX keeps its earlier value and STS_TS must not be used. A frame that agrees
+sets STS_VALID and no ATTACK. The preamble timestamps are reported in every case. The NVU-1
+First-Path Unit Specification (section 5.2) gives the arithmetic and the reason for the sidelobe
+taps.
 
 4 Frame counter
 ===============

@@ -216,9 +216,9 @@ module nvu_fp_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       fp_done && !job_sts_q |-> !fp_attack && !fp_sts_valid && fp_sts_index == 16'd0);
 
-  a_untrusted_is_attack :
+  a_valid_or_attack :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fp_done && job_sts_q && !fp_sts_valid |-> fp_attack);
+      fp_done && job_sts_q |-> fp_sts_valid != fp_attack);
 
   a_abort_idle :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -157,6 +157,12 @@ module nvu_fp (
   wire [    NVU_CHAINS*NVU_FP_MAG_W-1:0] pre_head_mag;
   wire [       NVU_CHAINS*NVU_CIR_W-1:0] pre_head_i;
   wire [       NVU_CHAINS*NVU_CIR_W-1:0] pre_head_q;
+  // The preamble figures come from the chains, only the STS stream is tapped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                 NVU_CHAINS-1:0] pre_mag_valid;
+  wire [       NVU_CHAINS*NVU_TAP_W-1:0] pre_mag_index;
+  wire [    NVU_CHAINS*NVU_FP_MAG_W-1:0] pre_mag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar chain;
 
@@ -181,7 +187,10 @@ module nvu_fp (
           .rotate         (pre_rotate),
           .head_mag       (pre_head_mag[chain*NVU_FP_MAG_W+:NVU_FP_MAG_W]),
           .head_i         (pre_head_i[chain*NVU_CIR_W+:NVU_CIR_W]),
-          .head_q         (pre_head_q[chain*NVU_CIR_W+:NVU_CIR_W])
+          .head_q         (pre_head_q[chain*NVU_CIR_W+:NVU_CIR_W]),
+          .tap_mag_valid  (pre_mag_valid[chain]),
+          .tap_mag_index  (pre_mag_index[chain*NVU_TAP_W+:NVU_TAP_W]),
+          .tap_mag        (pre_mag[chain*NVU_FP_MAG_W+:NVU_FP_MAG_W])
       );
     end
   endgenerate
@@ -324,6 +333,9 @@ module nvu_fp (
   wire [    NVU_FP_MAG_W-1:0] sts_head_mag;
   wire [       NVU_CIR_W-1:0] sts_head_i;
   wire [       NVU_CIR_W-1:0] sts_head_q;
+  wire                        sts_mag_valid;
+  wire [       NVU_TAP_W-1:0] sts_mag_index;
+  wire [    NVU_FP_MAG_W-1:0] sts_mag;
 
   nvu_fp_chain u_sts_chain (
       .clk            (clk),
@@ -344,7 +356,10 @@ module nvu_fp (
       .rotate         (sts_rotate),
       .head_mag       (sts_head_mag),
       .head_i         (sts_head_i),
-      .head_q         (sts_head_q)
+      .head_q         (sts_head_q),
+      .tap_mag_valid  (sts_mag_valid),
+      .tap_mag_index  (sts_mag_index),
+      .tap_mag        (sts_mag)
   );
 
   wire                     sts_srch_done;
@@ -352,9 +367,10 @@ module nvu_fp (
   wire [NVU_FP_SLOT_W-1:0] sts_srch_slot;
   wire [ NVU_FP_MAG_W-1:0] sts_srch_peak;
   wire [    NVU_TAP_W-1:0] sts_srch_peak_tap;
-  wire [ NVU_FP_MAG_W-1:0] sts_srch_noise;
-  // The STS search reports no accumulation count
+  // The STS search reports no accumulation count, and the trust test uses the
+  // sidelobe level instead of its noise floor
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [ NVU_FP_MAG_W-1:0] sts_srch_noise;
   wire [ NVU_ACCCNT_W-1:0] sts_srch_acc;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -427,23 +443,71 @@ module nvu_fp (
   );
 
   // ==========================================================================
+  // STS sidelobe level
+  // ==========================================================================
+  // A forged STS still carries a pulse every P samples, so its CIR repeats the
+  // channel every P taps with random gains. The taps a multiple of eight away
+  // from the peak hold these copies, and for a genuine STS only the
+  // correlation sidelobes, so their sum is the noise of the trust test.
+  reg     [NVU_FP_SIDE_W-1:0] class_sum_q    [0:NVU_FP_STS_CLASSES-1];
+  reg     [NVU_FP_SIDE_W-1:0] side_sum_q;
+  integer                     class_index;
+
+  wire                        sts_mag_first;
+  wire    [NVU_FP_SIDE_W-1:0] sts_mag_ext;
+  wire    [NVU_FP_SIDE_W-1:0] peak_class_sum;
+  wire    [NVU_FP_SIDE_W-1:0] sts_peak_ext;
+
+  assign sts_mag_first  = ~|sts_mag_index[NVU_TAP_W-1:NVU_FP_STS_CLASS_W];
+  assign sts_mag_ext    = {{(NVU_FP_SIDE_W - NVU_FP_MAG_W) {1'b0}}, sts_mag};
+  assign peak_class_sum = class_sum_q[sts_chain_peak_tap[NVU_FP_STS_CLASS_W-1:0]];
+  assign sts_peak_ext   = {{(NVU_FP_SIDE_W - NVU_FP_MAG_W) {1'b0}}, sts_chain_peak};
+
+  // The first eight STS taps reload their classes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (class_index = 0; class_index < NVU_FP_STS_CLASSES; class_index = class_index + 1) begin
+        class_sum_q[class_index] <= {NVU_FP_SIDE_W{1'b0}};
+      end
+    end else if (sts_mag_valid) begin
+      for (class_index = 0; class_index < NVU_FP_STS_CLASSES; class_index = class_index + 1) begin
+        if (sts_mag_index[NVU_FP_STS_CLASS_W-1:0] == class_index[NVU_FP_STS_CLASS_W-1:0]) begin
+          class_sum_q[class_index] <= sts_mag_first ? sts_mag_ext :
+              class_sum_q[class_index] + sts_mag_ext;
+        end
+      end
+    end
+  end
+
+  // Peak figures are final in the cycle of sts_chain_done
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_sum_q <= {NVU_FP_SIDE_W{1'b0}};
+    end else if (sts_chain_done) begin
+      side_sum_q <= peak_class_sum - sts_peak_ext;
+    end
+  end
+
+  // ==========================================================================
   // Agreement
   // ==========================================================================
-  // Trust needs 16 peak >= PNR noise. The 8x24 product is split by nibble
-  // like the search thresholds.
-  localparam integer PNR_HALF_W = NVU_FP_MAG_W + 4;
-  localparam integer PNR_W = NVU_FP_MAG_W + NVU_FP_CFG_W;
+  // Trust needs 16 x 7 peak >= PNR x side sum, the peak against the mean of
+  // its seven sidelobe taps. The 8x27 product is split by nibble like the
+  // search thresholds.
+  localparam integer PNR_HALF_W = NVU_FP_SIDE_W + 4;
+  localparam integer PNR_W = NVU_FP_SIDE_W + NVU_FP_CFG_W;
 
   reg                              agr_valid_q;
   reg                              agr_found_q;
   reg         [    PNR_HALF_W-1:0] pnr_lo_q;
   reg         [    PNR_HALF_W-1:0] pnr_hi_q;
-  reg         [         PNR_W-1:0] peak_x16_q;
+  reg         [         PNR_W-1:0] peak_scaled_q;
   reg signed  [ NVU_FP_DIFF_W-1:0] diff_q;
   reg         [NVU_FP_INDEX_W-1:0] sts_index_q;
 
   wire signed [ NVU_FP_DIFF_W-1:0] sts_ref;
   wire signed [ NVU_FP_DIFF_W-1:0] pre_ref;
+  wire        [         PNR_W-1:0] sts_peak_wide;
 
   assign sts_ref = $signed(
       {3'b000, sts_ref_index}
@@ -455,25 +519,26 @@ module nvu_fp (
   ) - $signed(
       {{(NVU_FP_DIFF_W - NVU_FP_INDEX_W) {cfo_res_mean[NVU_FP_INDEX_W-1]}}, cfo_res_mean}
   );
+  assign sts_peak_wide = {{(PNR_W - NVU_FP_MAG_W) {1'b0}}, sts_srch_peak};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      agr_valid_q <= 1'b0;
-      agr_found_q <= 1'b0;
-      pnr_lo_q    <= {PNR_HALF_W{1'b0}};
-      pnr_hi_q    <= {PNR_HALF_W{1'b0}};
-      peak_x16_q  <= {PNR_W{1'b0}};
-      diff_q      <= {NVU_FP_DIFF_W{1'b0}};
-      sts_index_q <= {NVU_FP_INDEX_W{1'b0}};
+      agr_valid_q   <= 1'b0;
+      agr_found_q   <= 1'b0;
+      pnr_lo_q      <= {PNR_HALF_W{1'b0}};
+      pnr_hi_q      <= {PNR_HALF_W{1'b0}};
+      peak_scaled_q <= {PNR_W{1'b0}};
+      diff_q        <= {NVU_FP_DIFF_W{1'b0}};
+      sts_index_q   <= {NVU_FP_INDEX_W{1'b0}};
     end else begin
       agr_valid_q <= sts_ref_done & ~seq_abort;
       if (sts_ref_done) begin
-        agr_found_q <= sts_srch_found;
-        pnr_lo_q    <= cfg_sts_pnr[3:0] * sts_srch_noise;
-        pnr_hi_q    <= cfg_sts_pnr[7:4] * sts_srch_noise;
-        peak_x16_q  <= {4'd0, sts_srch_peak, 4'd0};
-        diff_q      <= sts_ref - pre_ref;
-        sts_index_q <= sts_ref_index;
+        agr_found_q   <= sts_srch_found;
+        pnr_lo_q      <= cfg_sts_pnr[3:0] * side_sum_q;
+        pnr_hi_q      <= cfg_sts_pnr[7:4] * side_sum_q;
+        peak_scaled_q <= (sts_peak_wide << 7) - (sts_peak_wide << 4);
+        diff_q        <= sts_ref - pre_ref;
+        sts_index_q   <= sts_ref_index;
       end
     end
   end
@@ -482,11 +547,13 @@ module nvu_fp (
   wire [NVU_FP_DIFF_W-1:0] diff_abs;
   wire [NVU_FP_DIFF_W-1:0] margin_units;
   wire                     sts_trusted;
+  wire                     sts_agrees;
 
   assign pnr_prod     = {pnr_hi_q, 4'd0} + {4'd0, pnr_lo_q};
   assign diff_abs     = diff_q[NVU_FP_DIFF_W-1] ? -diff_q : diff_q;
   assign margin_units = {{(NVU_FP_DIFF_W - NVU_FP_CFG_W - 3) {1'b0}}, cfg_sts_margin, 3'd0};
-  assign sts_trusted  = agr_found_q && (peak_x16_q >= pnr_prod);
+  assign sts_trusted  = agr_found_q && (peak_scaled_q >= pnr_prod);
+  assign sts_agrees   = sts_trusted && (diff_abs <= margin_units);
 
   reg                       sts_ready_q;
   reg                       sts_valid_q;
@@ -530,8 +597,8 @@ module nvu_fp (
       end
       if (agr_valid_q) begin
         sts_ready_q  <= 1'b1;
-        sts_valid_q  <= sts_trusted;
-        sts_attack_q <= ~sts_trusted || (diff_abs > margin_units);
+        sts_valid_q  <= sts_agrees;
+        sts_attack_q <= ~sts_agrees;
         sts_result_q <= sts_index_q;
       end
     end

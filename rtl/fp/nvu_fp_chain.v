@@ -20,7 +20,10 @@ module nvu_fp_chain (
     rotate,
     head_mag,
     head_i,
-    head_q
+    head_q,
+    tap_mag_valid,
+    tap_mag_index,
+    tap_mag
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -47,6 +50,9 @@ module nvu_fp_chain (
   output wire [NVU_FP_MAG_W-1:0] head_mag;
   output wire [NVU_CIR_W-1:0] head_i;
   output wire [NVU_CIR_W-1:0] head_q;
+  output wire tap_mag_valid;
+  output wire [NVU_TAP_W-1:0] tap_mag_index;
+  output wire [NVU_FP_MAG_W-1:0] tap_mag;
 
   // ==========================================================================
   // Tap classification
@@ -179,8 +185,12 @@ module nvu_fp_chain (
     end
   end
 
-  assign head_mag = chain_win[NVU_FP_MAG_W-1:0];
-  assign head_i   = win_i[0];
-  assign head_q   = win_q[0];
+  assign head_mag      = chain_win[NVU_FP_MAG_W-1:0];
+  assign head_i        = win_i[0];
+  assign head_q        = win_q[0];
+
+  assign tap_mag_valid = mag_valid;
+  assign tap_mag_index = mag_tap;
+  assign tap_mag       = mag;
 
 endmodule

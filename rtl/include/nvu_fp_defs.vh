@@ -71,6 +71,9 @@ localparam integer NVU_FP_STS_AW      = 6;
 localparam [10:0]  NVU_FP_STS_WIN     = 11'd8;
 localparam [2:0]   NVU_FP_STS_NLOG    = 3'd3;
 localparam integer NVU_FP_DIFF_W      = 19;
+localparam integer NVU_FP_STS_CLASSES = 8;
+localparam integer NVU_FP_STS_CLASS_W = 3;
+localparam integer NVU_FP_SIDE_W      = NVU_FP_MAG_W + NVU_FP_STS_CLASS_W;
 
 // ----------------------------------------------------------------------------
 // Results
