@@ -115,11 +115,13 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
      - high
      - A forged frame with random STS polarities gave a noise-only STS CIR whose random first
        path agreed with the preamble in about 8% of frames.
-     - An STS first path that is missing or below the STS peak-to-noise threshold counts as
-       disagreement. The attack flag is set and the STS timestamp is not reported.
+     - An STS first path that is missing, whose peak is below STS_CFG.PNR times the mean of its
+       sidelobe taps (a nonzero multiple of eight taps away), or that lies beyond the margin
+       counts as disagreement. A forged STS puts random copies of the channel on those taps. The
+       attack flag is set and STS_VALID stays clear, so the STS timestamp is not used.
      - ``sts_forged`` (six frames with a wrong key), ``sts_early_preamble`` (an attacker's
-       preamble six samples early and six samples late). Both fail: neither the forged nor the
-       shifted STS raises ATTACK (known issues).
+       preamble six samples early and six samples late). Both pass: every forged and shifted
+       frame raises ATTACK with STS_VALID clear, and the aligned frame is trusted.
    * - SR-3
      - high
      - The STS and preamble CIRs cover different parts of the drift ramp, so an honest frame at

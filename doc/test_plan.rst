@@ -595,7 +595,8 @@ sts_abort_mid, sts_fto_mid,     pass
 sts_reset_mid, sts_busy_key
 sts_s1_p124, sts_s2_p124,       fail, an N = 62 frame with 64 preamble symbols misses its SFD
 sts_frame_counter
-sts_forged, sts_early_preamble  fail, no ATTACK for a forged or shifted STS
+sts_forged, sts_early_preamble  pass, ATTACK with STS_VALID clear for every forged or shifted
+                                STS, aligned STS trusted
 data_len*, data_mode_*,         pass, PHR fields, statuses and every RX buffer octet equal to
 data_rs_*, data_phr_err,        the model
 data_back2back, data_rx_buffer,

@@ -130,7 +130,6 @@ issues are listed below.
 |---|---|
 | Accuracy targets not measured | at 30 dB accumulated-CIR PNR and a random offset within +-40 ppm most frames are detected but miss their SFD, so the target run forms no figure |
 | SFD missed after detection | seen at the target conditions, with N = 62 and 64 preamble symbols in several seeds, and in a noise-free frame where the preamble end is taken one symbol early; the cause in `nvu_acq` or `nvu_sfd` is not found |
-| STS agreement check misses forged and shifted STS | `sts_forged` and `sts_early_preamble` see no ATTACK; the cause is not found |
 | Clock offset in short modes | N = 62 with 32 preamble symbols gives few loop updates, and its ppm figure was 2.2 ppm off in one frame (NVU-1 Offset Tracker Specification, section 7.1, states 3 ppm) |
 | Viterbi input spacing at 27.2 Mb/s with slips | at +40 ppm a slip can bring two coded symbols to the decoder within two cycles, which its assertion flags |
 | Top-level CIR not yet bit-exact against the model | the model's accumulation does not reproduce the published CIR, and whether the model or the datapath is wrong is not settled |
