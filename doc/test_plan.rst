@@ -528,6 +528,8 @@ sts_slip_40ppm                 One frame at +40 and one at -40 ppm with NCO_INIT
 sts_drift_40ppm                Two frames at +40 and two at -40 ppm with N = 62 and two
                                segments: never flagged at the default margin (SR-3)
 sts_forged                     Six frames whose anchor key differs from the tag's (SR-2)
+sts_forged_p124                The same with four frames at 124.8 MHz (P = 4), N = 254 and two
+                               segments
 sts_early_preamble             An attacker's preamble and SFD in the tag's code, sent by the channel
                                model, with the anchor's valid STS and no anchor preamble: aligned
                                (trusted), six samples early (late STS) and six samples late
@@ -595,8 +597,8 @@ sts_abort_mid, sts_fto_mid,     pass
 sts_reset_mid, sts_busy_key
 sts_s1_p124, sts_s2_p124,       fail, an N = 62 frame with 64 preamble symbols misses its SFD
 sts_frame_counter
-sts_forged, sts_early_preamble  pass, ATTACK with STS_VALID clear for every forged or shifted
-                                STS, aligned STS trusted
+sts_forged, sts_forged_p124,    pass, ATTACK with STS_VALID clear for every forged or shifted
+sts_early_preamble              STS, aligned STS trusted
 data_len*, data_mode_*,         pass, PHR fields, statuses and every RX buffer octet equal to
 data_rs_*, data_phr_err,        the model
 data_back2back, data_rx_buffer,
