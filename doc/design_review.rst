@@ -119,7 +119,8 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
        sidelobe taps (a nonzero multiple of eight taps away), or that lies beyond the margin
        counts as disagreement. A forged STS puts random copies of the channel on those taps. The
        attack flag is set and STS_VALID stays clear, so the STS timestamp is not used.
-     - ``sts_forged`` (six frames with a wrong key), ``sts_early_preamble`` (an attacker's
+     - ``sts_forged`` (six frames with a wrong key), ``sts_forged_p124`` (four at 124.8 MHz),
+       ``sts_early_preamble`` (an attacker's
        preamble six samples early and six samples late). Both pass: every forged and shifted
        frame raises ATTACK with STS_VALID clear, and the aligned frame is trusted.
    * - SR-3
