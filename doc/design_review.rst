@@ -110,7 +110,7 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
      - The counter is the committed field STS_FRAME, loaded at every start and re-arm and never
        advanced by the hardware.
      - ``sts_frame_counter`` (frames F, F+2 and F+4 keep an honest STS after F+1 is lost and F+3
-       fails its SFD). Fails because one frame of its N = 62 sequence is not received (known issue).
+       fails its SFD). Passes.
    * - SR-2
      - high
      - A forged frame with random STS polarities gave a noise-only STS CIR whose random first

@@ -608,8 +608,8 @@ sts_slip_40ppm,                 pass, no honest frame flagged at +40 and -40 ppm
 sts_drift_40ppm
 sts_abort_mid, sts_fto_mid,     pass
 sts_reset_mid, sts_busy_key
-sts_s1_p124, sts_s2_p124,       fail, an N = 62 frame with 64 preamble symbols misses its SFD
-sts_frame_counter
+sts_s1_p124, sts_s2_p124        pass
+sts_frame_counter               pass, frames F, F+2 and F+4 received with an honest STS
 sts_forged, sts_forged_p124,    pass, ATTACK with STS_VALID clear for every forged or shifted
 sts_early_preamble              STS, aligned STS trusted
 data_len*, data_mode_*,         pass, PHR fields, statuses and every RX buffer octet equal to

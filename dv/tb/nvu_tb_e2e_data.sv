@@ -547,8 +547,10 @@ task automatic test_sts_frame_counter();
   wait_events(TAG, 1 << NVU_EVT_SFD_FAIL, data_limit(), seen);
   check_true("counter_fail: SFD_FAIL", seen, $sformatf("events 0x%0h", events_of(TAG)));
   set_frame_counter(TAG, base + 4);
-  set_tx_table(rx_sfd_table);
+
+  // A table write while busy is refused, so the anchor's table is restored after its TX_DONE
   wait_events(ANCHOR, 1 << NVU_EVT_TX_DONE, data_limit(), seen);
+  set_tx_table(rx_sfd_table);
   clear_events(ANCHOR);
   clear_events(TAG);
   wait_events(TAG, 1 << NVU_EVT_REARM, pto + 400, seen);
