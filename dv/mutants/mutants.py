@@ -6,7 +6,9 @@
 applied to a copy of the repository, never to the product, and run against
 the test named in the row. A mutant is killed when that test fails in the copy
 (the bench's cycle watchdog counts); a build error or a wall-clock time-out is
-no kill."""
+no kill. A row whose test is named equiv_* runs the SymbiYosys proof of that
+name in dv/mutants/equiv/ instead, and counts only when the proof passes
+unbounded."""
 import argparse
 import concurrent.futures
 import contextlib
@@ -24,6 +26,7 @@ import run_tests  # noqa: E402
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 # Peak memory of a bench build in GB, from Verilator's resident size
 BENCH_GB = {"nvu_tb_e2e": 10, "nvu_tb_rx": 5, "nvu_tb_top": 5, "nvu_tb_host": 5}
+PROOF_TIMEOUT = 600
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 # Fixed operator list: (name, pattern, replacement)
@@ -176,6 +179,8 @@ def run_mutant(row, build, jobs):
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
+    if row["test"].startswith("equiv_"):
+        return row, prove(row, copy)
     result = subprocess.run([sys.executable, "dv/run_tests.py", "--build", os.path.join(copy, "build"),
                              "--jobs", str(jobs), "--only", f"^{re.escape(row['test'])}$",
                              "--timeout", "300", "--fast-build"],
@@ -190,6 +195,27 @@ def run_mutant(row, build, jobs):
     if re.search(r"^1 passed, 0 failed$", text, re.M):
         return row, "survived"
     return row, "no result"
+
+
+def prove(row, copy):
+    """Equivalence proof of the mutated file against the original, placed under gold/ in the copy."""
+    gold = os.path.join(copy, "gold", row["file"])
+    os.makedirs(os.path.dirname(gold), exist_ok=True)
+    shutil.copy(os.path.join(ROOT, row["file"]), gold)
+    script = os.path.join(copy, "dv", "mutants", "equiv", f"{row['test']}.sby")
+    if not os.path.exists(script):
+        return "no proof script"
+    try:
+        result = subprocess.run(["sby", "-f", "-d", os.path.join(copy, "build", "proof"), script],
+                                cwd=os.path.dirname(script), capture_output=True, text=True,
+                                timeout=PROOF_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return f"proof undecided after {PROOF_TIMEOUT} s"
+    if result.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", result.stdout):
+        return "proved equivalent"
+    if re.search(r"returned FAIL", result.stdout):
+        return "not equivalent (counterexample)"
+    return "proof undecided"
 
 
 def run(args):
@@ -225,7 +251,7 @@ def run(args):
         results = list(pool.map(run_row, to_run))
     results += [(row, "not run") for row in rows if row["id"] in waived]
     for row, outcome in results:
-        if outcome == "killed":
+        if outcome in ("killed", "proved equivalent"):
             killed += 1
         elif row["id"] in waived and outcome in ("survived", "not run"):
             killed += 1

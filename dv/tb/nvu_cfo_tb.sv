@@ -1,0 +1,303 @@
+// ============================================================================
+// nvu_cfo_tb.sv : unit bench for nvu_cfo open-loop frames
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module nvu_cfo_tb;
+
+  `include "nvu_params.vh"
+
+  localparam real    CLK_NS      = 16.0256;
+  localparam integer CFO_HOLD    = 24;
+  localparam longint SCALE_DFLT  = 19231;
+  localparam longint DRIFT_K     = 17180;
+  localparam longint SAMPLE      = 64'sd1 << 27;
+  localparam integer DETECT_GAP  = 12;
+  localparam integer CAPTURE_LAG = 120;
+  localparam integer CNT_MAX     = 32767;
+  localparam integer CNT_MIN     = -32768;
+  localparam integer SAT_EXTRA   = 16;
+  localparam integer HOLD_CYC    = 100;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+  logic                   clk = 1'b0;
+  logic                   rst_n = 1'b1;
+
+  logic [NVU_PHASE_W-1:0] seq_phase = NVU_PH_IDLE;
+  logic                   seq_abort = 1'b0;
+  logic                   seq_rx_start = 1'b0;
+  logic                   seq_frame_end = 1'b0;
+  logic                   cfg_prf = 1'b0;
+  logic                   cfg_code_len = 1'b1;
+  logic [1:0]             cfg_sts_segs = 2'd0;
+  logic [NVU_NCO_W-1:0]   cfg_nco_init = '0;
+  logic [31:0]            cfg_cfo = '0;
+  logic                   acq_detect = 1'b0;
+  logic [NVU_CYC_W-1:0]   rfe_dly_cyc = '0;
+  logic                   sfd_acc_start = 1'b0;
+  logic [NVU_SMPT_W-1:0]  sfd_acc_time = '0;
+
+  logic [NVU_NCO_W-1:0]   cfo_nco_word;
+  logic                   cfo_nco_load;
+  logic                   cfo_coarse_done;
+  logic                   cfo_slip;
+  logic                   cfo_slip_dir;
+  logic [NVU_LANE_W-1:0]  cfo_slip_lane;
+  logic [15:0]            cfo_slip_cnt;
+  logic                   cfo_tpl_renew;
+  logic [31:0]            cfo_ppm;
+  logic [NVU_NCO_W-1:0]   cfo_nco_end;
+  logic [15:0]            cfo_res_rmarker;
+  logic [15:0]            cfo_res_mean;
+  logic [7:0]             cfo_res_span;
+  logic [15:0]            cfo_res_sts;
+  logic                   cfo_res_valid;
+
+  always #(CLK_NS / 2.0) clk = ~clk;
+  initial #1 rst_n = 1'b0;
+
+  // No projections, STS or data updates reach the unit, as in a frame that waits for its SFD
+  nvu_cfo dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_phase      (seq_phase),
+      .seq_abort      (seq_abort),
+      .seq_rx_start   (seq_rx_start),
+      .seq_frame_end  (seq_frame_end),
+      .cfg_prf        (cfg_prf),
+      .cfg_code_len   (cfg_code_len),
+      .cfg_sts_segs   (cfg_sts_segs),
+      .cfg_nco_init   (cfg_nco_init),
+      .cfg_cfo        (cfg_cfo),
+      .acq_detect     (acq_detect),
+      .rfe_dly_cyc    (rfe_dly_cyc),
+      .sfd_proj_valid (1'b0),
+      .sfd_proj_i     (24'd0),
+      .sfd_proj_q     (24'd0),
+      .sfd_proj_tpl   (1'b0),
+      .sfd_acc_start  (sfd_acc_start),
+      .sfd_acc_time   (sfd_acc_time),
+      .sfd_acc_on     (1'b0),
+      .sfd_commit     (1'b0),
+      .sfd_confirm    (1'b0),
+      .sfd_cancel     (1'b0),
+      .sfd_rmarker    ({NVU_TIME_W{1'b0}}),
+      .sts_part_valid (1'b0),
+      .sts_part_i     (48'd0),
+      .sts_part_q     (48'd0),
+      .dem_phase_valid(1'b0),
+      .dem_phase_err  (16'd0),
+      .cfo_nco_word   (cfo_nco_word),
+      .cfo_nco_load   (cfo_nco_load),
+      .cfo_coarse_done(cfo_coarse_done),
+      .cfo_slip       (cfo_slip),
+      .cfo_slip_dir   (cfo_slip_dir),
+      .cfo_slip_lane  (cfo_slip_lane),
+      .cfo_slip_cnt   (cfo_slip_cnt),
+      .cfo_tpl_renew  (cfo_tpl_renew),
+      .cfo_ppm        (cfo_ppm),
+      .cfo_nco_end    (cfo_nco_end),
+      .cfo_res_rmarker(cfo_res_rmarker),
+      .cfo_res_mean   (cfo_res_mean),
+      .cfo_res_span   (cfo_res_span),
+      .cfo_res_sts    (cfo_res_sts),
+      .cfo_res_valid  (cfo_res_valid)
+  );
+
+  // ==========================================================================
+  // Run context
+  // ==========================================================================
+  string  test_name;
+  string  seed_name;
+  int     failures = 0;
+  longint cycle = 0;
+  longint watchdog = 10_000_000;
+  longint nco_now = 0;
+
+  function automatic void fail(string what, string expected, string seen);
+    failures++;
+    if (failures <= 20)
+      $display("TEST FAILED: %s: %s, NCO_INIT %0d, seed %s, cycle %0d, expected %s, seen %s",
+               test_name, what, nco_now, seed_name, cycle, expected, seen);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    rfe_dly_cyc <= rfe_dly_cyc + 1'b1;
+    if (cycle > watchdog) begin
+      $display("TEST FAILED: %s: watchdog, seed %s, cycle %0d", test_name, seed_name, cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // ==========================================================================
+  // Offset model
+  // ==========================================================================
+  function automatic longint ppm_of(longint word);
+    longint product;
+    product = (word * SCALE_DFLT) >>> 6;
+    if (product > 64'sh7FFF_FFFF) product = 64'sh7FFF_FFFF;
+    if (product < -64'sh8000_0000) product = -64'sh8000_0000;
+    return product;
+  endfunction
+
+  function automatic longint rate_of(longint word);
+    return -((ppm_of(word) * DRIFT_K) >>> 20);
+  endfunction
+
+  // ==========================================================================
+  // Slip monitor
+  // ==========================================================================
+  // The count is compared in every cycle of an open frame. It moves in the cycle of its slip.
+  bit     watching = 1'b0;
+  bit     expect_skip = 1'b0;
+  longint gap_min = 0;
+  longint gap_max = 0;
+  longint last_slip = -1;
+  longint slips_seen = 0;
+  int     model_count = 0;
+
+  always @(posedge clk) begin
+    if (watching) begin
+      if (cfo_slip) begin
+        if (cfo_slip_dir != expect_skip)
+          fail("slip direction", expect_skip ? "SKIP" : "REPEAT", cfo_slip_dir ? "SKIP" : "REPEAT");
+        if (last_slip >= 0 && (cycle - last_slip < gap_min || cycle - last_slip > gap_max))
+          fail("slip interval", $sformatf("%0d to %0d", gap_min, gap_max),
+               $sformatf("%0d", cycle - last_slip));
+        last_slip = cycle;
+        slips_seen++;
+        if (cfo_slip_dir && model_count > CNT_MIN) model_count--;
+        if (!cfo_slip_dir && model_count < CNT_MAX) model_count++;
+      end
+      if ($signed(cfo_slip_cnt) != model_count)
+        fail("slip count", $sformatf("%0d", model_count), $sformatf("%0d", $signed(cfo_slip_cnt)));
+    end
+  end
+
+  // ==========================================================================
+  // Frame steps
+  // ==========================================================================
+  task automatic open_frame(longint word);
+    longint rate;
+    nco_now = word;
+    cfg_nco_init <= word[NVU_NCO_W-1:0];
+    cfg_cfo <= 32'd1 << CFO_HOLD;
+    seq_phase <= NVU_PH_RX_WAIT;
+    @(posedge clk);
+    seq_rx_start <= 1'b1;
+    @(posedge clk);
+    seq_rx_start <= 1'b0;
+    seq_phase <= NVU_PH_RX_HUNT;
+    repeat (DETECT_GAP) @(posedge clk);
+
+    // Detection, then the accumulation start as soon as the coarse step is done
+    acq_detect <= 1'b1;
+    @(posedge clk);
+    acq_detect <= 1'b0;
+    seq_phase <= NVU_PH_RX_TRACK;
+    rate = rate_of(word);
+    expect_skip = rate < 0;
+    gap_min = (rate == 0) ? 0 : SAMPLE / (rate < 0 ? -rate : rate);
+    gap_max = (rate == 0) ? 0 : gap_min + 1;
+    last_slip = -1;
+    slips_seen = 0;
+    model_count = 0;
+    @(posedge clk);
+    #1;
+    watching = 1'b1;
+    if (cfo_coarse_done !== 1'b1) fail("coarse done with HOLD", "1", $sformatf("%b", cfo_coarse_done));
+    sfd_acc_start <= 1'b1;
+    sfd_acc_time <= {rfe_dly_cyc + NVU_CYC_W'(CAPTURE_LAG), 3'b000};
+    @(posedge clk);
+    sfd_acc_start <= 1'b0;
+  endtask
+
+  task automatic close_frame();
+    longint expected_ppm;
+    seq_phase <= NVU_PH_RX_END;
+    @(posedge clk);
+    seq_phase <= NVU_PH_IDLE;
+    seq_frame_end <= 1'b1;
+    @(posedge clk);
+    seq_frame_end <= 1'b0;
+    @(posedge clk);
+    #1;
+    expected_ppm = ppm_of(nco_now);
+    if ($signed(cfo_ppm) != expected_ppm)
+      fail("CFO_PPM of an open-loop frame", $sformatf("%0d", expected_ppm),
+           $sformatf("%0d", $signed(cfo_ppm)));
+    if (cfo_nco_end != nco_now[NVU_NCO_W-1:0])
+      fail("NCO word at frame end", $sformatf("%0d", nco_now[NVU_NCO_W-1:0]),
+           $sformatf("%0d", cfo_nco_end));
+    $display("frame NCO_INIT %0d: %0d slips, count %0d, ppm %0d", nco_now, slips_seen,
+             $signed(cfo_slip_cnt), $signed(cfo_ppm));
+    repeat (HOLD_CYC) begin
+      if ($signed(cfo_slip_cnt) != model_count)
+        fail("slip count after the frame", $sformatf("%0d", model_count),
+             $sformatf("%0d", $signed(cfo_slip_cnt)));
+      if (cfo_slip) fail("slip from an idle unit", "none", "slip");
+      @(posedge clk);
+      #1;
+    end
+    watching = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  // Offsets up to +-480 ppm, where a slip is due at most every 261 cycles and the 256-cycle
+  // spacing never defers one.
+  longint words[$] = '{104690, -104690, 8724, -8724, 0};
+
+  task automatic run_test();
+    case (test_name)
+      "hold_ppm": begin
+        words.push_back($signed($urandom_range(209380)) - 104690);
+        words.push_back($signed($urandom_range(209380)) - 104690);
+        foreach (words[w]) begin
+          open_frame(words[w]);
+          repeat (8000) @(posedge clk);
+          close_frame();
+          if (gap_min != 0 && gap_min < 4000 && slips_seen == 0)
+            fail("slips in 8,000 cycles", "some", "none");
+        end
+      end
+      "slip_sat": begin
+        int held;
+        open_frame(104690);
+        held = 0;
+        while (held < SAT_EXTRA) begin
+          @(posedge clk);
+          if (cfo_slip && model_count == CNT_MIN) held++;
+        end
+        close_frame();
+
+        // a new frame clears the count
+        open_frame(-8724);
+        repeat (8000) @(posedge clk);
+        close_frame();
+        if (slips_seen == 0) fail("slips after saturation", "some", "none");
+      end
+      default: fail("test name", "hold_ppm or slip_sat", test_name);
+    endcase
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "hold_ppm";
+    if (!$value$plusargs("seedname=%s", seed_name)) seed_name = "default";
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    run_test();
+
+    if (failures != 0) $fatal(1, "failed");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
