@@ -609,3 +609,30 @@ data_irq_all                    fail, SFDTO and PAY_ERR not raised in the bench'
 The worst TS_READY latency after the last STS pulse at the ADC port is 312 cycles in the tests
 that pass (``sts_s1_p62``, ``sts_s2_p62``, ``sts_s4_p62``, ``sts_s4_p124``), within the 2,496-cycle
 budget. The 124.8 MHz tests with one and two segments fail before they measure it.
+
+9 Offset Tracker Unit Bench
+===========================
+
+The unit bench ``nvu_cfo_tb`` drives ``nvu_cfo`` alone, with every bound checker compiled in. It
+runs open-loop frames (CFO_CFG.HOLD set, default SCALE) that receive no projection, STS or data
+update, as a frame does that waits for its SFD with SFDTO and FTO disabled. The bench computes the
+offset P and the drift rate from NCO_INIT by the formulas of the NVU-1 Offset Tracker Specification,
+section 7.1, and keeps its own saturating count of the slips it sees. The tests are listed in
+``dv/tests/cfo_unit.list`` and are described below.
+
+=====================  ==========================================================================
+Test                   Checks
+=====================  ==========================================================================
+cfo_unit_hold_ppm      Seven frames at NCO_INIT of +-480, +-40 and 0 ppm and two random offsets
+                       within +-480 ppm. Every slip has the direction of the offset and comes
+                       2^27 / abs(rate) cycles after the previous one, within one cycle.
+                       ``cfo_slip_cnt`` follows the bench's count in every cycle and holds after
+                       the frame, and ``cfo_ppm`` and ``cfo_nco_end`` equal P and NCO_INIT.
+cfo_unit_slip_sat      One frame at +480 ppm that runs for 32,784 SKIP slips (about 8.5 million
+                       cycles). The count must reach -32,768 and hold there for the last 16 slips.
+                       A second frame must start again from zero.
+=====================  ==========================================================================
+
+The offsets stay within +-480 ppm because a slip is due at most every 261 cycles there, so the
+256-cycle slip spacing never defers one. Both tests pass on this branch (``make test``). The
+saturation test is the one that catches mutant M27.

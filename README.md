@@ -104,12 +104,13 @@ The figures below come from the make targets named with them, run on this reposi
 | First path, PDoA | equal to the bit-exact model on the published CIRs | `make test` (`e2e_*` post-checks) |
 | 40-bit time wrap in a frame | RX and TX timestamps correct across the wrap | `make test` (`e2e_wrap_n124`) |
 | STS CIR | equal to the bit-exact model, 1, 2 and 4 segments, both PRFs, with slips | `make test` (`sts_unit_*`) |
+| Open-loop offset and slips of `nvu_cfo` | CFO_PPM and NCO word equal to the formulas, slip intervals within one cycle, slip count saturating at -32,768 | `make test` (`cfo_unit_hold_ppm`, `cfo_unit_slip_sat`) |
 | Keystream | equal to AES-128 counter mode of the cryptography package | `make ci` (model self-test), `make test` (`sts_unit_ks_*`) |
 | Payload decoding | 1,023 octets at both rates, RS corrections and failures, PHR CRC error, equal to the model | `make test` (`data_*`) |
 | Payload of 1,023 octets at +40 and -40 ppm, NCO_INIT = 0 | decoded without error at 9.0 dB per-sample SNR, where the float model decodes it without error | `make test` (`data_dr4_p40`, `data_dr4_m40`) |
 | Timestamps readable after the last STS pulse | at most 312 cycles (budget 2,496) in 1, 2 and 4 segments at 62.4 MHz PRF and 4 segments at 124.8 MHz | `make test` (`sts_s*`) |
 | Tests | 155 listed, 129 pass and 26 fail as listed known issues | `make test` |
-| Deliberate one-line faults (30 drawn) | 26 caught by their tests, 4 survivors waived as equivalent in every reachable state (M19, M27, M29, M30) | `make mutants` (rows M01 to M22 as run before, M04 and M23 to M30 run here one by one) |
+| Deliberate one-line faults (30 drawn) | 27 caught by their tests, M19 proved equivalent by an unbounded SymbiYosys miter, 2 survivors waived as equivalent in every reachable state (M29, M30) | `make mutants` (rows M01 to M22 as run before, M04, M19 and M23 to M30 run here one by one) |
 | Cells as synthesized, full design | 938,352 (486,416 of them ABC buffers), 40,719 flops | `make synth` steps, flat netlist of `bcf24ed` |
 | SRAM macros | 50, 4.08 mm2 of 13.96 mm2 | `make synth` steps, flat netlist of `bcf24ed` |
 | Cells per unit | `u_sfd` 198,265, each `u_cir` about 165,000, `u_acq` 159,780, each `u_rfe` 49,500, others below 19,000 | `make synth` synthesis step, `51fd3ff` (`syn/README.rst`) |
@@ -134,7 +135,7 @@ issues are listed below.
 | Clock offset in short modes | N = 62 with 32 preamble symbols gives few loop updates, and its ppm figure was 2.2 ppm off in one frame (NVU-1 Offset Tracker Specification, section 7.1, states 3 ppm) |
 | Viterbi input spacing at 27.2 Mb/s with slips | at +40 ppm a slip can bring two coded symbols to the decoder within two cycles, which its assertion flags |
 | Top-level CIR not yet bit-exact against the model | the model's accumulation does not reproduce the published CIR, and whether the model or the datapath is wrong is not settled |
-| Four mutant waivers against the limit of two | M19, M27, M29 and M30 survive and are waived as equivalent in every reachable state, each with its reasoning in `dv/mutants/waived.tsv`; none is proved by eqy or mcy, and `make mutants` has not been run over all 30 rows at once on this design |
+| Two mutant waivers, at the limit of two | M29 and M30 survive and are waived as equivalent in every reachable state, each with its reasoning in `dv/mutants/waived.tsv`; neither is proved by eqy or mcy, and `make mutants` has not been run over all 30 rows at once on this design |
 | Synthesis not rerun with the new units | the cell counts and slacks above are from netlists of the design before `nvu_cfo`, `nvu_sts` and `nvu_dem` were added |
 | Layout not run | `make pnr` does not exist yet, and hold timing has not been checked |
 | CI time | the two-device bench takes about 20 minutes to compile, the test lists about 75 minutes of simulation (about 50 of them in the target shards, where every frame after a missed SFD runs to the end of its wait), and each mutant copy of that bench needs about 10 GB to build, so those copies build one or two at a time; the run is well past the half-hour aim |
