@@ -16,6 +16,7 @@ import hashlib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -205,15 +206,19 @@ def prove(row, copy):
     script = os.path.join(copy, "dv", "mutants", "equiv", f"{row['test']}.sby")
     if not os.path.exists(script):
         return "no proof script"
+    # The solver runs in its own session so that a time-out ends it with sby
+    proof = subprocess.Popen(["sby", "-f", "-d", os.path.join(copy, "build", "proof"), script],
+                             cwd=os.path.dirname(script), stdout=subprocess.PIPE,
+                             stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        result = subprocess.run(["sby", "-f", "-d", os.path.join(copy, "build", "proof"), script],
-                                cwd=os.path.dirname(script), capture_output=True, text=True,
-                                timeout=PROOF_TIMEOUT)
+        text, _ = proof.communicate(timeout=PROOF_TIMEOUT)
     except subprocess.TimeoutExpired:
+        os.killpg(proof.pid, signal.SIGKILL)
+        proof.communicate()
         return f"proof undecided after {PROOF_TIMEOUT} s"
-    if result.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", result.stdout):
+    if proof.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", text):
         return "proved equivalent"
-    if re.search(r"returned FAIL", result.stdout):
+    if re.search(r"returned FAIL", text):
         return "not equivalent (counterexample)"
     return "proof undecided"
 
