@@ -633,6 +633,6 @@ cfo_unit_slip_sat      One frame at +480 ppm that runs for 32,784 SKIP slips (ab
                        A second frame must start again from zero.
 =====================  ==========================================================================
 
-The offsets stay within +-480 ppm because a slip is due at most every 261 cycles there, so the
-256-cycle slip spacing never defers one. Both tests pass on this branch (``make test``). The
+The offsets stay within +-480 ppm, where slips come no closer than 260 cycles, so the 256-cycle
+slip spacing never defers one. Both tests pass on this branch (``make test``). The
 saturation test is the one that catches mutant M27.

@@ -249,8 +249,8 @@ module nvu_cfo_tb;
   // ==========================================================================
   // Tests
   // ==========================================================================
-  // Offsets up to +-480 ppm, where a slip is due at most every 261 cycles and the 256-cycle
-  // spacing never defers one.
+  // NCO_INIT stays within +-480 ppm (104,690 LSB). Slips then come no closer than 260 cycles,
+  // so the 256-cycle spacing never defers one and the interval check holds.
   longint words[$] = '{104690, -104690, 8724, -8724, 0};
 
   task automatic run_test();
