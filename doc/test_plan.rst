@@ -597,6 +597,8 @@ sts_slip_40ppm                 One frame at +40 and one at -40 ppm with NCO_INIT
 sts_drift_40ppm                Two frames at +40 and two at -40 ppm with N = 62 and two
                                segments: never flagged at the default margin (SR-3)
 sts_forged                     Six frames whose anchor key differs from the tag's (SR-2)
+sts_forged_p124                The same with four frames at 124.8 MHz (P = 4), N = 254 and two
+                               segments
 sts_early_preamble             An attacker's preamble and SFD in the tag's code, sent by the channel
                                model, with the anchor's valid STS and no anchor preamble: aligned
                                (trusted), six samples early (late STS) and six samples late
@@ -662,9 +664,10 @@ sts_slip_40ppm,                 pass, no honest frame flagged at +40 and -40 ppm
 sts_drift_40ppm
 sts_abort_mid, sts_fto_mid,     pass
 sts_reset_mid, sts_busy_key
-sts_s1_p124, sts_s2_p124,       fail, an N = 62 frame with 64 preamble symbols misses its SFD
-sts_frame_counter
-sts_forged, sts_early_preamble  fail, no ATTACK for a forged or shifted STS
+sts_s1_p124, sts_s2_p124        pass
+sts_frame_counter               pass, frames F, F+2 and F+4 received with an honest STS
+sts_forged, sts_forged_p124,    pass, ATTACK with STS_VALID clear for every forged or shifted
+sts_early_preamble              STS, aligned STS trusted
 data_len*, data_mode_*,         pass, PHR fields, statuses and every RX buffer octet equal to
 data_rs_*, data_phr_err,        the model
 data_back2back, data_rx_buffer,
@@ -678,3 +681,30 @@ data_irq_all                    fail, SFDTO and PAY_ERR not raised in the bench'
 The worst TS_READY latency after the last STS pulse at the ADC port is 312 cycles in the tests
 that pass (``sts_s1_p62``, ``sts_s2_p62``, ``sts_s4_p62``, ``sts_s4_p124``), within the 2,496-cycle
 budget. The 124.8 MHz tests with one and two segments fail before they measure it.
+
+9 Offset Tracker Unit Bench
+===========================
+
+The unit bench ``nvu_cfo_tb`` drives ``nvu_cfo`` alone, with every bound checker compiled in. It
+runs open-loop frames (CFO_CFG.HOLD set, default SCALE) that receive no projection, STS or data
+update, as a frame does that waits for its SFD with SFDTO and FTO disabled. The bench computes the
+offset P and the drift rate from NCO_INIT by the formulas of the NVU-1 Offset Tracker Specification,
+section 7.1, and keeps its own saturating count of the slips it sees. The tests are listed in
+``dv/tests/cfo_unit.list`` and are described below.
+
+=====================  ==========================================================================
+Test                   Checks
+=====================  ==========================================================================
+cfo_unit_hold_ppm      Seven frames at NCO_INIT of +-480, +-40 and 0 ppm and two random offsets
+                       within +-480 ppm. Every slip has the direction of the offset and comes
+                       2^27 / abs(rate) cycles after the previous one, within one cycle.
+                       ``cfo_slip_cnt`` follows the bench's count in every cycle and holds after
+                       the frame, and ``cfo_ppm`` and ``cfo_nco_end`` equal P and NCO_INIT.
+cfo_unit_slip_sat      One frame at +480 ppm that runs for 32,784 SKIP slips (about 8.5 million
+                       cycles). The count must reach -32,768 and hold there for the last 16 slips.
+                       A second frame must start again from zero.
+=====================  ==========================================================================
+
+The offsets stay within +-480 ppm, where slips come no closer than 260 cycles, so the 256-cycle
+slip spacing never defers one. Both tests pass on this branch (``make test``). The
+saturation test is the one that catches mutant M27.
