@@ -464,38 +464,42 @@ e2e_target_*, e2e_figures_*    fail, frames lost after detection and CFO_PPM err
                                about 1 ppm, figures in the table below
 =============================  ===========================================================
 
-The target figures below come from 250 frames of the target run on the design before the
+The target figures below come from two runs. The first covers 250 frames on the design before the
 two-round detection and the sliding SFD match (main at f1a1503), with SFD_CFG.ERRS = 0 and the
-noise set for 56 accumulated symbols. The mean ACC_COUNT was 47.3, so the PNR was 29.3 dB. The
-run with the current design, ERRS = 2 and the noise set for 48 symbols has not completed.
+noise set for 56 accumulated symbols, so the PNR was 29.3 dB. The second covers the 52 frames that
+shards 0 to 3 completed on the design with that change (main at 28ca257), with ERRS = 2 and the
+noise set for 48 symbols (PNR 29.7 dB), before the test runner's 600 s time-out stopped the shards
+on a loaded machine. Neither run reached 400 frames, and the figures were reduced by
+``nvu_model.target`` from the shard traces.
 
-==========================================  ====================  ======================
-Figure                                      Target                Measured
-==========================================  ====================  ======================
-Frames received                             400 of 400            163 of 250
-Frames detected, SFD confirmed                                    250, 163
-First-path RMS error                        at most 40 ps         40.2 ps
-First-path bias                             at most 20 ps         -2.4 ps
-Frames within 2 LSB of the float model      at least 99 %         100 %
-FP_INDEX and PDOA bit-exact with the model                        96.3 %
-PDoA RMS error                              at most 3 degrees     2.19 degrees
-Clock-offset RMS error                      at most 0.1 ppm       0.81 ppm
-TS_READY after the last STS pulse           at most 2,496 cycles  312 cycles
-Largest bias in a ppm bin                   at most 20 ps         -26.8 ps at +40 ppm
-                                                                  (4 frames)
-==========================================  ====================  ======================
+==========================================  ====================  ============  ============
+Figure                                      Target                250 frames    52 frames
+==========================================  ====================  ============  ============
+Frames received                             400 of 400            163           48
+First-path RMS error                        at most 40 ps         40.2 ps       48.2 ps
+First-path bias                             at most 20 ps         -2.4 ps       -12.7 ps
+Frames within 2 LSB of the float model      at least 99 %         100 %         100 %
+FP_INDEX and PDOA bit-exact with the model                        96.3 %        100 %
+PDoA RMS error                              at most 3 degrees     2.19 degrees  2.07 degrees
+Clock-offset RMS error                      at most 0.1 ppm       0.81 ppm      0.60 ppm
+TS_READY after the last STS pulse           at most 2,496 cycles  312 cycles    312 cycles
+==========================================  ====================  ============  ============
 
-Lost frames follow the offset. Above 20 ppm in magnitude 70 of 127 frames were lost, from 10 to
-20 ppm 10 of 61 and below 10 ppm 7 of 62. The clock-offset error is below 0.06 ppm in two thirds of the received frames
-and between 0.35 and 2.2 ppm in the others. The six frames that are not bit-exact with the model
-have a span bin above the one that the drift over ACC_COUNT symbols gives, which the skipped
-symbols now recorded in the trace are expected to explain. In the other symbol lengths
-(e2e_figures_*, 20 frames each, same design) 5 (N = 62), 9 (N = 124) and 14 (N = 254) frames
+Every frame of both runs was detected, and every lost frame ended with SFDTO or SFD_FAIL. In the
+first run the losses followed the offset. Above 20 ppm in magnitude 70 of 127 frames were lost,
+from 10 to 20 ppm 10 of 61 and below 10 ppm 7 of 62. In the second run 3 frames ended with
+SFD_FAIL and 1 with SFDTO. CFO_PPM was 0.35 to 2.2 ppm off in a third of the received frames of
+the first run and 0.3 to 1.7 ppm off in 22 of the 48 of the second. The six frames of the first
+run that are not bit-exact with the model have a span bin above the one that the drift over
+ACC_COUNT symbols gives, which the skipped symbols, now recorded in the trace, are expected to
+explain. The per-bin bias cannot be judged on these frame counts. In the other symbol lengths
+(e2e_figures_*, 20 frames each, first design) 5 (N = 62), 9 (N = 124) and 14 (N = 254) frames
 were received, and at N = 62 and 124 three frames with large negative offsets had CFO_PPM errors
 of 24 to 40 ppm.
 
-A target shard of 50 frames took 309 seconds of simulation, so the sixteen shards of 25 frames
-take about 2,500 seconds in all.
+A target shard of 50 frames took 309 seconds of simulation on a lightly loaded machine, so the
+sixteen shards of 25 frames take about 2,500 seconds in all. Under a load of about 20 a shard of
+25 frames runs past the 600 s time-out.
 
 8 STS and Data Path
 ===================

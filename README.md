@@ -120,20 +120,21 @@ The figures below come from the make targets named with them, run on this reposi
 | Worst setup slack at 62.4 MHz, fast corner | +10.41 ns, no failing path (zero wire load) | `make synth` steps, flat netlist of `bcf24ed` |
 
 The accuracy targets are measured by the target run (`dv/tests/target.list`), whose entry
-`e2e_target_summary` prints every figure against its target. The run has not yet completed its 400
-frames on this design. The table gives the figures of 250 frames (shards of 50 and 25 frames) on
-the design before the two-round detection and the sliding SFD match, with SFD_CFG.ERRS = 0 and an
-accumulated-CIR PNR of 29.3 dB.
+`e2e_target_summary` prints every figure against its target. The run has not completed its 400
+frames on this design, because its shards passed the 600 s time-out of the test runner on a loaded
+machine. The table gives the 52 frames that shards 0 to 3 completed on the design with the
+two-round detection and the sliding SFD match (main at 28ca257), with SFD_CFG.ERRS = 2 and an
+accumulated-CIR PNR of 29.7 dB, reduced by `nvu_model.target` from the shard traces.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Frames received | 400 of 400 | 163 of 250, every frame detected, 87 lost to SFDTO or SFD_FAIL | `make test` (`e2e_target_*`) |
-| First-path RMS error against the true delay | at most 40 ps | 40.2 ps | `make test` (`e2e_target_summary`) |
-| First-path bias | at most 20 ps | -2.4 ps | `make test` (`e2e_target_summary`) |
-| Frames within 2 LSB of the float model | at least 99 % | 100 % | `make test` (`e2e_target_summary`) |
-| PDoA RMS error | at most 3 degrees | 2.19 degrees | `make test` (`e2e_target_summary`) |
-| Clock-offset RMS error | at most 0.1 ppm | 0.81 ppm | `make test` (`e2e_target_summary`) |
-| TS_READY after the last STS pulse | at most 2,496 cycles | 312 cycles in the worst frame | `make test` (`e2e_target_summary`) |
+| Frames received | 400 of 400 | 48 of 52, every frame detected, 3 lost to SFD_FAIL and 1 to SFDTO | `make test` (`e2e_target_0` to `e2e_target_3`, partial) |
+| First-path RMS error against the true delay | at most 40 ps | 48.2 ps | same |
+| First-path bias | at most 20 ps | -12.7 ps | same |
+| Frames within 2 LSB of the float model | at least 99 % | 100 % | same |
+| PDoA RMS error | at most 3 degrees | 2.07 degrees | same |
+| Clock-offset RMS error | at most 0.1 ppm | 0.60 ppm | same |
+| TS_READY after the last STS pulse | at most 2,496 cycles | 312 cycles in the worst frame | same |
 
 ## Known issues
 
@@ -142,7 +143,7 @@ issues are listed below.
 
 | Issue | Reason |
 |---|---|
-| Accuracy targets missed | at the target conditions a third of the frames were lost after detection on the design before the SFD change, and CFO_PPM is 0.4 to 2.2 ppm off in a third of the received frames, so the clock-offset RMS error is about 0.8 ppm against 0.1 ppm |
+| Accuracy targets missed | in the partial target run the first-path RMS error is 48 ps against 40 ps and the clock-offset RMS error 0.60 ppm against 0.1 ppm, because CFO_PPM is 0.3 to 1.7 ppm off in 22 of the 48 received frames. Frames are still lost after detection (4 of 52, SFD_FAIL or SFDTO), and the full 400 frames have not been run |
 | SFD decisions at low SNR | With the default SFD_CFG.ERRS = 0 a single wrong SFD symbol decision loses the frame, and near the PNR of the accuracy targets single decisions do fail. The NVU-1 SFD Unit Specification, section 3, recommends ERRS = 1 or 2 there, and the target run now programs ERRS = 2. |
 | Clock offset in short modes | N = 62 gives few loop updates. `e2e_mode_n62_s8_p32` (32 symbols) is 1.02 ppm off and passes, because its bench bound is the 3 ppm of the NVU-1 Offset Tracker Specification, section 7.1. `e2e_sfd_fail_n62_s16` (64 symbols, after a re-arm) is 1.03 ppm off against the 1 ppm stated there. |
 | Viterbi input spacing at 27.2 Mb/s with slips | at +40 ppm a slip can bring two coded symbols to the decoder within two cycles, which its assertion flags |
