@@ -181,6 +181,14 @@ k = max(p - 2, 0), the soft value of a metric m is::
 so the mean amplitude maps to 4 to 7 and zero is an erasure. The pair (soft(m_pos), soft(m_pol))
 goes to the Viterbi decoder, m_pos for generator 133 and m_pol for generator 171.
 
+The pairs pass through a two-entry queue that gives the decoder at most one pair every second
+cycle. At 27.2 Mb/s the last bursts of two successive symbols can end 13 samples apart (hop 1,
+then hop 0 with a SKIP slip between them), so pairs can be ready in consecutive cycles. With s
+SKIP slips between two symbols j apart, their last bursts end at least (16j - 9 - s)/8 cycles
+apart, so a pair waits at most (9 + s)/8 cycles. The longest payload at 40 ppm holds at most seven
+slips, so no pair waits more than two cycles and two entries are enough. The phase error of
+section 8 takes the combined values without this wait.
+
 7 Decoding and framing
 ======================
 
@@ -261,7 +269,7 @@ Item                                                               Value
 =================================================================  ========================
 ``sfd_commit`` to the fingers                                      36
 Replay lag of the PHR and of the payload                           24 and 240
-Combined value Y of a symbol to its soft pair                      2
+Combined value Y of a symbol to its soft pair                      2 to 4
 Last combined value of a block to ``dem_phase_valid``               19
 ``seq_abort`` to idle                                              1
 =================================================================  ========================

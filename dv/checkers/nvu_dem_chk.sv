@@ -194,3 +194,34 @@ module nvu_dem_chk (
 endmodule
 
 bind nvu_dem nvu_dem_chk u_nvu_dem_chk (.*);
+
+// ============================================================================
+// Soft pair queue
+// ============================================================================
+module nvu_dem_soft_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       flush,
+    input wire       push,
+    input wire       pop,
+    input wire [1:0] queue_n_q,
+    input wire       vit_in_valid
+);
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push && !pop |-> queue_n_q != 2'd2)
+  else $error("nvu_dem_soft: pair queue overflow");
+
+  a_queue_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_n_q != 2'd0 && !flush && !vit_in_valid |-> pop);
+
+  c_queue_one :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_n_q == 2'd1);
+
+  c_queue_two :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_n_q == 2'd2);
+
+endmodule
+
+bind nvu_dem_soft nvu_dem_soft_chk u_nvu_dem_soft_chk (.*);

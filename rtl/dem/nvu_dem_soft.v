@@ -149,6 +149,24 @@ module nvu_dem_soft (
     end
   endfunction
 
+  // ==========================================================================
+  // Pair queue
+  // ==========================================================================
+  // With hopping or a SKIP slip at 27.2 Mb/s two symbols can end fewer than 16 samples apart,
+  // so pairs can come in consecutive cycles. They queue here and leave at most one every
+  // second cycle. A pair waits at most two cycles, so two entries are enough.
+  localparam integer PairW = 2 + 2 * SoftW;
+
+  reg [1:0] queue_n_q;
+  reg [PairW-1:0] queue0_q;
+  reg [PairW-1:0] queue1_q;
+  wire [PairW-1:0] pair_new = {first1_q, last1_q, soften(pos1_q, soft_sh), soften(pol1_q, soft_sh)};
+  wire queue_any = (queue_n_q != 2'd0);
+  wire issue = ~vit_in_valid & (queue_any | sym1_q);
+  wire pop = issue & queue_any;
+  wire push = sym1_q & ~(issue & ~queue_any);
+  wire [PairW-1:0] pair_out = queue_any ? queue0_q : pair_new;
+
   wire signed [AvgW:0] avg_step = $signed({1'b0, amp1_q}) - $signed({1'b0, avg_q});
   // The average never goes negative, so its sign bit is dropped
   /* verilator lint_off UNUSEDSIGNAL */
@@ -163,6 +181,9 @@ module nvu_dem_soft (
       vit_in_last  <= 1'b0;
       vit_in_pos   <= {SoftW{1'b0}};
       vit_in_pol   <= {SoftW{1'b0}};
+      queue_n_q    <= 2'd0;
+      queue0_q     <= {PairW{1'b0}};
+      queue1_q     <= {PairW{1'b0}};
       ph_valid     <= 1'b0;
       ph_re        <= {RawW{1'b0}};
       ph_im        <= {RawW{1'b0}};
@@ -171,12 +192,10 @@ module nvu_dem_soft (
       vit_in_valid <= 1'b0;
       vit_in_first <= 1'b0;
       vit_in_last  <= 1'b0;
+      queue_n_q    <= 2'd0;
       ph_valid     <= 1'b0;
     end else begin
-      vit_in_valid <= sym1_q;
-      vit_in_first <= first1_q;
-      vit_in_last  <= last1_q;
-      ph_valid     <= sym1_q;
+      ph_valid <= sym1_q;
 
       // The burst at 27.2 Mb/s has a quarter of the chips, so the average follows at once.
       if (block_start & block_fast) avg_q <= avg_q >> 2;
@@ -186,11 +205,34 @@ module nvu_dem_soft (
       end
 
       if (sym1_q) begin
-        vit_in_pos <= soften(pos1_q, soft_sh);
-        vit_in_pol <= soften(pol1_q, soft_sh);
-        ph_re      <= pol1_q[RawW-1] ? -pol1_q : pol1_q;
-        ph_im      <= err1_q;
+        ph_re <= pol1_q[RawW-1] ? -pol1_q : pol1_q;
+        ph_im <= err1_q;
       end
+
+      // Pair to the decoder
+      vit_in_valid <= issue;
+      vit_in_first <= issue & pair_out[PairW-1];
+      vit_in_last  <= issue & pair_out[PairW-2];
+      if (issue) {vit_in_pos, vit_in_pol} <= pair_out[2*SoftW-1:0];
+
+      case ({
+        push, pop
+      })
+        2'b10: begin
+          if (queue_n_q == 2'd0) queue0_q <= pair_new;
+          else queue1_q <= pair_new;
+          queue_n_q <= queue_n_q + 2'd1;
+        end
+        2'b01: begin
+          queue0_q  <= queue1_q;
+          queue_n_q <= queue_n_q - 2'd1;
+        end
+        2'b11: begin
+          queue0_q <= (queue_n_q == 2'd2) ? queue1_q : pair_new;
+          queue1_q <= pair_new;
+        end
+        default: ;
+      endcase
     end
   end
 

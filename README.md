@@ -132,7 +132,7 @@ issues are listed below.
 | SFD missed after detection | seen at the target conditions, with N = 62 and 64 preamble symbols in several seeds, and in a noise-free frame where the preamble end is taken one symbol early; the cause in `nvu_acq` or `nvu_sfd` is not found |
 | STS agreement check misses forged and shifted STS | `sts_forged` and `sts_early_preamble` see no ATTACK; the cause is not found |
 | Clock offset in short modes | N = 62 with 32 preamble symbols gives few loop updates, and its ppm figure was 2.2 ppm off in one frame (NVU-1 Offset Tracker Specification, section 7.1, states 3 ppm) |
-| Viterbi input spacing at 27.2 Mb/s with slips | at +40 ppm a slip can bring two coded symbols to the decoder within two cycles, which its assertion flags |
+| Payload at 27.2 Mb/s and 40 ppm | slips come when the drift reaches a whole sample, so the rake fingers lag the signal by up to one sample, and with two chips per burst the far end of every slip period loses the BPSK polarity; keeping the fingers within half a sample needs the residual of `nvu_cfo` in `nvu_dem` or half-sample slips after the last accumulation |
 | Top-level CIR not yet bit-exact against the model | the model's accumulation does not reproduce the published CIR, and whether the model or the datapath is wrong is not settled |
 | Four mutant waivers against the limit of two | M19, M27, M29 and M30 survive and are waived as equivalent in every reachable state, each with its reasoning in `dv/mutants/waived.tsv`; none is proved by eqy or mcy, and `make mutants` has not been run over all 30 rows at once on this design |
 | Synthesis not rerun with the new units | the cell counts and slacks above are from netlists of the design before `nvu_cfo`, `nvu_sts` and `nvu_dem` were added |
