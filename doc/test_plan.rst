@@ -555,8 +555,8 @@ data_twr                       Two-way ranging with 90 octets in the poll and 48
                                round trip within 256 units
 data_rx_buffer                 RX buffer sweeps with one wait state while 300 octets arrive over
                                those of an earlier frame: every read is the old or the new word
-data_irq_all                   Every event of the interrupt table seen in IRQ_PEND, ``irq`` low when
-                               masked
+data_irq_all                   Every event of the interrupt table seen in IRQ_PEND, each from the
+                               step meant to raise it, ``irq`` low when masked
 data_dr4_p40, data_dr4_m40     1,023 octets at 6.8 Mb/s at +40 and -40 ppm with NCO_INIT = 0 at
                                9.0 dB SNR (sigma 10), where the float reference decodes without
                                error (DR-4)
@@ -599,11 +599,11 @@ sts_forged, sts_early_preamble  fail, no ATTACK for a forged or shifted STS
 data_len*, data_mode_*,         pass, PHR fields, statuses and every RX buffer octet equal to
 data_rs_*, data_phr_err,        the model
 data_back2back, data_rx_buffer,
-data_dr7_no_sts
+data_dr7_no_sts, data_irq_all
 data_dr4_p40, data_dr4_m40      pass, 1,023 octets at 9.0 dB per-sample SNR
-data_dr4_r272_p40               fail, Viterbi input-spacing assertion after a slip
-data_twr                        fail, the reply is not received at the anchor
-data_irq_all                    fail, SFDTO and PAY_ERR not raised in the bench's scenarios
+data_dr4_r272_p40               fail, RS blocks fail where the fingers lag by most of a sample
+data_twr                        fail, PHR CRC error in the reply at the anchor, whose STS
+                                partial sums lose their phase after 256 pulses
 ==============================  =============================================================
 
 The worst TS_READY latency after the last STS pulse at the ADC port is 312 cycles in the tests

@@ -854,6 +854,7 @@ task automatic test_data_twr();
   longint       poll_rmarker;
   longint       reply_units;
   bit           responded;
+  bit           responder_done = 1'b0;
   byte unsigned poll_payload [$];
   byte unsigned reply_payload [$];
   longint       round_trip;
@@ -870,6 +871,8 @@ task automatic test_data_twr();
   payload = poll_payload;
   payload_len = poll_payload.size();
   reply_units = 128 * (shr_samples() + tail_samples()) + 1024 * 3000;
+  pulse_dump[ANCHOR] = 1'b1;
+  pulse_dump[TAG] = 1'b1;
 
   start_rx(TAG);
   send_frame(ANCHOR, data_lead(), poll_rmarker);
@@ -881,8 +884,22 @@ task automatic test_data_twr();
       payload_len = reply_payload.size();
       collect_data(ANCHOR, int'(reply_units / 1024) + data_limit(), reply);
     end
-    device[1].fw.respond(reply_units, data_limit() + int'(reply_units / 1024), responded);
+    begin
+      device[1].fw.respond(reply_units, data_limit() + int'(reply_units / 1024), responded);
+      responder_done = 1'b1;
+    end
+    begin
+      // drift reference of the reply, known once the responder has planned it
+      wait (device[1].fw.replies_planned > 0 || responder_done);
+      if (device[1].fw.replies_planned > 0)
+        set_frame_reference(TAG, longint'(device[1].fw.reply_dx_time));
+    end
   join
+  payload = reply_payload;
+  payload_len = reply_payload.size();
+  if (responded) trace_tx(TAG, longint'(device[1].fw.reply_dx_time), "reply");
+  pulse_dump[ANCHOR] = 1'b0;
+  pulse_dump[TAG] = 1'b0;
   check_true("responder completed the exchange", responded);
   trace_rx(ANCHOR, reply, "reply");
   if (!responded) return;
@@ -899,12 +916,14 @@ task automatic test_data_twr();
   payload_len = reply_payload.size();
   check_data_rx(reply, "reply at the anchor");
 
+  // Both RX timestamps have their RX antenna delay taken off and both TX timestamps have the
+  // TX delay added, so all four delays come off the two arrivals.
   round_trip = signed_diff(longint'(reply.rx_ts), wrap(poll_rmarker + ant_tx[ANCHOR]))
                - signed_diff(longint'(device[1].fw.reply_tx_ts), longint'(device[1].fw.reply_rx_ts));
   expected = arrival(ANCHOR, poll_rmarker, 0) - real'(poll_rmarker)
              + arrival(TAG, longint'(device[1].fw.reply_dx_time), 0)
              - real'(device[1].fw.reply_dx_time)
-             + real'(ant_rx[ANCHOR] + ant_rx[TAG] - ant_tx[ANCHOR] - ant_tx[TAG]);
+             - real'(ant_rx[ANCHOR] + ant_rx[TAG] + ant_tx[ANCHOR] + ant_tx[TAG]);
   check_count++;
   if (real'(round_trip) - expected > 256.0 || real'(round_trip) - expected < -256.0)
     fail("round trip with payloads", $sformatf("%.1f within 256 units", expected),
@@ -1063,6 +1082,11 @@ task automatic test_data_irq();
   wr(TAG, NVU_REG_STS_KEY0, 32'h1234_5678);
   collect_data(TAG, data_limit(), r);
   seen_events |= r.events;
+
+  // The tag can end its reception early, and the anchor ignores key writes and starts while it
+  // still sends, so every step waits for TX_DONE.
+  wait_events(ANCHOR, 1 << NVU_EVT_TX_DONE, data_limit(), seen);
+  check_true("irq: forged frame sent", seen, $sformatf("events 0x%0h", events_of(ANCHOR)));
   sts_key[ANCHOR] = sts_key[TAG];
   write_keys(ANCHOR);
   clear_events(ANCHOR);
@@ -1078,6 +1102,11 @@ task automatic test_data_irq();
       noise_burst(k ? 4 : 50, k ? 24 : 90, 300.0, rmarker, k);
     join
     seen_events |= r.events;
+    check_true(k ? "irq: PHR_ERR after a PHR burst" : "irq: PAY_ERR after a payload burst",
+               r.events[k ? NVU_EVT_PHR_ERR : NVU_EVT_PAY_ERR],
+               $sformatf("events 0x%0h", r.events));
+    wait_events(ANCHOR, 1 << NVU_EVT_TX_DONE, data_limit(), seen);
+    check_true("irq: burst frame sent", seen, $sformatf("events 0x%0h", events_of(ANCHOR)));
     wait_events(TAG, 1 << NVU_EVT_REARM, 400, seen);
     seen_events |= events_of(TAG);
     wr(TAG, NVU_REG_CTRL, 32'(1 << NVU_CTRL_ABORT));
@@ -1108,6 +1137,9 @@ task automatic test_data_irq();
     start_rx(TAG);
     send_frame(ANCHOR, data_lead(), rmarker);
     wait_events(TAG, (1 << NVU_EVT_SFDTO) | (1 << NVU_EVT_SFD_FAIL), data_limit(), seen);
+    check_true(k ? "irq: SFD_FAIL for a wrong last SFD symbol" : "irq: SFDTO for an SFD of all +1",
+               events_of(TAG)[k ? NVU_EVT_SFD_FAIL : NVU_EVT_SFDTO],
+               $sformatf("events 0x%0h", events_of(TAG)));
     seen_events |= events_of(TAG);
     wait_events(ANCHOR, 1 << NVU_EVT_TX_DONE, data_limit(), seen);
     repeat (100) @(posedge clk);
