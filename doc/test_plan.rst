@@ -138,23 +138,46 @@ fp_long_preamble         Timestamp bias at 1,024 and 4,096 preamble symbols at 4
 
 The cover points below are reached by the named tests. Every point is asserted by its test
 (the test fails when the point is not reached), except the one marked random, which depends on
-the seed.
+the seed. Each point is also written as ``cover property`` statements in
+``dv/checkers/nvu_top_cov.sv``, which is bound to ``nvu_top`` in every top-level bench, and
+``make coverage`` reports the hits of each (section 9). The statements sample the sequencer's
+start pulse, command pulses and active configuration, and the APB port.
 
-=============================  ==============================================================
-Cover point                    Covered by
-=============================  ==============================================================
-PRF x code length x SFD        top_tx_pulse_* (all eight)
-PSR 32 and 4,096               top_tx_pulse_p62_c31, top_tx_pulse_p124_c31
-STS 1, 2, 4 segments           top_tx_full
-Payload at 6.8 and 27.2 Mb/s   top_tx_full, top_tx_data
-First sample on lanes 1 to 7   top_tx_pulse_*, top_tx_ts (random)
-Late boundary, TX and RX       top_late (one sample either side)
-Abort per phase                top_abort (six phases)
-COMMIT at copy -3 to +2        top_commit_rearm
-Reset in frame, reception,     top_reset_traffic
-APB wait state
-Every PSLVERR rule             top_reg_access
-=============================  ==============================================================
+=============================  ==================================  ===============================
+Cover point                    Cover properties                    Covered by
+=============================  ==================================  ===============================
+PRF x code length x SFD        ``c_tx_p62_c31_s8`` to              top_tx_pulse_* (all eight)
+                               ``c_tx_p124_c127_s16``, eight
+PSR 32 and 4,096               ``c_tx_psr_32``, ``c_tx_psr_4096``  top_tx_pulse_p62_c31,
+                                                                   top_tx_pulse_p124_c31
+STS 1, 2, 4 segments           ``c_tx_sts_1``, ``_2``, ``_4``      top_tx_full
+Payload at 6.8 and 27.2 Mb/s   ``c_tx_rate_6m8``, ``_27m2``        top_tx_full, top_tx_data
+First sample on lanes 1 to 7   ``c_tx_lane_1`` to ``_7``           top_tx_pulse_*, top_tx_ts
+                                                                   (random)
+Late boundary, TX and RX       ``c_late_tx_first_taken``,          top_late (one sample either
+                               ``c_late_tx_last_late`` and the     side)
+                               two ``c_late_rx_*``
+Abort per phase                ``c_abort_tx_wait``, ``_tx_shr``,   top_abort (six phases)
+                               ``_tx_sts``, ``_tx_data``,
+                               ``_rx_wait``, ``_rx_hunt``
+COMMIT at copy -3 to +2        ``c_commit_copy_m3`` to ``_p2``     top_commit_rearm
+Reset in frame, RX, APB wait   ``c_reset_in_tx``, ``_rx``,         top_reset_traffic
+                               ``_wait``
+Every PSLVERR rule             ``c_err_unmapped``,                 top_reg_access
+                               ``_misaligned``, ``_strobe``,
+                               ``_read_only``, ``_rx_buffer``,
+                               ``_cir_window``, ``_psr_range``,
+                               ``_acq_m_range``, ``_both_starts``
+=============================  ==================================  ===============================
+
+The late points compute the first preamble cycle F of a delayed TX from DX_TIME and the SHR span
+and take W as the cycle before the command pulse. The first point accepted is F = W+16 on lane 0
+and the last one refused is F = W+15 on lane 7, and for RX the cycles W+4 and W+3 hold DX_TIME.
+The COMMIT points count from the cycle in which the write to CTRL with COMMIT completes to the
+re-arm copy (``seq_cfg_load`` with the REARM event). The reset points take the state at the last
+rising edge before the edge that samples ``rst_n`` low, because the reset is asynchronous. An
+aligned read that fails can only be an unmapped address, so that is how the unmapped point is
+recognized.
 
 5 Interpretations
 =================

@@ -9,15 +9,38 @@ passed=0
 failed=0
 
 # Checks that pass or fail as a whole
-for target in lint elab formal; do
-  if make --no-print-directory "$target" > "build/$target.log" 2>&1; then
-    echo "check $target: PASS"
+whole_check() {
+  if make --no-print-directory "$1" > "build/$1.log" 2>&1; then
+    echo "check $1: PASS"
     passed=$((passed + 1))
   else
-    echo "check $target: FAIL (see build/$target.log)"
-    tail -n 30 "build/$target.log"
+    echo "check $1: FAIL (see build/$1.log)"
+    tail -n 30 "build/$1.log"
     failed=$((failed + 1))
   fi
+}
+
+# Checks that count their own cases
+counted_check() {
+  local status line
+  make --no-print-directory "$1" 2>&1 | tee "build/$1.log"
+  status=${PIPESTATUS[0]}
+  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "build/$1.log" | tail -n 1)
+  if [ -z "$line" ]; then
+    echo "check $1: FAIL (no summary line, exit $status)"
+    failed=$((failed + 1))
+    return
+  fi
+  passed=$((passed + $(echo "$line" | cut -d' ' -f1)))
+  failed=$((failed + $(echo "$line" | cut -d' ' -f3)))
+  if [ "$status" -ne 0 ] && [ "$(echo "$line" | cut -d' ' -f3)" -eq 0 ]; then
+    echo "check $1: FAIL (exit $status)"
+    failed=$((failed + 1))
+  fi
+}
+
+for target in lint elab formal; do
+  whole_check "$target"
 done
 
 # Reference model self-tests
@@ -33,23 +56,11 @@ for script in dv/model/tests/test_*.py; do
   fi
 done
 
-# Checks that count their own cases
-for target in test mutants; do
-  make --no-print-directory "$target" 2>&1 | tee "build/$target.log"
-  status=${PIPESTATUS[0]}
-  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "build/$target.log" | tail -n 1)
-  if [ -z "$line" ]; then
-    echo "check $target: FAIL (no summary line, exit $status)"
-    failed=$((failed + 1))
-    continue
-  fi
-  passed=$((passed + $(echo "$line" | cut -d' ' -f1)))
-  failed=$((failed + $(echo "$line" | cut -d' ' -f3)))
-  if [ "$status" -ne 0 ] && [ "$(echo "$line" | cut -d' ' -f3)" -eq 0 ]; then
-    echo "check $target: FAIL (exit $status)"
-    failed=$((failed + 1))
-  fi
-done
+# Coverage merges the data that the test run wrote
+counted_check test
+whole_check coverage
+grep -E '^(rtl|coverage:)' build/coverage.log
+counted_check mutants
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -17,6 +17,7 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
 FAIL_PATTERN = re.compile(r"TEST FAILED|%Error|Assertion failed|%Fatal")
 
 
@@ -60,11 +61,12 @@ def read_known(path):
     return known
 
 
-def build(bench, build_dir, jobs, fast):
+def build(bench, build_dir, jobs, fast, coverage):
     mdir = os.path.join(build_dir, bench)
     log = os.path.join(build_dir, f"{bench}.build.log")
     # A fast build skips C++ optimization, for copies that run one short test
     flags = VERILATOR_FLAGS + (["-CFLAGS", "-O0"] if fast else [])
+    flags += COVERAGE_FLAGS if coverage else []
     command = ["verilator", *flags, "-j", str(jobs), "-Idv/tb", "-Irtl/include",
                "-f", f"dv/benches/{bench}.f", "--top-module", bench, "-Mdir", mdir]
     with open(log, "w") as handle:
@@ -79,6 +81,9 @@ def run_one(test, build_dir, timeout):
     command = [binary, f"+verilator+seed+{seed_of(test['seed'])}", "+verilator+rand+reset+2",
                f"+outdir={out}", f"+seedname={test['seed']}", *test["args"]]
     log = os.path.join(out, "sim.log")
+    # Coverage data of an earlier run must not be merged with this one
+    if os.path.exists(os.path.join(out, "coverage.dat")):
+        os.remove(os.path.join(out, "coverage.dat"))
     start = time.time()
     try:
         with open(log, "w") as handle:
@@ -113,6 +118,7 @@ def main():
     parser.add_argument("--list", action="append", default=[])
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--fast-build", action="store_true")
+    parser.add_argument("--no-coverage", action="store_true")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
 
@@ -130,7 +136,8 @@ def main():
     # Each build may use every core, because the end-to-end bench dominates the build time
     build_jobs = max(1, args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(len(benches), args.jobs))) as pool:
-        futures = {pool.submit(build, bench, args.build, build_jobs, args.fast_build): bench for bench in benches}
+        futures = {pool.submit(build, bench, args.build, build_jobs, args.fast_build,
+                               not args.no_coverage): bench for bench in benches}
         for future in concurrent.futures.as_completed(futures):
             bench = futures[future]
             built[bench] = future.result()

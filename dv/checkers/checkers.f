@@ -12,3 +12,4 @@ dv/checkers/nvu_sfd_chk.sv
 dv/checkers/nvu_cfo_chk.sv
 dv/checkers/nvu_sts_chk.sv
 dv/checkers/nvu_dem_chk.sv
+dv/checkers/nvu_top_cov.sv
