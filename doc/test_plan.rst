@@ -632,3 +632,62 @@ data_irq_all                    fail, SFDTO and PAY_ERR not raised in the bench'
 The worst TS_READY latency after the last STS pulse at the ADC port is 312 cycles in the tests
 that pass (``sts_s1_p62``, ``sts_s2_p62``, ``sts_s4_p62``, ``sts_s4_p124``), within the 2,496-cycle
 budget. The 124.8 MHz tests with one and two segments fail before they measure it.
+
+9 Coverage
+==========
+
+9.1 Collection
+--------------
+
+Every bench of ``make test`` is built with Verilator line coverage (``--coverage-line``), which
+counts every statement block and both arms of every ``if``, ``case`` and conditional operator, and
+with user coverage (``--coverage-user``), which counts every ``cover property``. The control file
+``dv/coverage.vlt`` limits the instrumentation to ``rtl/`` and holds every exclusion with its
+reason. Each test writes ``coverage.dat`` into its own folder, and the test runner deletes the
+file of an earlier run before the test starts.
+
+``make coverage`` reads the data of the last ``make test`` and fails when there is none. A test
+that fails through ``$fatal`` or a time-out writes no data. The check names every test without
+data and fails if one of them is not in ``dv/tests/known_issues.list``. The benches instantiate the
+RTL under different paths (the unit benches, ``nvu_tb_top``, ``nvu_tb_rx``, ``nvu_tb_host`` and
+the two devices of ``nvu_tb_e2e``), so the instance path of every point is replaced by its unit
+(the folder under ``rtl/``), and the parameter suffix of its module is dropped, before
+``verilator_coverage`` merges the files. A point therefore counts as hit when any test reaches it
+in any instance and any parameter set.
+
+The outputs are placed in ``build/coverage``. They are the report of ``verilator_coverage
+--report summary,hier`` (``report.txt``), the merged data (``merged.dat``) and the sources
+annotated with their counts (``annotated/``), where every point that was not hit is marked
+``%000000``.
+
+9.2 Targets
+-----------
+
+The check requires the rules below. A figure below its target fails the check and is listed in
+the known issues of the README, and the target is not changed.
+
+==============================  ============================================================
+Figure                          Target
+==============================  ============================================================
+Line coverage of ``rtl/``       at least 90 %
+Branch coverage of ``rtl/``     at least 90 %
+Test plan cover points          every point of ``nvu_top_cov`` (section 4) hit at least once
+==============================  ============================================================
+
+The figures per unit and the cover points of the other checkers are reported but not required.
+
+9.3 Exclusions
+--------------
+
+The exclusions of ``dv/coverage.vlt`` are listed below.
+
+==============================  ============================================================
+Excluded                        Reason
+==============================  ============================================================
+``dv/``                         Testbench, models and checkers, not part of the design
+Verilator's ``verilated_std``   The simulator's own ``std`` package (process, semaphore)
+``rtl/fp/nvu_fp_tpl_rom.v``     Generated constant table of 508 entries. Each case item is
+                                a table entry, and which entries a frame reads depends on
+                                its fractional delay and offset. The first-path results
+                                that read the table are compared with the bit-exact model
+==============================  ============================================================

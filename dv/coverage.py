@@ -6,6 +6,7 @@ import argparse
 import glob
 import os
 import re
+import shutil
 import subprocess
 import sys
 
@@ -24,7 +25,8 @@ def fields_of(key):
 
 
 def normalize(source, target):
-    """Replace each point's instance path with its unit, so benches and instances merge."""
+    """Replace each point's instance path with its unit and drop the parameter suffix of its
+    module, so benches, instances and parameter sets merge."""
     lines = []
     with open(source, errors="replace") as handle:
         for line in handle:
@@ -45,6 +47,7 @@ def normalize(source, target):
             else:
                 sys.exit(f"{source}: point outside rtl/ ({path}), check dv/coverage.vlt")
             key = re.sub("\x01h\x02[^\x01]*", "\x01h\x02" + unit, key)
+            key = re.sub("(\x01page\x02[^/\x01]*/[^\x01]*?)__[^\x01]*", r"\1", key)
             lines.append(f"C '{key}' {count}")
     with open(target, "w") as handle:
         handle.write("\n".join(lines) + "\n")
@@ -62,25 +65,33 @@ def main():
     lists = [path for path in lists if not path.endswith("known_issues.list")]
     tests = [test for test in run_tests.read_lists(lists) if re.search(args.only, test["name"])]
     known = run_tests.read_known(os.path.join(ROOT, "dv", "tests", "known_issues.list"))
+    build = os.path.abspath(args.build)
     found = {}
+    stale = set()
     for test in tests:
-        path = os.path.join(os.path.abspath(args.build), "tests", test["name"], "coverage.dat")
-        if os.path.exists(path):
-            found[test["name"]] = path
+        path = os.path.join(build, "tests", test["name"], "coverage.dat")
+        binary = os.path.join(build, test["bench"], f"V{test['bench']}")
+        if not os.path.exists(path):
+            continue
+        # Data older than its bench's binary comes from an earlier build
+        if os.path.exists(binary) and os.path.getmtime(path) < os.path.getmtime(binary):
+            stale.add(test["name"])
+            continue
+        found[test["name"]] = path
     missing = [test["name"] for test in tests if test["name"] not in found]
     unexplained = [name for name in missing if name not in known]
     print(f"coverage data from {len(found)} of {len(tests)} tests")
     for name in missing:
-        reason = "known issue" if name in known else "NO DATA"
+        reason = "known issue" if name in known else "STALE DATA" if name in stale else "NO DATA"
         print(f"  {name:40s} {reason}")
     if not found:
         print("coverage: FAIL (no coverage data, run make test first)")
         return 1
 
     # Merge with the instance paths replaced by units
-    os.makedirs(os.path.join(args.out, "points"), exist_ok=True)
-    for old in glob.glob(os.path.join(args.out, "points", "*.dat")):
-        os.remove(old)
+    for folder in ("points", "annotated"):
+        shutil.rmtree(os.path.join(args.out, folder), ignore_errors=True)
+    os.makedirs(os.path.join(args.out, "points"))
     for name, path in found.items():
         normalize(path, os.path.join(args.out, "points", f"{name}.dat"))
     merged = os.path.join(args.out, "merged.dat")

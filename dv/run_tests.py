@@ -14,10 +14,11 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
+BENCH_CODE_LIMIT = 4 << 20
 FAIL_PATTERN = re.compile(r"TEST FAILED|%Error|Assertion failed|%Fatal")
 
 
@@ -61,16 +62,44 @@ def read_known(path):
     return known
 
 
+def bench_sequence_files(mdir):
+    """C++ files above BENCH_CODE_LIMIT that hold the testbench's timed initial blocks."""
+    found = []
+    for name in sorted(os.listdir(mdir)):
+        path = os.path.join(mdir, name)
+        if name.endswith(".cpp") and os.path.getsize(path) > BENCH_CODE_LIMIT:
+            with open(path, errors="replace") as handle:
+                if re.search(r"^VlCoroutine \w+___eval_initial__\w+\(.*\) \{$", handle.read(),
+                             re.M):
+                    found.append(name[:-4] + ".o")
+    return found
+
+
 def build(bench, build_dir, jobs, fast, coverage):
     mdir = os.path.join(build_dir, bench)
     log = os.path.join(build_dir, f"{bench}.build.log")
     # A fast build skips C++ optimization, for copies that run one short test
     flags = VERILATOR_FLAGS + (["-CFLAGS", "-O0"] if fast else [])
     flags += COVERAGE_FLAGS if coverage else []
-    command = ["verilator", *flags, "-j", str(jobs), "-Idv/tb", "-Irtl/include",
-               "-f", f"dv/benches/{bench}.f", "--top-module", bench, "-Mdir", mdir]
+    verilate = ["verilator", *flags, "-j", str(jobs), "-Idv/tb", "-Irtl/include",
+                "-f", f"dv/benches/{bench}.f", "--top-module", bench, "-Mdir", mdir]
+    # Verilation and compilation run as separate steps, so a memory limit on Verilator,
+    # which needs about 10 GB for the two-device bench, does not hold the compile back
     with open(log, "w") as handle:
-        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        result = subprocess.run(verilate, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        if result.returncode != 0:
+            return False, log
+
+        # Verilator inlines every task of a module into its caller and cannot split a
+        # coroutine, so a bench's main initial block becomes one function holding the whole
+        # test library, which gcc needs a quarter of an hour to optimize at -Os. Its file is
+        # compiled at -O0 instead, without the precompiled header, which was built at -Os.
+        unoptimized = []
+        for name in bench_sequence_files(mdir):
+            unoptimized += [f"--eval={name}: OPT_FAST = -O0", f"--eval={name}: VK_PCH_I_FAST ="]
+            print(f"build {bench}: {name} at -O0", file=handle, flush=True)
+        compile_model = ["make", "-C", mdir, "-f", f"V{bench}.mk", "-j", str(jobs), *unoptimized]
+        result = subprocess.run(compile_model, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     return result.returncode == 0, log
 
 
