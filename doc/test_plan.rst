@@ -691,3 +691,34 @@ Verilator's ``verilated_std``   The simulator's own ``std`` package (process, se
                                 its fractional delay and offset. The first-path results
                                 that read the table are compared with the bit-exact model
 ==============================  ============================================================
+
+10 Bench Build
+==============
+
+The test runner verilates each bench and then compiles the generated C++ with ``make`` as a
+separate step, because Verilator needs far more memory than the compiler for the two-device
+bench. The figures below were measured on ``nvu_tb_e2e`` with coverage on, with ``verilator
+--stats``, ``gcc -ftime-report`` and ``/usr/bin/time`` on a shared machine.
+
+==================================================  ==========================================
+Quantity                                            Measured
+==================================================  ==========================================
+Verilator run time and peak memory                  144 s, 9.5 GB
+Memory allocated in the scheduling stage            9.0 GB (``sched-gather``)
+Largest C++ file, ``Vnvu_tb_e2e___024root__0.cpp``  16.9 MB, one coroutine of 209,000 lines
+gcc ``-Os`` on that file                            780 s CPU, 56 % in ``tree SSA incremental``
+Whole compile with that file at ``-O0``             17.4 min CPU, 16.6 min wall at ``-j 2``
+CPU time of an e2e test, file at ``-O0``            10 to 40 % more than at ``-Os`` (two
+                                                    tests, two runs each)
+==================================================  ==========================================
+
+The large file holds the bench's main ``initial`` block, into which Verilator inlines every test
+task, because a task of a module that touches module variables cannot be kept out of line. The
+scheduler then sees an initial class of 551,516 nodes, as large as the design's combinational
+logic, and 2,038 trigger expressions, many of them from the inlined waits of the host access
+tasks, and its gather stage allocates the 9 GB. The test runner
+compiles a C++ file that exceeds 4 MB and holds a bench's timed ``initial`` coroutine at ``-O0``,
+which trades some simulation speed for a compile that no longer waits a quarter of an hour on one
+file. Both costs belong to the bench, not the RTL. Calling each test from its own ``fork`` branch,
+or moving the test library into a class, would give Verilator separate functions to emit and gcc
+separate functions to optimize.
