@@ -732,6 +732,53 @@ Verilator's ``verilated_std``   The simulator's own ``std`` package (process, se
                                 that read the table are compared with the bit-exact model
 ==============================  ============================================================
 
+10.4 Results
+------------
+
+The figures below come from ``dv/coverage.py`` on the design of commit ``f1a1503`` (the RTL
+before the last merge of the offset-tracker and SFD changes), with every list run except
+``target.list``, whose shards are known issues. Of the 144 tests, 133 wrote data, and the 11
+without data are known issues that end in ``$fatal``. ``cfo_unit.list`` did not exist yet. The
+points are Verilator's, one line point per statement block, so the totals are far below the
+number of source lines.
+
+=========  ======================  ======================
+Scope      Line                    Branch
+=========  ======================  ======================
+rtl        99.3 % (1,570/1,581)    98.7 % (1,644/1,666)
+acq        97.4 % (75/77)          100.0 % (104/104)
+cfo        100.0 % (120/120)       97.1 % (167/172)
+cir        99.0 % (101/102)        98.7 % (223/226)
+dem        99.2 % (238/240)        98.7 % (302/306)
+fp         97.8 % (91/93)          100.0 % (186/186)
+host       100.0 % (146/146)       100.0 % (98/98)
+include    100.0 % (74/74)         100.0 % (12/12)
+lib        100.0 % (4/4)           100.0 % (14/14)
+rfe        99.1 % (115/116)        98.6 % (71/72)
+seq        96.2 % (51/53)          98.7 % (75/76)
+sfd        100.0 % (129/129)       97.1 % (165/170)
+sts        99.7 % (327/328)        97.7 % (125/128)
+tx         100.0 % (99/99)         100.0 % (102/102)
+=========  ======================  ======================
+
+All 54 test plan cover points are hit. Of the cover points of the other checkers, only
+``nvu_cir_bank_chk.c_fwd_done`` (a read that meets the pending write of its word) is not hit.
+The line points not hit are listed below.
+
+==============================  ============================================================
+Source and line                 Block not reached
+==============================  ============================================================
+``nvu_acq_stat.v`` 246, 249     Clamp of the summed gain step to DELTA_MAX and DELTA_MIN
+``nvu_cir_map.v`` 277           ``lane_sum < 0``, the wrap of a negative lane sum
+``nvu_dem_rs_solve.v`` 274      Default arm of the solver state machine
+``nvu_dem_sched.v`` 329         ``both_end`` in the queue advance
+``nvu_fp_refine.v`` 224, 227    Saturation of ``scale_value`` to 16 bits
+``nvu_rfe_sin_rom.v`` 79        Default arm of the sine table
+``nvu_seq.v`` 302, 310          Frame timeout (FTO) in RX_TRACK, RX_SFD and RX_PHR
+``nvu_sfd_ctrl.v`` 507          ``srch_q`` advance of the accumulation candidate
+``nvu_sts_sbox.v`` 270          Default arm of the S-box
+==============================  ============================================================
+
 11 Bench Build
 ==============
 
