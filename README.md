@@ -105,6 +105,7 @@ The figures below come from the make targets named with them, run on this reposi
 | Published CIR of both chains | equal to the bit-exact model of front end, accumulation and despreading on the dumped ADC samples, every symbol length, with SKIP and REPEAT slips inside the accumulation | `make test` (`e2e_cir_exact_*`) |
 | 40-bit time wrap in a frame | RX and TX timestamps correct across the wrap | `make test` (`e2e_wrap_n124`) |
 | STS CIR | equal to the bit-exact model, 1, 2 and 4 segments, both PRFs, with slips | `make test` (`sts_unit_*`) |
+| STS agreement | every forged STS (both PRFs) and every STS shifted by 6 samples raises ATTACK with STS_VALID clear, an aligned STS is trusted | `make test` (`sts_forged`, `sts_forged_p124`, `sts_early_preamble`) |
 | Open-loop offset and slips of `nvu_cfo` | CFO_PPM and NCO word equal to the formulas, slip intervals within one cycle, slip count saturating at -32,768 | `make test` (`cfo_unit_hold_ppm`, `cfo_unit_slip_sat`) |
 | Keystream | equal to AES-128 counter mode of the cryptography package | `make ci` (model self-test), `make test` (`sts_unit_ks_*`) |
 | Payload decoding | 1,023 octets at both rates, RS corrections and failures, PHR CRC error, equal to the model | `make test` (`data_*`) |
@@ -132,7 +133,6 @@ issues are listed below.
 |---|---|
 | Accuracy targets not measured | at 30 dB accumulated-CIR PNR and a random offset within +-40 ppm most frames are detected but miss their SFD, so the target run forms no figure |
 | SFD decisions at low SNR | With the default SFD_CFG.ERRS = 0 a single wrong SFD symbol decision loses the frame, and near the PNR of the accuracy targets single decisions do fail. The NVU-1 SFD Unit Specification, section 3, recommends ERRS = 1 or 2 there. The target run has not been repeated with either. |
-| STS agreement check misses forged and shifted STS | `sts_forged` and `sts_early_preamble` see no ATTACK; the cause is not found |
 | Clock offset in short modes | N = 62 gives few loop updates. `e2e_mode_n62_s8_p32` (32 symbols) is 1.02 ppm off, inside the 3 ppm of the NVU-1 Offset Tracker Specification, section 7.1. `e2e_sfd_fail_n62_s16` (64 symbols, after a re-arm) is 1.03 ppm off against the 1 ppm stated there. |
 | Viterbi input spacing at 27.2 Mb/s with slips | at +40 ppm a slip can bring two coded symbols to the decoder within two cycles, which its assertion flags |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists, and `make mutants` has not been run over all 30 rows at once on this design |
