@@ -691,7 +691,8 @@ file of an earlier run before the test starts.
 
 ``make coverage`` reads the data of the last ``make test`` and fails when there is none. A test
 that fails through ``$fatal`` or a time-out writes no data. The check names every test without
-data and fails if one of them is not in ``dv/tests/known_issues.list``. The benches instantiate the
+data and fails if one of them is not in ``dv/tests/known_issues.list``. Data older than the
+binary of its bench counts as missing. The benches instantiate the
 RTL under different paths (the unit benches, ``nvu_tb_top``, ``nvu_tb_rx``, ``nvu_tb_host`` and
 the two devices of ``nvu_tb_e2e``), so the instance path of every point is replaced by its unit
 (the folder under ``rtl/``), and the parameter suffix of its module is dropped, before
