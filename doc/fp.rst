@@ -58,7 +58,7 @@ Port                    Dir  Width  Description
 ``cir_dsp_q``           in   48     Despread tap Q, same layout
 ``cir_dsp_done``        in   2      Despreading finished, one cycle, per chain
 ``cir_dsp_buf``         in   2      Working buffer, per chain, read by the checker only
-``cir_acc_count``       in   13     Coherent symbol count (``sfd_acc_count``)
+``sfd_acc_count``       in   13     Coherent symbol count
 ``sts_done``            in   1      STS accumulation finished, one cycle
 ``sts_cir_i``           in   48     STS tap I, per chain, one cycle after ``fp_sts_addr``
 ``sts_cir_q``           in   48     STS tap Q, same layout
@@ -80,7 +80,7 @@ Port                    Dir  Width  Description
 ``fp_amp``              out  24     Magnitude at the lobe tap of the first path
 ``fp_peak``             out  24     Peak magnitude
 ``fp_noise``            out  24     Noise floor
-``fp_acc_count``        out  13     ``cir_acc_count`` taken for the quality metrics
+``fp_acc_count``        out  13     ``sfd_acc_count`` taken for the quality metrics
 ``fp_pdoa``             out  16     Phase of chain 1 less phase of chain 0, 2^16 per turn
 ``fp_sts_index``        out  16     STS first path, tap x 128 + fraction, preamble tap numbering
 ``fp_sts_valid``        out  1      STS first path trusted and within the margin
@@ -227,7 +227,7 @@ Output            Register        Value
 ``fp_amp``        FP_AMP          m of the lobe tap
 ``fp_peak``       PEAK_AMP        Peak magnitude of the selected chain
 ``fp_noise``      NOISE           Noise floor of the selected chain
-``fp_acc_count``  ACC_COUNT       ``cir_acc_count`` in the cycle the search starts
+``fp_acc_count``  ACC_COUNT       ``sfd_acc_count`` in the cycle the search starts
 ``fp_pdoa``       PDOA            Section 4
 ================  ==============  ================================================================
 

@@ -493,7 +493,7 @@ Signal                      Width                       Destination   Meaning
 ``cir_dsp_done``            1                           fp, seq       Despreading finished
 ``cir_dsp_buf``             1                           fp            Working buffer written
 ``cir_idle``                1                           seq           Accumulator and despreader idle
-``cir_acc_count``           ACCCNT_W                    host, fp      Symbols accumulated
+``cir_acc_count``           ACCCNT_W                    none          Symbols accumulated, raw count
 ``cir_skip_count``          ACCCNT_W                    host          Symbols skipped while frozen
 ``cir_sat``                 1                           host          Sticky saturation
 ``cir_pub_valid``           1                           host          A CIR is published

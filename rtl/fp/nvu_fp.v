@@ -12,7 +12,7 @@ module nvu_fp (
     cir_dsp_q,
     cir_dsp_done,
     cir_dsp_buf,
-    cir_acc_count,
+    sfd_acc_count,
     sts_done,
     sts_cir_i,
     sts_cir_q,
@@ -62,7 +62,7 @@ module nvu_fp (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [NVU_CHAINS-1:0] cir_dsp_buf;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire [NVU_ACCCNT_W-1:0] cir_acc_count;
+  input wire [NVU_ACCCNT_W-1:0] sfd_acc_count;
   input wire sts_done;
   input wire [NVU_CHAINS*NVU_CIR_W-1:0] sts_cir_i;
   input wire [NVU_CHAINS*NVU_CIR_W-1:0] sts_cir_q;
@@ -236,7 +236,7 @@ module nvu_fp (
       .cfg_fp_peak    (cfg_fp_peak),
       .win_start      (win_start_q),
       .noise_log2     (noise_log2_q),
-      .acc_count      (cir_acc_count),
+      .acc_count      (sfd_acc_count),
       .chain_peak     (chain_peak),
       .chain_peak_tap (chain_peak_tap),
       .chain_noise_sum(chain_noise_sum),

@@ -25,7 +25,7 @@ module nvu_host_res (
     rfe_gain,
     rfe_gain_step,
     acq_noise,
-    cir_acc_count,
+    fp_acc_count,
     cir_skip_count,
     cir_sat,
     cir_pub,
@@ -94,7 +94,7 @@ module nvu_host_res (
   input wire [NVU_CHAINS*NVU_GAIN_W-1:0] rfe_gain;
   input wire [NVU_CHAINS-1:0] rfe_gain_step;
   input wire [NVU_HOST_AMP_W-1:0] acq_noise;
-  input wire [NVU_ACCCNT_W-1:0] cir_acc_count;
+  input wire [NVU_ACCCNT_W-1:0] fp_acc_count;
   input wire [NVU_ACCCNT_W-1:0] cir_skip_count;
   input wire [NVU_CHAINS-1:0] cir_sat;
   input wire cir_pub;
@@ -359,7 +359,7 @@ module nvu_host_res (
       rs_fixed_q   <= {NVU_HOST_RS_FIXED_W{1'b0}};
       acq_noise_q  <= {NVU_HOST_AMP_W{1'b0}};
     end else if (take_stats_late & ~open_taken) begin
-      acc_count_q  <= cir_acc_count;
+      acc_count_q  <= fp_acc_count;
       skip_count_q <= cir_skip_count;
       cfo_ppm_q    <= cfo_ppm;
       cfo_nco_q    <= cfo_nco_word;
