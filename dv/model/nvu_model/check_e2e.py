@@ -25,7 +25,8 @@ def parse_fields(text):
 
 def load(folder):
     trace = {"head": {}, "code": 0, "links": {}, "paths": {}, "config": None, "rx": [],
-             "adc": {}, "cir": {}, "twr": None, "irq": {}, "rxcfg": None, "end": False}
+             "adc": {}, "cir": {}, "twr": None, "irq": {}, "rxcfg": None, "commands": {},
+             "end": False}
     with open(os.path.join(folder, "e2e_trace.txt")) as handle:
         for line in handle:
             line = line.rstrip("\n")
@@ -69,6 +70,9 @@ def load(folder):
                 values = [int(v) for v in line.split()[1:]]
                 lanes = [(values[3 + 2 * j], values[4 + 2 * j]) for j in range(16)]
                 trace["adc"].setdefault(values[0], []).append((values[1], values[2], lanes))
+            elif line.startswith("F "):
+                values = [int(v) for v in line.split()[1:]]
+                trace["commands"].setdefault(values[0], []).append(tuple(values[1:]))
             elif line.startswith("C "):
                 words = line.split()
                 key = (words[1], int(words[2]))
@@ -251,7 +255,8 @@ def check_adc(trace, record, report, symbol, spread, length, combine):
     code = rx.code_elements(trace["code"], length)
     cfar = int(trace["config"].get("acq_cfar", ACQ_CFAR))
     peak_time, detection = ranging.acquisition_peak(rows, chain, code, spread, combine, cfar,
-                                                    nco_word=nco_init(trace))
+                                                    nco_word=nco_init(trace),
+                                                    loads=nco_loads(trace, device))
     if peak_time is None:
         report.expect(f"{record['label']}: bit-exact acquisition detects", "detection", "none")
         return
@@ -285,6 +290,20 @@ def check_adc(trace, record, report, symbol, spread, length, combine):
 def nco_init(trace):
     """NCO_INIT of the receiver; zero in the frames that do not record it."""
     return int(trace["rxcfg"]["nco"]) if trace["rxcfg"] else 0
+
+
+def nco_loads(trace, device):
+    """Cycle to word of every traced NCO load of a device, or None untraced."""
+    commands = trace["commands"].get(device)
+    if not commands:
+        return None
+    return {cycle: word % (1 << 24) for cycle, load, word, _, _, _ in commands if load}
+
+
+def traced_slips(trace, device, first_cycle):
+    """Traced slips as (stream index, direction) of the derotated stream."""
+    return [(8 * (cycle - rx.RFE_LAT - first_cycle) + lane, direction)
+            for cycle, _, _, slip, direction, lane in trace["commands"].get(device, []) if slip]
 
 
 def sfd_elements(table, count):
@@ -340,14 +359,16 @@ def window_cir(samples, start, count, slips, symbol, period, code, spread, shift
     return [int(v) for v in np.clip(h, cir.CIR_MIN, cir.CIR_MAX)]
 
 
-def check_cir_exact(trace, record, report, symbol, spread, length):
+def check_cir_exact(trace, record, report, symbol, spread, length, held):
     """Published CIRs of both chains against the model on the dumped ADC samples.
 
     The window ends with the preamble-end symbol, SFD symbol j0, whose coarse
     peak position lies S - j0 symbols before the RMARKER on the CIR tap grid.
     Its first symbol is searched, and ACC_COUNT must then give the length as
     the coherent count, in which the preamble-end symbol counts with its SFD
-    element. Slips follow from NCO_INIT, which CFO_CFG.HOLD keeps all frame.
+    element. With the loop held, slips follow from NCO_INIT, which
+    CFO_CFG.HOLD keeps all frame, and the traced slips must agree. With the
+    loop closed, the traced NCO loads and slips drive the model.
     """
     label = record["label"]
     device = int(record["device"])
@@ -377,18 +398,24 @@ def check_cir_exact(trace, record, report, symbol, spread, length):
         report.errors.append(f"TEST FAILED: {report.prefix}, {label}: skipped symbols in "
                              f"ACC_COUNT: expected 0 to {sfd_count - 1 - first_end}, "
                              f"seen {skipped}")
-    report.expect(f"{label}: CFO_NCO under CFO_CFG.HOLD", int(setup["nco"]) % (1 << 24),
-                  int(record["cfo_nco"]) % (1 << 24))
+    if held:
+        report.expect(f"{label}: CFO_NCO under CFO_CFG.HOLD", int(setup["nco"]) % (1 << 24),
+                      int(record["cfo_nco"]) % (1 << 24))
+    loads = nco_loads(trace, device)
+    if not held and loads is None:
+        report.expect(f"{label}: NCO loads and slips of the closed loop in the trace", "present",
+                      "missing")
     if len(report.errors) > errors:
         return
 
     # model front end and detection cycle
     code = rx.code_elements(trace["code"], length)
     word = nco_init(trace)
-    streams = [ranging.front_end_samples(rows, c, nco_word=word) for c in range(2)]
+    streams = [ranging.front_end_samples(rows, c, nco_word=word, loads=loads) for c in range(2)]
     _, detection = ranging.acquisition_peak(rows, int(config["chain"]), code, spread,
                                             int(config["acq_m"]),
-                                            int(config.get("acq_cfar", ACQ_CFAR)), nco_word=word)
+                                            int(config.get("acq_cfar", ACQ_CFAR)), nco_word=word,
+                                            loads=loads)
     if any(s is None for s in streams) or detection is None:
         report.expect(f"{label}: model front end and detection on the ADC samples", "detection",
                       "none")
@@ -403,11 +430,16 @@ def check_cir_exact(trace, record, report, symbol, spread, length):
     marker = rmarker // ranging.UNITS_PER_SAMPLE
     end_cycle = first_cycle + marker // 8 + rx.RFE_LAT + 1
 
+    traced = traced_slips(trace, device, first_cycle)
+
     def window(start, lag):
         """Slips as (index, direction) and the symbol count of a window from start."""
         capture = first_cycle + start // 8 + rx.RFE_LAT + rx.RFE_DLY_CYC
-        slips = [(8 * (cycle - rx.RFE_LAT - first_cycle), cir.REPEAT if sign > 0 else cir.SKIP)
-                 for cycle, sign in held_slips(word, detect, capture, end_cycle, lag)]
+        slips = traced
+        if held:
+            slips = [(8 * (cycle - rx.RFE_LAT - first_cycle),
+                      cir.REPEAT if sign > 0 else cir.SKIP)
+                     for cycle, sign in held_slips(word, detect, capture, end_cycle, lag)]
         position = marker - start + sum(-1 if direction == cir.REPEAT else 1
                                         for index, direction in slips
                                         if start < index <= marker)
@@ -419,7 +451,7 @@ def check_cir_exact(trace, record, report, symbol, spread, length):
     # slips a few cycles off the held-loop rule is reported as a slip timing fault.
     found = None
     best = None
-    for lag in (0, -1, 1, -2, 2, -3, 3):
+    for lag in (0, -1, 1, -2, 2, -3, 3) if held else (0,):
         for start in range(marker - peak_tap, -1, -1):
             slips, count = window(start, lag)
             if count < 1:
@@ -443,9 +475,15 @@ def check_cir_exact(trace, record, report, symbol, spread, length):
         report.errors.append(
             f"TEST FAILED: {report.prefix}, {label}: chain 0 CIR against the model accumulation "
             f"ending with SFD symbol {first_end}, NCO word {word}: expected an equal window with "
-            f"the slips of the held loop, seen {where}")
+            f"the slips of the {'held' if held else 'traced'} loop, seen {where}")
         return
     start, count, slips, _ = found
+
+    # traced slips against the held-loop rule
+    if held and trace["commands"].get(device):
+        report.expect(f"{label}: traced slips up to the RMARKER against the held-loop rule",
+                      [slip for slip in slips if slip[0] <= marker],
+                      [slip for slip in traced if slip[0] <= marker])
 
     # both chains through the superperiod accumulator and despreader
     prf = int(trace["head"]["prf"])
@@ -472,7 +510,7 @@ def check_cir_exact(trace, record, report, symbol, spread, length):
                   f"{elements[first_end]}", coherent, int(record["acc"]))
 
 
-def main(folder):
+def main(folder, exact=False):
     seed_name = os.path.basename(os.path.normpath(folder))
     try:
         trace = load(folder)
@@ -502,8 +540,9 @@ def main(folder):
             check_cir(trace, record, report, symbol, length)
     if trace["adc"] and trace["rx"][0].get("done") == "1":
         check_adc(trace, trace["rx"][0], report, symbol, spread, length, combine)
-        if int(trace["config"].get("hold", 0)):
-            check_cir_exact(trace, trace["rx"][0], report, symbol, spread, length)
+        held = bool(int(trace["config"].get("hold", 0)))
+        if held or exact:
+            check_cir_exact(trace, trace["rx"][0], report, symbol, spread, length, held)
 
     if trace["twr"]:
         twr = {k: int(v) if re.fullmatch(r"-?\d+", v) else float(v) for k, v in trace["twr"].items()}
@@ -524,4 +563,6 @@ def main(folder):
 
 
 if __name__ == "__main__":
-    sys.exit(main(sys.argv[1] if len(sys.argv) > 1 else os.environ.get("OUT", ".")))
+    arguments = [a for a in sys.argv[1:] if not a.startswith("--")]
+    sys.exit(main(arguments[0] if arguments else os.environ.get("OUT", "."),
+                  "--cir-exact" in sys.argv[1:]))

@@ -112,15 +112,17 @@ def shape_match(measured, model):
 # RMARKER, bit-exact from the ADC samples
 # ----------------------------------------------------------------------------
 
-def front_end_samples(rows, chain, dc_shift=8, agc=(0, 16, 0x60, 0x18), nco_word=0):
+def front_end_samples(rows, chain, dc_shift=8, agc=(0, 16, 0x60, 0x18), nco_word=0,
+                      loads=None):
     """Derotated samples of one chain from the ADC samples at the port.
 
     rows: (cycle, rx_en, lanes) with lanes a list of 16 (i, q) pairs, chain 0
     first, for consecutive cycles. The port cycle before the first rx_en
     cycle is the start cycle, which loads nco_word (NCO_INIT) and keeps it,
     as the offset loop does while hunting and for the whole frame under
-    CFO_CFG.HOLD. Returns the port cycle of the first output sample and the
-    I and Q samples, or None when nothing was received.
+    CFO_CFG.HOLD. loads, when given, maps the cycles of every NCO load to
+    their words instead. Returns the port cycle of the first output sample
+    and the I and Q samples, or None when nothing was received.
     """
     front = rx.FrontEnd(agc[0], agc[1], agc[2], agc[3], dc_shift)
     start = next(index for index, row in enumerate(rows) if row[1])
@@ -132,8 +134,12 @@ def front_end_samples(rows, chain, dc_shift=8, agc=(0, 16, 0x60, 0x18), nco_word
         adc_i = [lanes[chain * 8 + k][0] for k in range(8)]
         adc_q = [lanes[chain * 8 + k][1] for k in range(8)]
         starting = index == start - 1
-        out = front.step(adc_i, adc_q, rx_start=starting, rx_on=bool(rx_en), nco_load=starting,
-                         nco_word=nco_word)
+        if loads is None:
+            load, word = starting, nco_word
+        else:
+            load, word = cycle in loads, loads.get(cycle, 0)
+        out = front.step(adc_i, adc_q, rx_start=starting, rx_on=bool(rx_en), nco_load=load,
+                         nco_word=word)
         if out["valid"]:
             if first_cycle is None:
                 first_cycle = cycle
@@ -147,13 +153,13 @@ def front_end_samples(rows, chain, dc_shift=8, agc=(0, 16, 0x60, 0x18), nco_word
 
 
 def acquisition_peak(rows, chain, code, spread, combine, cfar, dc_shift=8,
-                     agc=(0, 16, 0x60, 0x18), nco_word=0):
+                     agc=(0, 16, 0x60, 0x18), nco_word=0, loads=None):
     """Coarse peak time of a reception from the ADC samples at the port.
 
     Returns the peak time in time units and the detection record, or None
     without a detection.
     """
-    stream = front_end_samples(rows, chain, dc_shift, agc, nco_word)
+    stream = front_end_samples(rows, chain, dc_shift, agc, nco_word, loads)
     if stream is None:
         return None, None
     first_cycle, samples_i, samples_q = stream
