@@ -306,8 +306,11 @@ e2e_cir_exact_*          With CFO_CFG.HOLD, the published CIRs of both chains ag
                          cycle. The skipped count may not exceed the S - 1 - j0 SFD symbols after the
                          preamble end. The frames run at 0 ppm, except nco_n124 and slip_* at
                          40 ppm with the offset held in NCO_INIT. The loop_* frames run with the
-                         loop closed, and the NCO loads and slips that ``nvu_cfo`` issues are
-                         traced by a bound monitor (``nvu_tb_cfo_trace``) and drive the model
+                         loop closed. Bound monitors trace the NCO loads and slips that ``nvu_cfo``
+                         issues (``nvu_tb_cfo_trace``) and the commands that ``nvu_cir`` receives
+                         with their cycle tags (``nvu_tb_cir_trace``), and these drive the model
+                         instead of the window search. The skipped count must then equal the
+                         model's, and held frames check the traced slips against the held-loop rule
 e2e_wrap_n124            The time counter of both devices is preloaded 4,000 cycles before the 40-bit
                          wrap by a deposit in the first cycle after a reset. Frame 1 has its first
                          preamble sample before the wrap and its RMARKER after it at both devices.
@@ -435,8 +438,8 @@ e2e_cir_exact_*                pass, both CIRs bit-exact in every symbol length,
                                (N = 508) slips inside the accumulation at the cycles of the
                                held-loop rule. The window holds the preamble-end symbol, and
                                ACC_COUNT reads the coherent count, two below the window length.
-                               loop_n508 passes with the loop closed (three slips). loop_n62
-                               fails, see the known issues
+                               With the loop closed, loop_n508 (two slips) and loop_n62 (two
+                               slips, 107 symbols frozen after false preamble ends) pass
 e2e_target_*, e2e_figures_*    fail, most frames miss their SFD at the target conditions, so
                                no figure is formed
 =============================  ===========================================================

@@ -14,3 +14,4 @@ dv/tb/nvu_adc_model.sv
 dv/tb/nvu_peer_model.sv
 dv/tb/nvu_tb_e2e.sv
 dv/tb/nvu_tb_cfo_trace.sv
+dv/tb/nvu_tb_cir_trace.sv

@@ -26,7 +26,7 @@ def parse_fields(text):
 def load(folder):
     trace = {"head": {}, "code": 0, "links": {}, "paths": {}, "config": None, "rx": [],
              "adc": {}, "cir": {}, "twr": None, "irq": {}, "rxcfg": None, "commands": {},
-             "end": False}
+             "cir_commands": {}, "end": False}
     with open(os.path.join(folder, "e2e_trace.txt")) as handle:
         for line in handle:
             line = line.rstrip("\n")
@@ -73,6 +73,9 @@ def load(folder):
             elif line.startswith("F "):
                 values = [int(v) for v in line.split()[1:]]
                 trace["commands"].setdefault(values[0], []).append(tuple(values[1:]))
+            elif line.startswith("K "):
+                values = tuple(int(v) for v in line.split()[1:])
+                trace["cir_commands"].setdefault(values[0], set()).add(values[1:])
             elif line.startswith("C "):
                 words = line.split()
                 key = (words[1], int(words[2]))
@@ -306,6 +309,38 @@ def traced_slips(trace, device, first_cycle):
             for cycle, _, _, slip, direction, lane in trace["commands"].get(device, []) if slip]
 
 
+def traced_accumulation(trace, device, stream, first_cycle, prf, code_len):
+    """The frame's accumulation fed with the commands that nvu_cir received.
+
+    Commands carry the cycle tag of the delayed samples they are aligned
+    with, so the model takes them with the samples of that tag. Returns the
+    Accumulation, or None without a traced start.
+    """
+    commands = {}
+    for tag, valid, start, time, freeze, resume, confirm, cancel, slip, direction, lane in \
+            trace["cir_commands"].get(device, ()):
+        commands[tag] = (valid, start, time, freeze, resume, confirm, cancel, slip, direction, lane)
+    starts = sorted(tag for tag, command in commands.items() if command[1])
+    if not starts:
+        return None
+    start_tag = starts[-1]
+    acc = cir.Accumulation(prf, code_len, commands[start_tag][2], start_tag)
+    samples_i, samples_q = stream
+    for tag in range(start_tag, first_cycle + len(samples_i) // 8):
+        command = commands.get(tag, (1, 0, 0, 0, 0, 0, 0, 0, 0, 0))
+        if tag < first_cycle or not command[0]:
+            continue
+        if command[6]:
+            return None
+        lanes = slice(8 * (tag - first_cycle), 8 * (tag - first_cycle) + 8)
+        slip = (command[9], command[8]) if command[7] else None
+        acc.feed(tag, tag, samples_i[lanes], samples_q[lanes], slip, command[3], command[4],
+                 command[5])
+        if acc.stopped:
+            break
+    return acc
+
+
 def sfd_elements(table, count):
     """SFD_TABLE word to ternary elements; 2'b10 acts as 0."""
     values = {0: 0, 1: 1, 2: 0, 3: -1}
@@ -388,16 +423,18 @@ def check_cir_exact(trace, record, report, symbol, spread, length, held):
         report.expect(f"{label}: SFD table with an element other than +1", "one", "none")
         return
 
-    # Held loop. The frozen symbols are the SFD symbols after the preamble end
-    # that start before the confirmation, and an exact contiguous window
-    # shows that none lies inside it.
     errors = len(report.errors)
     skipped = int(setup["skip"])
-    report.checks += 1
-    if not 0 <= skipped <= sfd_count - 1 - first_end:
-        report.errors.append(f"TEST FAILED: {report.prefix}, {label}: skipped symbols in "
-                             f"ACC_COUNT: expected 0 to {sfd_count - 1 - first_end}, "
-                             f"seen {skipped}")
+    traced = bool(trace["cir_commands"].get(device)) and not held
+    if not traced:
+        # The frozen symbols are the SFD symbols after the preamble end that
+        # start before the confirmation, and an exact contiguous window shows
+        # that none lies inside it.
+        report.checks += 1
+        if not 0 <= skipped <= sfd_count - 1 - first_end:
+            report.errors.append(f"TEST FAILED: {report.prefix}, {label}: skipped symbols in "
+                                 f"ACC_COUNT: expected 0 to {sfd_count - 1 - first_end}, "
+                                 f"seen {skipped}")
     if held:
         report.expect(f"{label}: CFO_NCO under CFO_CFG.HOLD", int(setup["nco"]) % (1 << 24),
                       int(record["cfo_nco"]) % (1 << 24))
@@ -421,8 +458,37 @@ def check_cir_exact(trace, record, report, symbol, spread, length, held):
                       "none")
         return
     first_cycle = streams[0][0]
-    detect = first_cycle + detection["last_cycle"] + rx.RFE_LAT + rx.ACQ_DET_LAT
+    prf = int(trace["head"]["prf"])
+    code_len = int(trace["head"]["code"])
     shift = int(config["cir_shift"])
+
+    # closed loop: the commands that nvu_cir received drive the model
+    if traced:
+        exact = True
+        for chain in range(2):
+            acc = traced_accumulation(trace, device, streams[chain][1:], first_cycle, prf,
+                                      code_len)
+            if acc is None or not acc.stopped:
+                report.expect(f"{label}: chain {chain} traced accumulation confirmed", "stopped",
+                              "none" if acc is None else "running")
+                return
+            taps, _ = cir.despread(acc.result(), code, spread, symbol, shift)
+            differences = sum(tuple(model) != (cirs[chain][0][k], cirs[chain][1][k])
+                              for k, model in enumerate(taps))
+            report.expect(f"{label}: chain {chain} CIR against the model with the traced "
+                          f"commands (taps differing)", 0, differences)
+            exact = exact and differences == 0
+        report.expect(f"{label}: skipped symbols in ACC_COUNT", acc.skipped, skipped)
+        coherent = min(max(acc.accumulated + elements[first_end] - 1, 0), cir.COUNT_MAX)
+        report.expect(f"{label}: ACC_COUNT of {acc.accumulated} symbols ending with SFD element "
+                      f"{elements[first_end]}", coherent, int(record["acc"]))
+        if exact:
+            print(f"{label}: CIR of both chains bit-exact with the traced commands, "
+                  f"{acc.accumulated} symbols accumulated, {acc.skipped} skipped, "
+                  f"{len(acc.applied_slips)} slips")
+        return
+
+    detect = first_cycle + detection["last_cycle"] + rx.RFE_LAT + rx.ACQ_DET_LAT
     peak_tap = int(record["peak_tap"])
     _, _, _, period = cir.dimensions(int(trace["head"]["prf"]), int(trace["head"]["code"]))
     rmarker = ranging.signed_difference(int(record["rmarker"]) - int(record.get("rx_shift", 0)),
@@ -486,8 +552,6 @@ def check_cir_exact(trace, record, report, symbol, spread, length, held):
                       [slip for slip in traced if slip[0] <= marker])
 
     # both chains through the superperiod accumulator and despreader
-    prf = int(trace["head"]["prf"])
-    code_len = int(trace["head"]["code"])
     exact = True
     for chain in range(2):
         acc = cir.accumulate_stream(streams[chain][1], streams[chain][2], first_cycle, start,
