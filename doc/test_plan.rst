@@ -438,8 +438,8 @@ e2e_cir_exact_*                pass, both CIRs bit-exact in every symbol length,
                                (N = 508) slips inside the accumulation at the cycles of the
                                held-loop rule. The window holds the preamble-end symbol, and
                                ACC_COUNT reads the coherent count, two below the window length.
-                               With the loop closed, loop_n508 (two slips) and loop_n62 (two
-                               slips, 107 symbols frozen after false preamble ends) pass
+                               With the loop closed, loop_n508 and loop_n62 (two slips each)
+                               pass
 e2e_target_*, e2e_figures_*    fail, most frames miss their SFD at the target conditions, so
                                no figure is formed
 =============================  ===========================================================
