@@ -138,23 +138,46 @@ fp_long_preamble         Timestamp bias at 1,024 and 4,096 preamble symbols at 4
 
 The cover points below are reached by the named tests. Every point is asserted by its test
 (the test fails when the point is not reached), except the one marked random, which depends on
-the seed.
+the seed. Each point is also written as ``cover property`` statements in
+``dv/checkers/nvu_top_cov.sv``, which is bound to ``nvu_top`` in every top-level bench, and
+``make coverage`` reports the hits of each (section 10). The statements sample the sequencer's
+start pulse, command pulses and active configuration, and the APB port.
 
-=============================  ==============================================================
-Cover point                    Covered by
-=============================  ==============================================================
-PRF x code length x SFD        top_tx_pulse_* (all eight)
-PSR 32 and 4,096               top_tx_pulse_p62_c31, top_tx_pulse_p124_c31
-STS 1, 2, 4 segments           top_tx_full
-Payload at 6.8 and 27.2 Mb/s   top_tx_full, top_tx_data
-First sample on lanes 1 to 7   top_tx_pulse_*, top_tx_ts (random)
-Late boundary, TX and RX       top_late (one sample either side)
-Abort per phase                top_abort (six phases)
-COMMIT at copy -3 to +2        top_commit_rearm
-Reset in frame, reception,     top_reset_traffic
-APB wait state
-Every PSLVERR rule             top_reg_access
-=============================  ==============================================================
+=============================  ==================================  ===============================
+Cover point                    Cover properties                    Covered by
+=============================  ==================================  ===============================
+PRF x code length x SFD        ``c_tx_p62_c31_s8`` to              top_tx_pulse_* (all eight)
+                               ``c_tx_p124_c127_s16``, eight
+PSR 32 and 4,096               ``c_tx_psr_32``, ``c_tx_psr_4096``  top_tx_pulse_p62_c31,
+                                                                   top_tx_pulse_p124_c31
+STS 1, 2, 4 segments           ``c_tx_sts_1``, ``_2``, ``_4``      top_tx_full
+Payload at 6.8 and 27.2 Mb/s   ``c_tx_rate_6m8``, ``_27m2``        top_tx_full, top_tx_data
+First sample on lanes 1 to 7   ``c_tx_lane_1`` to ``_7``           top_tx_pulse_*, top_tx_ts
+                                                                   (random)
+Late boundary, TX and RX       ``c_late_tx_first_taken``,          top_late (one sample either
+                               ``c_late_tx_last_late`` and the     side)
+                               two ``c_late_rx_*``
+Abort per phase                ``c_abort_tx_wait``, ``_tx_shr``,   top_abort (six phases)
+                               ``_tx_sts``, ``_tx_data``,
+                               ``_rx_wait``, ``_rx_hunt``
+COMMIT at copy -3 to +2        ``c_commit_copy_m3`` to ``_p2``     top_commit_rearm
+Reset in frame, RX, APB wait   ``c_reset_in_tx``, ``_rx``,         top_reset_traffic
+                               ``_wait``
+Every PSLVERR rule             ``c_err_unmapped``,                 top_reg_access
+                               ``_misaligned``, ``_strobe``,
+                               ``_read_only``, ``_rx_buffer``,
+                               ``_cir_window``, ``_psr_range``,
+                               ``_acq_m_range``, ``_both_starts``
+=============================  ==================================  ===============================
+
+The late points compute the first preamble cycle F of a delayed TX from DX_TIME and the SHR span
+and take W as the cycle before the command pulse. The first point accepted is F = W+16 on lane 0
+and the last one refused is F = W+15 on lane 7, and for RX the cycles W+4 and W+3 hold DX_TIME.
+The COMMIT points count from the cycle in which the write to CTRL with COMMIT completes to the
+re-arm copy (``seq_cfg_load`` with the REARM event). The reset points take the state at the last
+rising edge before the edge that samples ``rst_n`` low, because the reset is asynchronous. An
+aligned read that fails can only be an unmapped address, so that is how the unmapped point is
+recognized.
 
 5 Interpretations
 =================
@@ -659,3 +682,141 @@ cfo_unit_slip_sat      One frame at +480 ppm that runs for 32,784 SKIP slips (ab
 The offsets stay within +-480 ppm, where slips come no closer than 260 cycles, so the 256-cycle
 slip spacing never defers one. Both tests pass on this branch (``make test``). The
 saturation test is the one that catches mutant M27.
+
+10 Coverage
+===========
+
+10.1 Collection
+---------------
+
+Every bench of ``make test`` is built with Verilator line coverage (``--coverage-line``), which
+counts every statement block and both arms of every ``if``, ``case`` and conditional operator, and
+with user coverage (``--coverage-user``), which counts every ``cover property``. The control file
+``dv/coverage.vlt`` limits the instrumentation to ``rtl/`` and holds every exclusion with its
+reason. Each test writes ``coverage.dat`` into its own folder, and the test runner deletes the
+file of an earlier run before the test starts.
+
+``make coverage`` reads the data of the last ``make test`` and fails when there is none. A test
+that fails through ``$fatal`` or a time-out writes no data. The check names every test without
+data and fails if one of them is not in ``dv/tests/known_issues.list``. Data older than the
+binary of its bench counts as missing. The benches instantiate the
+RTL under different paths (the unit benches, ``nvu_tb_top``, ``nvu_tb_rx``, ``nvu_tb_host`` and
+the two devices of ``nvu_tb_e2e``), so the instance path of every point is replaced by its unit
+(the folder under ``rtl/``), and the parameter suffix of its module is dropped, before
+``verilator_coverage`` merges the files. A point therefore counts as hit when any test reaches it
+in any instance and any parameter set.
+
+The outputs are placed in ``build/coverage``. They are the report of ``verilator_coverage
+--report summary,hier`` (``report.txt``), the merged data (``merged.dat``) and the sources
+annotated with their counts (``annotated/``), where every point that was not hit is marked
+``%000000``.
+
+10.2 Targets
+------------
+
+The check requires the rules below. A figure below its target fails the check and is listed in
+the known issues of the README, and the target is not changed.
+
+==============================  ============================================================
+Figure                          Target
+==============================  ============================================================
+Line coverage of ``rtl/``       at least 90 %
+Branch coverage of ``rtl/``     at least 90 %
+Test plan cover points          every point of ``nvu_top_cov`` (section 4) hit at least once
+==============================  ============================================================
+
+The figures per unit and the cover points of the other checkers are reported but not required.
+
+10.3 Exclusions
+---------------
+
+The exclusions of ``dv/coverage.vlt`` are listed below.
+
+==============================  ============================================================
+Excluded                        Reason
+==============================  ============================================================
+``dv/``                         Testbench, models and checkers, not part of the design
+Verilator's ``verilated_std``   The simulator's own ``std`` package (process, semaphore)
+``rtl/fp/nvu_fp_tpl_rom.v``     Generated constant table of 508 entries. Each case item is
+                                a table entry, and which entries a frame reads depends on
+                                its fractional delay and offset. The first-path results
+                                that read the table are compared with the bit-exact model
+==============================  ============================================================
+
+10.4 Results
+------------
+
+The figures below come from ``dv/coverage.py`` on the design of commit ``f1a1503`` (the RTL
+before the last merge of the offset-tracker and SFD changes), with every list run except
+``target.list``, whose shards are known issues. Of the 144 tests, 133 wrote data, and the 11
+without data are known issues that end in ``$fatal``. ``cfo_unit.list`` did not exist yet. The
+points are Verilator's, one line point per statement block, so the totals are far below the
+number of source lines.
+
+=========  ======================  ======================
+Scope      Line                    Branch
+=========  ======================  ======================
+rtl        99.3 % (1,570/1,581)    98.7 % (1,644/1,666)
+acq        97.4 % (75/77)          100.0 % (104/104)
+cfo        100.0 % (120/120)       97.1 % (167/172)
+cir        99.0 % (101/102)        98.7 % (223/226)
+dem        99.2 % (238/240)        98.7 % (302/306)
+fp         97.8 % (91/93)          100.0 % (186/186)
+host       100.0 % (146/146)       100.0 % (98/98)
+include    100.0 % (74/74)         100.0 % (12/12)
+lib        100.0 % (4/4)           100.0 % (14/14)
+rfe        99.1 % (115/116)        98.6 % (71/72)
+seq        96.2 % (51/53)          98.7 % (75/76)
+sfd        100.0 % (129/129)       97.1 % (165/170)
+sts        99.7 % (327/328)        97.7 % (125/128)
+tx         100.0 % (99/99)         100.0 % (102/102)
+=========  ======================  ======================
+
+All 54 test plan cover points are hit. Of the cover points of the other checkers, only
+``nvu_cir_bank_chk.c_fwd_done`` (a read that meets the pending write of its word) is not hit.
+The line points not hit are listed below.
+
+==============================  ============================================================
+Source and line                 Block not reached
+==============================  ============================================================
+``nvu_acq_stat.v`` 246, 249     Clamp of the summed gain step to DELTA_MAX and DELTA_MIN
+``nvu_cir_map.v`` 277           ``lane_sum < 0``, the wrap of a negative lane sum
+``nvu_dem_rs_solve.v`` 274      Default arm of the solver state machine
+``nvu_dem_sched.v`` 329         ``both_end`` in the queue advance
+``nvu_fp_refine.v`` 224, 227    Saturation of ``scale_value`` to 16 bits
+``nvu_rfe_sin_rom.v`` 79        Default arm of the sine table
+``nvu_seq.v`` 302, 310          Frame timeout (FTO) in RX_TRACK, RX_SFD and RX_PHR
+``nvu_sfd_ctrl.v`` 507          ``srch_q`` advance of the accumulation candidate
+``nvu_sts_sbox.v`` 270          Default arm of the S-box
+==============================  ============================================================
+
+11 Bench Build
+==============
+
+The test runner verilates each bench and then compiles the generated C++ with ``make`` as a
+separate step, because Verilator needs far more memory than the compiler for the two-device
+bench. The figures below were measured on ``nvu_tb_e2e`` with coverage on, with ``verilator
+--stats``, ``gcc -ftime-report`` and ``/usr/bin/time`` on a shared machine.
+
+==================================================  ==========================================
+Quantity                                            Measured
+==================================================  ==========================================
+Verilator run time and peak memory                  144 s, 9.5 GB
+Memory allocated in the scheduling stage            9.0 GB (``sched-gather``)
+Largest C++ file, ``Vnvu_tb_e2e___024root__0.cpp``  16.9 MB, one coroutine of 209,000 lines
+gcc ``-Os`` on that file                            780 s CPU, 56 % in ``tree SSA incremental``
+Whole compile with that file at ``-O0``             17.4 min CPU, 16.6 min wall at ``-j 2``
+CPU time of an e2e test, file at ``-O0``            10 to 40 % more than at ``-Os`` (two
+                                                    tests, two runs each)
+==================================================  ==========================================
+
+The large file holds the bench's main ``initial`` block, into which Verilator inlines every test
+task, because a task of a module that touches module variables cannot be kept out of line. The
+scheduler then sees an initial class of 551,516 nodes, as large as the design's combinational
+logic, and 2,038 trigger expressions, many of them from the inlined waits of the host access
+tasks, and its gather stage allocates the 9 GB. The test runner
+compiles a C++ file that exceeds 4 MB and holds a bench's timed ``initial`` coroutine at ``-O0``,
+which trades some simulation speed for a compile that no longer waits a quarter of an hour on one
+file. Both costs belong to the bench, not the RTL. Calling each test from its own ``fork`` branch,
+or moving the test library into a class, would give Verilator separate functions to emit and gcc
+separate functions to optimize.
