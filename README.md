@@ -102,7 +102,7 @@ The figures below come from the make targets named with them, run on this reposi
 | Slips at +40 and -40 ppm, NCO_INIT = 0 | frames received in every symbol length, 4,096 symbols without loss of lock | `make test` (`e2e_slip_*`, `e2e_long_*`) |
 | RX timestamp, weak first path 20 dB below the peak | within 32 units of the true first path | `make test` (`e2e_weak_first_*`) |
 | First path, PDoA | equal to the bit-exact model on the published CIRs | `make test` (`e2e_*` post-checks) |
-| Published CIR of both chains | equal to the bit-exact model of front end, accumulation and despreading on the dumped ADC samples, every symbol length, with SKIP and REPEAT slips inside the accumulation | `make test` (`e2e_cir_exact_*`) |
+| Published CIR of both chains | equal to the bit-exact model of front end, accumulation and despreading on the dumped ADC samples, every symbol length, with SKIP and REPEAT slips inside the accumulation, with the offset loop held or closed | `make test` (`e2e_cir_exact_*`) |
 | 40-bit time wrap in a frame | RX and TX timestamps correct across the wrap | `make test` (`e2e_wrap_n124`) |
 | STS CIR | equal to the bit-exact model, 1, 2 and 4 segments, both PRFs, with slips | `make test` (`sts_unit_*`) |
 | STS agreement | every forged STS (both PRFs) and every STS shifted by 6 samples raises ATTACK with STS_VALID clear, an aligned STS is trusted | `make test` (`sts_forged`, `sts_forged_p124`, `sts_early_preamble`) |
@@ -146,7 +146,7 @@ issues are listed below.
 | Accuracy targets missed | in the partial target run the first-path RMS error is 48 ps against 40 ps and the clock-offset RMS error 0.60 ppm against 0.1 ppm, because CFO_PPM is 0.3 to 1.7 ppm off in 22 of the 48 received frames. Frames are still lost after detection (4 of 52, SFD_FAIL or SFDTO), and the full 400 frames have not been run |
 | SFD decisions at low SNR | With the default SFD_CFG.ERRS = 0 a single wrong SFD symbol decision loses the frame, and near the PNR of the accuracy targets single decisions do fail. The NVU-1 SFD Unit Specification, section 3, recommends ERRS = 1 or 2 there, and the target run now programs ERRS = 2. |
 | Clock offset in short modes | N = 62 gives few loop updates. `e2e_mode_n62_s8_p32` (32 symbols) is 1.02 ppm off and passes, because its bench bound is the 3 ppm of the NVU-1 Offset Tracker Specification, section 7.1. `e2e_sfd_fail_n62_s16` (64 symbols, after a re-arm) is 1.03 ppm off against the 1 ppm stated there. |
-| Viterbi input spacing at 27.2 Mb/s with slips | at +40 ppm a slip can bring two coded symbols to the decoder within two cycles, which its assertion flags |
+| Payload at 27.2 Mb/s and 40 ppm | slips come when the drift reaches a whole sample, so the rake fingers lag the signal by up to one sample, and with two chips per burst the far end of every slip period loses the BPSK polarity; keeping the fingers within half a sample needs half-sample slips outside the accumulations |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists, and `make mutants` has not been run over all 30 rows at once on this design |
 | Synthesis not rerun with the new units | the cell counts and slacks above are from netlists of the design before `nvu_cfo`, `nvu_sts` and `nvu_dem` were added |
 | Layout not run | `make pnr` does not exist yet, and hold timing has not been checked |
