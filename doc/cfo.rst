@@ -95,7 +95,7 @@ inputs are tied to zero until those units are built. The loop then receives no u
 and holds its last frequency through the STS, PHR and payload.
 
 An STS partial sum is the sum of the keystream-weighted terms that ``nvu_sts`` adds into the STS CIR
-tap of the coarse peak over 1,024 samples, as the NVU-1 STS Unit Specification defines it. Only
+taps of the coarse peak slot over 1,024 samples, as the NVU-1 STS Unit Specification defines it. Only
 chain 0 is used. The data value is the decision-directed phase error of the rake-combined symbols,
 one value per 512 samples. The loop normalizes each source to its period (section 6.3).
 

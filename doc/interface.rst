@@ -549,7 +549,7 @@ Signal                      Width                       Destination   Meaning
 ``sts_done``                1                           fp, seq       STS CIR finished and streamed
 ``sts_sat``                 1                           host          Sticky STS CIR saturation
 ``sts_part_valid``          1                           cfo           Partial sum valid
-``sts_part_i``, ``_q``      2 x CIR_W                   cfo           Partial sums of the coarse peak tap
+``sts_part_i``, ``_q``      2 x CIR_W                   cfo           Partial sums of the coarse peak slot
 ``sts_underrun``            1                           host          Keystream underrun (ERR.STS_UNDERRUN)
 ``fp_done``                 1                           cir, seq      First path finished on the working buffer
 ``fp_index``                16                          seq, host     First path, tap x 128 + fraction

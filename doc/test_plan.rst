@@ -708,8 +708,7 @@ data_back2back, data_rx_buffer,
 data_dr7_no_sts, data_irq_all
 data_dr4_p40, data_dr4_m40      pass, 1,023 octets at 9.0 dB per-sample SNR
 data_dr4_r272_p40               fail, RS blocks fail where the fingers lag by most of a sample
-data_twr                        fail, payload error in the reply at the anchor, round trip
-                                within its bound
+data_twr                        pass, reply payload at the anchor, round trip within its bound
 ==============================  =============================================================
 
 The worst TS_READY latency after the last STS pulse at the ADC port is 312 cycles in the tests

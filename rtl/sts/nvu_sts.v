@@ -266,7 +266,7 @@ module nvu_sts (
   // Outputs
   // ==========================================================================
   // Read data lags the tap address by one cycle
-  reg part_valid_q;
+  reg [1:0] part_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,13 +274,13 @@ module nvu_sts (
       sts_cir_tap    <= {NVU_STS_TAP_W{1'b0}};
       sts_done       <= 1'b0;
       sts_part_valid <= 1'b0;
-      part_valid_q   <= 1'b0;
+      part_valid_q   <= 2'b00;
     end else begin
       sts_cir_valid  <= out_valid & ~seq_abort & ~phase_off;
       sts_cir_tap    <= out_tap;
       sts_done       <= out_done & ~seq_abort & ~phase_off;
-      part_valid_q   <= acc_en & part_report;
-      sts_part_valid <= part_valid_q;
+      part_valid_q   <= {part_valid_q[0], acc_en & part_report};
+      sts_part_valid <= part_valid_q[1];
     end
   end
 

@@ -252,26 +252,63 @@ module nvu_sts_cir (
   // ==========================================================================
   // Saturation flag, partial sums and read port
   // ==========================================================================
-  // The peak term is registered first, so the partial sums run one cycle behind the taps
-  reg [TW-1:0] peak_term_i_q;
-  reg [TW-1:0] peak_term_q_q;
-  reg peak_en_q;
-  reg peak_report_q;
-  reg peak_clear_q;
+  // The partial sums add the taps of the coarse peak slot (four at P = 8, two at P = 4),
+  // because the true peak can lie up to L - 1 taps after the slot start, where a single
+  // tap of a narrow pulse carries little more than the sidelobes of its neighbours.
+  localparam integer SlotTaps = 4;
+  localparam integer SumW = TW + 2;
 
-  wire [AW-1:0] peak_ext_i = {{(AW - TW) {peak_term_i_q[TW-1]}}, peak_term_i_q};
-  wire [AW-1:0] peak_ext_q = {{(AW - TW) {peak_term_q_q[TW-1]}}, peak_term_q_q};
+  reg [SlotTaps*SumW-1:0] slot_term_i_q;
+  reg [SlotTaps*SumW-1:0] slot_term_q_q;
+  reg [SumW-1:0] peak_term_i_q;
+  reg [SumW-1:0] peak_term_q_q;
+  reg [1:0] peak_en_q;
+  reg [1:0] peak_report_q;
+  reg [1:0] peak_clear_q;
+
+  wire [SumW-1:0] slot_sum_i;
+  wire [SumW-1:0] slot_sum_q;
+  wire [AW-1:0] peak_ext_i = {{(AW - SumW) {peak_term_i_q[SumW-1]}}, peak_term_i_q};
+  wire [AW-1:0] peak_ext_q = {{(AW - SumW) {peak_term_q_q[SumW-1]}}, peak_term_q_q};
   reg [AW-1:0] run_i_q;
   reg [AW-1:0] run_q_q;
+
+  // Slot taps past tap 63 or past L contribute nothing
+  genvar slot_tap;
+  generate
+    for (slot_tap = 0; slot_tap < SlotTaps; slot_tap = slot_tap + 1) begin : g_slot_tap
+      wire [NVU_STS_TAP_W:0] index = {1'b0, peak_tap} + slot_tap;
+      wire in_slot = ~index[NVU_STS_TAP_W] & (~acc_p4 | (slot_tap < 2));
+      wire [TW-1:0] pick_i = term_i[index[NVU_STS_TAP_W-1:0]*TW+:TW];
+      wire [TW-1:0] pick_q = term_q[index[NVU_STS_TAP_W-1:0]*TW+:TW];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_term_i_q[slot_tap*SumW+:SumW] <= {SumW{1'b0}};
+          slot_term_q_q[slot_tap*SumW+:SumW] <= {SumW{1'b0}};
+        end else if (acc_en) begin
+          slot_term_i_q[slot_tap*SumW+:SumW] <= in_slot ? {{(SumW - TW) {pick_i[TW-1]}}, pick_i} :
+              {SumW{1'b0}};
+          slot_term_q_q[slot_tap*SumW+:SumW] <= in_slot ? {{(SumW - TW) {pick_q[TW-1]}}, pick_q} :
+              {SumW{1'b0}};
+        end
+      end
+    end
+  endgenerate
+
+  assign slot_sum_i = slot_term_i_q[0+:SumW] + slot_term_i_q[SumW+:SumW] +
+      slot_term_i_q[2*SumW+:SumW] + slot_term_i_q[3*SumW+:SumW];
+  assign slot_sum_q = slot_term_q_q[0+:SumW] + slot_term_q_q[SumW+:SumW] +
+      slot_term_q_q[2*SumW+:SumW] + slot_term_q_q[3*SumW+:SumW];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cir_sat       <= 1'b0;
-      peak_term_i_q <= {TW{1'b0}};
-      peak_term_q_q <= {TW{1'b0}};
-      peak_en_q     <= 1'b0;
-      peak_report_q <= 1'b0;
-      peak_clear_q  <= 1'b0;
+      peak_term_i_q <= {SumW{1'b0}};
+      peak_term_q_q <= {SumW{1'b0}};
+      peak_en_q     <= 2'b00;
+      peak_report_q <= 2'b00;
+      peak_clear_q  <= 2'b00;
       run_i_q       <= {AW{1'b0}};
       run_q_q       <= {AW{1'b0}};
       part_i        <= {AW{1'b0}};
@@ -282,23 +319,24 @@ module nvu_sts_cir (
       if (acc_clear) cir_sat <= 1'b0;
       else if (|tap_sat) cir_sat <= 1'b1;
 
-      peak_en_q     <= acc_en;
-      peak_report_q <= acc_en & part_report;
-      peak_clear_q  <= part_clear;
-      if (acc_en) begin
-        peak_term_i_q <= term_i[peak_tap*TW+:TW];
-        peak_term_q_q <= term_q[peak_tap*TW+:TW];
+      // Slot terms, then their sum, then the running partial
+      peak_en_q     <= {peak_en_q[0], acc_en};
+      peak_report_q <= {peak_report_q[0], acc_en & part_report};
+      peak_clear_q  <= {peak_clear_q[0], part_clear};
+      if (peak_en_q[0]) begin
+        peak_term_i_q <= slot_sum_i;
+        peak_term_q_q <= slot_sum_q;
       end
 
-      if (peak_clear_q) begin
+      if (peak_clear_q[1]) begin
         run_i_q <= {AW{1'b0}};
         run_q_q <= {AW{1'b0}};
-      end else if (peak_report_q) begin
+      end else if (peak_report_q[1]) begin
         part_i  <= run_i_q;
         part_q  <= run_q_q;
         run_i_q <= peak_ext_i;
         run_q_q <= peak_ext_q;
-      end else if (peak_en_q) begin
+      end else if (peak_en_q[1]) begin
         run_i_q <= run_i_q + peak_ext_i;
         run_q_q <= run_q_q + peak_ext_q;
       end
