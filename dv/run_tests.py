@@ -96,9 +96,14 @@ def build(bench, build_dir, jobs, fast, coverage):
         # compiled at -O0 instead, without the precompiled header, which was built at -Os.
         unoptimized = []
         for name in bench_sequence_files(mdir):
-            unoptimized += [f"--eval={name}: OPT_FAST = -O0", f"--eval={name}: VK_PCH_I_FAST ="]
+            unoptimized += [f"--eval={name}: override OPT_FAST = -O0",
+                            f"--eval={name}: VK_PCH_I_FAST ="]
             print(f"build {bench}: {name} at -O0", file=handle, flush=True)
-        compile_model = ["make", "-C", mdir, "-f", f"V{bench}.mk", "-j", str(jobs), *unoptimized]
+        # With coverage counters in every block, gcc -Os needs over twenty minutes for some of
+        # the RTL's large sequential functions and -O1 a few seconds, so the model is built at -O1
+        optimize = [] if fast else ["OPT_FAST=-O1"]
+        compile_model = ["make", "-C", mdir, "-f", f"V{bench}.mk", "-j", str(jobs), *optimize,
+                         *unoptimized]
         result = subprocess.run(compile_model, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     return result.returncode == 0, log
 
