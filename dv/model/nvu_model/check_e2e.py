@@ -165,7 +165,7 @@ def cir_taps(trace, label, chain, symbol):
     return taps_i, taps_q
 
 
-def expected_span(record, symbol):
+def expected_span(record, symbol, skipped=True):
     """Residual span of the preamble CIR in 1/128 sample, from the true offset.
 
     The span is not readable. Without a slip it is the drift over the
@@ -174,15 +174,21 @@ def expected_span(record, symbol):
     plus the drift of one cycle.
     """
     rate = abs(float(record.get("ppm", 0.0))) * 1e-6
-    symbols = int(record["acc"]) + int(record.get("skipped", 0))
+    symbols = int(record["acc"]) + (int(record.get("skipped", 0)) if skipped else 0)
     drift = rate * symbols * symbol * 128
     return drift if drift < 128 else 128 + rate * 8 * 128
 
 
 def span_bins(record, symbol):
-    """Span bins that the residual span of the frame can fall in."""
-    span = expected_span(record, symbol)
-    return [b for b in range(fp.TABLE_BINS) if abs(16 * b + 8 - span) <= 24]
+    """Span bins that the residual span of the frame can fall in.
+
+    Skipped symbols widen the span only when the freeze lies inside the
+    accumulation, and symbols frozen after its last one do not, so every bin
+    between the two bounds is a candidate.
+    """
+    low = expected_span(record, symbol, skipped=False)
+    high = expected_span(record, symbol)
+    return [b for b in range(fp.TABLE_BINS) if low - 24 <= 16 * b + 8 <= high + 24]
 
 
 def model_first_path(trace, record, symbol):
