@@ -459,9 +459,11 @@ for one of the span bins that the true offset allows.
 7.7 Results
 -----------
 
-Every list was run with ``python3 dv/run_tests.py --jobs 7`` on the integrated top level, which
-holds every unit. Of the 155 tests, 129 pass and 26 fail as listed in
-``dv/tests/known_issues.list``. The table below gives the outcome of the end-to-end and target
+Every list was run by ``bash .ci/run`` on a clean clone of commit ``9b079ed``, which holds every
+unit. Of the 174 tests, 150 passed and 23 failed as listed in ``dv/tests/known_issues.list``. The
+one other failure, the first-path check of ``e2e_mode_n508_s16_p32``, came from the span bins of
+the check, which left out the case of symbols frozen after the last accumulated one. The check
+was corrected and passes on the outputs of that run. The table below gives the outcome of the end-to-end and target
 lists. Section 8.6 gives the STS and data lists.
 
 =============================  ===========================================================
@@ -482,7 +484,7 @@ e2e_frame_n508                 pass, RMARKER on the coarse-peak model once the s
 e2e_mode_n62_s8_p32            pass, CFO_PPM within the 3 ppm bound for N = 62 and 32 symbols
 e2e_sfd_fail_n62_s16           fail, CFO_NCO 1.03 ppm off against the 1 ppm bound for N = 62
                                and 64 symbols
-e2e_sfdto_edge_n124            fail, noise-free frame misses its SFD
+e2e_sfdto_edge_n124            pass, since detection needs two passing rounds
 e2e_cir_exact_*                pass, both CIRs bit-exact in every symbol length, at 40 ppm
                                held in NCO_INIT, and with two REPEAT (N = 124) and three SKIP
                                (N = 508) slips inside the accumulation at the cycles of the
@@ -494,42 +496,37 @@ e2e_target_*, e2e_figures_*    fail, frames lost after detection and CFO_PPM err
                                about 1 ppm, figures in the table below
 =============================  ===========================================================
 
-The target figures below come from two runs. The first covers 250 frames on the design before the
-two-round detection and the sliding SFD match (main at f1a1503), with SFD_CFG.ERRS = 0 and the
-noise set for 56 accumulated symbols, so the PNR was 29.3 dB. The second covers the 52 frames that
-shards 0 to 3 completed on the design with that change (main at 28ca257), with ERRS = 2 and the
-noise set for 48 symbols (PNR 29.7 dB), before the test runner's 600 s time-out stopped the shards
-on a loaded machine. Neither run reached 400 frames, and the figures were reduced by
-``nvu_model.target`` from the shard traces.
+The full target run of 400 frames ran in ``bash .ci/run`` on commit ``9b079ed``, with
+SFD_CFG.ERRS = 2 and the noise set for 48 accumulated symbols (PNR 29.7 dB; the mean accumulation
+was 44.6 symbols). ``e2e_target_summary`` printed the figures below. Two earlier partial runs
+(250 frames before the two-round detection, 52 frames after it) gave 40.2 and 48.2 ps RMS and
+0.81 and 0.60 ppm.
 
-==========================================  ====================  ============  ============
-Figure                                      Target                250 frames    52 frames
-==========================================  ====================  ============  ============
-Frames received                             400 of 400            163           48
-First-path RMS error                        at most 40 ps         40.2 ps       48.2 ps
-First-path bias                             at most 20 ps         -2.4 ps       -12.7 ps
-Frames within 2 LSB of the float model      at least 99 %         100 %         100 %
-FP_INDEX and PDOA bit-exact with the model                        96.3 %        100 %
-PDoA RMS error                              at most 3 degrees     2.19 degrees  2.07 degrees
-Clock-offset RMS error                      at most 0.1 ppm       0.81 ppm      0.60 ppm
-TS_READY after the last STS pulse           at most 2,496 cycles  312 cycles    312 cycles
-==========================================  ====================  ============  ============
+==========================================  ====================  ===========================
+Figure                                      Target                400 frames
+==========================================  ====================  ===========================
+Frames received                             400 of 400            367, every frame detected
+First-path RMS error                        at most 40 ps         45.3 ps
+First-path bias                             at most 20 ps         +1.4 ps
+Frames within 2 LSB of the float model      at least 99 %         100 %
+FP_INDEX and PDOA bit-exact with the model                        100 %
+PDoA RMS error                              at most 3 degrees     2.16 degrees
+Clock-offset RMS error                      at most 0.1 ppm       0.803 ppm
+TS_READY after the last STS pulse           at most 2,496 cycles  312 cycles
+==========================================  ====================  ===========================
 
-Every frame of both runs was detected, and every lost frame ended with SFDTO or SFD_FAIL. In the
-first run the losses followed the offset. Above 20 ppm in magnitude 70 of 127 frames were lost,
-from 10 to 20 ppm 10 of 61 and below 10 ppm 7 of 62. In the second run 3 frames ended with
-SFD_FAIL and 1 with SFDTO. CFO_PPM was 0.35 to 2.2 ppm off in a third of the received frames of
-the first run and 0.3 to 1.7 ppm off in 22 of the 48 of the second. The six frames of the first
-run that are not bit-exact with the model have a span bin above the one that the drift over
-ACC_COUNT symbols gives, which the skipped symbols, now recorded in the trace, are expected to
-explain. The per-bin bias cannot be judged on these frame counts. In the other symbol lengths
-(e2e_figures_*, 20 frames each, first design) 5 (N = 62), 9 (N = 124) and 14 (N = 254) frames
-were received, and at N = 62 and 124 three frames with large negative offsets had CFO_PPM errors
-of 24 to 40 ppm.
+The 33 lost frames ended with SFD_FAIL or SFDTO after detection. The bias follows the offset, from
+-36.7 ps in the -40 ppm bin to +28.7 ps in the +40 ppm bin, and misses its bound in five of the
+nine 10-ppm bins. Because FP_INDEX is bit-exact with the model in every frame, the timestamp error
+beyond the first path comes from the RMARKER and residual terms of RX_TS or from the CIR itself.
+The clock-offset error was traced to the STS phase detector. It takes its partial sums on the
+coarse-peak tap, while the first path lies up to four samples later, and a loop model driven at the
+resulting signal level gives the same 0.6 to 0.8 ppm. At N = 62 and 124 (``e2e_figures_*``) some
+frames with large negative offsets ended with CFO_PPM near NCO_INIT, so the coarse step did not take
+effect there. That case has not been traced.
 
-A target shard of 50 frames took 309 seconds of simulation on a lightly loaded machine, so the
-sixteen shards of 25 frames take about 2,500 seconds in all. Under a load of about 20 a shard of
-25 frames runs past the 600 s time-out.
+The sixteen shards of 25 frames took 3,900 seconds of simulation in that run, about 240 seconds
+each on eight cores.
 
 8 STS and Data Path
 ===================

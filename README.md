@@ -110,31 +110,32 @@ The figures below come from the make targets named with them, run on this reposi
 | Keystream | equal to AES-128 counter mode of the cryptography package | `make ci` (model self-test), `make test` (`sts_unit_ks_*`) |
 | Payload decoding | 1,023 octets at both rates, RS corrections and failures, PHR CRC error, equal to the model | `make test` (`data_*`) |
 | Payload of 1,023 octets at +40 and -40 ppm, NCO_INIT = 0 | decoded without error at 9.0 dB per-sample SNR, where the float model decodes it without error | `make test` (`data_dr4_p40`, `data_dr4_m40`) |
+| Every event of the interrupt table | raised by its source at the top level, including SFDTO, PAY_ERR and ATTACK | `make test` (`data_irq_all`, `top_irq`) |
 | Timestamps readable after the last STS pulse | at most 312 cycles (budget 2,496) in 1, 2 and 4 segments at 62.4 MHz PRF and 4 segments at 124.8 MHz | `make test` (`sts_s*`) |
-| Tests | 155 listed, 129 pass and 26 fail as listed known issues | `make test` |
+| Line and branch coverage of `rtl/` | 99.1 % of line points (1,578 of 1,592) and 98.3 % of branch points (1,656 of 1,684), all 54 test-plan cover points hit | `make coverage` after `make test` |
+| Tests | 174 listed, 151 pass and 23 fail as listed known issues | `make test` (`bash .ci/run` on a clean clone) |
 | Deliberate one-line faults (30 drawn) | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30) | `make mutants` (rows M01 to M22 as run before, M04, M19 and M23 to M30 run here one by one) |
-| Cells as synthesized, full design | 938,352 (486,416 of them ABC buffers), 40,719 flops | `make synth` steps, flat netlist of `bcf24ed` |
-| SRAM macros | 50, 4.08 mm2 of 13.96 mm2 | `make synth` steps, flat netlist of `bcf24ed` |
-| Cells per unit | `u_sfd` 198,265, each `u_cir` about 165,000, `u_acq` 159,780, each `u_rfe` 49,500, others below 19,000 | `make synth` synthesis step, `51fd3ff` (`syn/README.rst`) |
-| Worst setup slack at 62.4 MHz, slow corner | +2.25 ns, no failing path (zero wire load) | `make synth` steps, flat netlist of `bcf24ed` |
-| Worst setup slack at 62.4 MHz, fast corner | +10.41 ns, no failing path (zero wire load) | `make synth` steps, flat netlist of `bcf24ed` |
+| Cells as synthesized, full design | 1,527,387 cells, 72,015 flops, 22.43 mm2 with macros | `make synth`, commit `13ecfea` (`syn/README.rst`) |
+| SRAM macros | 61, 5.12 mm2, all provided by the PDK, no RAM built from flops | `make synth`, commit `13ecfea` |
+| Cells per unit | `u_sts` 350,796, `u_sfd` 200,195, `u_dem` 197,741, each `u_cir` about 165,000, `u_acq` 159,772, `u_fp` 133,992, each `u_rfe` 49,168, `u_cfo` 34,309, others below 10,000 | `make synth`, commit `13ecfea` |
+| Worst setup slack at 62.4 MHz, slow corner | +3.55 ns, no failing path (zero wire load, before placement) | `make synth`, commit `13ecfea` |
+| Worst setup slack at 62.4 MHz, fast corner | +10.69 ns, no failing path (zero wire load, before placement) | `make synth`, commit `13ecfea` |
 
-The accuracy targets are measured by the target run (`dv/tests/target.list`), whose entry
-`e2e_target_summary` prints every figure against its target. The run has not completed its 400
-frames on this design, because its shards passed the 600 s time-out of the test runner on a loaded
-machine. The table gives the 52 frames that shards 0 to 3 completed on the design with the
-two-round detection and the sliding SFD match (main at 28ca257), with SFD_CFG.ERRS = 2 and an
-accumulated-CIR PNR of 29.7 dB, reduced by `nvu_model.target` from the shard traces.
+The accuracy targets were measured by the target run (`make test`, list `dv/tests/target.list`,
+printed by `e2e_target_summary`) over 400 frames at 62.4 MHz PRF, Lc = 127, SFD 8, 64 preamble
+symbols and one STS segment, line of sight, random fractional delay, a random offset within
++-40 ppm and SFD_CFG.ERRS = 2, at an accumulated-CIR PNR of 29.7 dB. The table gives the run of
+commit `9b079ed` in `bash .ci/run`.
 
-| Figure | Target | Measured | Measured by |
-|---|---|---|---|
-| Frames received | 400 of 400 | 48 of 52, every frame detected, 3 lost to SFD_FAIL and 1 to SFDTO | `make test` (`e2e_target_0` to `e2e_target_3`, partial) |
-| First-path RMS error against the true delay | at most 40 ps | 48.2 ps | same |
-| First-path bias | at most 20 ps | -12.7 ps | same |
-| Frames within 2 LSB of the float model | at least 99 % | 100 % | same |
-| PDoA RMS error | at most 3 degrees | 2.07 degrees | same |
-| Clock-offset RMS error | at most 0.1 ppm | 0.60 ppm | same |
-| TS_READY after the last STS pulse | at most 2,496 cycles | 312 cycles in the worst frame | same |
+| Figure | Target | Measured |
+|---|---|---|
+| Frames received | 400 of 400 | 367, every frame detected, 33 lost at the SFD |
+| First-path RMS error against the true delay | at most 40 ps | 45.3 ps |
+| First-path bias | at most 20 ps | +1.4 ps over all frames, from -36.7 ps at -40 ppm to +28.7 ps at +40 ppm |
+| Frames within 2 LSB of the float model | at least 99 % | 100 %, and FP_INDEX and PDOA bit-exact with the model in every frame |
+| PDoA RMS error | at most 3 degrees | 2.16 degrees |
+| Clock-offset RMS error | at most 0.1 ppm | 0.803 ppm |
+| TS_READY after the last STS pulse | at most 2,496 cycles | 312 cycles in the worst frame |
 
 ## Known issues
 
@@ -143,14 +144,17 @@ issues are listed below.
 
 | Issue | Reason |
 |---|---|
-| Accuracy targets missed | in the partial target run the first-path RMS error is 48 ps against 40 ps and the clock-offset RMS error 0.60 ppm against 0.1 ppm, because CFO_PPM is 0.3 to 1.7 ppm off in 22 of the 48 received frames. Frames are still lost after detection (4 of 52, SFD_FAIL or SFDTO), and the full 400 frames have not been run |
-| SFD decisions at low SNR | With the default SFD_CFG.ERRS = 0 a single wrong SFD symbol decision loses the frame, and near the PNR of the accuracy targets single decisions do fail. The NVU-1 SFD Unit Specification, section 3, recommends ERRS = 1 or 2 there, and the target run now programs ERRS = 2. |
-| Clock offset in short modes | N = 62 gives few loop updates. `e2e_mode_n62_s8_p32` (32 symbols) is 1.02 ppm off and passes, because its bench bound is the 3 ppm of the NVU-1 Offset Tracker Specification, section 7.1. `e2e_sfd_fail_n62_s16` (64 symbols, after a re-arm) is 1.03 ppm off against the 1 ppm stated there. |
-| Payload at 27.2 Mb/s and 40 ppm | slips come when the drift reaches a whole sample, so the rake fingers lag the signal by up to one sample, and with two chips per burst the far end of every slip period loses the BPSK polarity; keeping the fingers within half a sample needs half-sample slips outside the accumulations |
-| One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists, and `make mutants` has not been run over all 30 rows at once on this design |
-| Synthesis not rerun with the new units | the cell counts and slacks above are from netlists of the design before `nvu_cfo`, `nvu_sts` and `nvu_dem` were added |
+| Accuracy targets missed | first-path RMS error 45.3 ps against 40 ps, clock-offset RMS error 0.803 ppm against 0.1 ppm, and 33 of 400 frames lost at the SFD. The ppm error comes from the STS phase detector, which takes its partial sums on the coarse-peak tap while the first path lies up to four samples later, and the first-path bias grows with the offset (about 0.8 ps per ppm). Second attempt at these targets |
+| Frames lost at the SFD near the target PNR | with SFD_CFG.ERRS = 2, 33 of 400 target frames end with SFD_FAIL or SFDTO after detection. The NVU-1 SFD Unit Specification, section 3, recommends ERRS = 1 or 2 at this PNR |
+| Clock offset in short modes | N = 62 gives few loop updates. `e2e_sfd_fail_n62_s16` (64 symbols, after a re-arm) is 1.03 ppm off against the 1 ppm of the NVU-1 Offset Tracker Specification, section 7.1 |
+| Payload at 27.2 Mb/s and 40 ppm | slips come when the drift reaches a whole sample, so the rake fingers lag the signal by up to one sample, and with two chips per burst the far end of every slip period loses the BPSK polarity (`data_dr4_r272_p40`) |
+| Two-way ranging with a payload | in `data_twr` the anchor decodes the reply's PHR but not its 90-octet payload (PAY_ERR), cause not found |
+| One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
+| Offset range of the slip spacing | slips at least 256 cycles apart can follow at most about 488 ppm, below the +-1,000 ppm of the CFO_CFG scale, so the loop must not be relied on above 480 ppm |
+| Synthesis of the latest changes | `make synth` ran on `13ecfea`. The later changes to detection, SFD matching, the STS trust test and the demodulator's soft-value queue have not been synthesized |
 | Layout not run | `make pnr` does not exist yet, and hold timing has not been checked |
-| CI time | the two-device bench takes about 20 minutes to compile and each mutant copy of it needs about 10 GB to build, so those copies build one or two at a time. A target shard of 25 frames with one STS segment takes about 150 s of simulation on an idle machine, so the sixteen shards take about 40 minutes of the run, which is well past the half-hour aim |
+| CI time | on eight cores here `make test` took about 27 minutes (about 10 to build the benches and about 6,050 s of simulation, 4,200 s of it in the target list), and mutant copies of the two-device bench need about 10 GB each to build, so the run is past the half-hour aim |
+| Tests that stop through `$fatal` write no coverage data | so the known failures add nothing to the coverage figures |
 | Accumulation-bank saturation not exercised | it needs more than 16,384 accumulated symbols |
 | Bound checkers start after the first clock edge | flops behind the reset synchronizer keep their power-up state until then in simulation |
 | The top-level timestamp checker runs in the end-to-end bench only | it takes every TX_TS read as the stamp of a transmitted frame, which does not hold for the reset value read under results hold |
