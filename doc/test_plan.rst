@@ -709,9 +709,9 @@ data_twr                        fail, payload error in the reply at the anchor, 
                                 within its bound
 ==============================  =============================================================
 
-The worst TS_READY latency after the last STS pulse at the ADC port is 312 cycles in the tests
-that pass (``sts_s1_p62``, ``sts_s2_p62``, ``sts_s4_p62``, ``sts_s4_p124``), within the 2,496-cycle
-budget. The 124.8 MHz tests with one and two segments fail before they measure it.
+The worst TS_READY latency after the last STS pulse at the ADC port is 312 cycles in the STS
+tests of every segment count at both PRFs and in the 400 frames of the target run, within the
+2,496-cycle budget.
 
 9 Offset Tracker Unit Bench
 ===========================
