@@ -144,11 +144,10 @@ issues are listed below.
 
 | Issue | Reason |
 |---|---|
-| Accuracy targets missed | first-path RMS error 45.3 ps against 40 ps, clock-offset RMS error 0.803 ppm against 0.1 ppm, and 33 of 400 frames lost at the SFD. The ppm error comes from the STS phase detector, which takes its partial sums on the coarse-peak tap while the first path lies up to four samples later, and the first-path bias grows with the offset (about 0.8 ps per ppm). Second attempt at these targets |
+| Accuracy targets missed | first-path RMS error 45.3 ps against 40 ps, clock-offset RMS error 0.803 ppm against 0.1 ppm, and 33 of 400 frames lost at the SFD. The ppm error came from the STS phase detector, which took its partial sums on the coarse-peak tap while the first path lies up to four samples later. The partial sums now cover the whole peak slot, and the target run has not been repeated since. The first-path bias grows with the offset (about 0.8 ps per ppm). Second attempt at these targets |
 | Frames lost at the SFD near the target PNR | with SFD_CFG.ERRS = 2, 33 of 400 target frames end with SFD_FAIL or SFDTO after detection. The NVU-1 SFD Unit Specification, section 3, recommends ERRS = 1 or 2 at this PNR |
 | Clock offset in short modes | N = 62 gives few loop updates. `e2e_sfd_fail_n62_s16` (64 symbols, after a re-arm) is 1.03 ppm off against the 1 ppm of the NVU-1 Offset Tracker Specification, section 7.1 |
 | Payload at 27.2 Mb/s and 40 ppm | slips come when the drift reaches a whole sample, so the rake fingers lag the signal by up to one sample, and with two chips per burst the far end of every slip period loses the BPSK polarity (`data_dr4_r272_p40`) |
-| Two-way ranging with a payload | in `data_twr` the anchor decodes the reply's PHR but not its 90-octet payload (PAY_ERR), cause not found |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
 | Offset range of the slip spacing | slips at least 256 cycles apart can follow at most about 488 ppm, below the +-1,000 ppm of the CFO_CFG scale, so the loop must not be relied on above 480 ppm |
 | Synthesis of the latest changes | `make synth` ran on `13ecfea`. The later changes to detection, SFD matching, the STS trust test and the demodulator's soft-value queue have not been synthesized |
