@@ -22,8 +22,10 @@ projections onto the template, and later on the STS and data phase detectors, un
 
 The frequency estimate is multiplied by the programmed scale to give the offset in ppm, and the ppm
 figure by a constant to give the drift per cycle. The drift is integrated into a residual R in
-1/128 sample. A slip is issued whenever R has moved by a whole sample from its reference, and R is
-corrected by the slip. A copy of R delayed by ``NVU_RFE_DLY_CYC`` = 96 cycles follows the delayed
+1/128 sample. While the CIR or the STS accumulates, a slip is issued whenever R has moved by a
+whole sample from its reference. In a frame with a payload, once both accumulations are over, a slip
+is issued whenever R is half a sample away from the mean residual of the CIR, which is where the
+rake fingers of ``nvu_dem`` sit. R is corrected by every slip. A copy of R delayed by ``NVU_RFE_DLY_CYC`` = 96 cycles follows the delayed
 sample stream, from which the unit forms the mean and span of R over the samples accumulated into
 the CIR, the mean over the STS samples, and R at the RMARKER.
 
@@ -51,6 +53,7 @@ Port                    Dir  Width  Description
 ``seq_frame_end``       in   1      Operation ended, latches the ppm figure
 ``cfg_prf``             in   1      0: L = 4, 1: L = 2
 ``cfg_code_len``        in   1      0: Lc = 31, 1: Lc = 127
+``cfg_payload``         in   1      Frame carries PHR and payload, enables data slips
 ``cfg_sts_segs``        in   2      STS segments, 0, 1, 2 or 4
 ``cfg_nco_init``        in   24     NCO_INIT
 ``cfg_cfo``             in   32     CFO_CFG, section 3
@@ -232,6 +235,12 @@ e = (angle - r_s) mod 2^16. A ``dem_phase_valid`` value is used as the angle dir
 cycle after it arrives, and is dropped when a CORDIC angle comes out in that cycle. The sources are never active together in a frame, so these rules only settle
 collisions of a faulty neighbour.
 
+An STS partial sum comes from the single STS CIR tap of the coarse peak, whose position is only as
+fine as a code slot of the acquisition. When the path lies a sample or more from that tap, the
+partial sums carry mostly noise, and the STS updates pull F away from the offset by up to about
+2 ppm. The accuracy of section 7.1 therefore holds only for frames whose path lies within about
+half a sample of the coarse peak tap.
+
 6.3 Loop filter
 ---------------
 
@@ -340,7 +349,33 @@ so no slip can fall between the first CIR sample and the capture. From then on a
 accumulation has reached a whole sample, and the residual over the accumulation is one contiguous
 sawtooth.
 
-7.4 Template renewal
+7.4 Data slips
+--------------
+
+``nvu_dem`` takes its rake fingers from the SFD template, so the fingers stand for the signal where
+R stood while the template was built. With the whole-sample rule the signal drifts up to a full
+sample away from them before each slip, and at 27.2 Mb/s, with two chips per burst, a finger one
+sample off sees the neighbouring chip. In a frame with ``cfg_payload`` set the rule therefore changes
+once the accumulations are over, which is when ``cfo_res_valid`` is high and, in a frame with STS,
+the last cycle of the STS set of section 8.2 has passed. From then on the reference is the mean
+residual C = 2^20 ``cfo_res_mean`` in place of R_ref, and the first condition of section 7.3 reads::
+
+   R(t) - C >= 2^26  (REPEAT)      or      R(t) - C < -2^26  (SKIP)
+
+The other two conditions, and the 256-cycle spacing, stay. A slip can come at once when the rule
+changes, after which R stays within half a sample of C. The change reaches the CIR and the STS CIR
+only after they have stopped, because ``nvu_rfe`` delays every slip by 96 cycles for them. The
+RMARKER and its residual are not moved either, because every slip after ``sfd_confirm`` lies after
+the RMARKER sample.
+
+The template and the CIR start with the same symbol and freeze and resume on the same symbols,
+so C is the centre of the template when the accumulation holds at most ``NVU_SFD_TPL_MAX`` = 64
+symbols, which covers the PSR of 64 of the accuracy targets. A longer accumulation has a template
+of its first 64 symbols, or of 64 symbols from a renewal (section 7.5), and C can then lie up to
+about a quarter of a sample from the centre of the template. Frames without a payload keep the
+whole-sample rule to the end.
+
+7.5 Template renewal
 --------------------
 
 ``nvu_sfd`` builds its template from the windows right after the accumulation starts, where

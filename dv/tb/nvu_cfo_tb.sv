@@ -13,12 +13,15 @@ module nvu_cfo_tb;
   localparam longint SCALE_DFLT  = 19231;
   localparam longint DRIFT_K     = 17180;
   localparam longint SAMPLE      = 64'sd1 << 27;
+  localparam longint HALF        = 64'sd1 << 26;
   localparam integer DETECT_GAP  = 12;
   localparam integer CAPTURE_LAG = 120;
   localparam integer CNT_MAX     = 32767;
   localparam integer CNT_MIN     = -32768;
   localparam integer SAT_EXTRA   = 16;
   localparam integer HOLD_CYC    = 100;
+  localparam integer ACC_CYC     = 1500;
+  localparam integer MEAN_WAIT   = 40;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -32,6 +35,7 @@ module nvu_cfo_tb;
   logic                   seq_frame_end = 1'b0;
   logic                   cfg_prf = 1'b0;
   logic                   cfg_code_len = 1'b1;
+  logic                   cfg_payload = 1'b0;
   logic [1:0]             cfg_sts_segs = 2'd0;
   logic [NVU_NCO_W-1:0]   cfg_nco_init = '0;
   logic [31:0]            cfg_cfo = '0;
@@ -39,6 +43,8 @@ module nvu_cfo_tb;
   logic [NVU_CYC_W-1:0]   rfe_dly_cyc = '0;
   logic                   sfd_acc_start = 1'b0;
   logic [NVU_SMPT_W-1:0]  sfd_acc_time = '0;
+  logic                   sfd_acc_on = 1'b0;
+  logic                   sfd_confirm = 1'b0;
 
   logic [NVU_NCO_W-1:0]   cfo_nco_word;
   logic                   cfo_nco_load;
@@ -59,7 +65,7 @@ module nvu_cfo_tb;
   always #(CLK_NS / 2.0) clk = ~clk;
   initial #1 rst_n = 1'b0;
 
-  // No projections, STS or data updates reach the unit, as in a frame that waits for its SFD
+  // No projections, STS or data updates reach the unit, so W stays on NCO_INIT
   nvu_cfo dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -69,6 +75,7 @@ module nvu_cfo_tb;
       .seq_frame_end  (seq_frame_end),
       .cfg_prf        (cfg_prf),
       .cfg_code_len   (cfg_code_len),
+      .cfg_payload    (cfg_payload),
       .cfg_sts_segs   (cfg_sts_segs),
       .cfg_nco_init   (cfg_nco_init),
       .cfg_cfo        (cfg_cfo),
@@ -80,9 +87,9 @@ module nvu_cfo_tb;
       .sfd_proj_tpl   (1'b0),
       .sfd_acc_start  (sfd_acc_start),
       .sfd_acc_time   (sfd_acc_time),
-      .sfd_acc_on     (1'b0),
+      .sfd_acc_on     (sfd_acc_on),
       .sfd_commit     (1'b0),
-      .sfd_confirm    (1'b0),
+      .sfd_confirm    (sfd_confirm),
       .sfd_cancel     (1'b0),
       .sfd_rmarker    ({NVU_TIME_W{1'b0}}),
       .sts_part_valid (1'b0),
@@ -160,14 +167,56 @@ module nvu_cfo_tb;
   longint slips_seen = 0;
   int     model_count = 0;
 
+  // Half-sample rule around the mean residual once the mean is formed
+  bit     data_payload = 1'b0;
+  bit     data_mode = 1'b0;
+  bit     data_first = 1'b0;
+  longint data_ref = 0;
+  longint data_since = 0;
+  longint detect_cycle = 0;
+  longint frame_rate = 0;
+
+  function automatic longint magnitude(longint value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  // R before this cycle's slip, within one cycle of drift
+  function automatic void check_data_rule();
+    longint lead;
+    longint slack;
+    lead  = (cycle - detect_cycle) * frame_rate - SAMPLE * model_count - data_ref;
+    slack = 2 * magnitude(frame_rate);
+    if (cfo_slip) begin
+      if (magnitude(lead) < HALF - slack)
+        fail("data slip before half a sample", $sformatf("|R - C| >= %0d", HALF - slack),
+             $sformatf("%0d", lead));
+      if ((lead < 0) != cfo_slip_dir)
+        fail("data slip direction", lead < 0 ? "SKIP" : "REPEAT", cfo_slip_dir ? "SKIP" : "REPEAT");
+    end else if (cycle - data_since > NVU_SLIP_MIN_CYC && magnitude(lead) > HALF + slack) begin
+      fail("residual within half a sample of the mean", $sformatf("|R - C| <= %0d", HALF + slack),
+           $sformatf("%0d", lead));
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (watching) begin
+      if (data_payload && cfo_res_valid && !data_mode) begin
+        data_mode  = 1'b1;
+        data_first = 1'b1;
+        data_ref   = longint'($signed(cfo_res_mean)) <<< 20;
+        data_since = cycle;
+      end
+      if (data_mode) check_data_rule();
+
+      // The first data slip breaks the whole-sample interval
       if (cfo_slip) begin
-        if (cfo_slip_dir != expect_skip)
+        if (!data_mode && cfo_slip_dir != expect_skip)
           fail("slip direction", expect_skip ? "SKIP" : "REPEAT", cfo_slip_dir ? "SKIP" : "REPEAT");
-        if (last_slip >= 0 && (cycle - last_slip < gap_min || cycle - last_slip > gap_max))
+        if (last_slip >= 0 && !data_first &&
+            (cycle - last_slip < gap_min || cycle - last_slip > gap_max))
           fail("slip interval", $sformatf("%0d to %0d", gap_min, gap_max),
                $sformatf("%0d", cycle - last_slip));
+        if (data_mode) data_first = 1'b0;
         last_slip = cycle;
         slips_seen++;
         if (cfo_slip_dir && model_count > CNT_MIN) model_count--;
@@ -199,7 +248,9 @@ module nvu_cfo_tb;
     @(posedge clk);
     acq_detect <= 1'b0;
     seq_phase <= NVU_PH_RX_TRACK;
+    detect_cycle = cycle;
     rate = rate_of(word);
+    frame_rate = rate;
     expect_skip = rate < 0;
     gap_min = (rate == 0) ? 0 : SAMPLE / (rate < 0 ? -rate : rate);
     gap_max = (rate == 0) ? 0 : gap_min + 1;
@@ -244,6 +295,38 @@ module nvu_cfo_tb;
       #1;
     end
     watching = 1'b0;
+    data_mode = 1'b0;
+    data_first = 1'b0;
+  endtask
+
+  // CIR accumulation from the reference capture on, then the confirm and the mean
+  task automatic accumulate_confirm();
+    repeat (CAPTURE_LAG + 2) @(posedge clk);
+    sfd_acc_on <= 1'b1;
+    repeat (ACC_CYC) @(posedge clk);
+    sfd_acc_on <= 1'b0;
+    @(posedge clk);
+    sfd_confirm <= 1'b1;
+    @(posedge clk);
+    sfd_confirm <= 1'b0;
+    repeat (MEAN_WAIT) @(posedge clk);
+    #1;
+    if (cfo_res_valid !== 1'b1) fail("mean after the confirm", "valid", "not valid");
+  endtask
+
+  task automatic data_frame(longint word, bit payload);
+    int whole_slips;
+    cfg_payload  <= payload;
+    data_payload = payload;
+    open_frame(word);
+    accumulate_confirm();
+    whole_slips = model_count;
+    repeat (12000) @(posedge clk);
+    if (payload && !data_mode) fail("data rule after the mean", "on", "off");
+    close_frame();
+    cfg_payload  <= 1'b0;
+    data_payload = 1'b0;
+    if (model_count == whole_slips) fail("slips after the confirm", "some", "none");
   endtask
 
   // ==========================================================================
@@ -282,7 +365,14 @@ module nvu_cfo_tb;
         close_frame();
         if (slips_seen == 0) fail("slips after saturation", "some", "none");
       end
-      default: fail("test name", "hold_ppm or slip_sat", test_name);
+      "data_slips": begin
+        data_frame(8724, 1'b1);
+        data_frame(-8724, 1'b1);
+        data_frame(-17448, 1'b1);
+        data_frame(8724, 1'b0);
+        data_frame($signed($urandom_range(34896)) - 17448, 1'b1);
+      end
+      default: fail("test name", "hold_ppm, slip_sat or data_slips", test_name);
     endcase
   endtask
 

@@ -10,6 +10,7 @@ module nvu_cfo (
     seq_frame_end,
     cfg_prf,
     cfg_code_len,
+    cfg_payload,
     cfg_sts_segs,
     cfg_nco_init,
     cfg_cfo,
@@ -69,6 +70,7 @@ module nvu_cfo (
   input wire seq_frame_end;
   input wire cfg_prf;
   input wire cfg_code_len;
+  input wire cfg_payload;
   input wire [NVU_STSSEG_W-1:0] cfg_sts_segs;
   input wire [NVU_NCO_W-1:0] cfg_nco_init;
   // Bits above HOLD are reserved
@@ -230,6 +232,14 @@ module nvu_cfo (
   wire [NVU_NCO_W-1:0] loop_word_f;
   wire [NVU_CFO_VAL_W-1:0] drift_res;
   wire [NVU_CFO_VAL_W-1:0] res_ref_value;
+  wire res_acc_over;
+
+  // The mean residual stays within two samples, so its low twelve bits carry it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NVU_CFO_REP_W-1:0] data_mean = cfo_res_mean;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NVU_CFO_VAL_W-1:0] data_value = {data_mean[NVU_CFO_VAL_W-5:0], 4'b0000};
+  wire data_slips = cfg_payload & res_acc_over;
 
   nvu_cfo_loop u_loop (
       .clk             (clk),
@@ -261,23 +271,25 @@ module nvu_cfo (
   );
 
   nvu_cfo_drift u_drift (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .seq_frame_end  (seq_frame_end),
-      .drift_begin    (frame_go),
-      .drift_active   (active & ~go_idle),
-      .drift_slip_en  (slip_en),
-      .drift_renew_en (ref_seen_q),
-      .drift_scale    (scale),
-      .drift_ref_load (res_ref_load),
-      .drift_ref_value(res_ref_value),
-      .loop_word_f    (loop_word_f),
-      .cfo_slip       (cfo_slip),
-      .cfo_slip_dir   (cfo_slip_dir),
-      .cfo_slip_cnt   (cfo_slip_cnt),
-      .cfo_tpl_renew  (cfo_tpl_renew),
-      .cfo_ppm        (cfo_ppm),
-      .drift_res      (drift_res)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .seq_frame_end   (seq_frame_end),
+      .drift_begin     (frame_go),
+      .drift_active    (active & ~go_idle),
+      .drift_slip_en   (slip_en),
+      .drift_renew_en  (ref_seen_q),
+      .drift_scale     (scale),
+      .drift_ref_load  (res_ref_load),
+      .drift_ref_value (res_ref_value),
+      .drift_data_en   (data_slips),
+      .drift_data_value(data_value),
+      .loop_word_f     (loop_word_f),
+      .cfo_slip        (cfo_slip),
+      .cfo_slip_dir    (cfo_slip_dir),
+      .cfo_slip_cnt    (cfo_slip_cnt),
+      .cfo_tpl_renew   (cfo_tpl_renew),
+      .cfo_ppm         (cfo_ppm),
+      .drift_res       (drift_res)
   );
 
   nvu_cfo_res u_res (
@@ -300,7 +312,8 @@ module nvu_cfo (
       .cfo_res_mean   (cfo_res_mean),
       .cfo_res_span   (cfo_res_span),
       .cfo_res_sts    (cfo_res_sts),
-      .cfo_res_valid  (cfo_res_valid)
+      .cfo_res_valid  (cfo_res_valid),
+      .res_acc_over   (res_acc_over)
   );
 
 endmodule

@@ -12,6 +12,8 @@ module nvu_cfo_drift (
     drift_scale,
     drift_ref_load,
     drift_ref_value,
+    drift_data_en,
+    drift_data_value,
     loop_word_f,
     cfo_slip,
     cfo_slip_dir,
@@ -51,6 +53,8 @@ module nvu_cfo_drift (
   input wire [NVU_CFO_SCALE_W-1:0] drift_scale;
   input wire drift_ref_load;
   input wire [NVU_CFO_VAL_W-1:0] drift_ref_value;
+  input wire drift_data_en;
+  input wire [NVU_CFO_VAL_W-1:0] drift_data_value;
   input wire [NVU_NCO_W-1:0] loop_word_f;
   output reg cfo_slip;
   output reg cfo_slip_dir;
@@ -105,9 +109,15 @@ module nvu_cfo_drift (
   reg signed [NVU_CFO_RES_W-1:0] ref_q;
   reg [NVU_CFO_HOLD_W-1:0] hold_q;
 
+  // Outside the accumulations the fingers of nvu_dem sit where the template
+  // caught the signal, so slips keep R within half a sample of that point.
+  wire signed [NVU_CFO_RES_W-1:0] data_ref = {
+    drift_data_value, {(NVU_CFO_RES_W - NVU_CFO_VAL_W) {1'b0}}
+  };
   wire signed [NVU_CFO_RES_W-1:0] res_lead = res_q - ref_q;
-  wire late = (res_lead >= ONE_SAMPLE);
-  wire early = (res_lead <= -ONE_SAMPLE);
+  wire signed [NVU_CFO_RES_W-1:0] data_lead = res_q - data_ref;
+  wire late = drift_data_en ? (data_lead >= HALF_SAMPLE) : (res_lead >= ONE_SAMPLE);
+  wire early = drift_data_en ? (data_lead < -HALF_SAMPLE) : (res_lead <= -ONE_SAMPLE);
   wire slip_now = drift_active & drift_slip_en & (hold_q == {NVU_CFO_HOLD_W{1'b0}}) & (late | early);
   wire signed [NVU_CFO_RES_W-1:0] rate_ext = {
     {(NVU_CFO_RES_W - NVU_CFO_RATE_W) {rate_q[NVU_CFO_RATE_W-1]}}, rate_q

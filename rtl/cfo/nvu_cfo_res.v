@@ -21,7 +21,8 @@ module nvu_cfo_res (
     cfo_res_mean,
     cfo_res_span,
     cfo_res_sts,
-    cfo_res_valid
+    cfo_res_valid,
+    res_acc_over
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -60,6 +61,7 @@ module nvu_cfo_res (
   output reg [NVU_CFO_SPAN_W-1:0] cfo_res_span;
   output reg [NVU_CFO_REP_W-1:0] cfo_res_sts;
   output reg cfo_res_valid;
+  output wire res_acc_over;
 
   // ==========================================================================
   // Delayed residual
@@ -361,5 +363,22 @@ module nvu_cfo_res (
       end
     end
   end
+
+  // ==========================================================================
+  // Accumulations over
+  // ==========================================================================
+  reg sts_over_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_over_q <= 1'b0;
+    end else if (res_begin) begin
+      sts_over_q <= 1'b0;
+    end else if (sts_end_q) begin
+      sts_over_q <= 1'b1;
+    end
+  end
+
+  assign res_acc_over = cfo_res_valid & ((sts_segs == 3'd0) | sts_over_q);
 
 endmodule

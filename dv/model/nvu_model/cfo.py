@@ -18,6 +18,7 @@ DATA_NORM = 32768
 COARSE_SYMBOLS = 4
 SLIP_MIN_CYCLES = 256
 ONE_SAMPLE = 1 << 27
+HALF_SAMPLE = 1 << 26
 NCO_MOD = 1 << 24
 
 CORDIC_STEPS = 16
@@ -201,6 +202,7 @@ class Drift:
         self.residual = 0
         self.reference = 0
         self.enabled = True
+        self.data_reference = None
         self.last_slip = None
         self.slips = 0
         self.cycle = 0
@@ -211,7 +213,10 @@ class Drift:
         slip = 0
         spaced = self.last_slip is None or self.cycle - self.last_slip >= SLIP_MIN_CYCLES
         if self.enabled and spaced:
-            if self.residual - self.reference >= ONE_SAMPLE:
+            if self.data_reference is not None:
+                lead = self.residual - self.data_reference
+                slip = 1 if lead >= HALF_SAMPLE else -1 if lead < -HALF_SAMPLE else 0
+            elif self.residual - self.reference >= ONE_SAMPLE:
                 slip = 1
             elif self.residual - self.reference <= -ONE_SAMPLE:
                 slip = -1
@@ -222,6 +227,10 @@ class Drift:
             self.last_slip = self.cycle
             self.slips = max(min(self.slips + slip, 32767), -32768)
         return slip
+
+    def data_slips(self, mean):
+        """Half-sample rule around cfo_res_mean once the accumulations are over."""
+        self.data_reference = signed(mean, 12) << 20
 
     def delayed(self, cycle, latency=96):
         """V of the cycle that the delayed stream carries in this cycle."""

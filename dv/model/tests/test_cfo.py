@@ -113,6 +113,23 @@ expect("residual within one sample plus the hold-off drift",
        all(abs(v) <= bound for v in drift.history), f"{max(abs(v) for v in drift.history)}")
 
 # ----------------------------------------------------------------------------
+# Data slips around the mean residual
+# ----------------------------------------------------------------------------
+for ppm, mean in ((40.0, 40), (-40.0, -40), (12.0, 5)):
+    drift = cfo.Drift()
+    rate = cfo.drift_rate(cfo.ppm_fixed(cfo.word_for_ppm(ppm)))
+    for cycle in range(3000):
+        drift.step(rate)
+    drift.data_slips(mean)
+    start = len(drift.history)
+    for cycle in range(20000):
+        drift.step(rate)
+    leads = [(v << 16) - (mean << 20) for v in drift.history[start + cfo.SLIP_MIN_CYCLES:]]
+    limit = cfo.HALF_SAMPLE + (1 << 16) + abs(rate)
+    expect(f"residual within half a sample of the mean at {ppm} ppm",
+           all(abs(v) <= limit for v in leads), f"{max(abs(v) for v in leads)} against {limit}")
+
+# ----------------------------------------------------------------------------
 # Mean and span rules
 # ----------------------------------------------------------------------------
 values = [int(16 * (-40 + 80 * k / 999)) for k in range(1000)]
