@@ -372,8 +372,8 @@ The template and the CIR start with the same symbol and freeze and resume on the
 so C is the centre of the template when the accumulation holds at most ``NVU_SFD_TPL_MAX`` = 64
 symbols, which covers the PSR of 64 of the accuracy targets. A longer accumulation has a template
 of its first 64 symbols, or of 64 symbols from a renewal (section 7.5), and C can then lie up to
-about a quarter of a sample from the centre of the template. Frames without a payload keep the
-whole-sample rule to the end.
+about 0.3 sample from the centre of the template at offsets within 40 ppm, as a model of the
+residual sawtooth gives. Frames without a payload keep the whole-sample rule to the end.
 
 7.5 Template renewal
 --------------------

@@ -106,10 +106,10 @@ The figures below come from the make targets named with them, run on this reposi
 | 40-bit time wrap in a frame | RX and TX timestamps correct across the wrap | `make test` (`e2e_wrap_n124`) |
 | STS CIR | equal to the bit-exact model, 1, 2 and 4 segments, both PRFs, with slips | `make test` (`sts_unit_*`) |
 | STS agreement | every forged STS (both PRFs) and every STS shifted by 6 samples raises ATTACK with STS_VALID clear, an aligned STS is trusted | `make test` (`sts_forged`, `sts_forged_p124`, `sts_early_preamble`) |
-| Open-loop offset and slips of `nvu_cfo` | CFO_PPM and NCO word equal to the formulas, slip intervals within one cycle, slip count saturating at -32,768 | `make test` (`cfo_unit_hold_ppm`, `cfo_unit_slip_sat`) |
+| Open-loop offset and slips of `nvu_cfo` | CFO_PPM and NCO word equal to the formulas, slip intervals within one cycle, slip count saturating at -32,768, residual within half a sample of the mean residual once the accumulations are over in frames with a payload | `make test` (`cfo_unit_hold_ppm`, `cfo_unit_slip_sat`, `cfo_unit_data_slips`) |
 | Keystream | equal to AES-128 counter mode of the cryptography package | `make ci` (model self-test), `make test` (`sts_unit_ks_*`) |
 | Payload decoding | 1,023 octets at both rates, RS corrections and failures, PHR CRC error, equal to the model | `make test` (`data_*`) |
-| Payload of 1,023 octets at +40 and -40 ppm, NCO_INIT = 0 | decoded without error at 9.0 dB per-sample SNR, where the float model decodes it without error | `make test` (`data_dr4_p40`, `data_dr4_m40`) |
+| Payload of 1,023 octets at +40 and -40 ppm, NCO_INIT = 0 | decoded without error at 9.0 dB per-sample SNR, where the float model decodes it without error, and at 27.2 Mb/s and +40 ppm at 17.0 dB | `make test` (`data_dr4_p40`, `data_dr4_m40`, `data_dr4_r272_p40`) |
 | Timestamps readable after the last STS pulse | at most 312 cycles (budget 2,496) in 1, 2 and 4 segments at 62.4 MHz PRF and 4 segments at 124.8 MHz | `make test` (`sts_s*`) |
 | Tests | 155 listed, 129 pass and 26 fail as listed known issues | `make test` |
 | Deliberate one-line faults (30 drawn) | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30) | `make mutants` (rows M01 to M22 as run before, M04, M19 and M23 to M30 run here one by one) |
@@ -143,10 +143,10 @@ issues are listed below.
 
 | Issue | Reason |
 |---|---|
-| Accuracy targets missed | in the partial target run the first-path RMS error is 48 ps against 40 ps and the clock-offset RMS error 0.60 ppm against 0.1 ppm, because CFO_PPM is 0.3 to 1.7 ppm off in 22 of the 48 received frames. Frames are still lost after detection (4 of 52, SFD_FAIL or SFDTO), and the full 400 frames have not been run |
+| Accuracy targets missed | in the partial target run the first-path RMS error is 48 ps against 40 ps and the clock-offset RMS error 0.60 ppm against 0.1 ppm, because CFO_PPM is 0.3 to 1.7 ppm off in 22 of the 48 received frames. The STS phase detector of `nvu_cfo` takes the partial sums of the single STS CIR tap of the coarse peak, which is only as fine as an acquisition code slot, and in frames whose path lies a sample or more from that tap the STS updates carry mostly noise (NVU-1 Offset Tracker Specification, section 6.2). Frames are still lost after detection (4 of 52, SFD_FAIL or SFDTO), and the full 400 frames have not been run |
 | SFD decisions at low SNR | With the default SFD_CFG.ERRS = 0 a single wrong SFD symbol decision loses the frame, and near the PNR of the accuracy targets single decisions do fail. The NVU-1 SFD Unit Specification, section 3, recommends ERRS = 1 or 2 there, and the target run now programs ERRS = 2. |
 | Clock offset in short modes | N = 62 gives few loop updates. `e2e_mode_n62_s8_p32` (32 symbols) is 1.02 ppm off and passes, because its bench bound is the 3 ppm of the NVU-1 Offset Tracker Specification, section 7.1. `e2e_sfd_fail_n62_s16` (64 symbols, after a re-arm) is 1.03 ppm off against the 1 ppm stated there. |
-| Payload at 27.2 Mb/s and 40 ppm | slips come when the drift reaches a whole sample, so the rake fingers lag the signal by up to one sample, and with two chips per burst the far end of every slip period loses the BPSK polarity; keeping the fingers within half a sample needs half-sample slips outside the accumulations |
+| Rake fingers after long preambles | outside the accumulations slips keep the signal within half a sample of the mean residual of the CIR, which is the centre of the template only for accumulations of up to 64 symbols. With longer ones the fingers can be up to about 0.8 sample off before a slip (NVU-1 Offset Tracker Specification, section 7.4) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists, and `make mutants` has not been run over all 30 rows at once on this design |
 | Synthesis not rerun with the new units | the cell counts and slacks above are from netlists of the design before `nvu_cfo`, `nvu_sts` and `nvu_dem` were added |
 | Layout not run | `make pnr` does not exist yet, and hold timing has not been checked |
