@@ -14,6 +14,7 @@ module nvu_cfo_tb;
   localparam longint DRIFT_K     = 17180;
   localparam longint SAMPLE      = 64'sd1 << 27;
   localparam longint HALF        = 64'sd1 << 26;
+  localparam longint MEAN_TOL    = 64'sd1 << 21;
   localparam integer DETECT_GAP  = 12;
   localparam integer CAPTURE_LAG = 120;
   localparam integer CNT_MAX     = 32767;
@@ -175,17 +176,24 @@ module nvu_cfo_tb;
   longint data_since = 0;
   longint detect_cycle = 0;
   longint frame_rate = 0;
+  longint residual_log[$];
+  longint acc_sum = 0;
+  longint acc_count = 0;
 
   function automatic longint magnitude(longint value);
     return value < 0 ? -value : value;
   endfunction
 
   // R before this cycle's slip, within one cycle of drift
+  function automatic longint residual_now();
+    return (cycle - detect_cycle) * frame_rate - SAMPLE * model_count;
+  endfunction
+
   function automatic void check_data_rule();
     longint lead;
     longint slack;
-    lead  = (cycle - detect_cycle) * frame_rate - SAMPLE * model_count - data_ref;
-    slack = 2 * magnitude(frame_rate);
+    lead  = residual_now() - data_ref;
+    slack = 2 * magnitude(frame_rate) + MEAN_TOL;
     if (cfo_slip) begin
       if (magnitude(lead) < HALF - slack)
         fail("data slip before half a sample", $sformatf("|R - C| >= %0d", HALF - slack),
@@ -198,13 +206,22 @@ module nvu_cfo_tb;
     end
   endfunction
 
+  // The CIR takes the delayed residual, 97 cycles old when sfd_acc_on names its cycle
   always @(posedge clk) begin
     if (watching) begin
+      residual_log.push_back(residual_now());
+      if (sfd_acc_on && residual_log.size() > 97) begin
+        acc_sum += residual_log[residual_log.size()-98];
+        acc_count++;
+      end
       if (data_payload && cfo_res_valid && !data_mode) begin
         data_mode  = 1'b1;
         data_first = 1'b1;
-        data_ref   = longint'($signed(cfo_res_mean)) <<< 20;
+        data_ref   = acc_sum / acc_count;
         data_since = cycle;
+        if (magnitude((longint'($signed(cfo_res_mean)) <<< 20) - data_ref) > MEAN_TOL)
+          fail("mean residual", $sformatf("%0.2f", real'(data_ref) / 1048576.0),
+               $sformatf("%0d", $signed(cfo_res_mean)));
       end
       if (data_mode) check_data_rule();
 
@@ -297,6 +314,9 @@ module nvu_cfo_tb;
     watching = 1'b0;
     data_mode = 1'b0;
     data_first = 1'b0;
+    residual_log.delete();
+    acc_sum = 0;
+    acc_count = 0;
   endtask
 
   // CIR accumulation from the reference capture on, then the confirm and the mean
