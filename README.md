@@ -109,11 +109,12 @@ The figures below come from the make targets named with them, run on this reposi
 | Open-loop offset and slips of `nvu_cfo` | CFO_PPM and NCO word equal to the formulas, slip intervals within one cycle, slip count saturating at -32,768, residual within half a sample of the mean residual once the accumulations are over in frames with a payload | `make test` (`cfo_unit_hold_ppm`, `cfo_unit_slip_sat`, `cfo_unit_data_slips`) |
 | Keystream | equal to AES-128 counter mode of the cryptography package | `make ci` (model self-test), `make test` (`sts_unit_ks_*`) |
 | Payload decoding | 1,023 octets at both rates, RS corrections and failures, PHR CRC error, equal to the model | `make test` (`data_*`) |
-| Payload of 1,023 octets at +40 and -40 ppm, NCO_INIT = 0 | decoded without error at 9.0 dB per-sample SNR, where the float model decodes it without error | `make test` (`data_dr4_p40`, `data_dr4_m40`) |
+| Payload of 1,023 octets at +40 and -40 ppm, NCO_INIT = 0 | decoded without error at 9.0 dB per-sample SNR at 6.8 Mb/s, where the float model decodes it without error, and at 27.2 Mb/s at +40 ppm | `make test` (`data_dr4_p40`, `data_dr4_m40`, `data_dr4_r272_p40`) |
+| Two-way ranging with a payload and one STS segment | poll and reply decoded, round trip within its bound | `make test` (`data_twr`) |
 | Every event of the interrupt table | raised by its source at the top level, including SFDTO, PAY_ERR and ATTACK | `make test` (`data_irq_all`, `top_irq`) |
 | Timestamps readable after the last STS pulse | at most 312 cycles (budget 2,496) in 1, 2 and 4 segments at both PRFs | `make test` (`sts_s*`, target run) |
 | Line and branch coverage of `rtl/` | 99.1 % of line points (1,578 of 1,592) and 98.3 % of branch points (1,656 of 1,684), all 54 test-plan cover points hit | `make coverage` after `make test` |
-| Tests | 174 listed, 151 pass and 23 fail as listed known issues | `make test` (`bash .ci/run` on a clean clone) |
+| Tests | 175 listed, 154 pass and 21 fail as listed known issues (the target list, and `e2e_sfd_fail_n62_s16`) | `make test` (lists without the target list on `f78e28d`, target list on `9b079ed`) |
 | Deliberate one-line faults (30 drawn) | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30) | `make mutants` (rows M01 to M22 as run before, M04, M19 and M23 to M30 run here one by one) |
 | Cells as synthesized, full design | 1,527,387 cells, 72,015 flops, 22.43 mm2 with macros | `make synth`, commit `13ecfea` (`syn/README.rst`) |
 | SRAM macros | 61, 5.12 mm2, all provided by the PDK, no RAM built from flops | `make synth`, commit `13ecfea` |
@@ -147,10 +148,9 @@ issues are listed below.
 | Accuracy targets missed | first-path RMS error 45.3 ps against 40 ps, clock-offset RMS error 0.803 ppm against 0.1 ppm, and 33 of 400 frames lost at the SFD. The ppm error came from the STS phase detector, which took its partial sums on the coarse-peak tap while the first path lies up to four samples later. The partial sums now cover the whole peak slot, and the target run has not been repeated since. The first-path bias grows with the offset (about 0.8 ps per ppm). Second attempt at these targets |
 | Frames lost at the SFD near the target PNR | with SFD_CFG.ERRS = 2, 33 of 400 target frames end with SFD_FAIL or SFDTO after detection. The NVU-1 SFD Unit Specification, section 3, recommends ERRS = 1 or 2 at this PNR |
 | Clock offset in short modes | N = 62 gives few loop updates. `e2e_sfd_fail_n62_s16` (64 symbols, after a re-arm) is 1.03 ppm off against the 1 ppm of the NVU-1 Offset Tracker Specification, section 7.1 |
-| Payload at 27.2 Mb/s and 40 ppm | slips come when the drift reaches a whole sample, so the rake fingers lag the signal by up to one sample, and with two chips per burst the far end of every slip period loses the BPSK polarity (`data_dr4_r272_p40`) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
 | Offset range of the slip spacing | slips at least 256 cycles apart can follow at most about 488 ppm, below the +-1,000 ppm of the CFO_CFG scale, so the loop must not be relied on above 480 ppm |
-| Synthesis of the latest changes | `make synth` ran on `13ecfea`. The later changes to detection, SFD matching, the STS trust test and the demodulator's soft-value queue have not been synthesized |
+| Synthesis of the latest changes | `make synth` ran on `13ecfea`. The later changes to detection, SFD matching, the STS trust test, the STS partial sums over the coarse-peak slot, the data-phase slips and the demodulator's soft-value queue have not been synthesized |
 | Layout not run | `make pnr` does not exist yet, and hold timing has not been checked |
 | CI time | on eight cores here `make test` took about 27 minutes (about 10 to build the benches and about 6,050 s of simulation, 4,200 s of it in the target list), and mutant copies of the two-device bench need about 10 GB each to build, so the run is past the half-hour aim |
 | Tests that stop through `$fatal` write no coverage data | so the known failures add nothing to the coverage figures |
