@@ -704,7 +704,7 @@ data_rs_*, data_phr_err,        the model
 data_back2back, data_rx_buffer,
 data_dr7_no_sts, data_irq_all
 data_dr4_p40, data_dr4_m40      pass, 1,023 octets at 9.0 dB per-sample SNR
-data_dr4_r272_p40               fail, RS blocks fail where the fingers lag by most of a sample
+data_dr4_r272_p40               pass, with half-sample slips once the accumulations are over
 data_twr                        pass, reply payload at the anchor, round trip within its bound
 ==============================  =============================================================
 
