@@ -115,7 +115,7 @@ The figures below come from the make targets named with them, run on this reposi
 | Timestamps readable after the last STS pulse | at most 312 cycles (budget 2,496) in 1, 2 and 4 segments at both PRFs | `make test` (`sts_s*`, target run) |
 | Line and branch coverage of `rtl/` | 99.1 % of line points (1,578 of 1,592) and 98.3 % of branch points (1,656 of 1,684), all 54 test-plan cover points hit | `make coverage` after `make test` |
 | Tests | 175 listed, 154 pass and 21 fail as listed known issues (the target list, and `e2e_sfd_fail_n62_s16`) | `make test` (lists without the target list on `f78e28d`, target list on `9b079ed`) |
-| Deliberate one-line faults (30 drawn) | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30) | `make mutants` (rows M01 to M22 as run before, M04, M19 and M23 to M30 run here one by one) |
+| Deliberate one-line faults (30 drawn) | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30) | `make mutants` (all 30 rows in `bash .ci/run` on `9b079ed`, rows M23 to M30 again on `f78e28d`) |
 | Cells as synthesized, full design | 1,527,387 cells, 72,015 flops, 22.43 mm2 with macros | `make synth`, commit `13ecfea` (`syn/README.rst`) |
 | SRAM macros | 61, 5.12 mm2, all provided by the PDK, no RAM built from flops | `make synth`, commit `13ecfea` |
 | Cells per unit | `u_sts` 350,796, `u_sfd` 200,195, `u_dem` 197,741, each `u_cir` about 165,000, `u_acq` 159,772, `u_fp` 133,992, each `u_rfe` 49,168, `u_cfo` 34,309, others below 10,000 | `make synth`, commit `13ecfea` |
