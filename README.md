@@ -78,9 +78,10 @@ The test command is `make ci`. It runs the checks below and ends with a `N passe
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, register header check |
 | `make test` | every test in `dv/tests/*.list` with assertions on and random initial state |
+| `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points, merged from the data of the last `make test` (`doc/test_plan.rst`, section 10) |
 | `make elab` | Yosys `read_slang` of the whole design, latch, loop and driver checks |
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests, and the equivalence proofs of `dv/mutants/equiv/` |
 | `make synth` | full-size synthesis and setup timing before placement, outside CI (`syn/README.rst`) |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Python 3.11 with
