@@ -496,7 +496,8 @@ e2e_target_*, e2e_figures_*    fail, frames lost after detection and CFO_PPM err
                                about 1 ppm, figures in the table below
 =============================  ===========================================================
 
-The full target run of 400 frames ran in ``bash .ci/run`` on commit ``9b079ed``, with
+The full target run of 400 frames ran in ``bash .ci/run`` on commit ``9b079ed`` and again on
+``f78e28d``, after the STS partial sums were widened to the coarse-peak slot, with
 SFD_CFG.ERRS = 2 and the noise set for 48 accumulated symbols (PNR 29.7 dB; the mean accumulation
 was 44.6 symbols). ``e2e_target_summary`` printed the figures below. Two earlier partial runs
 (250 frames before the two-round detection, 52 frames after it) gave 40.2 and 48.2 ps RMS and
@@ -511,7 +512,7 @@ First-path bias                             at most 20 ps         +1.4 ps
 Frames within 2 LSB of the float model      at least 99 %         100 %
 FP_INDEX and PDOA bit-exact with the model                        100 %
 PDoA RMS error                              at most 3 degrees     2.16 degrees
-Clock-offset RMS error                      at most 0.1 ppm       0.803 ppm
+Clock-offset RMS error                      at most 0.1 ppm       0.803 ppm, 0.336 ppm on f78e28d
 TS_READY after the last STS pulse           at most 2,496 cycles  312 cycles
 ==========================================  ====================  ===========================
 

@@ -126,8 +126,9 @@ The figures below come from the make targets named with them, run on this reposi
 The accuracy targets were measured by the target run (`make test`, list `dv/tests/target.list`,
 printed by `e2e_target_summary`) over 400 frames at 62.4 MHz PRF, Lc = 127, SFD 8, 64 preamble
 symbols and one STS segment, line of sight, random fractional delay, a random offset within
-+-40 ppm and SFD_CFG.ERRS = 2, at an accumulated-CIR PNR of 29.7 dB. The table gives the run of
-commit `9b079ed` in `bash .ci/run`.
++-40 ppm and SFD_CFG.ERRS = 2, at an accumulated-CIR PNR of 29.7 dB. The table gives the run on
+commit `f78e28d`. The run on `9b079ed`, before the STS partial sums covered the coarse-peak slot,
+gave the same figures except 0.803 ppm.
 
 | Figure | Target | Measured |
 |---|---|---|
@@ -136,7 +137,7 @@ commit `9b079ed` in `bash .ci/run`.
 | First-path bias | at most 20 ps | +1.4 ps over all frames, from -36.7 ps at -40 ppm to +28.7 ps at +40 ppm |
 | Frames within 2 LSB of the float model | at least 99 % | 100 %, and FP_INDEX and PDOA bit-exact with the model in every frame |
 | PDoA RMS error | at most 3 degrees | 2.16 degrees |
-| Clock-offset RMS error | at most 0.1 ppm | 0.803 ppm |
+| Clock-offset RMS error | at most 0.1 ppm | 0.336 ppm |
 | TS_READY after the last STS pulse | at most 2,496 cycles | 312 cycles in the worst frame |
 
 ## Known issues
@@ -146,7 +147,7 @@ issues are listed below.
 
 | Issue | Reason |
 |---|---|
-| Accuracy targets missed | first-path RMS error 45.3 ps against 40 ps, clock-offset RMS error 0.803 ppm against 0.1 ppm, and 33 of 400 frames lost at the SFD. The ppm error came from the STS phase detector, which took its partial sums on the coarse-peak tap while the first path lies up to four samples later. The partial sums now cover the whole peak slot, and the target run has not been repeated since. The first-path bias grows with the offset (about 0.8 ps per ppm). Second attempt at these targets |
+| Accuracy targets missed | first-path RMS error 45.3 ps against 40 ps, clock-offset RMS error 0.336 ppm against 0.1 ppm, and 33 of 400 frames lost at the SFD. Widening the STS partial sums from the coarse-peak tap to its slot brought the ppm error from 0.803 ppm down; forming them on the rake fingers of `nvu_dem` is the remaining proposal. The first-path bias grows with the offset (about 0.8 ps per ppm), not yet explained. Second attempt at these targets |
 | Frames lost at the SFD near the target PNR | with SFD_CFG.ERRS = 2, 33 of 400 target frames end with SFD_FAIL or SFDTO after detection. The NVU-1 SFD Unit Specification, section 3, recommends ERRS = 1 or 2 at this PNR |
 | Clock offset in short modes | N = 62 gives few loop updates. `e2e_sfd_fail_n62_s16` (64 symbols, after a re-arm) is 1.03 ppm off against the 1 ppm of the NVU-1 Offset Tracker Specification, section 7.1 |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
