@@ -14,12 +14,7 @@ module nvu_tb_cfo_trace (
   // Device index from the instance path, because one bind serves both devices
   int device_index = -1;
 
-  initial begin
-    string path;
-    path = $sformatf("%m");
-    for (int k = 0; k + 8 < path.len(); k++)
-      if (path.substr(k, k + 6) == "device[") device_index = int'(path.getc(k + 7)) - 48;
-  end
+  initial device_index = nvu_tb_e2e.device_of($sformatf("%m"));
 
   // Commands in the cycles of the ADC dump, sampled with it
   always @(negedge clk)

@@ -166,6 +166,13 @@ module nvu_tb_e2e;
     if (trace_fd != 0) $fdisplay(trace_fd, "%s", line);
   endfunction
 
+  // Device index of a bound monitor from its instance path, -1 outside the devices
+  function automatic int device_of(string path);
+    for (int k = 0; k + 8 < path.len(); k++)
+      if (path.substr(k, k + 6) == "device[") return int'(path.getc(k + 7)) - 48;
+    return -1;
+  endfunction
+
   always @(posedge clk) begin
     abs_cycle <= abs_cycle + 1;
     if (abs_cycle > watchdog_limit) begin
