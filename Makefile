@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, coverage, formal, mutant and synthesis runs
+# Makefile : lint, test, coverage, formal, mutant, target and synthesis runs
 # ============================================================================
 BUILD    ?= build
 JOBS     ?= $(shell nproc)
@@ -11,7 +11,7 @@ export FLOW_HOME ?= /opt/orfs/flow
 SIM_F    := rtl/nvu_top.f
 IHP_F    := rtl/nvu_top_ihp.f
 
-.PHONY: all ci lint test coverage elab formal mutants synth clean
+.PHONY: all ci lint test coverage elab formal mutants target synth clean
 
 all: lint test elab
 
@@ -33,6 +33,10 @@ lint:
 # ----------------------------------------------------------------------------
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS)
+
+# Accuracy targets over 400 frames and the per-mode figures, outside CI
+target:
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/target --jobs $(JOBS) --list dv/tests/target.list
 
 # Line, branch and cover points from the data that the last test run wrote
 coverage:

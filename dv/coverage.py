@@ -61,9 +61,8 @@ def main():
     args = parser.parse_args()
 
     # Data of the test run
-    lists = sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "*.list")))
-    lists = [path for path in lists if not path.endswith("known_issues.list")]
-    tests = [test for test in run_tests.read_lists(lists) if re.search(args.only, test["name"])]
+    tests = [test for test in run_tests.read_lists(run_tests.list_paths())
+             if re.search(args.only, test["name"])]
     known = run_tests.read_known(os.path.join(ROOT, "dv", "tests", "known_issues.list"))
     build = os.path.abspath(args.build)
     found = {}

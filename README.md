@@ -77,12 +77,18 @@ The test command is `make ci`. It runs the checks below and ends with a `N passe
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, register header check |
-| `make test` | every test in `dv/tests/*.list` with assertions on and random initial state |
+| `make test` | every test in `dv/tests/*.list` except `target.list`, with assertions on and random initial state |
 | `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points, merged from the data of the last `make test` (`doc/test_plan.rst`, section 10) |
 | `make elab` | Yosys `read_slang` of the whole design, latch, loop and driver checks |
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests, and the equivalence proofs of `dv/mutants/equiv/` |
+| `make target` | `dv/tests/target.list`, outside CI: the 400-frame target run in sixteen shards of 25 frames (`e2e_target_0` to `e2e_target_15`), its summary `e2e_target_summary`, and the figure runs `e2e_figures_n62`, `e2e_figures_n124` and `e2e_figures_n254` |
 | `make synth` | full-size synthesis and setup timing before placement, outside CI (`syn/README.rst`) |
+
+CI runs one fixed-seed slice of the target conditions instead of the target run. The test
+`e2e_target_slice` (`dv/tests/slice.list`) sends 32 frames, checks every frame received and
+bit-exact with the model, and prints the figures in its `post.log` without judging them. Work that
+changes an accuracy figure runs `make target` and updates the accuracy table below.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Python 3.11 with
 numpy, scipy, cryptography, galois and reedsolo.
@@ -123,7 +129,7 @@ The figures below come from the make targets named with them, run on this reposi
 | Worst setup slack at 62.4 MHz, slow corner | +3.55 ns, no failing path (zero wire load, before placement) | `make synth`, commit `13ecfea` |
 | Worst setup slack at 62.4 MHz, fast corner | +10.69 ns, no failing path (zero wire load, before placement) | `make synth`, commit `13ecfea` |
 
-The accuracy targets were measured by the target run (`make test`, list `dv/tests/target.list`,
+The accuracy targets were measured by the target run (list `dv/tests/target.list`, now `make target`,
 printed by `e2e_target_summary`) over 400 frames at 62.4 MHz PRF, Lc = 127, SFD 8, 64 preamble
 symbols and one STS segment, line of sight, random fractional delay, a random offset within
 +-40 ppm and SFD_CFG.ERRS = 2, at an accumulated-CIR PNR of 29.7 dB. The table gives the run on
