@@ -4,10 +4,13 @@
 # ============================================================================
 import argparse
 import concurrent.futures
+import filecmp
+import glob
 import hashlib
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -20,6 +23,9 @@ VERILATOR_FLAGS = [
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
 BENCH_CODE_LIMIT = 4 << 20
 FAIL_PATTERN = re.compile(r"TEST FAILED|%Error|Assertion failed|%Fatal")
+TEST_DIR = os.path.join(ROOT, "dv", "tests")
+# Lists run by their own make targets, outside CI
+SEPARATE_LISTS = {"target.list"}
 
 
 def seed_of(name):
@@ -50,6 +56,14 @@ def read_lists(paths):
     return tests
 
 
+def list_paths(separate=False):
+    """The CI lists, or with separate set every list including those of other make targets."""
+    names = sorted(name for name in os.listdir(TEST_DIR)
+                   if name.endswith(".list") and name != "known_issues.list")
+    return [os.path.join(TEST_DIR, name) for name in names
+            if separate or name not in SEPARATE_LISTS]
+
+
 def read_known(path):
     known = {}
     if os.path.exists(path):
@@ -75,7 +89,51 @@ def bench_sequence_files(mdir):
     return found
 
 
-def build(bench, build_dir, jobs, fast, coverage):
+def generated_text(path):
+    """A generated file's text, without the user source folder that differs between copies and
+    names no file when the bench has no C++ source of its own."""
+    with open(path, errors="replace") as handle:
+        text = handle.read()
+    if path.endswith(".mk") and re.search(r"^VM_USER_CLASSES = \\\n\n", text, re.M):
+        text = re.sub(r"^(VM_USER_DIR = \\\n)(  .*\n)*", r"\1", text, flags=re.M)
+    return text
+
+
+def reuse_objects(mdir, reference):
+    """Copy the objects of an earlier build with the same options whose C++ source is unchanged.
+    Nothing is copied unless every header and make file is identical, because an object also
+    depends on the headers it includes."""
+    if not reference or not os.path.isdir(reference):
+        return 0
+    new_files = sorted(name for name in os.listdir(mdir)
+                       if name.endswith((".h", ".mk", ".cpp")))
+    for name in new_files:
+        if name.endswith(".cpp"):
+            continue
+        old = os.path.join(reference, name)
+        if not os.path.exists(old) or generated_text(old) != generated_text(os.path.join(mdir, name)):
+            return 0
+
+    # Precompiled headers first, then the objects, so make finds every copy newer than its source
+    copied = []
+    for pattern in ("*.gch", "*.o"):
+        for old in sorted(glob.glob(os.path.join(reference, pattern))):
+            name = os.path.basename(old)
+            source = os.path.join(mdir, name[:-2] + ".cpp")
+            old_source = os.path.join(reference, name[:-2] + ".cpp")
+            # Objects of the Verilator runtime have no source here and depend only on the options
+            if name.endswith(".o") and os.path.exists(old_source) and not (
+                    os.path.exists(source) and filecmp.cmp(source, old_source, shallow=False)):
+                continue
+            shutil.copyfile(old, os.path.join(mdir, name))
+            copied.append(name)
+    stamp = time.time() + 2
+    for name in copied:
+        os.utime(os.path.join(mdir, name), (stamp, stamp + (1 if name.endswith(".o") else 0)))
+    return sum(name.endswith(".o") for name in copied)
+
+
+def build(bench, build_dir, jobs, fast, coverage, reference=None):
     mdir = os.path.join(build_dir, bench)
     log = os.path.join(build_dir, f"{bench}.build.log")
     # A fast build skips C++ optimization, for copies that run one short test
@@ -99,6 +157,10 @@ def build(bench, build_dir, jobs, fast, coverage):
             unoptimized += [f"--eval={name}: override OPT_FAST = -O0",
                             f"--eval={name}: VK_PCH_I_FAST ="]
             print(f"build {bench}: {name} at -O0", file=handle, flush=True)
+        if reference:
+            reused = reuse_objects(mdir, os.path.join(reference, bench))
+            print(f"build {bench}: {reused} objects reused from {reference}", file=handle,
+                  flush=True)
         # With coverage counters in every block, gcc -Os needs over twenty minutes for some of
         # the RTL's large sequential functions and -O1 a few seconds, so the model is built at -O1
         optimize = [] if fast else ["OPT_FAST=-O1"]
@@ -153,15 +215,14 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--fast-build", action="store_true")
     parser.add_argument("--no-coverage", action="store_true")
+    parser.add_argument("--reuse", default="", help="build folder whose unchanged objects are copied")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
+    args.reuse = os.path.abspath(args.reuse) if args.reuse else None
 
-    lists = args.list or sorted(
-        os.path.join(ROOT, "dv", "tests", name)
-        for name in os.listdir(os.path.join(ROOT, "dv", "tests"))
-        if name.endswith(".list") and name != "known_issues.list")
+    lists = [os.path.abspath(path) for path in args.list] or list_paths()
     tests = [test for test in read_lists(lists) if re.search(args.only, test["name"])]
-    known = read_known(os.path.join(ROOT, "dv", "tests", "known_issues.list"))
+    known = read_known(os.path.join(TEST_DIR, "known_issues.list"))
     os.makedirs(args.build, exist_ok=True)
 
     # Benches
@@ -171,7 +232,7 @@ def main():
     build_jobs = max(1, args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(len(benches), args.jobs))) as pool:
         futures = {pool.submit(build, bench, args.build, build_jobs, args.fast_build,
-                               not args.no_coverage): bench for bench in benches}
+                               not args.no_coverage, args.reuse): bench for bench in benches}
         for future in concurrent.futures.as_completed(futures):
             bench = futures[future]
             built[bench] = future.result()
@@ -206,7 +267,8 @@ def main():
             failed += 1
             state = f"FAIL ({reason})"
         print(f"{test['name']:40s} {seconds:7.1f} s  {state}")
-    stale = [] if args.only or args.list else sorted(set(known) - {test["name"] for test in tests})
+    every_name = {test["name"] for test in read_lists(list_paths(separate=True))}
+    stale = sorted(set(known) - every_name)
     for name in stale:
         print(f"{name:40s} listed in known_issues.list but not in any test list")
     print(f"{known_failed} known issues failed as listed")
