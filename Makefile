@@ -62,8 +62,9 @@ formal:
 # ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
+# Copies reuse the unchanged objects of the test run
 mutants:
-	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) --reference $(BUILD)/test
 
 # ----------------------------------------------------------------------------
 # Synthesis and pre-placement timing, outside CI

@@ -456,6 +456,13 @@ accumulation and despreading before it are integer sums, so this figure measures
 refinement. The same taps give the share of frames whose FP_INDEX and PDOA equal the bit-exact model
 for one of the span bins that the true offset allows.
 
+The target list takes over an hour of simulation, so it runs with ``make target`` and not in CI.
+CI runs ``e2e_target_slice`` from ``dv/tests/slice.list`` instead, 32 frames of one seed in the
+same mode and at the same noise setting. The bench checks every frame as a shard does, so a lost
+frame fails it, and the post-check compares every received frame with the bit-exact model. The
+figures of the slice are printed with ``python3 -m nvu_model.target --report`` and are not judged,
+because 32 frames cannot measure the 400-frame targets.
+
 7.7 Results
 -----------
 

@@ -4,7 +4,6 @@
 # ============================================================================
 import argparse
 import concurrent.futures
-import filecmp
 import glob
 import hashlib
 import os
@@ -18,7 +17,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "--x-assign", "unique", "--x-initial", "unique", "-O2",
+    "--x-assign", "unique", "--x-initial", "unique", "-O2", "--output-groups", "0",
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
 BENCH_CODE_LIMIT = 4 << 20
@@ -94,6 +93,12 @@ def generated_text(path):
     names no file when the bench has no C++ source of its own."""
     with open(path, errors="replace") as handle:
         text = handle.read()
+    # A grouped file holds only the includes of its members
+    if path.endswith(".cpp"):
+        folder = os.path.dirname(path)
+        text = re.sub(r'^#include "(\w+\.cpp)"$',
+                      lambda match: generated_text(os.path.join(folder, match.group(1))),
+                      text, flags=re.M)
     if path.endswith(".mk") and re.search(r"^VM_USER_CLASSES = \\\n\n", text, re.M):
         text = re.sub(r"^(VM_USER_DIR = \\\n)(  .*\n)*", r"\1", text, flags=re.M)
     return text
@@ -123,7 +128,7 @@ def reuse_objects(mdir, reference):
             old_source = os.path.join(reference, name[:-2] + ".cpp")
             # Objects of the Verilator runtime have no source here and depend only on the options
             if name.endswith(".o") and os.path.exists(old_source) and not (
-                    os.path.exists(source) and filecmp.cmp(source, old_source, shallow=False)):
+                    os.path.exists(source) and generated_text(source) == generated_text(old_source)):
                 continue
             shutil.copyfile(old, os.path.join(mdir, name))
             copied.append(name)

@@ -184,8 +184,7 @@ def run_mutant(row, build, jobs, reference=None):
         return row, prove(row, copy)
     result = subprocess.run([sys.executable, "dv/run_tests.py", "--build", os.path.join(copy, "build"),
                              "--jobs", str(jobs), "--only", f"^{re.escape(row['test'])}$",
-                             "--timeout", "300", "--fast-build", "--no-coverage",
-                             *(["--reuse", reference] if reference else [])],
+                             "--timeout", "300", *(["--reuse", reference] if reference else [])],
                             cwd=copy, capture_output=True, text=True)
     text = result.stdout
     if "BUILD FAILED" in text:
@@ -245,38 +244,22 @@ def run(args):
                for test in run_tests.read_lists(run_tests.list_paths(separate=True))}
     budget = Budget(0.9 * os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES") / 2**30)
 
-    # Unmutated builds, one per bench that several rows use, whose objects the copies reuse
-    reference = os.path.join(args.build, "reference")
-    os.makedirs(reference, exist_ok=True)
-    shared = sorted({benches.get(row["test"]) for row in to_run
-                     if sum(benches.get(other["test"]) == benches.get(row["test"])
-                            for other in to_run) > 1} - {None})
+    # The largest copies start first, so the small ones fill the cores around them
+    to_run.sort(key=lambda row: -BENCH_GB.get(benches.get(row["test"]), 2))
+    reference = os.path.abspath(args.reference) if args.reference else None
 
-    def build_reference(bench):
-        need = BENCH_GB.get(bench, 2)
-        with budget.hold(need):
-            ok, log = run_tests.build(bench, reference, max(1, args.jobs * need // 20), True, False)
-        print(f"reference build {bench}: {'built' if ok else 'FAILED, see ' + log}", flush=True)
-        return ok
-
-    reference_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(shared)))
-    references = {bench: reference_pool.submit(build_reference, bench) for bench in shared}
-
-    # Copies without a reference build start first, largest first, while the references build
-    to_run.sort(key=lambda row: (benches.get(row["test"]) in references,
-                                 -BENCH_GB.get(benches.get(row["test"]), 2)))
+    def has_reference(bench):
+        return bool(reference) and os.path.exists(os.path.join(reference, bench, f"V{bench}"))
 
     def run_row(row):
-        bench = benches.get(row["test"])
+        bench = benches.get(row["test"], "")
         need = BENCH_GB.get(bench, 2)
-        # A failed reference build only costs the reuse, the copy still builds in full
-        use = reference if bench in references and references[bench].result() else None
         with budget.hold(need):
-            return run_mutant(row, args.build, max(1, args.jobs * need // 20), use)
+            return run_mutant(row, args.build, max(1, args.jobs * need // 20),
+                              reference if has_reference(bench) else None)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         results = list(pool.map(run_row, to_run))
-    reference_pool.shutdown()
     results += [(row, "not run") for row in rows if row["id"] in waived]
     for row, outcome in results:
         if outcome in ("killed", "proved equivalent"):
@@ -304,6 +287,8 @@ def main():
     run_parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--only", default="", help="comma-separated row ids")
+    run_parser.add_argument("--reference", default="",
+                            help="test build whose unchanged objects the copies reuse")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

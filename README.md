@@ -81,7 +81,7 @@ The test command is `make ci`. It runs the checks below and ends with a `N passe
 | `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points, merged from the data of the last `make test` (`doc/test_plan.rst`, section 10) |
 | `make elab` | Yosys `read_slang` of the whole design, latch, loop and driver checks |
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests, and the equivalence proofs of `dv/mutants/equiv/` |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests, and the equivalence proofs of `dv/mutants/equiv/`. Each copy is verilated again but compiles only the C++ files that its fault changed, reusing the objects of the last `make test` |
 | `make target` | `dv/tests/target.list`, outside CI: the 400-frame target run in sixteen shards of 25 frames (`e2e_target_0` to `e2e_target_15`), its summary `e2e_target_summary`, and the figure runs `e2e_figures_n62`, `e2e_figures_n124` and `e2e_figures_n254` |
 | `make synth` | full-size synthesis and setup timing before placement, outside CI (`syn/README.rst`) |
 
