@@ -230,35 +230,35 @@ def main():
     known = read_known(os.path.join(TEST_DIR, "known_issues.list"))
     os.makedirs(args.build, exist_ok=True)
 
-    # Benches
+    # Benches, and the tests of each bench as soon as it is built
     benches = sorted({test["bench"] for test in tests})
-    built = {}
     # Each build may use every core, because the end-to-end bench dominates the build time
     build_jobs = max(1, args.jobs)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(len(benches), args.jobs))) as pool:
-        futures = {pool.submit(build, bench, args.build, build_jobs, args.fast_build,
-                               not args.no_coverage, args.reuse): bench for bench in benches}
-        for future in concurrent.futures.as_completed(futures):
-            bench = futures[future]
-            built[bench] = future.result()
-            state = "built" if built[bench][0] else f"BUILD FAILED (see {built[bench][1]})"
-            print(f"bench {bench}: {state}", flush=True)
-
-    # Tests
     passed = failed = known_failed = 0
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for test in tests:
-            if built.get(test["bench"], (False,))[0]:
-                futures[pool.submit(run_one, test, args.build, args.timeout)] = test
-            else:
-                results[test["name"]] = (False, "bench did not build", 0.0)
-        for future in concurrent.futures.as_completed(futures):
+    running = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as test_pool:
+        with concurrent.futures.ThreadPoolExecutor(
+                max_workers=max(1, min(len(benches), args.jobs))) as build_pool:
+            builds = {build_pool.submit(build, bench, args.build, build_jobs, args.fast_build,
+                                        not args.no_coverage, args.reuse): bench
+                      for bench in benches}
+            for future in concurrent.futures.as_completed(builds):
+                bench = builds[future]
+                ok, log = future.result()
+                print(f"bench {bench}: {'built' if ok else f'BUILD FAILED (see {log})'}", flush=True)
+                for test in tests:
+                    if test["bench"] != bench:
+                        continue
+                    if ok:
+                        running[test_pool.submit(run_one, test, args.build, args.timeout)] = test
+                    else:
+                        results[test["name"]] = (False, "bench did not build", 0.0)
+        for future in concurrent.futures.as_completed(running):
             try:
-                results[futures[future]["name"]] = future.result()
+                results[running[future]["name"]] = future.result()
             except OSError as error:
-                results[futures[future]["name"]] = (False, f"could not run: {error}", 0.0)
+                results[running[future]["name"]] = (False, f"could not run: {error}", 0.0)
 
     for test in tests:
         ok, reason, seconds = results[test["name"]]
