@@ -160,7 +160,7 @@ issues are listed below.
 | Offset range of the slip spacing | slips at least 256 cycles apart can follow at most about 488 ppm, below the +-1,000 ppm of the CFO_CFG scale, so the loop must not be relied on above 480 ppm |
 | Synthesis of the latest changes | `make synth` ran on `13ecfea`. The later changes to detection, SFD matching, the STS trust test, the STS partial sums over the coarse-peak slot, the data-phase slips and the demodulator's soft-value queue have not been synthesized |
 | Layout not run | `make pnr` does not exist yet, and hold timing has not been checked |
-| CI time | on eight cores here `make test` took about 27 minutes (about 10 to build the benches and about 6,050 s of simulation, 4,200 s of it in the target list), and mutant copies of the two-device bench need about 10 GB each to build, so the run is past the half-hour aim |
+| CI time | the limits are 150 CPU-minutes for `bash .ci/run`, 30 minutes on eight cores and 100 minutes on two. No complete run has confirmed them since the target list left CI. In a run of commit `2e31403` on a heavily shared eight-core machine, lint, elab, formal, the model self-tests and the bench builds of `make test` took about 54 CPU-minutes, a figure that includes the first minutes of simulation. A mutant copy of `nvu_tb_top` that reuses the test build's objects took 38 CPU-seconds in all, against 423 CPU-seconds for a full build of that bench |
 | Tests that stop through `$fatal` write no coverage data | so the known failures add nothing to the coverage figures |
 | Accumulation-bank saturation not exercised | it needs more than 16,384 accumulated symbols |
 | Bound checkers start after the first clock edge | flops behind the reset synchronizer keep their power-up state until then in simulation |
