@@ -5,7 +5,7 @@ NVU_SYN   := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 NVU_ROOT  ?= $(abspath $(NVU_SYN)/..)
 NVU_TOP   ?= nvu_top
 NVU_FLIST ?= rtl/nvu_top_ihp.f
-NVU_DIE   ?= 3000
+NVU_DIE   ?= $(or $(NVU_DIE_$(NVU_TOP)),3000)
 NVU_SRAM  := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 
 export DESIGN_NAME          = $(NVU_TOP)
@@ -57,6 +57,12 @@ export ADDITIONAL_GDS       = $(foreach m,$(NVU_MACROS),$(NVU_SRAM)/gds/$(m).gds
 # ----------------------------------------------------------------------------
 # Floorplan, power and timing repair
 # ----------------------------------------------------------------------------
+# Die edge per unit in um, for about 40 % cell utilization outside the macro halos
+NVU_DIE_nvu_seq             = 500
+NVU_DIE_nvu_tx              = 500
+NVU_DIE_nvu_host            = 1000
+NVU_DIE_nvu_rfe             = 1700
+
 # The core sits 20 um inside the die to leave room for the power ring.
 export DIE_AREA             := 0 0 $(NVU_DIE) $(NVU_DIE)
 export CORE_AREA            := 20 20 $(shell expr $(NVU_DIE) - 20) $(shell expr $(NVU_DIE) - 20)
@@ -65,3 +71,7 @@ export MACRO_PLACE_HALO     = 40 40
 export PLACE_DENSITY        = 0.60
 export TNS_END_PERCENT      = 100
 export HOLD_SLACK_MARGIN    = 0.2
+# ABC leaves buffer chains on wide nets, about half the cells of nvu_rfe.
+# They are removed at floorplan, and placement repair buffers what needs it.
+export REMOVE_ABC_BUFFERS   = 1
+export POST_FINAL_REPORT_TCL = $(NVU_ROOT)/syn/signoff.tcl
