@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, coverage, formal, mutant and synthesis runs
+# Makefile : lint, test, coverage, formal, mutant, synthesis and layout runs
 # ============================================================================
 BUILD    ?= build
 JOBS     ?= $(shell nproc)
@@ -11,7 +11,7 @@ export FLOW_HOME ?= /opt/orfs/flow
 SIM_F    := rtl/nvu_top.f
 IHP_F    := rtl/nvu_top_ihp.f
 
-.PHONY: all ci lint test coverage elab formal mutants synth clean
+.PHONY: all ci lint test coverage elab formal mutants synth pnr clean
 
 all: lint test elab
 
@@ -76,6 +76,22 @@ synth:
 	  NVU_SRAM_DIR=$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib \
 	  openroad -no_splash -exit syn/sta.tcl > $(SYN_DIR)/synth_report.txt
 	grep -v '^\[INFO' $(SYN_DIR)/synth_report.txt
+
+# ----------------------------------------------------------------------------
+# Layout unit by unit, outside CI
+# ----------------------------------------------------------------------------
+PNR_DIR   ?= $(if $(filter /%,$(BUILD)),$(BUILD)/pnr,/tmp/nvu_pnr)
+PNR_UNITS ?= nvu_seq nvu_tx nvu_host nvu_rfe
+PNR_CORES ?= 3
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	$(PYTHON) syn/pnr_report.py --out $(PNR_DIR)/layout.rst $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
+
+pnr-%:
+	mkdir -p $(PNR_DIR)/$*
+	git describe --always --dirty > $(PNR_DIR)/$*/commit
+	cd $(PNR_DIR)/$* && env -u MAKEFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk NVU_TOP=$* NUM_CORES=$(PNR_CORES) finish
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,140 @@
+#!/usr/bin/env python3
+# ============================================================================
+# pnr_report.py : layout figures per unit into a table
+# ============================================================================
+import argparse
+import re
+import sys
+from pathlib import Path
+
+FLOW_PATH = "ihp-sg13g2/nvu/base"
+CORNERS = ("slow", "fast")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text(errors="replace")
+
+
+def last_match(pattern, text, path):
+    found = re.findall(pattern, text, re.MULTILINE)
+    if not found:
+        raise ReportError(f"no match for '{pattern}' in {path}")
+    return found[-1]
+
+
+# ----------------------------------------------------------------------------
+# One unit
+# ----------------------------------------------------------------------------
+def unit_figures(run):
+    logs = run / "logs" / FLOW_PATH
+    reports = run / "reports" / FLOW_PATH
+    figures = {"unit": run.name}
+
+    figures["commit"] = read(run / "commit").strip()
+    if not figures["commit"]:
+        raise ReportError(f"empty commit file in {run}")
+
+    route_log = logs / "5_2_route.log"
+    text = read(route_log)
+    last_match(r"Complete detail routing", text, route_log)
+    figures["drc"] = int(last_match(r"Number of violations = (\d+)", text, route_log))
+
+    final_log = logs / "6_report.log"
+    text = read(final_log)
+    figures["area"] = float(last_match(r"^Design area ([\d.]+) u\^2", text, final_log))
+    figures["utilization"] = int(
+        last_match(r"^Design area [\d.]+ u\^2 (\d+)% utilization", text, final_log))
+    usage = text[text.rfind("Cell type report"):]
+    figures["cells"] = int(last_match(r"^\s*Total\s+(\d+)", usage, final_log))
+    figures["macros"] = int(last_match(r"^\s*Macro\s+(\d+)", usage, final_log))
+
+    signoff = reports / "6_signoff.rpt"
+    text = read(signoff)
+    figures["nets"] = int(last_match(r"^signal nets\s+(\d+)", text, signoff))
+    figures["unrouted"] = int(last_match(r"^unrouted nets\s+(\d+)", text, signoff))
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            pattern = rf"^{check}\s+{corner}\s+(-?[\d.]+)$"
+            figures[f"{check}_{corner}"] = float(last_match(pattern, text, signoff))
+    return figures
+
+
+def misses(figures):
+    failed = []
+    if figures["unrouted"]:
+        failed.append(f"{figures['unrouted']} unrouted nets")
+    if figures["drc"]:
+        failed.append(f"{figures['drc']} router DRC violations")
+    for key in ("setup_slow", "hold_slow", "setup_fast", "hold_fast"):
+        if figures[key] < 0:
+            failed.append(f"negative {key.replace('_', ' slack at ')} corner")
+    return failed
+
+
+# ----------------------------------------------------------------------------
+# Table
+# ----------------------------------------------------------------------------
+COLUMNS = (
+    ("Unit", lambda f: f"``{f['unit']}``"),
+    ("Commit", lambda f: f"``{f['commit']}``"),
+    ("Cells", lambda f: f"{f['cells']:,}"),
+    ("Macros", lambda f: str(f["macros"])),
+    ("Area, mm2", lambda f: f"{f['area'] / 1e6:.3f}"),
+    ("Util.", lambda f: f"{f['utilization']} %"),
+    ("Nets routed", lambda f: f"{f['nets'] - f['unrouted']:,} of {f['nets']:,}"),
+    ("DRC", lambda f: str(f["drc"])),
+    ("Setup slow", lambda f: f"{f['setup_slow']:+.2f}"),
+    ("Hold slow", lambda f: f"{f['hold_slow']:+.2f}"),
+    ("Setup fast", lambda f: f"{f['setup_fast']:+.2f}"),
+    ("Hold fast", lambda f: f"{f['hold_fast']:+.2f}"),
+)
+
+
+def table(rows):
+    cells = [[title for title, _ in COLUMNS]]
+    cells += [[cell(figures) for _, cell in COLUMNS] for figures in rows]
+    widths = [max(len(row[i]) for row in cells) for i in range(len(COLUMNS))]
+    rule = "  ".join("=" * width for width in widths)
+    lines = [rule]
+    for index, row in enumerate(cells):
+        lines.append("  ".join(text.ljust(width) for text, width in zip(row, widths)).rstrip())
+        if index == 0:
+            lines.append(rule)
+    lines.append(rule)
+    return "\n".join(lines) + "\n"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", type=Path)
+    parser.add_argument("runs", type=Path, nargs="+")
+    args = parser.parse_args()
+
+    rows = []
+    failed = []
+    for run in args.runs:
+        try:
+            figures = unit_figures(run)
+        except (ReportError, ValueError) as error:
+            failed.append(f"{run.name}: {error}")
+            continue
+        rows.append(figures)
+        failed += [f"{run.name}: {miss}" for miss in misses(figures)]
+
+    text = table(rows)
+    sys.stdout.write(text)
+    if args.out:
+        args.out.write_text(text)
+    for line in failed:
+        print(f"FAIL {line}", file=sys.stderr)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
