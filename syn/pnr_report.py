@@ -58,6 +58,7 @@ def unit_figures(run):
     text = read(signoff)
     figures["nets"] = int(last_match(r"^signal nets\s+(\d+)", text, signoff))
     figures["unrouted"] = int(last_match(r"^unrouted nets\s+(\d+)", text, signoff))
+    figures["grid"] = [last_match(rf"^power grid {net} (\w+)$", text, signoff) for net in ("VDD", "VSS")]
     for corner in CORNERS:
         for check in ("setup", "hold"):
             pattern = rf"^{check}\s+{corner}\s+(-?[\d.]+)$"
@@ -69,6 +70,8 @@ def misses(figures):
     failed = []
     if figures["unrouted"]:
         failed.append(f"{figures['unrouted']} unrouted nets")
+    if figures["grid"] != ["connected", "connected"]:
+        failed.append("power grid not connected")
     if figures["drc"]:
         failed.append(f"{figures['drc']} router DRC violations")
     for key in ("setup_slow", "hold_slow", "setup_fast", "hold_fast"):

@@ -27,6 +27,14 @@ puts $signoff "signal nets   $signal_nets"
 puts $signoff "unrouted nets $unrouted_nets"
 
 # ----------------------------------------------------------------------------
+# Power grid, macro supply pins included
+# ----------------------------------------------------------------------------
+foreach net {VDD VSS} {
+  set status [expr {[catch {check_power_grid -net $net}] ? "open" : "connected"}]
+  puts $signoff "power grid $net $status"
+}
+
+# ----------------------------------------------------------------------------
 # Worst slack per corner
 # ----------------------------------------------------------------------------
 foreach corner $::env(CORNERS) {
