@@ -74,4 +74,6 @@ export HOLD_SLACK_MARGIN    = 0.2
 # ABC leaves buffer chains on wide nets, about half the cells of nvu_rfe.
 # They are removed at floorplan, and placement repair buffers what needs it.
 export REMOVE_ABC_BUFFERS   = 1
+export PRE_CTS_TCL          = $(NVU_ROOT)/syn/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(NVU_ROOT)/syn/repair.tcl
 export POST_FINAL_REPORT_TCL = $(NVU_ROOT)/syn/signoff.tcl
