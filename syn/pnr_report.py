@@ -47,17 +47,25 @@ def unit_figures(run):
 
     final_log = logs / "6_report.log"
     text = read(final_log)
-    figures["area"] = float(last_match(r"^Design area ([\d.]+) u\^2", text, final_log))
-    figures["utilization"] = int(
-        last_match(r"^Design area [\d.]+ u\^2 (\d+)% utilization", text, final_log))
-    usage = text[text.rfind("Cell type report"):]
-    figures["cells"] = int(last_match(r"^\s*Total\s+(\d+)", usage, final_log))
-    figures["macros"] = int(last_match(r"^\s*Macro\s+(\d+)", usage, final_log))
+    start = text.rfind("Cell type report")
+    if start < 0:
+        raise ReportError(f"no cell type report in {final_log}")
+    rows = re.findall(r"^\s{2}(\S.*?)\s+(\d+)\s+([\d.]+)$", text[start:], re.MULTILINE)
+    usage = {name: (int(count), float(area)) for name, count, area in rows}
+    if "Total" not in usage:
+        raise ReportError(f"no cell total in {final_log}")
+
+    # Fill cells are left out, macros are counted
+    fill = usage.get("Fill cell", (0, 0.0))
+    figures["cells"] = usage["Total"][0] - fill[0]
+    figures["area"] = usage["Total"][1] - fill[1]
+    figures["macros"] = usage.get("Macro", (0, 0.0))[0]
 
     signoff = reports / "6_signoff.rpt"
     text = read(signoff)
     figures["nets"] = int(last_match(r"^signal nets\s+(\d+)", text, signoff))
     figures["unrouted"] = int(last_match(r"^unrouted nets\s+(\d+)", text, signoff))
+    figures["die"] = float(last_match(r"^die\s+([\d.]+) x", text, signoff))
     figures["grid"] = [last_match(rf"^power grid {net} (\w+)$", text, signoff) for net in ("VDD", "VSS")]
     for corner in CORNERS:
         for check in ("setup", "hold"):
@@ -88,8 +96,8 @@ COLUMNS = (
     ("Commit", lambda f: f"``{f['commit']}``"),
     ("Cells", lambda f: f"{f['cells']:,}"),
     ("Macros", lambda f: str(f["macros"])),
+    ("Die, um", lambda f: f"{f['die']:.0f}"),
     ("Area, mm2", lambda f: f"{f['area'] / 1e6:.3f}"),
-    ("Util.", lambda f: f"{f['utilization']} %"),
     ("Nets routed", lambda f: f"{f['nets'] - f['unrouted']:,} of {f['nets']:,}"),
     ("DRC", lambda f: str(f["drc"])),
     ("Setup slow", lambda f: f"{f['setup_slow']:+.2f}"),

@@ -5,13 +5,17 @@
 # because the flow reports the worst slack over both corners only.
 set signoff_file $::env(REPORTS_DIR)/6_signoff.rpt
 set signoff [open $signoff_file w]
+set block   [ord::get_db_block]
+set die     [$block getDieArea]
+set dbu     [$block getDbUnitsPerMicron]
+puts $signoff [format "die %.1f x %.1f" [expr {[$die dx] / double($dbu)}] [expr {[$die dy] / double($dbu)}]]
 
 # ----------------------------------------------------------------------------
 # Routing status
 # ----------------------------------------------------------------------------
 set signal_nets   0
 set unrouted_nets 0
-foreach net [[ord::get_db_block] getNets] {
+foreach net [$block getNets] {
   if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
     continue
   }
