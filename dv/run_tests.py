@@ -75,14 +75,14 @@ def bench_sequence_files(mdir):
     return found
 
 
-def build(bench, build_dir, jobs, fast, coverage):
+def build(bench, build_dir, jobs, fast, coverage, flist=None):
     mdir = os.path.join(build_dir, bench)
     log = os.path.join(build_dir, f"{bench}.build.log")
     # A fast build skips C++ optimization, for copies that run one short test
     flags = VERILATOR_FLAGS + (["-CFLAGS", "-O0"] if fast else [])
     flags += COVERAGE_FLAGS if coverage else []
     verilate = ["verilator", *flags, "-j", str(jobs), "-Idv/tb", "-Irtl/include",
-                "-f", f"dv/benches/{bench}.f", "--top-module", bench, "-Mdir", mdir]
+                "-f", flist or f"dv/benches/{bench}.f", "--top-module", bench, "-Mdir", mdir]
     # Verilation and compilation run as separate steps, so a memory limit on Verilator,
     # which needs about 10 GB for the two-device bench, does not hold the compile back
     with open(log, "w") as handle:
@@ -153,7 +153,10 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--fast-build", action="store_true")
     parser.add_argument("--no-coverage", action="store_true")
+    parser.add_argument("--flist", action="append", default=[], metavar="BENCH=FILE",
+                        help="build BENCH from another file list")
     args = parser.parse_args()
+    flists = dict(item.split("=", 1) for item in args.flist)
     args.build = os.path.abspath(args.build)
 
     lists = args.list or sorted(
@@ -171,7 +174,8 @@ def main():
     build_jobs = max(1, args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(len(benches), args.jobs))) as pool:
         futures = {pool.submit(build, bench, args.build, build_jobs, args.fast_build,
-                               not args.no_coverage): bench for bench in benches}
+                               not args.no_coverage, flists.get(bench)): bench
+                   for bench in benches}
         for future in concurrent.futures.as_completed(futures):
             bench = futures[future]
             built[bench] = future.result()
