@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, coverage, formal, mutant and synthesis runs
+# Makefile : lint, test, coverage, formal, mutant, synthesis and netlist runs
 # ============================================================================
 BUILD    ?= build
 JOBS     ?= $(shell nproc)
@@ -11,7 +11,7 @@ export FLOW_HOME ?= /opt/orfs/flow
 SIM_F    := rtl/nvu_top.f
 IHP_F    := rtl/nvu_top_ihp.f
 
-.PHONY: all ci lint test coverage elab formal mutants synth clean
+.PHONY: all ci lint test coverage elab formal mutants synth netlist clean
 
 all: lint test elab
 
@@ -76,6 +76,14 @@ synth:
 	  NVU_SRAM_DIR=$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib \
 	  openroad -no_splash -exit syn/sta.tcl > $(SYN_DIR)/synth_report.txt
 	grep -v '^\[INFO' $(SYN_DIR)/synth_report.txt
+
+# ----------------------------------------------------------------------------
+# Unit netlists in a top-level test and from X, outside CI
+# ----------------------------------------------------------------------------
+NET_DIR ?= $(if $(filter /%,$(BUILD)),$(BUILD)/netlist,/tmp/nvu_netlist)
+
+netlist:
+	sh syn/netlist.sh $(NET_DIR)
 
 clean:
 	rm -rf $(BUILD)

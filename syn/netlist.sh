@@ -1,0 +1,146 @@
+#!/bin/sh
+# ============================================================================
+# netlist.sh : unit netlists in a top-level test and from X
+# ============================================================================
+# Usage: netlist.sh BUILD
+set -u
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build=$1
+cells=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+srams=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+top_units="nvu_host nvu_seq nvu_tx"
+xstart_units=${NVU_XSTART_UNITS:-"nvu_host nvu_seq nvu_tx nvu_rfe nvu_acq nvu_cir nvu_dem nvu_sts"}
+top_tests=${NVU_NET_TESTS:-'^top_(reg_access|reg_shadow|tx_full|tx_data)$'}
+steps=${NVU_NET_STEPS:-"top xstart"}
+failed=0
+summary=""
+
+mkdir -p "$build"
+cd "$root" || exit 1
+
+note() {
+  summary="$summary$(printf '%-22s %s' "$1" "$2")
+"
+}
+
+want() {
+  case " $steps " in
+    *" $1 "*) return 0 ;;
+  esac
+  return 1
+}
+
+# ----------------------------------------------------------------------------
+# Unit synthesis
+# ----------------------------------------------------------------------------
+# The flow's own synthesis step, one flat netlist per unit. The flow's make
+# skips a unit whose netlist is newer than its sources.
+synthesize() {
+  unit=$1
+  mkdir -p "$build/syn/$unit"
+  if (cd "$build/syn/$unit" && env -u MAKEFLAGS -u MAKELEVEL make -f "$FLOW_HOME/Makefile" \
+        DESIGN_CONFIG="$root/syn/config.mk" NVU_TOP="$unit" synth > make.log 2>&1); then
+    cp "$build/syn/$unit/results/ihp-sg13g2/nvu/base/1_2_yosys.v" "$build/$unit.v"
+    count=$(awk '$NF == "cells" { print $1; exit }' \
+      "$build/syn/$unit/reports/ihp-sg13g2/nvu/base/synth_stat.txt")
+    note "$unit synthesis" "$count cells"
+    return 0
+  fi
+  note "$unit synthesis" "FAILED, see $build/syn/$unit/make.log"
+  rm -f "$build/$unit.v"
+  failed=1
+  return 1
+}
+
+units=""
+if want top; then units="$top_units"; fi
+if want xstart; then units="$units $xstart_units"; fi
+for unit in $(printf '%s\n' $units | awk '!seen[$0]++'); do
+  synthesize "$unit"
+done
+
+# ----------------------------------------------------------------------------
+# Top-level tests with unit netlists
+# ----------------------------------------------------------------------------
+if want top; then
+  # The PDK cell models need two changes for Verilator, made in a copy. Verilator
+  # ignores specify blocks, which leaves the delayed clock and data nets of the
+  # flops undriven, so each is tied to its pin. Verilator also updates a UDP flop
+  # at once on the clock edge, so a flop further on would take the new value in
+  # the same edge. Each flop output is delayed by 10 ps to avoid this race.
+  perl -pe '
+    s/^(\s*)wire (delayed_\w+(?:,\s*delayed_\w+)*);/$&.join("", map { "\n$1assign $_ = " . substr($_, 8) . ";" } split(\/,\s*\/, $2))/e;
+    s/^(\s*)(ihp_dff\w*) \((\w+), /$1wire $3_udp;\n$1assign #0.01 $3 = $3_udp;\n$1$2 ($3_udp, /;
+  ' "$cells/sg13g2_stdcell.v" > "$build/sg13g2_stdcell.v"
+
+  missing=""
+  for unit in $top_units; do
+    [ -f "$build/$unit.v" ] || missing="$missing $unit"
+  done
+  if [ -n "$missing" ]; then
+    note "top tests" "FAILED, no netlist of$missing"
+    failed=1
+  elif NVU_NET_DIR=$build python3 dv/run_tests.py --build "$build/test" --jobs 2 --no-coverage \
+         --list dv/tests/top_tx.list --only "$top_tests" \
+         --flist nvu_tb_top=dv/benches/nvu_tb_top_net.f > "$build/test.log" 2>&1; then
+    note "top tests" "$(tail -n 1 "$build/test.log")"
+  else
+    note "top tests" "FAILED, see $build/test.log"
+    failed=1
+  fi
+fi
+
+# ----------------------------------------------------------------------------
+# X-start check per unit
+# ----------------------------------------------------------------------------
+if want xstart; then
+  macros="1P_256x16 1P_256x32 1P_512x16 1P_512x32 1P_1024x16 1P_1024x32
+          2P_256x16 2P_256x32 2P_512x16 2P_512x32 2P_1024x16 2P_1024x32"
+  macro_models="$srams/RM_IHPSG13_1P_core_behavioral_bm_bist.v
+                $srams/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v"
+  for macro in $macros; do
+    macro_models="$macro_models $srams/RM_IHPSG13_${macro}_c2_bm_bist.v"
+  done
+
+  # xstart UNIT LOG [PLUSARGS]
+  xstart() {
+    unit=$1
+    log=$2
+    shift 2
+    name=${unit#nvu_}
+    if [ ! -f "$build/$unit.v" ]; then
+      echo "no netlist of $unit" > "$log"
+      return 1
+    fi
+    iverilog -g2012 -gno-specify -DFUNCTIONAL -DNVU_XSTART_$(echo "$name" | tr a-z A-Z) \
+      -Irtl/include -s nvu_xstart_tb -o "$build/xstart_$name.vvp" dv/tb/nvu_xstart_tb.sv \
+      "$build/$unit.v" "$cells/sg13g2_udp.v" "$cells/sg13g2_stdcell.v" $macro_models \
+      > "$log" 2>&1 || return 1
+    vvp -n "$build/xstart_$name.vvp" "$@" >> "$log" 2>&1
+  }
+
+  for unit in $xstart_units; do
+    log=$build/xstart_${unit#nvu_}.log
+    if xstart "$unit" "$log" && grep -q "^TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
+      note "$unit X-start" "passed"
+    else
+      note "$unit X-start" "FAILED, see $log"
+      failed=1
+    fi
+  done
+
+  # With reset never asserted, the check must report unknown outputs.
+  unit=$(echo $xstart_units | cut -d " " -f 1)
+  log=$build/xstart_no_reset.log
+  xstart "$unit" "$log" +no_reset
+  if grep -q "^TEST FAILED: $unit: .* unknown" "$log"; then
+    note "X-start, no reset" "unknown outputs found, as expected"
+  else
+    note "X-start, no reset" "FAILED, no unknown output reported, see $log"
+    failed=1
+  fi
+fi
+
+printf '%s' "$summary"
+exit $failed
