@@ -81,8 +81,10 @@ if want top; then
   if [ -n "$missing" ]; then
     note "top tests" "FAILED, no netlist of$missing"
     failed=1
-  elif NVU_NET_DIR=$build python3 dv/run_tests.py --build "$build/test" --jobs 2 --no-coverage \
-         --list dv/tests/top_tx.list --only "$top_tests" \
+  # top_tx_data needs about 20 minutes with the netlists, past the runner's
+  # default time-out of 10 minutes
+  elif NVU_NET_DIR=$build python3 dv/run_tests.py --build "$build/test" --jobs 2 \
+         --no-coverage --timeout 3600 --list dv/tests/top_tx.list --only "$top_tests" \
          --flist nvu_tb_top=dv/benches/nvu_tb_top_net.f > "$build/test.log" 2>&1; then
     note "top tests" "$(tail -n 1 "$build/test.log")"
   else
