@@ -83,6 +83,7 @@ The test command is `make ci`. It runs the checks below and ends with a `N passe
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests, and the equivalence proofs of `dv/mutants/equiv/` |
 | `make synth` | full-size synthesis and setup timing before placement, outside CI (`syn/README.rst`) |
+| `make netlist` | the top-level register and TX tests with the netlists of `nvu_host`, `nvu_seq` and `nvu_tx`, and each unit netlist started from X in Icarus, outside CI (`syn/README.rst`, section 7) |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Python 3.11 with
 numpy, scipy, cryptography, galois and reedsolo.
