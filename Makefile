@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, coverage, formal, mutant, target and layout runs
+# Makefile : lint, test, coverage, formal, mutant, target and sign-off runs
 # ============================================================================
 BUILD    ?= build
 JOBS     ?= $(shell nproc)
@@ -11,7 +11,7 @@ export FLOW_HOME ?= /opt/orfs/flow
 SIM_F    := rtl/nvu_top.f
 IHP_F    := rtl/nvu_top_ihp.f
 
-.PHONY: all ci lint test coverage elab formal mutants target synth pnr clean
+.PHONY: all ci lint test coverage elab formal mutants target synth pnr netlist clean
 
 all: lint test elab
 
@@ -97,6 +97,14 @@ pnr-%:
 	git describe --always --dirty > $(PNR_DIR)/$*/commit
 	cd $(PNR_DIR)/$* && env -u MAKEFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk NVU_TOP=$* NUM_CORES=$(PNR_CORES) finish
+
+# ----------------------------------------------------------------------------
+# Unit netlists in a top-level test and from X, outside CI
+# ----------------------------------------------------------------------------
+NET_DIR ?= $(if $(filter /%,$(BUILD)),$(BUILD)/netlist,/tmp/nvu_netlist)
+
+netlist:
+	sh syn/netlist.sh $(NET_DIR)
 
 clean:
 	rm -rf $(BUILD)

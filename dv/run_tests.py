@@ -138,14 +138,14 @@ def reuse_objects(mdir, reference):
     return sum(name.endswith(".o") for name in copied)
 
 
-def build(bench, build_dir, jobs, fast, coverage, reference=None):
+def build(bench, build_dir, jobs, fast, coverage, reference=None, flist=None):
     mdir = os.path.join(build_dir, bench)
     log = os.path.join(build_dir, f"{bench}.build.log")
     # A fast build skips C++ optimization, for copies that run one short test
     flags = VERILATOR_FLAGS + (["-CFLAGS", "-O0"] if fast else [])
     flags += COVERAGE_FLAGS if coverage else []
     verilate = ["verilator", *flags, "-j", str(jobs), "-Idv/tb", "-Irtl/include",
-                "-f", f"dv/benches/{bench}.f", "--top-module", bench, "-Mdir", mdir]
+                "-f", flist or f"dv/benches/{bench}.f", "--top-module", bench, "-Mdir", mdir]
     # Verilation and compilation run as separate steps, so a memory limit on Verilator,
     # which needs about 10 GB for the two-device bench, does not hold the compile back
     with open(log, "w") as handle:
@@ -221,7 +221,10 @@ def main():
     parser.add_argument("--fast-build", action="store_true")
     parser.add_argument("--no-coverage", action="store_true")
     parser.add_argument("--reuse", default="", help="build folder whose unchanged objects are copied")
+    parser.add_argument("--flist", action="append", default=[], metavar="BENCH=FILE",
+                        help="build BENCH from another file list")
     args = parser.parse_args()
+    flists = dict(item.split("=", 1) for item in args.flist)
     args.build = os.path.abspath(args.build)
     args.reuse = os.path.abspath(args.reuse) if args.reuse else None
 
@@ -241,7 +244,7 @@ def main():
         with concurrent.futures.ThreadPoolExecutor(
                 max_workers=max(1, min(len(benches), args.jobs))) as build_pool:
             builds = {build_pool.submit(build, bench, args.build, build_jobs, args.fast_build,
-                                        not args.no_coverage, args.reuse): bench
+                                        not args.no_coverage, args.reuse, flists.get(bench)): bench
                       for bench in benches}
             for future in concurrent.futures.as_completed(builds):
                 bench = builds[future]
