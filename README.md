@@ -84,7 +84,7 @@ The test command is `make ci`. It runs the checks below and ends with a `N passe
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests, and the equivalence proofs of `dv/mutants/equiv/`. Each copy is verilated again but compiles only the C++ files that its fault changed, reusing the objects of the last `make test` |
 | `make target` | `dv/tests/target.list`, outside CI: the 400-frame target run in sixteen shards of 25 frames (`e2e_target_0` to `e2e_target_15`), its summary `e2e_target_summary`, and the figure runs `e2e_figures_n62`, `e2e_figures_n124` and `e2e_figures_n254` |
 | `make synth` | full-size synthesis and setup timing before placement, outside CI (`syn/README.rst`) |
-| `make netlist` | the top-level register and TX tests with the netlists of `nvu_host`, `nvu_seq` and `nvu_tx`, and each unit netlist started from X in Icarus, outside CI (`syn/README.rst`, section 7) |
+| `make netlist` | the top-level register and TX tests with the netlists of `nvu_host`, `nvu_seq` and `nvu_tx`, and each unit netlist started from X in Icarus, outside CI (`syn/README.rst`, section 8) |
 
 CI runs one fixed-seed slice of the target conditions instead of the target run. The test
 `e2e_target_slice` (`dv/tests/slice.list`) sends 32 frames, checks every frame received and
