@@ -46,6 +46,15 @@ module nvu_cfo_tb;
   logic [NVU_SMPT_W-1:0]  sfd_acc_time = '0;
   logic                   sfd_acc_on = 1'b0;
   logic                   sfd_confirm = 1'b0;
+  logic                   sfd_proj_valid = 1'b0;
+  logic [23:0]            sfd_proj_i = '0;
+  logic [23:0]            sfd_proj_q = '0;
+  logic                   sfd_proj_tpl = 1'b0;
+  logic                   sfd_commit = 1'b0;
+  logic [NVU_TIME_W-1:0]  sfd_rmarker = '0;
+  logic                   sts_part_valid = 1'b0;
+  logic [47:0]            sts_part_i = '0;
+  logic [47:0]            sts_part_q = '0;
 
   logic [NVU_NCO_W-1:0]   cfo_nco_word;
   logic                   cfo_nco_load;
@@ -66,7 +75,7 @@ module nvu_cfo_tb;
   always #(CLK_NS / 2.0) clk = ~clk;
   initial #1 rst_n = 1'b0;
 
-  // No projections, STS or data updates reach the unit, so W stays on NCO_INIT
+  // Projections reach the unit only in the fit test, so W stays on NCO_INIT elsewhere
   nvu_cfo dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -82,20 +91,20 @@ module nvu_cfo_tb;
       .cfg_cfo        (cfg_cfo),
       .acq_detect     (acq_detect),
       .rfe_dly_cyc    (rfe_dly_cyc),
-      .sfd_proj_valid (1'b0),
-      .sfd_proj_i     (24'd0),
-      .sfd_proj_q     (24'd0),
-      .sfd_proj_tpl   (1'b0),
+      .sfd_proj_valid (sfd_proj_valid),
+      .sfd_proj_i     (sfd_proj_i),
+      .sfd_proj_q     (sfd_proj_q),
+      .sfd_proj_tpl   (sfd_proj_tpl),
       .sfd_acc_start  (sfd_acc_start),
       .sfd_acc_time   (sfd_acc_time),
       .sfd_acc_on     (sfd_acc_on),
-      .sfd_commit     (1'b0),
+      .sfd_commit     (sfd_commit),
       .sfd_confirm    (sfd_confirm),
       .sfd_cancel     (1'b0),
-      .sfd_rmarker    ({NVU_TIME_W{1'b0}}),
-      .sts_part_valid (1'b0),
-      .sts_part_i     (48'd0),
-      .sts_part_q     (48'd0),
+      .sfd_rmarker    (sfd_rmarker),
+      .sts_part_valid (sts_part_valid),
+      .sts_part_i     (sts_part_i),
+      .sts_part_q     (sts_part_q),
       .dem_phase_valid(1'b0),
       .dem_phase_err  (16'd0),
       .cfo_nco_word   (cfo_nco_word),
@@ -349,6 +358,183 @@ module nvu_cfo_tb;
     if (model_count == whole_slips) fail("slips after the confirm", "some", "none");
   endtask
 
+
+  // ==========================================================================
+  // Closed-loop frame for the offset fit
+  // ==========================================================================
+  localparam real    TWO_PI    = 6.283185307179586;
+  localparam real    FIT_AMP   = 1000.0;
+  localparam integer FIT_SYM   = 124;
+  localparam integer FIT_TPL   = 64;
+  localparam integer FIT_WAIT  = 400;
+  localparam integer FIT_DELAY = 83;
+  localparam integer STS_DELAY = 165;
+  localparam integer STS_LEAD  = 64;
+  localparam integer STS_SUMS  = 32;
+  localparam integer STS_STEP  = 128;
+  localparam real    STS_AMP   = 200000.0;
+
+  int     trace_file = 0;
+  string  out_dir;
+  bit     fit_watch = 1'b0;
+  real    carrier = 0.0;
+  real    true_word = 0.0;
+
+  // Carrier phase against the NCO, in turns, one cycle of eight samples at a time. A window
+  // reaches the unit FIT_DELAY cycles after the middle of its symbol left the rotator.
+  real    carrier_log[256];
+  byte unsigned carrier_at = 0;
+
+  always @(posedge clk) begin
+    carrier <= carrier + 8.0 * (true_word - real'($signed(cfo_nco_word))) / 16777216.0;
+    carrier_log[carrier_at] <= carrier;
+    carrier_at <= carrier_at + 1'b1;
+  end
+
+  function automatic real carrier_seen(int delay = FIT_DELAY);
+    return carrier_log[8'(carrier_at - 8'(delay))];
+  endfunction
+
+  // One STS segment of partial sums from the RMARKER on, at its own channel phase
+  task automatic sts_segment(real channel, real sigma);
+    real value_i, value_q;
+    sfd_commit <= 1'b1;
+    sfd_rmarker <= {rfe_dly_cyc + NVU_CYC_W'(4), 10'd0};
+    @(posedge clk);
+    sfd_commit <= 1'b0;
+    repeat (STS_LEAD) @(posedge clk);
+    repeat (STS_SUMS) begin
+      repeat (STS_STEP - 1) @(posedge clk);
+      value_i = STS_AMP * $cos(TWO_PI * (carrier_seen(STS_DELAY) + channel)) + gauss(sigma * 200.0);
+      value_q = STS_AMP * $sin(TWO_PI * (carrier_seen(STS_DELAY) + channel)) + gauss(sigma * 200.0);
+      sts_part_valid <= 1'b1;
+      sts_part_i <= {24'd0, 24'($rtoi(value_i))};
+      sts_part_q <= {24'd0, 24'($rtoi(value_q))};
+      @(posedge clk);
+      sts_part_valid <= 1'b0;
+    end
+  endtask
+
+  // Inputs of the fit, for the model check after the run
+  always @(posedge clk) begin
+    if (fit_watch) begin
+      if (dut.frame_go) $fdisplay(trace_file, "begin %0d %0d", cycle, $signed(cfo_nco_word));
+      if (cfo_nco_load) $fdisplay(trace_file, "load %0d %0d", cycle, $signed(cfo_nco_word));
+      if (dut.fit_take)
+        $fdisplay(trace_file, "take %0d %0d %0d %0d %0d", cycle, dut.fit_source,
+                  $signed(dut.fit_angle), dut.fit_weight_h, dut.fit_weight_g);
+    end
+  end
+
+  function automatic real gauss(real sigma);
+    real total;
+    total = 0.0;
+    repeat (12) total += real'($urandom_range(1_000_000)) / 1_000_000.0;
+    return (total - 6.0) * sigma;
+  endfunction
+
+  task automatic window(real sigma, output real value_i, output real value_q);
+    value_i = FIT_AMP * $cos(TWO_PI * carrier_seen()) + gauss(sigma);
+    value_q = FIT_AMP * $sin(TWO_PI * carrier_seen()) + gauss(sigma);
+  endtask
+
+  task automatic project(real value_i, real value_q, bit tpl);
+    sfd_proj_valid <= 1'b1;
+    sfd_proj_i <= 24'($rtoi(value_i / 256.0));
+    sfd_proj_q <= 24'($rtoi(value_q / 256.0));
+    sfd_proj_tpl <= tpl;
+    @(posedge clk);
+    sfd_proj_valid <= 1'b0;
+  endtask
+
+  // One symbol: wait its cycles, then the window of the symbol
+  task automatic next_symbol(ref int symbol, input real sigma, output real value_i,
+                             output real value_q);
+    int cycles;
+    cycles = ((symbol + 1) * FIT_SYM) / 8 - (symbol * FIT_SYM) / 8 - 1;
+    repeat (cycles) @(posedge clk);
+    symbol++;
+    window(sigma, value_i, value_q);
+  endtask
+
+  task automatic fit_frame(real ppm, real sigma, int symbols, real sts_channel = -1.0);
+    real prev_i, prev_q, win_i, win_q, tpl_i, tpl_q;
+    int  symbol;
+    int  count;
+    real seen;
+    cfg_prf <= 1'b0;
+    cfg_code_len <= 1'b0;
+    cfg_nco_init <= '0;
+    cfg_cfo <= '0;
+    cfg_sts_segs <= (sts_channel < 0.0) ? 2'd0 : 2'd1;
+    true_word = ppm * 1e-6 * 13.0 * 16777216.0;
+    seq_phase <= NVU_PH_RX_WAIT;
+    @(posedge clk);
+    seq_rx_start <= 1'b1;
+    @(posedge clk);
+    seq_rx_start <= 1'b0;
+    seq_phase <= NVU_PH_RX_HUNT;
+    repeat (256) @(posedge clk);
+    fit_watch = 1'b1;
+    acq_detect <= 1'b1;
+    @(posedge clk);
+    acq_detect <= 1'b0;
+    seq_phase <= NVU_PH_RX_TRACK;
+
+    // DIFF projections until the coarse word has settled
+    symbol = 0;
+    window(sigma, prev_i, prev_q);
+    while (cfo_coarse_done !== 1'b1) begin
+      next_symbol(symbol, sigma, win_i, win_q);
+      project((win_i * prev_i + win_q * prev_q) * 8.0, (win_q * prev_i - win_i * prev_q) * 8.0,
+              1'b0);
+      prev_i = win_i;
+      prev_q = win_q;
+    end
+
+    // Template from the next window, then projections onto it
+    next_symbol(symbol, sigma, tpl_i, tpl_q);
+    sfd_acc_start <= 1'b1;
+    sfd_acc_time <= {rfe_dly_cyc + NVU_CYC_W'(CAPTURE_LAG), 3'b000};
+    @(posedge clk);
+    sfd_acc_start <= 1'b0;
+    count = 1;
+    repeat (symbols) begin
+      next_symbol(symbol, sigma, win_i, win_q);
+      project((win_i * tpl_i + win_q * tpl_q) / 4.0, (win_q * tpl_i - win_i * tpl_q) / 4.0, 1'b1);
+      if (count < FIT_TPL) begin
+        tpl_i += win_i;
+        tpl_q += win_q;
+        count++;
+      end
+    end
+    sfd_confirm <= 1'b1;
+    @(posedge clk);
+    sfd_confirm <= 1'b0;
+    if (sts_channel >= 0.0) sts_segment(sts_channel, sigma);
+    repeat (FIT_WAIT) @(posedge clk);
+
+    seq_phase <= NVU_PH_RX_END;
+    @(posedge clk);
+    seq_phase <= NVU_PH_IDLE;
+    seq_frame_end <= 1'b1;
+    @(posedge clk);
+    seq_frame_end <= 1'b0;
+    @(posedge clk);
+    #1;
+    fit_watch = 1'b0;
+    $fdisplay(trace_file, "result %0d %0d %0d %0d", dut.fit_used_q, $signed(dut.fit_ppm_end_q),
+              $signed(cfo_ppm), $signed(dut.loop_ppm));
+    seen = real'($signed(cfo_ppm)) / 65536.0;
+    cfg_sts_segs <= 2'd0;
+    $display("fit frame %.3f ppm, sigma %.0f: CFO_PPM %.4f, loop word %.4f", ppm, sigma, seen,
+             real'($signed(dut.loop_ppm)) / 65536.0);
+    if (dut.fit_used_q !== 1'b1) fail("fit result at frame end", "valid", "not valid");
+    if (sigma == 0.0 && (seen - ppm > 0.02 || ppm - seen > 0.02))
+      fail("CFO_PPM of a clean frame", $sformatf("%.4f", ppm), $sformatf("%.4f", seen));
+    repeat (HOLD_CYC) @(posedge clk);
+  endtask
+
   // ==========================================================================
   // Tests
   // ==========================================================================
@@ -392,19 +578,32 @@ module nvu_cfo_tb;
         data_frame(8724, 1'b0);
         data_frame($signed($urandom_range(34896)) - 17448, 1'b1);
       end
-      default: fail("test name", "hold_ppm, slip_sat or data_slips", test_name);
+      "fit": begin
+        fit_frame(23.7, 0.0, 56);
+        fit_frame(-31.2, 0.0, 56);
+        fit_frame(17.9, 250.0, 56);
+        fit_frame(-38.6, 250.0, 56);
+
+        // STS partial sums half a turn from the template's phase
+        fit_frame(12.4, 0.0, 56, 0.45);
+        fit_frame(-27.3, 250.0, 56, 0.3);
+      end
+      default: fail("test name", "hold_ppm, slip_sat, data_slips or fit", test_name);
     endcase
   endtask
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "hold_ppm";
     if (!$value$plusargs("seedname=%s", seed_name)) seed_name = "default";
+    if (!$value$plusargs("outdir=%s", out_dir)) out_dir = ".";
+    trace_file = $fopen({out_dir, "/fit_trace.txt"}, "w");
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
 
     run_test();
 
+    $fclose(trace_file);
     if (failures != 0) $fatal(1, "failed");
     $display("TEST PASSED");
     $finish;

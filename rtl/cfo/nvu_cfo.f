@@ -7,4 +7,5 @@ rtl/cfo/nvu_cfo_cordic.v
 rtl/cfo/nvu_cfo_loop.v
 rtl/cfo/nvu_cfo_drift.v
 rtl/cfo/nvu_cfo_res.v
+rtl/cfo/nvu_cfo_fit.v
 rtl/cfo/nvu_cfo.v

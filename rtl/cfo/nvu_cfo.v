@@ -240,6 +240,12 @@ module nvu_cfo (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NVU_CFO_VAL_W-1:0] data_value = {data_mean[NVU_CFO_VAL_W-5:0], 4'b0000};
   wire data_slips = cfg_payload & res_acc_over;
+  wire [NVU_CFO_PPM_W-1:0] loop_ppm;
+  wire fit_take;
+  wire fit_source;
+  wire [NVU_CFO_ANG_W-1:0] fit_angle;
+  wire [NVU_CFO_FIT_WT_W-1:0] fit_weight_h;
+  wire [NVU_CFO_FIT_WT_W-1:0] fit_weight_g;
 
   nvu_cfo_loop u_loop (
       .clk             (clk),
@@ -267,7 +273,12 @@ module nvu_cfo (
       .cfo_nco_word    (cfo_nco_word),
       .cfo_nco_load    (cfo_nco_load),
       .loop_coarse_load(loop_coarse_load),
-      .loop_word_f     (loop_word_f)
+      .loop_word_f     (loop_word_f),
+      .fit_take        (fit_take),
+      .fit_source      (fit_source),
+      .fit_angle       (fit_angle),
+      .fit_weight_h    (fit_weight_h),
+      .fit_weight_g    (fit_weight_g)
   );
 
   nvu_cfo_drift u_drift (
@@ -288,7 +299,7 @@ module nvu_cfo (
       .cfo_slip_dir    (cfo_slip_dir),
       .cfo_slip_cnt    (cfo_slip_cnt),
       .cfo_tpl_renew   (cfo_tpl_renew),
-      .cfo_ppm         (cfo_ppm),
+      .cfo_ppm         (loop_ppm),
       .drift_res       (drift_res)
   );
 
@@ -315,5 +326,46 @@ module nvu_cfo (
       .cfo_res_valid  (cfo_res_valid),
       .res_acc_over   (res_acc_over)
   );
+
+  // ==========================================================================
+  // Least-squares offset
+  // ==========================================================================
+  wire fit_done;
+  wire fit_valid;
+  wire [NVU_CFO_PPM_W-1:0] fit_ppm;
+  reg fit_used_q;
+  reg [NVU_CFO_PPM_W-1:0] fit_ppm_end_q;
+
+  nvu_cfo_fit u_fit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fit_begin   (frame_go),
+      .fit_flush   (go_idle | ~active),
+      .fit_close   (res_acc_over),
+      .fit_scale   (scale),
+      .cfo_nco_word(cfo_nco_word),
+      .cfo_nco_load(cfo_nco_load),
+      .fit_take    (fit_take),
+      .fit_source  (fit_source),
+      .fit_angle   (fit_angle),
+      .fit_weight_h(fit_weight_h),
+      .fit_weight_g(fit_weight_g),
+      .fit_done    (fit_done),
+      .fit_valid   (fit_valid),
+      .fit_ppm     (fit_ppm)
+  );
+
+  // A frame without a slope keeps the figure of the loop word
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fit_used_q    <= 1'b0;
+      fit_ppm_end_q <= {NVU_CFO_PPM_W{1'b0}};
+    end else if (seq_frame_end) begin
+      fit_used_q    <= fit_done & fit_valid;
+      fit_ppm_end_q <= fit_ppm;
+    end
+  end
+
+  assign cfo_ppm = fit_used_q ? fit_ppm_end_q : loop_ppm;
 
 endmodule

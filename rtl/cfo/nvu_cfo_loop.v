@@ -27,13 +27,19 @@ module nvu_cfo_loop (
     cfo_nco_word,
     cfo_nco_load,
     loop_coarse_load,
-    loop_word_f
+    loop_word_f,
+    fit_take,
+    fit_source,
+    fit_angle,
+    fit_weight_h,
+    fit_weight_g
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "nvu_params.vh"
   `include "nvu_cfo_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "nvu_cfo_weights.vh"
 
   localparam integer TAG_W = 2;
   localparam [TAG_W-1:0] TAG_COARSE = 2'd0;
@@ -82,6 +88,13 @@ module nvu_cfo_loop (
   output wire cfo_nco_load;
   output reg loop_coarse_load;
   output reg [NVU_NCO_W-1:0] loop_word_f;
+
+  // Accepted updates for the offset fit
+  output wire fit_take;
+  output wire fit_source;
+  output wire [NVU_CFO_ANG_W-1:0] fit_angle;
+  output reg [NVU_CFO_FIT_WT_W-1:0] fit_weight_h;
+  output reg [NVU_CFO_FIT_WT_W-1:0] fit_weight_g;
 
   // ==========================================================================
   // Coarse sum of DIFF projections
@@ -153,6 +166,57 @@ module nvu_cfo_loop (
       end else if (blk_go_q) begin
         blk_i_q <= {NVU_CFO_IN_W{1'b0}};
         blk_q_q <= {NVU_CFO_IN_W{1'b0}};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Template weights of the block
+  // ==========================================================================
+  // The template adds each window it is projected against, so its phase moves
+  // by about 1/(n+1) of the angle of a projection onto n windows. The fit
+  // adds that movement back from these weights.
+  localparam [NVU_CFO_FIT_TPL_W-1:0] TPL_FULL = NVU_CFO_FIT_TPL_MAX[NVU_CFO_FIT_TPL_W-1:0];
+  localparam integer WSUM_W = NVU_CFO_FIT_WT_W + 3;
+
+  reg [NVU_CFO_FIT_TPL_W-1:0] tpl_cnt_q;
+  reg [WSUM_W-1:0] wsum_h_q;
+  reg [WSUM_W-1:0] wsum_g_q;
+
+  wire [NVU_CFO_FIT_TPL_W-1:0] tpl_next = (tpl_cnt_q == TPL_FULL) ? TPL_FULL : tpl_cnt_q + 1'b1;
+  wire [WSUM_W-1:0] wsum_h_base = blk_go_q ? {WSUM_W{1'b0}} : wsum_h_q;
+  wire [WSUM_W-1:0] wsum_g_base = blk_go_q ? {WSUM_W{1'b0}} : wsum_g_q;
+  wire [WSUM_W-1:0] weight_now = {3'b000, fit_weight(tpl_next)};
+  // The block sums stay within the weight width, the inner sum after its shift
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WSUM_W-1:0] wsum_g_mean = (loop_blk_len == 4'd8) ? (wsum_g_q >> 3) :
+                                  (loop_blk_len == 4'd4) ? (wsum_g_q >> 2) :
+                                  (loop_blk_len == 4'd2) ? (wsum_g_q >> 1) : wsum_g_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tpl_cnt_q    <= {NVU_CFO_FIT_TPL_W{1'b0}};
+      wsum_h_q     <= {WSUM_W{1'b0}};
+      wsum_g_q     <= {WSUM_W{1'b0}};
+      fit_weight_h <= {NVU_CFO_FIT_WT_W{1'b0}};
+      fit_weight_g <= {NVU_CFO_FIT_WT_W{1'b0}};
+    end else if (loop_begin || loop_flush) begin
+      tpl_cnt_q <= {NVU_CFO_FIT_TPL_W{1'b0}};
+      wsum_h_q  <= {WSUM_W{1'b0}};
+      wsum_g_q  <= {WSUM_W{1'b0}};
+    end else begin
+      if (block_take) begin
+        tpl_cnt_q <= tpl_next;
+        wsum_g_q  <= wsum_g_base + wsum_h_base;
+        wsum_h_q  <= wsum_h_base + weight_now;
+      end else if (blk_go_q) begin
+        wsum_h_q <= {WSUM_W{1'b0}};
+        wsum_g_q <= {WSUM_W{1'b0}};
+      end
+      if (blk_go_q) begin
+        fit_weight_h <= wsum_h_q[NVU_CFO_FIT_WT_W-1:0];
+        fit_weight_g <= wsum_g_mean[NVU_CFO_FIT_WT_W-1:0];
       end
     end
   end
@@ -271,6 +335,11 @@ module nvu_cfo_loop (
       sts_ref_q      <= angle;
     end
   end
+
+  // The first STS partial sum is a fit point of angle zero
+  assign fit_take   = ((block_out & ~block_weak) | sts_out) & ~loop_flush;
+  assign fit_source = sts_out;
+  assign fit_angle  = ~sts_out ? angle : sts_first ? {NVU_CFO_ANG_W{1'b0}} : angle - sts_ref_q;
 
   // A coarse sum of a few LSB has no usable angle, so the coarse step is zero
   wire coarse_weak = angle_valid & (angle_tag == TAG_COARSE) & (magnitude < NVU_CFO_COARSE_MIN);

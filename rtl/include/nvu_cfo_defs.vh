@@ -89,3 +89,31 @@ localparam [2:0]   NVU_CFO_COARSE      = 3'd1;
 localparam [2:0]   NVU_CFO_CALC        = 3'd2;
 localparam [2:0]   NVU_CFO_SETTLE      = 3'd3;
 localparam [2:0]   NVU_CFO_TRACK       = 3'd4;
+
+// ----------------------------------------------------------------------------
+// Least-squares offset
+// ----------------------------------------------------------------------------
+localparam integer NVU_CFO_FIT_LAG      = 125;
+localparam integer NVU_CFO_FIT_WAIT     = 64;
+localparam integer NVU_CFO_FIT_FIFO     = 4;
+localparam integer NVU_CFO_FIT_STAMP_W  = 8;
+localparam integer NVU_CFO_FIT_CYC_W    = 20;
+localparam integer NVU_CFO_FIT_T_W      = 16;
+localparam integer NVU_CFO_FIT_CNT_W    = 13;
+localparam integer NVU_CFO_FIT_ST_W     = 29;
+localparam integer NVU_CFO_FIT_STT_W    = 45;
+localparam integer NVU_CFO_FIT_SP_W     = 45;
+localparam integer NVU_CFO_FIT_STP_W    = 61;
+localparam integer NVU_CFO_FIT_THETA_W  = 40;
+localparam integer NVU_CFO_FIT_PSI_W    = 32;
+localparam integer NVU_CFO_FIT_WT_W     = 16;
+localparam integer NVU_CFO_FIT_WT_SHIFT = 15;
+localparam integer NVU_CFO_FIT_TPL_MAX  = 64;
+localparam integer NVU_CFO_FIT_TPL_W    = 7;
+localparam integer NVU_CFO_FIT_WIDE_W   = 76;
+localparam integer NVU_CFO_FIT_ACC_W    = 92;
+localparam integer NVU_CFO_FIT_NUM_W    = 89;
+localparam integer NVU_CFO_FIT_DEN_W    = 73;
+localparam integer NVU_CFO_FIT_QUO_W    = 31;
+localparam integer NVU_CFO_FIT_QSHIFT   = 9;
+localparam integer NVU_CFO_FIT_PPM_SHIFT = 14;

@@ -2,6 +2,7 @@
 # cfo.py : offset tracker reference model, bit-exact and float
 # ============================================================================
 
+import cmath
 import math
 
 # ----------------------------------------------------------------------------
@@ -236,3 +237,261 @@ class Drift:
         """V of the cycle that the delayed stream carries in this cycle."""
         index = cycle - latency
         return self.history[index] if 0 <= index < len(self.history) else 0
+
+
+# ----------------------------------------------------------------------------
+# Least-squares offset
+# ----------------------------------------------------------------------------
+
+FIT_LAG_CYCLES = 125
+FIT_TIME_SHIFT = 4
+FIT_COUNT_MAX = (1 << 13) - 1
+FIT_TIME_MAX = (1 << 16) - 1
+FIT_PHASE_BITS = 40
+FIT_QUOTIENT_SHIFT = 9
+FIT_QUOTIENT_MAX = (1 << 31) - 1
+FIT_PPM_SHIFT = 14
+FIT_CLOSE_WAIT = 64
+FIT_TEMPLATE_MAX = 64
+SOURCE_BLOCK = 0
+SOURCE_STS = 1
+
+# Template weight of a projection onto n windows, round(2^15 / (n + 1))
+TEMPLATE_WEIGHTS = [0] + [round(32768 / (n + 1)) for n in range(1, FIT_TEMPLATE_MAX)]
+
+
+def template_weight(count):
+    return TEMPLATE_WEIGHTS[count] if count < FIT_TEMPLATE_MAX else 0
+
+
+def block_weights(first_count, size):
+    """H and G of a block whose projections have template counts first_count and on."""
+    total = 0
+    inner = 0
+    for index in range(size):
+        inner += total
+        total += template_weight(first_count + index)
+    return total, inner // size
+
+
+def fit_slope_float(points):
+    """One slope and an intercept per source over (source, time, phase) points."""
+    numerator = 0.0
+    denominator = 0.0
+    for source in {point[0] for point in points}:
+        times = [t for s, t, _ in points if s == source]
+        phases = [p for s, _, p in points if s == source]
+        if len(times) < 2:
+            continue
+        mean_t = sum(times) / len(times)
+        mean_p = sum(phases) / len(phases)
+        numerator += sum((t - mean_t) * (p - mean_p) for t, p in zip(times, phases))
+        denominator += sum((t - mean_t) ** 2 for t in times)
+    return numerator / denominator if denominator else None
+
+
+class Words:
+    """Lagged NCO word: a load in cycle l reaches it in cycle l + FIT_LAG_CYCLES + 1."""
+
+    def __init__(self, begin, word):
+        self.changes = [(begin + 1, signed(word, 24))]
+
+    def load(self, cycle, word):
+        self.changes.append((cycle + FIT_LAG_CYCLES + 1, signed(word, 24)))
+
+    def at(self, cycle):
+        word = self.changes[0][1]
+        for start, value in self.changes:
+            if start > cycle:
+                break
+            word = value
+        return word
+
+    def theta(self, first, cycle):
+        """Sum of 8 (W_d - W_d(first)) over the cycles after first and before cycle."""
+        reference = self.at(first)
+        total = 0
+        for index, (start, word) in enumerate(self.changes):
+            stop = self.changes[index + 1][0] if index + 1 < len(self.changes) else cycle
+            low = max(start, first + 1)
+            high = min(stop, cycle)
+            if high > low:
+                total += 8 * signed(word - reference, 24) * (high - low)
+        return signed(total, FIT_PHASE_BITS)
+
+
+class Fit:
+    """Bit-exact running sums, centred products and quotient of the fit."""
+
+    def __init__(self):
+        self.sums = [[0, 0, 0, 0, 0] for _ in range(2)]
+        self.alpha = 0
+        self.first = None
+        self.reference = 0
+
+    def add(self, source, cycle, angle, words, weights=(0, 0)):
+        """One accepted update leaving the CORDIC in cycle, with its angle and block weights."""
+        sums = self.sums[source]
+        if sums[0] == FIT_COUNT_MAX:
+            return
+        if self.first is None:
+            self.first = cycle
+            self.reference = words.at(cycle)
+        elapsed = min(cycle - self.first, (1 << 20) - 1)
+        time = elapsed >> FIT_TIME_SHIFT
+        theta = words.theta(self.first, cycle)
+        phase = (theta >> 8) + angle
+        if source == SOURCE_BLOCK:
+            phase += self.alpha + ((angle * weights[1]) >> 15)
+            self.alpha = signed(self.alpha + ((angle * weights[0]) >> 15), 32)
+        phase = signed(phase, 32)
+        sums[0] += 1
+        sums[1] += time
+        sums[2] += time * time
+        sums[3] += phase
+        sums[4] += time * phase
+
+    def quotient(self):
+        """Slope in 2^-8 NCO LSB, or None with fewer than two updates in every source."""
+        parts = []
+        for count, total_t, total_tt, total_p, total_tp in self.sums:
+            parts.append((count * total_tp - total_t * total_p,
+                          count * total_tt - total_t * total_t, max(count, 1)))
+        numerator = parts[0][0] * parts[1][2] + parts[1][0] * parts[0][2]
+        denominator = parts[0][1] * parts[1][2] + parts[1][1] * parts[0][2]
+        if denominator <= 0:
+            return None
+        magnitude = (abs(numerator) << FIT_QUOTIENT_SHIFT) // denominator
+        magnitude = min(magnitude, FIT_QUOTIENT_MAX)
+        return -magnitude if numerator < 0 else magnitude
+
+    def ppm(self, scale=SCALE_DEFAULT):
+        quotient = self.quotient()
+        if quotient is None:
+            return None
+        value = (((self.reference << 8) + quotient) * scale) >> FIT_PPM_SHIFT
+        return max(min(value, (1 << 31) - 1), -(1 << 31))
+
+
+# ----------------------------------------------------------------------------
+# Frame model of the phase detectors, float
+# ----------------------------------------------------------------------------
+
+PROJECTION_LAG = (68 + 7) * 8
+LOAD_LAG = 22 * 8
+ANGLE_LAG = 19 * 8
+STS_LAG = (96 + 5) * 8
+SFD_EXAMPLE = [-1, 0, -1, 1, 0, 1, -1, -1]
+
+
+class _Nco:
+    def __init__(self):
+        self.loads = [(0.0, 0)]
+
+    def load(self, sample, word):
+        self.loads.append((sample, signed(word, 24)))
+
+    def phase(self, sample):
+        total = 0.0
+        for index, (start, word) in enumerate(self.loads):
+            stop = self.loads[index + 1][0] if index + 1 < len(self.loads) else math.inf
+            if sample <= start:
+                break
+            total += word * (min(sample, stop) - start)
+        return total / NCO_MOD
+
+
+def frame_float(symbol, ppm, snr_db, rng, psr=64, sts_segments=0, detect=10, sfd=SFD_EXAMPLE):
+    """One frame of windows, template, loop, NCO and fit; returns the fit and loop errors in ppm.
+
+    Windows carry the carrier phase at their centre and complex noise at snr_db per symbol. The
+    NCO runs the loop's words from their load time, and the fit takes the NCO phase
+    FIT_LAG_CYCLES before each angle.
+    """
+    size = MODES[symbol][2]
+    frequency = ppm * 1e-6 * CARRIER_RATIO
+    sigma = math.sqrt(10 ** (-snr_db / 10) / 2)
+    nco = _Nco()
+    channel = rng.uniform(0.0, 1.0)
+
+    def window(low, high, polarity, phase0):
+        centre = 0.5 * (low + high)
+        turns = frequency * centre - nco.phase(centre) + phase0
+        noise = complex(rng.gauss(0.0, sigma), rng.gauss(0.0, sigma))
+        return polarity * cmath.exp(2j * math.pi * turns) + noise
+
+    # coarse word from four DIFF products
+    previous = window(detect * symbol, (detect + 1) * symbol, 1, channel)
+    diff = 0
+    for u in range(detect + 1, detect + 5):
+        current = window(u * symbol, (u + 1) * symbol, 1, channel)
+        diff += current * previous.conjugate()
+        previous = current
+    load = (detect + 5) * symbol + PROJECTION_LAG + LOAD_LAG
+    coarse = round(cmath.phase(diff) / (2 * math.pi) * NCO_MOD / symbol) % NCO_MOD
+    nco.load(load, coarse)
+    loop = Loop(coarse)
+    fit_points = []
+    first = [None]
+
+    def take(source, sample, turns):
+        if first[0] is None:
+            first[0] = sample
+        theta = nco.phase(sample - 8 * FIT_LAG_CYCLES)
+        fit_points.append((source, (sample - first[0]) / 8.0, theta + turns))
+
+    # template from the first window after the settling time
+    polarities = [1] * psr + list(sfd)
+    u = detect + 5
+    while (u + 1) * symbol + PROJECTION_LAG - 32 < load + 640:
+        u += 1
+    template = window(u * symbol, (u + 1) * symbol, polarities[u], channel)
+    count = 1
+    alpha = 0.0
+    block = []
+    counts = []
+    magnitude = 0.0
+    for u in range(u + 1, len(polarities)):
+        value = window(u * symbol, (u + 1) * symbol, polarities[u], channel)
+        projection = template.conjugate() * value
+        counts.append(count if count < FIT_TEMPLATE_MAX else FIT_TEMPLATE_MAX)
+        if count < FIT_TEMPLATE_MAX and u <= psr:
+            template += value
+            count += 1
+        block.append(-projection if projection.real < 0 else projection)
+        if len(block) < size:
+            continue
+        total = sum(block)
+        block = []
+        end = (u + 1) * symbol + PROJECTION_LAG
+        if magnitude and 4 * abs(total) < magnitude:
+            counts = []
+            continue
+        magnitude = abs(total) if magnitude == 0 else magnitude + (abs(total) - magnitude) / 8
+        turns = cmath.phase(total) / (2 * math.pi)
+        weights = [1.0 / (n + 1) if n < FIT_TEMPLATE_MAX else 0.0 for n in counts]
+        counts = []
+        inner = sum(sum(weights[:k]) for k in range(size)) / size
+        take(SOURCE_BLOCK, end + ANGLE_LAG, turns + alpha + turns * inner)
+        alpha += turns * sum(weights)
+        nco.load(end + LOAD_LAG, loop.update(int(round(turns * 65536)), MODES[symbol][1]))
+
+    # STS partial sums, relative to the first one
+    rmarker = len(polarities) * symbol
+    channel_sts = rng.uniform(0.0, 1.0)
+    reference = None
+    for segment in range(sts_segments):
+        base = rmarker + 512 + segment * 33280
+        for k in range(32):
+            low = base + 1024 * k
+            value = window(low, low + 1024, 1, channel_sts)
+            turns = cmath.phase(value) / (2 * math.pi)
+            reference = turns if reference is None else reference
+            end = low + 1024 + STS_LAG
+            take(SOURCE_STS, end + ANGLE_LAG, (turns - reference + 0.5) % 1.0 - 0.5)
+            word = loop.sts(int(value.real * 2 ** 20), int(value.imag * 2 ** 20))
+            nco.load(end + LOAD_LAG, word)
+
+    slope = fit_slope_float(fit_points)
+    fit_ppm = slope / 8 / (CARRIER_RATIO * 1e-6) if slope is not None else ppm_float(loop.frequency)
+    return fit_ppm - ppm, ppm_float(loop.frequency) - ppm
