@@ -27,7 +27,10 @@ module nvu_cfo_chk (
     input wire        sfd_confirm,
     input wire [31:0] res_lead,
     input wire        div_go,
-    input wire        div_busy
+    input wire        div_busy,
+    input wire        seq_frame_end,
+    input wire        fit_done,
+    input wire        fit_take
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -43,6 +46,7 @@ module nvu_cfo_chk (
   bit coarse_seen;
   bit confirm_seen;
   bit renew_seen;
+  bit fit_seen;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -51,6 +55,7 @@ module nvu_cfo_chk (
       coarse_seen  <= 1'b0;
       confirm_seen <= 1'b0;
       renew_seen   <= 1'b0;
+      fit_seen     <= 1'b0;
     end else begin
       if (cfo_slip) slip_gap <= 1;
       else if (slip_gap < NVU_SLIP_MIN_CYC) slip_gap <= slip_gap + 1;
@@ -58,7 +63,9 @@ module nvu_cfo_chk (
         coarse_seen  <= 1'b0;
         confirm_seen <= 1'b0;
         renew_seen   <= 1'b0;
+        fit_seen     <= 1'b0;
       end else begin
+        if (fit_take) fit_seen <= 1'b1;
         if (cfo_tpl_renew) renew_seen <= 1'b1;
         if (loop_coarse_load) begin
           coarse_seen <= 1'b1;
@@ -153,6 +160,11 @@ module nvu_cfo_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $rose(cfo_res_valid) |-> confirm_seen)
   else $error("cfo: mean residual without a confirmed SFD");
 
+  a_fit_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_frame_end && active && confirm_seen && fit_seen |-> fit_done)
+  else $error("cfo: frame ended before the offset fit");
+
   a_span_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ($rose(
       cfo_res_valid
@@ -167,3 +179,87 @@ bind nvu_cfo nvu_cfo_chk u_cfo_chk (
     .div_go  (u_res.div_go),
     .div_busy(u_res.div_busy_q)
 );
+
+// ============================================================================
+// Offset fit
+// ============================================================================
+module nvu_cfo_fit_chk (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         fit_begin,
+    input wire         fit_flush,
+    input wire         fit_take,
+    input wire         cfo_nco_load,
+    input wire         fit_done,
+    input wire         fit_valid,
+    input wire [  2:0] state_q,
+    input wire [  2:0] fifo_cnt_q,
+    input wire         close_seen_q,
+    input wire [ 72:0] den_q,
+    input wire [ 97:0] rem_q,
+    input wire [103:0] div_q
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "nvu_params.vh"
+  `include "nvu_cfo_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [2:0] ST_OPEN = 3'd0;
+  localparam [2:0] ST_UPDATE = 3'd1;
+  localparam [2:0] ST_FINISH = 3'd2;
+  localparam [2:0] ST_DIVIDE = 3'd3;
+  localparam integer FINISH_MAX = 56;
+
+  int finish_age;
+  int close_age;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finish_age <= 0;
+      close_age  <= 0;
+    end else begin
+      finish_age <= (state_q == ST_OPEN || state_q == ST_UPDATE || fit_begin || fit_flush) ? 0 :
+          fit_done ? finish_age : finish_age + 1;
+      close_age <= (!close_seen_q || fit_begin || fit_flush) ? 0 : close_age + 1;
+    end
+  end
+
+  a_fit_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) fit_take && !fit_flush |-> state_q != ST_UPDATE)
+  else $error("cfo fit: update while the previous one is being added");
+
+  a_fit_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) cfo_nco_load |-> fifo_cnt_q < 3'(NVU_CFO_FIT_FIFO))
+  else $error("cfo fit: NCO load with the lag queue full");
+
+  a_fit_close :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == ST_FINISH && $past(
+      state_q
+  ) != ST_FINISH |-> close_age >= NVU_CFO_FIT_WAIT)
+  else $error("cfo fit: closed %0d cycles after the accumulations", close_age);
+
+  a_fit_divisor :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == ST_DIVIDE |-> den_q != 73'd0)
+  else $error("cfo fit: division by zero");
+
+  a_fit_remainder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == ST_DIVIDE |-> {6'd0, rem_q} < {div_q[102:0], 1'b0})
+  else $error("cfo fit: quotient digit above one");
+
+  a_fit_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) finish_age <= FINISH_MAX)
+  else $error("cfo fit: result %0d cycles after the close", finish_age);
+
+  a_fit_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      fit_valid
+  ) |-> $past(
+      state_q
+  ) != ST_OPEN)
+  else $error("cfo fit: result without the finishing steps");
+
+endmodule
+
+bind nvu_cfo_fit nvu_cfo_fit_chk u_cfo_fit_chk (.*);

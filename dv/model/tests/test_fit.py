@@ -1,0 +1,87 @@
+#!/usr/bin/env python3
+# ============================================================================
+# test_fit.py : least-squares offset, bit-exact against float, model figures
+# ============================================================================
+
+import math
+import os
+import random
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+
+from nvu_model import cfo  # noqa: E402
+
+FRAMES = 400
+SYMBOL_SNR_DB = 12.0
+TARGET_PPM = 0.1
+
+failures = []
+
+
+def expect(what, condition, detail):
+    if not condition:
+        failures.append(f"{what}: {detail}")
+
+
+def rms(values):
+    return math.sqrt(sum(v * v for v in values) / len(values))
+
+
+# ----------------------------------------------------------------------------
+# Quotient against the float slope, two sources with their own intercepts
+# ----------------------------------------------------------------------------
+# Times in 16-cycle units, phases in 2^-16 turn, NCO word constant
+words = cfo.Words(0, 0)
+fit = cfo.Fit()
+points = []
+for index, (source, cycle, angle) in enumerate(
+        [(0, 100, 10), (0, 164, 250), (0, 228, 480), (0, 292, 760), (1, 900, -3000),
+         (1, 1028, -2500), (1, 1156, -1980), (1, 1284, -1490)]):
+    fit.add(source, cycle, angle, words)
+    points.append((source, (cycle - 100) >> 4, angle))
+slope = cfo.fit_slope_float(points)
+expected = int(abs(slope) * 512) * (1 if slope >= 0 else -1)
+expect("quotient of a hand-built set", fit.quotient() == expected,
+       f"{fit.quotient()} against {expected}")
+
+# ----------------------------------------------------------------------------
+# One intercept per source: a channel phase at the STS tap does not bend the slope
+# ----------------------------------------------------------------------------
+generator = random.Random("fit-sts-phase")
+separate = []
+pooled = []
+for _ in range(100):
+    points = [(0, 4.0 * k, generator.gauss(0.0, 0.02)) for k in range(48)]
+    offset = generator.uniform(-0.5, 0.5)
+    points += [(1, 400.0 + 16.0 * k, offset + generator.gauss(0.0, 0.02)) for k in range(32)]
+    separate.append(cfo.fit_slope_float(points))
+    pooled.append(cfo.fit_slope_float([(0, t, p) for _, t, p in points]))
+expect("slope with an intercept per source", rms(separate) < 1e-4, f"{rms(separate):.2e}")
+expect("one intercept is bent by the STS phase", rms(pooled) > 10 * rms(separate),
+       f"{rms(pooled):.2e} against {rms(separate):.2e}")
+
+# ----------------------------------------------------------------------------
+# Figures per mode: 64 symbols, 12 dB per symbol, offsets uniform in +-40 ppm
+# ----------------------------------------------------------------------------
+print(f"{'N':>4}  {'STS':>3}  {'fit RMS':>8}  {'fit p90':>8}  {'median':>8}  {'loop RMS':>8}")
+figures = {}
+for symbol in (508, 254, 124, 62):
+    for segments in (0, 1):
+        generator = random.Random(f"fit-figures-{symbol}-{segments}")
+        errors = [cfo.frame_float(symbol, generator.uniform(-40.0, 40.0), SYMBOL_SNR_DB, generator,
+                                  sts_segments=segments) for _ in range(FRAMES)]
+        fit_errors = sorted(abs(e[0]) for e in errors)
+        figures[(symbol, segments)] = rms([e[0] for e in errors])
+        print(f"{symbol:>4}  {segments:>3}  {figures[(symbol, segments)]:8.4f}  "
+              f"{fit_errors[int(0.9 * FRAMES)]:8.4f}  {fit_errors[FRAMES // 2]:8.4f}  "
+              f"{rms([e[1] for e in errors]):8.4f}")
+
+expect("fit at N = 508 without STS", figures[(508, 0)] <= TARGET_PPM, f"{figures[(508, 0)]:.4f}")
+expect("fit at N = 508 with one STS segment", figures[(508, 1)] <= TARGET_PPM,
+       f"{figures[(508, 1)]:.4f}")
+
+for failure in failures:
+    print("FAIL", failure)
+print(f"test_fit: {len(failures)} failures")
+sys.exit(1 if failures else 0)
