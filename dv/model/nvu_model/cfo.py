@@ -447,6 +447,7 @@ def frame_float(symbol, ppm, snr_db, rng, psr=64, sts_segments=0, detect=10, sfd
         u += 1
     template = window(u * symbol, (u + 1) * symbol, polarities[u], channel)
     count = 1
+    projections = 0
     alpha = 0.0
     block = []
     counts = []
@@ -454,7 +455,8 @@ def frame_float(symbol, ppm, snr_db, rng, psr=64, sts_segments=0, detect=10, sfd
     for u in range(u + 1, len(polarities)):
         value = window(u * symbol, (u + 1) * symbol, polarities[u], channel)
         projection = template.conjugate() * value
-        counts.append(count if count < FIT_TEMPLATE_MAX else FIT_TEMPLATE_MAX)
+        projections += 1
+        counts.append(min(projections, FIT_TEMPLATE_MAX))
         if count < FIT_TEMPLATE_MAX and u <= psr:
             template += value
             count += 1
