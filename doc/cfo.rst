@@ -20,8 +20,10 @@ NCOs. It then raises ``cfo_coarse_done``, so ``nvu_sfd`` starts its template and
 accumulation. From then on a second-order loop runs on the angle of partial accumulations of the
 projections onto the template, and later on the STS and data phase detectors, until the frame ends.
 
-The frequency estimate is multiplied by the programmed scale to give the offset in ppm, and the ppm
-figure by a constant to give the drift per cycle. The drift is integrated into a residual R in
+The loop's frequency estimate is multiplied by the programmed scale to give a running offset in
+ppm, and that figure by a constant to give the drift per cycle. The offset reported for the frame is
+not taken from the loop, whose word carries the loop's noise, but from a least-squares fit of the
+frame's carrier phase against time (section 6.4). The drift is integrated into a residual R in
 1/128 sample. While the CIR or the STS accumulates, a slip is issued whenever R has moved by a
 whole sample from its reference. In a frame with a payload, once both accumulations are over, a slip
 is issued whenever R is half a sample away from the mean residual of the CIR, which is where the
@@ -30,7 +32,8 @@ sample stream, from which the unit forms the mean and span of R over the samples
 the CIR, the mean over the STS samples, and R at the RMARKER.
 
 Angles come from one pipelined CORDIC in vectoring mode (``nvu_cfo_cordic``). The unit contains no
-divide operator. The mean residual is formed by a shift-and-subtract engine once per accumulation.
+divide operator. The mean residual is formed by a shift-and-subtract engine once per accumulation,
+and the slope of the fit by a second one once per frame.
 
 Signal names and the cycle-tag convention are those of the NVU-1 Interface Specification, section 5.
 The NCO and the delayed stream are specified in the NVU-1 Receive Front-End Specification, sections
@@ -235,11 +238,11 @@ e = (angle - r_s) mod 2^16. A ``dem_phase_valid`` value is used as the angle dir
 cycle after it arrives, and is dropped when a CORDIC angle comes out in that cycle. The sources are never active together in a frame, so these rules only settle
 collisions of a faulty neighbour.
 
-An STS partial sum comes from the single STS CIR tap of the coarse peak, whose position is only as
-fine as a code slot of the acquisition. When the path lies a sample or more from that tap, the
-partial sums carry mostly noise, and the STS updates pull F away from the offset by up to about
-2 ppm. The accuracy of section 7.1 therefore holds only for frames whose path lies within about
-half a sample of the coarse peak tap.
+An STS partial sum covers the taps of the coarse peak slot (NVU-1 STS Unit Specification, section
+4.5), so it holds the signal wherever the path lies within that slot. Its phase is the channel phase
+at those taps, which has no relation to the phase of the SFD template. The first partial sum of a
+frame therefore only sets the reference r_s, and the fit of section 6.4 gives the STS its own
+intercept.
 
 6.3 Loop filter
 ---------------
@@ -277,13 +280,96 @@ Last projection of a block                       22
 ``dem_phase_valid``                              4
 ==============================================  ======
 
+6.4 Offset fit
+--------------
+
+The frame's offset is the slope of its unwrapped carrier phase against time. At every accepted
+update the phase is the NCO phase advanced since the first accepted update, which is exact because
+the unit knows every word it loaded and the cycles each one ran, plus the measured angle. The fit
+has one slope and a separate intercept for each of two sources:
+
+* source 0, the projection blocks of section 6.1 (preamble and SFD symbols), which share the phase
+  of the SFD template;
+* source 1, the STS partial sums, which carry the channel phase at the STS slot taps.
+
+Data phase errors steer the loop only. A block dropped by the magnitude gate gives no point, and
+every STS partial sum gives one, the first with angle 0. An update is taken in the cycle c in which
+its angle leaves the CORDIC.
+
+The NCO phase is taken at the samples that the angle measures, not at c, because during the pull-in
+a phase taken 125 cycles late follows the word that the loop loaded after those samples. The unit
+keeps a lagged word W_d. A load in cycle l reaches W_d in cycle l + ``NVU_CFO_FIT_LAG`` + 1, with
+``NVU_CFO_FIT_LAG`` = 125 (the correlator, the window, half a block and the CORDIC). ``acq_detect``
+sets W_d to the current word from the next cycle on. A queue of four loads holds the words on their
+way, which is enough because loads are at least 62 cycles apart.
+
+For the first accepted update of the frame, in cycle c0, the unit takes W_0 = W_d. From the next
+cycle on it adds 8 (W_d - W_0) into the phase Q (40 bits, 2^-24 turn, wrapping), with the difference
+taken as a signed 24-bit value. An update in cycle c then has::
+
+   t   = min(c - c0, 2^20 - 1) >>> 4                  (16 bits, 16 cycles)
+   psi = (Q >>> 8) + e + a                            (32 bits, 2^-16 turn, wrapping)
+
+where e is the angle of the update (2^16 per turn), the block angle for source 0 and
+(angle - r_s) mod 2^16 for source 1. The term a corrects source 0 for the template, which adds
+every window that is projected onto it and so turns with the projections. A projection onto a
+template of n windows turns it by about 1/(n+1) of its angle. The k-th template projection of the
+frame has n = min(k, 64), weight r(n) = round(2^15 / (n + 1)) for n < 64 and r(64) = 0, and a block
+of B projections with weights r_1 to r_B gives::
+
+   H = r_1 + ... + r_B
+   G = floor((sum over j of (r_1 + ... + r_(j-1))) / B)
+   a = A + ((e x G) >>> 15)                           for the block
+   A = A + ((e x H) >>> 15)                           after it (32 bits, wrapping)
+
+A is cleared at ``acq_detect``, and a = 0 for source 1. The weights are a generated constant table
+(``nvu_cfo_weights.vh``). The count k includes the blocks that the gate drops, whose angle is not
+added to A. The unit does not see the template's freeze at the preamble end, so the SFD
+projections keep their weights, as in the float model of section 7.1.
+
+Each source s keeps the running sums below, cleared at ``acq_detect``. An update adds 1, t, t^2,
+psi and t x psi. A source whose count has reached 8,191 takes no further update.
+
+=========  =====  =======  ====================================================
+Sum        Bits   Signed   Largest value
+=========  =====  =======  ====================================================
+n_s        13     no       8,191
+S_t        29     no       n_s x (2^16 - 1)
+S_tt       45     no       n_s x (2^16 - 1)^2
+S_p        45     yes      n_s x 2^31
+S_tp       61     yes      n_s x (2^16 - 1) x 2^31
+=========  =====  =======  ====================================================
+
+The fit closes ``NVU_CFO_FIT_WAIT`` = 64 cycles after the accumulations are over, which is when
+``cfo_res_valid`` is high and, in a frame with STS, the last cycle of the STS set of section 8.2 has
+passed. The wait covers the last STS partial sum, which reaches the CORDIC up to about 30 cycles
+after the end of the set. The unit then forms, with m_s = max(n_s, 1)::
+
+   C_s = n_s S_tp - S_t S_p
+   D_s = n_s S_tt - S_t^2
+   C   = C_0 m_1 + C_1 m_0                            (89 bits)
+   D   = D_0 m_1 + D_1 m_0                            (73 bits)
+   q   = sign(C) x min(floor(|C| x 2^9 / D), 2^31 - 1)
+   f   = 2^8 W_0 + q                                  (2^-8 NCO LSB)
+   P_f = sat32((f x SCALE) >>> 14)                    (2^-16 ppm)
+
+with W_0 signed. C/D is the pooled slope in 2^-16 turn per 16 cycles, so q is the offset from W_0 in
+2^-8 NCO LSB. When D is 0, which happens with fewer than two updates in every source, the fit has no
+slope. Every update of the sums and every product of the finish shares one multiplier of 17 by 76
+bits, registered and followed by the adder, one operation per cycle. An update takes five cycles
+and the finish sixteen products, the 31-step shift-and-subtract divider and the scale product. The
+fit result is ready at most 56 cycles after the close, so at most 120 cycles after the
+accumulations are over, which in a frame with STS is about 220 cycles after the last STS pulse at
+the ADC port, inside the 2,496-cycle result budget. ``cfo_ppm`` takes P_f at ``seq_frame_end`` when
+the fit has finished with a slope in that frame (section 7.1).
+
 7 Clock offset, drift and slips
 ===============================
 
 7.1 Offset in ppm
 -----------------
 
-The offset is computed continuously from F in a four-stage pipeline::
+A running offset is computed from F in a four-stage pipeline::
 
    P(t+2)    = sat32((F(t) x SCALE) >>> 6)          (2^-16 ppm)
    rate(t+4) = -((P(t+2) x 17180) >>> 20)           (2^-20 of 1/128 sample per cycle)
@@ -291,26 +377,44 @@ The offset is computed continuously from F in a four-stage pipeline::
 F is taken as a signed 24-bit value. 17180 is round(2^14 x 10^-6 x 2^20), so rate is the drift of
 8 samples at offset P. A positive offset (the transmitter's crystal fast against the receiver's, a
 positive W) shortens the received symbols, so the signal moves towards earlier CIR taps and the
-rate is negative. ``cfo_ppm`` takes P in the cycle of ``seq_frame_end`` and holds it until the next
-one. The offset range of the design is +-1,000 ppm.
+rate is negative. The drift, the slips and the NCO word follow F.
 
-The ppm figure depends on how many loop updates a frame gives. The table states the error that a
-test may expect at frame end for frames without STS and data updates, at the peak-to-noise ratio
-of the accuracy targets. The requirement of 0.1 ppm RMS applies to the default mode only and is
-measured by the target run of the end-to-end bench. The other figures are bounds for tests. They
-were set from a loop model and from single frames of the end-to-end bench at offsets up to
-+-40 ppm, and they are not measurements.
+``cfo_ppm`` is latched in the cycle of ``seq_frame_end`` and held until the next one. It takes P_f
+of section 6.4 when the fit of the frame has finished with a slope, and P otherwise, which covers
+HOLD frames, frames without a confirmed SFD and a fit that has not finished.
 
-======  ===========  ========================
-N       PSR          Expected ppm error
-======  ===========  ========================
-508     64 or more   0.1 RMS (requirement)
-254     32 or more   0.3
-124     64 or more   0.5
-124     32           1
-62      64 or more   1
-62      32           3
-======  ===========  ========================
+The offset range of the design is +-50 ppm around the offset that NCO_INIT preloads, for a carrier
+of up to 16 times the sample rate. The coarse estimate sets it, because the phase advance of one
+symbol of N = 508 must stay below half a turn (61.5 ppm at 16 times the sample rate). NCO_INIT may
+preload up to +-430 ppm, so that the total stays within the +-480 ppm that slips 256 cycles apart
+can follow.
+
+The table gives the error of ``cfo_ppm`` that the float model of the phase detectors and the fit
+reaches over 400 frames per row: 64 preamble symbols with detection at the tenth, the example SFD
+of 8 symbols, NCO_INIT = 0, offsets uniform within +-40 ppm, and 12 dB per symbol, which is the
+30 dB accumulated-CIR peak-to-noise ratio of the accuracy targets. The last column is the RMS error
+of the loop's F for comparison. The figures were produced by ``make ci`` (model test
+``test_fit``) on commit 5cc6c73. The requirement of 0.1 ppm RMS
+applies to N = 508 and is measured by the target run of the end-to-end bench.
+
+=====  ===========  ========  ============  =========  ===========
+N      STS          RMS       90 % within   Median     F, RMS
+=====  ===========  ========  ============  =========  ===========
+508    none         0.055     0.087         0.036      0.136
+508    1 segment    0.037     0.061         0.024      0.055
+254    none         0.097     0.155         0.061      0.180
+254    1 segment    0.041     0.069         0.027      0.053
+124    none         0.228     0.368         0.146      0.582
+124    1 segment    0.040     0.068         0.026      0.066
+62     none         8.7       4.6           0.50       8.8
+62     1 segment    11.2      15.4          0.054      11.2
+=====  ===========  ========  ============  =========  ===========
+
+All figures are in ppm. At N = 62 the coarse estimate from four symbols has an RMS error of about
+14 ppm at this ratio, and a frame of 64 symbols gives the loop only four or five blocks after
+settling. In about one frame in five the loop has not pulled that error in by the end of the
+preamble, and the fit of such a frame is more than 1 ppm off. Those frames dominate the RMS. A single frame of the end-to-end bench, which
+runs at a higher ratio, is checked against 1 ppm, or 3 ppm at N = 62 with fewer than 64 symbols.
 
 7.2 Residual
 ------------
@@ -465,7 +569,8 @@ Phase exit              ``seq_phase`` outside RX_HUNT to RX_END while active
 ``rst_n`` low           Every register clears, W = 0, ``cfo_coarse_done`` low
 ======================  ================================================================
 
-An update whose angle is still in the CORDIC when the unit goes idle is discarded. The reports,
+An update whose angle is still in the CORDIC when the unit goes idle is discarded, and so is a fit
+that has not finished. The reports,
 ``cfo_slip_cnt``, ``cfo_ppm`` and ``cfo_nco_end`` keep their values while the unit is idle, so the
 host statistics taken four cycles after ``seq_frame_end`` see the frame's values also when an auto
 re-arm loads NCO_INIT in between. W and F keep their values until the next ``seq_rx_start``.
@@ -473,7 +578,8 @@ re-arm loads NCO_INIT in between. W and F keep their values until the next ``seq
 10 Assertions
 =============
 
-The bound checker ``nvu_cfo_chk`` checks the rules below in every bench that instantiates the top.
+The bound checkers ``nvu_cfo_chk`` and ``nvu_cfo_fit_chk`` check the rules below in every bench
+that instantiates the unit.
 
 =================================================================  ==========================
 Rule                                                               Property
@@ -496,4 +602,14 @@ reference capture
 The divider is never started while busy                            ``a_div_busy``
 ``cfo_res_valid`` rises only after a confirmed SFD                  ``a_mean_order``
 In a frame with slips the span is at most 130                      ``a_span_bound``
+A frame that ends after its SFD confirm with fit updates ends      ``a_fit_at_end``
+after the fit has finished
+No fit update arrives while the previous one is being added        ``a_fit_spacing``
+No NCO load finds the lag queue full                               ``a_fit_fifo``
+The fit closes at least 64 cycles after the accumulations are      ``a_fit_close``
+over
+The divider never runs with D = 0, and every step gives one        ``a_fit_divisor``,
+quotient bit (remainder below twice the shifted divisor)           ``a_fit_remainder``
+The fit result is ready within 56 cycles of the close              ``a_fit_latency``
+The fit result is set only by the finishing steps                  ``a_fit_valid``
 =================================================================  ==========================
