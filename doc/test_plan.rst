@@ -734,6 +734,12 @@ cfo_unit_hold_ppm      Seven frames at NCO_INIT of +-480, +-40 and 0 ppm and two
 cfo_unit_slip_sat      One frame at +480 ppm that runs for 32,784 SKIP slips (about 8.5 million
                        cycles). The count must reach -32,768 and hold there for the last 16 slips.
                        A second frame must start again from zero.
+cfo_unit_fit           Six closed-loop frames at N = 124 from synthetic windows, two clean, two at
+                       9 dB per symbol and two with one STS segment of partial sums 0.45 and 0.3
+                       turn from the template's phase. The bench records every NCO load and every
+                       update into the fit, and ``check_cfo`` requires the fit result and
+                       ``cfo_ppm`` to equal the bit-exact model of section 6.4 of the NVU-1 Offset
+                       Tracker Specification. A clean frame must be within 0.02 ppm of its offset.
 =====================  ==========================================================================
 
 The offsets stay within +-480 ppm, where slips come no closer than 260 cycles, so the 256-cycle
