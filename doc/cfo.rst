@@ -340,10 +340,11 @@ S_p        45     yes      n_s x 2^31
 S_tp       61     yes      n_s x (2^16 - 1) x 2^31
 =========  =====  =======  ====================================================
 
-The fit closes ``NVU_CFO_FIT_WAIT`` = 64 cycles after the accumulations are over, which is when
-``cfo_res_valid`` is high and, in a frame with STS, the last cycle of the STS set of section 8.2 has
-passed. The wait covers the last STS partial sum, which reaches the CORDIC up to about 30 cycles
-after the end of the set. The unit then forms, with m_s = max(n_s, 1)::
+The fit closes when the accumulations are over, which is when ``cfo_res_valid`` is high and, in a
+frame with STS, the last cycle of the STS set of section 8.2 has passed. In a frame with STS it
+closes ``NVU_CFO_FIT_WAIT`` = 64 cycles later, because the last STS partial sum reaches the CORDIC
+up to about 30 cycles after the end of the set. The last block of a frame without STS leaves the
+CORDIC about 27 cycles after ``sfd_confirm``, before ``cfo_res_valid``. The unit then forms, with m_s = max(n_s, 1)::
 
    C_s = n_s S_tp - S_t S_p
    D_s = n_s S_tt - S_t^2
@@ -358,9 +359,9 @@ with W_0 signed. C/D is the pooled slope in 2^-16 turn per 16 cycles, so q is th
 slope. Every update of the sums and every product of the finish shares one multiplier of 17 by 76
 bits, registered and followed by the adder, one operation per cycle. An update takes five cycles
 and the finish sixteen products, the 31-step shift-and-subtract divider and the scale product. The
-fit result is ready at most 56 cycles after the close, so at most 120 cycles after the
-accumulations are over, which in a frame with STS is about 220 cycles after the last STS pulse at
-the ADC port, inside the 2,496-cycle result budget. ``cfo_ppm`` takes P_f at ``seq_frame_end`` when
+fit result is ready at most 56 cycles after the close. That is about 95 cycles after
+``sfd_confirm`` in a frame without STS, and about 220 cycles after the last STS pulse at the ADC
+port in a frame with STS, inside the 2,496-cycle result budget. ``cfo_ppm`` takes P_f at ``seq_frame_end`` when
 the fit has finished with a slope in that frame (section 7.1).
 
 7 Clock offset, drift and slips
@@ -604,10 +605,11 @@ The divider is never started while busy                            ``a_div_busy`
 In a frame with slips the span is at most 130                      ``a_span_bound``
 A frame that ends after its SFD confirm with fit updates ends      ``a_fit_at_end``
 after the fit has finished
-No fit update arrives while the previous one is being added        ``a_fit_spacing``
+Every fit update arrives while the fit is open and no other update ``a_fit_spacing``
+is being added
 No NCO load finds the lag queue full                               ``a_fit_fifo``
-The fit closes at least 64 cycles after the accumulations are      ``a_fit_close``
-over
+The fit closes after the accumulations are over, in a frame with   ``a_fit_close``
+STS at least 64 cycles after
 The divider never runs with D = 0, and every step gives one        ``a_fit_divisor``,
 quotient bit (remainder below twice the shifted divisor)           ``a_fit_remainder``
 The fit result is ready within 56 cycles of the close              ``a_fit_latency``

@@ -188,6 +188,7 @@ module nvu_cfo_fit_chk (
     input wire         rst_n,
     input wire         fit_begin,
     input wire         fit_flush,
+    input wire         fit_wait,
     input wire         fit_take,
     input wire         cfo_nco_load,
     input wire         fit_done,
@@ -226,8 +227,8 @@ module nvu_cfo_fit_chk (
   end
 
   a_fit_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) fit_take && !fit_flush |-> state_q != ST_UPDATE)
-  else $error("cfo fit: update while the previous one is being added");
+  assert property (@(posedge clk) disable iff (!rst_n) fit_take && !fit_flush |-> state_q == ST_OPEN)
+  else $error("cfo fit: update while the previous one is added or after the close");
 
   a_fit_fifo :
   assert property (@(posedge clk) disable iff (!rst_n) cfo_nco_load |-> fifo_cnt_q < 3'(NVU_CFO_FIT_FIFO))
@@ -236,7 +237,7 @@ module nvu_cfo_fit_chk (
   a_fit_close :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == ST_FINISH && $past(
       state_q
-  ) != ST_FINISH |-> close_age >= NVU_CFO_FIT_WAIT)
+  ) != ST_FINISH |-> close_seen_q && (!fit_wait || close_age >= NVU_CFO_FIT_WAIT))
   else $error("cfo fit: closed %0d cycles after the accumulations", close_age);
 
   a_fit_divisor :

@@ -342,6 +342,7 @@ module nvu_cfo (
       .fit_begin   (frame_go),
       .fit_flush   (go_idle | ~active),
       .fit_close   (res_acc_over),
+      .fit_wait    (cfg_sts_segs != {NVU_STSSEG_W{1'b0}}),
       .fit_scale   (scale),
       .cfo_nco_word(cfo_nco_word),
       .cfo_nco_load(cfo_nco_load),

@@ -7,6 +7,7 @@ module nvu_cfo_fit (
     fit_begin,
     fit_flush,
     fit_close,
+    fit_wait,
     fit_scale,
     cfo_nco_word,
     cfo_nco_load,
@@ -65,6 +66,7 @@ module nvu_cfo_fit (
   input wire fit_begin;
   input wire fit_flush;
   input wire fit_close;
+  input wire fit_wait;
   input wire [NVU_CFO_SCALE_W-1:0] fit_scale;
   input wire [NVU_NCO_W-1:0] cfo_nco_word;
   input wire cfo_nco_load;
@@ -421,7 +423,8 @@ module nvu_cfo_fit (
   reg [WAIT_W-1:0] wait_q;
   reg close_seen_q;
 
-  wire close_now = close_seen_q & (wait_q == WAIT_LAST) & (state_q == ST_OPEN);
+  // Only an STS partial sum can still be in the CORDIC when the accumulations are over
+  wire close_now = close_seen_q & (~fit_wait | (wait_q == WAIT_LAST)) & (state_q == ST_OPEN);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
