@@ -153,3 +153,17 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
        next to one entry while the first read-modify-write is in flight, losing a sample.
      - The bank pipeline forwards the in-flight sum to a back-to-back access of one entry.
      - ``cir_hazard_n62``, ``cir_hazard_n508`` (slip at lane 0), the ``cir_banks`` proof (bounded at 11 steps)
+   * - AR-1
+     - high
+     - A least-squares offset over preamble, SFD and STS phases with one intercept sees a phase
+       step at the first STS partial sum, because the partial sums carry the channel phase at
+       the STS slot, uniform over a turn. The fit gave 0.34 to 0.43 ppm RMS, worse than the loop
+       word.
+     - One slope with a separate intercept for the projection blocks and for the STS partial
+       sums. SFD projections enter with the polarity of their symbol decision removed, and
+       blocks without signal are dropped by the magnitude gate (NVU-1 Offset Tracker
+       Specification, section 6.4).
+     - ``cfo_unit_fit`` (frames with STS partial sums 0.45 and 0.3 turn from the template's
+       phase, fit result equal to the bit-exact model, clean frame within 0.02 ppm) and
+       ``test_fit`` (a float slope with one intercept against one per source). Pass. The target
+       run with one STS segment has not been run on this design.
