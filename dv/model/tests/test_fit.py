@@ -77,6 +77,18 @@ for symbol in (508, 254, 124, 62):
               f"{fit_errors[int(0.9 * FRAMES)]:8.4f}  {fit_errors[FRAMES // 2]:8.4f}  "
               f"{rms([e[1] for e in errors]):8.4f}")
 
+# ----------------------------------------------------------------------------
+# Short mode at the end-to-end bench's ratio, detection late in the preamble
+# ----------------------------------------------------------------------------
+SFD_16 = [-1, 0, -1, 1, 0, 1, -1, -1, 1, -1, 0, 1, -1, 1, -1, -1]
+print(f"{'detect':>6}  {'F max':>6}  {'fit max':>7}   (N = 62, 64 + 16 symbols, 38 dB)")
+for detect in (10, 20, 30, 40):
+    generator = random.Random(f"fit-short-{detect}")
+    errors = [cfo.frame_float(62, generator.uniform(-40.0, 40.0), 38.0, generator, detect=detect,
+                              sfd=SFD_16) for _ in range(300)]
+    print(f"{detect:>6}  {max(abs(e[1]) for e in errors):6.3f}  "
+          f"{max(abs(e[0]) for e in errors):7.3f}")
+
 expect("fit at N = 508 without STS", figures[(508, 0)] <= TARGET_PPM, f"{figures[(508, 0)]:.4f}")
 expect("fit at N = 508 with one STS segment", figures[(508, 1)] <= TARGET_PPM,
        f"{figures[(508, 1)]:.4f}")
