@@ -414,8 +414,14 @@ N      STS          RMS       90 % within   Median     F, RMS
 All figures are in ppm. At N = 62 the coarse estimate from four symbols has an RMS error of about
 14 ppm at this ratio, and a frame of 64 symbols gives the loop only four or five blocks after
 settling. In about one frame in five the loop has not pulled that error in by the end of the
-preamble, and the fit of such a frame is more than 1 ppm off. Those frames dominate the RMS. A single frame of the end-to-end bench, which
-runs at a higher ratio, is checked against 1 ppm, or 3 ppm at N = 62 with fewer than 64 symbols.
+preamble, and the fit of such a frame is more than 1 ppm off. Those frames dominate the RMS.
+
+The end-to-end bench runs at a far higher ratio (about 38 dB per symbol at N = 62) and checks ``cfo_ppm`` and the
+loop word at frame end (CFO_NCO) of every frame against 1 ppm, or 3 ppm at N = 62 with fewer than
+64 symbols. At that ratio the model test (N = 62, 16 SFD symbols, 300 frames per row, commit
+8cc149e) keeps F
+within 0.10 ppm and the fit within 0.14 ppm when detection comes at the tenth symbol, and gives up
+to 1.9 ppm and 1.6 ppm when it comes at the fortieth.
 
 7.2 Residual
 ------------
