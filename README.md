@@ -151,7 +151,7 @@ issues are listed below.
 |---|---|
 | Accuracy targets missed | first-path RMS error 45.3 ps against 40 ps, clock-offset RMS error 0.336 ppm against 0.1 ppm, and 33 of 400 frames lost at the SFD. Widening the STS partial sums from the coarse-peak tap to its slot brought the ppm error from 0.803 ppm down; forming them on the rake fingers of `nvu_dem` is the remaining proposal. The first-path bias grows with the offset (about 0.8 ps per ppm), not yet explained. Second attempt at these targets |
 | Frames lost at the SFD near the target PNR | with SFD_CFG.ERRS = 2, 33 of 400 target frames end with SFD_FAIL or SFDTO after detection. The NVU-1 SFD Unit Specification, section 3, recommends ERRS = 1 or 2 at this PNR |
-| Clock offset in short modes | N = 62 gives few loop updates. `e2e_sfd_fail_n62_s16` (64 symbols, after a re-arm) is 1.03 ppm off against the 1 ppm of the NVU-1 Offset Tracker Specification, section 7.1 |
+| Loop word in short modes | N = 62 gives few loop updates. In `e2e_sfd_fail_n62_s16` (64 symbols, after a re-arm) CFO_PPM, now from the least-squares fit, is 0.03 ppm off, but the loop word CFO_NCO is 1.03 ppm off against the bench's 1 ppm (NVU-1 Offset Tracker Specification, section 7.1) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
 | Synthesis of the latest changes | `make synth` ran on `13ecfea`. The later changes to detection, SFD matching, the STS trust test, the STS partial sums over the coarse-peak slot, the data-phase slips and the demodulator's soft-value queue have not been synthesized |
 | Layout not run | `make pnr` does not exist yet, and hold timing has not been checked |
