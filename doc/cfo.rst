@@ -296,9 +296,9 @@ Data phase errors steer the loop only. A block dropped by the magnitude gate giv
 every STS partial sum gives one, the first with angle 0. An update is taken in the cycle c in which
 its angle leaves the CORDIC.
 
-The NCO phase is taken at the samples that the angle measures, not at c, because during the pull-in
-a phase taken 125 cycles late follows the word that the loop loaded after those samples. The unit
-keeps a lagged word W_d. A load in cycle l reaches W_d in cycle l + ``NVU_CFO_FIT_LAG`` + 1, with
+The NCO phase is taken at the samples that the angle measures, not at c. During the pull-in the
+word changes within the 125 cycles between those samples and their angle, and a phase taken at c
+would follow words loaded after the samples. The unit therefore keeps a lagged word W_d. A load in cycle l reaches W_d in cycle l + ``NVU_CFO_FIT_LAG`` + 1, with
 ``NVU_CFO_FIT_LAG`` = 125 (the correlator, the window, half a block and the CORDIC). ``acq_detect``
 sets W_d to the current word from the next cycle on. A queue of four loads holds the words on their
 way, which is enough because loads are at least 62 cycles apart.
@@ -307,7 +307,7 @@ For the first accepted update of the frame, in cycle c0, the unit takes W_0 = W_
 cycle on it adds 8 (W_d - W_0) into the phase Q (40 bits, 2^-24 turn, wrapping), with the difference
 taken as a signed 24-bit value. An update in cycle c then has::
 
-   t   = min(c - c0, 2^20 - 1) >>> 4                  (16 bits, 16 cycles)
+   t   = min(c - c0, 2^20 - 1) >>> 4                  (16 bits, units of 16 cycles)
    psi = (Q >>> 8) + e + a                            (32 bits, 2^-16 turn, wrapping)
 
 where e is the angle of the update (2^16 per turn), the block angle for source 0 and
@@ -323,8 +323,8 @@ of B projections with weights r_1 to r_B gives::
    A = A + ((e x H) >>> 15)                           after it (32 bits, wrapping)
 
 A is cleared at ``acq_detect``, and a = 0 for source 1. The weights are a generated constant table
-(``nvu_cfo_weights.vh``). The count k includes the blocks that the gate drops, whose angle is not
-added to A. The unit does not see the template's freeze at the preamble end, so the SFD
+(``nvu_cfo_weights.vh``). The count k includes the projections of blocks that the gate drops,
+whose angle is not added to A. The unit does not see the template's freeze at the preamble end, so the SFD
 projections keep their weights, as in the float model of section 7.1.
 
 Each source s keeps the running sums below, cleared at ``acq_detect``. An update adds 1, t, t^2,
@@ -344,7 +344,8 @@ The fit closes when the accumulations are over, which is when ``cfo_res_valid`` 
 frame with STS, the last cycle of the STS set of section 8.2 has passed. In a frame with STS it
 closes ``NVU_CFO_FIT_WAIT`` = 64 cycles later, because the last STS partial sum reaches the CORDIC
 up to about 30 cycles after the end of the set. The last block of a frame without STS leaves the
-CORDIC about 27 cycles after ``sfd_confirm``, before ``cfo_res_valid``. The unit then forms, with m_s = max(n_s, 1)::
+CORDIC about 27 cycles after ``sfd_confirm``, before ``cfo_res_valid``. The unit then forms, with
+m_s = max(n_s, 1)::
 
    C_s = n_s S_tp - S_t S_p
    D_s = n_s S_tt - S_t^2
@@ -361,8 +362,8 @@ bits, registered and followed by the adder, one operation per cycle. An update t
 and the finish sixteen products, the 31-step shift-and-subtract divider and the scale product. The
 fit result is ready at most 56 cycles after the close. That is about 95 cycles after
 ``sfd_confirm`` in a frame without STS, and about 220 cycles after the last STS pulse at the ADC
-port in a frame with STS, inside the 2,496-cycle result budget. ``cfo_ppm`` takes P_f at ``seq_frame_end`` when
-the fit has finished with a slope in that frame (section 7.1).
+port in a frame with STS, inside the 2,496-cycle result budget. ``cfo_ppm`` takes P_f at
+``seq_frame_end`` when the fit has finished with a slope in that frame (section 7.1).
 
 7 Clock offset, drift and slips
 ===============================
