@@ -610,8 +610,8 @@ reference capture
 The divider is never started while busy                            ``a_div_busy``
 ``cfo_res_valid`` rises only after a confirmed SFD                  ``a_mean_order``
 In a frame with slips the span is at most 130                      ``a_span_bound``
-A frame that ends after its SFD confirm with fit updates ends      ``a_fit_at_end``
-after the fit has finished
+A frame that leaves RX_END after its SFD confirm with fit updates  ``a_fit_at_end``
+ends after the fit has finished
 Every fit update arrives while the fit is open and idle            ``a_fit_spacing``
 No NCO load finds the lag queue full                               ``a_fit_fifo``
 The fit closes after the accumulations are over, in a frame with   ``a_fit_close``

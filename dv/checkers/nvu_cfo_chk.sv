@@ -29,6 +29,7 @@ module nvu_cfo_chk (
     input wire        div_go,
     input wire        div_busy,
     input wire        seq_frame_end,
+    input wire [ 3:0] seq_phase,
     input wire        fit_done,
     input wire        fit_take
 );
@@ -160,9 +161,11 @@ module nvu_cfo_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $rose(cfo_res_valid) |-> confirm_seen)
   else $error("cfo: mean residual without a confirmed SFD");
 
+  // A timeout can end the frame before the accumulations are over
   a_fit_at_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    seq_frame_end && active && confirm_seen && fit_seen |-> fit_done)
+  assert property (@(posedge clk) disable iff (!rst_n) seq_frame_end && $past(
+      seq_phase
+  ) == NVU_PH_RX_END && active && confirm_seen && fit_seen |-> fit_done)
   else $error("cfo: frame ended before the offset fit");
 
   a_span_bound :
