@@ -22,12 +22,13 @@ projections onto the template, and later on the STS and data phase detectors, un
 
 The frequency estimate is multiplied by the programmed scale to give the offset in ppm, and the ppm
 figure by a constant to give the drift per cycle. The drift is integrated into a residual R in
-1/128 sample. While the CIR or the STS accumulates, a slip is issued whenever R has moved by a
-whole sample from its reference. In a frame with a payload, once both accumulations are over, a slip
-is issued whenever R is half a sample away from the mean residual of the CIR, which is where the
-rake fingers of ``nvu_dem`` sit. R is corrected by every slip. A copy of R delayed by ``NVU_RFE_DLY_CYC`` = 96 cycles follows the delayed
-sample stream, from which the unit forms the mean and span of R over the samples accumulated into
-the CIR, the mean over the STS samples, and R at the RMARKER.
+1/128 sample. A slip is issued whenever R lies half a sample from the middle of the range of R over
+the samples accumulated into the CIR, with a hysteresis margin against slip pairs, and R is
+corrected by every slip. The CIR, the SFD template and its projections, the STS CIR and the rake
+fingers of ``nvu_dem`` therefore all see the signal within about half a sample of one point. A copy
+of R delayed by ``NVU_RFE_DLY_CYC`` = 96 cycles follows the delayed sample stream, from which the
+unit forms the mean and span of R over the samples accumulated into the CIR, the mean over the STS
+samples, and R at the RMARKER.
 
 Angles come from one pipelined CORDIC in vectoring mode (``nvu_cfo_cordic``). The unit contains no
 divide operator. The mean residual is formed by a shift-and-subtract engine once per accumulation.
@@ -53,7 +54,6 @@ Port                    Dir  Width  Description
 ``seq_frame_end``       in   1      Operation ended, latches the ppm figure
 ``cfg_prf``             in   1      0: L = 4, 1: L = 2
 ``cfg_code_len``        in   1      0: Lc = 31, 1: Lc = 127
-``cfg_payload``         in   1      Frame carries PHR and payload, enables data slips
 ``cfg_sts_segs``        in   2      STS segments, 0, 1, 2 or 4
 ``cfg_nco_init``        in   24     NCO_INIT
 ``cfg_cfo``             in   32     CFO_CFG, section 3
@@ -66,6 +66,10 @@ Port                    Dir  Width  Description
 ``sfd_acc_start``       in   1      CIR accumulation started
 ``sfd_acc_time``        in   33     Sample time of the first CIR sample
 ``sfd_acc_on``          in   1      Delayed samples of the previous cycle enter the CIR
+``sfd_acc_sym``         in   1      A CIR symbol starts in the delayed samples of this cycle
+``sfd_acc_neg``         in   16     Started symbols that entered with SFD element -1, section 8.2
+``sfd_acc_zero``        in   16     Started symbols that entered with SFD element 0, section 8.2
+``sfd_acc_wt``          in   1      ``sfd_acc_neg`` and ``sfd_acc_zero`` valid, one cycle
 ``sfd_commit``          in   1      Frame timing committed
 ``sfd_confirm``         in   1      SFD confirmed
 ``sfd_cancel``          in   1      Frame cancelled
@@ -82,11 +86,10 @@ Port                    Dir  Width  Description
 ``cfo_slip_dir``        out  1      0: REPEAT, 1: SKIP
 ``cfo_slip_lane``       out  3      First affected lane, always 0
 ``cfo_slip_cnt``        out  16     Slips of the operation, signed
-``cfo_tpl_renew``       out  1      Renew the SFD template, one cycle
 ``cfo_ppm``             out  32     Clock offset latched at frame end, 2^-16 ppm, signed
 ``cfo_nco_end``         out  24     W latched at frame end, for the host statistics
 ``cfo_res_rmarker``     out  16     R at the RMARKER, 1/128 sample, signed
-``cfo_res_mean``        out  16     Mean R over the preamble CIR samples, 1/128 sample, signed
+``cfo_res_mean``        out  16     Mean R over the preamble CIR, by CIR weight, 1/128 sample, signed
 ``cfo_res_span``        out  8      Span of R over the preamble CIR samples, 1/128 sample
 ``cfo_res_sts``         out  16     Mean R over the STS CIR samples, 1/128 sample, signed
 ``cfo_res_valid``       out  1      ``cfo_res_mean`` and ``cfo_res_span`` valid, level
@@ -292,7 +295,7 @@ F is taken as a signed 24-bit value. 17180 is round(2^14 x 10^-6 x 2^20), so rat
 8 samples at offset P. A positive offset (the transmitter's crystal fast against the receiver's, a
 positive W) shortens the received symbols, so the signal moves towards earlier CIR taps and the
 rate is negative. ``cfo_ppm`` takes P in the cycle of ``seq_frame_end`` and holds it until the next
-one. The offset range of the design is +-1,000 ppm.
+one. The offset range of the design is +-40 ppm (section 7.3).
 
 The ppm figure depends on how many loop updates a frame gives. The table states the error that a
 test may expect at frame end for frames without STS and data updates, at the peak-to-noise ratio
@@ -317,8 +320,8 @@ N       PSR          Expected ppm error
 
 R is a signed residual of 32 bits with 20 fraction bits, in 1/128 sample. R(t) is the residual of
 the undelayed samples that ``nvu_rfe`` delivers in cycle t, so R > 0 means that the signal lies
-later than the receive timing assumes. ``acq_detect`` (section 5.2) clears R, its reference R_ref
-and the slip hold-off, and from the next cycle on::
+later than the receive timing assumes. ``acq_detect`` (section 5.2) clears R, the slip hold-off and
+the hysteresis state, and from the next cycle on::
 
    R(t+1) = R(t) + rate(t) - 2^27 s(t+1)
 
@@ -328,12 +331,24 @@ with the frame and holds its value.
 7.3 Slips
 ---------
 
+Slips are centred on the middle of the accumulated range. With lo and hi the smallest and largest
+delayed residual R_d over the cycles accumulated into the CIR so far (section 8.2, 1/16 unit, both
+0 before the first accumulated cycle), the unit forms twice the distance of R from their middle::
+
+   D(t) = 2 R(t) - 2^16 (lo + hi)
+
 A slip is issued in cycle t+1 when all of the following hold in cycle t:
 
-* R(t) - R_ref >= 2^27 (REPEAT) or R(t) - R_ref <= -2^27 (SKIP), so the drift since the reference
-  has reached a whole sample;
+* D(t) >= 2^27 + m_r (REPEAT) or D(t) <= -2^27 - m_s (SKIP), so R lies half a sample or more from
+  the middle;
 * slips are enabled (below);
 * no slip was issued in the 255 cycles up to and including cycle t.
+
+m_r and m_s are 0 while the threshold is armed and 2^24 otherwise, which moves the threshold out by
+the margin ``NVU_CFO_MARGIN`` = 8 (1/16 sample). A REPEAT disarms the SKIP threshold, which is
+armed again in the first later cycle with D >= -2^27 + 2^24, when R is back inside the band by the
+margin. A SKIP likewise disarms the REPEAT threshold until D <= 2^27 - 2^24. ``acq_detect`` and
+the reference capture arm both thresholds.
 
 Slips are therefore at least ``NVU_SLIP_MIN_CYC`` = 256 cycles apart. ``cfo_slip_lane`` is always
 0, so a slip applies to the whole cycle t+1. ``cfo_slip_cnt`` counts REPEAT slips as +1 and SKIP
@@ -341,53 +356,33 @@ slips as -1, saturating at the 16-bit limits. It is cleared at ``acq_detect`` an
 after the frame.
 
 Slips are enabled from ``acq_detect`` until the coarse load, and again from the capture of the
-accumulation reference until the unit goes idle. The reference R_ref is zero until the capture. At
-``sfd_acc_start`` the unit takes the cycle tag a = ``sfd_acc_time[32:3]`` of the first CIR sample,
-and in the cycle t in which ``rfe_dly_cyc`` equals a it takes the delayed residual R_d(t) of section
-8.1. From cycle t+2 on, R_ref = 2^16 R_d(t) and slips are enabled. Slips are disabled in between,
-so no slip can fall between the first CIR sample and the capture. From then on a slip comes exactly when the drift since the start of the
-accumulation has reached a whole sample, and the residual over the accumulation is one contiguous
-sawtooth.
+accumulation reference until the unit goes idle. At ``sfd_acc_start`` the unit takes the cycle tag
+a = ``sfd_acc_time[32:3]`` of the first CIR sample, and in the cycle t in which ``rfe_dly_cyc``
+equals a it captures the reference. The delayed residual of that cycle is then the first value of
+lo and hi, and slips are enabled from cycle t+2 on. Slips are disabled in between, so no slip can
+fall between the first CIR sample and the capture.
 
-7.4 Data slips
---------------
+While the CIR accumulates, its range widens with the drift until R lies half a sample beyond its
+middle, which is about a whole sample from its first value, and a slip then sends R half a sample
+below the middle. From then on the range spans one sample and R follows a sawtooth around its
+middle. lo and hi hold their values after the accumulation, so the same rule runs through the STS,
+PHR and payload. The middle is the centre of the SFD template as well, because template and CIR
+start with the same symbol and freeze and resume on the same symbols. Every window, projection,
+STS pulse and rake finger therefore lies within half a sample and the margin of the template, where
+the projection of a 2 ns pulse keeps more than half its value at every fractional delay. Note that
+a rule centred on the first value of R would not do this. Near 20 ppm it would slip just before the
+SFD and place the SFD symbols three quarters of a sample from the centre of a template built on one
+side of them.
 
-``nvu_dem`` takes its rake fingers from the SFD template, so the fingers stand for the signal where
-R stood while the template was built. With the whole-sample rule the signal drifts up to a full
-sample away from them before each slip, and at 27.2 Mb/s, with two chips per burst, a finger one
-sample off sees the neighbouring chip. In a frame with ``cfg_payload`` set the rule therefore changes
-once the accumulations are over, which is when ``cfo_res_valid`` is high and, in a frame with STS,
-the last cycle of the STS set of section 8.2 has passed. From then on the reference is the mean
-residual C = 2^20 ``cfo_res_mean`` in place of R_ref, and the first condition of section 7.3 reads::
+The margin needs the drift to turn back by 1/16 sample before a slip pair can form. R differs
+from the drift of the true offset by the loop's carrier phase error divided by the carrier ratio
+(13), a few hundredths of a sample, so a frame at a steady offset within the range has no slip
+pair, also when the loop word dithers around zero. The span of R over the accumulation is at most
+one sample and twice the margin, plus the drift of one cycle.
 
-   R(t) - C >= 2^26  (REPEAT)      or      R(t) - C < -2^26  (SKIP)
-
-The other two conditions, and the 256-cycle spacing, stay. A slip can come at once when the rule
-changes, after which R stays within half a sample of C. The change reaches the CIR and the STS CIR
-only after they have stopped, because ``nvu_rfe`` delays every slip by 96 cycles for them. The
-RMARKER and its residual are not moved either, because every slip after ``sfd_confirm`` lies after
-the RMARKER sample.
-
-The template and the CIR start with the same symbol and freeze and resume on the same symbols,
-so C is the centre of the template when the accumulation holds at most ``NVU_SFD_TPL_MAX`` = 64
-symbols, which covers the PSR of 64 of the accuracy targets. A longer accumulation has a template
-of its first 64 symbols, or of 64 symbols from a renewal (section 7.5), and C can then lie up to
-about 0.3 sample from the centre of the template at offsets within 40 ppm, as a model of the
-residual sawtooth gives. Frames without a payload keep the whole-sample rule to the end.
-
-7.5 Template renewal
---------------------
-
-``nvu_sfd`` builds its template from the windows right after the accumulation starts, where
-R = R_ref, while the whole-sample rule lets the windows drift up to a full sample away from it
-before each slip. Near a full sample the projection falls to the level of an SFD symbol of polarity
-0, and ``nvu_sfd`` would take a preamble symbol for the preamble end. The unit therefore sets
-``cfo_tpl_renew`` for one cycle, once per frame, in the cycle after the first cycle from the
-reference capture on in which R - R_ref >= 2^26 or R - R_ref <= -2^26 (half a sample).
-``nvu_sfd`` then restarts a full template from its next window (NVU-1 SFD Unit Specification,
-section 5.1), so the new template lies half a sample into the ramp and every later window stays
-within about half a sample of it. A template that is not yet full when the request comes is kept,
-because it already spans a large part of the ramp.
+The rule follows the offset range of section 7.1 (+-40 ppm). The 256-cycle spacing alone would
+follow about 488 ppm, but the coarse estimate of section 5.2 is unambiguous only up to about
+70 ppm at a carrier of 13 times the sample rate.
 
 8 Residual reports
 ==================
@@ -408,7 +403,22 @@ which belongs to the delayed samples of cycle t, tagged ``rfe_dly_cyc(t)``. The 
 
 ``sfd_acc_on`` in cycle t states that the delayed samples of cycle t-1 enter the CIR. The unit
 keeps, over every such cycle, the sum S and the count n of R_d(t-1), and its smallest and largest
-value. The preamble set is cleared at ``sfd_acc_start``.
+value (lo and hi of section 7.3). The preamble set is cleared at ``sfd_acc_start``.
+
+The mean weights every cycle with the weight that its symbol entered the CIR with, because an SFD
+symbol of element 0 or -1 that entered at +1 would move the mean by about 2r/n samples (20 to 40 ps
+at 40 ppm). ``sfd_acc_sym`` marks the delayed cycle in which a CIR symbol starts, whether it enters
+or not, and the cycle after it starts a new symbol sum. The unit keeps the sum and count of R_d of
+the last 16 started symbols, entry 0 holding the latest, and stops moving them at ``sfd_confirm``.
+Two cycles after ``sfd_confirm``, ``sfd_acc_wt`` delivers the history masks ``sfd_acc_neg`` and
+``sfd_acc_zero`` of ``nvu_sfd`` (NVU-1 SFD Unit Specification, section 8.3), where bit i stands
+for entry i. The unit then takes, one entry per cycle over 16 cycles::
+
+   S_w = S - sum over i of k_i S_i      n_w = n - sum over i of k_i n_i
+
+with k_i = 2 for a bit of ``sfd_acc_neg``, 1 for a bit of ``sfd_acc_zero`` and 0 otherwise. The
+span is taken over every accumulated cycle. A symbol of weight 0 or -1 at the end of the
+accumulation widens it by at most one symbol of drift, less than 3/128 sample at 40 ppm.
 
 The STS set is found from the RMARKER, without help from ``nvu_sts``. With t_m the cycle of the
 RMARKER capture below and d = t - t_m, the set holds R_d(t) of every cycle with
@@ -425,17 +435,19 @@ The residual at the RMARKER is taken after ``sfd_commit``, in the first cycle t 
 The statistics of the preamble CIR are closed two cycles after ``sfd_confirm``. Then::
 
    cfo_res_span = min(255, (max - min + 8) >>> 4)
-   cfo_res_mean = sign(S) x floor((|S| + 8 n) / (16 n))      (0 when n = 0)
+   cfo_res_mean = sign(S_w) x min(32767, floor((|S_w| + 8 n_w) / (16 n_w)))   (0 when n_w <= 0)
 
 and ``cfo_res_valid`` rises with the mean. ``cfo_res_sts`` is formed by the same rule from the STS
-set, starting two cycles after its last cycle. Both quotients come from one shift-and-subtract
-engine of 36 steps, so ``cfo_res_mean`` and ``cfo_res_valid`` are valid 39 cycles after
-``sfd_confirm`` and ``cfo_res_sts`` 39 cycles after the last cycle of the STS set. Note that the
-RMARKER passes the delayed stream up to about 80 cycles after ``sfd_confirm``, so
-``cfo_res_rmarker`` can settle after ``cfo_res_valid``. Both are final long before ``fp_done``.
+set, with S and n of that set, starting two cycles after its last cycle. Both quotients come from
+one shift-and-subtract engine of 15 steps, which starts with the dividend bits above the 15
+quotient bits in its remainder and saturates when they reach the divisor. ``cfo_res_mean`` and
+``cfo_res_valid`` are valid 35 cycles after ``sfd_confirm`` and ``cfo_res_sts`` 18 cycles after the
+last cycle of the STS set. Note that the RMARKER passes the delayed stream up to about 80 cycles
+after ``sfd_confirm``, so ``cfo_res_rmarker`` can settle after ``cfo_res_valid``. Both are final
+long before ``fp_done``.
 
-Every cycle is weighted equally, so a CIR symbol start in the middle of a cycle counts the whole
-cycle, which moves the mean by less than 0.05 LSB in every mode.
+A CIR symbol start in the middle of a cycle counts the whole cycle to the new symbol, which moves
+the mean by less than 0.05 LSB in every mode.
 
 ``acq_detect`` clears the four reports and ``cfo_res_valid``, and they hold their values after the
 frame. With ``sfd_cancel`` no mean is formed.
@@ -448,6 +460,11 @@ frame. With ``sfd_cancel`` no mean is formed.
 against the receive timing, the first path in the CIR lies at its mean residual and the RMARKER at
 its own, and the difference moves the first path to the RMARKER. The whole slips are contained in
 ``sfd_rmarker``. ``nvu_fp`` selects its smeared pulse template by ``cfo_res_span``.
+
+The residual of a cycle belongs to the delayed samples that carry its tag, and a slip reaches R in
+the same cycle tag in which it reaches the CIR, so R_d, the CIR, ``sfd_rmarker`` and the STS set use
+one time base. A constant offset between R and the true drift cancels in the difference, which
+depends only on the drift between the accumulated samples and the RMARKER.
 
 9 Frame control, abort and reset
 ================================
@@ -484,16 +501,21 @@ were enabled
 ``cfo_slip_lane`` is 0 whenever ``cfo_slip`` is set                 ``a_slip_lane``
 The count follows every slip by one in its direction and holds     ``a_slip_count``
 otherwise
-Once the reference is taken, R stays within two samples of it      ``a_residual_bound``
+A slip against the direction of the previous one comes only with   ``a_slip_pair``
+R back inside the band by the margin since then, or past the
+band and the margin
+Once the reference is taken and no slip is held off, R lies        ``a_residual_band``
+within the band and the margin of the middle, plus the drift of
+one cycle
 ``seq_rx_start`` loads ``cfg_nco_init``                             ``a_nco_start``
 ``cfo_nco_word`` changes only with ``cfo_nco_load``                 ``a_nco_stable``
 ``cfo_coarse_done`` rises exactly 80 cycles after the coarse load   ``a_coarse_order``
 of the frame, or at once with HOLD
 No load other than the start and no slip from an idle unit         ``a_idle_quiet``
 Idle, without ``cfo_coarse_done`` or slip, after ``seq_abort``      ``a_abort_quiet``
-At most one template renewal per frame, and only after the          ``a_renew_once``
-reference capture
 The divider is never started while busy                            ``a_div_busy``
 ``cfo_res_valid`` rises only after a confirmed SFD                  ``a_mean_order``
-In a frame with slips the span is at most 130                      ``a_span_bound``
+In a frame with slips the span is at most 146                      ``a_span_bound``
+The weighted count is at most the cycle count and at least that    ``a_weight_count``
+count less twice the cycles of 16 symbols
 =================================================================  ==========================

@@ -529,7 +529,6 @@ Signal                      Width                       Destination   Meaning
 ``cfo_slip_lane``           LANE_W                      same          First affected lane, always 0
 ``cfo_slip_cnt``            16                          host          Slips of the operation, signed
 ``cfo_coarse_done``         1                           sfd           Coarse frequency loaded
-``cfo_tpl_renew``           1                           sfd           Renew the template, one cycle
 ``cfo_ppm``                 32                          host          Clock offset, 2^-16 ppm
 ``cfo_slip_cnt``            16                          host          Whole slips of the frame, signed
 ``cfo_res_rmarker``         16                          seq           Residual at the RMARKER, 1/128 sample
@@ -538,6 +537,9 @@ Signal                      Width                       Destination   Meaning
 ``cfo_res_span``            8                           fp            Residual span after slips, 1/128 sample
 ``cfo_res_valid``           1                           fp            Mean and span valid
 ``sfd_acc_on``              1                           cfo           Previous delayed cycle enters the CIR
+``sfd_acc_sym``             1                           cfo           A CIR symbol starts in the delayed cycle
+``sfd_acc_neg``, ``_zero``  16                          cfo           Entered SFD symbols of element -1 and 0
+``sfd_acc_wt``              1                           cfo           The two masks valid, one cycle
 ``dem_phase_valid``         1                           cfo           Data phase error valid
 ``sts_tx_bits``             2                           tx            Next two keystream bits, bit 0 first
 ``sts_tx_valid``            1                           tx            At least two keystream bits held

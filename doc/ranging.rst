@@ -20,11 +20,11 @@ states.
 
 The carrier and the sample clock share one crystal, so the receive timing drifts against the
 transmitter by the clock offset. ``nvu_cfo`` integrates this drift in units of 1/128 sample and
-issues a whole-sample slip each time the drift since the start of the current accumulation reaches
-one sample. The residual r(n) is the drift at sample n less the slips issued before it. It is
-positive when the signal lies later than the receive timing assumes, and during an accumulation it
-stays within one sample of its value at the first accumulated sample. The NVU-1 Offset Tracker
-Specification gives the arithmetic.
+issues a whole-sample slip each time the drift lies half a sample from the middle of the range
+that it spans over the accumulated samples. The residual r(n) is the drift at sample n less the
+slips issued before it. It is positive when the signal lies later than the receive timing assumes,
+and it stays within half a sample and a small margin of that middle for the whole frame. The NVU-1
+Offset Tracker Specification gives the arithmetic.
 
 ``nvu_cfo`` reports four figures per frame, each in 1/128 sample.
 
@@ -32,7 +32,7 @@ Specification gives the arithmetic.
 Signal            Definition
 ================  ==============================================================================
 cfo_res_rmarker   r at the RMARKER sample
-cfo_res_mean      mean of r over the samples accumulated into the preamble CIR
+cfo_res_mean      mean of r over the preamble CIR samples, each weighted as it entered the CIR
 cfo_res_sts       mean of r over the samples accumulated into the STS CIR
 cfo_res_span      largest minus smallest r over the samples accumulated into the preamble CIR
 ================  ==============================================================================
@@ -40,7 +40,8 @@ cfo_res_span      largest minus smallest r over the samples accumulated into the
 The STS accumulation has its own mean because it covers a different stretch of the drift ramp than
 the preamble. At 40 ppm the two means differ by up to half a sample, so they are never mixed.
 
-The span is taken after slips, so it never exceeds 128 plus the drift of one cycle. It is the span that the first-path refinement uses to select its smeared pulse
+The span is taken after slips, so it never exceeds 128 plus twice the margin of 8 and the drift of
+one cycle. It is the span that the first-path refinement uses to select its smeared pulse
 template. A span computed as drift rate times accumulation length is wrong for every accumulation
 that contains a slip and must not be used.
 

@@ -53,7 +53,6 @@ Port                    Dir  Width  Description
 ``acq_corr_valid``      in   1      Correlator output valid
 ``acq_corr_cyc``        in   30     Cycle tag of the correlator output
 ``cfo_coarse_done``     in   1      Coarse carrier offset loaded, level
-``cfo_tpl_renew``       in   1      Renew a full template, one cycle (section 5.1)
 ``cfo_slip``            in   1      Slip command, aligned with the ``rfe`` stream
 ``cfo_slip_dir``        in   1      0: REPEAT, 1: SKIP
 ``cfo_slip_lane``       in   3      First affected lane
@@ -78,6 +77,10 @@ Port                    Dir  Width  Description
 ``sfd_proj_q``          out  24     Projection, imaginary part
 ``sfd_proj_tpl``        out  1      The projection is onto the template (0: onto the previous window)
 ``sfd_acc_count``       out  13     Coherent symbol count of the CIR, section 8.3
+``sfd_acc_sym``         out  1      A CIR symbol starts in the delayed cycle, section 8.3
+``sfd_acc_neg``         out  16     History of entered symbols with SFD element -1, section 8.3
+``sfd_acc_zero``        out  16     History of entered symbols with SFD element 0, section 8.3
+``sfd_acc_wt``          out  1      ``sfd_acc_neg`` and ``sfd_acc_zero`` valid, one cycle
 ======================  ===  =====  ==============================================================
 
 ``cfg_*`` and ``host_sfd_tbl`` are sampled at ``acq_detect`` and must not change until the unit is
@@ -170,18 +173,14 @@ DIFF        ``cfo_coarse_done`` has not been  T = w_u, the template count n is 1
             seen high
 FIRST       ``cfo_coarse_done`` is high and   T = w_u, n = 1, the template starts with this
             the template has not started      symbol and the CIR start search begins
-RENEW       the template has started, is not  T = w_u, n = 1, as FIRST but without a new CIR
-            frozen, n = 64 and a renewal is   start search
-            pending
 ADD         the template has started, is not  T = T + w_u, n = n + 1
             frozen and n < 64
 HOLD        otherwise                         none
 ==========  ================================  ===============================================
 
-A renewal becomes pending with ``cfo_tpl_renew`` and is cleared by the next mode choice, whether it
-acts or not, and by the unit going idle. RENEW keeps the window mode of the projections
-(``sfd_proj_tpl`` stays set), and the preamble-end test pauses until n reaches ARM again. A frozen
-template is one whose preamble end has been seen and not yet resumed. The cap of
+A frozen template is one whose preamble end has been seen and not yet resumed. The template is
+never restarted within a frame, because the slips of ``nvu_cfo`` keep every window within about
+half a sample of its centre (NVU-1 Offset Tracker Specification, section 7.3). The cap of
 ``NVU_SFD_TPL_MAX`` = 64 symbols keeps T within 18 bits. Note that the template keeps its last
 contents when the unit goes idle and is overwritten by the next FIRST or DIFF update.
 
@@ -354,6 +353,14 @@ entered. The count saturates to 0 to 8,191. It is valid from the third cycle aft
 the next ``acq_detect``, and holds its value in between. ``nvu_cir`` reports the skipped symbols
 itself on ``cir_skip_count``.
 
+``nvu_cfo`` weights its mean residual by the same elements, and the replay gives it what it needs.
+``sfd_acc_sym`` is set in every cycle of the replay in which a CIR symbol starts, whether it
+enters or not. Two cycles after ``sfd_confirm``, ``sfd_acc_wt`` is set for one cycle, and bit i of
+``sfd_acc_neg`` (``sfd_acc_zero``) is set when the i-th latest symbol started before
+``sfd_confirm`` (bit 0 the latest) is an SFD symbol that entered and whose element is -1 (0). Each
+marked symbol takes two (one) from the count above, so the masks and ``sfd_acc_count`` always
+agree. The masks hold their values until the next confirmation.
+
 9 Abort, phase exit and reset
 =============================
 
@@ -469,4 +476,6 @@ No output pulse and idle within ``NVU_ABORT_BOUND`` cycles after   ``a_abort_idl
 No CIR symbol after the preamble end enters the CIR until a         ``a_one_sfd_symbol``
 resume reopens it
 The CIR command queue never overflows                              ``a_command_room``
+Weight marks sit on entered symbols, at most one per symbol        ``a_weight_marks``
+The weight marks take as much from the count as the SFD elements   ``a_weight_total``
 =================================================================  ================================

@@ -19,7 +19,9 @@ COARSE_SYMBOLS = 4
 SLIP_MIN_CYCLES = 256
 ONE_SAMPLE = 1 << 27
 HALF_SAMPLE = 1 << 26
+SLIP_MARGIN = 8
 NCO_MOD = 1 << 24
+MEAN_MAX = (1 << 15) - 1
 
 CORDIC_STEPS = 16
 CORDIC_ANGLES = [round((1 << 20) * math.atan(2.0 ** -i) / (2 * math.pi))
@@ -181,10 +183,23 @@ def word_for_ppm(ppm, carrier_ratio=CARRIER_RATIO):
 
 def residual_mean(total, count):
     """cfo_res_mean from the sum and count of the 1/16-unit residuals."""
-    if count == 0:
+    if count <= 0:
         return 0
-    quotient = (abs(total) + 8 * count) // (16 * count)
+    quotient = min((abs(total) + 8 * count) // (16 * count), MEAN_MAX)
     return -quotient if total < 0 else quotient
+
+
+def weighted_sums(total, count, symbols, negative, zero):
+    """Sum and count with the last symbols at their CIR weights.
+
+    symbols holds (sum, count) of the last started symbols, newest first, and
+    negative and zero are the history masks of the SFD elements -1 and 0.
+    """
+    for index, (symbol_sum, symbol_count) in enumerate(symbols):
+        loss = 2 if negative >> index & 1 else 1 if zero >> index & 1 else 0
+        total -= loss * symbol_sum
+        count -= loss * symbol_count
+    return total, count
 
 
 def residual_span(smallest, largest):
@@ -196,41 +211,61 @@ def residual_rmarker(delayed):
 
 
 class Drift:
-    """Residual R and slips, cycle by cycle, from the detection on."""
+    """Residual R and slips, cycle by cycle, from the detection on.
 
-    def __init__(self):
+    Slips keep R within half a sample of the middle of the range that the
+    accumulated residuals span (low and high, 1/16 unit, zero before the
+    accumulation). After a slip the opposite threshold lies one margin further
+    out until R is back inside the band by the margin.
+    """
+
+    def __init__(self, margin=SLIP_MARGIN):
+        self.margin = margin << 21
         self.residual = 0
-        self.reference = 0
-        self.enabled = True
-        self.data_reference = None
-        self.last_slip = None
+        self.low = 0
+        self.high = 0
+        self.armed_late = True
+        self.armed_early = True
+        self.hold = 0
         self.slips = 0
-        self.cycle = 0
         self.history = []
 
-    def step(self, rate):
+    def reference(self, low, high):
+        self.low = low
+        self.high = high
+
+    def rearm(self):
+        self.armed_late = True
+        self.armed_early = True
+
+    def lead(self):
+        """Twice the distance of R from the middle of the range."""
+        return 2 * self.residual - ((self.low + self.high) << 16)
+
+    def step(self, rate, enabled=True):
         """One cycle. Returns +1 (REPEAT), -1 (SKIP) or 0 for the slip of the next cycle."""
-        slip = 0
-        spaced = self.last_slip is None or self.cycle - self.last_slip >= SLIP_MIN_CYCLES
-        if self.enabled and spaced:
-            if self.data_reference is not None:
-                lead = self.residual - self.data_reference
-                slip = 1 if lead >= HALF_SAMPLE else -1 if lead < -HALF_SAMPLE else 0
-            elif self.residual - self.reference >= ONE_SAMPLE:
-                slip = 1
-            elif self.residual - self.reference <= -ONE_SAMPLE:
-                slip = -1
+        lead = self.lead()
+        late = lead >= ONE_SAMPLE + (0 if self.armed_late else self.margin)
+        early = lead <= -ONE_SAMPLE - (0 if self.armed_early else self.margin)
+        slip = 1 if late else -1 if early else 0
+        if not enabled or self.hold:
+            slip = 0
+        if slip:
+            self.hold = SLIP_MIN_CYCLES - 1
+            self.slips = max(min(self.slips + slip, 32767), -32768)
+            if slip > 0:
+                self.armed_early = False
+            else:
+                self.armed_late = False
+        else:
+            self.hold = max(self.hold - 1, 0)
+            if lead >= self.margin - ONE_SAMPLE:
+                self.armed_early = True
+            if lead <= ONE_SAMPLE - self.margin:
+                self.armed_late = True
         self.history.append(self.residual >> 16)
         self.residual = self.residual + rate - slip * ONE_SAMPLE
-        self.cycle += 1
-        if slip:
-            self.last_slip = self.cycle
-            self.slips = max(min(self.slips + slip, 32767), -32768)
         return slip
-
-    def data_slips(self, mean):
-        """Half-sample rule around cfo_res_mean once the accumulations are over."""
-        self.data_reference = signed(mean, 12) << 20
 
     def delayed(self, cycle, latency=96):
         """V of the cycle that the delayed stream carries in this cycle."""

@@ -361,30 +361,38 @@ def sfd_elements(table, count):
     return [values[(table >> (2 * j)) & 3] for j in range(count)]
 
 
-def held_slips(word, detect, capture, end, lag=0):
+def held_slips(word, detect, capture, end, accumulated=None):
     """Slips of the undelayed stream while CFO_CFG.HOLD keeps W on NCO_INIT.
 
     R runs from zero in the cycle after the detection at the rate that W
-    gives, and slips wait for the reference that the capture cycle takes
-    from the residual of the delayed stream. Returns (cycle, direction) with
-    +1 for REPEAT, for slips issued before end.
+    gives. The capture cycle carries the first CIR sample in the delayed
+    stream, and from two cycles later slips keep R within half a sample of
+    the middle of the delayed residuals of the accumulated cycles (all
+    cycles up to end when accumulated is None). Returns (cycle, direction)
+    with +1 for REPEAT, for slips issued before end.
     """
     rate = cfo.drift_rate(cfo.ppm_fixed(word))
     if rate == 0:
         return []
-    origin = detect + 1 + lag
-    delayed = capture - rx.RFE_DLY_CYC
-    reference = ((rate * (delayed - origin)) >> 16 << 16) if delayed > origin else 0
-    sign = 1 if rate > 0 else -1
+    origin = detect + 1
+    last = end if accumulated is None else capture + accumulated
+    drift = cfo.Drift()
+    low = high = None
     slips = []
-    check = capture + 2
-    while True:
-        reach = (len(slips) + 1) * cfo.ONE_SAMPLE + sign * reference
-        check = max(check, origin + -(-reach // abs(rate)))
-        if check + 1 >= end:
-            return slips
-        slips.append((check + 1, sign))
-        check += cfo.SLIP_MIN_CYCLES
+    for cycle in range(origin, end):
+        # the value of delayed cycle cycle-2 reaches the range in this cycle
+        taken = cycle - 2
+        if capture <= taken < last:
+            value = drift.delayed(taken - origin, rx.RFE_DLY_CYC)
+            low = value if low is None else min(low, value)
+            high = value if high is None else max(high, value)
+            drift.reference(low, high)
+        if cycle == capture + 1:
+            drift.rearm()
+        slip = drift.step(rate, enabled=cycle >= capture + 2)
+        if slip and cycle + 1 < end:
+            slips.append((cycle + 1, slip))
+    return slips
 
 
 def window_cir(samples, start, count, slips, symbol, period, code, spread, shift):
@@ -511,53 +519,78 @@ def check_cir_exact(trace, record, report, symbol, spread, length, held):
     end_cycle = first_cycle + marker // 8 + rx.RFE_LAT + 1
 
     traced = traced_slips(trace, device, first_cycle)
+    held_memo = {}
 
-    def window(start, lag):
-        """Slips as (index, direction) and the symbol count of a window from start."""
-        capture = first_cycle + start // 8 + rx.RFE_LAT + rx.RFE_DLY_CYC
-        slips = traced
-        if held:
-            slips = [(8 * (cycle - rx.RFE_LAT - first_cycle),
-                      cir.REPEAT if sign > 0 else cir.SKIP)
-                     for cycle, sign in held_slips(word, detect, capture, end_cycle, lag)]
+    def capture_of(start):
+        return first_cycle + start // 8 + rx.RFE_LAT + rx.RFE_DLY_CYC
+
+    def rule_slips(start, accumulated=None):
+        """Slips of the held-loop rule as (index, direction) of the derotated stream."""
+        key = (capture_of(start), accumulated)
+        if key not in held_memo:
+            held_memo[key] = [(8 * (cycle - rx.RFE_LAT - first_cycle),
+                               cir.REPEAT if sign > 0 else cir.SKIP)
+                              for cycle, sign in held_slips(word, detect, key[0], end_cycle,
+                                                            accumulated=accumulated)]
+        return held_memo[key]
+
+    def count_of(start, slips):
         position = marker - start + sum(-1 if direction == cir.REPEAT else 1
                                         for index, direction in slips
                                         if start < index <= marker)
         if (position - peak_tap) % symbol:
-            return slips, 0
-        return slips, (position - peak_tap) // symbol - (sfd_count - first_end) + 1
+            return 0
+        return (position - peak_tap) // symbol - (sfd_count - first_end) + 1
 
-    # First symbol by search, latest first. A window that matches only with the
-    # slips a few cycles off the held-loop rule is reported as a slip timing fault.
+    def window_end(start, count, slips):
+        """First stream index past the window of count symbols."""
+        index = start + count * symbol
+        while True:
+            moved = sum(-1 if direction == cir.REPEAT else 1
+                        for slip_index, direction in slips if start < slip_index <= index)
+            if index - start + moved >= count * symbol:
+                return index
+            index += 1
+
+    # First symbol by search, latest first. With the loop held, the traced
+    # slips guide the search and the held-loop rule must then give the same
+    # slips and the same window.
+    guide = traced if (traced or not held) else None
     found = None
     best = None
-    for lag in (0, -1, 1, -2, 2, -3, 3) if held else (0,):
-        for start in range(marker - peak_tap, -1, -1):
-            slips, count = window(start, lag)
-            if count < 1:
-                continue
-            model = (window_cir(streams[0][1], start, count, slips, symbol, period, code, spread,
-                                shift) +
-                     window_cir(streams[0][2], start, count, slips, symbol, period, code, spread,
-                                shift))
-            differences = sum(a != b for a, b in zip(model, cirs[0][0] + cirs[0][1]))
-            if best is None or differences < best[0]:
-                best = (differences, start, count, lag)
-            if differences == 0:
-                found = (start, count, slips, lag)
-                break
-        if found:
+    for start in range(marker - peak_tap, -1, -1):
+        slips = guide if guide is not None else rule_slips(start)
+        count = count_of(start, slips)
+        if count < 1:
+            continue
+        model = (window_cir(streams[0][1], start, count, slips, symbol, period, code, spread,
+                            shift) +
+                 window_cir(streams[0][2], start, count, slips, symbol, period, code, spread,
+                            shift))
+        differences = sum(a != b for a, b in zip(model, cirs[0][0] + cirs[0][1]))
+        if best is None or differences < best[0]:
+            best = (differences, start, count)
+        if differences == 0:
+            found = (start, count, slips)
             break
+    if found is not None and held:
+        start, count, slips = found
+        accumulated = window_end(start, count, slips) // 8 - start // 8
+        rule = rule_slips(start, accumulated)
+        if count_of(start, rule) != count:
+            found = None
+            best = (best[0], start, count)
+        else:
+            found = (start, count, rule)
     report.checks += 1
-    if found is None or found[3] != 0:
-        where = f"slips {found[3]} cycles from the held-loop rule" if found else \
-            f"{best[0] if best else 'no'} taps differing at best"
+    if found is None:
+        where = f"{best[0] if best else 'no'} taps differing at best"
         report.errors.append(
             f"TEST FAILED: {report.prefix}, {label}: chain 0 CIR against the model accumulation "
             f"ending with SFD symbol {first_end}, NCO word {word}: expected an equal window with "
             f"the slips of the {'held' if held else 'traced'} loop, seen {where}")
         return
-    start, count, slips, _ = found
+    start, count, slips = found
 
     # traced slips against the held-loop rule
     if held and trace["commands"].get(device):

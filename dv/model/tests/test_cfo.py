@@ -103,31 +103,76 @@ for cycle in range(40000):
     slip = drift.step(rate)
     if slip:
         slips.append((cycle, slip))
-expected = math.floor(40e-6 * 8 * 40000)
+expected = math.floor(40e-6 * 8 * 40000 + 0.5)
 expect("slip count at 40 ppm", abs(len(slips) - expected) <= 1, f"{len(slips)} of {expected}")
 expect("slip direction at +40 ppm is SKIP", all(s == -1 for _, s in slips), str(slips[:3]))
 spacing = min((b[0] - a[0] for a, b in zip(slips, slips[1:])), default=1 << 30)
 expect("slip spacing", spacing >= cfo.SLIP_MIN_CYCLES, f"{spacing}")
-bound = 128 * 16 + (cfo.SLIP_MIN_CYCLES * abs(rate) >> 16) + 1
-expect("residual within one sample plus the hold-off drift",
+bound = 64 * 16 + (abs(rate) >> 16) + 1
+expect("residual within half a sample of the middle",
        all(abs(v) <= bound for v in drift.history), f"{max(abs(v) for v in drift.history)}")
 
 # ----------------------------------------------------------------------------
-# Data slips around the mean residual
+# Hysteresis against a dithering word
 # ----------------------------------------------------------------------------
-for ppm, mean in ((40.0, 40), (-40.0, -40), (12.0, 5)):
-    drift = cfo.Drift()
-    rate = cfo.drift_rate(cfo.ppm_fixed(cfo.word_for_ppm(ppm)))
-    for cycle in range(3000):
-        drift.step(rate)
-    drift.data_slips(mean)
-    start = len(drift.history)
-    for cycle in range(20000):
-        drift.step(rate)
-    leads = [(v << 16) - (mean << 20) for v in drift.history[start + cfo.SLIP_MIN_CYCLES:]]
-    limit = cfo.HALF_SAMPLE + (1 << 16) + abs(rate)
-    expect(f"residual within half a sample of the mean at {ppm} ppm",
-           all(abs(v) <= limit for v in leads), f"{max(abs(v) for v in leads)} against {limit}")
+# The word swings by +-2 ppm around +0.3 ppm every 64 cycles, and R starts at
+# the threshold that the drift crosses. Without the margin the first swing the
+# other way after that slip gives a slip back.
+margin_lead = cfo.SLIP_MARGIN << 21
+for margin in (cfo.SLIP_MARGIN, 0):
+    drift = cfo.Drift(margin=margin)
+    drift.residual = -cfo.HALF_SAMPLE + (1 << 16)
+    slips = []
+    for cycle in range(200000):
+        ppm = 0.3 + (2.0 if (cycle // 64) % 2 else -2.0)
+        slip = drift.step(cfo.drift_rate(cfo.ppm_fixed(cfo.word_for_ppm(ppm))))
+        if slip:
+            slips.append((cycle, slip))
+    pairs = sum(1 for a, b in zip(slips, slips[1:]) if a[1] != b[1])
+    if margin:
+        expect("no slip pair with the margin", pairs == 0, f"{pairs} pairs in {slips[:6]}")
+    else:
+        expect("slip pairs without the margin", pairs > 0, "none, so the test sees nothing")
+
+# The opposite threshold moves out by the margin and comes back once R is inside the band
+drift = cfo.Drift()
+drift.residual = cfo.HALF_SAMPLE
+expect("REPEAT at the band edge", drift.step(0) == 1, "no slip")
+expect("SKIP threshold out by the margin", not drift.armed_early, "armed")
+drift.hold = 0
+drift.residual = -cfo.HALF_SAMPLE - (margin_lead >> 1) + (1 << 16)
+expect("no SKIP inside the margin", drift.step(0) == 0, "slip")
+drift.residual = -cfo.HALF_SAMPLE - (margin_lead >> 1)
+expect("SKIP past the margin", drift.step(0) == -1, "no slip")
+drift = cfo.Drift()
+drift.residual = cfo.HALF_SAMPLE
+drift.step(0)
+drift.hold = 0
+drift.residual = -cfo.HALF_SAMPLE + (margin_lead >> 1)
+drift.step(0)
+expect("re-armed once back inside by the margin", drift.armed_early, "not armed")
+drift.residual = -cfo.HALF_SAMPLE
+expect("SKIP at the band edge after re-arming", drift.step(0) == -1, "no slip")
+
+# The middle of the range is the reference
+drift = cfo.Drift()
+drift.reference(-400, 1200)
+drift.residual = (400 << 16) + cfo.HALF_SAMPLE - (1 << 16)
+expect("no slip inside the band around the middle", drift.step(0) == 0, "slip")
+drift.residual = (400 << 16) + cfo.HALF_SAMPLE
+expect("slip at half a sample from the middle", drift.step(0) == 1, "no slip")
+
+# ----------------------------------------------------------------------------
+# Weights of the last symbols
+# ----------------------------------------------------------------------------
+symbols = [(16 * 5 * 64, 64), (16 * 4 * 64, 64), (16 * 3 * 64, 64)]
+total = sum(t for t, _ in symbols) + 16 * 2 * 64 * 10
+count = 64 * 13
+weighted = cfo.weighted_sums(total, count, symbols, 0b001, 0b010)
+expect("element -1 and 0 removed with their weights",
+       weighted == (total - 2 * symbols[0][0] - symbols[1][0], count - 192), f"{weighted}")
+expect("no marks, no change", cfo.weighted_sums(total, count, symbols, 0, 0) == (total, count),
+       "changed")
 
 # ----------------------------------------------------------------------------
 # Mean and span rules
@@ -140,6 +185,8 @@ expect("negative mean rounds half away", cfo.residual_mean(-24, 1) == -2, f"{cfo
 expect("span", cfo.residual_span(min(values), max(values)) == 80,
        f"{cfo.residual_span(min(values), max(values))}")
 expect("span saturates", cfo.residual_span(0, 16 * 300) == 255, "no saturation")
+expect("mean saturates", cfo.residual_mean(16 * 40000, 1) == cfo.MEAN_MAX, "no saturation")
+expect("empty weighted set", cfo.residual_mean(100, -3) == 0, "not zero")
 
 for line in failures:
     print(f"FAIL {line}")
