@@ -212,6 +212,10 @@ module nvu_top (
   wire [                 NVU_TIME_W-1:0] sfd_rmarker;
   wire [               NVU_ACCCNT_W-1:0] sfd_acc_count;
   wire                                   sfd_acc_on;
+  wire                                   sfd_acc_sym;
+  wire [                NVU_SFD_MAX-1:0] sfd_acc_neg;
+  wire [                NVU_SFD_MAX-1:0] sfd_acc_zero;
+  wire                                   sfd_acc_wt;
   wire [                2*NVU_CIR_W-1:0] sfd_tpl_data;
   wire                                   sfd_proj_valid;
   wire [             NVU_SFD_PROJ_W-1:0] sfd_proj_i;
@@ -223,7 +227,6 @@ module nvu_top (
   wire [                  NVU_NCO_W-1:0] cfo_nco_end;
   wire                                   cfo_nco_load;
   wire                                   cfo_coarse_done;
-  wire                                   cfo_tpl_renew;
   wire                                   cfo_slip;
   wire                                   cfo_slip_dir;
   wire [                 NVU_LANE_W-1:0] cfo_slip_lane;
@@ -665,7 +668,6 @@ module nvu_top (
       .acq_corr_valid (acq_corr_valid),
       .acq_corr_cyc   (acq_corr_cyc),
       .cfo_coarse_done(cfo_coarse_done),
-      .cfo_tpl_renew  (cfo_tpl_renew),
       .cfo_slip       (cfo_slip),
       .cfo_slip_dir   (cfo_slip_dir),
       .cfo_slip_lane  (cfo_slip_lane),
@@ -690,7 +692,11 @@ module nvu_top (
       .sfd_proj_i     (sfd_proj_i),
       .sfd_proj_q     (sfd_proj_q),
       .sfd_proj_tpl   (sfd_proj_tpl),
-      .sfd_acc_count  (sfd_acc_count)
+      .sfd_acc_count  (sfd_acc_count),
+      .sfd_acc_sym    (sfd_acc_sym),
+      .sfd_acc_neg    (sfd_acc_neg),
+      .sfd_acc_zero   (sfd_acc_zero),
+      .sfd_acc_wt     (sfd_acc_wt)
   );
 
   // ==========================================================================
@@ -705,7 +711,6 @@ module nvu_top (
       .seq_frame_end  (seq_frame_end),
       .cfg_prf        (cfg_prf),
       .cfg_code_len   (cfg_code_len),
-      .cfg_payload    (cfg_payload),
       .cfg_sts_segs   (cfg_sts_segs),
       .cfg_nco_init   (cfg_nco_init),
       .cfg_cfo        (cfg_cfo),
@@ -718,6 +723,10 @@ module nvu_top (
       .sfd_acc_start  (sfd_acc_start),
       .sfd_acc_time   (sfd_acc_time),
       .sfd_acc_on     (sfd_acc_on),
+      .sfd_acc_sym    (sfd_acc_sym),
+      .sfd_acc_neg    (sfd_acc_neg),
+      .sfd_acc_zero   (sfd_acc_zero),
+      .sfd_acc_wt     (sfd_acc_wt),
       .sfd_commit     (sfd_commit),
       .sfd_confirm    (sfd_confirm),
       .sfd_cancel     (sfd_cancel),
@@ -734,7 +743,6 @@ module nvu_top (
       .cfo_slip_dir   (cfo_slip_dir),
       .cfo_slip_lane  (cfo_slip_lane),
       .cfo_slip_cnt   (cfo_slip_cnt),
-      .cfo_tpl_renew  (cfo_tpl_renew),
       .cfo_ppm        (cfo_ppm),
       .cfo_nco_end    (cfo_nco_end),
       .cfo_res_rmarker(cfo_res_rmarker),

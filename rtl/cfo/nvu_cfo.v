@@ -10,7 +10,6 @@ module nvu_cfo (
     seq_frame_end,
     cfg_prf,
     cfg_code_len,
-    cfg_payload,
     cfg_sts_segs,
     cfg_nco_init,
     cfg_cfo,
@@ -23,6 +22,10 @@ module nvu_cfo (
     sfd_acc_start,
     sfd_acc_time,
     sfd_acc_on,
+    sfd_acc_sym,
+    sfd_acc_neg,
+    sfd_acc_zero,
+    sfd_acc_wt,
     sfd_commit,
     sfd_confirm,
     sfd_cancel,
@@ -39,7 +42,6 @@ module nvu_cfo (
     cfo_slip_dir,
     cfo_slip_lane,
     cfo_slip_cnt,
-    cfo_tpl_renew,
     cfo_ppm,
     cfo_nco_end,
     cfo_res_rmarker,
@@ -70,7 +72,6 @@ module nvu_cfo (
   input wire seq_frame_end;
   input wire cfg_prf;
   input wire cfg_code_len;
-  input wire cfg_payload;
   input wire [NVU_STSSEG_W-1:0] cfg_sts_segs;
   input wire [NVU_NCO_W-1:0] cfg_nco_init;
   // Bits above HOLD are reserved
@@ -88,6 +89,10 @@ module nvu_cfo (
   input wire sfd_acc_start;
   input wire [NVU_SMPT_W-1:0] sfd_acc_time;
   input wire sfd_acc_on;
+  input wire sfd_acc_sym;
+  input wire [NVU_SFD_MAX-1:0] sfd_acc_neg;
+  input wire [NVU_SFD_MAX-1:0] sfd_acc_zero;
+  input wire sfd_acc_wt;
   input wire sfd_commit;
   input wire sfd_confirm;
   // A cancelled frame simply forms no mean
@@ -111,7 +116,6 @@ module nvu_cfo (
   output wire cfo_slip_dir;
   output wire [NVU_LANE_W-1:0] cfo_slip_lane;
   output wire [NVU_CFO_SLIP_CNT_W-1:0] cfo_slip_cnt;
-  output wire cfo_tpl_renew;
   output wire [NVU_CFO_PPM_W-1:0] cfo_ppm;
   output reg [NVU_NCO_W-1:0] cfo_nco_end;
   output wire [NVU_CFO_REP_W-1:0] cfo_res_rmarker;
@@ -231,15 +235,8 @@ module nvu_cfo (
   // ==========================================================================
   wire [NVU_NCO_W-1:0] loop_word_f;
   wire [NVU_CFO_VAL_W-1:0] drift_res;
-  wire [NVU_CFO_VAL_W-1:0] res_ref_value;
-  wire res_acc_over;
-
-  // The mean residual stays within two samples, so its low twelve bits carry it
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [NVU_CFO_REP_W-1:0] data_mean = cfo_res_mean;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [NVU_CFO_VAL_W-1:0] data_value = {data_mean[NVU_CFO_VAL_W-5:0], 4'b0000};
-  wire data_slips = cfg_payload & res_acc_over;
+  wire [NVU_CFO_VAL_W-1:0] res_ref_low;
+  wire [NVU_CFO_VAL_W-1:0] res_ref_high;
 
   nvu_cfo_loop u_loop (
       .clk             (clk),
@@ -271,25 +268,22 @@ module nvu_cfo (
   );
 
   nvu_cfo_drift u_drift (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .seq_frame_end   (seq_frame_end),
-      .drift_begin     (frame_go),
-      .drift_active    (active & ~go_idle),
-      .drift_slip_en   (slip_en),
-      .drift_renew_en  (ref_seen_q),
-      .drift_scale     (scale),
-      .drift_ref_load  (res_ref_load),
-      .drift_ref_value (res_ref_value),
-      .drift_data_en   (data_slips),
-      .drift_data_value(data_value),
-      .loop_word_f     (loop_word_f),
-      .cfo_slip        (cfo_slip),
-      .cfo_slip_dir    (cfo_slip_dir),
-      .cfo_slip_cnt    (cfo_slip_cnt),
-      .cfo_tpl_renew   (cfo_tpl_renew),
-      .cfo_ppm         (cfo_ppm),
-      .drift_res       (drift_res)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .seq_frame_end (seq_frame_end),
+      .drift_begin   (frame_go),
+      .drift_active  (active & ~go_idle),
+      .drift_slip_en (slip_en),
+      .drift_scale   (scale),
+      .drift_ref_load(res_ref_load),
+      .drift_ref_low (res_ref_low),
+      .drift_ref_high(res_ref_high),
+      .loop_word_f   (loop_word_f),
+      .cfo_slip      (cfo_slip),
+      .cfo_slip_dir  (cfo_slip_dir),
+      .cfo_slip_cnt  (cfo_slip_cnt),
+      .cfo_ppm       (cfo_ppm),
+      .drift_res     (drift_res)
   );
 
   nvu_cfo_res u_res (
@@ -302,18 +296,22 @@ module nvu_cfo (
       .sfd_acc_start  (sfd_acc_start),
       .sfd_acc_time   (sfd_acc_time),
       .sfd_acc_on     (sfd_acc_on),
+      .sfd_acc_sym    (sfd_acc_sym),
+      .sfd_acc_neg    (sfd_acc_neg),
+      .sfd_acc_zero   (sfd_acc_zero),
+      .sfd_acc_wt     (sfd_acc_wt),
       .sfd_commit     (sfd_commit),
       .sfd_confirm    (sfd_confirm),
       .sfd_rmarker    (sfd_rmarker),
       .cfg_sts_segs   (cfg_sts_segs),
       .res_ref_load   (res_ref_load),
-      .res_ref_value  (res_ref_value),
+      .res_ref_low    (res_ref_low),
+      .res_ref_high   (res_ref_high),
       .cfo_res_rmarker(cfo_res_rmarker),
       .cfo_res_mean   (cfo_res_mean),
       .cfo_res_span   (cfo_res_span),
       .cfo_res_sts    (cfo_res_sts),
-      .cfo_res_valid  (cfo_res_valid),
-      .res_acc_over   (res_acc_over)
+      .cfo_res_valid  (cfo_res_valid)
   );
 
 endmodule

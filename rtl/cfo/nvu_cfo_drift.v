@@ -8,17 +8,14 @@ module nvu_cfo_drift (
     drift_begin,
     drift_active,
     drift_slip_en,
-    drift_renew_en,
     drift_scale,
     drift_ref_load,
-    drift_ref_value,
-    drift_data_en,
-    drift_data_value,
+    drift_ref_low,
+    drift_ref_high,
     loop_word_f,
     cfo_slip,
     cfo_slip_dir,
     cfo_slip_cnt,
-    cfo_tpl_renew,
     cfo_ppm,
     drift_res
 );
@@ -37,8 +34,12 @@ module nvu_cfo_drift (
   localparam signed [SAT_W-1:0] PPM_MIN = {
     {(SAT_W - NVU_CFO_PPM_W + 1) {1'b1}}, {(NVU_CFO_PPM_W - 1) {1'b0}}
   };
+  localparam integer LEAD_W = NVU_CFO_RES_W + 2;
   localparam signed [NVU_CFO_RES_W-1:0] ONE_SAMPLE = 1 <<< (NVU_CFO_RES_FRAC + NVU_FRAC_W);
-  localparam signed [NVU_CFO_RES_W-1:0] HALF_SAMPLE = 1 <<< (NVU_CFO_RES_FRAC + NVU_FRAC_W - 1);
+  localparam signed [LEAD_W-1:0] LEAD_ONE = 1;
+  localparam signed [LEAD_W-1:0] LEAD_MARGIN = {{(LEAD_W - 32) {1'b0}}, NVU_CFO_MARGIN};
+  localparam signed [LEAD_W-1:0] BAND = LEAD_ONE <<< (NVU_CFO_RES_FRAC + NVU_FRAC_W);
+  localparam signed [LEAD_W-1:0] MARGIN = LEAD_MARGIN <<< (NVU_CFO_RES_FRAC + 1);
   localparam [NVU_CFO_HOLD_W-1:0] HOLD_START = NVU_CFO_SLIP_HOLD[NVU_CFO_HOLD_W-1:0];
   localparam signed [NVU_CFO_SLIP_CNT_W-1:0] CNT_MAX = {1'b0, {(NVU_CFO_SLIP_CNT_W - 1) {1'b1}}};
   localparam signed [NVU_CFO_SLIP_CNT_W-1:0] CNT_MIN = {1'b1, {(NVU_CFO_SLIP_CNT_W - 1) {1'b0}}};
@@ -49,17 +50,14 @@ module nvu_cfo_drift (
   input wire drift_begin;
   input wire drift_active;
   input wire drift_slip_en;
-  input wire drift_renew_en;
   input wire [NVU_CFO_SCALE_W-1:0] drift_scale;
   input wire drift_ref_load;
-  input wire [NVU_CFO_VAL_W-1:0] drift_ref_value;
-  input wire drift_data_en;
-  input wire [NVU_CFO_VAL_W-1:0] drift_data_value;
+  input wire [NVU_CFO_VAL_W-1:0] drift_ref_low;
+  input wire [NVU_CFO_VAL_W-1:0] drift_ref_high;
   input wire [NVU_NCO_W-1:0] loop_word_f;
   output reg cfo_slip;
   output reg cfo_slip_dir;
   output reg [NVU_CFO_SLIP_CNT_W-1:0] cfo_slip_cnt;
-  output reg cfo_tpl_renew;
   output reg [NVU_CFO_PPM_W-1:0] cfo_ppm;
   output wire [NVU_CFO_VAL_W-1:0] drift_res;
 
@@ -106,18 +104,22 @@ module nvu_cfo_drift (
   // Residual and slips
   // ==========================================================================
   reg signed [NVU_CFO_RES_W-1:0] res_q;
-  reg signed [NVU_CFO_RES_W-1:0] ref_q;
   reg [NVU_CFO_HOLD_W-1:0] hold_q;
+  reg arm_late_q;
+  reg arm_early_q;
 
-  // Outside the accumulations the fingers of nvu_dem sit where the template
-  // caught the signal, so slips keep R within half a sample of that point.
-  wire signed [NVU_CFO_RES_W-1:0] data_ref = {
-    drift_data_value, {(NVU_CFO_RES_W - NVU_CFO_VAL_W) {1'b0}}
-  };
-  wire signed [NVU_CFO_RES_W-1:0] res_lead = res_q - ref_q;
-  wire signed [NVU_CFO_RES_W-1:0] data_lead = res_q - data_ref;
-  wire late = drift_data_en ? (data_lead >= HALF_SAMPLE) : (res_lead >= ONE_SAMPLE);
-  wire early = drift_data_en ? (data_lead < -HALF_SAMPLE) : (res_lead <= -ONE_SAMPLE);
+  // Twice the distance of R from the middle of the accumulated range
+  wire signed [LEAD_W-1:0] res_twice = {res_q[NVU_CFO_RES_W-1], res_q, 1'b0};
+  wire signed [NVU_CFO_VAL_W:0] ref_sum = $signed(
+      {drift_ref_low[NVU_CFO_VAL_W-1], drift_ref_low}
+  ) + $signed(
+      {drift_ref_high[NVU_CFO_VAL_W-1], drift_ref_high}
+  );
+  wire signed [LEAD_W-1:0] ref_twice = {ref_sum[NVU_CFO_VAL_W], ref_sum, 16'h0000};
+  wire signed [LEAD_W-1:0] res_lead = res_twice - ref_twice;
+
+  wire late = arm_late_q ? (res_lead >= BAND) : (res_lead >= BAND + MARGIN);
+  wire early = arm_early_q ? (res_lead <= -BAND) : (res_lead <= -BAND - MARGIN);
   wire slip_now = drift_active & drift_slip_en & (hold_q == {NVU_CFO_HOLD_W{1'b0}}) & (late | early);
   wire signed [NVU_CFO_RES_W-1:0] rate_ext = {
     {(NVU_CFO_RES_W - NVU_CFO_RATE_W) {rate_q[NVU_CFO_RATE_W-1]}}, rate_q
@@ -128,15 +130,17 @@ module nvu_cfo_drift (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       res_q        <= {NVU_CFO_RES_W{1'b0}};
-      ref_q        <= {NVU_CFO_RES_W{1'b0}};
       hold_q       <= {NVU_CFO_HOLD_W{1'b0}};
+      arm_late_q   <= 1'b1;
+      arm_early_q  <= 1'b1;
       cfo_slip     <= 1'b0;
       cfo_slip_dir <= NVU_SLIP_REPEAT;
       cfo_slip_cnt <= {NVU_CFO_SLIP_CNT_W{1'b0}};
     end else if (drift_begin) begin
       res_q        <= {NVU_CFO_RES_W{1'b0}};
-      ref_q        <= {NVU_CFO_RES_W{1'b0}};
       hold_q       <= {NVU_CFO_HOLD_W{1'b0}};
+      arm_late_q   <= 1'b1;
+      arm_early_q  <= 1'b1;
       cfo_slip     <= 1'b0;
       cfo_slip_cnt <= {NVU_CFO_SLIP_CNT_W{1'b0}};
     end else begin
@@ -150,38 +154,22 @@ module nvu_cfo_drift (
         hold_q <= hold_q - 1'b1;
       end
       if (drift_active) res_q <= res_q + rate_ext + slip_step;
-      if (drift_ref_load) ref_q <= {drift_ref_value, {(NVU_CFO_RES_W - NVU_CFO_VAL_W) {1'b0}}};
+
+      // A slip moves the opposite threshold out by the margin until R is back inside the band
+      if (drift_ref_load) begin
+        arm_late_q  <= 1'b1;
+        arm_early_q <= 1'b1;
+      end else if (slip_now) begin
+        if (late) arm_early_q <= 1'b0;
+        if (early) arm_late_q <= 1'b0;
+      end else begin
+        if (res_lead >= MARGIN - BAND) arm_early_q <= 1'b1;
+        if (res_lead <= BAND - MARGIN) arm_late_q <= 1'b1;
+      end
     end
   end
 
   assign drift_res = res_q[NVU_CFO_RES_W-1-:NVU_CFO_VAL_W];
-
-  // ==========================================================================
-  // Template renewal
-  // ==========================================================================
-  // The SFD template is built where the accumulation starts, but slips keep the
-  // whole-sample rule, so the windows drift up to a sample off it before each
-  // slip. One renewal half a sample into the first ramp centres the template
-  // on the ramp, which keeps every later window within half a sample of it.
-  reg  renew_done_q;
-
-  wire half_off = (res_lead >= HALF_SAMPLE) | (res_lead <= -HALF_SAMPLE);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      renew_done_q  <= 1'b0;
-      cfo_tpl_renew <= 1'b0;
-    end else if (drift_begin) begin
-      renew_done_q  <= 1'b0;
-      cfo_tpl_renew <= 1'b0;
-    end else begin
-      cfo_tpl_renew <= 1'b0;
-      if (drift_active && drift_renew_en && !renew_done_q && half_off) begin
-        renew_done_q  <= 1'b1;
-        cfo_tpl_renew <= 1'b1;
-      end
-    end
-  end
 
   // ==========================================================================
   // Frame-end figure

@@ -11,18 +11,22 @@ module nvu_cfo_res (
     sfd_acc_start,
     sfd_acc_time,
     sfd_acc_on,
+    sfd_acc_sym,
+    sfd_acc_neg,
+    sfd_acc_zero,
+    sfd_acc_wt,
     sfd_commit,
     sfd_confirm,
     sfd_rmarker,
     cfg_sts_segs,
     res_ref_load,
-    res_ref_value,
+    res_ref_low,
+    res_ref_high,
     cfo_res_rmarker,
     cfo_res_mean,
     cfo_res_span,
     cfo_res_sts,
-    cfo_res_valid,
-    res_acc_over
+    cfo_res_valid
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -37,6 +41,8 @@ module nvu_cfo_res (
   localparam integer REM_W = DIVISOR_W + 1;
   localparam integer STEP_BACK = NVU_CFO_DIV_STEPS - 1;
   localparam [NVU_CFO_DIV_STEP_W-1:0] LAST_STEP = STEP_BACK[NVU_CFO_DIV_STEP_W-1:0];
+  localparam integer SYM_SUM_W = NVU_CFO_VAL_W + NVU_CFO_SYM_CNT_W;
+  localparam integer SYM_IDX_W = 4;
 
   input wire clk;
   input wire rst_n;
@@ -46,6 +52,10 @@ module nvu_cfo_res (
   input wire [NVU_CYC_W-1:0] rfe_dly_cyc;
   input wire sfd_acc_start;
   input wire sfd_acc_on;
+  input wire sfd_acc_sym;
+  input wire [NVU_SFD_MAX-1:0] sfd_acc_neg;
+  input wire [NVU_SFD_MAX-1:0] sfd_acc_zero;
+  input wire sfd_acc_wt;
   input wire sfd_commit;
   input wire sfd_confirm;
   // Only the cycle tags of the start and the RMARKER are compared
@@ -55,13 +65,15 @@ module nvu_cfo_res (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [NVU_STSSEG_W-1:0] cfg_sts_segs;
   output reg res_ref_load;
-  output reg [NVU_CFO_VAL_W-1:0] res_ref_value;
+  output wire [NVU_CFO_VAL_W-1:0] res_ref_low;
+  output wire [NVU_CFO_VAL_W-1:0] res_ref_high;
   output reg [NVU_CFO_REP_W-1:0] cfo_res_rmarker;
   output reg [NVU_CFO_REP_W-1:0] cfo_res_mean;
   output reg [NVU_CFO_SPAN_W-1:0] cfo_res_span;
   output reg [NVU_CFO_REP_W-1:0] cfo_res_sts;
   output reg cfo_res_valid;
-  output wire res_acc_over;
+
+  integer i;
 
   // ==========================================================================
   // Delayed residual
@@ -123,7 +135,6 @@ module nvu_cfo_res (
       ref_arm_q       <= 1'b0;
       mark_arm_q      <= 1'b0;
       res_ref_load    <= 1'b0;
-      res_ref_value   <= {NVU_CFO_VAL_W{1'b0}};
       cfo_res_rmarker <= {NVU_CFO_REP_W{1'b0}};
     end else if (res_begin || !res_active) begin
       ref_arm_q    <= 1'b0;
@@ -138,7 +149,6 @@ module nvu_cfo_res (
       end else if (ref_hit) begin
         ref_arm_q <= 1'b0;
       end
-      if (ref_hit) res_ref_value <= dly_res;
       if (sfd_commit) begin
         mark_arm_q <= 1'b1;
       end else if (mark_hit) begin
@@ -237,6 +247,122 @@ module nvu_cfo_res (
     end
   end
 
+  assign res_ref_low  = pre_min_q;
+  assign res_ref_high = pre_max_q;
+
+  // ==========================================================================
+  // Sums of the last symbols, for their SFD weights
+  // ==========================================================================
+  // Entry 0 holds the symbol that started last. The entries stop moving with
+  // the confirm, so they line up with the history that nvu_sfd takes then.
+  reg sym_q;
+  reg ring_run_q;
+  reg signed [SYM_SUM_W-1:0] ring_sum[0:NVU_SFD_MAX-1];
+  reg [NVU_CFO_SYM_CNT_W-1:0] ring_cnt[0:NVU_SFD_MAX-1];
+
+  wire signed [SYM_SUM_W-1:0] dly_sym_ext = {
+    {(SYM_SUM_W - NVU_CFO_VAL_W) {dly_res_q[NVU_CFO_VAL_W-1]}}, dly_res_q
+  };
+  wire ring_push = sym_q & ring_run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_q      <= 1'b0;
+      ring_run_q <= 1'b0;
+    end else if (res_begin || !res_active) begin
+      sym_q      <= 1'b0;
+      ring_run_q <= 1'b0;
+    end else begin
+      sym_q <= sfd_acc_sym;
+      if (sfd_acc_start) ring_run_q <= 1'b1;
+      else if (sfd_confirm) ring_run_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < NVU_SFD_MAX; i = i + 1) begin
+        ring_sum[i] <= {SYM_SUM_W{1'b0}};
+        ring_cnt[i] <= {NVU_CFO_SYM_CNT_W{1'b0}};
+      end
+    end else if (res_begin || sfd_acc_start) begin
+      for (i = 0; i < NVU_SFD_MAX; i = i + 1) begin
+        ring_sum[i] <= {SYM_SUM_W{1'b0}};
+        ring_cnt[i] <= {NVU_CFO_SYM_CNT_W{1'b0}};
+      end
+    end else if (ring_push) begin
+      for (i = 1; i < NVU_SFD_MAX; i = i + 1) begin
+        ring_sum[i] <= ring_sum[i-1];
+        ring_cnt[i] <= ring_cnt[i-1];
+      end
+      ring_sum[0] <= pre_take ? dly_sym_ext : {SYM_SUM_W{1'b0}};
+      ring_cnt[0] <= {{(NVU_CFO_SYM_CNT_W - 1) {1'b0}}, pre_take};
+    end else if (pre_take) begin
+      ring_sum[0] <= ring_sum[0] + dly_sym_ext;
+      ring_cnt[0] <= ring_cnt[0] + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Weighted sum, one history entry per cycle
+  // ==========================================================================
+  // An SFD symbol of element 0 entered the CIR with weight 0 and one of -1
+  // with weight -1, so the first is taken out once and the second twice.
+  reg wt_busy_q;
+  reg wt_done_q;
+  reg [SYM_IDX_W-1:0] wt_idx_q;
+  reg [NVU_SFD_MAX-1:0] wt_neg_q;
+  reg [NVU_SFD_MAX-1:0] wt_zero_q;
+  reg signed [NVU_CFO_SUM_W-1:0] wt_sum_q;
+  reg signed [NVU_CFO_CNT_W:0] wt_cnt_q;
+
+  wire signed [SYM_SUM_W-1:0] wt_entry = ring_sum[wt_idx_q];
+  wire [NVU_CFO_SYM_CNT_W-1:0] wt_entry_cnt = ring_cnt[wt_idx_q];
+  wire signed [NVU_CFO_SUM_W-1:0] wt_entry_ext = {
+    {(NVU_CFO_SUM_W - SYM_SUM_W) {wt_entry[SYM_SUM_W-1]}}, wt_entry
+  };
+  wire signed [NVU_CFO_CNT_W:0] wt_entry_cnt_ext = {
+    {(NVU_CFO_CNT_W + 1 - NVU_CFO_SYM_CNT_W) {1'b0}}, wt_entry_cnt
+  };
+  wire wt_neg = wt_neg_q[wt_idx_q];
+  wire wt_zero = wt_zero_q[wt_idx_q];
+  wire wt_last = wt_busy_q & (wt_idx_q == {SYM_IDX_W{1'b1}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wt_busy_q <= 1'b0;
+      wt_done_q <= 1'b0;
+      wt_idx_q  <= {SYM_IDX_W{1'b0}};
+      wt_neg_q  <= {NVU_SFD_MAX{1'b0}};
+      wt_zero_q <= {NVU_SFD_MAX{1'b0}};
+      wt_sum_q  <= {NVU_CFO_SUM_W{1'b0}};
+      wt_cnt_q  <= {(NVU_CFO_CNT_W + 1) {1'b0}};
+    end else if (res_begin || !res_active) begin
+      wt_busy_q <= 1'b0;
+      wt_done_q <= 1'b0;
+    end else begin
+      wt_done_q <= wt_last;
+      if (sfd_acc_wt) begin
+        wt_busy_q <= 1'b1;
+        wt_idx_q  <= {SYM_IDX_W{1'b0}};
+        wt_neg_q  <= sfd_acc_neg;
+        wt_zero_q <= sfd_acc_zero;
+        wt_sum_q  <= pre_sum_q;
+        wt_cnt_q  <= {1'b0, pre_cnt_q};
+      end else if (wt_busy_q) begin
+        wt_idx_q <= wt_idx_q + 1'b1;
+        if (wt_last) wt_busy_q <= 1'b0;
+        if (wt_neg) begin
+          wt_sum_q <= wt_sum_q - (wt_entry_ext <<< 1);
+          wt_cnt_q <= wt_cnt_q - (wt_entry_cnt_ext <<< 1);
+        end else if (wt_zero) begin
+          wt_sum_q <= wt_sum_q - wt_entry_ext;
+          wt_cnt_q <= wt_cnt_q - wt_entry_cnt_ext;
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Closing the preamble set, two cycles after the confirm
   // ==========================================================================
@@ -268,22 +394,31 @@ module nvu_cfo_res (
   reg div_busy_q;
   reg div_sts_q;
   reg div_neg_q;
+  reg div_sat_q;
   reg [NVU_CFO_DIV_STEP_W-1:0] div_step_q;
-  reg [NVU_CFO_SUM_W-1:0] div_num_q;
+  reg [NVU_CFO_DIV_STEPS-1:0] div_num_q;
   reg [DIVISOR_W-1:0] div_den_q;
   reg [DIVISOR_W-1:0] div_rem_q;
 
-  wire div_go_pre = close_pre;
+  // A weight count at or below zero gives a zero mean, like an empty set
+  wire wt_empty = wt_cnt_q[NVU_CFO_CNT_W] | (wt_cnt_q == {(NVU_CFO_CNT_W + 1) {1'b0}});
+  wire div_go_pre = wt_done_q;
   wire div_go_sts = sts_req_q & ~div_busy_q & ~div_go_pre;
   wire div_go = div_go_pre | div_go_sts;
-  wire [NVU_CFO_SUM_W-1:0] go_sum = div_go_pre ? pre_sum_q : sts_sum_q;
-  wire [NVU_CFO_CNT_W-1:0] go_cnt = div_go_pre ? pre_cnt_q : sts_cnt_q;
+  wire [NVU_CFO_SUM_W-1:0] go_sum = ~div_go_pre ? sts_sum_q : wt_empty ? {NVU_CFO_SUM_W{1'b0}} : wt_sum_q;
+  wire [NVU_CFO_CNT_W-1:0] go_cnt = ~div_go_pre ? sts_cnt_q :
+                                    wt_empty ? {NVU_CFO_CNT_W{1'b0}} : wt_cnt_q[NVU_CFO_CNT_W-1:0];
   wire go_neg = go_sum[NVU_CFO_SUM_W-1];
   wire [NVU_CFO_SUM_W-1:0] go_mag = go_neg ? -go_sum : go_sum;
   wire [NVU_CFO_SUM_W-1:0] go_num = go_mag + {{(NVU_CFO_SUM_W - NVU_CFO_CNT_W - 3) {1'b0}}, go_cnt, 3'b000};
   wire [DIVISOR_W-1:0] go_den = {go_cnt, 4'b0000};
 
-  wire [REM_W-1:0] rem_shift = {div_rem_q, div_num_q[NVU_CFO_SUM_W-1]};
+  // The quotient has at most 15 bits unless it saturates, so the division
+  // starts with the dividend bits above them already in the remainder.
+  wire [NVU_CFO_SUM_W-NVU_CFO_DIV_STEPS-1:0] go_head = go_num[NVU_CFO_SUM_W-1:NVU_CFO_DIV_STEPS];
+  wire go_sat = ({{(DIVISOR_W - NVU_CFO_SUM_W + NVU_CFO_DIV_STEPS) {1'b0}}, go_head} >= go_den);
+
+  wire [REM_W-1:0] rem_shift = {div_rem_q, div_num_q[NVU_CFO_DIV_STEPS-1]};
   wire [REM_W-1:0] den_ext = {1'b0, div_den_q};
   wire rem_ge = (rem_shift >= den_ext);
   // A remainder is always below the divisor, so its top bit is zero
@@ -291,8 +426,8 @@ module nvu_cfo_res (
   wire [REM_W-1:0] rem_diff = rem_shift - den_ext;
   /* verilator lint_on UNUSEDSIGNAL */
   wire div_last = div_busy_q & (div_step_q == LAST_STEP);
-  wire [NVU_CFO_SUM_W-1:0] quot_next = {div_num_q[NVU_CFO_SUM_W-2:0], rem_ge};
-  wire [NVU_CFO_REP_W-1:0] quot_cut = quot_next[NVU_CFO_REP_W-1:0];
+  wire [NVU_CFO_DIV_STEPS-1:0] quot_next = {div_num_q[NVU_CFO_DIV_STEPS-2:0], rem_ge};
+  wire [NVU_CFO_REP_W-1:0] quot_cut = div_sat_q ? {1'b0, {(NVU_CFO_REP_W - 1) {1'b1}}} : {1'b0, quot_next};
   wire [NVU_CFO_REP_W-1:0] quot_signed = div_neg_q ? -quot_cut : quot_cut;
   wire zero_count = (div_den_q == {DIVISOR_W{1'b0}});
 
@@ -314,20 +449,23 @@ module nvu_cfo_res (
       div_busy_q <= 1'b0;
       div_sts_q  <= 1'b0;
       div_neg_q  <= 1'b0;
+      div_sat_q  <= 1'b0;
       div_step_q <= {NVU_CFO_DIV_STEP_W{1'b0}};
-      div_num_q  <= {NVU_CFO_SUM_W{1'b0}};
+      div_num_q  <= {NVU_CFO_DIV_STEPS{1'b0}};
       div_den_q  <= {DIVISOR_W{1'b0}};
       div_rem_q  <= {DIVISOR_W{1'b0}};
     end else if (res_begin || !res_active) begin
       div_busy_q <= 1'b0;
     end else if (div_go) begin
       div_busy_q <= 1'b1;
-      div_sts_q  <= div_go_sts;
-      div_neg_q  <= go_neg;
+      div_sts_q <= div_go_sts;
+      div_neg_q <= go_neg;
+      div_sat_q <= go_sat;
       div_step_q <= {NVU_CFO_DIV_STEP_W{1'b0}};
-      div_num_q  <= go_num;
-      div_den_q  <= go_den;
-      div_rem_q  <= {DIVISOR_W{1'b0}};
+      div_num_q <= go_num[NVU_CFO_DIV_STEPS-1:0];
+      div_den_q <= go_den;
+      div_rem_q  <= go_sat ? {DIVISOR_W{1'b0}} :
+                    {{(DIVISOR_W - NVU_CFO_SUM_W + NVU_CFO_DIV_STEPS) {1'b0}}, go_head};
     end else if (div_busy_q) begin
       div_num_q  <= quot_next;
       div_rem_q  <= rem_ge ? rem_diff[DIVISOR_W-1:0] : rem_shift[DIVISOR_W-1:0];
@@ -363,22 +501,5 @@ module nvu_cfo_res (
       end
     end
   end
-
-  // ==========================================================================
-  // Accumulations over
-  // ==========================================================================
-  reg sts_over_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sts_over_q <= 1'b0;
-    end else if (res_begin) begin
-      sts_over_q <= 1'b0;
-    end else if (sts_end_q) begin
-      sts_over_q <= 1'b1;
-    end
-  end
-
-  assign res_acc_over = cfo_res_valid & ((sts_segs == 3'd0) | sts_over_q);
 
 endmodule

@@ -14,7 +14,6 @@ module nvu_sfd (
     acq_corr_valid,
     acq_corr_cyc,
     cfo_coarse_done,
-    cfo_tpl_renew,
     cfo_slip,
     cfo_slip_dir,
     cfo_slip_lane,
@@ -39,7 +38,11 @@ module nvu_sfd (
     sfd_proj_i,
     sfd_proj_q,
     sfd_proj_tpl,
-    sfd_acc_count
+    sfd_acc_count,
+    sfd_acc_sym,
+    sfd_acc_neg,
+    sfd_acc_zero,
+    sfd_acc_wt
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -75,7 +78,6 @@ module nvu_sfd (
 
   // Offset tracker
   input wire cfo_coarse_done;
-  input wire cfo_tpl_renew;
   input wire cfo_slip;
   input wire cfo_slip_dir;
   input wire [NVU_LANE_W-1:0] cfo_slip_lane;
@@ -109,6 +111,10 @@ module nvu_sfd (
   output wire [NVU_SFD_PROJ_W-1:0] sfd_proj_q;
   output wire sfd_proj_tpl;
   output wire [NVU_ACCCNT_W-1:0] sfd_acc_count;
+  output wire sfd_acc_sym;
+  output wire [NVU_SFD_MAX-1:0] sfd_acc_neg;
+  output wire [NVU_SFD_MAX-1:0] sfd_acc_zero;
+  output wire sfd_acc_wt;
 
   // ==========================================================================
   // Internal nets
@@ -155,7 +161,6 @@ module nvu_sfd (
   wire win_track;
   wire win_step;
   wire sfd_active;
-  wire cir_begin;
   wire cir_entered;
   wire [NVU_SFD_IDX_W-1:0] cir_sym;
   wire [NVU_SFD_CMD_AW:0] cmd_level;
@@ -163,6 +168,7 @@ module nvu_sfd (
 
   wire chunk_valid;
   wire [NVU_SFD_CHUNK_AW-1:0] chunk_idx;
+  wire cir_begin;
   wire [LANE_BUS_W-1:0] chunk_i;
   wire [LANE_BUS_W-1:0] chunk_q;
   wire [NVU_SFD_IDX_W-1:0] chunk_sym;
@@ -226,7 +232,6 @@ module nvu_sfd (
       .rst_n          (rst_n),
       .proj_clear     (proj_clear),
       .cfo_coarse_done(cfo_coarse_done),
-      .cfo_tpl_renew  (cfo_tpl_renew),
       .tpl_frozen     (tpl_frozen),
       .thr_end        (thr_end),
       .thr_tern       (thr_tern),
@@ -343,7 +348,12 @@ module nvu_sfd (
       .cir_sym       (cir_sym),
       .cir_acc_on    (sfd_acc_on),
       .cmd_level     (cmd_level),
-      .sfd_acc_count (sfd_acc_count)
+      .sfd_acc_count (sfd_acc_count),
+      .sfd_acc_neg   (sfd_acc_neg),
+      .sfd_acc_zero  (sfd_acc_zero),
+      .sfd_acc_wt    (sfd_acc_wt)
   );
+
+  assign sfd_acc_sym = cir_begin;
 
 endmodule

@@ -6,7 +6,6 @@ module nvu_sfd_proj (
     rst_n,
     proj_clear,
     cfo_coarse_done,
-    cfo_tpl_renew,
     tpl_frozen,
     thr_end,
     thr_tern,
@@ -46,7 +45,6 @@ module nvu_sfd_proj (
   input wire rst_n;
   input wire proj_clear;
   input wire cfo_coarse_done;
-  input wire cfo_tpl_renew;
   input wire tpl_frozen;
   input wire [7:0] thr_end;
   input wire [7:0] thr_tern;
@@ -322,27 +320,11 @@ module nvu_sfd_proj (
   wire upd_first = upd_v & (upd_c == 2'd0);
 
   reg [NVU_SFD_MODE_W-1:0] mode_now;
-  reg renew_q;
-
-  // A renewal restarts a full template like FIRST, without a new CIR start
-  wire renew_go = renew_q & ~tpl_frozen & (cnt_q >= TPL_MAX);
 
   always @(*) begin
     if (!tpl_on_q) mode_now = cfo_coarse_done ? NVU_SFD_MODE_FIRST : NVU_SFD_MODE_DIFF;
-    else if (renew_go) mode_now = NVU_SFD_MODE_FIRST;
     else if (tpl_frozen || cnt_q >= TPL_MAX) mode_now = NVU_SFD_MODE_HOLD;
     else mode_now = NVU_SFD_MODE_ADD;
-  end
-
-  // The request is taken by the next window and dropped when it cannot act
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      renew_q <= 1'b0;
-    end else if (proj_clear || upd_first) begin
-      renew_q <= 1'b0;
-    end else if (cfo_tpl_renew) begin
-      renew_q <= 1'b1;
-    end
   end
 
   wire [NVU_SFD_MODE_W-1:0] mode_cur = upd_first ? mode_now : mode_q;
@@ -356,7 +338,7 @@ module nvu_sfd_proj (
     end else begin
       upd_v_q   <= proj_clear ? {STAGES{1'b0}} : {upd_v_q[STAGES-2:0], chunk_valid};
       upd_c_q   <= {upd_c_q[NVU_SFD_CHUNK_AW*(STAGES-1)-1:0], chunk_idx};
-      first_evt <= upd_first & (mode_now == NVU_SFD_MODE_FIRST) & ~tpl_on_q & ~proj_clear;
+      first_evt <= upd_first & (mode_now == NVU_SFD_MODE_FIRST) & ~proj_clear;
       if (upd_first) mode_q <= mode_now;
     end
   end

@@ -28,7 +28,10 @@ module nvu_sfd_rec (
     cir_sym,
     cir_acc_on,
     cmd_level,
-    sfd_acc_count
+    sfd_acc_count,
+    sfd_acc_neg,
+    sfd_acc_zero,
+    sfd_acc_wt
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -74,6 +77,9 @@ module nvu_sfd_rec (
   output reg cir_acc_on;
   output reg [NVU_SFD_CMD_AW:0] cmd_level;
   output reg [NVU_ACCCNT_W-1:0] sfd_acc_count;
+  output reg [NVU_SFD_MAX-1:0] sfd_acc_neg;
+  output reg [NVU_SFD_MAX-1:0] sfd_acc_zero;
+  output reg sfd_acc_wt;
 
   integer k;
 
@@ -289,12 +295,32 @@ module nvu_sfd_rec (
     end
   end
 
+  // The same shift maps SFD symbol j back to history position rel-1-j
+  reg [NVU_SFD_MAX-1:0] neg_rev;
+  reg [NVU_SFD_MAX-1:0] zero_rev;
+
+  always @(*) begin
+    for (k = 0; k < NVU_SFD_MAX; k = k + 1) begin
+      neg_rev[k]  = neg_hit[NVU_SFD_MAX-1-k];
+      zero_rev[k] = zero_hit[NVU_SFD_MAX-1-k];
+    end
+  end
+
+  // Only the low word of each shift is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3*NVU_SFD_MAX-1:0] neg_wide = {{NVU_SFD_MAX{1'b0}}, neg_rev, {NVU_SFD_MAX{1'b0}}} >> shift;
+  wire [3*NVU_SFD_MAX-1:0] zero_wide = {{NVU_SFD_MAX{1'b0}}, zero_rev, {NVU_SFD_MAX{1'b0}}} >> shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   wire [NVU_ACCCNT_W+1:0] loss = {{(NVU_ACCCNT_W - 4) {1'b0}}, neg_sum_q, 1'b0} + {{(NVU_ACCCNT_W - 3) {1'b0}}, zero_sum_q};
   wire [NVU_ACCCNT_W+1:0] total = {2'b00, sum_cnt_q} - loss;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snap_v_q      <= 1'b0;
+      sfd_acc_neg   <= {NVU_SFD_MAX{1'b0}};
+      sfd_acc_zero  <= {NVU_SFD_MAX{1'b0}};
+      sfd_acc_wt    <= 1'b0;
       snap_hist_q   <= {NVU_SFD_MAX{1'b0}};
       snap_rel_q    <= {NVU_SFD_IDX_W{1'b0}};
       snap_cnt_q    <= {NVU_ACCCNT_W{1'b0}};
@@ -306,6 +332,7 @@ module nvu_sfd_rec (
     end else if (rec_start) begin
       snap_v_q      <= 1'b0;
       sum_v_q       <= 1'b0;
+      sfd_acc_wt    <= 1'b0;
       sfd_acc_count <= {NVU_ACCCNT_W{1'b0}};
     end else begin
       snap_v_q <= sfd_confirm;
@@ -316,10 +343,13 @@ module nvu_sfd_rec (
       end
 
       sum_v_q <= snap_v_q;
+      sfd_acc_wt <= snap_v_q;
       if (snap_v_q) begin
-        neg_sum_q  <= ones16(neg_hit);
+        sfd_acc_neg <= neg_wide[NVU_SFD_MAX-1:0];
+        sfd_acc_zero <= zero_wide[NVU_SFD_MAX-1:0];
+        neg_sum_q <= ones16(neg_hit);
         zero_sum_q <= ones16(zero_hit);
-        sum_cnt_q  <= snap_cnt_q;
+        sum_cnt_q <= snap_cnt_q;
       end
 
       if (sum_v_q) begin
