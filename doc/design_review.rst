@@ -49,9 +49,9 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
      - Slips move the rake fingers and the carrier loop stays closed for the whole frame.
      - ``data_dr4_p40``, ``data_dr4_m40`` (1,023 octets at 6.8 Mb/s, +40 and -40 ppm, NCO_INIT = 0,
        9.0 dB per-sample SNR at which the float reference decodes without error),
-       ``data_dr4_r272_p40`` (27.2 Mb/s at +40 ppm), ``cfo_unit_data_slips``. Pass. Once the
-       accumulations are over, frames with a payload slip at half a sample from the mean
-       residual, so the fingers stay within half a sample of the signal.
+       ``data_dr4_r272_p40`` (27.2 Mb/s at +40 ppm), ``cfo_unit_data_slips``. Slips keep the
+       residual within half a sample of the middle of the accumulated range for the whole
+       frame, so the fingers stay within about half a sample of the signal.
    * - DR-5
      - high
      - The despreader could read the banks while a resumed or restarted accumulation wrote them.

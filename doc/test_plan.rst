@@ -716,29 +716,40 @@ tests of every segment count at both PRFs and in the 400 frames of the target ru
 9 Offset Tracker Unit Bench
 ===========================
 
-The unit bench ``nvu_cfo_tb`` drives ``nvu_cfo`` alone, with every bound checker compiled in. It
-runs open-loop frames (CFO_CFG.HOLD set, default SCALE) that receive no projection, STS or data
-update, as a frame does that waits for its SFD with SFDTO and FTO disabled. The bench computes the
-offset P and the drift rate from NCO_INIT by the formulas of the NVU-1 Offset Tracker Specification,
-section 7.1, and keeps its own saturating count of the slips it sees. The tests are listed in
-``dv/tests/cfo_unit.list`` and are described below.
+The unit bench ``nvu_cfo_tb`` drives ``nvu_cfo`` alone, with every bound checker compiled in. Its
+frames run open loop (CFO_CFG.HOLD set, default SCALE) except in the hysteresis test, and they
+accumulate symbols of 64 cycles from the reference capture on, with the symbol starts, the confirm
+and the weight masks that ``nvu_sfd`` would give. A model of the slip rule of the NVU-1 Offset
+Tracker Specification, section 7.3, runs beside the unit on the drift rate that the unit forms from
+its frequency word, and every slip must come in the cycle and direction that the model gives. The
+bench keeps its own saturating count of the slips and its own sums of the accumulated residuals.
+The tests are listed in ``dv/tests/cfo_unit.list`` and are described below.
 
 =====================  ==========================================================================
 Test                   Checks
 =====================  ==========================================================================
-cfo_unit_hold_ppm      Seven frames at NCO_INIT of +-480, +-40 and 0 ppm and two random offsets
-                       within +-480 ppm. Every slip has the direction of the offset and comes
-                       2^27 / abs(rate) cycles after the previous one, within one cycle.
-                       ``cfo_slip_cnt`` follows the bench's count in every cycle and holds after
-                       the frame, and ``cfo_ppm`` and ``cfo_nco_end`` equal P and NCO_INIT.
+cfo_unit_hold_ppm      Eight frames at NCO_INIT of +-480, +-40, 4 and 0 ppm and two random offsets
+                       within +-480 ppm. Slips to the cycle, ``cfo_slip_cnt`` in every cycle and
+                       after the frame, ``cfo_ppm`` and ``cfo_nco_end`` equal to P and NCO_INIT,
+                       mean and span 35 cycles after the confirm.
 cfo_unit_slip_sat      One frame at +480 ppm that runs for 32,784 SKIP slips (about 8.5 million
                        cycles). The count must reach -32,768 and hold there for the last 16 slips.
                        A second frame must start again from zero.
+cfo_unit_data_slips    Five frames that run 20,000 cycles past the confirm. Slips go on around the
+                       same middle, to the cycle.
+cfo_unit_weights       Frames whose last entered symbol, or two of the last, carry the marks of
+                       element -1 and 0, and frames at +-480 ppm of which one slips inside the
+                       marked symbol. ``cfo_res_mean`` equals the weighted mean of the bench.
+cfo_unit_hysteresis    A closed-loop frame at +10 ppm whose loop word is walked by projections
+                       to -0.3 ppm after the first slip and then dithers by +-1.15 ppm. The
+                       residual turns back to the threshold it has just left, and the bench
+                       counts the cycles in which only the margin holds a slip back, which must
+                       be some. The slip pair comes only past the margin.
 =====================  ==========================================================================
 
-The offsets stay within +-480 ppm, where slips come no closer than 260 cycles, so the 256-cycle
-slip spacing never defers one. Both tests pass on this branch (``make test``). The
-saturation test is the one that catches mutant M27.
+The open-loop offsets stay within +-480 ppm, where slips come no closer than 260 cycles, so the
+256-cycle slip spacing never defers one. The saturation test is the one that catches mutant M27.
+With the thresholds never disarmed, ``cfo_unit_hysteresis`` fails on ``a_slip_pair``.
 
 10 Coverage
 ===========

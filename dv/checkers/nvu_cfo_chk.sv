@@ -21,13 +21,16 @@ module nvu_cfo_chk (
     input wire        cfo_slip_dir,
     input wire [ 2:0] cfo_slip_lane,
     input wire [15:0] cfo_slip_cnt,
-    input wire        cfo_tpl_renew,
     input wire        cfo_res_valid,
     input wire [ 7:0] cfo_res_span,
     input wire        sfd_confirm,
-    input wire [31:0] res_lead,
+    input wire [33:0] res_lead,
+    input wire [ 7:0] slip_hold,
     input wire        div_go,
-    input wire        div_busy
+    input wire        div_busy,
+    input wire        wt_done,
+    input wire [20:0] wt_cnt,
+    input wire [19:0] pre_cnt
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -42,7 +45,14 @@ module nvu_cfo_chk (
   int load_age;
   bit coarse_seen;
   bit confirm_seen;
-  bit renew_seen;
+  bit last_late;
+  bit back_inside;
+  bit slipped;
+
+  // R - C doubled, so the band edge is one sample and the margin 1/8 sample
+  localparam longint BAND = 64'sd1 << 27;
+  localparam longint MARGIN = longint'(NVU_CFO_MARGIN) << 21;
+  wire signed [33:0] lead = res_lead;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -50,16 +60,18 @@ module nvu_cfo_chk (
       load_age     <= 0;
       coarse_seen  <= 1'b0;
       confirm_seen <= 1'b0;
-      renew_seen   <= 1'b0;
+      slipped      <= 1'b0;
+      back_inside  <= 1'b0;
+      last_late    <= 1'b0;
     end else begin
       if (cfo_slip) slip_gap <= 1;
       else if (slip_gap < NVU_SLIP_MIN_CYC) slip_gap <= slip_gap + 1;
       if (frame_go || go_idle) begin
         coarse_seen  <= 1'b0;
         confirm_seen <= 1'b0;
-        renew_seen   <= 1'b0;
+        slipped      <= 1'b0;
+        back_inside  <= 1'b0;
       end else begin
-        if (cfo_tpl_renew) renew_seen <= 1'b1;
         if (loop_coarse_load) begin
           coarse_seen <= 1'b1;
           load_age    <= 1;
@@ -68,6 +80,20 @@ module nvu_cfo_chk (
         end
         if (sfd_confirm) confirm_seen <= 1'b1;
       end
+    end
+  end
+
+  // After a slip the residual must come back inside the band by the margin
+  // before a slip the other way, unless it went past the band and the margin.
+  always @(posedge clk) begin
+    if (cfo_slip) begin
+      slipped     <= 1'b1;
+      last_late   <= (cfo_slip_dir == NVU_SLIP_REPEAT);
+      back_inside <= 1'b0;
+    end else if (last_late && lead >= MARGIN - BAND) begin
+      back_inside <= 1'b1;
+    end else if (!last_late && lead <= BAND - MARGIN) begin
+      back_inside <= 1'b1;
     end
   end
 
@@ -99,13 +125,18 @@ module nvu_cfo_chk (
   )))
   else $error("cfo: slip count does not follow the slips");
 
-  a_residual_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) (active && ref_seen_q) |-> ($signed(
-      res_lead
-  ) < 32'sd268435456) && ($signed(
-      res_lead
-  ) > -32'sd268435456))
-  else $error("cfo: residual two samples away from its reference");
+  a_slip_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cfo_slip && slipped && !$past(frame_go) && (cfo_slip_dir == NVU_SLIP_REPEAT) == !last_late) |->
+      $past(back_inside) || (last_late ? $past(lead) <= -BAND - MARGIN : $past(lead) >= BAND + MARGIN))
+  else $error("cfo: slip pair without the residual back inside the band");
+
+  a_residual_band :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (active && !go_idle && ref_seen_q && slip_en && slip_hold == 8'd0 && $past(slip_hold) == 8'd0 &&
+     $past(ref_seen_q && slip_en) && !$past(cfo_slip)) |->
+      (lead < BAND + MARGIN + 64'sd4194304) && (lead > -BAND - MARGIN - 64'sd4194304))
+  else $error("cfo: residual %0d outside the band and margin", lead);
 
   // ==========================================================================
   // NCO word
@@ -136,12 +167,6 @@ module nvu_cfo_chk (
     seq_abort |=> !active && !cfo_coarse_done && !cfo_slip)
   else $error("cfo: not idle after abort");
 
-  a_renew_once :
-  assert property (@(posedge clk) disable iff (!rst_n) cfo_tpl_renew |-> !renew_seen && $past(
-      ref_seen_q
-  ))
-  else $error("cfo: second template renewal or renewal before the reference");
-
   // ==========================================================================
   // Reports
   // ==========================================================================
@@ -156,14 +181,25 @@ module nvu_cfo_chk (
   a_span_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ($rose(
       cfo_res_valid
-  ) && cfo_slip_cnt != 16'd0) |-> cfo_res_span <= 8'd130)
-  else $error("cfo: span %0d beyond one sample", cfo_res_span);
+  ) && cfo_slip_cnt != 16'd0) |-> cfo_res_span <= 8'd130 + 8'(2 * NVU_CFO_MARGIN))
+  else $error("cfo: span %0d beyond one sample and the margins", cfo_res_span);
+
+  // Weights remove at most two cycles per accumulated cycle of the last symbols
+  a_weight_count :
+  assert property (@(posedge clk) disable iff (!rst_n) wt_done |->
+      ($signed(wt_cnt) <= $signed({1'b0, pre_cnt})) &&
+      ($signed(wt_cnt) >= $signed({1'b0, pre_cnt}) - 2 * NVU_SFD_MAX * 66))
+  else $error("cfo: weighted count %0d against %0d cycles", $signed(wt_cnt), pre_cnt);
 
 endmodule
 
 bind nvu_cfo nvu_cfo_chk u_cfo_chk (
     .*,
-    .res_lead(u_drift.res_lead),
-    .div_go  (u_res.div_go),
-    .div_busy(u_res.div_busy_q)
+    .res_lead (u_drift.res_lead),
+    .slip_hold(u_drift.hold_q),
+    .div_go   (u_res.div_go),
+    .div_busy (u_res.div_busy_q),
+    .wt_done  (u_res.wt_done_q),
+    .wt_cnt   (u_res.wt_cnt_q),
+    .pre_cnt  (u_res.pre_cnt_q)
 );

@@ -27,7 +27,13 @@ module nvu_sfd_chk (
     input wire        sfd_acc_resume,
     input wire        sfd_commit,
     input wire        sfd_confirm,
-    input wire        sfd_cancel
+    input wire        sfd_cancel,
+    input wire        sfd_acc_wt,
+    input wire [15:0] sfd_acc_neg,
+    input wire [15:0] sfd_acc_zero,
+    input wire [12:0] sfd_acc_count,
+    input wire [15:0] snap_hist,
+    input wire [12:0] snap_cnt
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -187,6 +193,35 @@ module nvu_sfd_chk (
                   !sfd_commit && !sfd_confirm && !sfd_cancel)
   else $error("sfd: not idle after abort");
 
+  // ==========================================================================
+  // Weights of the last symbols
+  // ==========================================================================
+  // Weight marks sit on entered symbols only, one kind each, and take out of
+  // the count exactly what the coherent count takes out.
+  int weight_loss;
+  int weight_count;
+
+  always @(*) begin
+    weight_loss  = 2 * $countones(sfd_acc_neg) + $countones(sfd_acc_zero);
+    weight_count = int'(snap_cnt) - weight_loss;
+    if (weight_count < 0) weight_count = 0;
+  end
+
+  a_weight_marks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sfd_acc_wt |-> (sfd_acc_neg & sfd_acc_zero) == 16'd0 && ((sfd_acc_neg | sfd_acc_zero) & ~snap_hist) == 16'd0)
+  else $error("sfd: weight marks %h %h outside the entered symbols %h", sfd_acc_neg, sfd_acc_zero,
+              snap_hist);
+
+  a_weight_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sfd_acc_wt |=> int'(sfd_acc_count) == $past(weight_count))
+  else $error("sfd: count %0d against the weight marks", sfd_acc_count);
+
 endmodule
 
-bind nvu_sfd nvu_sfd_chk u_sfd_chk (.*);
+bind nvu_sfd nvu_sfd_chk u_sfd_chk (
+    .*,
+    .snap_hist(u_rec.snap_hist_q),
+    .snap_cnt (u_rec.snap_cnt_q)
+);

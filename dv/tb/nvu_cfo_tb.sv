@@ -1,5 +1,5 @@
 // ============================================================================
-// nvu_cfo_tb.sv : unit bench for nvu_cfo open-loop frames
+// nvu_cfo_tb.sv : unit bench for nvu_cfo slips and residual reports
 // ============================================================================
 
 `timescale 1ns / 1ps
@@ -11,18 +11,19 @@ module nvu_cfo_tb;
   localparam real    CLK_NS      = 16.0256;
   localparam integer CFO_HOLD    = 24;
   localparam longint SCALE_DFLT  = 19231;
-  localparam longint DRIFT_K     = 17180;
   localparam longint SAMPLE      = 64'sd1 << 27;
-  localparam longint HALF        = 64'sd1 << 26;
-  localparam longint MEAN_TOL    = 64'sd1 << 21;
+  localparam longint MARGIN2     = 64'sd1 << 24;
   localparam integer DETECT_GAP  = 12;
   localparam integer CAPTURE_LAG = 120;
   localparam integer CNT_MAX     = 32767;
   localparam integer CNT_MIN     = -32768;
   localparam integer SAT_EXTRA   = 16;
   localparam integer HOLD_CYC    = 100;
-  localparam integer ACC_CYC     = 1500;
-  localparam integer MEAN_WAIT   = 40;
+  localparam integer SYM_CYC     = 64;
+  localparam integer ACC_SYMS    = 24;
+  localparam integer MEAN_CYC    = 35;
+  localparam integer DLY_BACK    = 98;
+  localparam integer RING        = 16;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -36,15 +37,22 @@ module nvu_cfo_tb;
   logic                   seq_frame_end = 1'b0;
   logic                   cfg_prf = 1'b0;
   logic                   cfg_code_len = 1'b1;
-  logic                   cfg_payload = 1'b0;
   logic [1:0]             cfg_sts_segs = 2'd0;
   logic [NVU_NCO_W-1:0]   cfg_nco_init = '0;
   logic [31:0]            cfg_cfo = '0;
   logic                   acq_detect = 1'b0;
   logic [NVU_CYC_W-1:0]   rfe_dly_cyc = '0;
+  logic                   sfd_proj_valid = 1'b0;
+  logic [23:0]            sfd_proj_i = '0;
+  logic [23:0]            sfd_proj_q = '0;
+  logic                   sfd_proj_tpl = 1'b0;
   logic                   sfd_acc_start = 1'b0;
   logic [NVU_SMPT_W-1:0]  sfd_acc_time = '0;
   logic                   sfd_acc_on = 1'b0;
+  logic                   sfd_acc_sym = 1'b0;
+  logic [15:0]            sfd_acc_neg = '0;
+  logic [15:0]            sfd_acc_zero = '0;
+  logic                   sfd_acc_wt = 1'b0;
   logic                   sfd_confirm = 1'b0;
 
   logic [NVU_NCO_W-1:0]   cfo_nco_word;
@@ -54,7 +62,6 @@ module nvu_cfo_tb;
   logic                   cfo_slip_dir;
   logic [NVU_LANE_W-1:0]  cfo_slip_lane;
   logic [15:0]            cfo_slip_cnt;
-  logic                   cfo_tpl_renew;
   logic [31:0]            cfo_ppm;
   logic [NVU_NCO_W-1:0]   cfo_nco_end;
   logic [15:0]            cfo_res_rmarker;
@@ -66,7 +73,7 @@ module nvu_cfo_tb;
   always #(CLK_NS / 2.0) clk = ~clk;
   initial #1 rst_n = 1'b0;
 
-  // No projections, STS or data updates reach the unit, so W stays on NCO_INIT
+  // Projections reach the unit only in the hysteresis test, which runs the loop
   nvu_cfo dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -76,19 +83,22 @@ module nvu_cfo_tb;
       .seq_frame_end  (seq_frame_end),
       .cfg_prf        (cfg_prf),
       .cfg_code_len   (cfg_code_len),
-      .cfg_payload    (cfg_payload),
       .cfg_sts_segs   (cfg_sts_segs),
       .cfg_nco_init   (cfg_nco_init),
       .cfg_cfo        (cfg_cfo),
       .acq_detect     (acq_detect),
       .rfe_dly_cyc    (rfe_dly_cyc),
-      .sfd_proj_valid (1'b0),
-      .sfd_proj_i     (24'd0),
-      .sfd_proj_q     (24'd0),
-      .sfd_proj_tpl   (1'b0),
+      .sfd_proj_valid (sfd_proj_valid),
+      .sfd_proj_i     (sfd_proj_i),
+      .sfd_proj_q     (sfd_proj_q),
+      .sfd_proj_tpl   (sfd_proj_tpl),
       .sfd_acc_start  (sfd_acc_start),
       .sfd_acc_time   (sfd_acc_time),
       .sfd_acc_on     (sfd_acc_on),
+      .sfd_acc_sym    (sfd_acc_sym),
+      .sfd_acc_neg    (sfd_acc_neg),
+      .sfd_acc_zero   (sfd_acc_zero),
+      .sfd_acc_wt     (sfd_acc_wt),
       .sfd_commit     (1'b0),
       .sfd_confirm    (sfd_confirm),
       .sfd_cancel     (1'b0),
@@ -105,7 +115,6 @@ module nvu_cfo_tb;
       .cfo_slip_dir   (cfo_slip_dir),
       .cfo_slip_lane  (cfo_slip_lane),
       .cfo_slip_cnt   (cfo_slip_cnt),
-      .cfo_tpl_renew  (cfo_tpl_renew),
       .cfo_ppm        (cfo_ppm),
       .cfo_nco_end    (cfo_nco_end),
       .cfo_res_rmarker(cfo_res_rmarker),
@@ -142,7 +151,7 @@ module nvu_cfo_tb;
   end
 
   // ==========================================================================
-  // Offset model
+  // Offset figure
   // ==========================================================================
   function automatic longint ppm_of(longint word);
     longint product;
@@ -152,88 +161,77 @@ module nvu_cfo_tb;
     return product;
   endfunction
 
-  function automatic longint rate_of(longint word);
-    return -((ppm_of(word) * DRIFT_K) >>> 20);
+  function automatic longint word_of_ppm(real ppm);
+    return longint'(ppm * 1.0e-6 * 13.0 * 16777216.0);
   endfunction
 
   // ==========================================================================
-  // Slip monitor
+  // Slip rule model
   // ==========================================================================
-  // The count is compared in every cycle of an open frame. It moves in the cycle of its slip.
+  // The model runs the rule of the offset tracker specification on the drift
+  // rate that the unit forms from its frequency word, and predicts every slip
+  // to the cycle. The rate is read from the unit because the ppm and rate
+  // arithmetic has its own check (CFO_PPM).
   bit     watching = 1'b0;
-  bit     expect_skip = 1'b0;
-  longint gap_min = 0;
-  longint gap_max = 0;
-  longint last_slip = -1;
-  longint slips_seen = 0;
+  bit     m_run = 1'b0;
+  longint m_res = 0;
+  longint m_lo = 0;
+  longint m_hi = 0;
+  bit     m_range = 1'b0;
+  bit     m_arm_late = 1'b1;
+  bit     m_arm_early = 1'b1;
+  int     m_hold = 0;
+  bit     m_ref_armed = 1'b0;
+  longint m_ref_tag = 0;
+  int     m_ref_age = -1;
+  bit     m_enabled = 1'b0;
+  bit     m_next_slip = 1'b0;
+  bit     m_next_dir = 1'b0;
+  longint m_values[$];
   int     model_count = 0;
+  longint slips_seen = 0;
+  longint margin_saves = 0;
+  longint pairs = 0;
+  bit     last_dir = 1'b0;
+  longint last_slip = -1;
 
-  // Half-sample rule around the mean residual once the mean is formed
-  bit     data_payload = 1'b0;
-  bit     data_mode = 1'b0;
-  bit     data_first = 1'b0;
-  longint data_ref = 0;
-  longint data_since = 0;
-  longint detect_cycle = 0;
-  longint frame_rate = 0;
-  longint residual_log[$];
+  // Accumulated cycles, per symbol, newest first
   longint acc_sum = 0;
   longint acc_count = 0;
+  longint sym_sums[$];
+  longint sym_counts[$];
+  bit     sym_first = 1'b0;
+  bit     ring_on = 1'b0;
+  bit     sym_slips[$];
+  int     slipped_last = 0;
+  longint last_taken = 0;
 
-  function automatic longint magnitude(longint value);
-    return value < 0 ? -value : value;
+  function automatic longint sext32(longint value);
+    return longint'($signed(value[31:0]));
   endfunction
 
-  // R before this cycle's slip, within one cycle of drift
-  function automatic longint residual_now();
-    return (cycle - detect_cycle) * frame_rate - SAMPLE * model_count;
+  function automatic longint value_at(int back);
+    if (m_values.size() < back) return 0;
+    return m_values[m_values.size()-back];
   endfunction
 
-  function automatic void check_data_rule();
-    longint lead;
-    longint slack;
-    lead  = residual_now() - data_ref;
-    slack = 2 * magnitude(frame_rate) + MEAN_TOL;
-    if (cfo_slip) begin
-      if (magnitude(lead) < HALF - slack)
-        fail("data slip before half a sample", $sformatf("|R - C| >= %0d", HALF - slack),
-             $sformatf("%0d", lead));
-      if ((lead < 0) != cfo_slip_dir)
-        fail("data slip direction", lead < 0 ? "SKIP" : "REPEAT", cfo_slip_dir ? "SKIP" : "REPEAT");
-    end else if (cycle - data_since > NVU_SLIP_MIN_CYC && magnitude(lead) > HALF + slack) begin
-      fail("residual within half a sample of the mean", $sformatf("|R - C| <= %0d", HALF + slack),
-           $sformatf("%0d", lead));
-    end
-  endfunction
-
-  // The CIR takes the delayed residual, 97 cycles old when sfd_acc_on names its cycle
   always @(posedge clk) begin
-    if (watching) begin
-      residual_log.push_back(residual_now());
-      if (sfd_acc_on && residual_log.size() > 97) begin
-        acc_sum += residual_log[residual_log.size()-98];
-        acc_count++;
-      end
-      if (data_payload && cfo_res_valid && !data_mode) begin
-        data_mode  = 1'b1;
-        data_first = 1'b1;
-        data_ref   = acc_sum / acc_count;
-        data_since = cycle;
-        if (magnitude((longint'($signed(cfo_res_mean)) <<< 20) - data_ref) > MEAN_TOL)
-          fail("mean residual", $sformatf("%0.2f", real'(data_ref) / 1048576.0),
-               $sformatf("%0d", $signed(cfo_res_mean)));
-      end
-      if (data_mode) check_data_rule();
+    longint lead;
+    longint rate;
+    longint taken;
+    bit     late;
+    bit     early;
+    bit     slip_now;
 
-      // The first data slip breaks the whole-sample interval
+    // The unit's slip of this cycle against the prediction of the last
+    if (watching) begin
+      if (cfo_slip !== m_next_slip)
+        fail("slip cycle", m_next_slip ? "slip" : "none", cfo_slip ? "slip" : "none");
+      else if (cfo_slip && cfo_slip_dir !== m_next_dir)
+        fail("slip direction", m_next_dir ? "SKIP" : "REPEAT", cfo_slip_dir ? "SKIP" : "REPEAT");
       if (cfo_slip) begin
-        if (!data_mode && cfo_slip_dir != expect_skip)
-          fail("slip direction", expect_skip ? "SKIP" : "REPEAT", cfo_slip_dir ? "SKIP" : "REPEAT");
-        if (last_slip >= 0 && !data_first &&
-            (cycle - last_slip < gap_min || cycle - last_slip > gap_max))
-          fail("slip interval", $sformatf("%0d to %0d", gap_min, gap_max),
-               $sformatf("%0d", cycle - last_slip));
-        if (data_mode) data_first = 1'b0;
+        if (last_slip >= 0 && cfo_slip_dir != last_dir) pairs++;
+        last_dir = cfo_slip_dir;
         last_slip = cycle;
         slips_seen++;
         if (cfo_slip_dir && model_count > CNT_MIN) model_count--;
@@ -242,16 +240,146 @@ module nvu_cfo_tb;
       if ($signed(cfo_slip_cnt) != model_count)
         fail("slip count", $sformatf("%0d", model_count), $sformatf("%0d", $signed(cfo_slip_cnt)));
     end
+
+    // One cycle of the rule; detection starts the model and the frame end stops it
+    m_next_slip = 1'b0;
+    if (seq_frame_end || seq_abort) m_run = 1'b0;
+    if (acq_detect && seq_phase == NVU_PH_RX_HUNT) begin
+      model_begin();
+    end else if (m_run) begin
+      rate = longint'($signed(dut.u_drift.rate_q));
+      lead = 2 * m_res - ((m_lo + m_hi) <<< 16);
+      late = m_arm_late ? (lead >= SAMPLE) : (lead >= SAMPLE + MARGIN2);
+      early = m_arm_early ? (lead <= -SAMPLE) : (lead <= -SAMPLE - MARGIN2);
+      slip_now = m_enabled && m_hold == 0 && (late || early);
+      if (m_enabled && m_hold == 0 && !slip_now &&
+          ((!m_arm_late && lead >= SAMPLE) || (!m_arm_early && lead <= -SAMPLE)))
+        margin_saves++;
+      m_values.push_back(m_res >>> 16);
+      if (m_values.size() > 4 * DLY_BACK) void'(m_values.pop_front());
+      if (m_ref_age == 0) begin
+        m_arm_late  = 1'b1;
+        m_arm_early = 1'b1;
+      end else if (slip_now) begin
+        if (late) m_arm_early = 1'b0;
+        else m_arm_late = 1'b0;
+      end else begin
+        if (lead >= MARGIN2 - SAMPLE) m_arm_early = 1'b1;
+        if (lead <= SAMPLE - MARGIN2) m_arm_late = 1'b1;
+      end
+      if (slip_now) m_hold = NVU_SLIP_MIN_CYC - 1;
+      else if (m_hold > 0) m_hold--;
+      m_next_slip = slip_now;
+      m_next_dir = early && !late;
+      m_res = sext32(m_res + rate - (slip_now ? (late ? SAMPLE : -SAMPLE) : 0));
+
+      // Accumulated cycle: the value that the delayed stream carried one cycle back
+      taken = value_at(DLY_BACK);
+      if (sfd_acc_start) begin
+        m_range = 1'b0;
+        m_lo = 0;
+        m_hi = 0;
+      end else if (sfd_acc_on) begin
+        m_lo = (!m_range || taken < m_lo) ? taken : m_lo;
+        m_hi = (!m_range || taken > m_hi) ? taken : m_hi;
+        m_range = 1'b1;
+        acc_sum += taken;
+        acc_count++;
+        if (ring_on && sym_first) begin
+          sym_sums.push_front(taken);
+          sym_counts.push_front(1);
+          sym_slips.push_front(1'b0);
+        end else if (sym_sums.size() > 0) begin
+          sym_sums[0] += taken;
+          sym_counts[0]++;
+          if (taken - last_taken > 1024 || last_taken - taken > 1024) sym_slips[0] = 1'b1;
+        end
+        last_taken = taken;
+      end else if (ring_on && sym_first) begin
+        sym_sums.push_front(0);
+        sym_counts.push_front(0);
+        sym_slips.push_front(1'b0);
+      end
+      sym_first = sfd_acc_sym;
+      if (sfd_confirm) ring_on = 1'b0;
+
+      // Reference capture, the re-arm a cycle later and the slip enable a cycle after that
+      if (m_ref_age >= 0 && m_ref_age < 2) m_ref_age++;
+      if (m_ref_age == 1) m_enabled = 1'b1;
+      if (sfd_acc_start) begin
+        m_ref_tag   = longint'(sfd_acc_time[NVU_SMPT_W-1:3]);
+        m_ref_armed = 1'b1;
+        ring_on     = 1'b1;
+        sym_sums.delete();
+        sym_counts.delete();
+        sym_slips.delete();
+        acc_sum   = 0;
+        acc_count = 0;
+      end else if (m_ref_armed && longint'(rfe_dly_cyc) == m_ref_tag) begin
+        m_ref_armed = 1'b0;
+        m_ref_age   = 0;
+      end
+    end
   end
+
+  // Model frame start at acq_detect: R is zero from the next cycle
+  function automatic void model_begin();
+    m_run       = 1'b1;
+    m_res       = 0;
+    m_lo        = 0;
+    m_hi        = 0;
+    m_range     = 1'b0;
+    m_arm_late  = 1'b1;
+    m_arm_early = 1'b1;
+    m_hold      = 0;
+    m_ref_armed = 1'b0;
+    m_ref_age   = -1;
+    m_enabled   = 1'b0;
+    m_values.delete();
+    model_count = 0;
+    slips_seen  = 0;
+    pairs       = 0;
+    last_slip   = -1;
+    margin_saves = 0;
+  endfunction
+
+  // ==========================================================================
+  // Mean model
+  // ==========================================================================
+  function automatic longint mean_of(longint total, longint count);
+    longint quotient;
+    longint magnitude;
+    if (count <= 0) return 0;
+    magnitude = total < 0 ? -total : total;
+    quotient = (magnitude + 8 * count) / (16 * count);
+    if (quotient > 32767) quotient = 32767;
+    return total < 0 ? -quotient : quotient;
+  endfunction
+
+  function automatic longint weighted_mean(logic [15:0] neg, logic [15:0] zero);
+    longint total;
+    longint count;
+    total = acc_sum;
+    count = acc_count;
+    for (int i = 0; i < RING && i < sym_sums.size(); i++) begin
+      if (neg[i]) begin
+        total -= 2 * sym_sums[i];
+        count -= 2 * sym_counts[i];
+      end else if (zero[i]) begin
+        total -= sym_sums[i];
+        count -= sym_counts[i];
+      end
+    end
+    return mean_of(total, count);
+  endfunction
 
   // ==========================================================================
   // Frame steps
   // ==========================================================================
-  task automatic open_frame(longint word);
-    longint rate;
+  task automatic open_frame(longint word, bit hold);
     nco_now = word;
     cfg_nco_init <= word[NVU_NCO_W-1:0];
-    cfg_cfo <= 32'd1 << CFO_HOLD;
+    cfg_cfo <= hold ? (32'd1 << CFO_HOLD) : cfg_cfo_loop;
     seq_phase <= NVU_PH_RX_WAIT;
     @(posedge clk);
     seq_rx_start <= 1'b1;
@@ -259,32 +387,73 @@ module nvu_cfo_tb;
     seq_rx_start <= 1'b0;
     seq_phase <= NVU_PH_RX_HUNT;
     repeat (DETECT_GAP) @(posedge clk);
-
-    // Detection, then the accumulation start as soon as the coarse step is done
     acq_detect <= 1'b1;
     @(posedge clk);
+    watching = 1'b1;
     acq_detect <= 1'b0;
     seq_phase <= NVU_PH_RX_TRACK;
-    detect_cycle = cycle;
-    rate = rate_of(word);
-    frame_rate = rate;
-    expect_skip = rate < 0;
-    gap_min = (rate == 0) ? 0 : SAMPLE / (rate < 0 ? -rate : rate);
-    gap_max = (rate == 0) ? 0 : gap_min + 1;
-    last_slip = -1;
-    slips_seen = 0;
-    model_count = 0;
-    @(posedge clk);
-    #1;
-    watching = 1'b1;
-    if (cfo_coarse_done !== 1'b1) fail("coarse done with HOLD", "1", $sformatf("%b", cfo_coarse_done));
+  endtask
+
+  // The tag read here is the one of the cycle before the start, so the capture
+  // comes CAPTURE_LAG - 1 cycles after it and the first symbol starts there.
+  task automatic start_accumulation();
     sfd_acc_start <= 1'b1;
     sfd_acc_time <= {rfe_dly_cyc + NVU_CYC_W'(CAPTURE_LAG), 3'b000};
     @(posedge clk);
     sfd_acc_start <= 1'b0;
+    repeat (CAPTURE_LAG - 2) @(posedge clk);
   endtask
 
-  task automatic close_frame();
+  // Symbols of SYM_CYC cycles from the capture cycle on; the first starts there
+  task automatic accumulate(int symbols);
+    for (int k = 0; k < symbols; k++) begin
+      sfd_acc_sym <= 1'b1;
+      @(posedge clk);
+      sfd_acc_sym <= 1'b0;
+      sfd_acc_on <= 1'b1;
+      repeat (SYM_CYC - 1) @(posedge clk);
+    end
+    sfd_acc_sym <= 1'b1;
+    @(posedge clk);
+    sfd_acc_sym <= 1'b0;
+    sfd_acc_on <= 1'b0;
+  endtask
+
+  task automatic confirm(logic [15:0] neg, logic [15:0] zero);
+    longint expected_mean;
+    longint expected_span;
+    longint waited;
+    sfd_confirm <= 1'b1;
+    @(posedge clk);
+    sfd_confirm <= 1'b0;
+    @(posedge clk);
+    sfd_acc_wt <= 1'b1;
+    sfd_acc_neg <= neg;
+    sfd_acc_zero <= zero;
+    @(posedge clk);
+    sfd_acc_wt <= 1'b0;
+    expected_mean = weighted_mean(neg, zero);
+    expected_span = (m_hi - m_lo + 8) >>> 4;
+    if (expected_span > 255) expected_span = 255;
+    waited = 3;
+    #1;
+    while (cfo_res_valid !== 1'b1 && waited < MEAN_CYC + 8) begin
+      @(posedge clk);
+      #1;
+      waited++;
+    end
+    if (waited != MEAN_CYC)
+      fail("mean latency after the confirm", $sformatf("%0d", MEAN_CYC), $sformatf("%0d", waited));
+    if (longint'($signed(cfo_res_mean)) != expected_mean)
+      fail("weighted mean residual", $sformatf("%0d", expected_mean),
+           $sformatf("%0d", $signed(cfo_res_mean)));
+    if (longint'(cfo_res_span) != expected_span)
+      fail("span", $sformatf("%0d", expected_span), $sformatf("%0d", cfo_res_span));
+    $display("mean %0d (unweighted %0d), span %0d, %0d symbols", $signed(cfo_res_mean),
+             mean_of(acc_sum, acc_count), cfo_res_span, sym_sums.size());
+  endtask
+
+  task automatic close_frame(bit hold);
     longint expected_ppm;
     seq_phase <= NVU_PH_RX_END;
     @(posedge clk);
@@ -294,15 +463,17 @@ module nvu_cfo_tb;
     seq_frame_end <= 1'b0;
     @(posedge clk);
     #1;
-    expected_ppm = ppm_of(nco_now);
-    if ($signed(cfo_ppm) != expected_ppm)
-      fail("CFO_PPM of an open-loop frame", $sformatf("%0d", expected_ppm),
-           $sformatf("%0d", $signed(cfo_ppm)));
-    if (cfo_nco_end != nco_now[NVU_NCO_W-1:0])
-      fail("NCO word at frame end", $sformatf("%0d", nco_now[NVU_NCO_W-1:0]),
-           $sformatf("%0d", cfo_nco_end));
-    $display("frame NCO_INIT %0d: %0d slips, count %0d, ppm %0d", nco_now, slips_seen,
-             $signed(cfo_slip_cnt), $signed(cfo_ppm));
+    if (hold) begin
+      expected_ppm = ppm_of(nco_now);
+      if ($signed(cfo_ppm) != expected_ppm)
+        fail("CFO_PPM of an open-loop frame", $sformatf("%0d", expected_ppm),
+             $sformatf("%0d", $signed(cfo_ppm)));
+      if (cfo_nco_end != nco_now[NVU_NCO_W-1:0])
+        fail("NCO word at frame end", $sformatf("%0d", nco_now[NVU_NCO_W-1:0]),
+             $sformatf("%0d", cfo_nco_end));
+    end
+    $display("frame NCO_INIT %0d: %0d slips, count %0d, ppm %0d, %0d slip pairs", nco_now,
+             slips_seen, $signed(cfo_slip_cnt), $signed(cfo_ppm), pairs);
     repeat (HOLD_CYC) begin
       if ($signed(cfo_slip_cnt) != model_count)
         fail("slip count after the frame", $sformatf("%0d", model_count),
@@ -312,49 +483,45 @@ module nvu_cfo_tb;
       #1;
     end
     watching = 1'b0;
-    data_mode = 1'b0;
-    data_first = 1'b0;
-    residual_log.delete();
-    acc_sum = 0;
-    acc_count = 0;
   endtask
 
-  // CIR accumulation from the reference capture on, then the confirm and the mean
-  task automatic accumulate_confirm();
-    repeat (CAPTURE_LAG + 2) @(posedge clk);
-    sfd_acc_on <= 1'b1;
-    repeat (ACC_CYC) @(posedge clk);
-    sfd_acc_on <= 1'b0;
+  // ==========================================================================
+  // Loop stimulus
+  // ==========================================================================
+  logic [31:0] cfg_cfo_loop = 32'h0040_0000;
+
+  task automatic projection(bit template, longint angle);
+    real phase;
+    phase = real'(angle) * 6.283185307179586 / 65536.0;
+    sfd_proj_valid <= 1'b1;
+    sfd_proj_tpl <= template;
+    sfd_proj_i <= 24'($rtoi(100000.0 * $cos(phase)));
+    sfd_proj_q <= 24'($rtoi(100000.0 * $sin(phase)));
     @(posedge clk);
-    sfd_confirm <= 1'b1;
-    @(posedge clk);
-    sfd_confirm <= 1'b0;
-    repeat (MEAN_WAIT) @(posedge clk);
-    #1;
-    if (cfo_res_valid !== 1'b1) fail("mean after the confirm", "valid", "not valid");
+    sfd_proj_valid <= 1'b0;
+    repeat (SYM_CYC - 1) @(posedge clk);
   endtask
 
-  task automatic data_frame(longint word, bit payload);
-    int whole_slips;
-    cfg_payload  <= payload;
-    data_payload = payload;
-    open_frame(word);
-    accumulate_confirm();
-    whole_slips = model_count;
-    repeat (12000) @(posedge clk);
-    if (payload && !data_mode) fail("data rule after the mean", "on", "off");
-    close_frame();
-    cfg_payload  <= 1'b0;
-    data_payload = 1'b0;
-    if (model_count == whole_slips) fail("slips after the confirm", "some", "none");
-  endtask
+  // Angle that moves the integral by delta at the last gear (KI = 4, RB of N = 508)
+  function automatic longint angle_for(longint delta);
+    return (delta * 16 * 65536) / 33026;
+  endfunction
 
   // ==========================================================================
   // Tests
   // ==========================================================================
-  // NCO_INIT stays within +-480 ppm (104,690 LSB). Slips then come no closer than 260 cycles,
-  // so the 256-cycle spacing never defers one and the interval check holds.
-  longint words[$] = '{104690, -104690, 8724, -8724, 0};
+  // NCO_INIT stays within +-480 ppm (104,690 LSB), where slips come no closer than 260 cycles.
+  longint words[$] = '{104690, -104690, 8724, -8724, 872, 0};
+
+  task automatic hold_frame(longint word, int symbols, int after, logic [15:0] neg,
+                            logic [15:0] zero);
+    open_frame(word, 1'b1);
+    start_accumulation();
+    accumulate(symbols);
+    confirm(neg, zero);
+    repeat (after) @(posedge clk);
+    close_frame(1'b1);
+  endtask
 
   task automatic run_test();
     case (test_name)
@@ -362,37 +529,95 @@ module nvu_cfo_tb;
         words.push_back($signed($urandom_range(209380)) - 104690);
         words.push_back($signed($urandom_range(209380)) - 104690);
         foreach (words[w]) begin
-          open_frame(words[w]);
-          repeat (8000) @(posedge clk);
-          close_frame();
-          if (gap_min != 0 && gap_min < 4000 && slips_seen == 0)
-            fail("slips in 8,000 cycles", "some", "none");
+          hold_frame(words[w], ACC_SYMS, 8000, 16'd0, 16'd0);
+          if (words[w] > 4000 || words[w] < -4000) begin
+            if (slips_seen == 0) fail("slips in the frame", "some", "none");
+          end
         end
       end
       "slip_sat": begin
         int held;
-        open_frame(104690);
+        open_frame(104690, 1'b1);
+        start_accumulation();
         held = 0;
         while (held < SAT_EXTRA) begin
           @(posedge clk);
           if (cfo_slip && model_count == CNT_MIN) held++;
         end
-        close_frame();
+        close_frame(1'b1);
 
         // a new frame clears the count
-        open_frame(-8724);
-        repeat (8000) @(posedge clk);
-        close_frame();
+        hold_frame(-8724, ACC_SYMS, 8000, 16'd0, 16'd0);
         if (slips_seen == 0) fail("slips after saturation", "some", "none");
       end
       "data_slips": begin
-        data_frame(8724, 1'b1);
-        data_frame(-8724, 1'b1);
-        data_frame(-17448, 1'b1);
-        data_frame(8724, 1'b0);
-        data_frame($signed($urandom_range(34896)) - 17448, 1'b1);
+        // slips go on around the same middle after the accumulation
+        longint words_data[$] = '{8724, -8724, -17448, 2181};
+        words_data.push_back($signed($urandom_range(34896)) - 17448);
+        foreach (words_data[w]) begin
+          longint slips_before;
+          open_frame(words_data[w], 1'b1);
+          start_accumulation();
+          accumulate(ACC_SYMS);
+          confirm(16'd0, 16'd0);
+          slips_before = slips_seen;
+          repeat (20000) @(posedge clk);
+          if (slips_seen == slips_before && words_data[w] != 2181)
+            fail("slips after the accumulation", "some", "none");
+          close_frame(1'b1);
+        end
       end
-      default: fail("test name", "hold_ppm, slip_sat or data_slips", test_name);
+      "weights": begin
+        // Bit 0 is the start after the last entered symbol, which never entered. The last
+        // entered symbol of element -1 and 0, two marked symbols, and no marks.
+        hold_frame(8724, ACC_SYMS, 100, 16'h0002, 16'h0000);
+        hold_frame(-8724, ACC_SYMS, 100, 16'h0000, 16'h0002);
+        hold_frame(17448, ACC_SYMS, 100, 16'h0004, 16'h0002);
+        hold_frame(-17448, ACC_SYMS, 100, 16'h0000, 16'h0000);
+
+        // At 480 ppm slips come every 260 cycles, so some of these frames slip inside the
+        // last entered symbol
+        for (int k = 0; k < 5; k++) begin
+          hold_frame(k % 2 ? 104690 : -104690, ACC_SYMS - 3 + k, 100, 16'h0002, 16'h0000);
+          if (sym_slips.size() > 1 && sym_slips[1]) slipped_last++;
+        end
+        if (slipped_last == 0) fail("frames with a slip inside the marked symbol", "some", "none");
+      end
+      "hysteresis": begin
+        longint f_now;
+        longint target;
+        // +10 ppm until the first slip, then the loop word is walked to -0.3 ppm and
+        // dithers by +-1.15 ppm, so R turns back towards the threshold it just left
+        open_frame(word_of_ppm(10.0), 1'b0);
+        repeat (4) projection(1'b0, 0);
+        while (cfo_coarse_done !== 1'b1) @(posedge clk);
+        sfd_acc_on <= 1'b0;
+        fork
+          begin
+            start_accumulation();
+            accumulate(400);
+          end
+          begin
+            while (slips_seen == 0) projection(1'b1, 0);
+            target = word_of_ppm(-0.3);
+            for (int k = 0; k < 40; k++) begin
+              f_now = longint'($signed(dut.loop_word_f));
+              if (f_now - target > 400) projection(1'b1, angle_for(-500));
+              else if (f_now - target < -400) projection(1'b1, angle_for(500));
+              else projection(1'b1, angle_for(target - f_now));
+            end
+            for (int k = 0; k < 1600; k++)
+              projection(1'b1, angle_for(k == 0 ? 250 : ((k % 2) ? -500 : 500)));
+          end
+        join
+        confirm(16'd0, 16'd0);
+        close_frame(1'b0);
+        if (margin_saves == 0)
+          fail("cycles where the margin held a slip back", "some", "none");
+        $display("hysteresis: %0d cycles held back by the margin, %0d slips, %0d pairs",
+                 margin_saves, slips_seen, pairs);
+      end
+      default: fail("test name", "hold_ppm, slip_sat, data_slips, weights or hysteresis", test_name);
     endcase
   endtask
 
