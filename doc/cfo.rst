@@ -331,9 +331,12 @@ with the frame and holds its value.
 7.3 Slips
 ---------
 
-Slips are centred on the middle of the accumulated range. With lo and hi the smallest and largest
-delayed residual R_d over the cycles accumulated into the CIR so far (section 8.2, 1/16 unit, both
-0 before the first accumulated cycle), the unit forms twice the distance of R from their middle::
+Slips are centred on the middle of the range that the SFD template covers. The template holds the
+first ``NVU_SFD_TPL_MAX`` = 64 symbols accumulated into the CIR, because template and CIR start
+with the same symbol and freeze and resume on the same symbols. With lo and hi the smallest and
+largest delayed residual R_d over the accumulated cycles of those symbols so far (section 8.2,
+1/16 unit, both 0 before the first accumulated cycle), the unit forms twice the distance of R from
+their middle::
 
    D(t) = 2 R(t) - 2^16 (lo + hi)
 
@@ -362,13 +365,13 @@ equals a it captures the reference. The delayed residual of that cycle is then t
 lo and hi, and slips are enabled from cycle t+2 on. Slips are disabled in between, so no slip can
 fall between the first CIR sample and the capture.
 
-While the CIR accumulates, its range widens with the drift until R lies half a sample beyond its
+While the template fills, the range widens with the drift until R lies half a sample beyond its
 middle, which is about a whole sample from its first value, and a slip then sends R half a sample
 below the middle. From then on the range spans one sample and R follows a sawtooth around its
-middle. lo and hi hold their values after the accumulation, so the same rule runs through the STS,
-PHR and payload. The middle is the centre of the SFD template as well, because template and CIR
-start with the same symbol and freeze and resume on the same symbols. Every window, projection,
-STS pulse and rake finger therefore lies within half a sample and the margin of the template, where
+middle. lo and hi hold their values once the template is full and after the accumulation, so the
+same rule runs through a longer accumulation, the STS, PHR and payload. Every window, projection,
+CIR symbol, STS pulse and rake finger therefore lies within half a sample and the margin of the
+centre of the template, where
 the projection of a 2 ns pulse keeps more than half its value at every fractional delay. Note that
 a rule centred on the first value of R would not do this. Near 20 ppm it would slip just before the
 SFD and place the SFD symbols three quarters of a sample from the centre of a template built on one
@@ -403,7 +406,11 @@ which belongs to the delayed samples of cycle t, tagged ``rfe_dly_cyc(t)``. The 
 
 ``sfd_acc_on`` in cycle t states that the delayed samples of cycle t-1 enter the CIR. The unit
 keeps, over every such cycle, the sum S and the count n of R_d(t-1), and its smallest and largest
-value (lo and hi of section 7.3). The preamble set is cleared at ``sfd_acc_start``.
+value for the span. The preamble set is cleared at ``sfd_acc_start``.
+
+lo and hi of section 7.3 are kept apart from these. The cycle after an ``sfd_acc_sym`` that is
+accumulated starts a new symbol, and only the cycles of the first 64 such symbols update lo and
+hi.
 
 The mean weights every cycle with the weight that its symbol entered the CIR with, because an SFD
 symbol of element 0 or -1 that entered at +1 would move the mean by about 2r/n samples (20 to 40 ps

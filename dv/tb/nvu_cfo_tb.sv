@@ -177,6 +177,9 @@ module nvu_cfo_tb;
   longint m_res = 0;
   longint m_lo = 0;
   longint m_hi = 0;
+  int     m_tpl_syms = 0;
+  longint span_lo = 0;
+  longint span_hi = 0;
   bit     m_range = 1'b0;
   bit     m_arm_late = 1'b1;
   bit     m_arm_early = 1'b1;
@@ -279,9 +282,16 @@ module nvu_cfo_tb;
         m_range = 1'b0;
         m_lo = 0;
         m_hi = 0;
+        m_tpl_syms = 0;
       end else if (sfd_acc_on) begin
-        m_lo = (!m_range || taken < m_lo) ? taken : m_lo;
-        m_hi = (!m_range || taken > m_hi) ? taken : m_hi;
+        // the reference range covers the first 64 entered symbols, the span all of them
+        if (sym_first) m_tpl_syms++;
+        if (m_tpl_syms <= 64) begin
+          m_lo = (m_tpl_syms == 1 && sym_first) || taken < m_lo ? taken : m_lo;
+          m_hi = (m_tpl_syms == 1 && sym_first) || taken > m_hi ? taken : m_hi;
+        end
+        span_lo = (!m_range || taken < span_lo) ? taken : span_lo;
+        span_hi = (!m_range || taken > span_hi) ? taken : span_hi;
         m_range = 1'b1;
         acc_sum += taken;
         acc_count++;
@@ -328,6 +338,7 @@ module nvu_cfo_tb;
     m_res       = 0;
     m_lo        = 0;
     m_hi        = 0;
+    m_tpl_syms  = 0;
     m_range     = 1'b0;
     m_arm_late  = 1'b1;
     m_arm_early = 1'b1;
@@ -433,7 +444,7 @@ module nvu_cfo_tb;
     @(posedge clk);
     sfd_acc_wt <= 1'b0;
     expected_mean = weighted_mean(neg, zero);
-    expected_span = (m_hi - m_lo + 8) >>> 4;
+    expected_span = (span_hi - span_lo + 8) >>> 4;
     if (expected_span > 255) expected_span = 255;
     waited = 3;
     #1;
@@ -529,7 +540,7 @@ module nvu_cfo_tb;
         words.push_back($signed($urandom_range(209380)) - 104690);
         words.push_back($signed($urandom_range(209380)) - 104690);
         foreach (words[w]) begin
-          hold_frame(words[w], ACC_SYMS, 8000, 16'd0, 16'd0);
+          hold_frame(words[w], w < 2 ? 90 : ACC_SYMS, 8000, 16'd0, 16'd0);
           if (words[w] > 4000 || words[w] < -4000) begin
             if (slips_seen == 0) fail("slips in the frame", "some", "none");
           end

@@ -32,6 +32,7 @@ module nvu_cfo_res (
   /* verilator lint_off UNUSEDPARAM */
   `include "nvu_params.vh"
   `include "nvu_rfe_defs.vh"
+  `include "nvu_sfd_defs.vh"
   `include "nvu_cfo_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -247,9 +248,6 @@ module nvu_cfo_res (
     end
   end
 
-  assign res_ref_low  = pre_min_q;
-  assign res_ref_high = pre_max_q;
-
   // ==========================================================================
   // Sums of the last symbols, for their SFD weights
   // ==========================================================================
@@ -302,6 +300,40 @@ module nvu_cfo_res (
       ring_cnt[0] <= ring_cnt[0] + 1'b1;
     end
   end
+
+  // ==========================================================================
+  // Range of the symbols that the SFD template holds
+  // ==========================================================================
+  // The template keeps the first 64 accumulated symbols, and slips are centred
+  // on their range rather than on the range of a longer CIR accumulation.
+  localparam [NVU_CFO_SYM_CNT_W-1:0] TPL_SYMS = NVU_SFD_TPL_MAX[NVU_CFO_SYM_CNT_W-1:0];
+
+  reg [NVU_CFO_SYM_CNT_W-1:0] tpl_cnt_q;
+  reg signed [NVU_CFO_VAL_W-1:0] tpl_lo_q;
+  reg signed [NVU_CFO_VAL_W-1:0] tpl_hi_q;
+
+  wire tpl_empty = (tpl_cnt_q == {NVU_CFO_SYM_CNT_W{1'b0}});
+  wire tpl_new = sym_q & pre_take & (tpl_cnt_q != TPL_SYMS + 1'b1);
+  wire tpl_take = pre_take & (tpl_new ? (tpl_cnt_q < TPL_SYMS) : (~tpl_empty & (tpl_cnt_q <= TPL_SYMS)));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tpl_cnt_q <= {NVU_CFO_SYM_CNT_W{1'b0}};
+      tpl_lo_q  <= {NVU_CFO_VAL_W{1'b0}};
+      tpl_hi_q  <= {NVU_CFO_VAL_W{1'b0}};
+    end else if (res_begin || sfd_acc_start) begin
+      tpl_cnt_q <= {NVU_CFO_SYM_CNT_W{1'b0}};
+      tpl_lo_q  <= {NVU_CFO_VAL_W{1'b0}};
+      tpl_hi_q  <= {NVU_CFO_VAL_W{1'b0}};
+    end else begin
+      if (tpl_new) tpl_cnt_q <= tpl_cnt_q + 1'b1;
+      if (tpl_take && (tpl_empty || dly_res_q < tpl_lo_q)) tpl_lo_q <= dly_res_q;
+      if (tpl_take && (tpl_empty || dly_res_q > tpl_hi_q)) tpl_hi_q <= dly_res_q;
+    end
+  end
+
+  assign res_ref_low  = tpl_lo_q;
+  assign res_ref_high = tpl_hi_q;
 
   // ==========================================================================
   // Weighted sum, one history entry per cycle

@@ -20,6 +20,7 @@ SLIP_MIN_CYCLES = 256
 ONE_SAMPLE = 1 << 27
 HALF_SAMPLE = 1 << 26
 SLIP_MARGIN = 8
+TEMPLATE_SYMBOLS = 64
 NCO_MOD = 1 << 24
 MEAN_MAX = (1 << 15) - 1
 
@@ -214,8 +215,8 @@ class Drift:
     """Residual R and slips, cycle by cycle, from the detection on.
 
     Slips keep R within half a sample of the middle of the range that the
-    accumulated residuals span (low and high, 1/16 unit, zero before the
-    accumulation). After a slip the opposite threshold lies one margin further
+    residuals of the first TEMPLATE_SYMBOLS accumulated symbols span (low and
+    high, 1/16 unit, zero before the accumulation). After a slip the opposite threshold lies one margin further
     out until R is back inside the band by the margin.
     """
 

@@ -367,8 +367,9 @@ def held_slips(word, detect, capture, end, accumulated=None):
     R runs from zero in the cycle after the detection at the rate that W
     gives. The capture cycle carries the first CIR sample in the delayed
     stream, and from two cycles later slips keep R within half a sample of
-    the middle of the delayed residuals of the accumulated cycles (all
-    cycles up to end when accumulated is None). Returns (cycle, direction)
+    the middle of the delayed residuals of the cycles that the first
+    accumulated symbols of the template cover (all cycles up to end when
+    accumulated is None). Returns (cycle, direction)
     with +1 for REPEAT, for slips issued before end.
     """
     rate = cfo.drift_rate(cfo.ppm_fixed(word))
@@ -575,7 +576,9 @@ def check_cir_exact(trace, record, report, symbol, spread, length, held):
             break
     if found is not None and held:
         start, count, slips = found
-        accumulated = window_end(start, count, slips) // 8 - start // 8
+        # the slip reference covers the symbols that the SFD template holds
+        template = min(count, cfo.TEMPLATE_SYMBOLS)
+        accumulated = window_end(start, template, slips) // 8 - start // 8
         rule = rule_slips(start, accumulated)
         if count_of(start, rule) != count:
             found = None
