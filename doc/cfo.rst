@@ -23,7 +23,7 @@ projections onto the template, and later on the STS and data phase detectors, un
 The frequency estimate is multiplied by the programmed scale to give the offset in ppm, and the ppm
 figure by a constant to give the drift per cycle. The drift is integrated into a residual R in
 1/128 sample. A slip is issued whenever R lies half a sample from the middle of the range of R over
-the samples accumulated into the CIR, with a hysteresis margin against slip pairs, and R is
+the symbols that the SFD template holds, with a hysteresis margin against slip pairs, and R is
 corrected by every slip. The CIR, the SFD template and its projections, the STS CIR and the rake
 fingers of ``nvu_dem`` therefore all see the signal within about half a sample of one point. A copy
 of R delayed by ``NVU_RFE_DLY_CYC`` = 96 cycles follows the delayed sample stream, from which the
@@ -371,15 +371,14 @@ below the middle. From then on the range spans one sample and R follows a sawtoo
 middle. lo and hi hold their values once the template is full and after the accumulation, so the
 same rule runs through a longer accumulation, the STS, PHR and payload. Every window, projection,
 CIR symbol, STS pulse and rake finger therefore lies within half a sample and the margin of the
-centre of the template, where
-the projection of a 2 ns pulse keeps more than half its value at every fractional delay. Note that
-a rule centred on the first value of R would not do this. Near 20 ppm it would slip just before the
-SFD and place the SFD symbols three quarters of a sample from the centre of a template built on one
-side of them.
+centre of the template, where the projection of a 2 ns pulse keeps more than half its value at
+every fractional delay. Note that a rule centred on the first value of R would not do this. Near
+20 ppm it would slip just before the SFD and place the SFD symbols three quarters of a sample from
+the centre of a template built on one side of them.
 
 The margin needs the drift to turn back by 1/16 sample before a slip pair can form. R differs
-from the drift of the true offset by the loop's carrier phase error divided by the carrier ratio
-(13), a few hundredths of a sample, so a frame at a steady offset within the range has no slip
+from the drift of the true offset by about the loop's carrier phase error divided by the carrier
+ratio (13), well below the margin, so a frame at a steady offset within the range has no slip
 pair, also when the loop word dithers around zero. The span of R over the accumulation is at most
 one sample and twice the margin, plus the drift of one cycle.
 
