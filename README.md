@@ -55,7 +55,7 @@ built are in the RTL.
 | First path with noise floor, quality figures and refinement to 1/128 sample | built |
 | PDoA at the refined first path, STS first path and agreement check | built |
 | STS keystream (AES-128 counter mode), STS transmission, STS CIR per chain (`nvu_sts`) | built |
-| Carrier and clock offset tracking (`nvu_cfo`): coarse estimate, second-order loop on both NCOs, ppm, drift, slips, residual reports | built |
+| Carrier and clock offset tracking (`nvu_cfo`): coarse estimate, second-order loop on both NCOs, least-squares offset fit, drift, centred slips, residual reports | built |
 | PHR and payload coding and demodulation (`nvu_dem`): rake, soft BPM-BPSK metrics, Viterbi, RS(63,55), CRC-16, RX buffer | built |
 
 ## Repository
@@ -107,10 +107,10 @@ The figures below come from the make targets named with them, run on this reposi
 | 40-bit time wrap in a frame | RX and TX timestamps correct across the wrap | `make test` (`e2e_wrap_n124`) |
 | STS CIR | equal to the bit-exact model, 1, 2 and 4 segments, both PRFs, with slips | `make test` (`sts_unit_*`) |
 | STS agreement | every forged STS (both PRFs) and every STS shifted by 6 samples raises ATTACK with STS_VALID clear, an aligned STS is trusted | `make test` (`sts_forged`, `sts_forged_p124`, `sts_early_preamble`) |
-| Least-squares clock offset of `nvu_cfo` | equal to the bit-exact model in six closed-loop frames, with and without STS partial sums far from the template's phase, clean frames within 0.02 ppm | `make test` (`cfo_unit_fit`), commit `1330b50` |
-| Ends of the offset range, +50 and -50 ppm at N = 508, NCO_INIT = 0 | frames received, CFO_PPM within 0.003 ppm of the offset | `make test` (`e2e_range_n508_pos50`, `e2e_range_n508_neg50`), commit `358c6b0` |
+| Slips, offset and residual reports of `nvu_cfo` | every slip in the cycle and direction of the slip-rule model, open loop and with a dithering loop word, no slip pair inside the hysteresis margin, CFO_PPM and NCO word equal to the formulas, slip count saturating at -32,768, mean residual by CIR weight equal to the bench's 35 cycles after the confirm | `make test` (`cfo_unit_hold_ppm`, `cfo_unit_slip_sat`, `cfo_unit_data_slips`, `cfo_unit_weights`, `cfo_unit_hysteresis`) |
+| Least-squares clock offset of `nvu_cfo` | equal to the bit-exact model in six closed-loop frames, with and without STS partial sums far from the template's phase, clean frames within 0.02 ppm | `make test` (`cfo_unit_fit`) |
+| Ends of the offset range, +50 and -50 ppm at N = 508, NCO_INIT = 0 | frames received, CFO_PPM within 0.003 ppm of the offset | `make test` (`e2e_range_n508_pos50`, `e2e_range_n508_neg50`) |
 | Clock offset of the float model, 64 symbols at 30 dB, +-40 ppm | 0.055 ppm RMS at N = 508 without STS and 0.037 ppm with one STS segment, the other modes in the NVU-1 Offset Tracker Specification, section 7.1 | `make ci` (model test `test_fit`), commit `5cc6c73` |
-| Open-loop offset and slips of `nvu_cfo` | CFO_PPM and NCO word equal to the formulas, slip intervals within one cycle, slip count saturating at -32,768, residual within half a sample of the mean residual once the accumulations are over in frames with a payload | `make test` (`cfo_unit_hold_ppm`, `cfo_unit_slip_sat`, `cfo_unit_data_slips`) |
 | Keystream | equal to AES-128 counter mode of the cryptography package | `make ci` (model self-test), `make test` (`sts_unit_ks_*`) |
 | Payload decoding | 1,023 octets at both rates, RS corrections and failures, PHR CRC error, equal to the model | `make test` (`data_*`) |
 | Payload of 1,023 octets at +40 and -40 ppm, NCO_INIT = 0 | decoded without error at 9.0 dB per-sample SNR at 6.8 Mb/s, where the float model decodes it without error, and at 27.2 Mb/s at +40 ppm | `make test` (`data_dr4_p40`, `data_dr4_m40`, `data_dr4_r272_p40`) |
@@ -154,7 +154,7 @@ issues are listed below.
 | Frames lost at the SFD near the target PNR | with SFD_CFG.ERRS = 2, 33 of 400 target frames end with SFD_FAIL or SFDTO after detection. The NVU-1 SFD Unit Specification, section 3, recommends ERRS = 1 or 2 at this PNR |
 | Loop word in short modes | N = 62 gives few loop updates. In `e2e_sfd_fail_n62_s16` (64 symbols, after a re-arm) CFO_PPM, now from the least-squares fit, is 0.03 ppm off, but the loop word CFO_NCO is 1.03 ppm off against the bench's 1 ppm (NVU-1 Offset Tracker Specification, section 7.1) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
-| Synthesis of the latest changes | `make synth` ran on `13ecfea`. The later changes to detection, SFD matching, the STS trust test, the STS partial sums over the coarse-peak slot, the data-phase slips and the demodulator's soft-value queue have not been synthesized |
+| Synthesis of the latest changes | `make synth` ran on `13ecfea`. The later changes to detection, SFD matching, the STS trust test, the STS partial sums over the coarse-peak slot, the centred slips, the offset fit and the demodulator's soft-value queue have not been synthesized |
 | Layout not run | `make pnr` does not exist yet, and hold timing has not been checked |
 | CI time | on eight cores here `make test` took about 27 minutes (about 10 to build the benches and about 6,050 s of simulation, 4,200 s of it in the target list), and mutant copies of the two-device bench need about 10 GB each to build, so the run is past the half-hour aim |
 | Tests that stop through `$fatal` write no coverage data | so the known failures add nothing to the coverage figures |
