@@ -15,22 +15,26 @@ share one crystal. It issues the whole-sample slips that keep the receive timing
 reports the fractional residuals that the timestamp needs.
 
 After ``acq_detect`` the unit adds four successive-window products of ``nvu_sfd`` (the DIFF
-projections), takes their angle, and converts it to a coarse frequency word, which it loads into both
-NCOs. It then raises ``cfo_coarse_done``, so ``nvu_sfd`` starts its template and the CIR
+projections), takes their angle, and converts it to a coarse frequency word, which it loads into
+both NCOs. It then raises ``cfo_coarse_done``, so ``nvu_sfd`` starts its template and the CIR
 accumulation. From then on a second-order loop runs on the angle of partial accumulations of the
 projections onto the template, and later on the STS and data phase detectors, until the frame ends.
 
-The frequency estimate is multiplied by the programmed scale to give the offset in ppm, and the ppm
-figure by a constant to give the drift per cycle. The drift is integrated into a residual R in
-1/128 sample. While the CIR or the STS accumulates, a slip is issued whenever R has moved by a
-whole sample from its reference. In a frame with a payload, once both accumulations are over, a slip
-is issued whenever R is half a sample away from the mean residual of the CIR, which is where the
-rake fingers of ``nvu_dem`` sit. R is corrected by every slip. A copy of R delayed by ``NVU_RFE_DLY_CYC`` = 96 cycles follows the delayed
-sample stream, from which the unit forms the mean and span of R over the samples accumulated into
-the CIR, the mean over the STS samples, and R at the RMARKER.
+The loop's frequency estimate is multiplied by the programmed scale to give a running offset in
+ppm, and that figure by a constant to give the drift per cycle. The offset reported for the frame is
+not taken from the loop, whose word carries the loop's noise, but from a least-squares fit of the
+frame's carrier phase against time (section 6.4). The drift is integrated into a residual R in
+1/128 sample. A slip is issued whenever R lies half a sample from the middle of the range of R over
+the symbols that the SFD template holds, with a hysteresis margin against slip pairs, and R is
+corrected by every slip. The CIR, the SFD template and its projections, the STS CIR and the rake
+fingers of ``nvu_dem`` therefore all see the signal within about half a sample of one point. A copy
+of R delayed by ``NVU_RFE_DLY_CYC`` = 96 cycles follows the delayed sample stream, from which the
+unit forms the mean and span of R over the samples accumulated into the CIR, the mean over the STS
+samples, and R at the RMARKER.
 
 Angles come from one pipelined CORDIC in vectoring mode (``nvu_cfo_cordic``). The unit contains no
-divide operator. The mean residual is formed by a shift-and-subtract engine once per accumulation.
+divide operator. The mean residual is formed by a shift-and-subtract engine once per accumulation,
+and the slope of the fit by a second one once per frame.
 
 Signal names and the cycle-tag convention are those of the NVU-1 Interface Specification, section 5.
 The NCO and the delayed stream are specified in the NVU-1 Receive Front-End Specification, sections
@@ -53,7 +57,6 @@ Port                    Dir  Width  Description
 ``seq_frame_end``       in   1      Operation ended, latches the ppm figure
 ``cfg_prf``             in   1      0: L = 4, 1: L = 2
 ``cfg_code_len``        in   1      0: Lc = 31, 1: Lc = 127
-``cfg_payload``         in   1      Frame carries PHR and payload, enables data slips
 ``cfg_sts_segs``        in   2      STS segments, 0, 1, 2 or 4
 ``cfg_nco_init``        in   24     NCO_INIT
 ``cfg_cfo``             in   32     CFO_CFG, section 3
@@ -66,6 +69,10 @@ Port                    Dir  Width  Description
 ``sfd_acc_start``       in   1      CIR accumulation started
 ``sfd_acc_time``        in   33     Sample time of the first CIR sample
 ``sfd_acc_on``          in   1      Delayed samples of the previous cycle enter the CIR
+``sfd_acc_sym``         in   1      A CIR symbol starts in the delayed samples of this cycle
+``sfd_acc_neg``         in   16     Started symbols that entered with SFD element -1, section 8.2
+``sfd_acc_zero``        in   16     Started symbols that entered with SFD element 0, section 8.2
+``sfd_acc_wt``          in   1      ``sfd_acc_neg`` and ``sfd_acc_zero`` valid, one cycle
 ``sfd_commit``          in   1      Frame timing committed
 ``sfd_confirm``         in   1      SFD confirmed
 ``sfd_cancel``          in   1      Frame cancelled
@@ -82,11 +89,10 @@ Port                    Dir  Width  Description
 ``cfo_slip_dir``        out  1      0: REPEAT, 1: SKIP
 ``cfo_slip_lane``       out  3      First affected lane, always 0
 ``cfo_slip_cnt``        out  16     Slips of the operation, signed
-``cfo_tpl_renew``       out  1      Renew the SFD template, one cycle
 ``cfo_ppm``             out  32     Clock offset latched at frame end, 2^-16 ppm, signed
 ``cfo_nco_end``         out  24     W latched at frame end, for the host statistics
 ``cfo_res_rmarker``     out  16     R at the RMARKER, 1/128 sample, signed
-``cfo_res_mean``        out  16     Mean R over the preamble CIR samples, 1/128 sample, signed
+``cfo_res_mean``        out  16     Mean R over the preamble CIR, by CIR weight, 1/128 sample, signed
 ``cfo_res_span``        out  8      Span of R over the preamble CIR samples, 1/128 sample
 ``cfo_res_sts``         out  16     Mean R over the STS CIR samples, 1/128 sample, signed
 ``cfo_res_valid``       out  1      ``cfo_res_mean`` and ``cfo_res_span`` valid, level
@@ -98,9 +104,9 @@ inputs are tied to zero until those units are built. The loop then receives no u
 and holds its last frequency through the STS, PHR and payload.
 
 An STS partial sum is the sum of the keystream-weighted terms that ``nvu_sts`` adds into the STS CIR
-taps of the coarse peak slot over 1,024 samples, as the NVU-1 STS Unit Specification defines it. Only
-chain 0 is used. The data value is the decision-directed phase error of the rake-combined symbols,
-one value per 512 samples. The loop normalizes each source to its period (section 6.3).
+taps of the coarse peak slot over 1,024 samples, as the NVU-1 STS Unit Specification defines it.
+Only chain 0 is used. The data value is the decision-directed phase error of the rake-combined
+symbols, one value per 512 samples. The loop normalizes each source to its period (section 6.3).
 
 3 Configuration
 ===============
@@ -161,10 +167,10 @@ after the value is presented.
 ------------
 
 The unit holds the word W (24 bits) that the NCOs run on. ``cfo_nco_word`` is ``cfg_nco_init`` in a
-cycle with ``seq_rx_start`` and W otherwise, and ``cfo_nco_load`` is set with ``seq_rx_start`` and in
-every cycle in which W takes a new value. ``seq_rx_start`` also sets W to ``cfg_nco_init``, so
-NCO_INIT remains the starting word of every operation, and it clears the loop state of section 6.
-W keeps its value when the unit goes idle.
+cycle with ``seq_rx_start`` and W otherwise, and ``cfo_nco_load`` is set with ``seq_rx_start`` and
+in every cycle in which W takes a new value. ``seq_rx_start`` also sets W to ``cfg_nco_init``, so
+NCO_INIT remains the starting word of every operation, and it clears the loop state of section 6. W
+keeps its value when the unit goes idle.
 
 The unit keeps a frequency estimate F beside W. F is the word without the proportional term of the
 loop (section 6.3). Outside the fine loop F equals W.
@@ -200,10 +206,10 @@ N      RS      RB      B    B x N
 508    33026   33026   1    508
 =====  ======  ======  ===  ======
 
-The product d x RS removes the phase advance of one symbol. At 40 ppm and a carrier of 16 times
-the sample rate that advance is 0.33 turn at N = 508, so the estimate is unambiguous at every
-symbol length. Note that the DIFF projections that ``nvu_sfd`` gives between the load and
-``cfo_coarse_done`` are ignored.
+The product d x RS removes the phase advance of one symbol. At 50 ppm and a carrier of 16 times the
+sample rate that advance is 0.41 turn at N = 508, so the estimate is unambiguous at every symbol
+length within the offset range of section 7.1. Note that the DIFF projections that ``nvu_sfd`` gives
+between the load and ``cfo_coarse_done`` are ignored.
 
 6 Fine loop
 ===========
@@ -232,14 +238,14 @@ An ``sts_part_valid`` value is presented to the CORDIC in the cycle after it arr
 block, and a block presented in the same cycle wins over it. The angle of the first STS partial sum
 of a frame becomes the reference r_s and gives no update. Every later one gives the update angle
 e = (angle - r_s) mod 2^16. A ``dem_phase_valid`` value is used as the angle directly, in the
-cycle after it arrives, and is dropped when a CORDIC angle comes out in that cycle. The sources are never active together in a frame, so these rules only settle
-collisions of a faulty neighbour.
+cycle after it arrives, and is dropped when a CORDIC angle comes out in that cycle. The sources are
+never active together in a frame, so these rules only settle collisions of a faulty neighbour.
 
-An STS partial sum comes from the single STS CIR tap of the coarse peak, whose position is only as
-fine as a code slot of the acquisition. When the path lies a sample or more from that tap, the
-partial sums carry mostly noise, and the STS updates pull F away from the offset by up to about
-2 ppm. The accuracy of section 7.1 therefore holds only for frames whose path lies within about
-half a sample of the coarse peak tap.
+An STS partial sum covers the taps of the coarse peak slot (NVU-1 STS Unit Specification, section
+4.5), so it holds the signal wherever the path lies within that slot. Its phase is the channel phase
+at those taps, which has no relation to the phase of the SFD template. The first partial sum of a
+frame therefore only sets the reference r_s, and the fit of section 6.4 gives the STS its own
+intercept.
 
 6.3 Loop filter
 ---------------
@@ -277,13 +283,99 @@ Last projection of a block                       22
 ``dem_phase_valid``                              4
 ==============================================  ======
 
+6.4 Offset fit
+--------------
+
+The frame's offset is the slope of its unwrapped carrier phase against time. At every accepted
+update the phase is the NCO phase advanced since the first accepted update, which is exact because
+the unit knows every word it loaded and the cycles each one ran, plus the measured angle. The fit
+has one slope and a separate intercept for each of two sources:
+
+* source 0, the projection blocks of section 6.1 (preamble and SFD symbols), which share the phase
+  of the SFD template;
+* source 1, the STS partial sums, which carry the channel phase at the STS slot taps.
+
+Data phase errors steer the loop only. A block dropped by the magnitude gate gives no point, and
+every STS partial sum gives one, the first with angle 0. An update is taken in the cycle c in which
+its angle leaves the CORDIC.
+
+The NCO phase is taken at the samples that the angle measures, not at c. During the pull-in the word
+changes within the 125 cycles between those samples and their angle, and a phase taken at c would
+follow words loaded after the samples. The unit therefore keeps a lagged word W_d. A load in cycle l
+reaches W_d in cycle l + ``NVU_CFO_FIT_LAG`` + 1, with ``NVU_CFO_FIT_LAG`` = 125 (the correlator,
+the window, half a block and the CORDIC). ``acq_detect`` sets W_d to the current word from the next
+cycle on. A queue of four loads holds the words on their way, which is enough because loads are at
+least 62 cycles apart.
+
+For the first accepted update of the frame, in cycle c0, the unit takes W_0 = W_d. From the next
+cycle on it adds 8 (W_d - W_0) into the phase Q (40 bits, 2^-24 turn, wrapping), with the difference
+taken as a signed 24-bit value. An update in cycle c then has::
+
+   t   = min(c - c0, 2^20 - 1) >>> 4                  (16 bits, units of 16 cycles)
+   psi = (Q >>> 8) + e + a                            (32 bits, 2^-16 turn, wrapping)
+
+where e is the angle of the update (2^16 per turn), the block angle for source 0 and
+(angle - r_s) mod 2^16 for source 1. The term a corrects source 0 for the template, which adds
+every window that is projected onto it and so turns with the projections. A projection onto a
+template of n windows turns it by about 1/(n+1) of its angle. The k-th template projection of the
+frame has n = min(k, 64), weight r(n) = round(2^15 / (n + 1)) for n < 64 and r(64) = 0, and a block
+of B projections with weights r_1 to r_B gives::
+
+   H = r_1 + ... + r_B
+   G = floor((sum over j of (r_1 + ... + r_(j-1))) / B)
+   a = A + ((e x G) >>> 15)                           for the block
+   A = A + ((e x H) >>> 15)                           after it (32 bits, wrapping)
+
+A is cleared at ``acq_detect``, and a = 0 for source 1. The weights are a generated constant table
+(``nvu_cfo_weights.vh``). The count k includes the projections of blocks that the gate drops, whose
+angle is not added to A. The unit does not see the template's freeze at the preamble end, so the SFD
+projections keep their weights, as in the float model of section 7.1.
+
+Each source s keeps the running sums below, cleared at ``acq_detect``. An update adds 1, t, t^2,
+psi and t x psi. A source whose count has reached 8,191 takes no further update.
+
+=========  =====  =======  ====================================================
+Sum        Bits   Signed   Largest value
+=========  =====  =======  ====================================================
+n_s        13     no       8,191
+S_t        29     no       n_s x (2^16 - 1)
+S_tt       45     no       n_s x (2^16 - 1)^2
+S_p        45     yes      n_s x 2^31
+S_tp       61     yes      n_s x (2^16 - 1) x 2^31
+=========  =====  =======  ====================================================
+
+The fit closes when the accumulations are over, which is when ``cfo_res_valid`` is high and, in a
+frame with STS, the last cycle of the STS set of section 8.2 has passed. In a frame with STS it
+closes ``NVU_CFO_FIT_WAIT`` = 64 cycles later, because the last STS partial sum reaches the CORDIC
+up to about 30 cycles after the end of the set. The last block of a frame without STS leaves the
+CORDIC about 27 cycles after ``sfd_confirm``, before ``cfo_res_valid``. The unit then forms, with
+m_s = max(n_s, 1)::
+
+   C_s = n_s S_tp - S_t S_p
+   D_s = n_s S_tt - S_t^2
+   C   = C_0 m_1 + C_1 m_0                            (89 bits)
+   D   = D_0 m_1 + D_1 m_0                            (73 bits)
+   q   = sign(C) x min(floor(|C| x 2^9 / D), 2^31 - 1)
+   f   = 2^8 W_0 + q                                  (2^-8 NCO LSB)
+   P_f = sat32((f x SCALE) >>> 14)                    (2^-16 ppm)
+
+with W_0 signed. C/D is the pooled slope in 2^-16 turn per 16 cycles, so q is the offset from W_0 in
+2^-8 NCO LSB. When D is 0, which happens with fewer than two updates in every source, the fit has no
+slope. Every update of the sums and every product of the finish shares one multiplier of 17 by 76
+bits, registered and followed by the adder, one operation per cycle. An update takes five cycles
+and the finish sixteen products, the 31-step shift-and-subtract divider and the scale product. The
+fit result is ready at most 56 cycles after the close. That is about 91 cycles after
+``sfd_confirm`` in a frame without STS, and about 220 cycles after the last STS pulse at the ADC
+port in a frame with STS, inside the 2,496-cycle result budget. ``cfo_ppm`` takes P_f at
+``seq_frame_end`` when the fit has finished with a slope in that frame (section 7.1).
+
 7 Clock offset, drift and slips
 ===============================
 
 7.1 Offset in ppm
 -----------------
 
-The offset is computed continuously from F in a four-stage pipeline::
+A running offset is computed from F in a four-stage pipeline::
 
    P(t+2)    = sat32((F(t) x SCALE) >>> 6)          (2^-16 ppm)
    rate(t+4) = -((P(t+2) x 17180) >>> 20)           (2^-20 of 1/128 sample per cycle)
@@ -291,34 +383,57 @@ The offset is computed continuously from F in a four-stage pipeline::
 F is taken as a signed 24-bit value. 17180 is round(2^14 x 10^-6 x 2^20), so rate is the drift of
 8 samples at offset P. A positive offset (the transmitter's crystal fast against the receiver's, a
 positive W) shortens the received symbols, so the signal moves towards earlier CIR taps and the
-rate is negative. ``cfo_ppm`` takes P in the cycle of ``seq_frame_end`` and holds it until the next
-one. The offset range of the design is +-1,000 ppm.
+rate is negative. The drift, the slips and the NCO word follow F.
 
-The ppm figure depends on how many loop updates a frame gives. The table states the error that a
-test may expect at frame end for frames without STS and data updates, at the peak-to-noise ratio
-of the accuracy targets. The requirement of 0.1 ppm RMS applies to the default mode only and is
-measured by the target run of the end-to-end bench. The other figures are bounds for tests. They
-were set from a loop model and from single frames of the end-to-end bench at offsets up to
-+-40 ppm, and they are not measurements.
+``cfo_ppm`` is latched in the cycle of ``seq_frame_end`` and held until the next one. It takes P_f
+of section 6.4 when the fit of the frame has finished with a slope, and P otherwise, which covers
+HOLD frames, frames without a confirmed SFD and a fit that has not finished.
 
-======  ===========  ========================
-N       PSR          Expected ppm error
-======  ===========  ========================
-508     64 or more   0.1 RMS (requirement)
-254     32 or more   0.3
-124     64 or more   0.5
-124     32           1
-62      64 or more   1
-62      32           3
-======  ===========  ========================
+The offset range of the design is +-50 ppm around the offset that NCO_INIT preloads, for a carrier
+of up to 16 times the sample rate. The coarse estimate sets it, because the phase advance of one
+symbol of N = 508 must stay below half a turn (61.5 ppm at 16 times the sample rate). NCO_INIT may
+preload up to +-430 ppm, so that the total stays within the +-480 ppm that slips 256 cycles apart
+can follow.
+
+The table gives the error of ``cfo_ppm`` that the float model of the phase detectors and the fit
+reaches over 400 frames per row: 64 preamble symbols with detection at the tenth, the example SFD
+of 8 symbols, NCO_INIT = 0, offsets uniform within +-40 ppm, and 12 dB per symbol, which is the
+30 dB accumulated-CIR peak-to-noise ratio of the accuracy targets. The last column is the RMS error
+of the loop's F for comparison. The figures were produced by ``make ci`` (model test
+``test_fit``) on commit 5cc6c73. The requirement of 0.1 ppm RMS
+applies to N = 508 and is measured by the target run of the end-to-end bench.
+
+=====  ===========  ========  ============  =========  ===========
+N      STS          RMS       90 % within   Median     F, RMS
+=====  ===========  ========  ============  =========  ===========
+508    none         0.055     0.087         0.036      0.136
+508    1 segment    0.037     0.061         0.024      0.055
+254    none         0.097     0.155         0.061      0.180
+254    1 segment    0.041     0.069         0.027      0.053
+124    none         0.228     0.368         0.146      0.582
+124    1 segment    0.040     0.068         0.026      0.066
+62     none         8.7       4.6           0.50       8.8
+62     1 segment    11.2      15.4          0.054      11.2
+=====  ===========  ========  ============  =========  ===========
+
+All figures are in ppm. At N = 62 the coarse estimate from four symbols has an RMS error of about
+14 ppm at this ratio, and a frame of 64 symbols gives the loop only four or five blocks after
+settling. In about one frame in five the loop has not pulled that error in by the end of the
+preamble, and the fit of such a frame is more than 1 ppm off. Those frames dominate the RMS.
+
+The end-to-end bench runs at a far higher ratio (about 38 dB per symbol at N = 62) and checks
+``cfo_ppm`` and the loop word at frame end (CFO_NCO) of every frame against 1 ppm, or 3 ppm at
+N = 62 with fewer than 64 symbols. At that ratio the model test (N = 62, 16 SFD symbols, 300 frames
+per row, commit 8cc149e) keeps F within 0.10 ppm and the fit within 0.14 ppm when detection comes at
+the tenth symbol, and gives up to 1.9 ppm and 1.6 ppm when it comes at the fortieth.
 
 7.2 Residual
 ------------
 
 R is a signed residual of 32 bits with 20 fraction bits, in 1/128 sample. R(t) is the residual of
 the undelayed samples that ``nvu_rfe`` delivers in cycle t, so R > 0 means that the signal lies
-later than the receive timing assumes. ``acq_detect`` (section 5.2) clears R, its reference R_ref
-and the slip hold-off, and from the next cycle on::
+later than the receive timing assumes. ``acq_detect`` (section 5.2) clears R, the slip hold-off and
+the hysteresis state, and from the next cycle on::
 
    R(t+1) = R(t) + rate(t) - 2^27 s(t+1)
 
@@ -328,12 +443,27 @@ with the frame and holds its value.
 7.3 Slips
 ---------
 
+Slips are centred on the middle of the range that the SFD template covers. The template holds the
+first ``NVU_SFD_TPL_MAX`` = 64 symbols accumulated into the CIR, because template and CIR start
+with the same symbol and freeze and resume on the same symbols. With lo and hi the smallest and
+largest delayed residual R_d over the accumulated cycles of those symbols so far (section 8.2,
+1/16 unit, both 0 before the first accumulated cycle), the unit forms twice the distance of R from
+their middle::
+
+   D(t) = 2 R(t) - 2^16 (lo + hi)
+
 A slip is issued in cycle t+1 when all of the following hold in cycle t:
 
-* R(t) - R_ref >= 2^27 (REPEAT) or R(t) - R_ref <= -2^27 (SKIP), so the drift since the reference
-  has reached a whole sample;
+* D(t) >= 2^27 + m_r (REPEAT) or D(t) <= -2^27 - m_s (SKIP), so R lies half a sample or more from
+  the middle;
 * slips are enabled (below);
 * no slip was issued in the 255 cycles up to and including cycle t.
+
+m_r and m_s are 0 while the threshold is armed and 2^24 otherwise, which moves the threshold out by
+the margin ``NVU_CFO_MARGIN`` = 8 (1/16 sample). A REPEAT disarms the SKIP threshold, which is
+armed again in the first later cycle with D >= -2^27 + 2^24, when R is back inside the band by the
+margin. A SKIP likewise disarms the REPEAT threshold until D <= 2^27 - 2^24. ``acq_detect`` and
+the reference capture arm both thresholds.
 
 Slips are therefore at least ``NVU_SLIP_MIN_CYC`` = 256 cycles apart. ``cfo_slip_lane`` is always
 0, so a slip applies to the whole cycle t+1. ``cfo_slip_cnt`` counts REPEAT slips as +1 and SKIP
@@ -341,53 +471,28 @@ slips as -1, saturating at the 16-bit limits. It is cleared at ``acq_detect`` an
 after the frame.
 
 Slips are enabled from ``acq_detect`` until the coarse load, and again from the capture of the
-accumulation reference until the unit goes idle. The reference R_ref is zero until the capture. At
-``sfd_acc_start`` the unit takes the cycle tag a = ``sfd_acc_time[32:3]`` of the first CIR sample,
-and in the cycle t in which ``rfe_dly_cyc`` equals a it takes the delayed residual R_d(t) of section
-8.1. From cycle t+2 on, R_ref = 2^16 R_d(t) and slips are enabled. Slips are disabled in between,
-so no slip can fall between the first CIR sample and the capture. From then on a slip comes exactly when the drift since the start of the
-accumulation has reached a whole sample, and the residual over the accumulation is one contiguous
-sawtooth.
+accumulation reference until the unit goes idle. At ``sfd_acc_start`` the unit takes the cycle tag
+a = ``sfd_acc_time[32:3]`` of the first CIR sample, and in the cycle t in which ``rfe_dly_cyc``
+equals a it captures the reference. The delayed residual of that cycle is then the first value of
+lo and hi, and slips are enabled from cycle t+2 on. Slips are disabled in between, so no slip can
+fall between the first CIR sample and the capture.
 
-7.4 Data slips
---------------
+While the template fills, the range widens with the drift until R lies half a sample beyond its
+middle, which is about a whole sample from its first value, and a slip then sends R half a sample
+below the middle. From then on the range spans one sample and R follows a sawtooth around its
+middle. lo and hi hold their values once the template is full and after the accumulation, so the
+same rule runs through a longer accumulation, the STS, PHR and payload. Every window, projection,
+CIR symbol, STS pulse and rake finger therefore lies within half a sample and the margin of the
+centre of the template, where the projection of a 2 ns pulse keeps more than half its value at
+every fractional delay. Note that a rule centred on the first value of R would not do this. Near
+20 ppm it would slip just before the SFD and place the SFD symbols three quarters of a sample from
+the centre of a template built on one side of them.
 
-``nvu_dem`` takes its rake fingers from the SFD template, so the fingers stand for the signal where
-R stood while the template was built. With the whole-sample rule the signal drifts up to a full
-sample away from them before each slip, and at 27.2 Mb/s, with two chips per burst, a finger one
-sample off sees the neighbouring chip. In a frame with ``cfg_payload`` set the rule therefore changes
-once the accumulations are over, which is when ``cfo_res_valid`` is high and, in a frame with STS,
-the last cycle of the STS set of section 8.2 has passed. From then on the reference is the mean
-residual C = 2^20 ``cfo_res_mean`` in place of R_ref, and the first condition of section 7.3 reads::
-
-   R(t) - C >= 2^26  (REPEAT)      or      R(t) - C < -2^26  (SKIP)
-
-The other two conditions, and the 256-cycle spacing, stay. A slip can come at once when the rule
-changes, after which R stays within half a sample of C. The change reaches the CIR and the STS CIR
-only after they have stopped, because ``nvu_rfe`` delays every slip by 96 cycles for them. The
-RMARKER and its residual are not moved either, because every slip after ``sfd_confirm`` lies after
-the RMARKER sample.
-
-The template and the CIR start with the same symbol and freeze and resume on the same symbols,
-so C is the centre of the template when the accumulation holds at most ``NVU_SFD_TPL_MAX`` = 64
-symbols, which covers the PSR of 64 of the accuracy targets. A longer accumulation has a template
-of its first 64 symbols, or of 64 symbols from a renewal (section 7.5), and C can then lie up to
-about 0.3 sample from the centre of the template at offsets within 40 ppm, as a model of the
-residual sawtooth gives. Frames without a payload keep the whole-sample rule to the end.
-
-7.5 Template renewal
---------------------
-
-``nvu_sfd`` builds its template from the windows right after the accumulation starts, where
-R = R_ref, while the whole-sample rule lets the windows drift up to a full sample away from it
-before each slip. Near a full sample the projection falls to the level of an SFD symbol of polarity
-0, and ``nvu_sfd`` would take a preamble symbol for the preamble end. The unit therefore sets
-``cfo_tpl_renew`` for one cycle, once per frame, in the cycle after the first cycle from the
-reference capture on in which R - R_ref >= 2^26 or R - R_ref <= -2^26 (half a sample).
-``nvu_sfd`` then restarts a full template from its next window (NVU-1 SFD Unit Specification,
-section 5.1), so the new template lies half a sample into the ramp and every later window stays
-within about half a sample of it. A template that is not yet full when the request comes is kept,
-because it already spans a large part of the ramp.
+The margin needs the drift to turn back by 1/16 sample before a slip pair can form. R differs
+from the drift of the true offset by about the loop's carrier phase error divided by the carrier
+ratio (13), well below the margin, so a frame at a steady offset within the range has no slip
+pair, also when the loop word dithers around zero. The span of R over the accumulation is at most
+one sample and twice the margin, plus the drift of one cycle.
 
 8 Residual reports
 ==================
@@ -408,13 +513,32 @@ which belongs to the delayed samples of cycle t, tagged ``rfe_dly_cyc(t)``. The 
 
 ``sfd_acc_on`` in cycle t states that the delayed samples of cycle t-1 enter the CIR. The unit
 keeps, over every such cycle, the sum S and the count n of R_d(t-1), and its smallest and largest
-value. The preamble set is cleared at ``sfd_acc_start``.
+value for the span. The preamble set is cleared at ``sfd_acc_start``.
+
+lo and hi of section 7.3 are kept apart from these. The cycle after an ``sfd_acc_sym`` that is
+accumulated starts a new symbol, and only the cycles of the first 64 such symbols update lo and
+hi.
+
+The mean weights every cycle with the weight that its symbol entered the CIR with, because an SFD
+symbol of element 0 or -1 that entered at +1 would move the mean by about 2r/n samples (20 to 40 ps
+at 40 ppm). ``sfd_acc_sym`` marks the delayed cycle in which a CIR symbol starts, whether it enters
+or not, and the cycle after it starts a new symbol sum. The unit keeps the sum and count of R_d of
+the last 16 started symbols, entry 0 holding the latest, and stops moving them at ``sfd_confirm``.
+Two cycles after ``sfd_confirm``, ``sfd_acc_wt`` delivers the history masks ``sfd_acc_neg`` and
+``sfd_acc_zero`` of ``nvu_sfd`` (NVU-1 SFD Unit Specification, section 8.3), where bit i stands
+for entry i. The unit then takes, one entry per cycle over 16 cycles::
+
+   S_w = S - sum over i of k_i S_i      n_w = n - sum over i of k_i n_i
+
+with k_i = 2 for a bit of ``sfd_acc_neg``, 1 for a bit of ``sfd_acc_zero`` and 0 otherwise. The
+span is taken over every accumulated cycle. A symbol of weight 0 or -1 at the end of the
+accumulation widens it by at most one symbol of drift, about 3/128 sample at 50 ppm.
 
 The STS set is found from the RMARKER, without help from ``nvu_sts``. With t_m the cycle of the
 RMARKER capture below and d = t - t_m, the set holds R_d(t) of every cycle with
 64 + 4,160 g <= d < 4,160 (g + 1) for g = 0 to G - 1, where G is the number of STS segments. These
 are the 32,768 samples of each segment after its 512-sample gap, in whole cycles. The slips that
-fall inside the STS move the segments by at most five samples at 40 ppm and are ignored. The STS
+fall inside the STS move the segments by at most seven samples at 50 ppm and are ignored. The STS
 set is cleared at ``sfd_confirm``.
 
 The residual at the RMARKER is taken after ``sfd_commit``, in the first cycle t in which
@@ -425,17 +549,19 @@ The residual at the RMARKER is taken after ``sfd_commit``, in the first cycle t 
 The statistics of the preamble CIR are closed two cycles after ``sfd_confirm``. Then::
 
    cfo_res_span = min(255, (max - min + 8) >>> 4)
-   cfo_res_mean = sign(S) x floor((|S| + 8 n) / (16 n))      (0 when n = 0)
+   cfo_res_mean = sign(S_w) x min(32767, floor((|S_w| + 8 n_w) / (16 n_w)))   (0 when n_w <= 0)
 
 and ``cfo_res_valid`` rises with the mean. ``cfo_res_sts`` is formed by the same rule from the STS
-set, starting two cycles after its last cycle. Both quotients come from one shift-and-subtract
-engine of 36 steps, so ``cfo_res_mean`` and ``cfo_res_valid`` are valid 39 cycles after
-``sfd_confirm`` and ``cfo_res_sts`` 39 cycles after the last cycle of the STS set. Note that the
-RMARKER passes the delayed stream up to about 80 cycles after ``sfd_confirm``, so
-``cfo_res_rmarker`` can settle after ``cfo_res_valid``. Both are final long before ``fp_done``.
+set, with S and n of that set, starting two cycles after its last cycle. Both quotients come from
+one shift-and-subtract engine of 15 steps, which starts with the dividend bits above the 15
+quotient bits in its remainder and saturates when they reach the divisor. ``cfo_res_mean`` and
+``cfo_res_valid`` are valid 35 cycles after ``sfd_confirm`` and ``cfo_res_sts`` 18 cycles after the
+last cycle of the STS set. Note that the RMARKER passes the delayed stream up to about 80 cycles
+after ``sfd_confirm``, so ``cfo_res_rmarker`` can settle after ``cfo_res_valid``. Both are final
+long before ``fp_done``.
 
-Every cycle is weighted equally, so a CIR symbol start in the middle of a cycle counts the whole
-cycle, which moves the mean by less than 0.05 LSB in every mode.
+A CIR symbol start in the middle of a cycle counts the whole cycle to the new symbol, which moves
+the mean by less than 0.05 LSB in every mode.
 
 ``acq_detect`` clears the four reports and ``cfo_res_valid``, and they hold their values after the
 frame. With ``sfd_cancel`` no mean is formed.
@@ -448,6 +574,11 @@ frame. With ``sfd_cancel`` no mean is formed.
 against the receive timing, the first path in the CIR lies at its mean residual and the RMARKER at
 its own, and the difference moves the first path to the RMARKER. The whole slips are contained in
 ``sfd_rmarker``. ``nvu_fp`` selects its smeared pulse template by ``cfo_res_span``.
+
+The residual of a cycle belongs to the delayed samples that carry its tag, and a slip reaches R in
+the same cycle tag in which it reaches the CIR, so R_d, the CIR, ``sfd_rmarker`` and the STS set use
+one time base. A constant offset between R and the true drift cancels in the difference, which
+depends only on the drift between the accumulated samples and the RMARKER.
 
 9 Frame control, abort and reset
 ================================
@@ -465,7 +596,8 @@ Phase exit              ``seq_phase`` outside RX_HUNT to RX_END while active
 ``rst_n`` low           Every register clears, W = 0, ``cfo_coarse_done`` low
 ======================  ================================================================
 
-An update whose angle is still in the CORDIC when the unit goes idle is discarded. The reports,
+An update whose angle is still in the CORDIC when the unit goes idle is discarded, and so is a fit
+that has not finished. The reports,
 ``cfo_slip_cnt``, ``cfo_ppm`` and ``cfo_nco_end`` keep their values while the unit is idle, so the
 host statistics taken four cycles after ``seq_frame_end`` see the frame's values also when an auto
 re-arm loads NCO_INIT in between. W and F keep their values until the next ``seq_rx_start``.
@@ -473,7 +605,8 @@ re-arm loads NCO_INIT in between. W and F keep their values until the next ``seq
 10 Assertions
 =============
 
-The bound checker ``nvu_cfo_chk`` checks the rules below in every bench that instantiates the top.
+The bound checkers ``nvu_cfo_chk`` and ``nvu_cfo_fit_chk`` check the rules below in every bench
+that instantiates the unit.
 
 =================================================================  ==========================
 Rule                                                               Property
@@ -484,16 +617,31 @@ were enabled
 ``cfo_slip_lane`` is 0 whenever ``cfo_slip`` is set                 ``a_slip_lane``
 The count follows every slip by one in its direction and holds     ``a_slip_count``
 otherwise
-Once the reference is taken, R stays within two samples of it      ``a_residual_bound``
+A slip against the direction of the previous one comes only with   ``a_slip_pair``
+R back inside the band by the margin since then, or past the
+band and the margin
+Once the reference is taken and no slip is held off, R lies        ``a_residual_band``
+within the band and the margin of the middle, plus the drift of
+one cycle
 ``seq_rx_start`` loads ``cfg_nco_init``                             ``a_nco_start``
 ``cfo_nco_word`` changes only with ``cfo_nco_load``                 ``a_nco_stable``
 ``cfo_coarse_done`` rises exactly 80 cycles after the coarse load   ``a_coarse_order``
 of the frame, or at once with HOLD
 No load other than the start and no slip from an idle unit         ``a_idle_quiet``
 Idle, without ``cfo_coarse_done`` or slip, after ``seq_abort``      ``a_abort_quiet``
-At most one template renewal per frame, and only after the          ``a_renew_once``
-reference capture
 The divider is never started while busy                            ``a_div_busy``
 ``cfo_res_valid`` rises only after a confirmed SFD                  ``a_mean_order``
-In a frame with slips the span is at most 130                      ``a_span_bound``
+In a frame with slips the span is at most 146                      ``a_span_bound``
+The weighted count is at most the cycle count and at least that    ``a_weight_count``
+count less twice the cycles of 16 symbols
+A frame that leaves RX_END after its SFD confirm with fit updates  ``a_fit_at_end``
+ends after the fit has finished
+Every fit update arrives while the fit is open and idle            ``a_fit_spacing``
+No NCO load finds the lag queue full                               ``a_fit_fifo``
+The fit closes after the accumulations are over, in a frame with   ``a_fit_close``
+STS at least 64 cycles after
+The divider never runs with D = 0, and every step gives one        ``a_fit_divisor``,
+quotient bit (remainder below twice the shifted divisor)           ``a_fit_remainder``
+The fit result is ready within 56 cycles of the close              ``a_fit_latency``
+The fit result is set only by the finishing steps                  ``a_fit_valid``
 =================================================================  ==========================

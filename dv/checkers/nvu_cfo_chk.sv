@@ -21,13 +21,20 @@ module nvu_cfo_chk (
     input wire        cfo_slip_dir,
     input wire [ 2:0] cfo_slip_lane,
     input wire [15:0] cfo_slip_cnt,
-    input wire        cfo_tpl_renew,
     input wire        cfo_res_valid,
     input wire [ 7:0] cfo_res_span,
     input wire        sfd_confirm,
-    input wire [31:0] res_lead,
+    input wire [33:0] res_lead,
+    input wire [ 7:0] slip_hold,
     input wire        div_go,
-    input wire        div_busy
+    input wire        div_busy,
+    input wire        seq_frame_end,
+    input wire [ 3:0] seq_phase,
+    input wire        fit_done,
+    input wire        fit_take,
+    input wire        wt_done,
+    input wire [20:0] wt_cnt,
+    input wire [19:0] pre_cnt
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -42,7 +49,15 @@ module nvu_cfo_chk (
   int load_age;
   bit coarse_seen;
   bit confirm_seen;
-  bit renew_seen;
+  bit fit_seen;
+  bit last_late;
+  bit back_inside;
+  bit slipped;
+
+  // R - C doubled, so the band edge is one sample and the margin 1/8 sample
+  localparam longint BAND = 64'sd1 << 27;
+  localparam longint MARGIN = longint'(NVU_CFO_MARGIN) << 21;
+  wire signed [33:0] lead = res_lead;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -50,16 +65,21 @@ module nvu_cfo_chk (
       load_age     <= 0;
       coarse_seen  <= 1'b0;
       confirm_seen <= 1'b0;
-      renew_seen   <= 1'b0;
+      fit_seen     <= 1'b0;
+      slipped      <= 1'b0;
+      back_inside  <= 1'b0;
+      last_late    <= 1'b0;
     end else begin
       if (cfo_slip) slip_gap <= 1;
       else if (slip_gap < NVU_SLIP_MIN_CYC) slip_gap <= slip_gap + 1;
       if (frame_go || go_idle) begin
         coarse_seen  <= 1'b0;
         confirm_seen <= 1'b0;
-        renew_seen   <= 1'b0;
+        fit_seen     <= 1'b0;
+        slipped      <= 1'b0;
+        back_inside  <= 1'b0;
       end else begin
-        if (cfo_tpl_renew) renew_seen <= 1'b1;
+        if (fit_take) fit_seen <= 1'b1;
         if (loop_coarse_load) begin
           coarse_seen <= 1'b1;
           load_age    <= 1;
@@ -68,6 +88,20 @@ module nvu_cfo_chk (
         end
         if (sfd_confirm) confirm_seen <= 1'b1;
       end
+    end
+  end
+
+  // After a slip the residual must come back inside the band by the margin
+  // before a slip the other way, unless it went past the band and the margin.
+  always @(posedge clk) begin
+    if (cfo_slip) begin
+      slipped     <= 1'b1;
+      last_late   <= (cfo_slip_dir == NVU_SLIP_REPEAT);
+      back_inside <= 1'b0;
+    end else if (last_late && lead >= MARGIN - BAND) begin
+      back_inside <= 1'b1;
+    end else if (!last_late && lead <= BAND - MARGIN) begin
+      back_inside <= 1'b1;
     end
   end
 
@@ -99,13 +133,18 @@ module nvu_cfo_chk (
   )))
   else $error("cfo: slip count does not follow the slips");
 
-  a_residual_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) (active && ref_seen_q) |-> ($signed(
-      res_lead
-  ) < 32'sd268435456) && ($signed(
-      res_lead
-  ) > -32'sd268435456))
-  else $error("cfo: residual two samples away from its reference");
+  a_slip_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cfo_slip && slipped && !$past(frame_go) && (cfo_slip_dir == NVU_SLIP_REPEAT) == !last_late) |->
+      $past(back_inside) || (last_late ? $past(lead) <= -BAND - MARGIN : $past(lead) >= BAND + MARGIN))
+  else $error("cfo: slip pair without the residual back inside the band");
+
+  a_residual_band :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (active && !go_idle && ref_seen_q && slip_en && slip_hold == 8'd0 && $past(slip_hold) == 8'd0 &&
+     $past(ref_seen_q && slip_en) && !$past(cfo_slip)) |->
+      (lead < BAND + MARGIN + 64'sd4194304) && (lead > -BAND - MARGIN - 64'sd4194304))
+  else $error("cfo: residual %0d outside the band and margin", lead);
 
   // ==========================================================================
   // NCO word
@@ -136,12 +175,6 @@ module nvu_cfo_chk (
     seq_abort |=> !active && !cfo_coarse_done && !cfo_slip)
   else $error("cfo: not idle after abort");
 
-  a_renew_once :
-  assert property (@(posedge clk) disable iff (!rst_n) cfo_tpl_renew |-> !renew_seen && $past(
-      ref_seen_q
-  ))
-  else $error("cfo: second template renewal or renewal before the reference");
-
   // ==========================================================================
   // Reports
   // ==========================================================================
@@ -153,17 +186,120 @@ module nvu_cfo_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $rose(cfo_res_valid) |-> confirm_seen)
   else $error("cfo: mean residual without a confirmed SFD");
 
+  // A timeout can end the frame before the accumulations are over
+  a_fit_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_frame_end && $past(
+      seq_phase
+  ) == NVU_PH_RX_END && active && confirm_seen && fit_seen |-> fit_done)
+  else $error("cfo: frame ended before the offset fit");
+
   a_span_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ($rose(
       cfo_res_valid
-  ) && cfo_slip_cnt != 16'd0) |-> cfo_res_span <= 8'd130)
-  else $error("cfo: span %0d beyond one sample", cfo_res_span);
+  ) && cfo_slip_cnt != 16'd0) |-> cfo_res_span <= 8'd130 + 8'(2 * NVU_CFO_MARGIN))
+  else $error("cfo: span %0d beyond one sample and the margins", cfo_res_span);
+
+  // Weights remove at most two cycles per accumulated cycle of the last symbols
+  a_weight_count :
+  assert property (@(posedge clk) disable iff (!rst_n) wt_done |->
+      ($signed(wt_cnt) <= $signed({1'b0, pre_cnt})) &&
+      ($signed(wt_cnt) >= $signed({1'b0, pre_cnt}) - 2 * NVU_SFD_MAX * 66))
+  else $error("cfo: weighted count %0d against %0d cycles", $signed(wt_cnt), pre_cnt);
 
 endmodule
 
 bind nvu_cfo nvu_cfo_chk u_cfo_chk (
     .*,
-    .res_lead(u_drift.res_lead),
-    .div_go  (u_res.div_go),
-    .div_busy(u_res.div_busy_q)
+    .res_lead (u_drift.res_lead),
+    .slip_hold(u_drift.hold_q),
+    .div_go   (u_res.div_go),
+    .div_busy (u_res.div_busy_q),
+    .wt_done  (u_res.wt_done_q),
+    .wt_cnt   (u_res.wt_cnt_q),
+    .pre_cnt  (u_res.pre_cnt_q)
 );
+
+// ============================================================================
+// Offset fit
+// ============================================================================
+module nvu_cfo_fit_chk (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         fit_begin,
+    input wire         fit_flush,
+    input wire         fit_wait,
+    input wire         fit_take,
+    input wire         cfo_nco_load,
+    input wire         fit_done,
+    input wire         fit_valid,
+    input wire [  2:0] state_q,
+    input wire [  2:0] fifo_cnt_q,
+    input wire         close_seen_q,
+    input wire [ 72:0] den_q,
+    input wire [ 97:0] rem_q,
+    input wire [103:0] div_q
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "nvu_params.vh"
+  `include "nvu_cfo_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [2:0] ST_OPEN = 3'd0;
+  localparam [2:0] ST_UPDATE = 3'd1;
+  localparam [2:0] ST_FINISH = 3'd2;
+  localparam [2:0] ST_DIVIDE = 3'd3;
+  localparam integer FINISH_MAX = 56;
+
+  int finish_age;
+  int close_age;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finish_age <= 0;
+      close_age  <= 0;
+    end else begin
+      finish_age <= (state_q == ST_OPEN || state_q == ST_UPDATE || fit_begin || fit_flush) ? 0 :
+          fit_done ? finish_age : finish_age + 1;
+      close_age <= (!close_seen_q || fit_begin || fit_flush) ? 0 : close_age + 1;
+    end
+  end
+
+  a_fit_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) fit_take && !fit_flush |-> state_q == ST_OPEN)
+  else $error("cfo fit: update while the previous one is added or after the close");
+
+  a_fit_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) cfo_nco_load |-> fifo_cnt_q < 3'(NVU_CFO_FIT_FIFO))
+  else $error("cfo fit: NCO load with the lag queue full");
+
+  a_fit_close :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == ST_FINISH && $past(
+      state_q
+  ) != ST_FINISH |-> close_seen_q && (!fit_wait || close_age >= NVU_CFO_FIT_WAIT))
+  else $error("cfo fit: closed %0d cycles after the accumulations", close_age);
+
+  a_fit_divisor :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == ST_DIVIDE |-> den_q != 73'd0)
+  else $error("cfo fit: division by zero");
+
+  a_fit_remainder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == ST_DIVIDE |-> {6'd0, rem_q} < {div_q[102:0], 1'b0})
+  else $error("cfo fit: quotient digit above one");
+
+  a_fit_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) finish_age <= FINISH_MAX)
+  else $error("cfo fit: result %0d cycles after the close", finish_age);
+
+  a_fit_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      fit_valid
+  ) |-> $past(
+      state_q
+  ) != ST_OPEN)
+  else $error("cfo fit: result without the finishing steps");
+
+endmodule
+
+bind nvu_cfo_fit nvu_cfo_fit_chk u_cfo_fit_chk (.*);
