@@ -31,6 +31,7 @@ module nvu_channel_model #(
   real         path_gain_i   [PATHS];
   real         path_gain_q   [PATHS];
   real         antenna_phase [ANTENNAS];
+  real         antenna_delay [ANTENNAS];
   real         ppm           = 0.0;
   real         carrier_ratio = 13.0;
   longint      latency       = 128;
@@ -65,7 +66,10 @@ module nvu_channel_model #(
       path_gain_i[p] = (p == 0) ? 1.0 : 0.0;
       path_gain_q[p] = 0.0;
     end
-    foreach (antenna_phase[a]) antenna_phase[a] = 0.0;
+    foreach (antenna_phase[a]) begin
+      antenna_phase[a] = 0.0;
+      antenna_delay[a] = 0.0;
+    end
     foreach (history[m]) history[m] = 0;
     foreach (synth_code[i]) synth_code[i] = 0;
     foreach (synth_sfd[i]) synth_sfd[i] = 0;
@@ -97,6 +101,16 @@ module nvu_channel_model #(
   endfunction
 
   // TX DAC-to-antenna plus RX antenna-to-ADC delay of the link, in samples
+  // A plane wave from angle theta off broadside reaches antenna a later by
+  // a d sin(theta) / c for half-wavelength spacing d. Phase and delay both
+  // follow from that path difference at the carrier.
+  function automatic void set_arrival(real phase0, real theta);
+    for (int a = 0; a < ANTENNAS; a++) begin
+      antenna_delay[a] = real'(a) * $sin(theta) / (2.0 * carrier_ratio);
+      antenna_phase[a] = phase0 - 2.0 * PI * carrier_ratio * antenna_delay[a];
+    end
+  endfunction
+
   function automatic void set_hw_delay(real samples);
     hw_delay = samples;
   endfunction
@@ -221,32 +235,35 @@ module nvu_channel_model #(
       end
       newest = 8 * (cycle + 1) + LANES - 1;
 
-      // output lanes of this cycle
+      // output lanes of this cycle, one clean sum per antenna delay
       rate   = 1.0 / (1.0 + ppm * 1e-6);
       origin = real'(latency + reference);
       for (int k = 0; k < LANES; k++) begin
         n = 8 * (cycle + 1) + k;
-        clean_i = 0.0;
-        clean_q = 0.0;
-        for (int p = 0; p < path_count; p++) begin
-          real base;
-          base  = (real'(n) - origin - path_delay[p] - hw_delay) / rate + real'(reference);
-          first = longint'($ceil(base - SPAN / rate));
-          last  = longint'($floor(base + SPAN / rate));
-          for (longint m = first; m <= last; m++) begin
-            x = stored(m);
-            if (x != 0) begin
-              centre  = origin + real'(m - reference) * rate + path_delay[p] + hw_delay;
-              shape   = pulse_shape(real'(n) - centre) * x;
-              clean_i += path_gain_i[p] * shape;
-              clean_q += path_gain_q[p] * shape;
-            end
-          end
-        end
-
         level = (sigma_start >= 0 && n >= sigma_start) ? sigma_level : sigma;
         rotation = 2.0 * PI * ppm * 1e-6 * carrier_ratio * (real'(n) - origin);
         for (int a = 0; a < ANTENNAS; a++) begin
+          if (a == 0 || antenna_delay[a] != antenna_delay[a-1]) begin
+            clean_i = 0.0;
+            clean_q = 0.0;
+            for (int p = 0; p < path_count; p++) begin
+              real base;
+              base  = (real'(n) - origin - path_delay[p] - hw_delay - antenna_delay[a]) / rate
+                      + real'(reference);
+              first = longint'($ceil(base - SPAN / rate));
+              last  = longint'($floor(base + SPAN / rate));
+              for (longint m = first; m <= last; m++) begin
+                x = stored(m);
+                if (x != 0) begin
+                  centre  = origin + real'(m - reference) * rate + path_delay[p] + hw_delay
+                            + antenna_delay[a];
+                  shape   = pulse_shape(real'(n) - centre) * x;
+                  clean_i += path_gain_i[p] * shape;
+                  clean_q += path_gain_q[p] * shape;
+                end
+              end
+            end
+          end
           angle = rotation + antenna_phase[a];
           pair  = (cycle + 1) * 16 + a * 8 + k;
           radius = $sqrt(-2.0 * $ln(uniform(splitmix(2 * pair))));

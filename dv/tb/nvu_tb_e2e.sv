@@ -288,7 +288,14 @@ module nvu_tb_e2e;
     return real'(hw_tx[src] + hw_rx[1-src]);
   endfunction
 
-  function automatic void apply_channel(int d);
+  // Angle of arrival of each link in degrees, drawn within +-60 unless fixed
+  real    link_angle  [2] = '{0.0, 0.0};
+  bit     angle_fixed [2] = '{1'b0, 1'b0};
+
+  // keep_antennas leaves the antenna phases and delays as they are
+  function automatic void apply_channel(int d, bit keep_antennas = 1'b0);
+    real phase0;
+    real theta;
     for (int p = 0; p < PATHS; p++)
       if (d == 0)
         air[0].chan.set_path(p, path_delay[p], path_gain[p] * $cos(path_phase[p]),
@@ -296,20 +303,24 @@ module nvu_tb_e2e;
       else
         air[1].chan.set_path(p, path_delay[p], path_gain[p] * $cos(path_phase[p]),
                              path_gain[p] * $sin(path_phase[p]));
+    phase0 = 0.0;
+    if (!keep_antennas) begin
+      phase0 = 6.2831853 * real'($urandom_range(999)) / 1000.0;
+      if (!angle_fixed[d]) link_angle[d] = real'($urandom_range(120000)) / 1000.0 - 60.0;
+    end
+    theta = link_angle[d] * 3.14159265358979 / 180.0;
     if (d == 0) begin
       air[0].chan.set_paths(path_count);
       air[0].chan.set_offset(link_ppm(0), frame_ref[0]);
       air[0].chan.set_hw_delay(link_hw(0) / 128.0);
       air[0].chan.set_noise(noise_sigma, 64'(seed_hash() * 2 + 1));
-      air[0].chan.antenna_phase[0] = 6.2831853 * real'($urandom_range(999)) / 1000.0;
-      air[0].chan.antenna_phase[1] = 6.2831853 * real'($urandom_range(999)) / 1000.0;
+      if (!keep_antennas) air[0].chan.set_arrival(phase0, theta);
     end else begin
       air[1].chan.set_paths(path_count);
       air[1].chan.set_offset(link_ppm(1), frame_ref[1]);
       air[1].chan.set_hw_delay(link_hw(1) / 128.0);
       air[1].chan.set_noise(noise_sigma, 64'(seed_hash() * 2 + 2));
-      air[1].chan.antenna_phase[0] = 6.2831853 * real'($urandom_range(999)) / 1000.0;
-      air[1].chan.antenna_phase[1] = 6.2831853 * real'($urandom_range(999)) / 1000.0;
+      if (!keep_antennas) air[1].chan.set_arrival(phase0, theta);
     end
   endfunction
 
@@ -331,8 +342,8 @@ module nvu_tb_e2e;
 
   // Offset from +ppm=N, otherwise uniform within +-40 ppm
   function automatic real pick_offset();
-    int ppm;
-    if ($value$plusargs("ppm=%d", ppm)) return real'(ppm);
+    real ppm;
+    if ($value$plusargs("ppm=%f", ppm)) return ppm;
     return real'($urandom_range(80000)) / 1000.0 - 40.0;
   endfunction
 
@@ -657,6 +668,7 @@ module nvu_tb_e2e;
   logic   prev_irq       [2] = '{1'b0, 1'b0};
   longint irq_rise       [2][$];
   bit     dump_adc       [2] = '{1'b0, 1'b0};
+  bit     adc_lines      [2] = '{1'b1, 1'b1};
 
   always @(negedge clk) begin
     for (int d = 0; d < 2; d++) begin
@@ -681,7 +693,8 @@ module nvu_tb_e2e;
                                             "afe_tx_en 1", "0");
           end
         end
-        if (dump_adc[d]) begin
+        // dump_adc also enables the trace monitors, adc_lines only the samples
+        if (dump_adc[d] && adc_lines[d]) begin
           string              line;
           logic [127:0]       word_i;
           logic [127:0]       word_q;
@@ -1007,6 +1020,7 @@ module nvu_tb_e2e;
   // ==========================================================================
   `include "nvu_tb_e2e_tests.sv"
   `include "nvu_tb_e2e_data.sv"
+  `include "nvu_tb_e2e_accuracy.sv"
 
   // ==========================================================================
   // Main

@@ -11,13 +11,15 @@ localparam int EVT_RX_FAIL = (1 << NVU_EVT_PTO) | (1 << NVU_EVT_SFDTO) | (1 << N
 // ============================================================================
 function automatic void trace_channel(string label);
   for (int src = 0; src < 2; src++)
-    trace($sformatf("#channel %s %0d latency %0d reference %0d ppm %.9g tx_offset %0d rx_offset %0d sigma %.9g phase0 %.9g phase1 %.9g",
+    trace($sformatf("#channel %s %0d latency %0d reference %0d ppm %.9g tx_offset %0d rx_offset %0d sigma %.9g phase0 %.9g phase1 %.9g angle %.6f delay1 %.9g",
                     label, src, (src == 0) ? air[0].chan.latency : air[1].chan.latency,
                     (src == 0) ? air[0].chan.reference : air[1].chan.reference,
                     (src == 0) ? air[0].chan.ppm : air[1].chan.ppm, tx_offset[src],
                     rx_offset[1-src], noise_sigma,
                     (src == 0) ? air[0].chan.antenna_phase[0] : air[1].chan.antenna_phase[0],
-                    (src == 0) ? air[0].chan.antenna_phase[1] : air[1].chan.antenna_phase[1]));
+                    (src == 0) ? air[0].chan.antenna_phase[1] : air[1].chan.antenna_phase[1],
+                    link_angle[src],
+                    (src == 0) ? air[0].chan.antenna_delay[1] : air[1].chan.antenna_delay[1]));
   for (int p = 0; p < path_count; p++)
     trace($sformatf("#path %s %0d %.9g %.9g %.9g", label, p, path_delay[p], path_gain[p],
                     path_phase[p]));
@@ -236,10 +238,14 @@ endtask
 // ============================================================================
 // Accuracy targets: line-of-sight frames at 30 dB accumulated-CIR PNR
 // ============================================================================
-// Noise is set so that the despread peak of a path on a sample instant stands
-// 30 dB above the RMS noise of a tap after the mean accumulation count, which
-// +acc=N overrides. The trace holds one record per frame, and
-// python3 -m nvu_model.target reduces them.
+// The accumulated-CIR PNR of a frame is the despread peak of a path on a
+// sample instant over the RMS noise of a tap. With path amplitude A, code
+// weight W, n coherently accumulated symbols (ACC_COUNT) and noise sigma per
+// component (ADC rounding included) it is A W n / (sigma sqrt(2 W n)), so
+//   sigma = A sqrt(W n / 2) / 10^(PNR / 20).
+// n is known only after the frame, so each frame takes the mean ACC_COUNT of
+// the frames received before it (TARGET_ACC for the first), and the summary
+// forms the PNR of every frame from its own noise and ACC_COUNT.
 localparam real TARGET_PNR_DB    = 30.0;
 localparam int  TARGET_ACC       = 48;
 localparam real TARGET_AMPLITUDE = 16.0;
@@ -255,6 +261,35 @@ function automatic real code_weight();
   weight = 0;
   for (int i = 0; i < lc(); i++) if (code_words[2*i] == 1'b1) weight++;
   return real'(weight);
+endfunction
+
+// Noise of the channel for a PNR at n accumulated symbols, less the ADC
+// rounding noise of 1/12 LSB^2 per component
+function automatic real pnr_sigma(real pnr_db, real symbols);
+  real total;
+  total = $sqrt(symbols * code_weight() / 2.0) * amplitude / (10.0 ** (pnr_db / 20.0));
+  return $sqrt(total * total - 1.0 / 12.0);
+endfunction
+
+// Running mean of ACC_COUNT over the received frames of a run
+real acc_sum    = 0.0;
+int  acc_frames = 0;
+
+function automatic real acc_estimate(int first_guess);
+  return (acc_frames == 0) ? real'(first_guess) : acc_sum / real'(acc_frames);
+endfunction
+
+function automatic void count_accumulation(rx_result_t r);
+  if (!r.done) return;
+  acc_sum += real'(r.acc_count[12:0]);
+  acc_frames++;
+endfunction
+
+// Fractional delay of the anchor-to-tag path at the tag's sample grid
+function automatic real link_fraction();
+  real position;
+  position = path_delay[0] + link_hw(ANCHOR) / 128.0;
+  return position - $floor(position);
 endfunction
 
 // Only TS_READY drives irq while the frame runs, so the first irq rise is the
@@ -297,7 +332,7 @@ task automatic test_target();
   int         detected;
   int         confirmed;
   int         received;
-  real        sigma_total;
+  longint     first_cycle;
   real        truth;
   real        error;
   real        last_arrival;
@@ -305,10 +340,10 @@ task automatic test_target();
   int         window_first;
   int         noise_count;
   int         noise_first;
-  int         accumulated;
+  int         first_guess;
 
   if (!$value$plusargs("frames=%d", frames)) frames = 10;
-  if (!$value$plusargs("acc=%d", accumulated)) accumulated = TARGET_ACC;
+  if (!$value$plusargs("acc=%d", first_guess)) first_guess = TARGET_ACC;
   if (!$value$plusargs("sts=%d", sts_segs)) sts_segs = 1;
   mode_name    = data_mode();
   window_first = peak_tap - 24;
@@ -317,9 +352,6 @@ task automatic test_target();
   noise_first = (window_first > 0) ? window_first - noise_count : 0;
   amplitude   = TARGET_AMPLITUDE;
   acq_cfar    = TARGET_CFAR;
-  sigma_total = $sqrt(real'(accumulated) * code_weight() / 2.0) * amplitude
-                / (10.0 ** (TARGET_PNR_DB / 20.0));
-  noise_sigma = $sqrt(sigma_total * sigma_total - 1.0 / 12.0);
 
   // timeouts as firmware sets them: detection within the lead and the SHR,
   // SFD confirmation within one SHR of detection
@@ -330,9 +362,13 @@ task automatic test_target();
   draw_antenna_delays();
   draw_keys();
   for (int d = 0; d < 2; d++) check_time_base(d);
-  trace($sformatf("#target_setup frames %0d pnr_db %.3f acc %0d amplitude %.3f sigma %.6f weight %.0f sts %0d pto %0d sfdto %0d errs %0d",
-                  frames, TARGET_PNR_DB, accumulated, amplitude, sigma_total, code_weight(),
-                  sts_segs, pto, sfdto, TARGET_SFD_ERRS));
+  trace($sformatf("#target_setup frames %0d pnr_db %.3f acc %0d amplitude %.3f weight %.0f sts %0d pto %0d sfdto %0d errs %0d symbol %0d sfd %0d table %0d",
+                  frames, TARGET_PNR_DB, first_guess, amplitude, code_weight(), sts_segs, pto,
+                  sfdto, TARGET_SFD_ERRS, symbol(), sfd_symbols(), rx_sfd_table));
+
+  // slips, NCO loads and CIR commands into the trace, without the samples
+  dump_adc[TAG]  = 1'b1;
+  adc_lines[TAG] = 1'b0;
 
   detected  = 0;
   confirmed = 0;
@@ -340,12 +376,14 @@ task automatic test_target();
   for (int k = 0; k < frames; k++) begin
     string label;
     label = $sformatf("target%0d", k);
+    noise_sigma = pnr_sigma(TARGET_PNR_DB, acc_estimate(first_guess));
     draw_channel(1, 0.0);
     configure_data(ANCHOR);
     configure_data(TAG, 0, pto, sfdto, 0);
     wr(TAG, NVU_REG_SFD_CFG, 32'(TARGET_SFD_ERRS << NVU_SFD_ERRS_LSB));
     trace_channel(label);
 
+    first_cycle = sys_cycle[TAG];
     start_rx(TAG);
     send_frame(ANCHOR, data_lead(), rmarker);
     trace($sformatf("#send %s %0d", label, rmarker));
@@ -354,6 +392,7 @@ task automatic test_target();
       collect_target(TAG, data_limit(), r, ts_ready);
     join
     check_rx(TAG, ANCHOR, rmarker, r, label);
+    count_accumulation(r);
 
     // outcome of every frame, lost ones included
     detected  += r.events[NVU_EVT_DETECT];
@@ -362,7 +401,16 @@ task automatic test_target();
     trace($sformatf("#target_rx %0d done %0d detect %0d sfd %0d events %0d", k, r.done,
                     r.events[NVU_EVT_DETECT], r.events[NVU_EVT_SFD], r.events));
     if (!r.done) begin
-      $display("%s: lost, events 0x%0h", label, r.events);
+      // everything the ports and registers show of a lost frame, with the
+      // truth and the cycles whose slip and CIR records belong to it
+      trace($sformatf("#target_lost %0d ppm %.6f delay %.9g fraction %.6f arrival %.3f sigma %.6f first_cycle %0d last_cycle %0d events %0d frame %0d acc %0d skipped %0d slips %0d cfo_ppm %0d cfo_nco %0d rmarker %0d",
+                      k, link_ppm(ANCHOR), path_delay[0], link_fraction(),
+                      arrival(ANCHOR, rmarker, 0), noise_sigma, first_cycle, sys_cycle[TAG],
+                      r.events, r.frame, r.acc_count[12:0], r.acc_count[28:16],
+                      $signed(r.slips[15:0]), $signed(r.cfo_ppm), $signed(r.cfo_nco[23:0]),
+                      r.rmarker));
+      $display("%s: lost, events 0x%0h, offset %.3f ppm, fractional delay %.3f", label,
+               r.events, link_ppm(ANCHOR), link_fraction());
       drop_frame(TAG);
       continue;
     end
@@ -392,12 +440,14 @@ task automatic test_target();
     end
     phase[0] = air[0].chan.antenna_phase[0];
     phase[1] = air[0].chan.antenna_phase[1];
-    trace($sformatf("#target %0d ppm %.6f delay %.9g truth %.3f rx_ts %0d error %.3f fp_index %0d pdoa %0d pdoa_truth %.9g cfo_ppm %0d acc %0d slips %0d peak %0d noise %0d latency %0d",
+    trace($sformatf("#target %0d ppm %.6f delay %.9g truth %.3f rx_ts %0d error %.3f fp_index %0d pdoa %0d pdoa_truth %.9g cfo_ppm %0d acc %0d slips %0d peak %0d noise %0d latency %0d sigma %.6f fraction %.6f angle %.6f",
                     k, link_ppm(ANCHOR), path_delay[0], truth, r.rx_ts, error, r.fp_index[15:0],
                     $signed(r.pdoa[15:0]), (phase[1] - phase[0]) / 6.283185307179586,
                     $signed(r.cfo_ppm), r.acc_count[12:0], $signed(r.slips[15:0]), r.peak_amp,
-                    r.noise, latency));
+                    r.noise, latency, noise_sigma, link_fraction(), link_angle[ANCHOR]));
   end
+  dump_adc[TAG]  = 1'b0;
+  adc_lines[TAG] = 1'b1;
   $display("target: %0d frames, %0d detected, %0d with SFD, %0d received", frames, detected,
            confirmed, received);
 endtask
@@ -1056,6 +1106,12 @@ task automatic run_test(string name);
     "cir_hold":   test_cir_hold(1'b1);
     "cir_live":   test_cir_hold(1'b0);
     "reset_mid":  test_reset_mid();
+    "sweep":      test_sweep();
+    "slip_edge":  test_slip_edge();
+    "slip_pairs": test_slip_pairs();
+    "sts_phase":  test_sts_phase();
+    "half":       test_half_sample();
+    "twr_angle":  test_twr_angle();
     default:      run_data_test(name);
   endcase
 endtask
