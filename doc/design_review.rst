@@ -10,7 +10,9 @@ NVU-1 Design Review Table
 ==========
 
 The architecture was reviewed before design work by working concrete cases through it. A second
-review of the plan added the SR findings. Every finding below was fixed in the architecture or the
+review of the plan added the SR findings, and the review of the accuracy redesign (centred
+slips, a least-squares clock offset and a two-chain first path) added the AR findings. Every
+finding below was fixed in the architecture or the
 specification. The table gives each failing case, its severity, the fix and the test or run that
 covers it. A finding whose test does not exist yet is marked as not yet covered.
 
@@ -153,3 +155,56 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
        next to one entry while the first read-modify-write is in flight, losing a sample.
      - The bank pipeline forwards the in-flight sum to a back-to-back access of one entry.
      - ``cir_hazard_n62``, ``cir_hazard_n508`` (slip at lane 0), the ``cir_banks`` proof (bounded at 11 steps)
+   * - AR-1
+     - high
+     - A least-squares fit of the frame's carrier phase with one intercept: the STS partial sums
+       carry the channel phase at the STS tap, uniform over a full turn, so the fit sees a phase
+       step between sources and gives 0.34 to 0.43 ppm RMS, worse than the loop word.
+     - One slope with a separate intercept per source (preamble and SFD projections, STS partial
+       sums). SFD projections enter with the polarity removed by the decision, and blocks
+       without signal are dropped.
+     - ``e2e_sts_phase_n508`` (channel phase of 0.45, -0.45 and 0.5 turn at the STS tap, CFO_PPM
+       within 0.1 ppm in each frame), ``e2e_target_summary`` (clock-offset RMS with one STS
+       segment).
+   * - AR-2
+     - high
+     - The symbol that ends the preamble is an SFD symbol of weight 0 or -1. Counted at +1 in the
+       mean residual and the smear histogram while it enters the CIR with its weight, it moves
+       the mean by about 2r/n, 20 ps (0 element) to 42 ps (-1 element) at 40 ppm with 48
+       symbols, the measured 0.8 ps per ppm.
+     - Every accumulated symbol enters the mean residual and the histogram with its CIR weight.
+     - ``e2e_sweep_n508`` (60 dB PNR, -40 to +40 ppm, three fractional delays, preamble end on a
+       0 and on a -1 element, error within 5 ps of 0 ppm), ``e2e_target_summary`` (bias per
+       10-ppm bin).
+   * - AR-3
+     - high
+     - A two-chain fraction with each chain's own lobe tap: with the path at tap 20.5 the chains
+       pick taps 20 and 21 in about 1.4 % of frames, the combined ratio cancels and the error is
+       half a sample (1,001 ps), about 118 ps RMS from those frames, and the first path can pass
+       the peak.
+     - One lobe tap, edge and peak from the combined magnitude, each chain projected onto its
+       own phase at that common tap.
+     - ``e2e_half_sample_n508`` (path half a sample past a tap at antenna 0, antenna 1 up to
+       0.033 sample either side, RX_TS within 40 ps, first path not past the combined peak), the
+       first-path-not-past-peak assertion of ``nvu_fp_chk``.
+   * - AR-4
+     - medium
+     - Centred thresholds without hysteresis: at +0.3 ppm a 4,096-symbol preamble reaches +0.5,
+       slips to -0.5, and a loop word dipping below zero triggers the opposite slip within 64
+       cycles, repeatedly.
+     - Hysteresis on the thresholds, with the span allowing for the margin.
+     - ``e2e_slip_pairs_n508_zero``, ``e2e_slip_pairs_n508_pos03``, ``e2e_slip_pairs_n508_neg03``
+       (4,096 symbols, slips traced, no slip pair), ``e2e_sfd_slip_edge_pos40``,
+       ``e2e_sfd_slip_edge_neg40`` (SFD where the drift sits at the centred and at the
+       whole-sample threshold).
+   * - AR-5
+     - medium
+     - Receive timestamps at the midpoint of the antennas and transmit timestamps at antenna 0:
+       each two-way-ranging leg is off by (d/2) sin(theta)/c, 27 ps at 60 degrees, which depends
+       on the angle so no antenna delay absorbs it. A bench with per-antenna phase only cannot
+       see it.
+     - The receive timestamp is referred to antenna 0 through the measured PDoA and the combining
+       weights. The bench's channel gives each antenna the delay that its phase implies.
+     - ``e2e_twr_angle_n508`` (five exchanges up to 60 degrees at both ends, each RX_TS within
+       20 ps and the round trip within 40 ps of broadside), ``e2e_target_summary`` (angles of
+       arrival within +-60 degrees, truth at antenna 0).

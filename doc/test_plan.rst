@@ -231,8 +231,8 @@ differ. Each device is driven by its own firmware model ``nvu_peer_model``, whic
 feeds one ``nvu_channel_model``, whose output passes through one ``nvu_adc_model`` into the ADC
 ports of the other device. Both directions use the same paths, so the channel is reciprocal. The
 tests draw a fractional delay of 2 to 32 samples, optional later paths up to 16 samples behind the
-first, a random phase per path and per antenna, Gaussian noise of 2 LSB, and a crystal offset
-within +/-40 ppm unless the test fixes it. The offset is applied both as sample-timing drift and as
+first, a random phase per path, an angle of arrival per link within +/-60 degrees, Gaussian noise
+of 2 LSB, and a crystal offset within +/-40 ppm unless the test fixes it. The offset is applied both as sample-timing drift and as
 carrier rotation, with the sender's crystal fast for a positive offset, and the drift of each frame
 is referred to its RMARKER sample, so the true delay at the RMARKER is the path delay whatever the
 offset. NCO_INIT is zero unless the test preloads the true offset. Each device has a physical
@@ -241,6 +241,14 @@ the channel adds the sender's TX delay and the receiver's RX delay to every path
 programmed to these delays. AGC is off and the gain word stays at its reset value, so the ADC has
 unit gain. Every bound checker of ``dv/checkers`` is compiled in, and ``rst_n`` falls 1 ns after
 time zero so that every asynchronous reset sees an edge.
+
+The receiving antennas are half a carrier wavelength apart. A path that arrives at angle theta from
+broadside reaches antenna 1 later than antenna 0 by sin(theta) / (2 f_c), up to 67 ps at 60 degrees
+with the 6.4896 GHz carrier (13 times the sample rate) of the bench, and antenna 1 takes the phase
+that this delay gives at the carrier, -pi sin(theta) against antenna 0. The path delays of a link
+run from the transmitting antenna 0 to the receiving antenna 0, so the truth of every RX timestamp
+is taken at antenna 0, and TX timestamps refer to antenna 0 as well. With the delay of antenna 1 at
+zero (``nvu_tb_rx``) the channel renders exactly as before.
 
 The bench finds every time base from the ports. The system time of a device is zero in the cycle
 that starts at the second rising edge after its ``rst_n`` rises, and a SYS_TIME_LO read of each
@@ -404,13 +412,20 @@ residual difference, and exactly against the truth in the target run.
 The list ``dv/tests/target.list`` runs 400 line-of-sight frames in sixteen shards of 25 frames
 (e2e_target_0 to e2e_target_15), in the mode of 62.4 MHz PRF, Lc = 127, SFD 8, 64 preamble symbols
 and one STS segment without payload. Each frame draws a new fractional delay, a new offset within
-+/-40 ppm and new antenna phases. The noise is set so that the despread peak of a path on a sample
-instant stands 30 dB above the RMS noise of a tap after 48 accumulated symbols (code weight 126,
-path amplitude 16 LSB, noise 27.82 LSB per component), 48 being the mean ACC_COUNT of this mode.
-The summary forms the PNR from the mean ACC_COUNT of the run and fails when it is more than 0.5 dB
-from 30 dB, so a change of the accumulation count cannot move the condition unnoticed. At this
-level a symbol's correlation peak is only about five times the mean noise magnitude, so the
-acquisition CFAR factor is 1.625.
++/-40 ppm, a new angle of arrival and new antenna phases, and NCO_INIT is zero.
+
+The accumulated-CIR PNR of a frame is the despread peak of a path on a sample instant over the RMS
+noise of one tap. For a path amplitude A (16 LSB), code weight W (126), n coherently accumulated
+symbols (ACC_COUNT) and a noise deviation sigma per component, ADC rounding included, it is::
+
+   PNR = A W n / (sigma sqrt(2 W n)) = A sqrt(W n / 2) / sigma
+
+n is known only once the frame has been received, so every frame sets the channel noise for
+PNR = 30 dB at the mean ACC_COUNT of the frames that the shard received before it (48 for the first
+one), less the rounding noise of 1/12 LSB^2 per component. The summary forms the PNR of every
+received frame from its own noise and ACC_COUNT and fails when their mean is more than 0.1 dB from
+30 dB. At this level a symbol's correlation peak is only about five times the mean noise
+magnitude, so the acquisition CFAR factor is 1.625.
 
 The tag is programmed as firmware would program it. PTO covers the lead and the SHR, and SFDTO is
 one SHR length, so a frame whose SFD is missed fails with SFDTO. SFD_CFG.ERRS is 2, as the NVU-1
@@ -423,6 +438,14 @@ at most 540 seconds because the test runner stops a post-check after 600, and pr
 below with ``python3 -m nvu_model.target``. A figure that misses its target, a shard that does not
 close its trace and every lost frame fail that entry. The summary also gives how many frames were
 detected and how many had their SFD confirmed.
+
+Every lost frame is listed by the summary with its offset, fractional delay, events, ACC_COUNT,
+skipped symbols, SLIPS, CFO_PPM and the last NCO word loaded before the SFD. Symbol decisions and
+projections are not visible at the ports, so the list gives instead, for every SFD symbol, the
+true drift since the accumulation start less the slips issued before it. The accumulation start
+and the slips come from the trace monitors of the tag (``nvu_tb_cir_trace`` and
+``nvu_tb_cfo_trace``), which the target run enables without the ADC samples. The bias per offset
+bin takes each bin as closed below and open above, the +40 ppm bin closed at 40 ppm.
 
 ==========================================  ============================================
 Figure                                      Target
@@ -456,7 +479,56 @@ accumulation and despreading before it are integer sums, so this figure measures
 refinement. The same taps give the share of frames whose FP_INDEX and PDOA equal the bit-exact model
 for one of the span bins that the true offset allows.
 
-7.7 Results
+7.7 Accuracy tests
+------------------
+
+The tests of ``dv/tests/accuracy.list`` cover the cases of the accuracy review (NVU-1 Design
+Review Table, AR-1 to AR-5). They run at 62.4 MHz PRF with Lc = 127, one line-of-sight path and
+NCO_INIT = 0, at the default noise of 2 LSB (about 61 dB PNR) unless stated. Each also passes the
+checks of e2e_frame on every received frame. The bounds are listed below with their source.
+
+============================  ===================================================================
+Test                          Frames and checks
+============================  ===================================================================
+e2e_sweep_n508                60 dB PNR. Offsets of -40, -20, 0, +20 and +40 ppm, fractional
+                              delays of 0.1, 0.4 and 0.7 sample, the example SFD table (the
+                              preamble-end symbol is a -1 element) and 32'h0000F47C (a 0
+                              element), 120 frames in one run. RX_TS holds whole units of
+                              15.65 ps, so each point is the mean error of four frames whose
+                              true arrival steps by a quarter unit. That mean must stay within
+                              5 ps of its value at 0 ppm (AR-2)
+e2e_sfd_slip_edge_pos40,      A calibration frame of 40 symbols gives the accumulation start
+e2e_sfd_slip_edge_neg40       from ACC_COUNT. Two frames at +40 (or -40) ppm then take the
+                              preamble length that puts the middle of the SFD at a drift of half
+                              a sample and of a whole sample since that start, within 0.1 sample,
+                              and must be received with RX_TS within one sample of the truth
+e2e_slip_pairs_n508_*         4,096 symbols at 0, +0.3 and -0.3 ppm with the slips of
+                              ``cfo_slip`` traced. Slips at least 256 cycles apart, no two
+                              opposite slips closer than one sample of true drift (a slip pair,
+                              so none at these offsets), at most the whole samples of drift plus
+                              one, and SKIPs only for a fast sender (AR-4)
+e2e_sts_phase_n508            One STS segment at 0 ppm with the phase of the path at antenna 0
+                              set to 0.45, -0.45 and 0.5 turn, which the STS partial sums carry.
+                              CFO_PPM within 0.1 ppm of the truth in each frame (AR-1)
+e2e_half_sample_n508          The path half a sample past a tap at antenna 0 and angles of +-20
+                              and +-60 degrees, so antenna 1 sees it up to 0.033 sample either
+                              side. RX_TS within 40 ps of the truth at antenna 0, and
+                              floor(FP_INDEX / 128) not past the peak tap of m0 + m1, the summed
+                              magnitudes of section 3.1 of the NVU-1 First-Path Unit
+                              Specification over the read-back window (AR-3)
+e2e_twr_angle_n508            Five two-way exchanges at 0 ppm with the angles at tag and anchor
+                              of (0, 0), (60, 60), (-60, -60), (30, -45) and (-45, 30) degrees.
+                              Each RX_TS within 20 ps, and the round trip within 40 ps, of its
+                              value at broadside (AR-5)
+============================  ===================================================================
+
+The specifications give no per-frame bound for these cases, so the bounds are the requirements'
+figures: 0.1 ppm for the clock offset, 40 ps for the first path and 20 ps for the bias. The
+sweep's 5 ps and the slip spacing of 256 cycles (NVU-1 Interface Specification, section 5.1) are
+the exceptions. The accuracy of the sweep's mean is a quarter unit (3.9 ps) in the worst case,
+against about 1.2 ps of noise per frame at 60 dB.
+
+7.8 Results
 -----------
 
 Every list was run by ``bash .ci/run`` on a clean clone of commit ``9b079ed``, which holds every
@@ -684,7 +756,7 @@ decoder model against ``galois`` and ``reedsolo``.
 -----------
 
 The model self-tests pass (``python3 dv/model/tests/test_coding.py``, 538 checks, and
-``test_sts.py``, 78 checks). On the integrated top level (section 7.7) the STS and data lists
+``test_sts.py``, 78 checks). On the integrated top level (section 7.8) the STS and data lists
 give the outcome below.
 
 ==============================  =============================================================

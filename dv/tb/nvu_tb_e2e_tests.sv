@@ -403,7 +403,7 @@ task automatic test_target();
     if (!r.done) begin
       // everything the ports and registers show of a lost frame, with the
       // truth and the cycles whose slip and CIR records belong to it
-      trace($sformatf("#target_lost %0d ppm %.6f delay %.9g fraction %.6f arrival %.3f sigma %.6f first_cycle %0d last_cycle %0d events %0d frame %0d acc %0d skipped %0d slips %0d cfo_ppm %0d cfo_nco %0d rmarker %0d",
+      trace($sformatf("#target_lost %0d ppm %.6f delay %.9g fraction %.6f arrival %.3f sigma %.6f first_cycle %0d last_cycle %0d events %0d res_frame %0d acc %0d skipped %0d slips %0d cfo_ppm %0d cfo_nco %0d rmarker %0d",
                       k, link_ppm(ANCHOR), path_delay[0], link_fraction(),
                       arrival(ANCHOR, rmarker, 0), noise_sigma, first_cycle, sys_cycle[TAG],
                       r.events, r.frame, r.acc_count[12:0], r.acc_count[28:16],

@@ -3,6 +3,7 @@
 # ============================================================================
 
 import cmath
+import math
 import os
 import re
 import sys
@@ -588,7 +589,64 @@ def check_cir_exact(trace, record, report, symbol, spread, length, held):
                   f"{elements[first_end]}", coherent, int(record["acc"]))
 
 
-def main(folder, exact=False):
+# ----------------------------------------------------------------------------
+# Slip pairs over a long preamble
+# ----------------------------------------------------------------------------
+
+SLIP_MIN_CYC = 256
+TAG = 1
+
+
+def pairs_window(folder):
+    """First and last tag cycle of the slip-pair frame, its offset and outcome."""
+    window = {}
+    with open(os.path.join(folder, "e2e_trace.txt")) as handle:
+        for line in handle:
+            if line.startswith("#pairs "):
+                window.update(parse_fields(line[7:]))
+    return window
+
+
+def check_slip_pairs(trace, folder, report):
+    """Slips of the offset tracker as traced: spacing, no slip pair, count."""
+    window = pairs_window(folder)
+    if "first_cycle" not in window or "last_cycle" not in window:
+        report.expect("slip-pair frame records", "present", "missing")
+        return
+    first, last = int(window["first_cycle"]), int(window["last_cycle"])
+    ppm = float(window["ppm"])
+    slips = sorted((row[0], row[4]) for row in trace["commands"].get(TAG, [])
+                   if row[3] and first <= row[0] <= last)
+    print(f"slip pairs: {len(slips)} slips at {ppm:+.3f} ppm over cycles {first} to {last}: "
+          + " ".join(f"{cycle}{'S' if skip else 'R'}" for cycle, skip in slips[:40]))
+
+    # opposite slips closer than one sample of true drift form a pair
+    drift_per_cycle = abs(ppm) * 1e-6 * 8
+    pair_cycles = 1.0 / drift_per_cycle if drift_per_cycle > 0 else math.inf
+    for (cycle_a, skip_a), (cycle_b, skip_b) in zip(slips, slips[1:]):
+        spacing = cycle_b - cycle_a
+        report.expect("slip spacing", f"at least {SLIP_MIN_CYC} cycles",
+                      f"at least {SLIP_MIN_CYC} cycles" if spacing >= SLIP_MIN_CYC
+                      else f"{spacing} cycles", cycle_b)
+        if skip_a != skip_b:
+            report.expect(f"no slip pair within one sample of true drift "
+                          f"({pair_cycles:.0f} cycles)", "no pair",
+                          f"{'SKIP' if skip_a else 'REPEAT'} at {cycle_a}, "
+                          f"{'SKIP' if skip_b else 'REPEAT'} at {cycle_b}", cycle_b)
+
+    # no more slips than the true drift over the frame allows
+    allowed = math.floor(drift_per_cycle * (last - first)) + 1
+    report.expect("slips against the true drift over the frame", f"at most {allowed}",
+                  f"at most {allowed}" if len(slips) <= allowed else f"{len(slips)}")
+    if ppm > 0:
+        report.expect("slip direction of a fast sender", "SKIP only",
+                      "SKIP only" if all(skip for _, skip in slips) else "REPEAT seen")
+    elif ppm < 0:
+        report.expect("slip direction of a slow sender", "REPEAT only",
+                      "REPEAT only" if not any(skip for _, skip in slips) else "SKIP seen")
+
+
+def main(folder, exact=False, pairs=False):
     seed_name = os.path.basename(os.path.normpath(folder))
     try:
         trace = load(folder)
@@ -622,6 +680,9 @@ def main(folder, exact=False):
         if held or exact:
             check_cir_exact(trace, trace["rx"][0], report, symbol, spread, length, held)
 
+    if pairs:
+        check_slip_pairs(trace, folder, report)
+
     if trace["twr"]:
         twr = {k: int(v) if re.fullmatch(r"-?\d+", v) else float(v) for k, v in trace["twr"].items()}
         report.expect("round trip from the four timestamps",
@@ -643,4 +704,4 @@ def main(folder, exact=False):
 if __name__ == "__main__":
     arguments = [a for a in sys.argv[1:] if not a.startswith("--")]
     sys.exit(main(arguments[0] if arguments else os.environ.get("OUT", "."),
-                  "--cir-exact" in sys.argv[1:]))
+                  "--cir-exact" in sys.argv[1:], "--slip-pairs" in sys.argv[1:]))

@@ -13,6 +13,10 @@ import numpy as np
 from . import check_e2e, fp
 
 UNIT_PS = 1e12 / (128 * 499.2e6)
+TAG = 1
+
+# Default CFO_CFG.SCALE of 19231 x 2^-22 ppm per NCO word LSB
+LOOP_PPM_PER_LSB = 19231 / 2 ** 22
 
 # Requirements targets
 TS_RMS_PS = 40.0
@@ -24,9 +28,13 @@ PPM_RMS = 0.1
 LATENCY_CYCLES = 2496
 FRAMES = 400
 
-# Test condition, from the noise setting and the mean accumulation count
+EVENT_NAMES = ((1, "RX_DONE"), (2, "DETECT"), (3, "SFD"), (4, "PTO"), (5, "SFDTO"), (6, "FTO"),
+               (7, "SFD_FAIL"), (14, "TS_READY"), (16, "CIR_PUB"))
+
+# Test condition, from each frame's noise and accumulation count
 PNR_DB = 30.0
-PNR_TOLERANCE_DB = 0.5
+PNR_TOLERANCE_DB = 0.1
+ADC_ROUNDING = 1.0 / 12.0
 BINS_PPM = (-40, -30, -20, -10, 0, 10, 20, 30, 40)
 BIN_HALF_WIDTH = 5.0
 
@@ -36,9 +44,11 @@ WAIT_SECONDS = 540
 
 
 def read_shard(path):
-    """(setup, outcomes, frame records) of one shard trace, or None while it is incomplete."""
+    """(setup, outcomes, frame records, lost records) of one shard trace, or None while it is
+    incomplete."""
     frames = []
     outcomes = []
+    lost = []
     setup = None
     with open(path) as handle:
         if "#end" not in handle.read():
@@ -60,11 +70,18 @@ def read_shard(path):
                 for key, value in zip(words[2::2], words[3::2]):
                     outcome[key] = int(value)
                 outcomes.append(outcome)
+            elif words[0] == "#target_lost":
+                record = {"frame": int(words[1])}
+                for key, value in zip(words[2::2], words[3::2]):
+                    record[key] = float(value)
+                lost.append(record)
             elif words[0] == "#target_setup":
                 setup = {key: float(value) for key, value in zip(words[1::2], words[2::2])}
     for record in frames:
         agreement(trace, received.get(f"target{record['frame']}"), record)
-    return setup, outcomes, frames
+    for record in lost:
+        sfd_residuals(trace, setup, record)
+    return setup, outcomes, frames, lost
 
 
 def crashed(folder):
@@ -99,6 +116,45 @@ def agreement(trace, received, record):
     record["float_ok"] = float(abs(int(received["fp_index"]) - 128 * position) <= FLOAT_LSB)
 
 
+def sample_difference(a, b):
+    """a - b for sample times modulo 2^33, as the CIR commands carry them."""
+    return (a - b + (1 << 32)) % (1 << 33) - (1 << 32)
+
+
+def sfd_residuals(trace, setup, record):
+    """Drift of each SFD symbol since the accumulation start, after the traced slips.
+
+    The accumulation start and the slips come from the trace monitors of the
+    tag (K and F records) within the frame's cycles. The SFD symbols are placed
+    back from the true RMARKER arrival at the ADC port. The residual is in
+    samples, positive when the signal lies later than the receive timing.
+    """
+    record["residuals"] = []
+    record["loop_ppm"] = math.nan
+    if setup is None:
+        return
+    first, last = int(record["first_cycle"]), int(record["last_cycle"])
+    symbol = int(setup["symbol"])
+    sfd = int(setup["sfd"])
+    starts = sorted(row for row in trace["cir_commands"].get(TAG, set())
+                    if row[2] and first <= row[0] <= last)
+    if not starts:
+        return
+    acc_sample = starts[0][3]
+    rmarker = record["arrival"] / 128.0
+    rate = record["ppm"] * 1e-6
+    commands = [row for row in trace["commands"].get(TAG, []) if first <= row[0] <= last]
+    for j in range(sfd):
+        middle = rmarker - (sfd - j) * symbol + symbol / 2.0
+        elapsed = sample_difference(middle, acc_sample)
+        net = sum((-1 if row[4] else 1) for row in commands
+                  if row[3] and 0 < sample_difference(8 * row[0], acc_sample) <= elapsed)
+        record["residuals"].append(-rate * elapsed - net)
+    loads = [row for row in commands if row[1] and 8 * row[0] <= rmarker]
+    if loads:
+        record["loop_ppm"] = loads[-1][2] * LOOP_PPM_PER_LSB
+
+
 def wait_for_shards(folders, binary):
     """Wait until every shard trace is complete and no older than the bench."""
     deadline = time.time() + WAIT_SECONDS
@@ -126,6 +182,19 @@ def wrap_turns(value):
     return (value + 0.5) % 1.0 - 0.5
 
 
+def frame_pnr(frame, setup):
+    """Accumulated-CIR PNR of one frame in dB from its noise and ACC_COUNT."""
+    sigma = math.sqrt(frame["sigma"] ** 2 + ADC_ROUNDING)
+    return 20 * math.log10(setup["amplitude"] * math.sqrt(setup["weight"] * frame["acc"] / 2.0)
+                           / sigma)
+
+
+def in_bin(ppm, centre):
+    """Bins of 10 ppm, each closed below and open above, the outer ones closed at 40 ppm."""
+    low, high = centre - BIN_HALF_WIDTH, centre + BIN_HALF_WIDTH
+    return (ppm >= low) & ((ppm < high) | ((centre == BINS_PPM[-1]) & (ppm <= high)))
+
+
 def figures(frames):
     errors_ps = np.array([f["error"] for f in frames]) * UNIT_PS
     ppm = np.array([f["ppm"] for f in frames])
@@ -149,7 +218,7 @@ def figures(frames):
         "bins": [],
     }
     for centre in BINS_PPM:
-        chosen = np.abs(ppm - centre) <= BIN_HALF_WIDTH
+        chosen = in_bin(ppm, centre)
         if np.any(chosen):
             result["bins"].append((centre, int(np.sum(chosen)), float(np.mean(errors_ps[chosen]))))
         else:
@@ -166,6 +235,24 @@ def counts(outcomes):
     }
 
 
+def report_lost(lost):
+    """One block per lost frame with what the ports, registers and monitors showed."""
+    for shard, record in lost:
+        events = int(record["events"])
+        names = [name for bit, name in EVENT_NAMES if events >> bit & 1]
+        print(f"lost frame {shard}/{record['frame']}: offset {record['ppm']:+.3f} ppm, "
+              f"fractional delay {record['fraction']:.3f}, events {' '.join(names)}, "
+              f"ACC_COUNT {int(record['acc'])} (skipped {int(record['skipped'])}), "
+              f"SLIPS {int(record['slips'])}, CFO_PPM {record['cfo_ppm'] / 65536.0:+.3f}, "
+              f"loop word at the SFD {record['loop_ppm']:+.3f} ppm")
+        if record["residuals"]:
+            print("    drift since the accumulation start at SFD symbols 0 to "
+                  f"{len(record['residuals']) - 1} (samples): "
+                  + " ".join(f"{value:+.3f}" for value in record["residuals"]))
+        else:
+            print("    accumulation start not traced")
+
+
 def summary(folders, binary):
     shards, pending, broken = wait_for_shards(folders, binary)
     failures = []
@@ -175,31 +262,34 @@ def summary(folders, binary):
         failures.append(f"shard {os.path.basename(folder)} stopped without closing its trace")
     frames = []
     outcomes = []
-    setups = []
+    lost = []
     for folder in sorted(shards):
-        setup, shard_outcomes, records = shards[folder]
-        setups.append(setup)
+        setup, shard_outcomes, records, shard_lost = shards[folder]
         outcomes.extend(shard_outcomes)
+        for record in records:
+            record["pnr_db"] = (frame_pnr(record, setup) if setup and "sigma" in record
+                                else math.nan)
         frames.extend(records)
+        lost.extend((os.path.basename(folder), record) for record in shard_lost)
     tally = counts(outcomes)
     print(f"target run: {tally['sent']} frames sent, {tally['detected']} detected, "
           f"{tally['confirmed']} with SFD, {tally['received']} received")
+    report_lost(lost)
     if not frames:
         for line in failures + ["no received frame"]:
             print(f"TEST FAILED: target summary: {line}")
         return 1
 
     measured = figures(frames)
-    sigma = setups[0]["sigma"] if setups and setups[0] else math.nan
-    weight = setups[0]["weight"] if setups and setups[0] else math.nan
-    amplitude = setups[0]["amplitude"] if setups and setups[0] else math.nan
-    pnr_db = (10 * math.log10(measured["acc_mean"] * weight / 2.0)
-              + 20 * math.log10(amplitude / sigma))
+    pnr_values = [f["pnr_db"] for f in frames]
+    pnr_db = float(np.mean(pnr_values)) if pnr_values else math.nan
+    if any(math.isnan(value) for value in pnr_values):
+        failures.append("a frame record without its noise setting")
     latency = ("not seen" if measured["latency_missing"]
                else f"{measured['latency_worst']} cycles")
 
     rows = [
-        ("accumulated-CIR PNR (condition)", f"{pnr_db:.1f} dB",
+        ("accumulated-CIR PNR (condition)", f"{pnr_db:.2f} dB",
          f"{PNR_DB:.0f} +- {PNR_TOLERANCE_DB} dB", abs(pnr_db - PNR_DB) <= PNR_TOLERANCE_DB),
         ("frames received", f"{tally['received']}", f"{FRAMES}", tally["received"] >= FRAMES),
         ("first-path RMS error", f"{measured['ts_rms_ps']:.1f} ps", f"<= {TS_RMS_PS:.0f} ps",
@@ -240,6 +330,8 @@ def summary(folders, binary):
 def report(folder):
     """Figures of one run without judging them, for modes that have no target."""
     result = read_shard(os.path.join(folder, "e2e_trace.txt"))
+    if result is not None:
+        report_lost((os.path.basename(os.path.normpath(folder)), record) for record in result[3])
     if result is None or not result[2]:
         print(f"TEST FAILED: target report: no complete trace with received frames in {folder}")
         return 1
