@@ -52,6 +52,7 @@ def default_channel():
     return {
         "paths": [(0.0, 1.0 + 0.0j)],
         "antenna_phase": [0.0, 0.0],
+        "antenna_delay": [0.0, 0.0],
         "ppm": 0.0,
         "carrier_ratio": CARRIER_RATIO,
         "latency": 128,
@@ -60,6 +61,20 @@ def default_channel():
         "sigma_step": None,
         "seed": 1,
     }
+
+
+def set_arrival(channel, phase0, theta, antennas=2):
+    """Antenna phases and delays of a plane wave from theta off broadside.
+
+    With half-wavelength spacing, antenna a sees the path a sin(theta) / (2 K)
+    samples later than antenna 0, K being the carrier ratio, and the phase
+    that this delay gives at the carrier.
+    """
+    delays = [a * math.sin(theta) / (2 * channel["carrier_ratio"]) for a in range(antennas)]
+    channel["antenna_delay"] = delays
+    channel["antenna_phase"] = [phase0 - 2 * math.pi * channel["carrier_ratio"] * delay
+                                for delay in delays]
+    return channel
 
 
 def arrival(channel, m, path=0):
@@ -83,9 +98,9 @@ def render(channel, stream, count, antennas=2, noise=True):
     Input sample m is the ternary value on the channel input at sample m.
     Output sample n of antenna a is
       exp(j (phi_a + 2 pi e K (n - D - m0))) sum_p g_p sum_m x[m]
-          p(n - D - m0 - (m - m0) / (1 + e) - tau_p) + sigma (w_I + j w_Q)
-    with e the offset, K the carrier ratio, D the latency and m0 the
-    reference sample where the drift starts.
+          p(n - D - m0 - (m - m0) / (1 + e) - tau_p - d_a) + sigma (w_I + j w_Q)
+    with e the offset, K the carrier ratio, D the latency, m0 the reference
+    sample where the drift starts and d_a the delay of antenna a.
     """
     stream = np.asarray(stream, dtype=float)
     e = channel["ppm"] * 1e-6
@@ -93,22 +108,29 @@ def render(channel, stream, count, antennas=2, noise=True):
     origin = channel["latency"] + channel["reference"]
     n = np.arange(count)
     span = pulse.SPAN
+    delays = channel.get("antenna_delay", [0.0] * antennas)
 
-    clean = np.zeros(count, dtype=complex)
-    for m in np.flatnonzero(stream):
-        for delay, gain in channel["paths"]:
-            centre = origin + (m - channel["reference"]) * rate + delay
-            first = max(int(math.floor(centre - span)) + 1, 0)
-            last = min(int(math.ceil(centre + span)) - 1, count - 1)
-            if last < first:
-                continue
-            window = np.arange(first, last + 1)
-            clean[window] += gain * stream[m] * pulse.pulse(window - centre)
+    def clean(extra):
+        signal = np.zeros(count, dtype=complex)
+        for m in np.flatnonzero(stream):
+            for delay, gain in channel["paths"]:
+                centre = origin + (m - channel["reference"]) * rate + delay + extra
+                first = max(int(math.floor(centre - span)) + 1, 0)
+                last = min(int(math.ceil(centre + span)) - 1, count - 1)
+                if last < first:
+                    continue
+                window = np.arange(first, last + 1)
+                signal[window] += gain * stream[m] * pulse.pulse(window - centre)
+        return signal
 
     rotation = 2 * math.pi * e * channel["carrier_ratio"] * (n - origin)
     out = np.zeros((antennas, count), dtype=complex)
+    signals = {}
     for a in range(antennas):
-        out[a] = clean * np.exp(1j * (channel["antenna_phase"][a] + rotation))
+        extra = delays[a] if a < len(delays) else 0.0
+        if extra not in signals:
+            signals[extra] = clean(extra)
+        out[a] = signals[extra] * np.exp(1j * (channel["antenna_phase"][a] + rotation))
 
     if noise:
         sigma = sigma_at(channel, n)
