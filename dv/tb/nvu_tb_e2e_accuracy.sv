@@ -56,12 +56,49 @@ function automatic int accumulation_start(rx_result_t r);
   return psr + index + 1 - raw;
 endfunction
 
+// ============================================================================
+// Step server
+// ============================================================================
+// The tests below hand their configuration and frame steps to one process, so
+// the bench holds one copy of each. Verilator inlines a task at every call
+// site, and separate copies took the build of this bench past 16 GB.
+localparam int STEP_CONFIGURE = 1;
+localparam int STEP_FRAME     = 2;
+
+int         step_request = 0;
+string      step_label;
+rx_result_t step_result;
+longint     step_rmarker;
+
+initial
+  forever begin
+    wait (step_request != 0);
+    if (step_request == STEP_CONFIGURE) begin
+      for (int d = 0; d < 2; d++) configure(d);
+    end else begin
+      trace_channel(step_label);
+      one_frame(step_label, rx_limit(), step_result, step_rmarker);
+      check_rx(TAG, ANCHOR, step_rmarker, step_result, step_label);
+      count_accumulation(step_result);
+      clear_events(TAG);
+    end
+    step_request = 0;
+  end
+
+task automatic run_step(int request, string label);
+  step_label   = label;
+  step_request = request;
+  wait (step_request == 0);
+endtask
+
+task automatic configure_both();
+  run_step(STEP_CONFIGURE, "");
+endtask
+
 task automatic traced_frame(string label, output rx_result_t r, output longint rmarker);
-  trace_channel(label);
-  one_frame(label, rx_limit(), r, rmarker);
-  check_rx(TAG, ANCHOR, rmarker, r, label);
-  count_accumulation(r);
-  clear_events(TAG);
+  run_step(STEP_FRAME, label);
+  r       = step_result;
+  rmarker = step_rmarker;
 endtask
 
 // ============================================================================
@@ -77,8 +114,11 @@ task automatic test_sweep();
   real         mean      [2][SWEEP_FRACTIONS][SWEEP_OFFSETS];
   bit          complete  [2][SWEEP_FRACTIONS][SWEEP_OFFSETS];
   int          dither;
+  int          only;
 
+  // +fraction=N runs the fractional delay of index N alone
   if (!$value$plusargs("dither=%d", dither)) dither = 4;
+  if (!$value$plusargs("fraction=%d", only)) only = -1;
   offsets   = '{0.0, -40.0, -20.0, 20.0, 40.0};
   fractions = '{0.1, 0.4, 0.7};
   tables    = '{EXAMPLE_SFD8, ACCURACY_SFD8_ZERO_FIRST};
@@ -91,9 +131,9 @@ task automatic test_sweep();
   for (int t = 0; t < 2; t++) begin
     rx_sfd_table = tables[t];
     tx_sfd_table = tables[t];
-    configure(ANCHOR);
-    configure(TAG);
+    configure_both();
     for (int f = 0; f < SWEEP_FRACTIONS; f++) begin
+      if (only >= 0 && f != only) continue;
       for (int o = 0; o < SWEEP_OFFSETS; o++) begin
         real sum;
         sum = 0.0;
@@ -125,6 +165,7 @@ task automatic test_sweep();
   // first-path error against its value at 0 ppm
   for (int t = 0; t < 2; t++) begin
     for (int f = 0; f < SWEEP_FRACTIONS; f++) begin
+      if (only >= 0 && f != only) continue;
       for (int o = 1; o < SWEEP_OFFSETS; o++) begin
         real change;
         string what;
@@ -164,8 +205,7 @@ task automatic test_slip_edge();
   draw_antenna_delays();
   draw_channel(1, 0.0);
   drift_per_symbol = ((offset_ppm < 0.0) ? -offset_ppm : offset_ppm) * 1e-6 * real'(symbol());
-  configure(ANCHOR);
-  configure(TAG);
+  configure_both();
   dump_adc[TAG]  = 1'b1;
   adc_lines[TAG] = 1'b0;
   traced_frame("edge_calibration", r, rmarker);
@@ -180,8 +220,7 @@ task automatic test_slip_edge();
     psr = int'($floor(real'(start_symbol) + targets[k] / drift_per_symbol
                       - real'(sfd_symbols()) / 2.0 + 0.5));
     pick_shift();
-    configure(ANCHOR);
-    configure(TAG);
+    configure_both();
     trace($sformatf("#edge %s target %.3f psr %0d start %0d drift_per_symbol %.6f", label,
                     targets[k], psr, start_symbol, drift_per_symbol));
     traced_frame(label, r, rmarker);
@@ -211,8 +250,7 @@ task automatic test_slip_pairs();
   pick_shift();
   draw_antenna_delays();
   draw_channel(1, 0.0);
-  configure(ANCHOR);
-  configure(TAG);
+  configure_both();
   dump_adc[TAG]  = 1'b1;
   adc_lines[TAG] = 1'b0;
   trace($sformatf("#pairs first_cycle %0d ppm %.6f", sys_cycle[TAG], link_ppm(ANCHOR)));
@@ -242,8 +280,7 @@ task automatic test_sts_phase();
   draw_antenna_delays();
   draw_channel(1, 0.0);
   draw_keys();
-  configure_data(ANCHOR);
-  configure_data(TAG);
+  for (int d = 0; d < 2; d++) configure_data(d);
 
   foreach (turns[k]) begin
     string label;
@@ -291,8 +328,7 @@ task automatic test_half_sample();
   pick_shift();
   draw_antenna_delays();
   draw_channel(1, 0.0);
-  configure(ANCHOR);
-  configure(TAG);
+  configure_both();
   angle_fixed[ANCHOR] = 1'b1;
 
   foreach (angles[k]) begin
@@ -435,8 +471,7 @@ task automatic test_twr_angle();
   draw_antenna_delays();
   draw_channel(1, 0.0);
   for (int d = 0; d < 2; d++) check_time_base(d);
-  configure(ANCHOR);
-  configure(TAG);
+  configure_both();
   angle_fixed[ANCHOR] = 1'b1;
   angle_fixed[TAG]    = 1'b1;
 
