@@ -173,7 +173,7 @@ covers it. A finding whose test does not exist yet is marked as not yet covered.
        the mean by about 2r/n, 20 ps (0 element) to 42 ps (-1 element) at 40 ppm with 48
        symbols, the measured 0.8 ps per ppm.
      - Every accumulated symbol enters the mean residual and the histogram with its CIR weight.
-     - ``e2e_sweep_n508`` (60 dB PNR, -40 to +40 ppm, three fractional delays, preamble end on a
+     - ``e2e_sweep_n508_f1``, ``_f4``, ``_f7`` (60 dB PNR, -40 to +40 ppm, three fractional delays, preamble end on a
        0 and on a -1 element, error within 5 ps of 0 ppm), ``e2e_target_summary`` (bias per
        10-ppm bin).
    * - AR-3

@@ -490,10 +490,10 @@ checks of e2e_frame on every received frame. The bounds are listed below with th
 ============================  ===================================================================
 Test                          Frames and checks
 ============================  ===================================================================
-e2e_sweep_n508                60 dB PNR. Offsets of -40, -20, 0, +20 and +40 ppm, fractional
-                              delays of 0.1, 0.4 and 0.7 sample, the example SFD table (the
-                              preamble-end symbol is a -1 element) and 32'h0000F47C (a 0
-                              element), 120 frames in one run. RX_TS holds whole units of
+e2e_sweep_n508_f1,            60 dB PNR. Offsets of -40, -20, 0, +20 and +40 ppm, fractional
+e2e_sweep_n508_f4,            delays of 0.1, 0.4 and 0.7 sample (one run each), the example SFD
+e2e_sweep_n508_f7             table (the preamble-end symbol is a -1 element) and 32'h0000F47C
+                              (a 0 element), 40 frames per run. RX_TS holds whole units of
                               15.65 ps, so each point is the mean error of four frames whose
                               true arrival steps by a quarter unit. That mean must stay within
                               5 ps of its value at 0 ppm (AR-2)
