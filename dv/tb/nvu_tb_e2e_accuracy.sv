@@ -61,7 +61,7 @@ endfunction
 // ============================================================================
 // The tests below hand their configuration and frame steps to one process, so
 // the bench holds one copy of each. Verilator inlines a task at every call
-// site, and separate copies took the build of this bench past 16 GB.
+// site, and the memory of the build grows with every copy.
 localparam int STEP_CONFIGURE = 1;
 localparam int STEP_FRAME     = 2;
 
@@ -105,12 +105,14 @@ endtask
 // Offset sweep at 60 dB PNR
 // ============================================================================
 // RX_TS carries whole units of 15.65 ps, so one frame cannot resolve 5 ps.
+// The loops run over queues, because Verilator unrolls a loop of constant
+// length, and unrolled frame steps took the build of this bench past 19 GB.
 // Each point is the mean of dither frames whose true arrival steps through
 // one unit, which makes the mean exact to a unit over dither.
 task automatic test_sweep();
-  real         offsets   [SWEEP_OFFSETS];
-  real         fractions [SWEEP_FRACTIONS];
-  logic [31:0] tables    [2];
+  real         offsets   [$];
+  real         fractions [$];
+  logic [31:0] tables    [$];
   real         mean      [2][SWEEP_FRACTIONS][SWEEP_OFFSETS];
   bit          complete  [2][SWEEP_FRACTIONS][SWEEP_OFFSETS];
   int          dither;
@@ -128,13 +130,13 @@ task automatic test_sweep();
   draw_channel(1, 0.0);
   for (int d = 0; d < 2; d++) check_time_base(d);
 
-  for (int t = 0; t < 2; t++) begin
+  for (int t = 0; t < tables.size(); t++) begin
     rx_sfd_table = tables[t];
     tx_sfd_table = tables[t];
     configure_both();
-    for (int f = 0; f < SWEEP_FRACTIONS; f++) begin
+    for (int f = 0; f < fractions.size(); f++) begin
       if (only >= 0 && f != only) continue;
-      for (int o = 0; o < SWEEP_OFFSETS; o++) begin
+      for (int o = 0; o < offsets.size(); o++) begin
         real sum;
         sum = 0.0;
         complete[t][f][o] = 1'b1;
@@ -163,10 +165,10 @@ task automatic test_sweep();
   end
 
   // first-path error against its value at 0 ppm
-  for (int t = 0; t < 2; t++) begin
-    for (int f = 0; f < SWEEP_FRACTIONS; f++) begin
+  for (int t = 0; t < tables.size(); t++) begin
+    for (int f = 0; f < fractions.size(); f++) begin
       if (only >= 0 && f != only) continue;
-      for (int o = 1; o < SWEEP_OFFSETS; o++) begin
+      for (int o = 1; o < offsets.size(); o++) begin
         real change;
         string what;
         what = $sformatf("table %08h, fraction %.1f, %.0f ppm: error within %.0f ps of 0 ppm",
@@ -198,7 +200,7 @@ task automatic test_slip_edge();
   longint     rmarker;
   int         start_symbol;
   real        drift_per_symbol;
-  real        targets [2];
+  real        targets [$];
 
   targets = '{0.5, 1.0};
   pick_shift();
@@ -212,7 +214,7 @@ task automatic test_slip_edge();
   if (!r.done) return;
   start_symbol = accumulation_start(r);
 
-  foreach (targets[k]) begin
+  for (int k = 0; k < targets.size(); k++) begin
     string label;
     real   drift;
     int    start;
@@ -271,7 +273,7 @@ task automatic test_sts_phase();
   rx_result_t r;
   longint     rmarker;
   longint     ts_ready;
-  real        turns [3];
+  real        turns [$];
 
   turns = '{0.45, -0.45, 0.5};
   if (!$value$plusargs("sts=%d", sts_segs)) sts_segs = 1;
@@ -282,7 +284,7 @@ task automatic test_sts_phase();
   draw_keys();
   for (int d = 0; d < 2; d++) configure_data(d);
 
-  foreach (turns[k]) begin
+  for (int k = 0; k < turns.size(); k++) begin
     string label;
     real   ppm_seen;
     label = $sformatf("sts_phase_%0d", k);
@@ -320,7 +322,7 @@ endtask
 task automatic test_half_sample();
   rx_result_t r;
   longint     rmarker;
-  real        angles [4];
+  real        angles [$];
   int         first;
 
   angles = '{20.0, -20.0, 60.0, -60.0};
@@ -331,7 +333,7 @@ task automatic test_half_sample();
   configure_both();
   angle_fixed[ANCHOR] = 1'b1;
 
-  foreach (angles[k]) begin
+  for (int k = 0; k < angles.size(); k++) begin
     string  label;
     real    error;
     longint best;
@@ -458,8 +460,8 @@ task automatic angle_exchange(string label, output bit ok, output real poll_erro
 endtask
 
 task automatic test_twr_angle();
-  real tag_angles    [ANGLE_EXCHANGES];
-  real anchor_angles [ANGLE_EXCHANGES];
+  real tag_angles    [$];
+  real anchor_angles [$];
   real poll_error    [ANGLE_EXCHANGES];
   real reply_error   [ANGLE_EXCHANGES];
   real trip_error    [ANGLE_EXCHANGES];
@@ -475,7 +477,7 @@ task automatic test_twr_angle();
   angle_fixed[ANCHOR] = 1'b1;
   angle_fixed[TAG]    = 1'b1;
 
-  for (int k = 0; k < ANGLE_EXCHANGES; k++) begin
+  for (int k = 0; k < tag_angles.size(); k++) begin
     string label;
     label = $sformatf("angle_%0d", k);
     link_angle[ANCHOR] = tag_angles[k];
@@ -491,7 +493,7 @@ task automatic test_twr_angle();
 
   // angle dependence against broadside, where both antennas see the same delay
   check_true("broadside exchange completed", ok[0]);
-  for (int k = 1; k < ANGLE_EXCHANGES; k++) begin
+  for (int k = 1; k < tag_angles.size(); k++) begin
     real poll_change;
     real reply_change;
     real trip_change;
