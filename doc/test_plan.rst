@@ -522,6 +522,12 @@ e2e_twr_angle_n508            Five two-way exchanges at 0 ppm with the angles at
                               value at broadside (AR-5)
 ============================  ===================================================================
 
+These tests and the changes of this section to the bench, the channel and the target summary have
+not run yet. Verilation of ``nvu_tb_e2e`` with them reached 16 to 19 GB and was stopped by the
+kernel three times on the shared machine, before any C++ was compiled, so no figure of this
+section is measured. The model parts (``target.py``, the slip-pair check of ``check_e2e.py`` and
+the per-antenna delay of ``channel.py``) were run on hand-written traces only.
+
 The specifications give no per-frame bound for these cases, so the bounds are the requirements'
 figures: 0.1 ppm for the clock offset, 40 ps for the first path and 20 ps for the bias. The
 sweep's 5 ps and the slip spacing of 256 cycles (NVU-1 Interface Specification, section 5.1) are
