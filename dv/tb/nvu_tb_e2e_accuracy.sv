@@ -106,7 +106,7 @@ endtask
 // ============================================================================
 // RX_TS carries whole units of 15.65 ps, so one frame cannot resolve 5 ps.
 // The loops run over queues, because Verilator unrolls a loop of constant
-// length, and unrolled frame steps took the build of this bench past 19 GB.
+// length and would copy the frame steps into every pass.
 // Each point is the mean of dither frames whose true arrival steps through
 // one unit, which makes the mean exact to a unit over dither.
 task automatic test_sweep();
