@@ -669,6 +669,7 @@ module nvu_tb_e2e;
   longint irq_rise       [2][$];
   bit     dump_adc       [2] = '{1'b0, 1'b0};
   bit     adc_lines      [2] = '{1'b1, 1'b1};
+  bit     pulse_dump     [2] = '{1'b0, 1'b0};
 
   always @(negedge clk) begin
     for (int d = 0; d < 2; d++) begin
@@ -1016,11 +1017,49 @@ module nvu_tb_e2e;
   endfunction
 
   // ==========================================================================
+  // Time counter deposit
+  // ==========================================================================
+  // The tests request the deposit from this process, because Verilator
+  // refuses a blocking write from a class method to a register that the
+  // design assigns with a nonblocking one. It completes in the time step of
+  // the request.
+  int     deposit_device = -1;
+  longint deposit_cycles;
+
+  initial
+    forever begin
+      wait (deposit_device >= 0);
+`ifdef NVU_TB_TIME_PATH
+      if (deposit_device == 0) device[0].dut.`NVU_TB_TIME_PATH = 30'(deposit_cycles);
+      else device[1].dut.`NVU_TB_TIME_PATH = 30'(deposit_cycles);
+`endif
+      deposit_device = -1;
+    end
+
+  // ==========================================================================
   // Tests
   // ==========================================================================
-  `include "nvu_tb_e2e_tests.sv"
-  `include "nvu_tb_e2e_data.sv"
-  `include "nvu_tb_e2e_accuracy.sv"
+  // The test library is a class because Verilator keeps class methods out of
+  // line. A task of the module would be inlined at every call site into the
+  // main initial block, whose size sets the memory of the build.
+  class e2e_tests;
+    `include "nvu_tb_e2e_tests.sv"
+    `include "nvu_tb_e2e_data.sv"
+    `include "nvu_tb_e2e_accuracy.sv"
+  endclass
+
+  e2e_tests tests = new;
+
+  // ==========================================================================
+  // Pulse dump for the air-format post-check
+  // ==========================================================================
+  always @(negedge clk)
+    for (int d = 0; d < 2; d++)
+      if (pulse_dump[d] && sys_cycle[d] >= 0)
+        for (int k = 0; k < NVU_LANES; k++)
+          if (tx_pulse[d][2*k+:2] != 2'b00)
+            trace($sformatf("P %0d %0d %0d", d, sys_cycle[d] * 8 + k,
+                            (tx_pulse[d][2*k+:2] == 2'b01) ? 1 : -1));
 
   // ==========================================================================
   // Main
@@ -1061,7 +1100,7 @@ module nvu_tb_e2e;
     rst_n[TAG] <= 1'b1;
     repeat (4) @(posedge clk);
 
-    run_test(test_name);
+    tests.run_test(test_name);
 
     for (int d = 0; d < 2; d++) begin
       int errors;

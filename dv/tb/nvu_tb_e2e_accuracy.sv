@@ -1,7 +1,7 @@
 // ============================================================================
 // nvu_tb_e2e_accuracy.sv : directed accuracy tests for nvu_tb_e2e
 // ============================================================================
-// Included inside nvu_tb_e2e after nvu_tb_e2e_data.sv.
+// Included in the test class of nvu_tb_e2e after nvu_tb_e2e_data.sv.
 
 `include "accuracy_tables.svh"
 
@@ -57,48 +57,18 @@ function automatic int accumulation_start(rx_result_t r);
 endfunction
 
 // ============================================================================
-// Step server
+// Configuration and frame steps
 // ============================================================================
-// The tests below hand their configuration and frame steps to one process, so
-// the bench holds one copy of each. Verilator inlines a task at every call
-// site, and the memory of the build grows with every copy.
-localparam int STEP_CONFIGURE = 1;
-localparam int STEP_FRAME     = 2;
-
-int         step_request = 0;
-string      step_label;
-rx_result_t step_result;
-longint     step_rmarker;
-
-initial
-  forever begin
-    wait (step_request != 0);
-    if (step_request == STEP_CONFIGURE) begin
-      for (int d = 0; d < 2; d++) configure(d);
-    end else begin
-      trace_channel(step_label);
-      one_frame(step_label, rx_limit(), step_result, step_rmarker);
-      check_rx(TAG, ANCHOR, step_rmarker, step_result, step_label);
-      count_accumulation(step_result);
-      clear_events(TAG);
-    end
-    step_request = 0;
-  end
-
-task automatic run_step(int request, string label);
-  step_label   = label;
-  step_request = request;
-  wait (step_request == 0);
-endtask
-
 task automatic configure_both();
-  run_step(STEP_CONFIGURE, "");
+  for (int d = 0; d < 2; d++) configure(d);
 endtask
 
 task automatic traced_frame(string label, output rx_result_t r, output longint rmarker);
-  run_step(STEP_FRAME, label);
-  r       = step_result;
-  rmarker = step_rmarker;
+  trace_channel(label);
+  one_frame(label, rx_limit(), r, rmarker);
+  check_rx(TAG, ANCHOR, rmarker, r, label);
+  count_accumulation(r);
+  clear_events(TAG);
 endtask
 
 // ============================================================================

@@ -1,7 +1,7 @@
 // ============================================================================
 // nvu_tb_e2e_data.sv : STS and data-path tests for nvu_tb_e2e
 // ============================================================================
-// Included inside nvu_tb_e2e after nvu_tb_e2e_tests.sv.
+// Included in the test class of nvu_tb_e2e after nvu_tb_e2e_tests.sv.
 
 localparam int STS_SEGMENT_SAMPLES = NVU_STS_GAP + NVU_STS_ACTIVE;
 localparam int PHR_SAMPLES         = 38 * 64;
@@ -19,7 +19,6 @@ byte unsigned payload        [$];
 logic [127:0] sts_key        [2];
 logic [127:0] sts_iv         [2];
 logic [31:0]  sts_frame      [2] = '{0, 0};
-bit           pulse_dump     [2] = '{1'b0, 1'b0};
 int           worst_latency  = -1;
 
 function automatic int sts_samples();
@@ -131,16 +130,8 @@ task automatic set_frame_counter(int d, logic [31:0] value);
 endtask
 
 // ============================================================================
-// Pulse dump for the air-format post-check
+// Frame trace
 // ============================================================================
-always @(negedge clk)
-  for (int d = 0; d < 2; d++)
-    if (pulse_dump[d] && sys_cycle[d] >= 0)
-      for (int k = 0; k < NVU_LANES; k++)
-        if (tx_pulse[d][2*k+:2] != 2'b00)
-          trace($sformatf("P %0d %0d %0d", d, sys_cycle[d] * 8 + k,
-                          (tx_pulse[d][2*k+:2] == 2'b01) ? 1 : -1));
-
 function automatic void trace_tx(int d, longint rmarker, string label);
   trace($sformatf("#data tx %s dev %0d dump %0d rmarker %0d prf %0d lc %0d code %064h psr %0d sfdlen %0d sfd %08h sts %0d key %032h iv %032h frame %0d rate %0d len %0d payload %s",
                   label, d, pulse_dump[d], rmarker / 128, prf, lc(), code_words, psr,

@@ -1,7 +1,8 @@
 // ============================================================================
 // nvu_tb_e2e_tests.sv : end-to-end ranging tests for nvu_tb_e2e
 // ============================================================================
-// Included inside nvu_tb_e2e, so every name of the bench is visible here.
+// Included in the test class of nvu_tb_e2e, so every name of the bench is
+// visible here.
 
 localparam int EVT_RX_FAIL = (1 << NVU_EVT_PTO) | (1 << NVU_EVT_SFDTO) | (1 << NVU_EVT_FTO)
                            | (1 << NVU_EVT_SFD_FAIL);
@@ -134,10 +135,9 @@ localparam longint WRAP_CYCLES = 64'h4000_0000;
 localparam int     WRAP_LEAD   = 4000;
 
 task automatic deposit_time(int d, longint cycles);
-`ifdef NVU_TB_TIME_PATH
-  if (d == 0) device[0].dut.`NVU_TB_TIME_PATH = 30'(cycles);
-  else device[1].dut.`NVU_TB_TIME_PATH = 30'(cycles);
-`endif
+  deposit_cycles = cycles;
+  deposit_device = d;
+  wait (deposit_device < 0);
   time_shift[d] = wrap(cycles * 1024);
   if (d == 0) device[0].dut.top_chk.time_shift = time_shift[0];
   else device[1].dut.top_chk.time_shift = time_shift[1];
