@@ -929,29 +929,66 @@ Source and line                 Block not reached
 ==============
 
 The test runner verilates each bench and then compiles the generated C++ with ``make`` as a
-separate step, because Verilator needs far more memory than the compiler for the two-device
-bench. The figures below were measured on ``nvu_tb_e2e`` with coverage on, with ``verilator
---stats``, ``gcc -ftime-report`` and ``/usr/bin/time`` on a shared machine.
+separate step. In ``nvu_tb_e2e`` the test library (``nvu_tb_e2e_tests.sv``,
+``nvu_tb_e2e_data.sv`` and ``nvu_tb_e2e_accuracy.sv``) is included into the class ``e2e_tests``,
+which is declared inside the bench module, and the main ``initial`` block calls ``run_test`` of
+its one object. The methods reach every variable and instance of the bench by name as before.
+Verilator emits each class method as a function of its own, whereas a task of the module is
+inlined at every call site. With the tests as module tasks, the main ``initial`` block held every
+test and a copy of each host access, configuration and check task per call. The scheduler then
+saw an initial class of 551,516 nodes and 2,038 trigger expressions, its ``sched-gather`` stage
+allocated 9.0 GB, and gcc got one coroutine of 209,000 lines in a 16.9 MB file.
 
-==================================================  ==========================================
-Quantity                                            Measured
-==================================================  ==========================================
-Verilator run time and peak memory                  144 s, 9.5 GB
-Memory allocated in the scheduling stage            9.0 GB (``sched-gather``)
-Largest C++ file, ``Vnvu_tb_e2e___024root__0.cpp``  16.9 MB, one coroutine of 209,000 lines
-gcc ``-Os`` on that file                            780 s CPU, 56 % in ``tree SSA incremental``
-Whole compile with that file at ``-O0``             17.4 min CPU, 16.6 min wall at ``-j 2``
-CPU time of an e2e test, file at ``-O0``            10 to 40 % more than at ``-Os`` (two
-                                                    tests, two runs each)
-==================================================  ==========================================
+Two steps remain processes of the module. The time counter deposit of the wrap test is made by a
+bench process at the request of the test, because Verilator refuses a blocking write from a class
+method to a register that the design assigns with a nonblocking one. The request completes in the
+time step in which it is made. The pulse dump for the air-format post-check is an ``always``
+block of the bench.
 
-The large file holds the bench's main ``initial`` block, into which Verilator inlines every test
-task, because a task of a module that touches module variables cannot be kept out of line. The
-scheduler then sees an initial class of 551,516 nodes, as large as the design's combinational
-logic, and 2,038 trigger expressions, many of them from the inlined waits of the host access
-tasks, and its gather stage allocates the 9 GB. The test runner
-compiles a C++ file that exceeds 4 MB and holds a bench's timed ``initial`` coroutine at ``-O0``,
-which trades some simulation speed for a compile that no longer waits a quarter of an hour on one
-file. Both costs belong to the bench, not the RTL. Calling each test from its own ``fork`` branch,
-or moving the test library into a class, would give Verilator separate functions to emit and gcc
-separate functions to optimize.
+The figures below were measured with the runner's Verilator flags and coverage on, on the shared
+machine (8 cores, load average 15 to 30). Verilator ran under ``/usr/bin/time -v`` with
+``--stats``, and the whole build is the runner's ``build`` step (``make test`` builds the same way)
+at two jobs, timed from its child processes. The verilation of main (commit ``dd8718a``) was
+stopped by the kernel's out-of-memory killer after other builds had filled the machine, so its
+figures are lower bounds. The other figures of main were measured earlier on main and were not
+repeated.
+
+==========================================  ===========================  ==========================
+Quantity                                    Main                         Class, ``ee7b91f``
+==========================================  ===========================  ==========================
+Verilator peak resident memory              over 10.06 GB (``dd8718a``,  0.64 GB
+                                            killed)
+Verilator CPU time                          over 309 s (``dd8718a``,     64 s
+                                            killed), 144 s earlier
+Memory after ``sched-gather``               9.0 GB                       0.45 GB
+Trigger expressions (``act`` region)        2,038                        15
+Whole build CPU time                        about 19.8 min (144 s and    14.2 min (667 s wall)
+                                            17.4 min)
+Largest C++ file                            16.9 MB, the tests           5.7 MB, the RTL
+Largest C++ file of the tests               16.9 MB                      1.1 MB
+==========================================  ===========================  ==========================
+
+Memory is no longer a limit for this bench, and verilation takes less than half of its former
+CPU time. The whole build falls by about a quarter only, because 74 MB of the 84 MB of generated
+C++ is the RTL with its coverage counters, which is compiled at ``-O1`` as before. The runner
+still compiles at ``-O0`` any C++ file over 4 MB that holds a bench's timed ``initial``
+coroutine, and no file of ``nvu_tb_e2e`` meets that rule now.
+
+The tests below were run on the class bench with the runner's ``run_one``. Each ends at the same
+simulated time and with the same number of checks as on main.
+
+=====================  ======  ============  ==================  ============================
+Test                   Result  Checks        Simulated time      Simulation speed
+=====================  ======  ============  ==================  ============================
+e2e_frame_n124         pass    269           79 us               22.9 us/s
+e2e_multipath_n124     pass    269           79 us               22.2 us/s
+e2e_slip_n124_pos40    pass    19            142 us              24.3 us/s
+e2e_rearm_n124         pass    40            145 us              22.1 us/s
+data_len127_r68        pass    16            204 us              22.4 us/s
+sts_s1_p62             pass    15            100 us              23.8 us/s
+=====================  ======  ============  ==================  ============================
+
+The same tests simulated at 1.1 to 2.0 us/s in a full CI run of main's bench. That run had more
+jobs on the machine, so the ratio is not exact, but the simulation is many times faster. The
+likely cause is the scheduler's 15 trigger expressions in place of about 2,000, which has not been
+profiled.
