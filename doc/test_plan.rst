@@ -936,8 +936,8 @@ its one object. The methods reach every variable and instance of the bench by na
 Verilator emits each class method as a function of its own, whereas a task of the module is
 inlined at every call site. With the tests as module tasks, the main ``initial`` block held every
 test and a copy of each host access, configuration and check task per call. The scheduler then
-saw an initial class of 551,516 nodes and 2,038 trigger expressions, its ``sched-gather`` stage
-allocated 9.0 GB, and gcc got one coroutine of 209,000 lines in a 16.9 MB file.
+saw an initial class of over half a million nodes, its ``sched-gather`` stage took nearly all of
+Verilator's memory, and gcc got the whole library as one coroutine.
 
 Two steps remain processes of the module. The time counter deposit of the wrap test is made by a
 bench process at the request of the test, because Verilator refuses a blocking write from a class
@@ -947,32 +947,29 @@ block of the bench.
 
 The figures below were measured with the runner's Verilator flags and coverage on, on the shared
 machine (8 cores, load average 15 to 30). Verilator ran under ``/usr/bin/time -v`` with
-``--stats``, and the whole build is the runner's ``build`` step (``make test`` builds the same way)
-at two jobs, timed from its child processes. The verilation of main (commit ``dd8718a``) was
-stopped by the kernel's out-of-memory killer after other builds had filled the machine, so its
-figures are lower bounds. The other figures of main were measured earlier on main and were not
-repeated.
+``--stats`` on main (commit ``dd8718a``) and on the class bench (commit ``ee7b91f``). The compile
+of the class bench is the runner's ``build`` step (``make test`` builds the same way) at two jobs,
+timed from its child processes, less the verilation. The compile of main was measured earlier on
+main and was not repeated.
 
 ==========================================  ===========================  ==========================
-Quantity                                    Main                         Class, ``ee7b91f``
+Quantity                                    Main, ``dd8718a``            Class, ``ee7b91f``
 ==========================================  ===========================  ==========================
-Verilator peak resident memory              over 10.06 GB (``dd8718a``,  0.64 GB
-                                            killed)
-Verilator CPU time                          over 309 s (``dd8718a``,     64 s
-                                            killed), 144 s earlier
-Memory after ``sched-gather``               9.0 GB                       0.45 GB
-Trigger expressions (``act`` region)        2,038                        15
-Whole build CPU time                        about 19.8 min (144 s and    14.2 min (667 s wall)
-                                            17.4 min)
-Largest C++ file                            16.9 MB, the tests           5.7 MB, the RTL
-Largest C++ file of the tests               16.9 MB                      1.1 MB
+Verilator peak resident memory              10.07 GB                     0.64 GB
+Memory after ``sched-gather``               9,829 MB                     447 MB
+Trigger expressions (``act`` region)        2,069                        15
+Verilator CPU time                          211 s                        64 s
+Compile CPU time                            17.4 min (earlier run)       13.1 min (600 s wall)
+Largest C++ file                            17.3 MB, the tests           5.7 MB, the RTL
+Largest C++ file of the tests               17.3 MB                      1.1 MB
 ==========================================  ===========================  ==========================
 
-Memory is no longer a limit for this bench, and verilation takes less than half of its former
-CPU time. The whole build falls by about a quarter only, because 74 MB of the 84 MB of generated
-C++ is the RTL with its coverage counters, which is compiled at ``-O1`` as before. The runner
-still compiles at ``-O0`` any C++ file over 4 MB that holds a bench's timed ``initial``
-coroutine, and no file of ``nvu_tb_e2e`` meets that rule now.
+Memory is no longer a limit for this bench, and verilation takes less than a third of its former
+CPU time. The compile falls by about a quarter only, because 74 MB of the 84 MB of generated C++
+is the RTL with its coverage counters, which is compiled at ``-O1`` as before. The C++ of the
+tests alone compiles in 166 s at ``-O1``. The runner still compiles at ``-O0`` any C++ file over
+4 MB that holds a bench's timed ``initial`` coroutine, and no file of ``nvu_tb_e2e`` meets that
+rule now.
 
 The tests below were run on the class bench with the runner's ``run_one``. Each ends at the same
 simulated time and with the same number of checks as on main.
@@ -990,5 +987,5 @@ sts_s1_p62             pass    15            100 us              23.8 us/s
 
 The same tests simulated at 1.1 to 2.0 us/s in a full CI run of main's bench. That run had more
 jobs on the machine, so the ratio is not exact, but the simulation is many times faster. The
-likely cause is the scheduler's 15 trigger expressions in place of about 2,000, which has not been
+likely cause is the scheduler's 15 trigger expressions in place of 2,069, which has not been
 profiled.
