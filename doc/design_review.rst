@@ -15,8 +15,8 @@ slips, a least-squares clock offset and a two-chain first path) added the AR fin
 finding below was fixed in the architecture or the
 specification. The table gives each failing case, its severity, the fix and the test or run that
 covers it. A finding whose test does not exist yet is marked as not yet covered. The tests of the
-AR findings are written but have not run, because the bench did not build (NVU-1 Test Plan,
-section 7.7).
+AR findings have run once (NVU-1 Test Plan, section 7.7). The sweeps of AR-2 fail and stand in
+the known issues.
 
 .. list-table:: Review findings
    :header-rows: 1

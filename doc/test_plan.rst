@@ -522,11 +522,31 @@ e2e_twr_angle_n508            Five two-way exchanges at 0 ppm with the angles at
                               value at broadside (AR-5)
 ============================  ===================================================================
 
-These tests and the changes of this section to the bench, the channel and the target summary have
-not run yet. Verilation of ``nvu_tb_e2e`` with them reached 16 to 19 GB and was stopped by the
-kernel three times on the shared machine, before any C++ was compiled, so no figure of this
-section is measured. The model parts (``target.py``, the slip-pair check of ``check_e2e.py`` and
-the per-antenna delay of ``channel.py``) were run on hand-written traces only.
+These tests were run once on commit ``ee7b91f``, the bench of section 11, with the runner's
+``run_one`` and their post-checks. The results are listed below. The sweeps stand in the known
+issues. The target run and the changes of this section to its summary (``target.py``) have not
+run yet.
+
+==========================  ==========  ===============================================================
+Test                        Seed name   Result
+==========================  ==========  ===============================================================
+e2e_sweep_n508_f1           ptarmigan   fail, mean error 7.8 to 27.4 ps from 0 ppm at +-20 and +-40 ppm
+e2e_sweep_n508_f4           whinchat    fail, 19.6 to 43.0 ps from 0 ppm
+e2e_sweep_n508_f7           serin       fail, 7.8 to 35.2 ps from 0 ppm
+e2e_sfd_slip_edge_pos40     bustard     pass
+e2e_sfd_slip_edge_neg40     crossbill   pass
+e2e_slip_pairs_n508_zero    dunnock     pass
+e2e_slip_pairs_n508_pos03   eagle       pass
+e2e_slip_pairs_n508_neg03   flamingo    pass
+e2e_sts_phase_n508          goldcrest   pass
+e2e_half_sample_n508        jacksnipe   pass
+e2e_twr_angle_n508          hawkowl     pass
+==========================  ==========  ===============================================================
+
+In every sweep the eight points away from 0 ppm fail, with both SFD tables, and every other check
+of the 40 frames passes. The sign of the difference alternates from one offset to the next
+(positive at -40 and +20 ppm, negative at -20 and +40 ppm), so it is not proportional to the
+offset.
 
 The specifications give no per-frame bound for these cases, so the bounds are the requirements'
 figures: 0.1 ppm for the clock offset, 40 ps for the first path and 20 ps for the bias. The
