@@ -108,8 +108,8 @@ The figures below come from the make targets named with them, run on this reposi
 | STS CIR | equal to the bit-exact model, 1, 2 and 4 segments, both PRFs, with slips | `make test` (`sts_unit_*`) |
 | STS agreement | every forged STS (both PRFs) and every STS shifted by 6 samples raises ATTACK with STS_VALID clear, an aligned STS is trusted | `make test` (`sts_forged`, `sts_forged_p124`, `sts_early_preamble`) |
 | Slips, offset and residual reports of `nvu_cfo` | every slip in the cycle and direction of the slip-rule model, open loop and with a dithering loop word, no slip pair inside the hysteresis margin, CFO_PPM and NCO word equal to the formulas, slip count saturating at -32,768, mean residual by CIR weight equal to the bench's 35 cycles after the confirm | `make test` (`cfo_unit_hold_ppm`, `cfo_unit_slip_sat`, `cfo_unit_data_slips`, `cfo_unit_weights`, `cfo_unit_hysteresis`) |
-| Least-squares clock offset of `nvu_cfo` | equal to the bit-exact model in six closed-loop frames, with and without STS partial sums far from the template's phase, clean frames within 0.02 ppm | `make test` (`cfo_unit_fit`) |
-| Ends of the offset range, +50 and -50 ppm at N = 508, NCO_INIT = 0 | frames received, CFO_PPM within 0.003 ppm of the offset | `make test` (`e2e_range_n508_pos50`, `e2e_range_n508_neg50`) |
+| Least-squares clock offset of `nvu_cfo` | equal to the bit-exact model in six closed-loop frames, with and without STS partial sums far from the template's phase, clean frames within 0.02 ppm | `make test` (`cfo_unit_fit`), commit `d6c2091` |
+| Ends of the offset range, +50 and -50 ppm at N = 508, NCO_INIT = 0 | frames received, CFO_PPM within 0.003 ppm of the offset | `make test` (`e2e_range_n508_pos50`, `e2e_range_n508_neg50`), commit `d6c2091` |
 | Clock offset of the float model, 64 symbols at 30 dB, +-40 ppm | 0.055 ppm RMS at N = 508 without STS and 0.037 ppm with one STS segment, the other modes in the NVU-1 Offset Tracker Specification, section 7.1 | `make ci` (model test `test_fit`), commit `5cc6c73` |
 | Keystream | equal to AES-128 counter mode of the cryptography package | `make ci` (model self-test), `make test` (`sts_unit_ks_*`) |
 | Payload decoding | 1,023 octets at both rates, RS corrections and failures, PHR CRC error, equal to the model | `make test` (`data_*`) |
