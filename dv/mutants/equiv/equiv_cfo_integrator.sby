@@ -63,3 +63,4 @@ nvu_params.vh     ../../../rtl/include/nvu_params.vh
 nvu_cfo_defs.vh   ../../../rtl/include/nvu_cfo_defs.vh
 nvu_cfo_weights.vh ../../../rtl/include/nvu_cfo_weights.vh
 nvu_rfe_defs.vh   ../../../rtl/include/nvu_rfe_defs.vh
+nvu_sfd_defs.vh   ../../../rtl/include/nvu_sfd_defs.vh

@@ -82,8 +82,9 @@ The test command is `make ci`. It runs the checks below and ends with a `N passe
 | `make elab` | Yosys `read_slang` of the whole design, latch, loop and driver checks |
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests, and the equivalence proofs of `dv/mutants/equiv/`. Each copy is verilated again but compiles only the C++ files that its fault changed, reusing the objects of the last `make test` |
-| `make target` | `dv/tests/target.list`, outside CI: the 400-frame target run in sixteen shards of 25 frames (`e2e_target_0` to `e2e_target_15`), its summary `e2e_target_summary`, and the figure runs `e2e_figures_n62`, `e2e_figures_n124` and `e2e_figures_n254` |
+| `make target` | `dv/tests/target.list`, outside CI: the 400-frame target run in sixteen shards of 25 frames (`e2e_target_0` to `e2e_target_15`), its summary `e2e_target_summary`, the figure runs `e2e_figures_n62`, `e2e_figures_n124` and `e2e_figures_n254`, and the 4,096-symbol slip-pair frames `e2e_slip_pairs_n508_zero`, `_pos03` and `_neg03` |
 | `make synth` | full-size synthesis and setup timing before placement, outside CI (`syn/README.rst`) |
+| `make pnr` | layout of the units in `PNR_UNITS` through the stock OpenROAD flow, one unit at a time, and the table of their figures, outside CI (`syn/README.rst`, section 7) |
 | `make netlist` | the top-level register and TX tests with the netlists of `nvu_host`, `nvu_seq` and `nvu_tx`, and each unit netlist started from X in Icarus, outside CI (`syn/README.rst`, section 8) |
 
 CI runs one fixed-seed slice of the target conditions instead of the target run. The test
@@ -124,21 +125,29 @@ The figures below come from the make targets named with them, run on this reposi
 | Two-way ranging with a payload and one STS segment | poll and reply decoded, round trip within its bound | `make test` (`data_twr`) |
 | Every event of the interrupt table | raised by its source at the top level, including SFDTO, PAY_ERR and ATTACK | `make test` (`data_irq_all`, `top_irq`) |
 | Timestamps readable after the last STS pulse | at most 312 cycles (budget 2,496) in 1, 2 and 4 segments at both PRFs | `make test` (`sts_s*`, target run) |
-| Line and branch coverage of `rtl/` | 99.1 % of line points (1,578 of 1,592) and 98.3 % of branch points (1,656 of 1,684), all 54 test-plan cover points hit | `make coverage` after `make test` |
-| Tests | 175 listed, 154 pass and 21 fail as listed known issues (the target list, and `e2e_sfd_fail_n62_s16`) | `make test` (lists without the target list on `f78e28d`, target list on `9b079ed`) |
+| Accuracy-review cases | SFD at half and at a whole sample of drift at +40 and -40 ppm received, CFO_PPM within 0.1 ppm with the STS path at 0.45, -0.45 and 0.5 turn, RX_TS within 40 ps with the path half a sample past a tap, two-way ranging within 20 ps per timestamp at angles up to 60 degrees with the truth at antenna 0 | `make test` (`e2e_sfd_slip_edge_*`, `e2e_sts_phase_n508`, `e2e_half_sample_n508`, `e2e_twr_angle_n508`), commit `c1d7f76` |
+| CI slice of the target conditions, 32 frames | 32 received and bit-exact with the model, first-path RMS error 31.1 ps, bias +5.4 ps, PDoA RMS 2.03 degrees, clock-offset RMS 0.139 ppm, TS_READY at most 312 cycles after the last STS pulse. Not a measurement of the 400-frame targets | `make test` (`e2e_target_slice`), commit `c1d7f76`. The bench failed on its loop-word check (known issues), so its post-check and figure report were run by hand on the run's output |
+| Line and branch coverage of `rtl/` | 99.3 % of line points (1,746 of 1,758) and 98.5 % of branch points (1,781 of 1,808), all 50 test-plan cover points hit. Two checker cover points outside the plan were not hit (`c_fwd_done` of `nvu_cir_bank_chk`, `c_queue_two` of `nvu_dem_soft_chk`) | `make coverage` after `make test`, commit `c1d7f76` |
+| Tests in CI | 169 listed, 164 pass and 5 fail as listed known issues (`e2e_sfd_fail_n62_s16`, `e2e_target_slice` and the three offset sweeps `e2e_sweep_n508_*`) | `make test` in `bash .ci/run`, commit `c1d7f76` |
+| Two-device bench build | Verilator peak memory 0.64 GB and 64 s, against 10.07 GB and 211 s before the test library moved into a class | by hand with the runner's flags and coverage on, `doc/test_plan.rst`, section 11 |
 | Deliberate one-line faults (30 drawn) | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30) | `make mutants` (all 30 rows in `bash .ci/run` on `9b079ed`, rows M23 to M30 again on `f78e28d`) |
 | Cells as synthesized, full design | 1,527,387 cells, 72,015 flops, 22.43 mm2 with macros | `make synth`, commit `13ecfea` (`syn/README.rst`) |
 | SRAM macros | 61, 5.12 mm2, all provided by the PDK, no RAM built from flops | `make synth`, commit `13ecfea` |
 | Cells per unit | `u_sts` 350,796, `u_sfd` 200,195, `u_dem` 197,741, each `u_cir` about 165,000, `u_acq` 159,772, `u_fp` 133,992, each `u_rfe` 49,168, `u_cfo` 34,309, others below 10,000 | `make synth`, commit `13ecfea` |
 | Worst setup slack at 62.4 MHz, slow corner | +3.55 ns, no failing path (zero wire load, before placement) | `make synth`, commit `13ecfea` |
 | Worst setup slack at 62.4 MHz, fast corner | +10.69 ns, no failing path (zero wire load, before placement) | `make synth`, commit `13ecfea` |
+| Layout of `nvu_seq` and `nvu_tx` | every net routed, no router DRC violation, supplies connected. Setup and hold slack, slow and fast corner: `nvu_seq` +5.46, +0.40, +7.36, +0.16 ns, `nvu_tx` +7.14, +0.45, +9.98, +0.15 ns | `make pnr`, commit `774f5c8` (same RTL as `dd8718a`, `syn/README.rst`, section 7) |
+| Layout of `nvu_host` and `nvu_rfe`, global route only | no antenna violation. Setup and hold slack, slow and fast corner: `nvu_host` +3.35, +0.25, +6.81, +0.21 ns, `nvu_rfe` +4.09, +0.37, +8.48, +0.20 ns. Detailed routing not finished | `make pnr-nvu_host` on `7a7edf1` and a flow run by hand on `dd8718a` (`syn/README.rst`, section 7) |
+| Netlists of `nvu_host`, `nvu_seq` and `nvu_tx` inside the RTL top | `top_reg_access`, `top_reg_shadow`, `top_tx_full` and `top_tx_data` pass | `make netlist`, commit `c014d3b` (same RTL as `dd8718a`, `syn/README.rst`, section 8) |
+| Unit netlists started from X in Icarus | every control output known after reset in `nvu_host`, `nvu_seq`, `nvu_tx`, `nvu_dem` and `nvu_acq`. `nvu_rfe` and `nvu_cir` fail (known issues) | `make netlist`, commits `c014d3b` to `2a65e38` (same RTL as `dd8718a`) |
 
 The accuracy targets were measured by the target run (list `dv/tests/target.list`, now `make target`,
 printed by `e2e_target_summary`) over 400 frames at 62.4 MHz PRF, Lc = 127, SFD 8, 64 preamble
 symbols and one STS segment, line of sight, random fractional delay, a random offset within
 +-40 ppm and SFD_CFG.ERRS = 2, at an accumulated-CIR PNR of 29.7 dB. The table gives the run on
-commit `f78e28d`. The run on `9b079ed`, before the STS partial sums covered the coarse-peak slot,
-gave the same figures except 0.803 ppm.
+commit `f78e28d`, which came before the least-squares offset fit, the centred slips, the
+CIR-weighted mean residual and the bench's exact 30 dB noise and per-antenna delay. The 400-frame
+run has not been repeated on the current design. The CI slice above gives 32 frames of it.
 
 | Figure | Target | Measured |
 |---|---|---|
@@ -157,12 +166,18 @@ issues are listed below.
 
 | Issue | Reason |
 |---|---|
-| Accuracy targets missed | first-path RMS error 45.3 ps against 40 ps, clock-offset RMS error 0.336 ppm against 0.1 ppm, and 33 of 400 frames lost at the SFD. Widening the STS partial sums from the coarse-peak tap to its slot brought the ppm error from 0.803 ppm down; forming them on the rake fingers of `nvu_dem` is the remaining proposal. The first-path bias grows with the offset (about 0.8 ps per ppm), not yet explained. Second attempt at these targets |
-| Frames lost at the SFD near the target PNR | with SFD_CFG.ERRS = 2, 33 of 400 target frames end with SFD_FAIL or SFDTO after detection. The NVU-1 SFD Unit Specification, section 3, recommends ERRS = 1 or 2 at this PNR |
-| Loop word in short modes | N = 62 gives few loop updates. In `e2e_sfd_fail_n62_s16` (64 symbols, after a re-arm) CFO_PPM, now from the least-squares fit, is 0.03 ppm off, but the loop word CFO_NCO is 1.03 ppm off against the bench's 1 ppm (NVU-1 Offset Tracker Specification, section 7.1) |
+| Accuracy targets not measured on the current design | the last 400-frame run (`f78e28d`) missed first-path RMS error (45.3 ps against 40 ps), clock-offset RMS error (0.336 ppm against 0.1 ppm) and frames received (367 of 400). Since then the offset comes from a least-squares fit, slips are centred with hysteresis and the mean residual weights every symbol by its CIR weight. The 32-frame CI slice now receives every frame with 31.1 ps RMS and 0.139 ppm RMS, which is no substitute for `make target` |
+| Frames lost at the SFD | the float model of the SFD decision at the target PNR loses 133 of 2,000 frames with the centred slips (163 with the former whole-sample rule). A soft SFD correlation normalized by the recent preamble projections lost 2 of 2,000 in the same model. That is an `nvu_sfd` change not made yet |
+| First-path bias over the offset | the noise-free sweeps `e2e_sweep_n508_*` hold the RX_TS error within 0.0 to 23.5 ps of its value at 0 ppm, against 5 ps. The weights of the symbol that ends the preamble are fixed (AR-2), and the alignment of residuals and samples was checked by reading the code, so the remaining cause is open |
+| Two-chain first path and antenna-0 referral not in the RTL | the fraction still comes from the chain that MODE.CHAIN selects, so AR-3 cannot arise and timestamps refer to that chain's antenna (antenna 0 at reset). The two-chain fraction, which the float model puts at 24.6 ps RMS against 34.8 ps for one chain, is designed but not merged |
+| Timestamp drift term | the drift between the accumulation and the RMARKER still comes from the loop word F, not from the fitted slope |
+| Loop word at frame end | in 6 of the 32 slice frames the loop word CFO_NCO ends 1.1 to 3.2 ppm from the true word, against the bench's 1 ppm, while CFO_PPM from the fit is used for the reported offset. `e2e_sfd_fail_n62_s16` fails the same check at N = 62 (1.03 ppm) with CFO_PPM within 0.03 ppm |
+| False ATTACK at the target PNR | slice frame `target26` raised ATTACK with STS_VALID clear on an aligned STS |
+| Offset fit in the shortest mode | at N = 62 with 64 symbols the float model gives 8.7 ppm RMS (median 0.50 ppm), because the loop does not pull in the coarse error in about one frame in five (NVU-1 Offset Tracker Specification, section 7.1) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
 | Synthesis of the latest changes | `make synth` ran on `13ecfea`. The later changes to detection, SFD matching, the STS trust test, the STS partial sums over the coarse-peak slot, the centred slips, the offset fit and the demodulator's soft-value queue have not been synthesized |
-| Layout not run | `make pnr` does not exist yet, and hold timing has not been checked |
+| Layout incomplete | `nvu_seq` and `nvu_tx` are routed and meet timing. `nvu_host` and `nvu_rfe` reached global route only. The other units need reduced sizes set by parameters that the RTL does not have yet, and `nvu_cfo`, `nvu_fp` and `nvu_sfd` wait for the accuracy work (`syn/README.rst`, section 7) |
+| X-start of `nvu_rfe` and `nvu_cir` | started from X, `rfe_dly_slip_dir` and `rfe_dly_slip_lane` stay unknown for 95 cycles after reset (read from the delay buffer without the gate of `rfe_dly_slip`), and `cir_dsp_tap` stays unknown (`wr_tap` of `nvu_cir_dsp` has no reset). `nvu_sts`, `nvu_cfo`, `nvu_fp`, `nvu_sfd` and the whole top have not been checked from X |
 | CI time | the limits are 150 CPU-minutes for `bash .ci/run`, 30 minutes on eight cores and 100 minutes on two. No complete run has confirmed them since the target list left CI. In a run of commit `2e31403` on a heavily shared eight-core machine, lint, elab, formal, the model self-tests and the bench builds of `make test` took about 54 CPU-minutes, a figure that includes the first minutes of simulation. A mutant copy of `nvu_tb_top` that reuses the test build's objects took 38 CPU-seconds in all, against 423 CPU-seconds for a full build of that bench |
 | Tests that stop through `$fatal` write no coverage data | so the known failures add nothing to the coverage figures |
 | Accumulation-bank saturation not exercised | it needs more than 16,384 accumulated symbols |
