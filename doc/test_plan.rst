@@ -529,31 +529,33 @@ e2e_twr_angle_n508            Five two-way exchanges at 0 ppm with the angles at
                               value at broadside (AR-5)
 ============================  ===================================================================
 
-These tests were run once on commit ``ee7b91f``, the bench of section 11, with the runner's
-``run_one`` and their post-checks. The results are listed below. The sweeps stand in the known
-issues. The target run and the changes of this section to its summary (``target.py``) have not
-run yet.
+The results below come from two runs. The first ran every test on commit ``ee7b91f``, the bench
+of section 11 with the design before the offset fit and the centred slips, with the runner's
+``run_one`` and the post-checks. The second is ``make test`` in ``bash .ci/run`` on commit
+``c1d7f76``, which holds both and ran every test here except the slip-pair frames, which moved to
+``make target`` and have not run on that design. The sweeps stand in the known issues. The target
+run and the changes of this section to its summary (``target.py``) have not run yet.
 
-==========================  ==========  ===============================================================
-Test                        Seed name   Result
-==========================  ==========  ===============================================================
-e2e_sweep_n508_f1           ptarmigan   fail, mean error 7.8 to 27.4 ps from 0 ppm at +-20 and +-40 ppm
-e2e_sweep_n508_f4           whinchat    fail, 19.6 to 43.0 ps from 0 ppm
-e2e_sweep_n508_f7           serin       fail, 7.8 to 35.2 ps from 0 ppm
-e2e_sfd_slip_edge_pos40     bustard     pass
-e2e_sfd_slip_edge_neg40     crossbill   pass
-e2e_slip_pairs_n508_zero    dunnock     pass
-e2e_slip_pairs_n508_pos03   eagle       pass
-e2e_slip_pairs_n508_neg03   flamingo    pass
-e2e_sts_phase_n508          goldcrest   pass
-e2e_half_sample_n508        jacksnipe   pass
-e2e_twr_angle_n508          hawkowl     pass
-==========================  ==========  ===============================================================
+==========================  ==========  ==================================  ===========================
+Test                        Seed name   ``ee7b91f``                         ``c1d7f76``
+==========================  ==========  ==================================  ===========================
+e2e_sweep_n508_f1           ptarmigan   fail, 7.8 to 27.4 ps from 0 ppm     fail, 0.0 to 23.5 ps
+e2e_sweep_n508_f4           whinchat    fail, 19.6 to 43.0 ps from 0 ppm    fail, 3.9 to 11.7 ps
+e2e_sweep_n508_f7           serin       fail, 7.8 to 35.2 ps from 0 ppm     fail, 0.0 to 15.7 ps
+e2e_sfd_slip_edge_pos40     bustard     pass                                pass
+e2e_sfd_slip_edge_neg40     crossbill   pass                                pass
+e2e_slip_pairs_n508_zero    dunnock     pass                                not run
+e2e_slip_pairs_n508_pos03   eagle       pass                                not run
+e2e_slip_pairs_n508_neg03   flamingo    pass                                not run
+e2e_sts_phase_n508          goldcrest   pass                                pass
+e2e_half_sample_n508        jacksnipe   pass                                pass
+e2e_twr_angle_n508          hawkowl     pass                                pass
+==========================  ==========  ==================================  ===========================
 
-In every sweep the eight points away from 0 ppm fail, with both SFD tables, and every other check
-of the 40 frames passes. The sign of the difference alternates from one offset to the next
-(positive at -40 and +20 ppm, negative at -20 and +40 ppm), so it is not proportional to the
-offset.
+On ``ee7b91f`` every sweep failed at all eight points away from 0 ppm, with both SFD tables, and
+the sign of the difference alternated from one offset to the next, so it was not proportional to
+the offset. On ``c1d7f76`` 4, 3 and 5 of the eight points fail in the three sweeps. Every other
+check of the 40 frames passes in both runs.
 
 The specifications give no per-frame bound for these cases, so the bounds are the requirements'
 figures: 0.1 ppm for the clock offset, 40 ps for the first path and 20 ps for the bias. The
