@@ -130,8 +130,8 @@ The figures below come from the make targets named with them, run on this reposi
 | Line and branch coverage of `rtl/` | 99.3 % of line points (1,746 of 1,758) and 98.5 % of branch points (1,781 of 1,808), all 50 test-plan cover points hit. Two checker cover points outside the plan were not hit (`c_fwd_done` of `nvu_cir_bank_chk`, `c_queue_two` of `nvu_dem_soft_chk`) | `make coverage` after `make test`, commit `c1d7f76` |
 | Tests in CI | 169 listed, 164 pass and 5 fail as listed known issues (`e2e_sfd_fail_n62_s16`, `e2e_target_slice` and the three offset sweeps `e2e_sweep_n508_*`) | `make test` in `bash .ci/run`, commit `c1d7f76` |
 | Two-device bench build | Verilator peak memory 0.64 GB and 64 s, against 10.07 GB and 211 s before the test library moved into a class | by hand with the runner's flags and coverage on, `doc/test_plan.rst`, section 11 |
-| Deliberate one-line faults (30 drawn) | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30). M28 now runs against `cfo_unit_slip_sat`, which kills it without the two-device bench | `make mutants` in `bash .ci/run` on `c1d7f76` (M29 failed there because its proof lacked an include file, fixed and proved alone on `bb42354`) |
-| CI run | 118 CPU-minutes (user plus system) and 26.4 minutes on eight cores for `bash .ci/run`, against limits of 150 and 30. The two-core run has not been made | `/usr/bin/time -v bash .ci/run`, clean clone of `c1d7f76`, one run on an eight-core machine that layout runs shared during its first minutes |
+| Deliberate one-line faults (30 drawn) | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30). M28 now runs against `cfo_unit_slip_sat`, which kills it without the two-device bench | `make mutants` in `bash .ci/run`, commit `bb42354` |
+| CI run | 205 checks passed, 116 CPU-minutes (user plus system) and 26.0 minutes on eight cores for `bash .ci/run`, against limits of 150 and 30. The two-core run has not been made | `/usr/bin/time -v bash .ci/run`, clean clone of `bb42354`, on an otherwise idle eight-core machine (118 CPU-minutes and 26.4 minutes on `c1d7f76`) |
 | Cells as synthesized, full design | 1,527,387 cells, 72,015 flops, 22.43 mm2 with macros | `make synth`, commit `13ecfea` (`syn/README.rst`) |
 | SRAM macros | 61, 5.12 mm2, all provided by the PDK, no RAM built from flops | `make synth`, commit `13ecfea` |
 | Cells per unit | `u_sts` 350,796, `u_sfd` 200,195, `u_dem` 197,741, each `u_cir` about 165,000, `u_acq` 159,772, `u_fp` 133,992, each `u_rfe` 49,168, `u_cfo` 34,309, others below 10,000 | `make synth`, commit `13ecfea` |
@@ -179,7 +179,7 @@ issues are listed below.
 | Synthesis of the latest changes | `make synth` ran on `13ecfea`. The later changes to detection, SFD matching, the STS trust test, the STS partial sums over the coarse-peak slot, the centred slips, the offset fit and the demodulator's soft-value queue have not been synthesized |
 | Layout incomplete | `nvu_seq` and `nvu_tx` are routed and meet timing. `nvu_host` and `nvu_rfe` reached global route only. The other units need reduced sizes set by parameters that the RTL does not have yet, and `nvu_cfo`, `nvu_fp` and `nvu_sfd` wait for the accuracy work (`syn/README.rst`, section 7) |
 | X-start of `nvu_rfe` and `nvu_cir` | started from X, `rfe_dly_slip_dir` and `rfe_dly_slip_lane` stay unknown for 95 cycles after reset (read from the delay buffer without the gate of `rfe_dly_slip`), and `cir_dsp_tap` stays unknown (`wr_tap` of `nvu_cir_dsp` has no reset). `nvu_sts`, `nvu_cfo`, `nvu_fp`, `nvu_sfd` and the whole top have not been checked from X |
-| CI time on two cores | the run on two cores (`taskset -c 0,1`), which must stay under 100 minutes, has not been made. From 118 CPU-minutes it cannot take less than about an hour |
+| CI time on two cores | the run on two cores (`taskset -c 0,1`), which must stay under 100 minutes, has not been made. From 116 CPU-minutes it cannot take less than about an hour |
 | Tests that stop through `$fatal` write no coverage data | so the known failures add nothing to the coverage figures |
 | Accumulation-bank saturation not exercised | it needs more than 16,384 accumulated symbols |
 | Bound checkers start after the first clock edge | flops behind the reset synchronizer keep their power-up state until then in simulation |
