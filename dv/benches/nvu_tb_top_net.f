@@ -47,6 +47,7 @@ rtl/cfo/nvu_cfo_cordic.v
 rtl/cfo/nvu_cfo_loop.v
 rtl/cfo/nvu_cfo_drift.v
 rtl/cfo/nvu_cfo_res.v
+rtl/cfo/nvu_cfo_fit.v
 rtl/cfo/nvu_cfo.v
 rtl/fp/nvu_fp_mag.v
 rtl/fp/nvu_fp_chain.v
