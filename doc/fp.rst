@@ -9,9 +9,10 @@ NVU-1 First-Path Unit Specification
 1 Design
 ========
 
-``nvu_fp`` finds the first path of a received frame in the preamble CIR, refines it to 1/128
-sample, measures the phase difference of the two chains there and, in a frame with STS, does the
-same search and refinement in the STS CIR and checks that the two first paths agree. It watches
+``nvu_fp`` finds the first path of a received frame in the preamble CIRs of both chains, refines
+it to 1/128 sample, measures the phase difference of the two chains there and refers the result to
+antenna 0. In a frame with STS it also searches and refines the STS CIR of one chain and checks
+that the two first paths agree. It watches
 the despread tap streams of both ``nvu_cir`` instances as they are written into the working
 buffers and never reads the result RAM. While the taps pass, each chain's stream gives its peak,
 its noise floor and a 32-tap window of magnitudes and complex values around the programmed peak
@@ -27,9 +28,9 @@ Module                  Contents
 ``nvu_fp``              Window and noise bounds, job control, STS reads, sidelobes, agreement
 ``nvu_fp_chain``        Magnitude, peak, noise sum and window capture of one stream
 ``nvu_fp_mag``          Three-stage magnitude pipeline
-``nvu_fp_search``       Thresholds and leading-edge search
-``nvu_fp_refine``       Lobe tap, fraction, interpolation and PDoA
-``nvu_fp_div``          Ten-step restoring divider for the lobe ratio
+``nvu_fp_search``       Combined peak, thresholds and leading-edge search
+``nvu_fp_refine``       Lobe tap, fraction, PDoA and referral to antenna 0
+``nvu_fp_div``          Ten-step restoring divider for the ratio and weight
 ``nvu_fp_cordic``       Pipelined CORDIC for the phase of each chain
 ``nvu_fp_tpl_rom``      Smeared-pulse fraction table, generated
 ======================  ==============================================================
@@ -65,7 +66,7 @@ Port                    Dir  Width  Description
 ``cfo_res_span``        in   8      Residual span of the preamble CIR, 1/128 sample
 ``cfo_res_mean``        in   16     Mean residual of the preamble CIR, signed, 1/128 sample
 ``cfo_res_sts``         in   16     Mean residual of the STS CIR, signed, 1/128 sample
-``cfg_chain``           in   1      Chain whose CIR gives the first path
+``cfg_chain``           in   1      Chain reported and searched in the STS CIR
 ``cfg_cir_peak``        in   9      CIR_CFG.PEAK_TAP
 ``cfg_fp_noise``        in   8      FP_CFG.NOISE, unsigned Q4.4
 ``cfg_fp_peak``         in   8      FP_CFG.PEAK, unsigned Q0.8
@@ -108,20 +109,24 @@ The absolute values are exact, so abs(-2^23) = 2^23, and the largest m is 12,582
 lies between 1.0 and 1.118 times the true modulus. Peak, noise, thresholds and the lobe search use
 m, and the refinement uses the complex values.
 
-3.2 Peak and noise floor
-------------------------
+3.2 Peak and noise floor of a chain
+-----------------------------------
 
-The peak of a chain is the largest m over all taps of its despread, and its peak tap P is the
-earliest tap that holds it. A CIR whose taps are all zero has P = 0.
+The peak of a chain is the largest m over all taps of its despread, and its peak tap is the
+earliest tap that holds it. A CIR whose taps are all zero has its peak tap at 0.
 
-The noise floor is the mean magnitude over the taps just ahead of the window. With the window
+The noise sum of a chain is the sum of m over the taps just ahead of the window. With the window
 start W = PEAK_TAP - 24, the noise count is C = 2^k, the largest power of two that is not above
-min(W, 128), and the noise taps are W - C to W - 1. The floor is::
+min(W, 128), and the noise taps are W - C to W - 1. The noise floor of the chain is::
 
-    noise = floor(sum of m over the noise taps / C)
+    noise = floor(S / C),   S = sum of m over the noise taps
 
-When W is zero or negative there are no noise taps and the floor is zero. For the reset value
-PEAK_TAP = 32 the noise taps are 0 to 7. A PEAK_TAP of 152 or more gives the full count of 128.
+When W is zero or negative there are no noise taps, and S and the floor are zero. For the reset
+value PEAK_TAP = 32 the noise taps are 0 to 7. A PEAK_TAP of 152 or more gives the full count of
+128.
+
+The peak and noise floor of the chain that ``cfg_chain`` selects are reported (section 3.7). The
+search itself uses the combined figures of section 3.4.
 
 3.3 Window
 ----------
@@ -132,22 +137,38 @@ a despread arrives, so a slot whose tap is negative or not below the symbol leng
 PEAK_TAP + 7 must be below N for the window to be complete. The window lengths before and after
 PEAK_TAP allow a first path up to 24 taps (about 48 ns) ahead of the coarse peak.
 
-3.4 Leading-edge search
------------------------
+3.4 Combined magnitude and leading-edge search
+----------------------------------------------
 
-The search uses the chain selected by ``cfg_chain``. Two thresholds are formed from its figures::
+Edge, lobe and peak are taken once for both chains, from the combined magnitude of each slot::
 
-    T_noise = floor(NOISE x noise / 16)
-    T_peak  = floor(PEAK x peak / 256)
+    M(s) = m_0(s) + m_1(s)
+
+where m_c(s) is the magnitude of slot s in chain c. M is unsigned and at most 25,165,824. The
+combined peak P_c is the largest M(s) over slots 0 to 31, and the peak slot p is the lowest slot
+that holds it. A window of zeros gives p = 0. The combined noise floor uses the noise sums S_0 and
+S_1 of both chains (section 3.2)::
+
+    N_c = floor((S_0 + S_1) / C)
+
+and is zero when there are no noise taps. Two thresholds are formed from these figures::
+
+    T_noise = floor(NOISE x N_c / 16)
+    T_peak  = floor(PEAK x P_c / 256)
 
 and T is the larger of the two. Slot s qualifies when both conditions below hold:
 
-* m of slot s is greater than T, and
-* its tap W + s is not above the peak tap P.
+* M(s) is greater than T, and
+* s is not above p.
 
 The edge slot e is the lowest qualifying slot. When no slot qualifies, there is no edge and the
-first path is the peak tap P without refinement (section 3.7). The search treats all 32 slots in
+first path is tap W + p without refinement (section 3.7). The search treats all 32 slots in
 parallel.
+
+The peak is taken within the window, because the two despreads arrive independently and only the
+window holds both chains tap by tap. The coarse timing places the strongest path on PEAK_TAP, so a
+stronger path after the window does not occur in practice. The checker confirms that the first
+path never passes the combined peak slot.
 
 The search runs forward from the window start because a first path well below the peak is often
 separated from the peak by a dip below the thresholds. A search backward from the peak would stop
@@ -155,43 +176,48 @@ at that dip and report a later lobe. The forward search accepts the earliest cro
 only the noise threshold keeps it from starting on noise.
 
 A path 20 dB below the peak has a tap magnitude of about 0.1 of the peak. It can be found only when
-PEAK is 25 (0.098) or lower and its tap also exceeds T_noise. The reset value PEAK = 64 (0.25)
-finds paths down to about 12 dB below the peak.
+PEAK is 25 (0.098) or lower and its combined magnitude also exceeds T_noise. The reset value
+PEAK = 64 (0.25) finds paths down to about 12 dB below the peak.
 
 3.5 Lobe tap
 ------------
 
 The refinement is anchored on the top of the lobe that the edge belongs to, not on the edge slot,
 so the result does not move when the threshold decision moves between neighbouring taps of one
-lobe. With M(s) the magnitude of slot s of the selected chain, and M(s) = 0 for s above 31, the
-lobe slot is::
+lobe. With M(s) = 0 for s above 31, the lobe slot is::
 
     l = e + d, d the smallest of 0, 1, 2 with M(e + d) >= M(e + d + 1)
     l = e + 3  when there is no such d
 
-The lobe tap W + l is never above P, because M(P - W) is not below M(P - W + 1).
+The lobe slot is never above p, because M(p) is not below M(p + 1). Both chains refine around the
+same slot l. Two chains that each chose their own lobe could pick neighbouring taps when the path
+lies half a sample past a tap, and their ratios would then cancel.
 
 3.6 Fraction
 ------------
 
 The fraction is found from the slots l - 1, l and l + 1 of both chains. A slot outside 0 to 31
-contributes zero. Each chain c is first scaled to 16 bits by its own shift::
+contributes zero. Both chains are scaled to 16 bits by one common shift, so that each keeps its
+weight in the sums below::
 
-    k_c = max(0, bitlength(M_c(l)) - 15)
-    v   = sat16(x >>> k_c)     for I and Q of each of the three slots
+    k = max(0, bitlength(max(m_0(l), m_1(l))) - 15)
+    v = sat16(x >>> k)     for I and Q of each of the three slots of each chain
 
-where M_c(l) is the magnitude of slot l in chain c, bitlength(0) = 0, ``>>>`` is the arithmetic
-shift (rounding towards minus infinity) and sat16 limits to -32,768 to 32,767. With (I_-, Q_-),
-(I_0, Q_0) and (I_+, Q_+) the scaled slots l - 1, l and l + 1 of the selected chain, the taps are
-projected onto the phase of the lobe tap::
+where bitlength(0) = 0, ``>>>`` is the arithmetic shift (rounding towards minus infinity) and sat16
+limits to -32,768 to 32,767. With ``(I_-, Q_-)``, ``(I_0, Q_0)`` and ``(I_+, Q_+)`` the scaled
+slots l - 1, l and l + 1 of chain c, the taps of each chain are projected onto that chain's own
+phase at the lobe slot::
 
-    a   = I_- I_0 + Q_- Q_0
-    b   = I_0 I_0 + Q_0 Q_0
-    c   = I_+ I_0 + Q_+ Q_0
-    num = c - a
-    den = 2 b - a - c
+    a_c = I_- I_0 + Q_- Q_0
+    b_c = I_0 I_0 + Q_0 Q_0
+    c_c = I_+ I_0 + Q_+ Q_0
 
-The ratio is quantized to 10 fraction bits without a divide::
+and the two chains are summed::
+
+    num = (c_0 - a_0) + (c_1 - a_1)
+    den = (2 b_0 - a_0 - c_0) + (2 b_1 - a_1 - c_1)
+
+All of these are exact integers. The ratio is quantized to 10 fraction bits without a divide::
 
     q = 1024                            when den <= 0 or abs(num) >= den
     q = floor(1024 abs(num) / den)      otherwise
@@ -202,33 +228,31 @@ for the span bin B = floor(cfo_res_span / 16), 0 to 15. With j = floor(q / 32) a
     u = TPL(B, j) + floor((TPL(B, j + 1) - TPL(B, j)) x r / 32)    for j < 32
     u = TPL(B, 32)                                                    for j = 32
 
-The fraction in 1/128 sample is then::
+The signed fraction of the combined estimate is u_s = -u when num < 0, else u. The phase difference
+(section 4.1) interpolates at the fraction in 1/128 sample::
 
     g = floor((u + 4) / 8)              0 to 64
-    f = -g when num < 0, else g
-    f = min(f, 63)
+    f = -g when num < 0, else min(g, 63)
 
-The limit at 63 keeps the first path inside the lobe tap, so floor(fp_index / 128) is never above
-P. The first path is::
-
-    fp_index = max(0, 128 (W + l) + f)
+The first path refers to antenna 0 and is given in section 4.2.
 
 3.7 Results
 -----------
 
-When there is an edge, ``fp_index`` is given by section 3.6 and ``fp_amp`` is M(l). When there is
-none, ``fp_index`` is 128 P, ``fp_amp`` is the peak and ``fp_pdoa`` is zero. The mapping to the
-result registers is given below.
+When there is an edge, ``fp_index`` is given by section 4.2 and ``fp_amp`` is the magnitude
+m_c(l) of the chain that ``cfg_chain`` selects. When there is none, ``fp_index`` is
+128 (W + p), limited to 0 to 65,535, ``fp_amp`` is the peak of the selected chain and ``fp_pdoa``
+is zero. The mapping to the result registers is given below.
 
 ================  ==============  ================================================================
 Output            Register        Value
 ================  ==============  ================================================================
-``fp_index``      FP_INDEX        First path, tap x 128 + fraction
-``fp_amp``        FP_AMP          m of the lobe tap
-``fp_peak``       PEAK_AMP        Peak magnitude of the selected chain
-``fp_noise``      NOISE           Noise floor of the selected chain
+``fp_index``      FP_INDEX        First path at antenna 0, tap x 128 + fraction
+``fp_amp``        FP_AMP          m of the selected chain at the lobe slot
+``fp_peak``       PEAK_AMP        Peak of the selected chain (section 3.2)
+``fp_noise``      NOISE           Noise floor of the selected chain (section 3.2)
 ``fp_acc_count``  ACC_COUNT       ``sfd_acc_count`` in the cycle the search starts
-``fp_pdoa``       PDOA            Section 4
+``fp_pdoa``       PDOA            Section 4.1
 ================  ==============  ================================================================
 
 The peak-to-noise ratio of a frame is PEAK_AMP / NOISE. It is not a register and is formed by
@@ -258,13 +282,38 @@ and the ratio of a lobe whose centre lies phi after its tap is::
 R_B rises from 0 at phi = 0 to 1 at phi = 1/2 for every bin, so TPL(B, 0) = 0 and TPL(B, 32) = 512.
 The generator checks the rise, evaluates the box by the midpoint rule over 4,096 points and solves
 for phi by 60 bisection steps. Table entry {B, j} is ROM address 64 B + j. A lobe with a negative
-ratio is the mirror image, because p_B is even, so the table needs no negative half.
+ratio is the mirror image, because p_B is even, so the table needs no negative half. The sums over
+two chains keep this mapping, because both chains see the same pulse shape.
 
 The box is centred, so the refined first path refers to the middle of the smeared lobe. Over a
 sawtooth of residuals this is their mean, which the sequencer removes with ``cfo_res_mean``.
 
-4 Phase difference
-==================
+3.9 Choice of estimator
+-----------------------
+
+The two-chain fraction was chosen with a floating-point study on the reference model's pulse and
+fraction table (one line-of-sight path, random fractional delay, random carrier phase, 3,000
+frames at an accumulated-CIR PNR of 30 dB, noise independent per chain, no offset smear). The
+study is not part of the repository. Its results are listed below as RMS errors against the path
+at antenna 0.
+
+==========================================================  ==========  ==========
+Estimator                                                   Broadside   +-90 deg
+==========================================================  ==========  ==========
+Three slots, chain 0 alone                                  47.1 ps     47.1 ps
+Three slots, both chains, referred to antenna 0             33.0 ps     37.0 ps
+Five-slot matched template, both chains, referred           31.6 ps     35.8 ps
+==========================================================  ==========  ==========
+
+The two chains gain the expected 3 dB. The wider template gains about 1.4 ps more and was not
+taken, because it needs a new table and a search over the fraction. The loss at angles near
++-90 degrees comes from frames whose PDoA wraps at half a turn (section 4.2).
+
+4 Phase difference and antenna referral
+=======================================
+
+4.1 Phase difference
+--------------------
 
 The complex amplitude of each chain is interpolated linearly at the refined first path from the
 scaled slots of section 3.6. With g' = abs(f) (0 to 64) and the neighbour slot n = l + 1 when
@@ -288,8 +337,45 @@ The step angles A_0 to A_13 are round(2^16 atan(2^-i) / (2 pi)): 8192, 4836, 255
 
     fp_pdoa = (theta_1 - theta_0) mod 2^16
 
-read as a signed value, so a positive PDOA means that chain 1 leads chain 0. Both chains are
-scaled by their own shift, which changes neither angle.
+read as a signed value, so a positive PDOA means that chain 1 leads chain 0. Both chains use the
+common shift of section 3.6, which changes neither angle.
+
+4.2 Referral to antenna 0
+-------------------------
+
+Transmit timestamps refer to antenna 0, which transmits, but the combined fraction lies between
+the antennas. A path that reaches antenna 1 later than antenna 0 by D samples turns chain 1 by
+-2 pi f_c D, so for a carrier f_c of 13 times the sample rate (channel 5)::
+
+    PDOA = -13 x 2^16 x D
+
+and the two-chain estimate lies about w D / 1024 samples after the path at antenna 0, where w is
+the weight of chain 1 in the sums of section 3.6. The weight is taken from the lobe slot::
+
+    w = 1024                            when b_0 = 0
+    w = floor(1024 b_1 / (b_0 + b_1))   otherwise
+
+so w lies in 0 to 1,024. With P the value of ``fp_pdoa`` read as signed (-32,768 to 32,767), the
+referral in 1/1024 sample is::
+
+    R = floor((w x P x 5041 + 2^31) / 2^32)
+
+where 5041 / 2^32 stands for 1 / (13 x 2^16), and R lies in -39 to 39. The first path is::
+
+    t        = floor((u_s + R + 4) / 8)
+    t        = min(t, 63)
+    fp_index = max(0, min(65535, 128 (W + l) + t))
+
+The limit at 63 keeps floor(fp_index / 128) at or below W + l, and so at or below the combined peak
+slot. The referral is at most 39/1024 sample (about 77 ps), so the result moves by at most five
+units.
+
+The referral is exact while the PDoA does not wrap. The bench and the intended antennas keep the
+angle of arrival within +-60 degrees, where abs(PDOA) is at most 0.433 turn. Near +-90 degrees noise
+can wrap the PDoA across half a turn, and the first path then moves by up to w / (1024 x 13)
+sample (77 ps at w = 1,024). The constant 5041 holds for channel 5 only. Another carrier of C
+times the sample rate needs round(2^32 / (C x 2^16)) instead, 4096 for C = 16, which this design
+does not offer.
 
 5 STS first path
 ================
@@ -300,28 +386,36 @@ scaled by their own shift, which changes neither angle.
 In a frame with STS (``cfg_sts_segs`` nonzero) the unit reads STS taps 0 to 63 of the selected
 chain through the read port in the 64 cycles that follow ``sts_done``, one per cycle in increasing
 order. STS tap j corresponds to preamble tap PEAK_TAP + OFFSET + j, with OFFSET the signed
-STS_CFG.OFFSET. The STS taps run through the steps of section 3 with their own figures, which are
-listed below. Both chains are read in each cycle, and the STS result uses the selected chain
-only, so the STS refinement computes no phase difference.
+STS_CFG.OFFSET. Both chains are read in each cycle, but the STS first path uses the selected chain
+alone. It is neither combined nor referred, and the STS refinement computes no phase difference.
+The STS taps run through the steps of section 3 with the figures listed below.
 
 =========================  ==================================================================
 Figure                     STS value
 =========================  ==================================================================
+Slot magnitude M(s)        m of the selected chain only
 Peak and peak tap P_s      Largest m over STS taps 0 to 63, earliest on a tie
 Noise floor                floor(sum of m over STS taps 0 to 7 / 8)
 Window                     STS taps 8 to 39 in slots 0 to 31
 Thresholds                 Section 3.4 with the STS noise and peak, same NOISE and PEAK
+Qualifying slots           Section 3.4 with the slot limit P_s - 8 in place of p
+Lobe slot l_s              Section 3.5 on the STS window
+Fraction                   Section 3.6 with one chain: k from m(l_s), num = c - a,
+                           den = 2 b - a - c
 Span bin                   Section 3.6 with the same ``cfo_res_span``
 =========================  ==================================================================
 
 With the reset OFFSET of -16 the STS window covers preamble taps PEAK_TAP - 8 to PEAK_TAP + 23.
-The STS first path in the preamble tap numbering is::
+The STS fraction is rounded like section 4.2 with no referral::
 
-    fp_sts_index = max(0, 128 (PEAK_TAP + OFFSET + 8 + l_s) + f_s)
+    t_s          = min(floor((u_s + 4) / 8), 63)
+    fp_sts_index = max(0, min(65535, 128 (PEAK_TAP + OFFSET + 8 + l_s) + t_s))
 
-where l_s and f_s are the lobe slot and fraction of the STS search, and the result is limited to
-0 to 65,535. When the STS search has no edge, ``fp_sts_index`` is
-128 (PEAK_TAP + OFFSET + P_s), limited the same way.
+where u_s is the signed fraction of the STS search. When the STS search has no edge,
+``fp_sts_index`` is 128 (PEAK_TAP + OFFSET + P_s), limited the same way.
+
+The STS first path therefore refers to the antenna of the selected chain. With MODE.CHAIN = 1 it
+lies up to 1/26 sample (five units) from antenna 0, which is small against the agreement margin.
 
 5.2 Agreement
 -------------
@@ -393,7 +487,7 @@ The register fields used by the unit are given below.
 ====================  ===================  ======  ================================================
 Field                 Bus                  Reset   Use
 ====================  ===================  ======  ================================================
-MODE.CHAIN            ``cfg_chain``        0       Chain searched and reported (also acquisition)
+MODE.CHAIN            ``cfg_chain``        0       Chain reported, STS chain (also acquisition)
 MODE.STS              ``cfg_sts_segs``     0       Frame with STS when nonzero
 CIR_CFG.PEAK_TAP      ``cfg_cir_peak``     32      Window and noise taps
 FP_CFG.NOISE          ``cfg_fp_noise``     48      Noise factor, unsigned Q4.4 (3.0)
@@ -430,25 +524,29 @@ on the data.
 ============================================================  ========
 Item                                                          Value
 ============================================================  ========
-Later ``cir_dsp_done`` to ``fp_done``, frame without STS      86
+Later ``cir_dsp_done`` to ``fp_done``, frame without STS      92
 ``sts_done`` to ``fp_done``, preamble result already due      134
 ``sts_done`` to the first ``fp_sts_rd``                       1
 ``seq_abort`` to idle                                         1
 ============================================================  ========
 
-In a frame with STS, ``fp_done`` comes 134 cycles after ``sts_done`` or 86 cycles after the later
-``cir_dsp_done``, whichever is later. The preamble first path is therefore ready 86 cycles after
+In a frame with STS, ``fp_done`` comes 134 cycles after ``sts_done`` or 92 cycles after the later
+``cir_dsp_done``, whichever is later. The preamble first path is therefore ready 92 cycles after
 the despreaders finish, well inside the 1,800-cycle budget after the RMARKER, and the results of an
-STS frame are complete 134 cycles after ``sts_done``.
+STS frame are complete 134 cycles after ``sts_done``. The combined peak adds three cycles to the
+preamble search and the referral three more to the refinement. In a frame with STS the despreads
+finish during the STS, long before ``sts_done``, so these cycles do not change the time from the
+last STS pulse to ``fp_done``, which the STS path sets.
 
 10 Checker
 ==========
 
 ``dv/checkers/nvu_fp_chk.sv`` is bound to every ``nvu_fp`` and asserts the rules below.
 
-* Whenever ``fp_done`` is high, floor(``fp_index`` / 128) is not above the peak tap of the
-  selected chain, which the checker finds from the tap stream on its own. ``fp_peak`` equals that
-  peak magnitude and ``fp_amp`` is not above it.
+* Whenever ``fp_done`` is high, floor(``fp_index`` / 128) is not above the tap W + p of the
+  combined peak slot (section 3.4), which the checker finds from the tap streams of both chains
+  on its own. ``fp_peak`` equals the peak of the selected chain, found the same way, and
+  ``fp_amp`` is not above it.
 * ``fp_done`` is high exactly at the times of section 9 and in no other cycle.
 * No chain delivers a tap between its ``cir_dsp_done`` and the next ``fp_done`` or abort (in a
   frame with STS, until the preamble result is due), nor while its window rotates. The STS window rotates only after the STS reads.

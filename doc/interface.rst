@@ -153,7 +153,8 @@ Offset      Name         Access  Reset         Fields
 0x040       MODE         RW      0             [0] PRF (0: 62.4 MHz, 1: 124.8 MHz), [1] CODE_LEN (0: 31,
                                                1: 127), [2] SFD_LEN (0: 8, 1: 16), [4:3] STS (0, 1, 2 or 4
                                                segments), [5] RATE (0: 6.8, 1: 27.2 Mb/s), [6] PAYLOAD,
-                                               [7] AUTO_REARM, [8] CHAIN (acquisition chain)
+                                               [7] AUTO_REARM, [8] CHAIN (acquisition, first-path figures
+                                               and STS first path)
 0x044       PSR          RW      64            [12:0] preamble symbols, 32 to 4,096
 0x048       DX_TIME_LO   RW      0             [31:7] delayed time [31:7], [6:0] read-only zero
 0x04C       DX_TIME_HI   RW      0             [7:0] delayed time [39:32]
@@ -206,11 +207,11 @@ Offset      Name            Fields
 0x14C       RX_TS_LO/HI     RX timestamp, same layout
 0x154       RMARKER_LO/HI   Raw RMARKER time, same layout
 0x15C       STS_TS_LO/HI    STS timestamp, same layout
-0x164       FP_INDEX        [15:0] preamble first path, tap x 128 + fraction
+0x164       FP_INDEX        [15:0] preamble first path at antenna 0, tap x 128 + fraction
 0x168       STS_FP_INDEX    [15:0] STS first path, same format
-0x16C       FP_AMP          [23:0] first-path amplitude
-0x170       PEAK_AMP        [23:0] peak amplitude
-0x174       NOISE           [23:0] noise floor
+0x16C       FP_AMP          [23:0] first-path amplitude of the MODE.CHAIN chain
+0x170       PEAK_AMP        [23:0] peak amplitude of the MODE.CHAIN chain
+0x174       NOISE           [23:0] noise floor of the MODE.CHAIN chain
 0x178       ACC_COUNT       [12:0] coherent symbol count, [28:16] skipped symbols
 0x17C       PDOA            [15:0] phase difference, 2^16 = one turn, signed
 0x180       CFO_PPM         Clock offset, signed, 2^-16 ppm
@@ -554,7 +555,7 @@ Signal                      Width                       Destination   Meaning
 ``sts_part_i``, ``_q``      2 x CIR_W                   cfo           Partial sums of the coarse peak slot
 ``sts_underrun``            1                           host          Keystream underrun (ERR.STS_UNDERRUN)
 ``fp_done``                 1                           cir, seq      First path finished on the working buffer
-``fp_index``                16                          seq, host     First path, tap x 128 + fraction
+``fp_index``                16                          seq, host     First path at antenna 0, tap x 128 + fraction
 ``fp_sts_index``            16                          seq, host     STS first path
 ``fp_sts_valid``            1                           seq, host     STS first path trusted and agreeing
 ``fp_attack``               1                           seq, host     STS first path untrusted or disagreeing

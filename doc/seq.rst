@@ -257,6 +257,9 @@ used. ``afe_rx_en`` and ``seq_rx_on`` stay high through REARM.
 counted by ``nvu_sfd``. It is the RMARKER time of a frame whose first path falls exactly on the
 programmed CIR tap PEAK_TAP. ``fp_index`` and ``fp_sts_index`` are unsigned tap x 128 + fraction
 in the tap numbering of the preamble CIR, and the residuals are signed in units of 1/128 sample.
+``nvu_fp`` has already referred ``fp_index`` to antenna 0, where the transmit timestamps also
+refer, so the sequencer applies no angle correction. ``fp_sts_index`` refers to the antenna of the
+MODE.CHAIN chain.
 The timestamps are formed modulo 2^40 as follows::
 
    RX_TS  = sfd_rmarker + fp_index     - 128 PEAK_TAP + (cfo_res_rmarker - cfo_res_mean) - RX_ANT_DLY
