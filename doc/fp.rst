@@ -292,18 +292,20 @@ sawtooth of residuals this is their mean, which the sequencer removes with ``cfo
 -----------------------
 
 The two-chain fraction was chosen with a floating-point study on the reference model's pulse and
-fraction table (one line-of-sight path, random fractional delay, random carrier phase, 3,000
-frames at an accumulated-CIR PNR of 30 dB, noise independent per chain, no offset smear). The
-study is not part of the repository. Its results are listed below as RMS errors against the path
-at antenna 0.
+fraction table. It used one line-of-sight path with random fractional delay and carrier phase,
+3,000 frames, and noise independent per chain with a standard deviation in each of I and Q 30 dB
+below the path amplitude, without offset smear. The angle of arrival was uniform over the range
+given in each column, with per-antenna delay and phase as in the bench. The study is not part of the repository. Its results are listed below as RMS errors
+against the path at antenna 0.
 
-==========================================================  ==========  ==========
-Estimator                                                   Broadside   +-90 deg
-==========================================================  ==========  ==========
-Three slots, chain 0 alone                                  47.1 ps     47.1 ps
-Three slots, both chains, referred to antenna 0             33.0 ps     37.0 ps
-Five-slot matched template, both chains, referred           31.6 ps     35.8 ps
-==========================================================  ==========  ==========
+===============================================  ==========  ==========  ==========
+Estimator                                        Broadside   +-60 deg    +-90 deg
+===============================================  ==========  ==========  ==========
+Three slots, chain 0 alone                       47.1 ps     47.1 ps     47.1 ps
+Three slots, both chains, not referred           33.0 ps     40.6 ps     44.5 ps
+Three slots, both chains, referred               33.0 ps     33.9 ps     37.0 ps
+Five-slot matched template, both, referred       31.6 ps     32.5 ps     35.8 ps
+===============================================  ==========  ==========  ==========
 
 The two chains gain the expected 3 dB. The wider template gains about 1.4 ps more and was not
 taken, because it needs a new table and a search over the fraction. The loss at angles near

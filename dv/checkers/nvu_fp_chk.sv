@@ -85,6 +85,46 @@ module nvu_fp_chk (
   end
 
   // ==========================================================================
+  // Combined peak slot of the two windows
+  // ==========================================================================
+  // Each chain keeps its own copy of the window magnitudes, cleared by tap 0,
+  // and the slot of the largest sum is taken afresh whenever a result is due.
+  logic signed [11:0] win_first;
+  logic        [23:0] win_mag[2][32];
+  logic signed [11:0] comb_peak_pos;
+
+  assign win_first = $signed({3'b000, cfg_cir_peak}) - 12'sd24;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_mag <= '{default: '{default: '0}};
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        if (pipe_valid[NVU_FP_MAG_LAT-1][c]) begin
+          logic signed [11:0] offset;
+          offset = $signed({3'b000, pipe_tap[NVU_FP_MAG_LAT-1][c]}) - win_first;
+          if (pipe_tap[NVU_FP_MAG_LAT-1][c] == 9'd0) begin
+            win_mag[c] <= '{default: '0};
+          end
+          if (offset >= 0 && offset < 32) win_mag[c][offset[4:0]] <= pipe_mag[NVU_FP_MAG_LAT-1][c];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic [24:0] best;
+    best = 25'(win_mag[0][0]) + 25'(win_mag[1][0]);
+    comb_peak_pos = win_first;
+    for (int s = 1; s < 32; s++) begin
+      if (25'(win_mag[0][s]) + 25'(win_mag[1][s]) > best) begin
+        best = 25'(win_mag[0][s]) + 25'(win_mag[1][s]);
+        comb_peak_pos = win_first + 12'(s);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Peak seen in the STS reads
   // ==========================================================================
   logic        sts_read_q;
@@ -177,7 +217,7 @@ module nvu_fp_chk (
   // ==========================================================================
   a_fp_before_peak :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fp_done |-> fp_index[15:7] <= peak_tap[cfg_chain]);
+      fp_done |-> $signed({3'b000, fp_index[15:7]}) <= comb_peak_pos || fp_index == 16'd0);
 
   a_sts_fp_before_peak :
   assert property (@(posedge clk) disable iff (!rst_n)

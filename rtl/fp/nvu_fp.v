@@ -222,11 +222,17 @@ module nvu_fp (
   wire                     pre_srch_found;
   wire [NVU_FP_SLOT_W-1:0] pre_srch_slot;
   wire [ NVU_FP_MAG_W-1:0] pre_srch_peak;
-  wire [    NVU_TAP_W-1:0] pre_srch_peak_tap;
   wire [ NVU_FP_MAG_W-1:0] pre_srch_noise;
   wire [ NVU_ACCCNT_W-1:0] pre_srch_acc;
+  wire [NVU_FP_SLOT_W-1:0] pre_srch_peak_slot;
+  // The combined peak slot replaces the reported chain's peak tap
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    NVU_TAP_W-1:0] pre_srch_peak_tap;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  nvu_fp_search u_search (
+  nvu_fp_search #(
+      .COMBINE(1)
+  ) u_search (
       .clk            (clk),
       .rst_n          (rst_n),
       .flush          (seq_abort),
@@ -246,8 +252,15 @@ module nvu_fp (
       .srch_slot      (pre_srch_slot),
       .srch_peak      (pre_srch_peak),
       .srch_peak_tap  (pre_srch_peak_tap),
+      .srch_peak_slot (pre_srch_peak_slot),
       .srch_noise     (pre_srch_noise),
       .srch_acc_count (pre_srch_acc)
+  );
+
+  wire signed [NVU_FP_POS_W-1:0] pre_peak_pos;
+
+  assign pre_peak_pos = win_start_q + $signed(
+      {{(NVU_FP_POS_W - NVU_FP_SLOT_W) {1'b0}}, pre_srch_peak_slot}
   );
 
   wire                      pre_done;
@@ -266,7 +279,7 @@ module nvu_fp (
       .found    (pre_srch_found),
       .edge_slot(pre_srch_slot),
       .tap_base (win_start_q),
-      .peak_pos ({{(NVU_FP_POS_W - NVU_TAP_W) {1'b0}}, pre_srch_peak_tap}),
+      .peak_pos (pre_peak_pos),
       .peak_mag (pre_srch_peak),
       .span     (cfo_res_span),
       .rotate   (pre_rotate),
@@ -372,10 +385,13 @@ module nvu_fp (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ NVU_FP_MAG_W-1:0] sts_srch_noise;
   wire [ NVU_ACCCNT_W-1:0] sts_srch_acc;
+  wire [NVU_FP_SLOT_W-1:0] sts_srch_peak_slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Both chain inputs carry the selected STS chain
-  nvu_fp_search u_sts_search (
+  nvu_fp_search #(
+      .COMBINE(0)
+  ) u_sts_search (
       .clk            (clk),
       .rst_n          (rst_n),
       .flush          (seq_abort),
@@ -395,6 +411,7 @@ module nvu_fp (
       .srch_slot      (sts_srch_slot),
       .srch_peak      (sts_srch_peak),
       .srch_peak_tap  (sts_srch_peak_tap),
+      .srch_peak_slot (sts_srch_peak_slot),
       .srch_noise     (sts_srch_noise),
       .srch_acc_count (sts_srch_acc)
   );

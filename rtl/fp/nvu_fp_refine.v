@@ -116,10 +116,10 @@ module nvu_fp_refine #(
 
   // Slots past 31 read as zero
   wire [                 PAIR_W-1:0] head_cplx;
-  wire [           NVU_FP_MAG_W-1:0] head_sel_mag;
+  wire [          NVU_FP_CMAG_W-1:0] head_comb_mag;
   wire [                 PAIR_W-1:0] cur_cplx;
   wire [NVU_CHAINS*NVU_FP_MAG_W-1:0] cur_mag;
-  wire [           NVU_FP_MAG_W-1:0] cur_sel_mag;
+  wire [          NVU_FP_CMAG_W-1:0] cur_comb_mag;
 
   assign head_cplx = {
     head_i[NVU_CIR_W+:NVU_CIR_W],
@@ -129,8 +129,9 @@ module nvu_fp_refine #(
   };
   assign cur_cplx = rotate ? head_cplx : {PAIR_W{1'b0}};
   assign cur_mag = rotate ? head_mag : {(NVU_CHAINS * NVU_FP_MAG_W) {1'b0}};
-  assign head_sel_mag = head_mag[sel_q*NVU_FP_MAG_W+:NVU_FP_MAG_W];
-  assign cur_sel_mag = rotate ? head_sel_mag : {NVU_FP_MAG_W{1'b0}};
+  assign head_comb_mag = {1'b0, head_mag[0+:NVU_FP_MAG_W]} +
+      {1'b0, head_mag[NVU_FP_MAG_W+:NVU_FP_MAG_W]};
+  assign cur_comb_mag = rotate ? head_comb_mag : {NVU_FP_CMAG_W{1'b0}};
 
   // ==========================================================================
   // Lobe search on the passing slots
@@ -148,20 +149,21 @@ module nvu_fp_refine #(
   wire signed [             NVU_FP_ROT_W:0] rel;
   wire                                      rel_compare;
   wire                                      decide;
-  wire        [           NVU_FP_MAG_W-1:0] hist1_sel_mag;
+  wire        [          NVU_FP_CMAG_W-1:0] hist1_comb_mag;
 
   assign rel = $signed(
       {1'b0, rot_cnt_q}
   ) - $signed(
       {{(NVU_FP_ROT_W + 1 - NVU_FP_SLOT_W) {1'b0}}, edge_q}
   );
-  assign hist1_sel_mag = hist1_mag_q[sel_q*NVU_FP_MAG_W+:NVU_FP_MAG_W];
+  assign hist1_comb_mag = {1'b0, hist1_mag_q[0+:NVU_FP_MAG_W]} +
+      {1'b0, hist1_mag_q[NVU_FP_MAG_W+:NVU_FP_MAG_W]};
   localparam integer REACH_END_I = NVU_FP_LOBE_REACH + 1;
   localparam signed [NVU_FP_ROT_W:0] REACH = NVU_FP_LOBE_REACH[NVU_FP_ROT_W:0];
   localparam signed [NVU_FP_ROT_W:0] REACH_END = REACH_END_I[NVU_FP_ROT_W:0];
   localparam signed [NVU_FP_ROT_W:0] REL_ONE = 1;
 
-  assign rel_compare = (rel >= REL_ONE) && (rel <= REACH) && (hist1_sel_mag >= cur_sel_mag);
+  assign rel_compare = (rel >= REL_ONE) && (rel <= REACH) && (hist1_comb_mag >= cur_comb_mag);
   assign decide = rot_busy_q && ~decided_q && (rel_compare || (rel == REACH_END));
 
   always @(posedge clk or negedge rst_n) begin
@@ -231,23 +233,28 @@ module nvu_fp_refine #(
   endfunction
 
   // A decision can fall in the last rotation cycle, so the lobe registers
-  // are read one cycle later.
-  reg                      lobe_ready_q;
-  reg                      scl_valid_q;
-  reg [NVU_FP_SHIFT_W-1:0] shift_q      [0:NVU_CHAINS-1];
+  // are read one cycle later. One shift from the stronger chain keeps the
+  // chains at their relative weight in the sums.
+  reg                       lobe_ready_q;
+  reg                       scl_valid_q;
+  reg  [NVU_FP_SHIFT_W-1:0] shift_q;
+
+  wire [  NVU_FP_MAG_W-1:0] lobe_mag_0;
+  wire [  NVU_FP_MAG_W-1:0] lobe_mag_1;
+
+  assign lobe_mag_0 = lobe_mag_q[0+:NVU_FP_MAG_W];
+  assign lobe_mag_1 = lobe_mag_q[NVU_FP_MAG_W+:NVU_FP_MAG_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lobe_ready_q <= 1'b0;
       scl_valid_q  <= 1'b0;
-      shift_q[0]   <= {NVU_FP_SHIFT_W{1'b0}};
-      shift_q[1]   <= {NVU_FP_SHIFT_W{1'b0}};
+      shift_q      <= {NVU_FP_SHIFT_W{1'b0}};
     end else begin
       lobe_ready_q <= rot_last & ~flush;
       scl_valid_q  <= lobe_ready_q & ~flush;
       if (lobe_ready_q) begin
-        shift_q[0] <= scale_shift(lobe_mag_q[0+:NVU_FP_MAG_W]);
-        shift_q[1] <= scale_shift(lobe_mag_q[NVU_FP_MAG_W+:NVU_FP_MAG_W]);
+        shift_q <= scale_shift((lobe_mag_0 >= lobe_mag_1) ? lobe_mag_0 : lobe_mag_1);
       end
     end
   end
@@ -287,10 +294,10 @@ module nvu_fp_refine #(
         for (v_chain = 0; v_chain < NVU_CHAINS; v_chain = v_chain + 1) begin
           for (v_tap = 0; v_tap < 3; v_tap = v_tap + 1) begin
             v_q[v_chain*6+v_tap*2] <= scale_value(
-                lobe_tap(v_tap, v_chain) [NVU_CIR_W+:NVU_CIR_W], shift_q[v_chain]
+                lobe_tap(v_tap, v_chain) [NVU_CIR_W+:NVU_CIR_W], shift_q
             );
             v_q[v_chain*6+v_tap*2+1] <= scale_value(
-                lobe_tap(v_tap, v_chain) [0+:NVU_CIR_W], shift_q[v_chain]
+                lobe_tap(v_tap, v_chain) [0+:NVU_CIR_W], shift_q
             );
           end
         end
@@ -303,18 +310,11 @@ module nvu_fp_refine #(
   // ==========================================================================
   // Each 16x16 product is taken as two 16x8 halves here and summed in the
   // next stage to keep the multiplier depth inside one cycle.
-  wire signed [NVU_FP_V_W-1:0] sel_v[0:5];
-  genvar sel_index;
-
-  generate
-    for (sel_index = 0; sel_index < 6; sel_index = sel_index + 1) begin : g_sel
-      assign sel_v[sel_index] = sel_q ? v_q[6+sel_index] : v_q[sel_index];
-    end
-  endgenerate
+  localparam integer PRODS = 6 * NVU_CHAINS;
 
   reg                                 prod_valid_q;
-  reg signed [NVU_FP_PROD_HALF_W-1:0] prod_hi_q    [0:5];
-  reg signed [NVU_FP_PROD_HALF_W+1:0] prod_lo_q    [0:5];
+  reg signed [NVU_FP_PROD_HALF_W-1:0] prod_hi_q    [0:PRODS-1];
+  reg signed [NVU_FP_PROD_HALF_W+1:0] prod_lo_q    [0:PRODS-1];
   genvar prod_index;
 
   always @(posedge clk or negedge rst_n) begin
@@ -325,16 +325,16 @@ module nvu_fp_refine #(
     end
   end
 
-  // Products 0 to 5: I- I0, Q- Q0, I0 I0, Q0 Q0, I+ I0, Q+ Q0
+  // Products 6c to 6c + 5 of chain c: I- I0, Q- Q0, I0 I0, Q0 Q0, I+ I0, Q+ Q0
   generate
-    for (prod_index = 0; prod_index < 6; prod_index = prod_index + 1) begin : g_prod
+    for (prod_index = 0; prod_index < PRODS; prod_index = prod_index + 1) begin : g_prod
       wire signed [NVU_FP_V_W-1:0] factor;
       wire signed [NVU_FP_V_W-1:0] centre;
       wire signed [           8:0] centre_lo;
       wire signed [           7:0] centre_hi;
 
-      assign factor    = sel_v[(prod_index/2)*2+(prod_index%2)];
-      assign centre    = sel_v[2+(prod_index%2)];
+      assign factor    = v_q[prod_index];
+      assign centre    = v_q[(prod_index/6)*6+2+(prod_index%2)];
       assign centre_lo = $signed({1'b0, centre[7:0]});
       assign centre_hi = centre[NVU_FP_V_W-1:8];
 
@@ -371,15 +371,16 @@ module nvu_fp_refine #(
   endfunction
 
   reg                              proj_valid_q;
-  reg signed  [NVU_FP_RATIO_W-1:0] proj_a_q;
-  reg signed  [NVU_FP_RATIO_W-1:0] proj_b_q;
-  reg signed  [NVU_FP_RATIO_W-1:0] proj_c_q;
+  reg signed  [NVU_FP_RATIO_W-1:0] proj_a_q     [0:NVU_CHAINS-1];
+  reg signed  [NVU_FP_RATIO_W-1:0] proj_b_q     [0:NVU_CHAINS-1];
+  reg signed  [NVU_FP_RATIO_W-1:0] proj_c_q     [0:NVU_CHAINS-1];
+  integer                          proj_chain;
 
-  wire signed [ NVU_FP_PROJ_W-1:0] part         [0:5];
+  wire signed [ NVU_FP_PROJ_W-1:0] part         [     0:PRODS-1];
   genvar part_index;
 
   generate
-    for (part_index = 0; part_index < 6; part_index = part_index + 1) begin : g_part
+    for (part_index = 0; part_index < PRODS; part_index = part_index + 1) begin : g_part
       assign part[part_index] = join_product(prod_hi_q[part_index], prod_lo_q[part_index]);
     end
   endgenerate
@@ -387,15 +388,19 @@ module nvu_fp_refine #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       proj_valid_q <= 1'b0;
-      proj_a_q     <= {NVU_FP_RATIO_W{1'b0}};
-      proj_b_q     <= {NVU_FP_RATIO_W{1'b0}};
-      proj_c_q     <= {NVU_FP_RATIO_W{1'b0}};
+      for (proj_chain = 0; proj_chain < NVU_CHAINS; proj_chain = proj_chain + 1) begin
+        proj_a_q[proj_chain] <= {NVU_FP_RATIO_W{1'b0}};
+        proj_b_q[proj_chain] <= {NVU_FP_RATIO_W{1'b0}};
+        proj_c_q[proj_chain] <= {NVU_FP_RATIO_W{1'b0}};
+      end
     end else begin
       proj_valid_q <= prod_valid_q & ~flush;
       if (prod_valid_q) begin
-        proj_a_q <= widen(part[0]) + widen(part[1]);
-        proj_b_q <= widen(part[2]) + widen(part[3]);
-        proj_c_q <= widen(part[4]) + widen(part[5]);
+        for (proj_chain = 0; proj_chain < NVU_CHAINS; proj_chain = proj_chain + 1) begin
+          proj_a_q[proj_chain] <= widen(part[6*proj_chain]) + widen(part[6*proj_chain+1]);
+          proj_b_q[proj_chain] <= widen(part[6*proj_chain+2]) + widen(part[6*proj_chain+3]);
+          proj_c_q[proj_chain] <= widen(part[6*proj_chain+4]) + widen(part[6*proj_chain+5]);
+        end
       end
     end
   end
@@ -407,10 +412,21 @@ module nvu_fp_refine #(
   reg                              num_neg_q;
   reg         [NVU_FP_RATIO_W-1:0] num_abs_q;
   reg signed  [NVU_FP_RATIO_W-1:0] den_q;
+  // Chain energies feed the referral, absent without PDoA
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg         [NVU_FP_RATIO_W-1:0] energy_1_q;
+  reg signed  [NVU_FP_RATIO_W-1:0] energy_sum_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
+  wire signed [NVU_FP_RATIO_W-1:0] sum_a;
+  wire signed [NVU_FP_RATIO_W-1:0] sum_b;
+  wire signed [NVU_FP_RATIO_W-1:0] sum_c;
   wire signed [NVU_FP_RATIO_W-1:0] num;
 
-  assign num = proj_c_q - proj_a_q;
+  assign sum_a = proj_a_q[0] + proj_a_q[1];
+  assign sum_b = proj_b_q[0] + proj_b_q[1];
+  assign sum_c = proj_c_q[0] + proj_c_q[1];
+  assign num   = sum_c - sum_a;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,12 +434,16 @@ module nvu_fp_refine #(
       num_neg_q    <= 1'b0;
       num_abs_q    <= {NVU_FP_RATIO_W{1'b0}};
       den_q        <= {NVU_FP_RATIO_W{1'b0}};
+      energy_1_q   <= {NVU_FP_RATIO_W{1'b0}};
+      energy_sum_q <= {NVU_FP_RATIO_W{1'b0}};
     end else begin
       term_valid_q <= proj_valid_q & ~flush;
       if (proj_valid_q) begin
-        num_neg_q <= num[NVU_FP_RATIO_W-1];
-        num_abs_q <= num[NVU_FP_RATIO_W-1] ? -num : num;
-        den_q     <= (proj_b_q <<< 1) - proj_a_q - proj_c_q;
+        num_neg_q    <= num[NVU_FP_RATIO_W-1];
+        num_abs_q    <= num[NVU_FP_RATIO_W-1] ? -num : num;
+        den_q        <= (sum_b <<< 1) - sum_a - sum_c;
+        energy_1_q   <= proj_b_q[1];
+        energy_sum_q <= sum_b;
       end
     end
   end
@@ -534,26 +554,45 @@ module nvu_fp_refine #(
   // ==========================================================================
   localparam integer SUM_W = NVU_FP_POS_W + NVU_FRAC_W + 1;
   localparam [7:0] FRAC_MAX = NVU_FP_FRAC_MAX[7:0];
+  localparam signed [NVU_FP_FINE_W-1:0] FINE_MAX = NVU_FP_FRAC_MAX[NVU_FP_FINE_W-1:0];
+  localparam signed [NVU_FP_FINE_W-1:0] FINE_HALF = 4;
 
-  wire        [             7:0] frac_g;
-  wire        [             6:0] frac_mag;
-  wire signed [             7:0] frac_signed;
-  wire signed [NVU_FP_POS_W-1:0] lobe_pos;
-  wire signed [NVU_FP_POS_W-1:0] result_pos;
-  wire signed [       SUM_W-1:0] result_sum;
-  wire signed [             7:0] result_frac;
+  wire        [              7:0] frac_g;
+  wire        [              6:0] frac_mag;
+  wire signed [NVU_FP_FINE_W-1:0] frac_fine;
+  wire signed [ NVU_FP_POS_W-1:0] lobe_pos;
+  wire signed [ NVU_FP_POS_W-1:0] result_pos;
+  wire signed [NVU_FP_FINE_W-1:0] result_fine;
 
   assign frac_g = ({1'b0, frac_u_q[NVU_FP_TPL_W-1:3]} + {7'd0, frac_u_q[2]});
   assign frac_mag = (num_neg_q || (frac_g <= FRAC_MAX)) ? frac_g[6:0] : FRAC_MAX[6:0];
-  assign frac_signed = num_neg_q ? -$signed({1'b0, frac_mag}) : $signed({1'b0, frac_mag});
+  assign frac_fine = num_neg_q ? -$signed({2'b00, frac_u_q}) : $signed({2'b00, frac_u_q});
   assign lobe_pos = base_q + $signed({{(NVU_FP_POS_W - NVU_FP_SLOT_W) {1'b0}}, lobe_slot_q});
   assign result_pos = found_q ? lobe_pos : peak_pos_q;
-  assign result_frac = found_q ? frac_signed : 8'sd0;
-  assign result_sum = ($signed(
-      {result_pos, {NVU_FRAC_W{1'b0}}}
-  )) + $signed(
-      {{(SUM_W - 8) {result_frac[7]}}, result_frac}
-  );
+  assign result_fine = found_q ? frac_fine : {NVU_FP_FINE_W{1'b0}};
+
+  // Tap and fraction in 1/1024 sample to the index, rounded once
+  function automatic [NVU_FP_INDEX_W-1:0] path_index;
+    input signed [NVU_FP_POS_W-1:0] pos;
+    input signed [NVU_FP_FINE_W-1:0] fine;
+    reg signed [NVU_FP_FINE_W-1:0] rounded;
+    reg signed [SUM_W-1:0] total;
+    begin
+      rounded = (fine + FINE_HALF) >>> 3;
+      if (rounded > FINE_MAX) begin
+        rounded = FINE_MAX;
+      end
+      total = $signed({pos, {NVU_FRAC_W{1'b0}}}) +
+          $signed({{(SUM_W - NVU_FP_FINE_W) {rounded[NVU_FP_FINE_W-1]}}, rounded});
+      if (total < 0) begin
+        path_index = {NVU_FP_INDEX_W{1'b0}};
+      end else if (total > 65535) begin
+        path_index = {NVU_FP_INDEX_W{1'b1}};
+      end else begin
+        path_index = total[NVU_FP_INDEX_W-1:0];
+      end
+    end
+  endfunction
 
   // Weight and direction feed the interpolation, absent without PDoA
   /* verilator lint_off UNUSEDSIGNAL */
@@ -567,7 +606,6 @@ module nvu_fp_refine #(
       path_valid_q  <= 1'b0;
       weight_q      <= 7'd0;
       toward_plus_q <= 1'b0;
-      index         <= {NVU_FP_INDEX_W{1'b0}};
       amp           <= {NVU_FP_MAG_W{1'b0}};
     end else begin
       path_valid_q <= frac_valid_q & ~flush;
@@ -575,13 +613,6 @@ module nvu_fp_refine #(
         weight_q      <= frac_mag;
         toward_plus_q <= ~num_neg_q;
         amp           <= found_q ? lobe_mag_q[sel_q*NVU_FP_MAG_W+:NVU_FP_MAG_W] : peak_mag_q;
-        if (result_sum < 0) begin
-          index <= {NVU_FP_INDEX_W{1'b0}};
-        end else if (result_sum > 65535) begin
-          index <= {NVU_FP_INDEX_W{1'b1}};
-        end else begin
-          index <= result_sum[NVU_FP_INDEX_W-1:0];
-        end
       end
     end
   end
@@ -679,35 +710,129 @@ module nvu_fp_refine #(
       // Chain 0 angle leaves first
       reg                      angle_second_q;
       reg [NVU_FP_ANGLE_W-1:0] angle_first_q;
+      reg                      pdoa_valid_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           angle_second_q <= 1'b0;
           angle_first_q  <= {NVU_FP_ANGLE_W{1'b0}};
-          done           <= 1'b0;
+          pdoa_valid_q   <= 1'b0;
           pdoa           <= {NVU_FP_ANGLE_W{1'b0}};
         end else begin
-          done <= 1'b0;
+          pdoa_valid_q <= 1'b0;
           if (flush) begin
             angle_second_q <= 1'b0;
           end else if (angle_valid) begin
             angle_second_q <= ~angle_second_q;
             if (angle_second_q) begin
-              done <= 1'b1;
-              pdoa <= found_q ? (angle - angle_first_q) : {NVU_FP_ANGLE_W{1'b0}};
+              pdoa_valid_q <= 1'b1;
+              pdoa         <= found_q ? (angle - angle_first_q) : {NVU_FP_ANGLE_W{1'b0}};
             end else begin
               angle_first_q <= angle;
             end
           end
         end
       end
+
+      // Weight of chain 1 in the sums, from the lobe slot energies. It runs
+      // beside the ratio and ends in the same cycle.
+      reg  [NVU_FP_Q_W-1:0] chain_weight_q;
+      wire                  weight_done;
+      wire [NVU_FP_Q_W-1:0] weight_quotient;
+
+      nvu_fp_div u_weight_div (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .flush   (flush),
+          .start   (term_valid_q),
+          .num_abs (energy_1_q),
+          .den     (energy_sum_q),
+          .done    (weight_done),
+          .quotient(weight_quotient)
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          chain_weight_q <= {NVU_FP_Q_W{1'b0}};
+        end else if (weight_done) begin
+          chain_weight_q <= weight_quotient;
+        end
+      end
+
+      // Path held for the referral
+      reg signed [ NVU_FP_POS_W-1:0] path_pos_q;
+      reg signed [NVU_FP_FINE_W-1:0] path_fine_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          path_pos_q  <= {NVU_FP_POS_W{1'b0}};
+          path_fine_q <= {NVU_FP_FINE_W{1'b0}};
+        end else if (frac_valid_q) begin
+          path_pos_q  <= result_pos;
+          path_fine_q <= result_fine;
+        end
+      end
+
+      // Referral to antenna 0, w x PDOA / (13 x 2^16) in 1/1024 sample
+      localparam integer SCALED_W = NVU_FP_REF_PROD_W + NVU_FP_REF_SCALE_W + 1;
+      localparam signed [SCALED_W-1:0] REF_HALF = {
+        {(SCALED_W - NVU_FP_REF_SHIFT) {1'b0}}, 1'b1, {(NVU_FP_REF_SHIFT - 1) {1'b0}}
+      };
+
+      reg                                 ref_prod_valid_q;
+      reg signed  [NVU_FP_REF_PROD_W-1:0] ref_prod_q;
+      reg                                 ref_valid_q;
+      reg signed  [     NVU_FP_REF_W-1:0] ref_q;
+
+      wire signed [         SCALED_W-1:0] ref_scaled;
+      wire signed [         SCALED_W-1:0] ref_rounded;
+      // Only the low bits of the shifted value can be set, R lies in -39 to 39
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [         SCALED_W-1:0] ref_shifted;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [    NVU_FP_FINE_W-1:0] ref_fine;
+
+      assign ref_scaled = ref_prod_q * $signed({1'b0, NVU_FP_REF_SCALE});
+      assign ref_rounded = ref_scaled + REF_HALF;
+      assign ref_shifted = ref_rounded >>> NVU_FP_REF_SHIFT;
+      assign ref_fine = path_fine_q + $signed(
+          {{(NVU_FP_FINE_W - NVU_FP_REF_W) {ref_q[NVU_FP_REF_W-1]}}, ref_q}
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ref_prod_valid_q <= 1'b0;
+          ref_prod_q       <= {NVU_FP_REF_PROD_W{1'b0}};
+          ref_valid_q      <= 1'b0;
+          ref_q            <= {NVU_FP_REF_W{1'b0}};
+          done             <= 1'b0;
+          index            <= {NVU_FP_INDEX_W{1'b0}};
+        end else begin
+          ref_prod_valid_q <= pdoa_valid_q & ~flush;
+          ref_valid_q      <= ref_prod_valid_q & ~flush;
+          done             <= ref_valid_q & ~flush;
+          if (pdoa_valid_q) begin
+            ref_prod_q <= $signed({1'b0, chain_weight_q}) * $signed(pdoa);
+          end
+          if (ref_prod_valid_q) begin
+            ref_q <= ref_shifted[NVU_FP_REF_W-1:0];
+          end
+          if (ref_valid_q) begin
+            index <= path_index(path_pos_q, ref_fine);
+          end
+        end
+      end
     end else begin : g_no_pdoa
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          done <= 1'b0;
-          pdoa <= {NVU_FP_ANGLE_W{1'b0}};
+          done  <= 1'b0;
+          pdoa  <= {NVU_FP_ANGLE_W{1'b0}};
+          index <= {NVU_FP_INDEX_W{1'b0}};
         end else begin
           done <= path_valid_q & ~flush;
+          if (frac_valid_q) begin
+            index <= path_index(result_pos, result_fine);
+          end
         end
       end
     end

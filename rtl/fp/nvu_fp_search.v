@@ -1,7 +1,9 @@
 // ============================================================================
 // nvu_fp_search.v : thresholds and fixed-time leading-edge search
 // ============================================================================
-module nvu_fp_search (
+module nvu_fp_search #(
+    parameter integer COMBINE = 1
+) (
     clk,
     rst_n,
     flush,
@@ -21,6 +23,7 @@ module nvu_fp_search (
     srch_slot,
     srch_peak,
     srch_peak_tap,
+    srch_peak_slot,
     srch_noise,
     srch_acc_count
 );
@@ -49,44 +52,189 @@ module nvu_fp_search (
   output reg [NVU_FP_SLOT_W-1:0] srch_slot;
   output reg [NVU_FP_MAG_W-1:0] srch_peak;
   output reg [NVU_TAP_W-1:0] srch_peak_tap;
+  output reg [NVU_FP_SLOT_W-1:0] srch_peak_slot;
   output reg [NVU_FP_MAG_W-1:0] srch_noise;
   output reg [NVU_ACCCNT_W-1:0] srch_acc_count;
 
-  // ==========================================================================
-  // Stage 1, chain figures
-  // ==========================================================================
-  wire [NVU_FP_NSUM_W-1:0] noise_sum;
-  // The mean of at most 2^k taps shifted by k always fits the magnitude width
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [NVU_FP_NSUM_W-1:0] noise_mean;
-  /* verilator lint_on UNUSEDSIGNAL */
+  localparam integer CMAG_W = NVU_FP_CMAG_W;
+  localparam integer ENTRY_W = CMAG_W + NVU_FP_SLOT_W;
 
-  assign noise_sum  = chain_noise_sum[cfg_chain*NVU_FP_NSUM_W+:NVU_FP_NSUM_W];
-  assign noise_mean = noise_sum >> noise_log2;
+  // ==========================================================================
+  // Combined slot magnitudes
+  // ==========================================================================
+  wire [CMAG_W-1:0] comb_mag[0:NVU_FP_WIN_TAPS-1];
+  genvar comb_slot;
 
-  reg                    sel_valid_q;
-  reg                    sel_chain_q;
-  reg [NVU_FP_MAG_W-1:0] sel_peak_q;
-  reg [   NVU_TAP_W-1:0] sel_peak_tap_q;
-  reg [NVU_FP_MAG_W-1:0] sel_noise_q;
-  reg [NVU_ACCCNT_W-1:0] sel_acc_q;
+  generate
+    for (comb_slot = 0; comb_slot < NVU_FP_WIN_TAPS; comb_slot = comb_slot + 1) begin : g_comb
+      assign comb_mag[comb_slot] =
+          {1'b0, chain_win[comb_slot*NVU_FP_MAG_W+:NVU_FP_MAG_W]} +
+          {1'b0, chain_win[NVU_FP_WIN_MAG_W+comb_slot*NVU_FP_MAG_W+:NVU_FP_MAG_W]};
+    end
+  endgenerate
+
+  // Larger of two entries, the lower slot on a tie
+  function automatic [ENTRY_W-1:0] pick;
+    input [ENTRY_W-1:0] low;
+    input [ENTRY_W-1:0] high;
+    begin
+      pick = (low[ENTRY_W-1:NVU_FP_SLOT_W] >= high[ENTRY_W-1:NVU_FP_SLOT_W]) ? low : high;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Stage 0, combined peak
+  // ==========================================================================
+  wire                     tree_valid;
+  wire [       CMAG_W-1:0] tree_peak;
+  wire [NVU_FP_SLOT_W-1:0] tree_slot;
+  reg                      job_chain_q;
+  reg  [ NVU_ACCCNT_W-1:0] job_acc_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sel_valid_q    <= 1'b0;
-      sel_chain_q    <= 1'b0;
-      sel_peak_q     <= {NVU_FP_MAG_W{1'b0}};
-      sel_peak_tap_q <= {NVU_TAP_W{1'b0}};
-      sel_noise_q    <= {NVU_FP_MAG_W{1'b0}};
-      sel_acc_q      <= {NVU_ACCCNT_W{1'b0}};
+      job_chain_q <= 1'b0;
+      job_acc_q   <= {NVU_ACCCNT_W{1'b0}};
+    end else if (start) begin
+      job_chain_q <= cfg_chain;
+      job_acc_q   <= acc_count;
+    end
+  end
+
+  generate
+    if (COMBINE != 0) begin : g_tree
+      // 32 to 8 entries, 8 to 2, then 2 to 1, one stage each
+      reg     [ENTRY_W-1:0] level_a_q [                0:7];
+      reg     [ENTRY_W-1:0] level_b_q [                0:1];
+      reg     [ENTRY_W-1:0] level_c_q;
+      reg                   valid_a_q;
+      reg                   valid_b_q;
+      reg                   valid_c_q;
+      wire    [ENTRY_W-1:0] leaf      [0:NVU_FP_WIN_TAPS-1];
+      integer               entry;
+      genvar leaf_slot;
+
+      for (leaf_slot = 0; leaf_slot < NVU_FP_WIN_TAPS; leaf_slot = leaf_slot + 1) begin : g_leaf
+        localparam [NVU_FP_SLOT_W-1:0] LEAF_SLOT = leaf_slot[NVU_FP_SLOT_W-1:0];
+        assign leaf[leaf_slot] = {comb_mag[leaf_slot], LEAF_SLOT};
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_a_q <= 1'b0;
+          valid_b_q <= 1'b0;
+          valid_c_q <= 1'b0;
+          for (entry = 0; entry < 8; entry = entry + 1) begin
+            level_a_q[entry] <= {ENTRY_W{1'b0}};
+          end
+          level_b_q[0] <= {ENTRY_W{1'b0}};
+          level_b_q[1] <= {ENTRY_W{1'b0}};
+          level_c_q    <= {ENTRY_W{1'b0}};
+        end else begin
+          valid_a_q <= start & ~flush;
+          valid_b_q <= valid_a_q & ~flush;
+          valid_c_q <= valid_b_q & ~flush;
+          if (start) begin
+            for (entry = 0; entry < 8; entry = entry + 1) begin
+              level_a_q[entry] <= pick(pick(leaf[4*entry], leaf[4*entry+1]),
+                                       pick(leaf[4*entry+2], leaf[4*entry+3]));
+            end
+          end
+          if (valid_a_q) begin
+            level_b_q[0] <= pick(
+                pick(level_a_q[0], level_a_q[1]), pick(level_a_q[2], level_a_q[3])
+            );
+            level_b_q[1] <= pick(
+                pick(level_a_q[4], level_a_q[5]), pick(level_a_q[6], level_a_q[7])
+            );
+          end
+          if (valid_b_q) begin
+            level_c_q <= pick(level_b_q[0], level_b_q[1]);
+          end
+        end
+      end
+
+      assign tree_valid = valid_c_q;
+      assign tree_peak  = level_c_q[ENTRY_W-1:NVU_FP_SLOT_W];
+      assign tree_slot  = level_c_q[NVU_FP_SLOT_W-1:0];
+    end else begin : g_no_tree
+      assign tree_valid = 1'b0;
+      assign tree_peak  = {CMAG_W{1'b0}};
+      assign tree_slot  = {NVU_FP_SLOT_W{1'b0}};
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Stage 1, search and reported figures
+  // ==========================================================================
+  wire                     sel_go;
+  wire                     sel_chain;
+  wire [ NVU_ACCCNT_W-1:0] sel_acc;
+  wire [NVU_FP_NSUM_W-1:0] noise_sum;
+  wire [  NVU_FP_NSUM_W:0] noise_pair;
+  // The mean of at most 2^k taps shifted by k always fits the magnitude width
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NVU_FP_NSUM_W-1:0] noise_mean;
+  wire [  NVU_FP_NSUM_W:0] noise_pair_mean;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign sel_go = (COMBINE != 0) ? tree_valid : start;
+  assign sel_chain = (COMBINE != 0) ? job_chain_q : cfg_chain;
+  assign sel_acc = (COMBINE != 0) ? job_acc_q : acc_count;
+  assign noise_sum = chain_noise_sum[sel_chain*NVU_FP_NSUM_W+:NVU_FP_NSUM_W];
+  assign noise_mean = noise_sum >> noise_log2;
+  assign noise_pair      = {1'b0, chain_noise_sum[0+:NVU_FP_NSUM_W]} +
+      {1'b0, chain_noise_sum[NVU_FP_NSUM_W+:NVU_FP_NSUM_W]};
+  assign noise_pair_mean = noise_pair >> noise_log2;
+
+  wire signed [NVU_FP_POS_W-1:0] rep_peak_pos;
+
+  assign rep_peak_pos = {
+    {(NVU_FP_POS_W - NVU_TAP_W) {1'b0}}, chain_peak_tap[sel_chain*NVU_TAP_W+:NVU_TAP_W]
+  };
+
+  reg                            sel_valid_q;
+  reg                            sel_chain_q;
+  reg        [       CMAG_W-1:0] sel_peak_q;
+  reg        [       CMAG_W-1:0] sel_noise_q;
+  reg signed [ NVU_FP_POS_W-1:0] sel_limit_q;
+  reg        [NVU_FP_SLOT_W-1:0] sel_peak_slot_q;
+  reg        [ NVU_FP_MAG_W-1:0] rep_peak_q;
+  reg        [    NVU_TAP_W-1:0] rep_peak_tap_q;
+  reg        [ NVU_FP_MAG_W-1:0] rep_noise_q;
+  reg        [ NVU_ACCCNT_W-1:0] sel_acc_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_valid_q     <= 1'b0;
+      sel_chain_q     <= 1'b0;
+      sel_peak_q      <= {CMAG_W{1'b0}};
+      sel_noise_q     <= {CMAG_W{1'b0}};
+      sel_limit_q     <= {NVU_FP_POS_W{1'b0}};
+      sel_peak_slot_q <= {NVU_FP_SLOT_W{1'b0}};
+      rep_peak_q      <= {NVU_FP_MAG_W{1'b0}};
+      rep_peak_tap_q  <= {NVU_TAP_W{1'b0}};
+      rep_noise_q     <= {NVU_FP_MAG_W{1'b0}};
+      sel_acc_q       <= {NVU_ACCCNT_W{1'b0}};
     end else begin
-      sel_valid_q <= start & ~flush;
-      if (start) begin
-        sel_chain_q    <= cfg_chain;
-        sel_peak_q     <= chain_peak[cfg_chain*NVU_FP_MAG_W+:NVU_FP_MAG_W];
-        sel_peak_tap_q <= chain_peak_tap[cfg_chain*NVU_TAP_W+:NVU_TAP_W];
-        sel_noise_q    <= noise_mean[NVU_FP_MAG_W-1:0];
-        sel_acc_q      <= acc_count;
+      sel_valid_q <= sel_go & ~flush;
+      if (sel_go) begin
+        sel_chain_q    <= sel_chain;
+        rep_peak_q     <= chain_peak[sel_chain*NVU_FP_MAG_W+:NVU_FP_MAG_W];
+        rep_peak_tap_q <= chain_peak_tap[sel_chain*NVU_TAP_W+:NVU_TAP_W];
+        rep_noise_q    <= noise_mean[NVU_FP_MAG_W-1:0];
+        sel_acc_q      <= sel_acc;
+        if (COMBINE != 0) begin
+          sel_peak_q      <= tree_peak;
+          sel_noise_q     <= noise_pair_mean[CMAG_W-1:0];
+          sel_limit_q     <= {{(NVU_FP_POS_W - NVU_FP_SLOT_W) {1'b0}}, tree_slot};
+          sel_peak_slot_q <= tree_slot;
+        end else begin
+          sel_peak_q      <= {1'b0, chain_peak[sel_chain*NVU_FP_MAG_W+:NVU_FP_MAG_W]};
+          sel_noise_q     <= {1'b0, noise_mean[NVU_FP_MAG_W-1:0]};
+          sel_limit_q     <= rep_peak_pos - win_start;
+          sel_peak_slot_q <= {NVU_FP_SLOT_W{1'b0}};
+        end
       end
     end
   end
@@ -94,13 +242,9 @@ module nvu_fp_search (
   // ==========================================================================
   // Stage 2, threshold partial products
   // ==========================================================================
-  // Each 8x24 product is split by factor nibble and summed in the next stage,
+  // Each 8x25 product is split by factor nibble and summed in the next stage,
   // which keeps the multiply inside one cycle at 62.4 MHz.
-  localparam integer HALF_W = NVU_FP_MAG_W + 4;
-
-  wire signed [NVU_FP_POS_W-1:0] peak_pos;
-
-  assign peak_pos = {{(NVU_FP_POS_W - NVU_TAP_W) {1'b0}}, sel_peak_tap_q};
+  localparam integer HALF_W = CMAG_W + 4;
 
   reg                           part_valid_q;
   reg        [      HALF_W-1:0] noise_lo_q;
@@ -124,7 +268,7 @@ module nvu_fp_search (
         noise_hi_q   <= cfg_fp_noise[7:4] * sel_noise_q;
         peak_lo_q    <= cfg_fp_peak[3:0] * sel_peak_q;
         peak_hi_q    <= cfg_fp_peak[7:4] * sel_peak_q;
-        part_limit_q <= peak_pos - win_start;
+        part_limit_q <= sel_limit_q;
       end
     end
   end
@@ -143,14 +287,14 @@ module nvu_fp_search (
 
   reg                           thr_valid_q;
   reg        [NVU_FP_THR_W-1:0] thr_noise_q;
-  reg        [NVU_FP_MAG_W-1:0] thr_peak_q;
+  reg        [      CMAG_W-1:0] thr_peak_q;
   reg signed [NVU_FP_POS_W-1:0] slot_limit_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       thr_valid_q  <= 1'b0;
       thr_noise_q  <= {NVU_FP_THR_W{1'b0}};
-      thr_peak_q   <= {NVU_FP_MAG_W{1'b0}};
+      thr_peak_q   <= {CMAG_W{1'b0}};
       slot_limit_q <= {NVU_FP_POS_W{1'b0}};
     end else begin
       thr_valid_q <= part_valid_q & ~flush;
@@ -165,11 +309,11 @@ module nvu_fp_search (
   // ==========================================================================
   // Stage 3, threshold and peak mask
   // ==========================================================================
-  // Slots past the peak tap are masked, so the first path can never land
-  // after the peak even when the window runs beyond it.
+  // Slots past the peak are masked, so the first path can never land after
+  // the peak even when the window runs beyond it.
   wire [NVU_FP_THR_W-1:0] thr_peak_ext;
 
-  assign thr_peak_ext = {{(NVU_FP_THR_W - NVU_FP_MAG_W) {1'b0}}, thr_peak_q};
+  assign thr_peak_ext = {{(NVU_FP_THR_W - CMAG_W) {1'b0}}, thr_peak_q};
 
   reg                           mask_valid_q;
   reg     [   NVU_FP_THR_W-1:0] thr_q;
@@ -204,12 +348,11 @@ module nvu_fp_search (
 
   generate
     for (over_slot = 0; over_slot < NVU_FP_WIN_TAPS; over_slot = over_slot + 1) begin : g_over
-      wire [NVU_FP_THR_W-1:0] slot_mag;
+      wire [CMAG_W-1:0] slot_mag;
 
-      assign slot_mag = {
-        {(NVU_FP_THR_W - NVU_FP_MAG_W) {1'b0}}, sel_win[over_slot*NVU_FP_MAG_W+:NVU_FP_MAG_W]
-      };
-      assign over_thr[over_slot] = (slot_mag > thr_q);
+      assign slot_mag = (COMBINE != 0) ? comb_mag[over_slot] :
+          {1'b0, sel_win[over_slot*NVU_FP_MAG_W+:NVU_FP_MAG_W]};
+      assign over_thr[over_slot] = ({{(NVU_FP_THR_W - CMAG_W) {1'b0}}, slot_mag} > thr_q);
     end
   endgenerate
 
@@ -250,6 +393,7 @@ module nvu_fp_search (
       srch_slot      <= {NVU_FP_SLOT_W{1'b0}};
       srch_peak      <= {NVU_FP_MAG_W{1'b0}};
       srch_peak_tap  <= {NVU_TAP_W{1'b0}};
+      srch_peak_slot <= {NVU_FP_SLOT_W{1'b0}};
       srch_noise     <= {NVU_FP_MAG_W{1'b0}};
       srch_acc_count <= {NVU_ACCCNT_W{1'b0}};
     end else begin
@@ -257,9 +401,10 @@ module nvu_fp_search (
       if (qual_valid_q & ~flush) begin
         srch_found     <= |qual_q;
         srch_slot      <= first_slot;
-        srch_peak      <= sel_peak_q;
-        srch_peak_tap  <= sel_peak_tap_q;
-        srch_noise     <= sel_noise_q;
+        srch_peak      <= rep_peak_q;
+        srch_peak_tap  <= rep_peak_tap_q;
+        srch_peak_slot <= sel_peak_slot_q;
+        srch_noise     <= rep_noise_q;
         srch_acc_count <= sel_acc_q;
       end
     end

@@ -8,6 +8,7 @@
 // ----------------------------------------------------------------------------
 localparam integer NVU_FP_MAG_W       = 24;
 localparam integer NVU_FP_MAG_LAT     = 3;
+localparam integer NVU_FP_CMAG_W      = NVU_FP_MAG_W + 1;
 
 // ----------------------------------------------------------------------------
 // Window and noise taps
@@ -27,8 +28,9 @@ localparam integer NVU_FP_NSUM_W      = NVU_FP_MAG_W + NVU_FP_NLOG_MAX;
 localparam integer NVU_FP_CFG_W       = 8;
 localparam integer NVU_FP_NOISE_FRAC  = 4;
 localparam integer NVU_FP_PEAK_FRAC   = 8;
-localparam integer NVU_FP_PROD_W      = NVU_FP_MAG_W + NVU_FP_CFG_W;
+localparam integer NVU_FP_PROD_W      = NVU_FP_CMAG_W + NVU_FP_CFG_W;
 localparam integer NVU_FP_THR_W       = NVU_FP_PROD_W - NVU_FP_NOISE_FRAC;
+localparam integer NVU_FP_TREE_LAT    = 3;
 
 // ----------------------------------------------------------------------------
 // Lobe refinement
@@ -40,7 +42,7 @@ localparam integer NVU_FP_V_W         = 16;
 localparam integer NVU_FP_SHIFT_W     = 4;
 localparam integer NVU_FP_PROD_HALF_W = NVU_FP_V_W + 8;
 localparam integer NVU_FP_PROJ_W      = 2 * NVU_FP_V_W + 1;
-localparam integer NVU_FP_RATIO_W     = NVU_FP_PROJ_W + 2;
+localparam integer NVU_FP_RATIO_W     = NVU_FP_PROJ_W + 3;
 localparam integer NVU_FP_Q_BITS      = 10;
 localparam integer NVU_FP_Q_W         = NVU_FP_Q_BITS + 1;
 localparam integer NVU_FP_SPAN_W      = 8;
@@ -64,6 +66,17 @@ localparam [NVU_FP_CORDIC_STEPS*NVU_FP_ANGLE_W-1:0] NVU_FP_ATAN = {
 };
 
 // ----------------------------------------------------------------------------
+// Referral to antenna 0
+// ----------------------------------------------------------------------------
+// 5041 / 2^32 stands for 1 / (13 x 2^16), a channel 5 carrier
+localparam integer NVU_FP_REF_PROD_W  = NVU_FP_Q_W + NVU_FP_ANGLE_W + 1;
+localparam integer NVU_FP_REF_SCALE_W = 13;
+localparam [12:0]  NVU_FP_REF_SCALE   = 13'd5041;
+localparam integer NVU_FP_REF_SHIFT   = 32;
+localparam integer NVU_FP_REF_W       = 7;
+localparam integer NVU_FP_FINE_W      = 12;
+
+// ----------------------------------------------------------------------------
 // STS search
 // ----------------------------------------------------------------------------
 localparam integer NVU_FP_STS_TAPS    = 64;
@@ -79,5 +92,5 @@ localparam integer NVU_FP_SIDE_W      = NVU_FP_MAG_W + NVU_FP_STS_CLASS_W;
 // Results
 // ----------------------------------------------------------------------------
 localparam integer NVU_FP_INDEX_W     = 16;
-localparam integer NVU_FP_LATENCY     = 86;
+localparam integer NVU_FP_LATENCY     = 92;
 localparam integer NVU_FP_STS_LATENCY = 134;
