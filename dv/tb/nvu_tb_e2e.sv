@@ -988,16 +988,36 @@ module nvu_tb_e2e;
                       cir_q[slot][k]));
   endfunction
 
+  // Both chains into slots 0 and 1 and the trace. The header names the taps
+  // that the post-check must find for each chain.
+  task automatic trace_cirs(int d, string label, int taps, int first = 0);
+    trace($sformatf("#cirs %s first %0d taps %0d", label, first, taps));
+    for (int c = 0; c < NVU_CHAINS; c++) begin
+      read_cir(d, c, taps, c, first);
+      dump_cir(c, c, taps, label, first);
+    end
+  endtask
+
+  // First tap of the noise floor ahead of the first-path window
+  function automatic int noise_first_tap();
+    int window_first;
+    int count;
+    window_first = peak_tap - 24;
+    count = 1;
+    while (2 * count <= window_first && 2 * count <= 128) count *= 2;
+    return (window_first > 0) ? window_first - count : 0;
+  endfunction
+
   // CIR peak against the strongest path, placed at PEAK_TAP by the coarse timing
   function automatic void check_cir_peak(int slot, int taps, rx_result_t r, real strong_arrival,
-                                         string label);
+                                         string label, int first = 0);
     longint best;
     int     best_tap;
     real    expected_tap;
     real    distance;
     best = -1;
     best_tap = 0;
-    for (int k = 0; k < taps; k++) begin
+    for (int k = first; k < first + taps; k++) begin
       longint a;
       longint b;
       longint m;

@@ -322,7 +322,7 @@ task automatic test_half_sample();
                $sformatf("%.1f ps at %.0f degrees", error * UNIT_PS, angles[k]));
 
     // peak of the combined magnitude of both chains over the first-path window
-    for (int c = 0; c < NVU_CHAINS; c++) read_cir(TAG, c, 32, c, first);
+    trace_cirs(TAG, label, peak_tap + 9 - noise_first_tap(), noise_first_tap());
     best = -1;
     peak = first;
     for (int tap = first; tap < first + 32; tap++) begin

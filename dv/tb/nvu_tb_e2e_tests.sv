@@ -117,10 +117,7 @@ task automatic test_frame();
                     r.acc_count[28:16]));
   check_rx(TAG, ANCHOR, rmarker, r, "frame");
   if (read_back && r.done) begin
-    for (int c = 0; c < NVU_CHAINS; c++) begin
-      read_cir(TAG, c, symbol(), c);
-      dump_cir(c, c, symbol(), "frame");
-    end
+    trace_cirs(TAG, "frame", symbol());
     check_cir_peak(chain, symbol(), r, arrival(ANCHOR, rmarker, strongest_path()), "frame");
   end
 endtask
@@ -337,8 +334,6 @@ task automatic test_target();
   real        error;
   real        last_arrival;
   real        phase [2];
-  int         window_first;
-  int         noise_count;
   int         noise_first;
   int         first_guess;
 
@@ -346,10 +341,7 @@ task automatic test_target();
   if (!$value$plusargs("acc=%d", first_guess)) first_guess = TARGET_ACC;
   if (!$value$plusargs("sts=%d", sts_segs)) sts_segs = 1;
   mode_name    = data_mode();
-  window_first = peak_tap - 24;
-  noise_count  = 1;
-  while (2 * noise_count <= window_first && 2 * noise_count <= 128) noise_count *= 2;
-  noise_first = (window_first > 0) ? window_first - noise_count : 0;
+  noise_first  = noise_first_tap();
   amplitude   = TARGET_AMPLITUDE;
   acq_cfar    = TARGET_CFAR;
 
@@ -434,10 +426,7 @@ task automatic test_target();
             - (truth - $floor(truth));
 
     // noise taps and first-path window of both chains for the model
-    for (int c = 0; c < NVU_CHAINS; c++) begin
-      read_cir(TAG, c, peak_tap + 9 - noise_first, c, noise_first);
-      dump_cir(c, c, peak_tap + 9 - noise_first, label, noise_first);
-    end
+    trace_cirs(TAG, label, peak_tap + 9 - noise_first, noise_first);
     phase[0] = air[0].chan.antenna_phase[0];
     phase[1] = air[0].chan.antenna_phase[1];
     trace($sformatf("#target %0d ppm %.6f delay %.9g truth %.3f rx_ts %0d error %.3f fp_index %0d pdoa %0d pdoa_truth %.9g cfo_ppm %0d acc %0d slips %0d peak %0d noise %0d latency %0d sigma %.6f fraction %.6f angle %.6f",
@@ -823,15 +812,24 @@ task automatic test_back_to_back();
         collect_rx(TAG, rx_limit() + gap, r[k]);
         clear_events(TAG);
         if (k < FRAMES - 1) start_rx(TAG);
+        // Only the noise taps and the first-path window of both chains are read, because
+        // the whole of both CIRs takes longer than the next frame needs to publish.
         if (r[k].done) begin
-          read_cir(TAG, chain, symbol(), 0);
-          dump_cir(0, chain, symbol(), $sformatf("b2b_%0d", k));
+          logic [31:0] count_before;
+          logic [31:0] count_after;
+          int          first;
+          first = noise_first_tap();
+          rd(TAG, NVU_REG_FRAME_CNT, count_before);
+          trace_cirs(TAG, $sformatf("b2b_%0d", k), peak_tap + 9 - first, first);
+          rd(TAG, NVU_REG_FRAME_CNT, count_after);
+          check_eq($sformatf("frame %0d: CIRs of both chains read before the next frame", k),
+                   longint'(count_before), longint'(count_after));
           begin
             real saved;
             saved = path_delay[0];
             path_delay[0] = delays[k];
-            check_cir_peak(0, symbol(), r[k], arrival(ANCHOR, rmarker[k], 0),
-                           $sformatf("frame %0d", k));
+            check_cir_peak(chain, peak_tap + 9 - first, r[k], arrival(ANCHOR, rmarker[k], 0),
+                           $sformatf("frame %0d", k), first);
             path_delay[0] = saved;
           end
         end

@@ -27,7 +27,7 @@ def parse_fields(text):
 def load(folder):
     trace = {"head": {}, "code": 0, "links": {}, "paths": {}, "config": None, "rx": [],
              "adc": {}, "cir": {}, "twr": None, "irq": {}, "rxcfg": None, "commands": {},
-             "cir_commands": {}, "end": False}
+             "cir_commands": {}, "cir_reads": {}, "end": False}
     with open(os.path.join(folder, "e2e_trace.txt")) as handle:
         for line in handle:
             line = line.rstrip("\n")
@@ -62,6 +62,10 @@ def load(folder):
                 trace["twr"] = parse_fields(line[5:])
             elif line.startswith("#rxcfg "):
                 trace["rxcfg"] = parse_fields(" ".join(line.split()[2:]))
+            elif line.startswith("#cirs "):
+                words = line.split()
+                fields = parse_fields(" ".join(words[2:]))
+                trace["cir_reads"][words[1]] = (int(fields["first"]), int(fields["taps"]))
             elif line.startswith("#irq "):
                 words = line.split()
                 trace["irq"][int(words[1])] = int(words[2])
@@ -166,6 +170,29 @@ def cir_taps(trace, label, chain, symbol):
     return taps_i, taps_q
 
 
+def missing_taps(trace, label):
+    """What a frame's read-back lacks for the two-chain first path, or None when complete.
+
+    The bench announces every read-back with its tap range. Taps of a chain
+    that were never read would enter the model as zero, so each chain must
+    hold exactly the announced taps.
+    """
+    announced = trace["cir_reads"].get(label)
+    chains = [c for c in range(2) if trace["cir"].get((label, c))]
+    if announced is None:
+        return f"chains {chains} without a read-back header" if chains else "no read-back"
+    first, count = announced
+    wanted = set(range(first, first + count))
+    for chain in range(2):
+        rows = trace["cir"].get((label, chain), [])
+        taps = [row[0] for row in rows]
+        if not rows:
+            return f"chain {chain} not read"
+        if len(taps) != len(wanted) or set(taps) != wanted:
+            return f"chain {chain} holds {len(set(taps) & wanted)} of taps {first} to {first + count - 1}"
+    return None
+
+
 def expected_span(record, symbol, skipped=True):
     """Residual span of the preamble CIR in 1/128 sample, from the true offset.
 
@@ -193,12 +220,15 @@ def span_bins(record, symbol):
 
 
 def model_first_path(trace, record, symbol):
-    """Bit-exact first path over the candidate span bins; (result, bin) of a match or the first."""
+    """Bit-exact first path over the candidate span bins; (result, bin) of a match or the first.
+
+    Both chains must be read back, so the caller checks missing_taps first.
+    """
     label = record["label"]
     chain = int(trace["config"]["chain"])
     cirs = [cir_taps(trace, label, c, symbol) for c in range(2)]
-    if cirs[chain] is None:
-        return None, None, cirs
+    if any(c is None for c in cirs):
+        raise ValueError(f"{label}: CIR of a chain missing for the first-path model")
     fp_noise = int(trace["config"].get("fp_noise", FP_NOISE))
     fp_peak = int(trace["config"].get("fp_peak", FP_PEAK))
     peak_tap = int(record["peak_tap"])
@@ -211,15 +241,19 @@ def model_first_path(trace, record, symbol):
 
 
 def check_cir(trace, record, report, symbol, code_len):
+    """Bit-exact first path of a frame whose CIRs were read back; True when the model ran."""
     label = record["label"]
     chain = int(trace["config"]["chain"])
     peak_tap = int(record["peak_tap"])
+    if label not in trace["cir_reads"] and not any(trace["cir"].get((label, c)) for c in range(2)):
+        return False
+    missing = missing_taps(trace, label)
+    if missing is not None:
+        report.expect(f"{label}: read-back of both chains for the two-chain first path",
+                      "complete", missing)
+        return False
     result, span_bin, cirs = model_first_path(trace, record, symbol)
-    if result is None:
-        return
     taps_i, taps_q = cirs[chain]
-    fp_noise = int(trace["config"].get("fp_noise", FP_NOISE))
-    fp_peak = int(trace["config"].get("fp_peak", FP_PEAK))
 
     # bit-exact first path, refinement and PDoA on the published CIRs
     report.expect(f"{label}: FP_INDEX from the published CIR (span bin {span_bin})",
@@ -230,15 +264,15 @@ def check_cir(trace, record, report, symbol, code_len):
                   int(record["peak_amp"]))
     report.expect(f"{label}: NOISE from the published CIR", result["noise"],
                   int(record["noise"]))
-    if all(c is not None for c in cirs):
-        report.expect(f"{label}: PDOA from both published CIRs", result["pdoa"],
-                      int(record["pdoa"]))
+    report.expect(f"{label}: PDOA from both published CIRs", result["pdoa"],
+                  int(record["pdoa"]))
 
     # float shape around the peak against the channel; the common phase of
     # the link drops out of the normalized correlation
     paths = next(iter(trace["paths"].values()), [])
     if not paths:
-        return
+        report.expect(f"{label}: channel paths in the trace", "present", "missing")
+        return True
     relative = [(delay - paths[0][0], gain) for delay, gain in paths]
     first = float(record["first"])
     offset = peak_tap + (ranging.signed_difference(int(first), int(record["rmarker"]))
@@ -262,6 +296,7 @@ def check_cir(trace, record, report, symbol, code_len):
                              f"channel: expected correlation >= {SHAPE_MIN}, seen {best_match:.3f}")
     report.within(f"{label}: refined first path against the channel's first path in the CIR",
                   offset + best_shift, int(record["fp_index"]) / 128, 1)
+    return True
 
 
 def check_adc(trace, record, report, symbol, spread, length, combine):
@@ -706,10 +741,17 @@ def main(folder, exact=False, pairs=False):
         return 1
     combine = int(trace["config"]["acq_m"])
 
+    exact_frames = 0
     for record in trace["rx"]:
         link = check_rx_record(trace, record, report)
-        if link is not None:
-            check_cir(trace, record, report, symbol, length)
+        if link is not None and check_cir(trace, record, report, symbol, length):
+            exact_frames += 1
+    received = {record["label"] for record in trace["rx"] if record.get("done") == "1"}
+    for label in sorted(set(trace["cir_reads"]) - received):
+        report.expect(f"{label}: CIR read-back of a frame without a received record", "record",
+                      "none")
+    if exact_frames:
+        print(f"first path of {exact_frames} frames against the bit-exact model on both chains")
     if trace["adc"] and trace["rx"][0].get("done") == "1":
         check_adc(trace, trace["rx"][0], report, symbol, spread, length, combine)
         held = bool(int(trace["config"].get("hold", 0)))
