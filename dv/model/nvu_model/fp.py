@@ -10,7 +10,7 @@ import tempfile
 
 import numpy as np
 
-from . import pulse
+from . import channel, pulse
 
 WINDOW_TAPS = 32
 WINDOW_PRE = 24
@@ -71,6 +71,17 @@ def phi_for_ratio(ratio, width, steps=60):
     return (low + high) / 2
 
 
+@functools.lru_cache(maxsize=None)
+def ratio_grid(span_bin, points=257):
+    """(ratios, fractions) of the smeared pulse of a span bin on a grid over [0, 1/2].
+
+    Linear interpolation on this grid inverts the ratio to within 1e-5
+    sample, far quicker than bisection when many frames share a bin.
+    """
+    phi = np.linspace(0.0, 0.5, points)
+    return lobe_ratio(phi, bin_width(span_bin)), phi
+
+
 def bin_width(span_bin):
     return (16 * span_bin + 8) / 128.0
 
@@ -103,19 +114,30 @@ def fraction_table():
 
 
 # ----------------------------------------------------------------------------
-# Bit-exact preamble first path and PDoA
+# Bit-exact preamble first path, PDoA and referral
 # ----------------------------------------------------------------------------
+
+# 1 / (13 x 2^16) in units of 2^-32, channel 5 carrier at 13 sample rates
+REFERRAL_SCALE = 5041
+INDEX_MAX = 65535
+
 
 def window_start(peak_tap):
     return peak_tap - WINDOW_PRE
 
 
-def noise_floor(mags, peak_tap):
+def noise_taps(peak_tap):
+    """(first noise tap, count C) ahead of the window; count 0 without noise taps."""
     start = window_start(peak_tap)
     if start <= 0:
-        return 0
+        return start, 0
     count = 1 << int(math.floor(math.log2(min(start, NOISE_TAPS_MAX))))
-    return sum(mags[start - count:start]) // count
+    return start - count, count
+
+
+def noise_sum(mags, peak_tap):
+    first, count = noise_taps(peak_tap)
+    return sum(mags[first:first + count])
 
 
 def capture(taps_i, taps_q, peak_tap):
@@ -157,50 +179,16 @@ def scaled(slots, lobe, shift):
     return values
 
 
-def first_path(cirs, chain, peak_tap, noise_factor, peak_fraction, span_bin):
-    """First path, amplitude, peak, noise and PDoA of the preamble CIRs.
+def projections(values):
+    """(a, b, c) of one chain's scaled slots, projected onto its lobe slot."""
+    (i_minus, q_minus), (i_zero, q_zero), (i_plus, q_plus) = values
+    return (i_minus * i_zero + q_minus * q_zero,
+            i_zero * i_zero + q_zero * q_zero,
+            i_plus * i_zero + q_plus * q_zero)
 
-    cirs: ((taps_i, taps_q) of chain 0, the same of chain 1); a chain that was
-    not read may be None, and then the PDoA is not formed.
-    """
-    taps_i, taps_q = cirs[chain]
-    mags = [magnitude(i, q) for i, q in zip(taps_i, taps_q)]
-    peak = max(mags) if mags else 0
-    peak_index = mags.index(peak) if mags else 0
-    noise = noise_floor(mags, peak_tap)
-    start = window_start(peak_tap)
-    windows = [capture(c[0], c[1], peak_tap) if c is not None else None for c in cirs]
-    slots = windows[chain]
 
-    threshold = max((noise_factor * noise) >> 4, (peak_fraction * peak) >> 8)
-    edge = None
-    for s in range(WINDOW_TAPS):
-        if slots[s][0] > threshold and start + s <= peak_index:
-            edge = s
-            break
-    result = {"peak": peak, "noise": noise, "peak_tap": peak_index, "edge": edge}
-    if edge is None:
-        result.update(fp_index=128 * peak_index, fp_amp=peak, pdoa=0, lobe=None, fraction=0)
-        return result
-
-    def m(s):
-        return slots[s][0] if s < WINDOW_TAPS else 0
-
-    lobe = edge + 3
-    for d in range(3):
-        if m(edge + d) >= m(edge + d + 1):
-            lobe = edge + d
-            break
-
-    shifts = []
-    for w in windows:
-        shifts.append(max(0, m_bits(w[lobe][0] if w is not None and lobe < WINDOW_TAPS else 0) - 15))
-    (i_minus, q_minus), (i_zero, q_zero), (i_plus, q_plus) = scaled(slots, lobe, shifts[chain])
-    a = i_minus * i_zero + q_minus * q_zero
-    b = i_zero * i_zero + q_zero * q_zero
-    c = i_plus * i_zero + q_plus * q_zero
-    num = c - a
-    den = 2 * b - a - c
+def table_fraction(num, den, span_bin):
+    """Ratio q and the unsigned fraction u in 1/1024 sample from the table."""
     if den <= 0 or abs(num) >= den:
         q = 1024
     else:
@@ -208,61 +196,145 @@ def first_path(cirs, chain, peak_tap, noise_factor, peak_fraction, span_bin):
     table = fraction_table()[span_bin]
     j, r = q // 32, q % 32
     u = table[32] if j == 32 else table[j] + ((table[j + 1] - table[j]) * r) // 32
-    g = (u + 4) // 8
-    fraction = min(-g if num < 0 else g, 63)
-    fp_index = max(0, 128 * (start + lobe) + fraction)
+    return q, u
 
-    pdoa = 0
-    if all(w is not None for w in windows):
-        step = abs(fraction)
-        angles = []
-        for chain_index, w in enumerate(windows):
-            values = scaled(w, lobe, shifts[chain_index])
-            centre = values[1]
-            other = values[2] if fraction >= 0 else values[0]
-            z_i = (128 - step) * centre[0] + step * other[0]
-            z_q = (128 - step) * centre[1] + step * other[1]
-            angles.append(pdoa_angle(z_i >> 5, z_q >> 5))
-        pdoa = signed((angles[1] - angles[0]) % 65536, 16)
-    result.update(fp_index=fp_index, fp_amp=slots[lobe][0] if lobe < WINDOW_TAPS else 0,
-                  pdoa=pdoa, lobe=lobe, fraction=fraction, ratio=q)
+
+def chain_pdoa(chains, lobe, fraction):
+    """PDOA of the two chains' scaled slots, interpolated at the fraction in 1/128 sample."""
+    step = abs(fraction)
+    angles = []
+    for values in chains:
+        centre = values[1]
+        other = values[2] if fraction >= 0 else values[0]
+        z_i = (128 - step) * centre[0] + step * other[0]
+        z_q = (128 - step) * centre[1] + step * other[1]
+        angles.append(pdoa_angle(z_i >> 5, z_q >> 5))
+    return signed((angles[1] - angles[0]) % 65536, 16)
+
+
+def referral(b_zero, b_one, pdoa):
+    """Weight w of chain 1 and the referral R to antenna 0 in 1/1024 sample."""
+    weight = 1024 if b_zero == 0 else (1024 * b_one) // (b_zero + b_one)
+    return weight, (weight * pdoa * REFERRAL_SCALE + (1 << 31)) >> 32
+
+
+def first_path(cirs, chain, peak_tap, noise_factor, peak_fraction, span_bin):
+    """First path at antenna 0, amplitude, peak, noise and PDoA of the preamble CIRs.
+
+    cirs: ((taps_i, taps_q) of chain 0, the same of chain 1). Edge, lobe and
+    peak slot come from the combined magnitude, and chain selects only the
+    reported amplitude, peak and noise.
+    """
+    mags = [[magnitude(i, q) for i, q in zip(taps_i, taps_q)] for taps_i, taps_q in cirs]
+    peaks = [max(m) if m else 0 for m in mags]
+    peak_taps = [m.index(peak) if m else 0 for m, peak in zip(mags, peaks)]
+    sums = [noise_sum(m, peak_tap) for m in mags]
+    _, count = noise_taps(peak_tap)
+    noises = [total // count if count else 0 for total in sums]
+    start = window_start(peak_tap)
+    windows = [capture(taps_i, taps_q, peak_tap) for taps_i, taps_q in cirs]
+
+    # combined magnitude, peak slot and thresholds
+    combined = [windows[0][s][0] + windows[1][s][0] for s in range(WINDOW_TAPS)]
+    combined_peak = max(combined)
+    peak_slot = combined.index(combined_peak)
+    combined_noise = (sums[0] + sums[1]) // count if count else 0
+    threshold = max((noise_factor * combined_noise) >> 4, (peak_fraction * combined_peak) >> 8)
+    edge = next((s for s in range(peak_slot + 1) if combined[s] > threshold), None)
+    result = {"peak": peaks[chain], "noise": noises[chain], "peak_tap": peak_taps[chain],
+              "peak_slot": peak_slot, "edge": edge}
+    if edge is None:
+        result.update(fp_index=min(max(128 * (start + peak_slot), 0), INDEX_MAX),
+                      fp_amp=peaks[chain], pdoa=0, lobe=None, fraction=0, referral=0)
+        return result
+
+    # lobe slot shared by both chains
+    def level(s):
+        return combined[s] if s < WINDOW_TAPS else 0
+
+    lobe = edge + 3
+    for d in range(3):
+        if level(edge + d) >= level(edge + d + 1):
+            lobe = edge + d
+            break
+
+    # common shift, projections summed over the chains
+    shift = max(0, max(w[lobe][0] for w in windows).bit_length() - 15)
+    chains = [scaled(w, lobe, shift) for w in windows]
+    sums_abc = [projections(values) for values in chains]
+    num = sum(c - a for a, b, c in sums_abc)
+    den = sum(2 * b - a - c for a, b, c in sums_abc)
+    q, u = table_fraction(num, den, span_bin)
+    signed_u = -u if num < 0 else u
+    g = (u + 4) // 8
+    fraction = -g if num < 0 else min(g, 63)
+
+    # PDoA and referral to antenna 0
+    pdoa = chain_pdoa(chains, lobe, fraction)
+    weight, shift_back = referral(sums_abc[0][1], sums_abc[1][1], pdoa)
+    t = min((signed_u + shift_back + 4) // 8, 63)
+    fp_index = max(0, min(INDEX_MAX, 128 * (start + lobe) + t))
+    result.update(fp_index=fp_index, fp_amp=windows[chain][lobe][0], pdoa=pdoa, lobe=lobe,
+                  fraction=fraction, ratio=q, weight=weight, referral=shift_back,
+                  combined_fraction=signed_u)
     return result
 
 
-def m_bits(value):
-    return int(value).bit_length()
-
-
 # ----------------------------------------------------------------------------
-# Float refinement on the same CIR
+# Float refinement on the same CIRs
 # ----------------------------------------------------------------------------
 
-def refine_float(cirs, chain, lobe_tap, span):
-    """Float first path (taps) and PDoA (turns) around the lobe tap.
+def float_terms(cirs, lobe_tap, chains=(0, 1)):
+    """Exact num, den and energy of each chain at a lobe tap, summed over the chains."""
+    num = 0.0
+    den = 0.0
+    energy = [0.0, 0.0]
+    for chain in chains:
+        minus, zero, plus = (tap_value(cirs[chain], lobe_tap + k) for k in (-1, 0, 1))
+        a = (minus * zero.conjugate()).real
+        b = abs(zero) ** 2
+        c = (plus * zero.conjugate()).real
+        num += c - a
+        den += 2 * b - a - c
+        energy[chain] = b
+    return num, den, energy
 
-    The same lobe ratio as the design, with exact arithmetic, an exact
-    inversion of the smeared-pulse ratio for the continuous span (1/128
-    sample) and the complex amplitudes interpolated at the result.
+
+def float_ratio(num, den):
+    return 1.0 if den <= 0 or abs(num) >= den else abs(num) / den
+
+
+def tap_value(taps, k):
+    return complex(taps[0][k], taps[1][k]) if 0 <= k < len(taps[0]) else 0j
+
+
+def float_position(cirs, lobe_tap, terms, phi, refer=True):
+    """Position (taps) and PDoA (turns) from the terms and the inverted fraction phi.
+
+    With refer and both chains' energies, the position is referred to
+    antenna 0 through the PDoA and the weight of chain 1.
     """
-    def value(taps, k):
-        return complex(taps[0][k], taps[1][k]) if 0 <= k < len(taps[0]) else 0j
-
-    minus = value(cirs[chain], lobe_tap - 1)
-    zero = value(cirs[chain], lobe_tap)
-    plus = value(cirs[chain], lobe_tap + 1)
-    a = (minus * zero.conjugate()).real
-    b = abs(zero) ** 2
-    c = (plus * zero.conjugate()).real
-    num = c - a
-    den = 2 * b - a - c
-    ratio = 1.0 if den <= 0 or abs(num) >= den else abs(num) / den
-    width = max(span, 1e-3) / 128.0
-    phi = float(phi_for_ratio(ratio, width, steps=40))
+    num, _, energy = terms
     position = lobe_tap + (phi if num >= 0 else -phi)
-
-    pdoa = None
-    if all(c is not None for c in cirs):
-        neighbour = lobe_tap + 1 if num >= 0 else lobe_tap - 1
-        amplitudes = [(1 - phi) * value(c, lobe_tap) + phi * value(c, neighbour) for c in cirs]
-        pdoa = (np.angle(amplitudes[1] * amplitudes[0].conjugate()) / (2 * math.pi))
+    neighbour = lobe_tap + 1 if num >= 0 else lobe_tap - 1
+    amplitudes = [(1 - phi) * tap_value(c, lobe_tap) + phi * tap_value(c, neighbour) for c in cirs]
+    pdoa = float(np.angle(amplitudes[1] * amplitudes[0].conjugate()) / (2 * math.pi))
+    if refer:
+        total = energy[0] + energy[1]
+        weight = energy[1] / total if total > 0 else 1.0
+        position += weight * pdoa / channel.CARRIER_RATIO
     return position, pdoa
+
+
+def refine_float(cirs, lobe_tap, span, chains=(0, 1), refer=True):
+    """Float first path (taps) and PDoA (turns) around a lobe tap.
+
+    The ratio of the design with exact arithmetic over the given chains, an
+    exact inversion of the smeared-pulse ratio for the continuous span (1/128
+    sample) and the complex amplitudes interpolated at the result. One chain
+    alone is never referred.
+    """
+    terms = float_terms(cirs, lobe_tap, chains)
+    width = max(span, 1e-3) / 128.0
+    phi = float(phi_for_ratio(float_ratio(terms[0], terms[1]), width, steps=40))
+    return float_position(cirs, lobe_tap, terms, phi, refer and len(chains) == 2)

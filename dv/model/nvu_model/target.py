@@ -102,17 +102,18 @@ def agreement(trace, received, record):
         return
     symbol = (2 if int(trace["head"].get("prf", 0)) else 4) * (
         127 if int(trace["head"].get("code", 0)) else 31)
-    result, _, cirs = check_e2e.model_first_path(trace, received, symbol)
-    if result is None:
+    # a frame without both chains' taps counts against the bit-exact share
+    if check_e2e.missing_taps(trace, received["label"]) is not None:
+        record["exact_ok"] = 0.0
         return
+    result, _, cirs = check_e2e.model_first_path(trace, received, symbol)
     record["exact_ok"] = float(result["fp_index"] == int(received["fp_index"])
                                and result["pdoa"] == int(received["pdoa"]))
     if result.get("lobe") is None:
         return
     span = check_e2e.expected_span(received, symbol)
     lobe_tap = int(received["peak_tap"]) - fp.WINDOW_PRE + result["lobe"]
-    chain = int(trace["config"]["chain"])
-    position, _ = fp.refine_float(cirs, chain, lobe_tap, span)
+    position, _ = fp.refine_float(cirs, lobe_tap, span)
     record["float_ok"] = float(abs(int(received["fp_index"]) - 128 * position) <= FLOAT_LSB)
 
 
