@@ -311,6 +311,10 @@ checked bit-exactly against the model, against 32 units in the weak-path tests, 
 in the target run. A multipath test keeps the first path at most 6 dB below the strongest, except
 the weak-path tests, which lower the PEAK fraction to 1/32.
 
+The first path is formed from both chains, so every bit-exact check of it needs the CIRs of both.
+The bench announces each read-back with its tap range (``#cirs``), and the post-check fails a
+frame whose read-back lacks a chain or any tap of that range.
+
 7.3 Tests
 ---------
 
@@ -364,7 +368,9 @@ e2e_sfd_fail_*           TX SFD table differs from the receiver's in the last el
 e2e_rearm_n124           AUTO_REARM through PTO, SFDTO (a TX table of all +1) and SFD_FAIL, then a
                          good frame; result sets opened equal operations ended
 e2e_back2back_n124       Three frames one gap apart with delays 3.37 samples apart, the receiver
-                         re-armed at once and the published CIR read during the next frame
+                         re-armed at once. The noise taps and first-path window of both chains are
+                         read during the next frame, with FRAME_CNT unchanged over the read, and
+                         the first path is checked bit-exactly on them
 e2e_cir_hold_n124        Frame 2 under RESULTS_HOLD while the host reads the CIR window: every read,
                          the results and the CIR stay those of frame 1, DROP_CNT and DROPPED; a
                          third frame after the release publishes normally
@@ -522,7 +528,8 @@ e2e_half_sample_n508          The path half a sample past a tap at antenna 0 and
                               side. RX_TS within 40 ps of the truth at antenna 0, and
                               floor(FP_INDEX / 128) not past the peak tap of m0 + m1, the summed
                               magnitudes of section 3.1 of the NVU-1 First-Path Unit
-                              Specification over the read-back window (AR-3)
+                              Specification over the read-back window. FP_INDEX and PDOA
+                              bit-exact on both chains' noise taps and window (AR-3)
 e2e_twr_angle_n508            Five two-way exchanges at 0 ppm with the angles at tag and anchor
                               of (0, 0), (60, 60), (-60, -60), (30, -45) and (-45, 30) degrees.
                               Each RX_TS within 20 ps, and the round trip within 40 ps, of its
