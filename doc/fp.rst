@@ -92,7 +92,7 @@ The ``cfg_*`` inputs must hold their values from two cycles before the first tap
 to its ``fp_done``, because the window and noise bounds are registered from ``cfg_cir_peak``. The
 active set satisfies this because it changes only at an operation start or a re-arm. The three
 ``cfo_res_*`` inputs must hold their final values from 40 cycles after ``sfd_confirm`` to
-``fp_done``. The span is read 60 cycles after the later ``cir_dsp_done`` and 125 cycles after
+``fp_done``. The span is read 63 cycles after the later ``cir_dsp_done`` and 125 cycles after
 ``sts_done``, and the residual means 131 cycles after ``sts_done``.
 
 3 Preamble first path
