@@ -222,7 +222,10 @@ def span_bins(record, symbol):
 def model_first_path(trace, record, symbol):
     """Bit-exact first path over the candidate span bins; (result, bin) of a match or the first.
 
-    Both chains must be read back, so the caller checks missing_taps first.
+    Both chains must be read back, so the caller checks missing_taps first. The
+    span is not readable, so a bin matches when FP_INDEX, PDOA and FP_AMP all
+    agree with it. FP_INDEX alone is not enough, because two bins can give the
+    same referred index with PDoA interpolated at different fractions.
     """
     label = record["label"]
     chain = int(trace["config"]["chain"])
@@ -234,8 +237,9 @@ def model_first_path(trace, record, symbol):
     peak_tap = int(record["peak_tap"])
     bins = span_bins(record, symbol) or [0]
     results = [(fp.first_path(cirs, chain, peak_tap, fp_noise, fp_peak, b), b) for b in bins]
+    seen = (int(record["fp_index"]), int(record["pdoa"]), int(record["fp_amp"]))
     for result, span_bin in results:
-        if result["fp_index"] == int(record["fp_index"]):
+        if (result["fp_index"], result["pdoa"], result["fp_amp"]) == seen:
             return result, span_bin, cirs
     return results[0][0], results[0][1], cirs
 
