@@ -314,6 +314,26 @@ the weak-path tests, which lower the PEAK fraction to 1/32.
 The first path is formed from both chains, so every bit-exact check of it needs the CIRs of both.
 The bench announces each read-back with its tap range (``#cirs``), and the post-check fails a
 frame whose read-back lacks a chain or any tap of that range.
+The span is not readable, so the post-check accepts a candidate span bin only when FP_INDEX,
+PDOA and FP_AMP all equal the model's for that bin.
+
+The model self-test ``test_fp`` draws 3,000 frames of one path at an accumulated-CIR PNR of 30 dB,
+with a random fractional delay, carrier phase, span bin and angle of arrival within 60 degrees,
+and independent noise per chain. Its RMS errors against the path at antenna 0 are listed below
+(``python3 dv/model/tests/test_fp.py``, run by ``make ci``, on commit ``38b90f6``). The self-test
+requires two chains to gain at least 2 dB over one and 99 % of frames within 2 LSB of the float
+model, and that no first path passes the combined peak slot.
+
+==============================================  ==========
+Estimator                                       RMS error
+==============================================  ==========
+Float, chain 0 alone on its own lobe tap        45.1 ps
+Float, both chains, not referred                37.6 ps
+Float, both chains, referred to antenna 0       31.6 ps
+Bit-exact model, both chains, referred          32.0 ps
+==============================================  ==========
+
+The bit-exact model lies within 2 LSB of the float model in 99.9 % of these frames.
 
 7.3 Tests
 ---------
@@ -569,6 +589,32 @@ figures: 0.1 ppm for the clock offset, 40 ps for the first path and 20 ps for th
 sweep's 5 ps and the slip spacing of 256 cycles (NVU-1 Interface Specification, section 5.1) are
 the exceptions. The accuracy of the sweep's mean is a quarter unit (3.9 ps) in the worst case,
 against about 1.2 ps of noise per frame at 60 dB.
+
+The two-chain first path of the NVU-1 First-Path Unit Specification (sections 3.4 to 4.2) was run
+on commit ``01832e6`` with the runner (``dv/run_tests.py --only``, coverage off). The results are
+listed below. Every first-path check in these tests is bit-exact on the read-back of both chains.
+
+=====================================  ===========================================================
+Tests                                  Result
+=====================================  ===========================================================
+e2e_back2back_n124, e2e_half_sample    pass
+_n508, e2e_twr_angle_n508,
+e2e_weak_first_*, e2e_frame_*,
+e2e_multipath_*
+e2e_cir_exact_n124, _n508, _s16_n254,  pass
+_loop_n508, e2e_mode_* (the five with
+CIR read-back), e2e_offset_n124,
+e2e_twr_n124, e2e_cir_hold_n124,
+e2e_cir_live_n124, e2e_sts_phase_n508
+e2e_target_slice                       32 of 32 frames received, FP_INDEX and PDOA bit-exact and
+                                       within 2 LSB of the float model in all 32, first-path RMS
+                                       31.1 ps, bias +6.8 ps, PDoA RMS 2.04 degrees. The bench
+                                       fails on its listed loop-word and ATTACK checks, so the
+                                       post-check and report were run by hand on its output
+=====================================  ===========================================================
+
+The target list, the sweeps, the slip-edge tests and the STS and data lists were not run on this
+commit.
 
 7.8 Results
 -----------
