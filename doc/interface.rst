@@ -175,7 +175,8 @@ Offset      Name         Access  Reset         Fields
                                                [19:16] KP, [23:20] KI (loop gain shifts, 0 selects 3
                                                and 7), [24] HOLD (open loop)
 0x088       SFD_CFG      RW      0             [7:0] END, [15:8] TERN (unsigned Q0.8, 0 selects 0.5),
-                                               [19:16] ERRS, [23:20] ARM (0 selects 8)
+                                               [19:16] ERRS, [23:20] ARM (0 selects 8), [31:24] SOFT
+                                               (unsigned Q0.8, 0 selects the mismatch count)
 ==========  ===========  ======  ============  ===========================================================
 
 3.3 Idle-only tables

@@ -15,8 +15,9 @@ preamble symbol, a window of 32 correlator outputs around the coarse peak. Once 
 offset is loaded it adds the windows coherently into a template and asks ``nvu_cir`` to start
 accumulating. Every window is projected onto the template. The first symbol whose projection falls
 well below that of the preamble marks the preamble end, and template and CIR accumulation freeze
-from the next symbol on. The following symbol decisions are matched against the SFD table. The
-frame timing is committed after S-1 SFD symbols and confirmed or cancelled by the last one.
+from the next symbol on. The following symbols are matched against the SFD table, either by
+counting wrong ternary decisions or by a soft correlation of their projections. The frame timing
+is committed after S-1 SFD symbols and confirmed or cancelled by the last one.
 
 The unit works on the correlator stream only, so every time it reports is derived from
 ``acq_corr_cyc`` and the window position. It runs from ``clk`` and ``rst_n``, never stalls the
@@ -102,12 +103,22 @@ Bits     Field    Default   Meaning
 [15:8]   TERN     128       Symbol decision threshold, unsigned Q0.8, same scale
 [19:16]  ERRS     0         Mismatches allowed among the first S-1 SFD decisions
 [23:20]  ARM      8         Template symbols needed before the preamble-end test starts
+[31:24]  SOFT     0         Soft commit threshold, unsigned Q0.8 of the preamble projection per
+                            nonzero table element. 0 selects the mismatch count
 =======  =======  ========  ==================================================================
 
-With ERRS = 0 a single wrong symbol decision loses the frame. Near the peak-to-noise ratio of the
-accuracy targets single decisions do fail, so ERRS = 1 or 2 is recommended there. A clean preamble
-never passes as long as the first S-1 table elements hold more than ERRS elements other than +1,
-which the example tables of the NVU-1 Air Format Specification do for ERRS up to 4.
+SOFT selects the commit and confirm rules of section 7. With SOFT = 0 the unit counts mismatched
+ternary decisions, and ERRS sets how many are allowed. With ERRS = 0 a single wrong decision loses
+the frame. A clean preamble never passes this rule as long
+as the first S-1 table elements hold more than ERRS elements other than +1, which the example
+tables of the NVU-1 Air Format Specification do for ERRS up to 4.
+
+With SOFT other than 0 the unit correlates the projections with the table and ERRS is not used.
+This rule is the one to use at low peak-to-noise ratio. At the accuracy targets (30 dB
+accumulated-CIR PNR with 64 preamble symbols, about 12 dB per symbol) the recommended setting is
+SOFT = 96 (0.375) and END = 64 (0.25), with TERN, ERRS and ARM left at 0, that is SFD_CFG =
+0x6000_0040. The lower END keeps noisy preamble symbols from opening false preamble ends, each of
+which freezes the template for S-1 symbols.
 
 4 Tracking window
 =================
@@ -218,6 +229,10 @@ where END and TERN are the SFD_CFG values after default substitution. For a clea
 z_u/E is close to 256 because Re(P_u) approaches E/n. The ternary decision is d_u = +1 when
 z_u > B, -1 when z_u < -B and 0 otherwise.
 
+The soft rule of section 7 works on the soft value y_u = n Re(P_u), a signed 43-bit integer, so
+z_u = 256 y_u. Every comparison in this section and in section 7 is made on exact integers,
+without rounding or saturation.
+
 6 Preamble end
 ==============
 
@@ -238,12 +253,38 @@ NVU-1 Air Format Specification j0 = 0.
 ----------
 
 The table is matched on every symbol c once the CIR accumulation has started, whether or not a
-preamble end is open. The unit counts the mismatches between d_(c-S+2+j) and s_j for j = 0 to
-S-2, taking a table element 2'b10 as 0. The test needs at least S-1 decisions since the first
-window (c at least S-2), and a table whose first S-1 elements are all +1 never passes. If the count
-does not exceed ERRS, symbol c is taken as SFD symbol S-2, so u_s = c - S + 2, and the frame timing
+preamble end is open. The test needs at least S-1 decisions since the first window (c at least
+S-2), and a table whose first S-1 elements are all +1 never passes. Table elements 2'b10 are taken
+as 0 throughout. Symbol c - S + 2 + j is compared with element s_j for j = 0 to S-2 by one of the
+two rules below.
+
+With SOFT = 0 the unit counts the mismatches between d_(c-S+2+j) and s_j. The test passes when the
+count does not exceed ERRS.
+
+With SOFT other than 0 the unit forms, for each j, a term from the soft value y of symbol
+c - S + 2 + j::
+
+   m_j = s_j y     when s_j is +1 or -1
+   m_j = -|y|      when s_j is 0
+
+   Y_c = sum over j = 0 .. S-2 of m_j                      (48 bits, signed)
+
+The test passes when::
+
+   256 Y_c >= SOFT x K x E
+
+where K is the number of elements among s_0 to s_{S-2} that are not 0, and E is the template
+energy that the decision of symbol c uses (section 5.3). A zero element subtracts the magnitude of
+its projection, because a window that is shifted against the SFD puts a preamble or SFD symbol
+where the table holds 0. With the example tables every window that holds preamble symbols then
+scores at most 0 against K, and a clean preamble scores -3 (S = 8) or -5 (S = 16) projections.
+Note that the terms keep the E and n of their own symbols. After the preamble end these no longer
+change, so the sum is in the scale of E.
+
+If the test passes, symbol c is taken as SFD symbol S-2, so u_s = c - S + 2, and the frame timing
 is committed: ``sfd_commit`` is set for one cycle and ``sfd_rmarker`` takes the RMARKER time in
-the same cycle.
+the same cycle. Both rules decide in the same cycle, so the latencies of section 10 hold for
+either.
 
 A preamble end at symbol u that has not led to a commit by the decision of symbol u_s + S - 2,
 with u_s = u - j0, was false. The unit then issues ``sfd_acc_resume``, the template resumes from
@@ -260,7 +301,10 @@ symbols so far, and the accumulation count accounts for them (section 8.3).
 7.2 Confirm
 -----------
 
-After a commit the decision of the last symbol u_s + S - 1 is compared with s_{S-1}. On a match
+After a commit the last symbol u_s + S - 1 is checked against s_{S-1}. With SOFT = 0 it matches
+when d = s_{S-1}. With SOFT other than 0 it matches when y > 0 for s_{S-1} = +1, when y < 0 for
+s_{S-1} = -1, and when d = 0 for s_{S-1} = 0. The sign test lets a weak last symbol through but
+still cancels a frame whose last symbol has the wrong polarity. On a match
 ``sfd_confirm`` is set for one cycle and the unit stops tracking. Otherwise ``sfd_cancel`` is set
 for one cycle and the unit returns to idle. Each frame therefore gives at most one of
 ``sfd_confirm`` and ``sfd_cancel``, and never without a ``sfd_commit`` before it.
@@ -478,4 +522,7 @@ resume reopens it
 The CIR command queue never overflows                              ``a_command_room``
 Weight marks sit on entered symbols, at most one per symbol        ``a_weight_marks``
 The weight marks take as much from the count as the SFD elements   ``a_weight_total``
+The soft sum of the older symbols has settled before the next      ``a_soft_ready``
+decision uses it
+The soft history shifts exactly when the decision history does     ``a_soft_shift``
 =================================================================  ================================
