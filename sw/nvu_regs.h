@@ -95,6 +95,8 @@
 #define NVU_SFD_ERRS_W           4u
 #define NVU_SFD_ARM_LSB          20u
 #define NVU_SFD_ARM_W            4u
+#define NVU_SFD_SOFT_LSB         24u
+#define NVU_SFD_SOFT_W           8u
 #define NVU_TX_LEN_W             10u
 #define NVU_REG_STS_KEY0         0xC0u
 #define NVU_REG_STS_IV0          0xD0u

@@ -127,7 +127,7 @@ module nvu_host_cfg (
   localparam integer DX_W = NVU_TIME_W - NVU_SUB_W;
   localparam integer DX_LO_W = NVU_APB_DW - NVU_SUB_W;
   localparam integer DX_HI_W = NVU_TIME_W - NVU_APB_DW;
-  localparam integer SFD_CFG_W = NVU_SFD_ARM_LSB + NVU_SFD_ARM_W;
+  localparam integer SFD_CFG_W = NVU_SFD_SOFT_LSB + NVU_SFD_SOFT_W;
 
   // ==========================================================================
   // Packed set layout
@@ -332,7 +332,8 @@ module nvu_host_cfg (
           active_sfd} = active_q;
 
   assign cfg_dx_time = {active_dx_time, {NVU_SUB_W{1'b0}}};
-  assign cfg_sfd = {{(NVU_APB_DW - SFD_CFG_W) {1'b0}}, active_sfd};
+  // SFD_CFG fills the whole word
+  assign cfg_sfd = active_sfd;
 
   // ==========================================================================
   // Commands

@@ -116,7 +116,8 @@ localparam integer NVU_STS_MARGIN_W     = 8;
 localparam integer NVU_STS_PNR_LSB      = 16;
 localparam integer NVU_STS_PNR_W        = 8;
 
-// SFD_CFG fields, a zero END, TERN or ARM selects the default
+// SFD_CFG fields, a zero END, TERN or ARM selects the default, a zero SOFT
+// the mismatch count
 localparam integer NVU_SFD_END_LSB      = 0;
 localparam integer NVU_SFD_END_W        = 8;
 localparam integer NVU_SFD_TERN_LSB     = 8;
@@ -125,6 +126,8 @@ localparam integer NVU_SFD_ERRS_LSB     = 16;
 localparam integer NVU_SFD_ERRS_W       = 4;
 localparam integer NVU_SFD_ARM_LSB      = 20;
 localparam integer NVU_SFD_ARM_W        = 4;
+localparam integer NVU_SFD_SOFT_LSB     = 24;
+localparam integer NVU_SFD_SOFT_W       = 8;
 
 // TX_LEN fields
 localparam integer NVU_TX_LEN_W         = 10;
