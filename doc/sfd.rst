@@ -524,5 +524,6 @@ Weight marks sit on entered symbols, at most one per symbol        ``a_weight_ma
 The weight marks take as much from the count as the SFD elements   ``a_weight_total``
 The soft sum of the older symbols has settled before the next      ``a_soft_ready``
 decision uses it
-The soft history shifts exactly when the decision history does     ``a_soft_shift``
+The soft test of every decision equals the sum of section 7.1      ``a_soft_sum``
+recomputed from the soft values, the table and SOFT
 =================================================================  ================================

@@ -33,7 +33,17 @@ module nvu_sfd_chk (
     input wire [15:0] sfd_acc_zero,
     input wire [12:0] sfd_acc_count,
     input wire [15:0] snap_hist,
-    input wire [12:0] snap_cnt
+    input wire [12:0] snap_cnt,
+    input wire        sfd_long,
+    input wire [31:0] sfd_tbl,
+    input wire        hist_clear,
+    input wire        hist_shift,
+    input wire        dec_valid,
+    input wire [42:0] dec_y,
+    input wire        dec_soft,
+    input wire        soft_busy,
+    input wire [40:0] last_energy,
+    input wire [ 7:0] soft_field
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -218,10 +228,68 @@ module nvu_sfd_chk (
     sfd_acc_wt |=> int'(sfd_acc_count) == $past(weight_count))
   else $error("sfd: count %0d against the weight marks", sfd_acc_count);
 
+  // ==========================================================================
+  // Soft commit
+  // ==========================================================================
+  // The soft test is recomputed from the soft values with wide integers, in
+  // table order rather than through the history registers of the design.
+  longint soft_hist[$];
+  longint soft_expect_sum;
+  int soft_len;
+  int soft_nonzero;
+
+  function automatic int table_element(int j);
+    case (sfd_tbl[2*j+:2])
+      2'b01:   return 1;
+      2'b11:   return -1;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic longint soft_term(int element, longint value);
+    if (element == 0) return (value < 0) ? value : -value;
+    return element * value;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soft_hist.delete();
+    end else if (hist_clear) begin
+      soft_hist.delete();
+    end else if (hist_shift) begin
+      soft_hist.push_front(longint'($signed(dec_y)));
+      if (soft_hist.size() > NVU_SFD_MAX) void'(soft_hist.pop_back());
+    end
+  end
+
+  always @(*) begin
+    soft_len = sfd_long ? 16 : 8;
+    soft_nonzero = 0;
+    soft_expect_sum = soft_term(table_element(soft_len - 2), longint'($signed(dec_y)));
+    for (int j = 0; j < soft_len - 1; j++) begin
+      if (table_element(j) != 0) soft_nonzero++;
+    end
+    for (int j = 0; j < soft_len - 2; j++) begin
+      if (soft_len - 3 - j < soft_hist.size())
+        soft_expect_sum += soft_term(table_element(j), soft_hist[soft_len-3-j]);
+    end
+  end
+
+  a_soft_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> !$past(soft_busy))
+  else $error("sfd: decision while the soft sum settles");
+
+  a_soft_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_valid |-> dec_soft == (256 * soft_expect_sum >=
+                               longint'(soft_field) * soft_nonzero * longint'($past(last_energy))))
+  else $error("sfd: soft test %0d against the sum %0d", dec_soft, soft_expect_sum);
+
 endmodule
 
 bind nvu_sfd nvu_sfd_chk u_sfd_chk (
     .*,
-    .snap_hist(u_rec.snap_hist_q),
-    .snap_cnt (u_rec.snap_cnt_q)
+    .snap_hist (u_rec.snap_hist_q),
+    .snap_cnt  (u_rec.snap_cnt_q),
+    .soft_field(u_ctrl.soft_q)
 );

@@ -40,6 +40,22 @@ localparam integer NVU_SFD_THR_W      = 49;
 localparam integer NVU_SFD_PROJ_SHIFT = 8;
 localparam integer NVU_SFD_PROJ_W     = 24;
 
+// Soft commit sum and threshold
+localparam integer NVU_SFD_TERM_W     = 44;
+localparam integer NVU_SFD_YSUM_W     = 48;
+localparam integer NVU_SFD_SCALE_W    = 12;
+localparam integer NVU_SFD_STHR_W     = 53;
+localparam integer NVU_SFD_SCMP_W     = 57;
+localparam integer NVU_SFD_SOFT_HIST  = 14;
+localparam integer NVU_SFD_SOFT_LAT   = 2;
+
+// Soft term kinds, per table element
+localparam integer NVU_SFD_WT_W       = 2;
+localparam [1:0]   NVU_SFD_WT_NONE    = 2'b00;
+localparam [1:0]   NVU_SFD_WT_POS     = 2'b01;
+localparam [1:0]   NVU_SFD_WT_ABS     = 2'b10;
+localparam [1:0]   NVU_SFD_WT_NEG     = 2'b11;
+
 // Template update modes
 localparam integer NVU_SFD_MODE_W     = 2;
 localparam [1:0]   NVU_SFD_MODE_DIFF  = 2'd0;

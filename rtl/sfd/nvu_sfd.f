@@ -4,6 +4,7 @@
 +incdir+rtl/include
 rtl/sfd/nvu_sfd_win.v
 rtl/sfd/nvu_sfd_proj.v
+rtl/sfd/nvu_sfd_soft.v
 rtl/sfd/nvu_sfd_ctrl.v
 rtl/sfd/nvu_sfd_rec.v
 rtl/sfd/nvu_sfd.v

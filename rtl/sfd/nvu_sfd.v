@@ -164,7 +164,20 @@ module nvu_sfd (
   wire cir_entered;
   wire [NVU_SFD_IDX_W-1:0] cir_sym;
   wire [NVU_SFD_CMD_AW:0] cmd_level;
+  wire soft_busy;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  wire hist_clear;
+  wire hist_shift;
+  wire [NVU_SFD_WT_W*NVU_SFD_SOFT_HIST-1:0] soft_wt;
+  wire [NVU_SFD_WT_W-1:0] soft_last;
+  wire [NVU_SFD_SCALE_W-1:0] soft_scale;
+  wire soft_pass;
+  wire signed [NVU_SFD_NP_W-1:0] last_y;
+  wire [NVU_SFD_E_W-1:0] last_energy;
+  wire signed [NVU_SFD_NP_W-1:0] dec_y;
+  wire dec_soft;
+  wire [NVU_PULSE_W-1:0] dec_sign;
 
   wire chunk_valid;
   wire [NVU_SFD_CHUNK_AW-1:0] chunk_idx;
@@ -252,7 +265,31 @@ module nvu_sfd (
       .dec_tpl        (dec_tpl),
       .dec_cnt        (dec_cnt),
       .dec_depart     (dec_depart),
-      .dec_tern       (dec_tern)
+      .dec_tern       (dec_tern),
+      .soft_pass      (soft_pass),
+      .last_y         (last_y),
+      .last_energy    (last_energy),
+      .dec_y          (dec_y),
+      .dec_soft       (dec_soft),
+      .dec_sign       (dec_sign)
+  );
+
+  // ==========================================================================
+  // Soft commit sum
+  // ==========================================================================
+  nvu_sfd_soft u_soft (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .soft_clear (hist_clear),
+      .hist_shift (hist_shift),
+      .dec_y      (dec_y),
+      .soft_wt    (soft_wt),
+      .soft_last  (soft_last),
+      .soft_scale (soft_scale),
+      .last_y     (last_y),
+      .last_energy(last_energy),
+      .soft_pass  (soft_pass),
+      .soft_busy  (soft_busy)
   );
 
   // ==========================================================================
@@ -291,6 +328,8 @@ module nvu_sfd (
       .dec_cnt       (dec_cnt),
       .dec_depart    (dec_depart),
       .dec_tern      (dec_tern),
+      .dec_soft      (dec_soft),
+      .dec_sign      (dec_sign),
       .win_clear     (win_clear),
       .proj_clear    (proj_clear),
       .seek_go       (seek_go),
@@ -301,6 +340,11 @@ module nvu_sfd (
       .thr_end       (thr_end),
       .thr_tern      (thr_tern),
       .tpl_frozen    (tpl_frozen),
+      .hist_clear    (hist_clear),
+      .hist_shift    (hist_shift),
+      .soft_wt       (soft_wt),
+      .soft_last     (soft_last),
+      .soft_scale    (soft_scale),
       .acc_sym       (acc_sym),
       .sfd_active    (sfd_active),
       .sfd_follow    (sfd_follow),

@@ -34,6 +34,8 @@ module nvu_sfd_ctrl (
     dec_cnt,
     dec_depart,
     dec_tern,
+    dec_soft,
+    dec_sign,
     win_clear,
     proj_clear,
     seek_go,
@@ -44,6 +46,11 @@ module nvu_sfd_ctrl (
     thr_end,
     thr_tern,
     tpl_frozen,
+    hist_clear,
+    hist_shift,
+    soft_wt,
+    soft_last,
+    soft_scale,
     acc_sym,
     sfd_active,
     sfd_follow,
@@ -114,6 +121,8 @@ module nvu_sfd_ctrl (
   input wire [NVU_SFD_CNT_W-1:0] dec_cnt;
   input wire dec_depart;
   input wire [NVU_PULSE_W-1:0] dec_tern;
+  input wire dec_soft;
+  input wire [NVU_PULSE_W-1:0] dec_sign;
 
   output wire win_clear;
   output wire proj_clear;
@@ -125,6 +134,11 @@ module nvu_sfd_ctrl (
   output reg [7:0] thr_end;
   output reg [7:0] thr_tern;
   output reg tpl_frozen;
+  output wire hist_clear;
+  output wire hist_shift;
+  output reg [NVU_SFD_WT_W*NVU_SFD_SOFT_HIST-1:0] soft_wt;
+  output reg [NVU_SFD_WT_W-1:0] soft_last;
+  output reg [NVU_SFD_SCALE_W-1:0] soft_scale;
   output reg [NVU_SFD_IDX_W-1:0] acc_sym;
   output wire sfd_active;
   output wire sfd_follow;
@@ -193,6 +207,7 @@ module nvu_sfd_ctrl (
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [3:0] errs_q;
+  reg [7:0] soft_q;
   reg [3:0] arm_q;
   reg [NVU_TAP_W-1:0] peak_tap_q;
 
@@ -204,6 +219,7 @@ module nvu_sfd_ctrl (
       thr_end    <= NVU_SFD_END_DEF;
       thr_tern   <= NVU_SFD_TERN_DEF;
       errs_q     <= 4'd0;
+      soft_q     <= 8'd0;
       arm_q      <= NVU_SFD_ARM_DEF;
       peak_tap_q <= {NVU_TAP_W{1'b0}};
     end else if (start) begin
@@ -220,6 +236,7 @@ module nvu_sfd_ctrl (
       thr_end    <= (end_field == 8'd0) ? NVU_SFD_END_DEF : end_field;
       thr_tern   <= (tern_field == 8'd0) ? NVU_SFD_TERN_DEF : tern_field;
       errs_q     <= cfg_sfd[NVU_SFD_ERRS_LSB+:NVU_SFD_ERRS_W];
+      soft_q     <= cfg_sfd[NVU_SFD_SOFT_LSB+:NVU_SFD_SOFT_W];
       arm_q      <= (arm_field == 4'd0) ? NVU_SFD_ARM_DEF : arm_field;
       peak_tap_q <= cfg_cir_peak;
     end
@@ -269,6 +286,53 @@ module nvu_sfd_ctrl (
   end
 
   // ==========================================================================
+  // Soft commit weights
+  // ==========================================================================
+  // History entry k holds the symbol that meets element commit_j-1-k. Entries
+  // past the first element take no part.
+  function automatic [NVU_SFD_WT_W-1:0] soft_kind;
+    input [NVU_PULSE_W-1:0] element;
+    begin
+      case (element)
+        NVU_TERN_POS: soft_kind = NVU_SFD_WT_POS;
+        NVU_TERN_NEG: soft_kind = NVU_SFD_WT_NEG;
+        default:      soft_kind = NVU_SFD_WT_ABS;
+      endcase
+    end
+  endfunction
+
+  wire soft_on = (soft_q != 8'd0);
+  reg [NVU_SFD_MAX-1:0] nonzero;
+  // At most 15 elements precede the last one
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [4:0] nonzero_cnt = ones16(nonzero);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [NVU_SFD_WT_W*NVU_SFD_SOFT_HIST-1:0] soft_wt_next;
+
+  always @(*) begin
+    for (k = 0; k < NVU_SFD_MAX; k = k + 1) begin
+      nonzero[k] = (k <= commit_j) && (elem[k] != NVU_TERN_ZERO);
+    end
+    for (k = 0; k < NVU_SFD_SOFT_HIST; k = k + 1) begin
+      soft_wt_next[NVU_SFD_WT_W*k+:NVU_SFD_WT_W] = (k < commit_j) ?
+          soft_kind(elem[commit_j-4'd1-k[3:0]]) : NVU_SFD_WT_NONE;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soft_wt    <= {(NVU_SFD_WT_W * NVU_SFD_SOFT_HIST) {1'b0}};
+      soft_last  <= NVU_SFD_WT_NONE;
+      soft_scale <= {NVU_SFD_SCALE_W{1'b0}};
+    end else begin
+      soft_wt    <= soft_wt_next;
+      soft_last  <= soft_kind(elem[commit_j]);
+      soft_scale <= soft_q * nonzero_cnt[3:0];
+    end
+  end
+
+  // ==========================================================================
   // Symbol decisions
   // ==========================================================================
   reg [NVU_PULSE_W*HIST-1:0] hist_q;
@@ -302,11 +366,13 @@ module nvu_sfd_ctrl (
   // The table is matched against the newest decisions on every symbol, not
   // only S-2 symbols after a preamble end, so a false preamble end that is
   // still open when the SFD arrives does not hide it.
+  wire match = soft_on ? dec_soft : (mismatches <= {1'b0, errs_q});
   wire commit_pass = dec_valid & (st_track | st_sfd) & acc_started_q & first_found & hist_full &
-                     (mismatches <= {1'b0, errs_q});
+                     match;
   wire commit_fail = in_sfd & (j_cur == commit_j) & ~commit_pass;
   wire verdict = dec_valid & st_commit;
-  wire verdict_ok = verdict & (dec_tern == last_elem);
+  wire last_soft = soft_on & (last_elem != NVU_TERN_ZERO);
+  wire verdict_ok = verdict & (last_soft ? (dec_sign == last_elem) : (dec_tern == last_elem));
 
   // ==========================================================================
   // CIR start search
@@ -396,6 +462,8 @@ module nvu_sfd_ctrl (
   // ==========================================================================
   assign win_clear  = drop | seq_abort | verdict | start;
   assign proj_clear = start | drop | seq_abort;
+  assign hist_clear = start;
+  assign hist_shift = dec_valid & st_follow & ~seq_abort & ~start & ~drop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

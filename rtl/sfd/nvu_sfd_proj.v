@@ -26,7 +26,13 @@ module nvu_sfd_proj (
     dec_tpl,
     dec_cnt,
     dec_depart,
-    dec_tern
+    dec_tern,
+    soft_pass,
+    last_y,
+    last_energy,
+    dec_y,
+    dec_soft,
+    dec_sign
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -71,6 +77,13 @@ module nvu_sfd_proj (
   output reg [NVU_SFD_CNT_W-1:0] dec_cnt;
   output reg dec_depart;
   output reg [NVU_PULSE_W-1:0] dec_tern;
+
+  input wire soft_pass;
+  output signed [NVU_SFD_NP_W-1:0] last_y;
+  output wire [NVU_SFD_E_W-1:0] last_energy;
+  output reg signed [NVU_SFD_NP_W-1:0] dec_y;
+  output reg dec_soft;
+  output reg [NVU_PULSE_W-1:0] dec_sign;
 
   integer k;
 
@@ -469,6 +482,9 @@ module nvu_sfd_proj (
     end
   end
 
+  assign last_y = np_q;
+  assign last_energy = energy_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_valid  <= 1'b0;
@@ -477,6 +493,9 @@ module nvu_sfd_proj (
       dec_cnt    <= {NVU_SFD_CNT_W{1'b0}};
       dec_depart <= 1'b0;
       dec_tern   <= NVU_TERN_ZERO;
+      dec_y      <= {NVU_SFD_NP_W{1'b0}};
+      dec_soft   <= 1'b0;
+      dec_sign   <= NVU_TERN_ZERO;
       tpl_on_q   <= 1'b0;
       cnt_q      <= {NVU_SFD_CNT_W{1'b0}};
       energy_q   <= {NVU_SFD_E_W{1'b0}};
@@ -493,6 +512,12 @@ module nvu_sfd_proj (
         dec_cnt <= d1_cnt_q;
         dec_depart <= (z_val < thr_a_s);
         dec_tern   <= (z_val > thr_b_s) ? NVU_TERN_POS : (z_val < -thr_b_s) ? NVU_TERN_NEG : NVU_TERN_ZERO;
+
+        // Soft rule
+        dec_y <= np_q;
+        dec_soft <= soft_pass;
+        dec_sign <= np_q[NVU_SFD_NP_W-1] ? NVU_TERN_NEG : (np_q != 0) ? NVU_TERN_POS : NVU_TERN_ZERO;
+
         case (mode_q)
           NVU_SFD_MODE_DIFF: begin
             tpl_on_q <= 1'b0;
