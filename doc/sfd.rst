@@ -274,7 +274,10 @@ The test passes when::
    256 Y_c >= SOFT x K x E
 
 where K is the number of elements among s_0 to s_{S-2} that are not 0, and E is the template
-energy that the decision of symbol c uses (section 5.3). A zero element subtracts the magnitude of
+energy that the decision of symbol c uses (section 5.3). The soft test also needs all S-1 symbols
+to have been projected onto the template (``sfd_proj_tpl`` set), so that no window of the coarse
+estimate enters the sum. Those windows come before the FIRST update, and their values do not scale
+with E. A zero element subtracts the magnitude of
 its projection, because a window that is shifted against the SFD puts a preamble or SFD symbol
 where the table holds 0. With the example tables every window that holds preamble symbols then
 scores at most 0 against K, and a clean preamble scores -3 (S = 8) or -5 (S = 16) projections.
@@ -526,4 +529,5 @@ The soft sum of the older symbols has settled before the next      ``a_soft_read
 decision uses it
 The soft test of every decision equals the sum of section 7.1      ``a_soft_sum``
 recomputed from the soft values, the table and SOFT
+A soft commit follows at least S-1 template projections            ``a_soft_window``
 =================================================================  ================================

@@ -39,6 +39,7 @@ module nvu_sfd_chk (
     input wire        hist_clear,
     input wire        hist_shift,
     input wire        dec_valid,
+    input wire        dec_tpl,
     input wire [42:0] dec_y,
     input wire        dec_soft,
     input wire        soft_busy,
@@ -234,6 +235,7 @@ module nvu_sfd_chk (
   // The soft test is recomputed from the soft values with wide integers, in
   // table order rather than through the history registers of the design.
   longint soft_hist[$];
+  int tpl_decisions;
   longint soft_expect_sum;
   int soft_len;
   int soft_nonzero;
@@ -254,11 +256,14 @@ module nvu_sfd_chk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       soft_hist.delete();
+      tpl_decisions <= 0;
     end else if (hist_clear) begin
       soft_hist.delete();
+      tpl_decisions <= 0;
     end else if (hist_shift) begin
       soft_hist.push_front(longint'($signed(dec_y)));
       if (soft_hist.size() > NVU_SFD_MAX) void'(soft_hist.pop_back());
+      if (dec_tpl) tpl_decisions <= tpl_decisions + 1;
     end
   end
 
@@ -284,6 +289,11 @@ module nvu_sfd_chk (
     dec_valid |-> dec_soft == (256 * soft_expect_sum >=
                                longint'(soft_field) * soft_nonzero * longint'($past(last_energy))))
   else $error("sfd: soft test %0d against the sum %0d", dec_soft, soft_expect_sum);
+
+  a_soft_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sfd_commit && soft_field != 8'd0) |-> tpl_decisions >= soft_len - 1)
+  else $error("sfd: soft commit after %0d template decisions", tpl_decisions);
 
 endmodule
 

@@ -366,7 +366,12 @@ module nvu_sfd_ctrl (
   // The table is matched against the newest decisions on every symbol, not
   // only S-2 symbols after a preamble end, so a false preamble end that is
   // still open when the SFD arrives does not hide it.
-  wire match = soft_on ? dec_soft : (mismatches <= {1'b0, errs_q});
+  // The soft sum holds coarse-estimate windows until S-1 template projections
+  // have been decided. Their values do not scale with E, so they are kept out.
+  reg [4:0] tpl_decs_q;
+  wire [4:0] tpl_decs = tpl_decs_q + {4'd0, dec_tpl};
+  wire soft_ready = (tpl_decs > {1'b0, commit_j});
+  wire match = soft_on ? (dec_soft & soft_ready) : (mismatches <= {1'b0, errs_q});
   wire commit_pass = dec_valid & (st_track | st_sfd) & acc_started_q & first_found & hist_full &
                      match;
   wire commit_fail = in_sfd & (j_cur == commit_j) & ~commit_pass;
@@ -473,6 +478,7 @@ module nvu_sfd_ctrl (
       tpl_frozen    <= 1'b0;
       j_q           <= 4'd0;
       hist_q        <= {(NVU_PULSE_W * HIST) {1'b0}};
+      tpl_decs_q    <= 5'd0;
       commit_sym_q  <= {NVU_SFD_IDX_W{1'b0}};
       srch_q        <= 1'b0;
       acc_cand_q    <= {NVU_SMPT_W{1'b0}};
@@ -518,6 +524,7 @@ module nvu_sfd_ctrl (
         srch_q        <= 1'b0;
         j_q           <= 4'd0;
         hist_q        <= {(NVU_PULSE_W * HIST) {1'b0}};
+        tpl_decs_q    <= 5'd0;
       end else if (drop) begin
         st_q          <= NVU_SFD_ST_IDLE;
         sfd_cancel    <= acc_open_q;
@@ -527,7 +534,10 @@ module nvu_sfd_ctrl (
         srch_q        <= 1'b0;
       end else begin
         // Decision history
-        if (dec_valid && st_follow) hist_q <= hist_next;
+        if (dec_valid && st_follow) begin
+          hist_q <= hist_next;
+          if (tpl_decs_q < 5'd16) tpl_decs_q <= tpl_decs;
+        end
 
         // Preamble end and SFD symbols
         if (depart_evt && !commit_fail) begin
