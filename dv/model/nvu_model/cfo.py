@@ -24,6 +24,7 @@ SLIP_MARGIN = 8
 TEMPLATE_SYMBOLS = 64
 NCO_MOD = 1 << 24
 MEAN_MAX = (1 << 15) - 1
+RFE_DLY_CYCLES = 96
 
 CORDIC_STEPS = 16
 CORDIC_ANGLES = [round((1 << 20) * math.atan(2.0 ** -i) / (2 * math.pi))
@@ -210,6 +211,108 @@ def residual_span(smallest, largest):
 
 def residual_rmarker(delayed):
     return (delayed + 8) >> 4
+
+
+# ----------------------------------------------------------------------------
+# Drift terms of the timestamps
+# ----------------------------------------------------------------------------
+
+DRIFT_TIME_MAX = (1 << 20) - 1
+DRIFT_MAX = (1 << 15) - 1
+STS_CYCLES = 4160
+STS_GAP_CYCLES = 64
+
+
+def fit_rate(ppm_fit):
+    """rate_f from P_f, 2^-20 of 1/128 sample per cycle."""
+    return signed(-((ppm_fit * RATE_CONSTANT) >> 20), 28)
+
+
+def drift_term(rate, count, time_sum, slip_sum, time_rmarker, slips_rmarker):
+    """One drift term in 1/128 sample from the count, T sum and K sum of its set."""
+    if count <= 0:
+        return 0
+    elapsed = signed(count * time_rmarker - time_sum, 44)
+    slipped = signed(count * slips_rmarker - slip_sum, 40)
+    change = signed(rate * elapsed - (slipped << 27), 72)
+    quotient = min(DRIFT_MAX, (abs(change) + (count << 19)) // (count << 20))
+    return -quotient if change < 0 else quotient
+
+
+def drift_fallback(res_rmarker, res_mean):
+    return max(min(res_rmarker - res_mean, DRIFT_MAX), -DRIFT_MAX - 1)
+
+
+class DriftSets:
+    """T and K_d of the delayed cycles and the preamble and STS sums over them.
+
+    Cycles are clock cycles of the unit, and the delayed cycle t is the one
+    whose samples rfe_dly_cyc(t) tags. capture is the cycle of the reference
+    capture, slips maps the cycle in which cfo_slip is high to +1 (REPEAT) or
+    -1 (SKIP), and detect is the cycle of acq_detect, after which K counts.
+    """
+
+    def __init__(self, capture, slips, detect=None):
+        self.capture = capture
+        self.slip_cycles = sorted((cycle, sign) for cycle, sign in slips.items()
+                                  if detect is None or cycle > detect)
+        self.count = 0
+        self.time_sum = 0
+        self.slip_sum = 0
+        self.sts_count = 0
+        self.sts_time_sum = 0
+        self.sts_slip_sum = 0
+
+    def time(self, cycle):
+        return min(max(cycle - self.capture, 0), DRIFT_TIME_MAX)
+
+    def slips_delayed(self, cycle):
+        """K_d of a delayed cycle, the slips up to 96 cycles earlier, 16 bits wrapping."""
+        total = sum(sign for slip_cycle, sign in self.slip_cycles
+                    if slip_cycle <= cycle - RFE_DLY_CYCLES)
+        return signed(total, 16)
+
+    def accumulate(self, cycle, weight=1):
+        """A delayed cycle that entered the CIR with its symbol's weight (1, 0 or -1)."""
+        self.count += weight
+        self.time_sum += weight * self.time(cycle)
+        self.slip_sum += weight * self.slips_delayed(cycle)
+
+    def sts_cycles(self, rmarker, segments):
+        for segment in range(segments):
+            for offset in range(STS_GAP_CYCLES + STS_CYCLES * segment,
+                                STS_CYCLES * (segment + 1)):
+                cycle = rmarker + offset
+                self.sts_count += 1
+                self.sts_time_sum += self.time(cycle)
+                self.sts_slip_sum += self.slips_delayed(cycle)
+
+    def terms(self, ppm_fit, rmarker, res_rmarker=0, res_mean=0, res_sts=0):
+        """(cfo_drift_rx, cfo_drift_sts); ppm_fit None falls back to the residuals of F."""
+        if ppm_fit is None:
+            return drift_fallback(res_rmarker, res_mean), drift_fallback(res_rmarker, res_sts)
+        rate = fit_rate(ppm_fit)
+        time_rmarker = self.time(rmarker)
+        slips_rmarker = self.slips_delayed(rmarker)
+        return (drift_term(rate, self.count, self.time_sum, self.slip_sum, time_rmarker,
+                           slips_rmarker),
+                drift_term(rate, self.sts_count, self.sts_time_sum, self.sts_slip_sum,
+                           time_rmarker, slips_rmarker))
+
+
+def drift_float(ppm, cycles, weights, rmarker, slips=()):
+    """Float drift term in 1/128 sample at a true offset.
+
+    cycles and weights describe the accumulated delayed cycles, rmarker is
+    the RMARKER cycle and slips lists (delayed cycle, +1 REPEAT or -1 SKIP).
+    """
+    total = sum(weights)
+    mean_time = sum(w * c for w, c in zip(weights, cycles)) / total
+    mean_slips = sum(w * sum(s for at, s in slips if at <= c)
+                     for w, c in zip(weights, cycles)) / total
+    slips_rmarker = sum(s for at, s in slips if at <= rmarker)
+    rate = -ppm * 1e-6 * 8 * 128
+    return rate * (rmarker - mean_time) - 128 * (slips_rmarker - mean_slips)
 
 
 class Drift:

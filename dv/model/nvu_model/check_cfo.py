@@ -9,7 +9,15 @@ from . import cfo
 
 
 def frames(path):
-    """Split the trace into frames of (begin, loads, takes, result)."""
+    """Split the trace into frames of (begin, loads, takes, result) and the drift records.
+
+    Drift records, all cycles of the unit clock:
+      capture <cycle>                              reference capture
+      acc <first> <last> <weight>                  delayed cycles entering the CIR, inclusive
+      slip <cycle> <sign>                          cfo_slip high, +1 REPEAT, -1 SKIP
+      rmarker <cycle> <segments> <r_m> <res_mean> <res_sts>
+      drift <valid> <cfo_drift_rx> <cfo_drift_sts>
+    """
     out = []
     current = None
     with open(path) as handle:
@@ -19,7 +27,9 @@ def frames(path):
                 continue
             values = [int(v) for v in fields[1:]]
             if fields[0] == "begin":
-                current = {"begin": values, "loads": [], "takes": [], "result": None}
+                current = {"begin": values, "loads": [], "takes": [], "result": None,
+                           "capture": None, "acc": [], "slips": {}, "rmarker": None,
+                           "drift": None}
                 out.append(current)
             elif fields[0] == "load" and current is not None:
                 current["loads"].append(values)
@@ -27,6 +37,14 @@ def frames(path):
                 current["takes"].append(values)
             elif fields[0] == "result" and current is not None:
                 current["result"] = values
+            elif fields[0] == "capture" and current is not None:
+                current["capture"] = values[0]
+            elif fields[0] == "acc" and current is not None:
+                current["acc"].append(values)
+            elif fields[0] == "slip" and current is not None:
+                current["slips"][values[0]] = values[1]
+            elif fields[0] in ("rmarker", "drift") and current is not None:
+                current[fields[0]] = values
             else:
                 raise ValueError(f"unparsed trace line: {line.strip()}")
     return out
@@ -44,7 +62,37 @@ def expected(frame):
     return fit.ppm()
 
 
-def main(folder):
+def expected_drift(frame, ppm_fit):
+    """(cfo_drift_rx, cfo_drift_sts) of the model, or None without the records."""
+    if frame["capture"] is None or frame["rmarker"] is None:
+        return None
+    sets = cfo.DriftSets(frame["capture"], frame["slips"])
+    for first, last, weight in frame["acc"]:
+        for cycle in range(first, last + 1):
+            sets.accumulate(cycle, weight)
+    rmarker, segments, res_rmarker, res_mean, res_sts = frame["rmarker"]
+    sets.sts_cycles(rmarker, segments)
+    return sets.terms(ppm_fit, rmarker, res_rmarker, res_mean, res_sts)
+
+
+def check_drift(index, frame, model, required):
+    """Drift terms of one frame. Without a drift line it fails only when required."""
+    if frame["drift"] is None:
+        if required:
+            print(f"frame {index}: no drift line")
+        return not required
+    terms = expected_drift(frame, model)
+    valid, drift_rx, drift_sts = frame["drift"]
+    if terms is None:
+        print(f"frame {index}: drift terms traced without capture or RMARKER records")
+        return False
+    ok = valid == 1 and (drift_rx, drift_sts) == terms
+    print(f"frame {index}: drift terms model {terms}, seen ({drift_rx}, {drift_sts}) "
+          f"(valid {valid}): {'ok' if ok else 'MISMATCH'}")
+    return ok
+
+
+def main(folder, drift_required=False):
     path = os.path.join(folder, "fit_trace.txt")
     checked = 0
     failures = 0
@@ -63,6 +111,7 @@ def main(folder):
         print(f"frame {index}: {len(frame['takes'])} updates, model {model}, "
               f"fit {fit_ppm} (valid {valid}), CFO_PPM {cfo_ppm}: {'ok' if ok else 'MISMATCH'}")
         failures += 0 if ok else 1
+        failures += 0 if check_drift(index, frame, model, drift_required) else 1
     if checked == 0:
         print("no frame in the trace")
         failures += 1
@@ -71,4 +120,5 @@ def main(folder):
 
 
 if __name__ == "__main__":
-    sys.exit(main(sys.argv[1]))
+    arguments = [a for a in sys.argv[1:] if not a.startswith("--")]
+    sys.exit(main(arguments[0], "--drift" in sys.argv[1:]))

@@ -188,6 +188,101 @@ expect("span saturates", cfo.residual_span(0, 16 * 300) == 255, "no saturation")
 expect("mean saturates", cfo.residual_mean(16 * 40000, 1) == cfo.MEAN_MAX, "no saturation")
 expect("empty weighted set", cfo.residual_mean(100, -3) == 0, "not zero")
 
+# ----------------------------------------------------------------------------
+# Drift terms against the float drift at the true offset
+# ----------------------------------------------------------------------------
+# A frame of N = 508 at a steady word: R from the drift model with its slips,
+# 48 accumulated symbols ending with an SFD symbol of weight -1 or 0, and the
+# RMARKER 7 or 8 symbols after it. The fallback uses the old residual reports.
+
+def drift_frame(ppm, last_weight, after, symbols=48, lead=600, segments=0):
+    rate = cfo.drift_rate(cfo.ppm_fixed(cfo.word_for_ppm(ppm)))
+    ppm_word = cfo.ppm_fixed(cfo.word_for_ppm(ppm))
+    capture = lead + cfo.RFE_DLY_CYCLES
+    samples = symbols * 508
+    accumulated = list(range(capture, capture + (samples + 7) // 8))
+    weights = [1 if (c - capture) * 8 < (symbols - 1) * 508 else last_weight
+               for c in accumulated]
+    rmarker = capture + (samples + after * 508) // 8
+    end = rmarker + (cfo.STS_CYCLES * segments if segments else 0) + 200
+    drift = cfo.Drift()
+    slips = {}
+    low = high = None
+    for cycle in range(end):
+        taken = cycle - 2
+        if capture <= taken < accumulated[-1] + 1:
+            value = drift.delayed(taken)
+            low = value if low is None else min(low, value)
+            high = value if high is None else max(high, value)
+            drift.reference(low, high)
+        slip = drift.step(rate, enabled=cycle >= capture + 2)
+        if slip:
+            slips[cycle + 1] = slip
+    sets = cfo.DriftSets(capture, slips)
+    total = count = 0
+    for c, w in zip(accumulated, weights):
+        sets.accumulate(c, w)
+        total += w * drift.delayed(c)
+        count += w
+    sets.sts_cycles(rmarker, segments)
+    res_mean = cfo.residual_mean(total, count)
+    res_rmarker = cfo.residual_rmarker(drift.delayed(rmarker))
+    delayed_slips = [(cycle + cfo.RFE_DLY_CYCLES, sign) for cycle, sign in slips.items()]
+    exact = cfo.drift_float(ppm_word / 65536, accumulated, weights, rmarker, delayed_slips)
+    return sets, ppm_word, rmarker, res_rmarker, res_mean, exact, len(slips)
+
+
+worst_fit = worst_fallback = 0.0
+slipped = 0
+for ppm in (-40.0, -27.5, -20.0, -3.1, 0.0, 0.4, 13.0, 20.0, 33.3, 40.0):
+    for last_weight, after in ((-1, 8), (0, 7), (1, 4)):
+        sets, ppm_word, rmarker, res_rmarker, res_mean, exact, count = drift_frame(
+            ppm, last_weight, after, symbols=60)
+        rx_term, sts_term = sets.terms(ppm_word, rmarker)
+        worst_fit = max(worst_fit, abs(rx_term - exact))
+        fallback, _ = sets.terms(None, rmarker, res_rmarker, res_mean)
+        worst_fallback = max(worst_fallback, abs(fallback - rx_term))
+        slipped += count > 0
+        expect(f"no STS term without STS at {ppm} ppm", sts_term == 0, f"{sts_term}")
+expect("drift term from the fitted offset", worst_fit <= 0.55, f"worst {worst_fit:.3f} units")
+expect("fallback and fitted term at a steady word", worst_fallback <= 1,
+       f"worst {worst_fallback} units")
+expect("frames with slips in the drift test", slipped >= 6, f"{slipped}")
+
+# STS term from the mean of the STS cycles, two segments at +37 ppm
+sets, ppm_word, rmarker, _, _, _, _ = drift_frame(37.0, -1, 8, segments=2)
+cycles = [rmarker + d for g in range(2)
+          for d in range(cfo.STS_GAP_CYCLES + cfo.STS_CYCLES * g, cfo.STS_CYCLES * (g + 1))]
+slips = [(cycle + cfo.RFE_DLY_CYCLES, sign) for cycle, sign in sets.slip_cycles]
+exact = cfo.drift_float(ppm_word / 65536, cycles, [1] * len(cycles), rmarker, slips)
+_, sts_term = sets.terms(ppm_word, rmarker)
+expect("STS drift term", abs(sts_term - exact) <= 0.55, f"{sts_term} against {exact:.3f}")
+expect("STS set size", sets.sts_count == 2 * (cfo.STS_CYCLES - cfo.STS_GAP_CYCLES),
+       f"{sets.sts_count}")
+
+# Rounding, saturation and empty sets
+half = 3 << 19
+expect("term rounds half up", cfo.drift_term(half, 1, 0, 0, 1, 0) == 2,
+       f"{cfo.drift_term(half, 1, 0, 0, 1, 0)}")
+expect("negative term rounds half away", cfo.drift_term(-half, 1, 0, 0, 1, 0) == -2,
+       f"{cfo.drift_term(-half, 1, 0, 0, 1, 0)}")
+expect("just below a half", cfo.drift_term(half - 1, 1, 0, 0, 1, 0) == 1,
+       f"{cfo.drift_term(half - 1, 1, 0, 0, 1, 0)}")
+expect("one slip is one sample", cfo.drift_term(0, 4, 0, 0, 0, 1) == -128,
+       f"{cfo.drift_term(0, 4, 0, 0, 0, 1)}")
+expect("term saturates", cfo.drift_term(1 << 27, 1, 0, 0, 300, 0) == cfo.DRIFT_MAX,
+       f"{cfo.drift_term(1 << 27, 1, 0, 0, 300, 0)}")
+expect("term saturates below", cfo.drift_term(-(1 << 27), 1, 0, 0, 300, 0) == -cfo.DRIFT_MAX,
+       f"{cfo.drift_term(-(1 << 27), 1, 0, 0, 300, 0)}")
+expect("empty set", cfo.drift_term(1000, 0, 5, 5, 5, 5) == 0 and
+       cfo.drift_term(1000, -3, 5, 5, 5, 5) == 0, "not zero")
+expect("fallback saturates", cfo.drift_fallback(30000, -30000) == 32767 and
+       cfo.drift_fallback(-30000, 30000) == -32768, "no saturation")
+expect("rate from the fitted offset",
+       cfo.fit_rate(40 << 16) == -((40 * 65536 * cfo.RATE_CONSTANT) >> 20),
+       f"{cfo.fit_rate(40 << 16)}")
+expect("T saturates", cfo.DriftSets(0, {}).time(1 << 21) == cfo.DRIFT_TIME_MAX, "no saturation")
+
 for line in failures:
     print(f"FAIL {line}")
 print(f"test_cfo: {len(failures)} failures")
