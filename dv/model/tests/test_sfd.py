@@ -1,0 +1,126 @@
+#!/usr/bin/env python3
+# ============================================================================
+# test_sfd.py : SFD decision model, soft and mismatch rules
+# ============================================================================
+
+import os
+import random
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+
+from nvu_model import sfd  # noqa: E402
+
+failures = []
+HARD_ERRS2 = 2 << 16
+TABLES = [(sfd.EXAMPLE_SFD8, 8), (0x0000F47C, 8), (sfd.EXAMPLE_SFD16, 16)]
+
+
+def expect(what, condition, detail):
+    if not condition:
+        failures.append(f"{what}: {detail}")
+
+
+def flip_last(table, count):
+    last = (table >> (2 * (count - 1))) & 3
+    flipped = 3 if last == 1 else 1
+    return (table & ~(3 << (2 * (count - 1)))) | (flipped << (2 * (count - 1)))
+
+
+def integer_frame(table, count, config, sent=None, preamble=40, scale=4096, last_gain=1.0):
+    """Noise-free integer windows; sent is the table transmitted, the receiver's by default."""
+    shape = [round(scale * v) for v in sfd.window_shape(0.3)]
+    elements = sfd.table_elements(table if sent is None else sent, count)
+    gains = [1.0] * preamble + elements[:-1] + [elements[-1] * last_gain, 0.0, 0.0]
+    tracker = sfd.Tracker(table, count, config, [complex(v, 0) for v in shape])
+    for gain in gains:
+        outcome = tracker.step([complex(round(gain * v), 0) for v in shape])
+        if outcome is not None:
+            return outcome, tracker
+    return None, tracker
+
+
+# ----------------------------------------------------------------------------
+# Configuration fields
+# ----------------------------------------------------------------------------
+expect("target setting", sfd.config_fields(sfd.TARGET_SFD_CFG) == (64, 128, 0, 8, 96),
+       f"{sfd.config_fields(sfd.TARGET_SFD_CFG)}")
+expect("reset setting", sfd.config_fields(0) == (128, 128, 0, 8, 0), f"{sfd.config_fields(0)}")
+
+# ----------------------------------------------------------------------------
+# Soft sum and threshold
+# ----------------------------------------------------------------------------
+elements = [-1, 0, -1, 1, 0, 1, -1]
+values = [-100, 7, -90, 80, -5, 95, -110]
+expect("soft sum", sfd.soft_sum(values, elements) == 100 - 7 + 90 + 80 - 5 + 95 + 110,
+       f"{sfd.soft_sum(values, elements)}")
+total = sfd.soft_sum(values, elements)
+expect("threshold met with equality", sfd.soft_match(values, elements, 96, 256 * total // (96 * 5)),
+       "no commit")
+expect("threshold one above", not sfd.soft_match(values, elements, 96, 256 * total // (96 * 5) + 2),
+       "commit")
+expect("clean preamble scores -3 projections",
+       sfd.soft_sum([10] * 7, elements) == -30, f"{sfd.soft_sum([10] * 7, elements)}")
+
+# ----------------------------------------------------------------------------
+# Noise-free frames: commit on the SFD, confirm, cancel on a wrong last symbol
+# ----------------------------------------------------------------------------
+for table, count in TABLES:
+    for config in (sfd.TARGET_SFD_CFG, HARD_ERRS2, 0):
+        outcome, tracker = integer_frame(table, count, config)
+        expect(f"table {table:08x} SFD_CFG {config:08x}: confirmed on the SFD",
+               outcome == ("confirm", 40), f"{outcome}, events {tracker.events}")
+        outcome, tracker = integer_frame(table, count, config, sent=flip_last(table, count))
+        expect(f"table {table:08x} SFD_CFG {config:08x}: wrong last symbol cancels",
+               outcome == ("cancel", 40), f"{outcome}, events {tracker.events}")
+
+# A weak last symbol of the right sign passes the soft rule only
+table, count = sfd.EXAMPLE_SFD8, 8
+outcome, _ = integer_frame(table, count, sfd.TARGET_SFD_CFG, last_gain=0.2)
+expect("weak last symbol, soft rule", outcome == ("confirm", 40), f"{outcome}")
+outcome, _ = integer_frame(table, count, HARD_ERRS2, last_gain=0.2)
+expect("weak last symbol, mismatch rule", outcome == ("cancel", 40), f"{outcome}")
+
+# ----------------------------------------------------------------------------
+# Clean preamble without SFD never commits
+# ----------------------------------------------------------------------------
+generator = random.Random(0x5FD)
+for table, count in TABLES:
+    commits = 0
+    for _ in range(60):
+        outcome, tracker = sfd.frame_float(generator, table, count, sfd.TARGET_SFD_CFG, 12.0,
+                                           preamble=200, sfd=False, tail=0,
+                                           fraction=generator.uniform(0, 1),
+                                           phase=generator.uniform(0, 6.283))
+        commits += any(event == "commit" for _, event in tracker.events)
+    expect(f"table {table:08x}: no commit on a clean preamble at 12 dB", commits == 0,
+           f"{commits} of 60 frames")
+
+# ----------------------------------------------------------------------------
+# Frames lost at low ratio, soft against mismatch rule
+# ----------------------------------------------------------------------------
+# 400 frames of the example table per ratio, with the SFD on symbol 48 after
+# the template start. A confirm at another symbol counts as lost.
+lost = {}
+for snr_db in (12.0, 9.0, 6.0):
+    for config in (sfd.TARGET_SFD_CFG, HARD_ERRS2):
+        count = 0
+        for _ in range(400):
+            outcome, _ = sfd.frame_float(generator, sfd.EXAMPLE_SFD8, 8, config, snr_db,
+                                         fraction=generator.uniform(0, 1),
+                                         phase=generator.uniform(0, 6.283))
+            count += outcome != ("confirm", 48)
+        lost[(snr_db, config)] = count
+soft = sfd.TARGET_SFD_CFG
+expect("soft rule at 12 dB", lost[(12.0, soft)] == 0, f"{lost[(12.0, soft)]} of 400 lost")
+expect("soft rule at 9 dB", lost[(9.0, soft)] <= 2, f"{lost[(9.0, soft)]} of 400 lost")
+expect("soft rule below the mismatch rule at 9 and 6 dB",
+       lost[(9.0, soft)] < lost[(9.0, HARD_ERRS2)] and 4 * lost[(6.0, soft)] < lost[(6.0, HARD_ERRS2)],
+       f"{lost}")
+print("frames lost of 400 (ratio per symbol, SFD_CFG): "
+      + ", ".join(f"{k[0]:.0f} dB {k[1]:08x}: {v}" for k, v in sorted(lost.items())))
+
+for line in failures:
+    print(f"FAIL {line}")
+print(f"test_sfd: {len(failures)} failures")
+sys.exit(1 if failures else 0)
