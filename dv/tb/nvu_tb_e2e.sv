@@ -869,6 +869,7 @@ module nvu_tb_e2e;
     int     strongest;
     longint rmarker_error;
 
+    trace($sformatf("#frame %s sfd %08h", label, rx_sfd_table));
     check_true({label, ": RX_DONE"}, r.done, $sformatf("events 0x%0h", r.events));
     check_true({label, ": RES_FRAME of a good RX"},
                !r.frame[NVU_RES_IS_TX] && r.frame[NVU_RES_TS_VALID] && r.frame[NVU_RES_FP_VALID]

@@ -488,3 +488,44 @@ task automatic test_twr_angle();
   angle_fixed[ANCHOR] = 1'b0;
   angle_fixed[TAG]    = 1'b0;
 endtask
+
+// ============================================================================
+// Clean preamble without SFD under the soft SFD rule
+// ============================================================================
+// The anchor sends every SFD symbol as a preamble symbol, so the tag sees a
+// preamble of PSR + S symbols at the target PNR and noise after it. The soft
+// rule must commit nothing: the frame ends at the SFD timeout without SFD or
+// SFD_FAIL, and a commit that a wrong last symbol cancels would show as
+// SFD_FAIL.
+localparam logic [31:0] SOFT_SFD_CFG = 32'h6000_0040;
+
+task automatic test_sfd_clean();
+  rx_result_t  r;
+  longint      rmarker;
+  logic [31:0] clean;
+
+  amplitude   = TARGET_AMPLITUDE;
+  acq_cfar    = TARGET_CFAR;
+  noise_sigma = pnr_sigma(TARGET_PNR_DB, real'(TARGET_ACC));
+  pick_shift();
+  draw_antenna_delays();
+  draw_channel(1, 0.0);
+  for (int d = 0; d < 2; d++) check_time_base(d);
+  clean = '0;
+  for (int j = 0; j < sfd_symbols(); j++) clean[2*j+:2] = NVU_TERN_POS;
+
+  configure(ANCHOR);
+  configure(TAG, 0, 0, frame_cycles(), 0);
+  wr(TAG, NVU_REG_SFD_CFG, SOFT_SFD_CFG);
+  set_tx_table(clean);
+  trace_channel("sfd_clean");
+  one_frame("sfd_clean", rx_limit(), r, rmarker);
+  check_true("clean preamble detected", r.events[NVU_EVT_DETECT] != 0,
+             $sformatf("events 0x%0h", r.events));
+  check_true("clean preamble under the soft rule: SFD timeout, no SFD, no SFD_FAIL",
+             !r.done && r.events[NVU_EVT_SFDTO] && !r.events[NVU_EVT_SFD]
+             && !r.events[NVU_EVT_SFD_FAIL], $sformatf("events 0x%0h", r.events));
+  $display("sfd_clean: %0d preamble symbols at %.1f dB PNR, events 0x%0h", psr + sfd_symbols(),
+           TARGET_PNR_DB, r.events);
+  set_tx_table(rx_sfd_table);
+endtask

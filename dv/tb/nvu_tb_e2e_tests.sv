@@ -341,8 +341,10 @@ task automatic test_target();
   int         noise_count;
   int         noise_first;
   int         first_guess;
+  int         sfd_cfg;
 
   if (!$value$plusargs("frames=%d", frames)) frames = 10;
+  if (!$value$plusargs("sfdcfg=%h", sfd_cfg)) sfd_cfg = TARGET_SFD_ERRS << NVU_SFD_ERRS_LSB;
   if (!$value$plusargs("acc=%d", first_guess)) first_guess = TARGET_ACC;
   if (!$value$plusargs("sts=%d", sts_segs)) sts_segs = 1;
   mode_name    = data_mode();
@@ -380,7 +382,7 @@ task automatic test_target();
     draw_channel(1, 0.0);
     configure_data(ANCHOR);
     configure_data(TAG, 0, pto, sfdto, 0);
-    wr(TAG, NVU_REG_SFD_CFG, 32'(TARGET_SFD_ERRS << NVU_SFD_ERRS_LSB));
+    wr(TAG, NVU_REG_SFD_CFG, 32'(sfd_cfg));
     trace_channel(label);
 
     first_cycle = sys_cycle[TAG];
@@ -1112,6 +1114,7 @@ task automatic run_test(string name);
     "sts_phase":  test_sts_phase();
     "half":       test_half_sample();
     "twr_angle":  test_twr_angle();
+    "sfd_clean":  test_sfd_clean();
     default:      run_data_test(name);
   endcase
 endtask

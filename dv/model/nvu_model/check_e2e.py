@@ -27,7 +27,7 @@ def parse_fields(text):
 def load(folder):
     trace = {"head": {}, "code": 0, "links": {}, "paths": {}, "config": None, "rx": [],
              "adc": {}, "cir": {}, "twr": None, "irq": {}, "rxcfg": None, "commands": {},
-             "cir_commands": {}, "end": False}
+             "cir_commands": {}, "end": False, "frames": {}}
     with open(os.path.join(folder, "e2e_trace.txt")) as handle:
         for line in handle:
             line = line.rstrip("\n")
@@ -53,6 +53,9 @@ def load(folder):
             elif line.startswith("#config "):
                 words = line.split()
                 trace["config"] = parse_fields(" ".join(words[2:]))
+            elif line.startswith("#frame "):
+                words = line.split()
+                trace["frames"][words[1]] = parse_fields(" ".join(words[2:]))
             elif line.startswith("#rx "):
                 label, _, rest = line[4:].partition(" device ")
                 fields = parse_fields("device " + rest)
@@ -151,6 +154,80 @@ def check_rx_record(trace, record, report):
     report.within(f"{label}: RX_TS against the true first path at the antenna (error in units)",
                   0.0, error, ranging.TAP_TOLERANCE)
     return link
+
+
+# ----------------------------------------------------------------------------
+# Timestamp drift term
+# ----------------------------------------------------------------------------
+
+def accumulated_cycles(record, elements, symbol):
+    """Delayed cycles of a contiguous accumulation and their CIR weights, and the RMARKER cycle.
+
+    The window ends with the preamble-end symbol j0 of the SFD. The CIR symbol
+    whose boundary arrives PEAK_TAP samples into it is symbol j0, and the
+    RMARKER follows S - j0 symbol boundaries later. A cycle that holds a
+    symbol start counts to the new symbol.
+    """
+    first_end = next((j for j, e in enumerate(elements[:-1]) if e != 1), None)
+    if first_end is None:
+        return None
+    element = elements[first_end]
+    count = int(record["acc"]) + 1 - element
+    marker = int(record["rmarker"]) // ranging.UNITS_PER_SAMPLE
+    last_start = marker - (len(elements) - first_end) * symbol - int(record["peak_tap"])
+    start = last_start - (count - 1) * symbol
+    end = last_start + symbol
+    cycles = []
+    weights = []
+    for cycle in range(start // 8, (end - 1) // 8 + 1):
+        last = 8 * cycle + 7
+        cycles.append(cycle)
+        weights.append(element if last_start <= last < end else 1)
+    return cycles, weights, marker // 8
+
+
+def check_drift_term(trace, record, report, symbol):
+    """RX_TS drift term against the fitted offset over the accumulation geometry.
+
+    The term is RX_TS less the sequencer formula without it. The window and
+    the RMARKER follow from ACC_COUNT, the SFD table and PEAK_TAP, so a frame
+    whose skipped symbols are more than the SFD symbols frozen after the
+    preamble end, which means a gap in the window, is left out; the rate comes
+    from CFO_PPM, which the
+    fit gives. One unit covers the rounding and a cycle of window placement.
+    Slip times are not in the record. Below 35 ppm the drift over the window
+    stays under the sample that a slip inside it needs, so every slip lies
+    before or after the window and moves the term by a whole sample, up to the
+    number of slips of the frame. Faster frames with slips are left out.
+    """
+    label = record["label"]
+    setup = trace["frames"].get(label)
+    slips = int(record.get("slips", 0))
+    if (record.get("done") != "1" or setup is None
+            or (slips and abs(float(record.get("ppm", 0.0))) >= 35.0)):
+        return False
+    sfd_count = 16 if int(trace["head"].get("sfd16", 0)) else 8
+    elements = sfd_elements(int(setup["sfd"], 16), sfd_count)
+    geometry = accumulated_cycles(record, elements, symbol)
+    if geometry is None:
+        return False
+    first_end = next(j for j, e in enumerate(elements[:-1]) if e != 1)
+    if int(record.get("skipped", 0)) > sfd_count - 1 - first_end:
+        return False
+    cycles, weights, rmarker = geometry
+    sets = cfo.DriftSets(cycles[0], {})
+    for cycle, weight in zip(cycles, weights):
+        sets.accumulate(cycle, weight)
+    expected, _ = sets.terms(int(record["cfo_ppm"]), rmarker)
+    seen = int(record["residual"])
+    # a REPEAT (positive count) after the window and before the RMARKER takes a sample
+    step = -ranging.UNITS_PER_SAMPLE if slips > 0 else ranging.UNITS_PER_SAMPLE
+    candidates = [expected + step * k for k in range(abs(slips) + 1)]
+    nearest = min(candidates, key=lambda value: abs(value - seen))
+    report.within(f"{label}: RX_TS drift term against CFO_PPM over the accumulation "
+                  f"({sum(weights)} weighted cycles, RMARKER {rmarker - cycles[0]} cycles after "
+                  f"the first, {slips} slips in the frame)", nearest, seen, 1)
+    return True
 
 
 def cir_taps(trace, label, chain, symbol):
@@ -706,10 +783,14 @@ def main(folder, exact=False, pairs=False):
         return 1
     combine = int(trace["config"]["acq_m"])
 
+    drift_checked = 0
     for record in trace["rx"]:
         link = check_rx_record(trace, record, report)
         if link is not None:
             check_cir(trace, record, report, symbol, length)
+            drift_checked += check_drift_term(trace, record, report, symbol)
+    if trace["frames"]:
+        print(f"drift term checked in {drift_checked} of {len(trace['rx'])} frames")
     if trace["adc"] and trace["rx"][0].get("done") == "1":
         check_adc(trace, trace["rx"][0], report, symbol, spread, length, combine)
         held = bool(int(trace["config"].get("hold", 0)))
