@@ -32,9 +32,14 @@ of R delayed by ``NVU_RFE_DLY_CYC`` = 96 cycles follows the delayed sample strea
 unit forms the mean and span of R over the samples accumulated into the CIR, the mean over the STS
 samples, and R at the RMARKER.
 
+R follows F, so the loop's noise reaches it. The drift terms that the timestamps need, from the
+accumulated samples to the RMARKER, are therefore formed again once the fit has finished, as the
+fitted slope times the time between them plus the whole slips issued between them (section 8.3).
+The loop, the NCO word, the slips and the span keep running on F.
+
 Angles come from one pipelined CORDIC in vectoring mode (``nvu_cfo_cordic``). The unit contains no
 divide operator. The mean residual is formed by a shift-and-subtract engine once per accumulation,
-and the slope of the fit by a second one once per frame.
+the slope of the fit by a second one once per frame, and the two drift terms by a third one.
 
 Signal names and the cycle-tag convention are those of the NVU-1 Interface Specification, section 5.
 The NCO and the delayed stream are specified in the NVU-1 Receive Front-End Specification, sections
@@ -91,11 +96,13 @@ Port                    Dir  Width  Description
 ``cfo_slip_cnt``        out  16     Slips of the operation, signed
 ``cfo_ppm``             out  32     Clock offset latched at frame end, 2^-16 ppm, signed
 ``cfo_nco_end``         out  24     W latched at frame end, for the host statistics
-``cfo_res_rmarker``     out  16     R at the RMARKER, 1/128 sample, signed
 ``cfo_res_mean``        out  16     Mean R over the preamble CIR, by CIR weight, 1/128 sample, signed
 ``cfo_res_span``        out  8      Span of R over the preamble CIR samples, 1/128 sample
 ``cfo_res_sts``         out  16     Mean R over the STS CIR samples, 1/128 sample, signed
 ``cfo_res_valid``       out  1      ``cfo_res_mean`` and ``cfo_res_span`` valid, level
+``cfo_drift_rx``        out  16     Drift term of the RX timestamp, 1/128 sample, signed
+``cfo_drift_sts``       out  16     Drift term of the STS timestamp, 1/128 sample, signed
+``cfo_drift_valid``     out  1      ``cfo_drift_rx`` and ``cfo_drift_sts`` valid, level
 ======================  ===  =====  ==============================================================
 
 ``nvu_sts`` and ``nvu_dem`` take their slips from ``rfe_dly_slip``, ``rfe_dly_slip_dir`` and
@@ -367,7 +374,8 @@ and the finish sixteen products, the 31-step shift-and-subtract divider and the 
 fit result is ready at most 56 cycles after the close. That is about 91 cycles after
 ``sfd_confirm`` in a frame without STS, and about 220 cycles after the last STS pulse at the ADC
 port in a frame with STS, inside the 2,496-cycle result budget. ``cfo_ppm`` takes P_f at
-``seq_frame_end`` when the fit has finished with a slope in that frame (section 7.1).
+``seq_frame_end`` when the fit has finished with a slope in that frame (section 7.1), and the
+drift terms of section 8.3 take their rate from P_f.
 
 7 Clock offset, drift and slips
 ===============================
@@ -515,6 +523,19 @@ which belongs to the delayed samples of cycle t, tagged ``rfe_dly_cyc(t)``. The 
 keeps, over every such cycle, the sum S and the count n of R_d(t-1), and its smallest and largest
 value for the span. The preamble set is cleared at ``sfd_acc_start``.
 
+Two more values of each delayed cycle t are summed beside R_d for the drift terms of section 8.3:
+
+* T(t), the delayed cycles since the reference capture of section 7.3 (20 bits, unsigned). T is 0
+  up to and including the capture cycle, then T(t+1) = min(T(t) + 1, 2^20 - 1). Every capture
+  restarts it, and ``acq_detect`` clears it.
+* K_d(t) = K(t - 96), where K(t) counts the slips of cycles up to t since ``acq_detect``, +1 for a
+  REPEAT and -1 for a SKIP (16 bits, signed, wrapping). A slip is counted in the cycle in which
+  ``cfo_slip`` is high, which is the cycle in which it reaches R, so a slip reaches K_d in the same
+  cycle as R_d. Unlike ``cfo_slip_cnt``, K does not saturate.
+
+The preamble set keeps S_T and S_K, the sums of T(t-1) and K_d(t-1) over the same cycles as S
+(40 bits unsigned and 36 bits signed).
+
 lo and hi of section 7.3 are kept apart from these. The cycle after an ``sfd_acc_sym`` that is
 accumulated starts a new symbol, and only the cycles of the first 64 such symbols update lo and
 hi.
@@ -524,11 +545,13 @@ symbol of element 0 or -1 that entered at +1 would move the mean by about 2r/n s
 at 40 ppm). ``sfd_acc_sym`` marks the delayed cycle in which a CIR symbol starts, whether it enters
 or not, and the cycle after it starts a new symbol sum. The unit keeps the sum and count of R_d of
 the last 16 started symbols, entry 0 holding the latest, and stops moving them at ``sfd_confirm``.
+Each entry also holds the sums S_T,i and S_K,i of T and K_d over the same cycles (27 and 23 bits).
 Two cycles after ``sfd_confirm``, ``sfd_acc_wt`` delivers the history masks ``sfd_acc_neg`` and
 ``sfd_acc_zero`` of ``nvu_sfd`` (NVU-1 SFD Unit Specification, section 8.3), where bit i stands
 for entry i. The unit then takes, one entry per cycle over 16 cycles::
 
-   S_w = S - sum over i of k_i S_i      n_w = n - sum over i of k_i n_i
+   S_w  = S   - sum over i of k_i S_i        n_w = n - sum over i of k_i n_i
+   S_Tw = S_T - sum over i of k_i S_T,i      S_Kw = S_K - sum over i of k_i S_K,i
 
 with k_i = 2 for a bit of ``sfd_acc_neg``, 1 for a bit of ``sfd_acc_zero`` and 0 otherwise. The
 span is taken over every accumulated cycle. A symbol of weight 0 or -1 at the end of the
@@ -538,13 +561,14 @@ The STS set is found from the RMARKER, without help from ``nvu_sts``. With t_m t
 RMARKER capture below and d = t - t_m, the set holds R_d(t) of every cycle with
 64 + 4,160 g <= d < 4,160 (g + 1) for g = 0 to G - 1, where G is the number of STS segments. These
 are the 32,768 samples of each segment after its 512-sample gap, in whole cycles. The slips that
-fall inside the STS move the segments by at most seven samples at 50 ppm and are ignored. The STS
-set is cleared at ``sfd_confirm``.
+fall inside the STS move the segments by at most seven samples at 50 ppm and are ignored by the
+set, but K_d counts them. The STS set also keeps S_Ts and S_Ks, the sums of T(t) and K_d(t) over
+its cycles, and its count n_s. The STS set is cleared at ``sfd_confirm``.
 
 The residual at the RMARKER is taken after ``sfd_commit``, in the first cycle t in which
-``rfe_dly_cyc`` equals ``sfd_rmarker[39:10]``::
+``rfe_dly_cyc`` equals ``sfd_rmarker[39:10]``, together with T_m = T(t) and K_m = K_d(t)::
 
-   cfo_res_rmarker = (R_d(t) + 8) >>> 4
+   r_m = (R_d(t) + 8) >>> 4
 
 The statistics of the preamble CIR are closed two cycles after ``sfd_confirm``. Then::
 
@@ -557,28 +581,84 @@ one shift-and-subtract engine of 15 steps, which starts with the dividend bits a
 quotient bits in its remainder and saturates when they reach the divisor. ``cfo_res_mean`` and
 ``cfo_res_valid`` are valid 35 cycles after ``sfd_confirm`` and ``cfo_res_sts`` 18 cycles after the
 last cycle of the STS set. Note that the RMARKER passes the delayed stream up to about 80 cycles
-after ``sfd_confirm``, so ``cfo_res_rmarker`` can settle after ``cfo_res_valid``. Both are final
-long before ``fp_done``.
+after ``sfd_confirm``, so r_m can be taken after ``cfo_res_valid`` rises.
 
 A CIR symbol start in the middle of a cycle counts the whole cycle to the new symbol, which moves
 the mean by less than 0.05 LSB in every mode.
 
-``acq_detect`` clears the four reports and ``cfo_res_valid``, and they hold their values after the
-frame. With ``sfd_cancel`` no mean is formed.
+``acq_detect`` clears r_m, the three reports and ``cfo_res_valid``, and they hold their values
+after the frame. With ``sfd_cancel`` no mean is formed.
 
-8.3 Use of the reports
+8.3 Drift terms
+---------------
+
+Because R is the position of the signal against the receive timing, the first path in the CIR lies
+at the mean of R over the accumulated samples and the RMARKER at r_m. The difference moves the
+first path to the RMARKER. Over the cycles from a sample to the RMARKER, R changes by the sum of
+the drift rates minus 2^27 for every slip in between, so the difference holds the integral of F
+over 30 to 40 us, where 0.3 ppm of loop noise is worth about 10 ps. The unit therefore forms the
+drift terms with the fitted slope in place of F and counts the slips exactly. They replace
+r_m - ``cfo_res_mean`` and r_m - ``cfo_res_sts`` in the timestamps.
+
+The terms are formed once per frame, starting in the first cycle in which the fit result of
+section 6.4 is ready and r_m has been taken. When the fit has a slope, its drift rate is::
+
+   rate_f = -((P_f x 17180) >>> 20)               (28 bits, 2^-20 of 1/128 sample per cycle)
+
+with P_f of section 6.4, and each term is formed from the count, T sum and K sum of its set:
+n_w, S_Tw and S_Kw of the preamble set for ``cfo_drift_rx``, and n_s, S_Ts and S_Ks of the STS set
+for ``cfo_drift_sts``::
+
+   A    = n T_m - S_T                             (44 bits, signed)
+   B    = n K_m - S_K                             (40 bits, signed)
+   X    = rate_f A - 2^27 B                       (72 bits, signed)
+   term = sign(X) x min(32767, floor((|X| + 2^19 n) / (2^20 n)))
+
+The term is 0 when n <= 0, so ``cfo_drift_sts`` is 0 in a frame without STS. A/n is the time from
+the mean of the set to the RMARKER in cycles and B/n the mean count of slips in between, so X/n is
+the change of a residual that runs at the fitted rate over that time, in 2^-20 of 1/128 sample.
+The quotient rounds half away from zero.
+
+When the fit has finished without a slope (a HOLD frame, or fewer than two updates in every
+source), the terms fall back to the residuals of F::
+
+   cfo_drift_rx  = sat16(r_m - cfo_res_mean)
+   cfo_drift_sts = sat16(r_m - cfo_res_sts)
+
+where sat16 limits to -32768 and 32767. In a HOLD frame F is the constant NCO_INIT, so the
+fallback and the fit form agree to within the rounding.
+
+The products share one multiplier of 28 by 44 bits, signed, with registered operands and product,
+and the quotients come from a shift-and-subtract engine of 15 steps that starts with the bits of
+floor((|X| + 2^19 n) / 2^20) above the 15 quotient bits in its remainder and saturates when they
+reach n. ``cfo_drift_valid`` rises at most 64 cycles after the start, and both terms are valid
+with it. ``acq_detect`` clears both terms and ``cfo_drift_valid``, and they hold their values after
+the frame. A computation still running when the unit goes idle is dropped, and
+``cfo_drift_valid`` stays low.
+
+The fit closes when the accumulations are over (section 6.4), so the slope covers every update
+that came before the timestamps can be formed. In a frame with STS the fit covers the preamble, SFD
+and STS updates and finishes about 220 cycles after the last STS pulse at the ADC port, so
+``cfo_drift_valid`` rises at most about 290 cycles after it. In a frame without STS the fit closes
+at ``cfo_res_valid``, 35 cycles after ``sfd_confirm``, and covers the preamble and SFD blocks only.
+The data phase errors of the PHR and payload steer the loop and never enter the fit, so a frame
+with payload has the same slope in its timestamp and in CFO_PPM. ``cfo_drift_valid`` then rises
+at most about 150 cycles after ``sfd_confirm``, which is the RMARKER capture and the fit at their
+latest plus the engine, long before ``nvu_fp`` has despread the CIR.
+
+8.4 Use of the reports
 ----------------------
 
-``nvu_seq`` adds ``cfo_res_rmarker`` - ``cfo_res_mean`` to the RX timestamp and
-``cfo_res_rmarker`` - ``cfo_res_sts`` to the STS timestamp. Because R is the position of the signal
-against the receive timing, the first path in the CIR lies at its mean residual and the RMARKER at
-its own, and the difference moves the first path to the RMARKER. The whole slips are contained in
-``sfd_rmarker``. ``nvu_fp`` selects its smeared pulse template by ``cfo_res_span``.
+``nvu_seq`` adds ``cfo_drift_rx`` to the RX timestamp and ``cfo_drift_sts`` to the STS timestamp,
+and waits for ``cfo_drift_valid`` when it comes after ``fp_done`` (NVU-1 Frame Sequencer, section
+6). The whole slips up to the RMARKER are contained in ``sfd_rmarker``. ``nvu_fp`` selects its
+smeared pulse template by ``cfo_res_span`` and compares the first paths with ``cfo_res_mean`` and
+``cfo_res_sts``.
 
-The residual of a cycle belongs to the delayed samples that carry its tag, and a slip reaches R in
-the same cycle tag in which it reaches the CIR, so R_d, the CIR, ``sfd_rmarker`` and the STS set use
-one time base. A constant offset between R and the true drift cancels in the difference, which
-depends only on the drift between the accumulated samples and the RMARKER.
+The residual of a cycle belongs to the delayed samples that carry its tag, and a slip reaches R and
+K_d in the same cycle tag in which it reaches the CIR, so R_d, T, K_d, the CIR, ``sfd_rmarker`` and
+the STS set use one time base. A constant offset between R and the true drift cancels in the
+difference, which depends only on the drift between the accumulated samples and the RMARKER.
 
 9 Frame control, abort and reset
 ================================
@@ -605,7 +685,7 @@ re-arm loads NCO_INIT in between. W and F keep their values until the next ``seq
 10 Assertions
 =============
 
-The bound checkers ``nvu_cfo_chk`` and ``nvu_cfo_fit_chk`` check the rules below in every bench
+The bound checkers ``nvu_cfo_chk``, ``nvu_cfo_fit_chk`` and ``nvu_cfo_term_chk`` check the rules below in every bench
 that instantiates the unit.
 
 =================================================================  ==========================
@@ -644,4 +724,10 @@ The divider never runs with D = 0, and every step gives one        ``a_fit_divis
 quotient bit (remainder below twice the shifted divisor)           ``a_fit_remainder``
 The fit result is ready within 56 cycles of the close              ``a_fit_latency``
 The fit result is set only by the finishing steps                  ``a_fit_valid``
+``cfo_drift_valid`` rises only after the fit result is ready and   ``a_drift_order``
+r_m has been taken
+``cfo_drift_valid`` rises at most 64 cycles after that             ``a_drift_latency``
+The drift terms change only while ``cfo_drift_valid`` is low       ``a_drift_stable``
+The drift divider is never started while busy, and every step      ``a_drift_remainder``
+leaves the remainder below the divisor
 =================================================================  ==========================

@@ -531,11 +531,13 @@ Signal                      Width                       Destination   Meaning
 ``cfo_coarse_done``         1                           sfd           Coarse frequency loaded
 ``cfo_ppm``                 32                          host          Clock offset, 2^-16 ppm
 ``cfo_slip_cnt``            16                          host          Whole slips of the frame, signed
-``cfo_res_rmarker``         16                          seq           Residual at the RMARKER, 1/128 sample
-``cfo_res_mean``            16                          seq, fp       Mean residual of the preamble CIR
-``cfo_res_sts``             16                          seq, fp       Mean residual of the STS CIR
+``cfo_res_mean``            16                          fp            Mean residual of the preamble CIR
+``cfo_res_sts``             16                          fp            Mean residual of the STS CIR
 ``cfo_res_span``            8                           fp            Residual span after slips, 1/128 sample
 ``cfo_res_valid``           1                           fp            Mean and span valid
+``cfo_drift_rx``            16                          seq           Drift term of RX_TS, 1/128 sample
+``cfo_drift_sts``           16                          seq           Drift term of STS_TS, 1/128 sample
+``cfo_drift_valid``         1                           seq           Both drift terms valid
 ``sfd_acc_on``              1                           cfo           Previous delayed cycle enters the CIR
 ``sfd_acc_sym``             1                           cfo           A CIR symbol starts in the delayed cycle
 ``sfd_acc_neg``, ``_zero``  16                          cfo           Entered SFD symbols of element -1 and 0

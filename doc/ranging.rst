@@ -26,12 +26,11 @@ slips issued before it. It is positive when the signal lies later than the recei
 and it stays within half a sample and a small margin of that middle for the whole frame. The NVU-1
 Offset Tracker Specification gives the arithmetic.
 
-``nvu_cfo`` reports four figures per frame, each in 1/128 sample.
+``nvu_cfo`` reports three figures per frame, each in 1/128 sample.
 
 ================  ==============================================================================
 Signal            Definition
 ================  ==============================================================================
-cfo_res_rmarker   r at the RMARKER sample
 cfo_res_mean      mean of r over the preamble CIR samples, each weighted as it entered the CIR
 cfo_res_sts       mean of r over the samples accumulated into the STS CIR
 cfo_res_span      largest minus smallest r over the samples accumulated into the preamble CIR
@@ -39,6 +38,12 @@ cfo_res_span      largest minus smallest r over the samples accumulated into the
 
 The STS accumulation has its own mean because it covers a different stretch of the drift ramp than
 the preamble. At 40 ppm the two means differ by up to half a sample, so they are never mixed.
+
+The timestamps do not take the difference between r at the RMARKER and these means, because r
+follows the loop's frequency word and carries its noise. They take the drift terms
+``cfo_drift_rx`` and ``cfo_drift_sts`` instead, which move each first path from the mean time of
+its samples to the RMARKER at the least-squares clock offset of the frame, with the whole slips in
+between counted exactly. The NVU-1 Offset Tracker Specification (section 8.3) gives the arithmetic.
 
 The span is taken after slips, so it never exceeds 128 plus twice the margin of 8 and the drift of
 one cycle. It is the span that the first-path refinement uses to select its smeared pulse

@@ -83,9 +83,9 @@ Port                   Dir  Width          Use in the sequencer
 ``cfo_slip``           in   1              Not used, ``sfd_rmarker`` carries the slips
 ``cfo_slip_dir``       in   1              Not used
 ``cfo_slip_lane``      in   LANE_W         Not used
-``cfo_res_rmarker``    in   16             Residual at the RMARKER
-``cfo_res_mean``       in   16             Mean residual of the preamble CIR
-``cfo_res_sts``        in   16             Mean residual of the STS CIR
+``cfo_drift_rx``       in   16             Drift term of the RX timestamp
+``cfo_drift_sts``      in   16             Drift term of the STS timestamp
+``cfo_drift_valid``    in   1              Both drift terms valid, level
 ``seq_time``           out  TIME_W         System time
 ``seq_phase``          out  PHASE_W        Sequencer phase
 ``seq_abort``          out  1              Abort pulse
@@ -256,22 +256,32 @@ used. ``afe_rx_en`` and ``seq_rx_on`` stay high through REARM.
 ``sfd_rmarker`` is the RMARKER time that the coarse timing gives, with the whole slips already
 counted by ``nvu_sfd``. It is the RMARKER time of a frame whose first path falls exactly on the
 programmed CIR tap PEAK_TAP. ``fp_index`` and ``fp_sts_index`` are unsigned tap x 128 + fraction
-in the tap numbering of the preamble CIR, and the residuals are signed in units of 1/128 sample.
+in the tap numbering of the preamble CIR, and the drift terms are signed in units of 1/128 sample.
 The timestamps are formed modulo 2^40 as follows::
 
-   RX_TS  = sfd_rmarker + fp_index     - 128 PEAK_TAP + (cfo_res_rmarker - cfo_res_mean) - RX_ANT_DLY
-   STS_TS = sfd_rmarker + fp_sts_index - 128 PEAK_TAP + (cfo_res_rmarker - cfo_res_sts)  - RX_ANT_DLY
+   RX_TS  = sfd_rmarker + fp_index     - 128 PEAK_TAP + cfo_drift_rx  - RX_ANT_DLY
+   STS_TS = sfd_rmarker + fp_sts_index - 128 PEAK_TAP + cfo_drift_sts - RX_ANT_DLY
+
+``cfo_drift_rx`` moves the first path from the mean time of the accumulated samples to the
+RMARKER, with the fitted clock offset and the whole slips in between, and ``cfo_drift_sts`` does
+the same from the STS samples (NVU-1 Offset Tracker Specification, section 8.3).
 
 The RX antenna delay is subtracted because the timestamps refer to the antenna, which the signal
 passes before it reaches the ADC port. In a two-way exchange the RX and TX delays of both devices
 then cancel against their physical delays.
 
 The sequencer takes the first ``fp_done`` after ``sfd_confirm``, in any phase from RX_STS to
-RX_END, and samples ``fp_index``, ``fp_sts_index``, ``fp_attack`` and the three residuals in that
-cycle. For a frame with STS, ``nvu_fp`` must therefore assert ``fp_done`` once both first paths are
-finished. ``seq_rx_ts`` and ``seq_sts_ts`` are valid with ``seq_ts_valid`` two cycles after
-``fp_done``, and TS_READY is raised in the same cycle. ATTACK is raised in the cycle after
-``fp_done`` when ``fp_attack`` is set.
+RX_END, and samples ``fp_index``, ``fp_sts_index`` and ``fp_attack`` in that cycle. For a frame
+with STS, ``nvu_fp`` must therefore assert ``fp_done`` once both first paths are finished. The
+drift terms are sampled in the first cycle from that ``fp_done`` on in which ``cfo_drift_valid`` is
+high. ``seq_rx_ts`` and ``seq_sts_ts`` are valid with ``seq_ts_valid`` two cycles after that
+cycle, which is two cycles after ``fp_done`` when the terms are already valid, and TS_READY is
+raised in the same cycle. ATTACK is raised in the cycle after ``fp_done`` when ``fp_attack`` is set.
+
+The terms are valid about 150 cycles after ``sfd_confirm`` in a frame without STS, well before
+``fp_done``. In a frame with STS they are valid at most about 290 cycles after the last STS pulse,
+close to ``fp_done``, and the wait can move TS_READY a few cycles later. Both stay far inside the
+2,496-cycle result budget. A frame whose terms never become valid ends at the frame timeout.
 
 7 Abort
 =======
