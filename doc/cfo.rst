@@ -728,6 +728,7 @@ The fit result is set only by the finishing steps                  ``a_fit_valid
 r_m has been taken
 ``cfo_drift_valid`` rises at most 64 cycles after that             ``a_drift_latency``
 The drift terms change only while ``cfo_drift_valid`` is low       ``a_drift_stable``
-The drift divider is never started while busy, and every step      ``a_drift_remainder``
-leaves the remainder below the divisor
+The drift divider is never loaded while busy                       ``a_drift_busy``
+Every step of the drift divider leaves the remainder below the     ``a_drift_remainder``
+divisor
 =================================================================  ==========================

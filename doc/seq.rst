@@ -348,5 +348,7 @@ a_tx_delayed_edge       The first preamble sample of a delayed TX is DX_TIME - 1
 a_tx_ts                 ``seq_tx_ts`` is the RMARKER time plus the TX antenna delay
 a_rx_imm, a_rx_delayed  Hunting starts in W+4 or in the cycle of DX_TIME
 a_ts_rx                 The RX and STS timestamps follow section 6
+a_ts_wait               The timestamps are valid two cycles after the first cycle with both
+                        ``fp_done`` seen and ``cfo_drift_valid``, unless the frame fails
 a_phase_legal           Every phase change is one of the transitions above
 ======================  ======================================================================

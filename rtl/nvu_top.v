@@ -232,7 +232,9 @@ module nvu_top (
   wire [                 NVU_LANE_W-1:0] cfo_slip_lane;
   wire [            NVU_HOST_SLIP_W-1:0] cfo_slip_cnt;
   wire [             NVU_HOST_PPM_W-1:0] cfo_ppm;
-  wire [              NVU_CFO_REP_W-1:0] cfo_res_rmarker;
+  wire [              NVU_CFO_REP_W-1:0] cfo_drift_rx;
+  wire [              NVU_CFO_REP_W-1:0] cfo_drift_sts;
+  wire                                   cfo_drift_valid;
   wire [              NVU_CFO_REP_W-1:0] cfo_res_mean;
   wire [              NVU_CFO_REP_W-1:0] cfo_res_sts;
   wire [             NVU_CFO_SPAN_W-1:0] cfo_res_span;
@@ -458,9 +460,9 @@ module nvu_top (
       .cfo_slip        (cfo_slip),
       .cfo_slip_dir    (cfo_slip_dir),
       .cfo_slip_lane   (cfo_slip_lane),
-      .cfo_res_rmarker (cfo_res_rmarker),
-      .cfo_res_mean    (cfo_res_mean),
-      .cfo_res_sts     (cfo_res_sts),
+      .cfo_drift_rx    (cfo_drift_rx),
+      .cfo_drift_sts   (cfo_drift_sts),
+      .cfo_drift_valid (cfo_drift_valid),
       .seq_time        (seq_time),
       .seq_phase       (seq_phase),
       .seq_abort       (seq_abort),
@@ -745,11 +747,13 @@ module nvu_top (
       .cfo_slip_cnt   (cfo_slip_cnt),
       .cfo_ppm        (cfo_ppm),
       .cfo_nco_end    (cfo_nco_end),
-      .cfo_res_rmarker(cfo_res_rmarker),
       .cfo_res_mean   (cfo_res_mean),
       .cfo_res_span   (cfo_res_span),
       .cfo_res_sts    (cfo_res_sts),
-      .cfo_res_valid  (cfo_res_valid)
+      .cfo_res_valid  (cfo_res_valid),
+      .cfo_drift_rx   (cfo_drift_rx),
+      .cfo_drift_sts  (cfo_drift_sts),
+      .cfo_drift_valid(cfo_drift_valid)
   );
 
   // ==========================================================================

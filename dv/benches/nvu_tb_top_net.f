@@ -48,6 +48,8 @@ rtl/cfo/nvu_cfo_loop.v
 rtl/cfo/nvu_cfo_drift.v
 rtl/cfo/nvu_cfo_res.v
 rtl/cfo/nvu_cfo_fit.v
+rtl/cfo/nvu_cfo_time.v
+rtl/cfo/nvu_cfo_term.v
 rtl/cfo/nvu_cfo.v
 rtl/fp/nvu_fp_mag.v
 rtl/fp/nvu_fp_chain.v

@@ -303,3 +303,77 @@ module nvu_cfo_fit_chk (
 endmodule
 
 bind nvu_cfo_fit nvu_cfo_fit_chk u_cfo_fit_chk (.*);
+
+// ============================================================================
+// Drift terms
+// ============================================================================
+module nvu_cfo_term_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        term_begin,
+    input wire        term_flush,
+    input wire        fit_done,
+    input wire        time_mark_seen,
+    input wire        start,
+    input wire [15:0] cfo_drift_rx,
+    input wire [15:0] cfo_drift_sts,
+    input wire        cfo_drift_valid,
+    input wire [ 2:0] state_q,
+    input wire [ 3:0] step_q,
+    input wire        div_none_q,
+    input wire [20:0] div_n_q,
+    input wire [20:0] div_rem_q
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "nvu_params.vh"
+  `include "nvu_cfo_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [2:0] ST_MUL = 3'd1;
+  localparam [2:0] ST_LOAD = 3'd2;
+  localparam [2:0] ST_DIV = 3'd3;
+  localparam [3:0] DIV_LAST = 4'(NVU_CFO_DIV_STEPS - 1);
+
+  bit ready_seen;
+  int term_age;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_seen <= 1'b0;
+      term_age   <= 0;
+    end else begin
+      if (term_begin) ready_seen <= 1'b0;
+      else if (fit_done && time_mark_seen) ready_seen <= 1'b1;
+      term_age <= (term_begin || term_flush || cfo_drift_valid) ? 0 :
+          (start || term_age != 0) ? term_age + 1 : 0;
+    end
+  end
+
+  a_drift_order :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(cfo_drift_valid) |-> ready_seen)
+  else $error("cfo term: drift terms before the fit and the RMARKER residual");
+
+  a_drift_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) term_age <= NVU_CFO_DRIFT_LAT)
+  else $error("cfo term: drift terms %0d cycles after the start", term_age);
+
+  a_drift_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cfo_drift_valid && !term_begin |=> $stable(cfo_drift_rx) && $stable(cfo_drift_sts))
+  else $error("cfo term: drift term changed while valid");
+
+  a_drift_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == ST_LOAD |-> $past(state_q) == ST_MUL ||
+    ($past(state_q) == ST_DIV && $past(step_q) == DIV_LAST))
+  else $error("cfo term: divider loaded while busy");
+
+  a_drift_remainder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == ST_DIV && !div_none_q |-> div_rem_q < div_n_q)
+  else $error("cfo term: divider remainder %0d against %0d", div_rem_q, div_n_q);
+
+endmodule
+
+bind nvu_cfo_term nvu_cfo_term_chk u_cfo_term_chk (.*);

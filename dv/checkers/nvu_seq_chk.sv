@@ -20,9 +20,9 @@ module nvu_seq_chk (
     input logic        fp_done,
     input logic [15:0] fp_index,
     input logic [15:0] fp_sts_index,
-    input logic [15:0] cfo_res_rmarker,
-    input logic [15:0] cfo_res_mean,
-    input logic [15:0] cfo_res_sts,
+    input logic [15:0] cfo_drift_rx,
+    input logic [15:0] cfo_drift_sts,
+    input logic        cfo_drift_valid,
     input logic [39:0] seq_time,
     input logic [ 3:0] seq_phase,
     input logic        seq_abort,
@@ -59,7 +59,10 @@ module nvu_seq_chk (
   logic [39:0] cap_rmarker;
   logic [39:0] cap_rx_ofs;
   logic [39:0] cap_sts_ofs;
+  logic [39:0] cap_rx_drift;
+  logic [39:0] cap_sts_drift;
   logic        fp_pending;
+  logic        drift_taken;
 
   function automatic logic [39:0] shr_span(input logic prf, input logic code_len,
                                            input logic sfd_len, input logic [12:0] psr);
@@ -88,7 +91,10 @@ module nvu_seq_chk (
       cap_rmarker   <= '0;
       cap_rx_ofs    <= '0;
       cap_sts_ofs   <= '0;
+      cap_rx_drift  <= '0;
+      cap_sts_drift <= '0;
       fp_pending    <= 1'b0;
+      drift_taken   <= 1'b0;
     end else begin
       if (started) begin
         take_delayed <= host_cmd_delayed;
@@ -114,19 +120,20 @@ module nvu_seq_chk (
                                                        NVU_PH_RX_DATA, NVU_PH_RX_END}) begin
         fp_pending <= 1'b1;
         cap_rmarker <= seq_rmarker;
-        cap_rx_ofs <= 40'(fp_index) - 40'(128 * cfg_cir_peak) + sext16(
-            cfo_res_rmarker
-        ) - sext16(
-            cfo_res_mean
-        ) - 40'(cfg_rx_ant_dly);
-        cap_sts_ofs <= 40'(fp_sts_index) - 40'(128 * cfg_cir_peak) + sext16(
-            cfo_res_rmarker
-        ) - sext16(
-            cfo_res_sts
-        ) - 40'(cfg_rx_ant_dly);
+        cap_rx_ofs <= 40'(fp_index) - 40'(128 * cfg_cir_peak) - 40'(cfg_rx_ant_dly);
+        cap_sts_ofs <= 40'(fp_sts_index) - 40'(128 * cfg_cir_peak) - 40'(cfg_rx_ant_dly);
+      end
+
+      // Drift terms in the first cycle from the first path on in which they are valid
+      if (cfo_drift_valid && !drift_taken && (fp_pending || (fp_done && seq_phase inside {
+          NVU_PH_RX_STS, NVU_PH_RX_PHR, NVU_PH_RX_DATA, NVU_PH_RX_END}))) begin
+        drift_taken   <= 1'b1;
+        cap_rx_drift  <= sext16(cfo_drift_rx);
+        cap_sts_drift <= sext16(cfo_drift_sts);
       end
       if (seq_phase == NVU_PH_IDLE || seq_phase == NVU_PH_ABORT || seq_phase == NVU_PH_REARM) begin
-        fp_pending <= 1'b0;
+        fp_pending  <= 1'b0;
+        drift_taken <= 1'b0;
       end
     end
   end
@@ -218,8 +225,14 @@ module nvu_seq_chk (
   // ==========================================================================
   a_ts_rx :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_ts_valid |-> fp_pending && seq_rx_ts == cap_rmarker + cap_rx_ofs &&
-      seq_sts_ts == cap_rmarker + cap_sts_ofs);
+      seq_ts_valid |-> fp_pending && drift_taken &&
+      seq_rx_ts == cap_rmarker + cap_rx_ofs + cap_rx_drift &&
+      seq_sts_ts == cap_rmarker + cap_sts_ofs + cap_sts_drift);
+
+  a_ts_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(drift_taken) && fp_pending |-> ##1 seq_ts_valid || !(seq_phase inside {
+      NVU_PH_RX_STS, NVU_PH_RX_PHR, NVU_PH_RX_DATA, NVU_PH_RX_END}));
 
   // ==========================================================================
   // Phases and enables

@@ -69,11 +69,13 @@ module nvu_cfo_tb;
   logic [15:0]            cfo_slip_cnt;
   logic [31:0]            cfo_ppm;
   logic [NVU_NCO_W-1:0]   cfo_nco_end;
-  logic [15:0]            cfo_res_rmarker;
   logic [15:0]            cfo_res_mean;
   logic [7:0]             cfo_res_span;
   logic [15:0]            cfo_res_sts;
   logic                   cfo_res_valid;
+  logic [15:0]            cfo_drift_rx;
+  logic [15:0]            cfo_drift_sts;
+  logic                   cfo_drift_valid;
 
   always #(CLK_NS / 2.0) clk = ~clk;
   initial #1 rst_n = 1'b0;
@@ -122,11 +124,13 @@ module nvu_cfo_tb;
       .cfo_slip_cnt   (cfo_slip_cnt),
       .cfo_ppm        (cfo_ppm),
       .cfo_nco_end    (cfo_nco_end),
-      .cfo_res_rmarker(cfo_res_rmarker),
       .cfo_res_mean   (cfo_res_mean),
       .cfo_res_span   (cfo_res_span),
       .cfo_res_sts    (cfo_res_sts),
-      .cfo_res_valid  (cfo_res_valid)
+      .cfo_res_valid  (cfo_res_valid),
+      .cfo_drift_rx   (cfo_drift_rx),
+      .cfo_drift_sts  (cfo_drift_sts),
+      .cfo_drift_valid(cfo_drift_valid)
   );
 
   // ==========================================================================

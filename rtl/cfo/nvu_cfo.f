@@ -8,4 +8,6 @@ rtl/cfo/nvu_cfo_loop.v
 rtl/cfo/nvu_cfo_drift.v
 rtl/cfo/nvu_cfo_res.v
 rtl/cfo/nvu_cfo_fit.v
+rtl/cfo/nvu_cfo_time.v
+rtl/cfo/nvu_cfo_term.v
 rtl/cfo/nvu_cfo.v

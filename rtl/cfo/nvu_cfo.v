@@ -44,11 +44,13 @@ module nvu_cfo (
     cfo_slip_cnt,
     cfo_ppm,
     cfo_nco_end,
-    cfo_res_rmarker,
     cfo_res_mean,
     cfo_res_span,
     cfo_res_sts,
-    cfo_res_valid
+    cfo_res_valid,
+    cfo_drift_rx,
+    cfo_drift_sts,
+    cfo_drift_valid
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -118,11 +120,13 @@ module nvu_cfo (
   output wire [NVU_CFO_SLIP_CNT_W-1:0] cfo_slip_cnt;
   output wire [NVU_CFO_PPM_W-1:0] cfo_ppm;
   output reg [NVU_NCO_W-1:0] cfo_nco_end;
-  output wire [NVU_CFO_REP_W-1:0] cfo_res_rmarker;
   output wire [NVU_CFO_REP_W-1:0] cfo_res_mean;
   output wire [NVU_CFO_SPAN_W-1:0] cfo_res_span;
   output wire [NVU_CFO_REP_W-1:0] cfo_res_sts;
   output wire cfo_res_valid;
+  output wire [NVU_CFO_REP_W-1:0] cfo_drift_rx;
+  output wire [NVU_CFO_REP_W-1:0] cfo_drift_sts;
+  output wire cfo_drift_valid;
 
   // ==========================================================================
   // Configuration and mode constants
@@ -238,6 +242,20 @@ module nvu_cfo (
   wire [NVU_CFO_VAL_W-1:0] res_ref_low;
   wire [NVU_CFO_VAL_W-1:0] res_ref_high;
   wire res_acc_over;
+  wire [NVU_CFO_REP_W-1:0] res_rmarker;
+  wire res_ref_take;
+  wire res_mark_take;
+  wire res_pre_clear;
+  wire res_pre_take;
+  wire res_ring_push;
+  wire res_sts_clear;
+  wire res_sts_take;
+  wire res_wt_load;
+  wire res_wt_step;
+  wire [3:0] res_wt_index;
+  wire [1:0] res_wt_loss;
+  wire [NVU_CFO_CNT_W:0] res_pre_count;
+  wire [NVU_CFO_CNT_W-1:0] res_sts_count;
   wire [NVU_CFO_PPM_W-1:0] loop_ppm;
   wire fit_take;
   wire fit_source;
@@ -319,12 +337,59 @@ module nvu_cfo (
       .res_ref_load   (res_ref_load),
       .res_ref_low    (res_ref_low),
       .res_ref_high   (res_ref_high),
-      .cfo_res_rmarker(cfo_res_rmarker),
+      .cfo_res_rmarker(res_rmarker),
       .cfo_res_mean   (cfo_res_mean),
       .cfo_res_span   (cfo_res_span),
       .cfo_res_sts    (cfo_res_sts),
       .cfo_res_valid  (cfo_res_valid),
-      .res_acc_over   (res_acc_over)
+      .res_acc_over   (res_acc_over),
+      .res_ref_take   (res_ref_take),
+      .res_mark_take  (res_mark_take),
+      .res_pre_clear  (res_pre_clear),
+      .res_pre_take   (res_pre_take),
+      .res_ring_push  (res_ring_push),
+      .res_sts_clear  (res_sts_clear),
+      .res_sts_take   (res_sts_take),
+      .res_wt_load    (res_wt_load),
+      .res_wt_step    (res_wt_step),
+      .res_wt_index   (res_wt_index),
+      .res_wt_loss    (res_wt_loss),
+      .res_pre_count  (res_pre_count),
+      .res_sts_count  (res_sts_count)
+  );
+
+  wire [NVU_CFO_DRIFT_ST_W:0] time_pre_sum;
+  wire [NVU_CFO_DRIFT_SK_W:0] time_pre_slips;
+  wire [NVU_CFO_DRIFT_ST_W-1:0] time_sts_sum;
+  wire [NVU_CFO_DRIFT_SK_W-1:0] time_sts_slips;
+  wire [NVU_CFO_CNT_W-1:0] time_mark;
+  wire [NVU_CFO_SLIP_CNT_W-1:0] time_mark_slips;
+  wire time_mark_seen;
+
+  nvu_cfo_time u_time (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .time_begin     (frame_go),
+      .cfo_slip       (cfo_slip),
+      .cfo_slip_dir   (cfo_slip_dir),
+      .res_ref_take   (res_ref_take),
+      .res_mark_take  (res_mark_take),
+      .res_pre_clear  (res_pre_clear),
+      .res_pre_take   (res_pre_take),
+      .res_ring_push  (res_ring_push),
+      .res_sts_clear  (res_sts_clear),
+      .res_sts_take   (res_sts_take),
+      .res_wt_load    (res_wt_load),
+      .res_wt_step    (res_wt_step),
+      .res_wt_index   (res_wt_index),
+      .res_wt_loss    (res_wt_loss),
+      .time_pre_sum   (time_pre_sum),
+      .time_pre_slips (time_pre_slips),
+      .time_sts_sum   (time_sts_sum),
+      .time_sts_slips (time_sts_slips),
+      .time_mark      (time_mark),
+      .time_mark_slips(time_mark_slips),
+      .time_mark_seen (time_mark_seen)
   );
 
   // ==========================================================================
@@ -368,5 +433,30 @@ module nvu_cfo (
   end
 
   assign cfo_ppm = fit_used_q ? fit_ppm_end_q : loop_ppm;
+
+  nvu_cfo_term u_term (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .term_begin     (frame_go),
+      .term_flush     (go_idle | ~active),
+      .fit_done       (fit_done),
+      .fit_valid      (fit_valid),
+      .fit_ppm        (fit_ppm),
+      .res_rmarker    (res_rmarker),
+      .res_mean       (cfo_res_mean),
+      .res_sts        (cfo_res_sts),
+      .res_pre_count  (res_pre_count),
+      .res_sts_count  (res_sts_count),
+      .time_pre_sum   (time_pre_sum),
+      .time_pre_slips (time_pre_slips),
+      .time_sts_sum   (time_sts_sum),
+      .time_sts_slips (time_sts_slips),
+      .time_mark      (time_mark),
+      .time_mark_slips(time_mark_slips),
+      .time_mark_seen (time_mark_seen),
+      .cfo_drift_rx   (cfo_drift_rx),
+      .cfo_drift_sts  (cfo_drift_sts),
+      .cfo_drift_valid(cfo_drift_valid)
+  );
 
 endmodule

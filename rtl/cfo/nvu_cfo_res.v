@@ -27,7 +27,20 @@ module nvu_cfo_res (
     cfo_res_span,
     cfo_res_sts,
     cfo_res_valid,
-    res_acc_over
+    res_acc_over,
+    res_ref_take,
+    res_mark_take,
+    res_pre_clear,
+    res_pre_take,
+    res_ring_push,
+    res_sts_clear,
+    res_sts_take,
+    res_wt_load,
+    res_wt_step,
+    res_wt_index,
+    res_wt_loss,
+    res_pre_count,
+    res_sts_count
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -75,6 +88,19 @@ module nvu_cfo_res (
   output reg [NVU_CFO_REP_W-1:0] cfo_res_sts;
   output reg cfo_res_valid;
   output wire res_acc_over;
+  output wire res_ref_take;
+  output wire res_mark_take;
+  output wire res_pre_clear;
+  output wire res_pre_take;
+  output wire res_ring_push;
+  output wire res_sts_clear;
+  output wire res_sts_take;
+  output wire res_wt_load;
+  output wire res_wt_step;
+  output wire [3:0] res_wt_index;
+  output wire [1:0] res_wt_loss;
+  output wire [NVU_CFO_CNT_W:0] res_pre_count;
+  output wire [NVU_CFO_CNT_W-1:0] res_sts_count;
 
   integer i;
 
@@ -552,5 +578,24 @@ module nvu_cfo_res (
   end
 
   assign res_acc_over = cfo_res_valid & ((sts_segs == 3'd0) | sts_over_q);
+
+  // ==========================================================================
+  // Strobes for the time and slip sums
+  // ==========================================================================
+  wire run = res_active & ~res_begin;
+
+  assign res_ref_take  = run & ref_hit;
+  assign res_mark_take = run & ~sfd_commit & mark_hit;
+  assign res_pre_clear = res_begin | sfd_acc_start;
+  assign res_pre_take  = pre_take;
+  assign res_ring_push = ring_push;
+  assign res_sts_clear = res_begin | sfd_confirm;
+  assign res_sts_take  = sts_take;
+  assign res_wt_load   = run & sfd_acc_wt;
+  assign res_wt_step   = run & ~sfd_acc_wt & wt_busy_q;
+  assign res_wt_index  = wt_idx_q;
+  assign res_wt_loss   = wt_neg ? 2'd2 : wt_zero ? 2'd1 : 2'd0;
+  assign res_pre_count = wt_cnt_q;
+  assign res_sts_count = sts_cnt_q;
 
 endmodule

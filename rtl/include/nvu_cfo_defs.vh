@@ -119,3 +119,16 @@ localparam integer NVU_CFO_FIT_DEN_W    = 73;
 localparam integer NVU_CFO_FIT_QUO_W    = 31;
 localparam integer NVU_CFO_FIT_QSHIFT   = 9;
 localparam integer NVU_CFO_FIT_PPM_SHIFT = 14;
+
+// ----------------------------------------------------------------------------
+// Drift terms from the fitted slope
+// ----------------------------------------------------------------------------
+localparam integer NVU_CFO_DRIFT_ST_W   = 40;
+localparam integer NVU_CFO_DRIFT_SK_W   = 36;
+localparam integer NVU_CFO_DRIFT_RATE_W = 28;
+localparam integer NVU_CFO_DRIFT_A_W    = 44;
+localparam integer NVU_CFO_DRIFT_B_W    = 40;
+localparam integer NVU_CFO_DRIFT_X_W    = 72;
+localparam integer NVU_CFO_DRIFT_ROUND  = 19;
+localparam integer NVU_CFO_DRIFT_SLIP   = 27;
+localparam integer NVU_CFO_DRIFT_LAT    = 64;

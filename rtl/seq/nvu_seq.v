@@ -46,9 +46,9 @@ module nvu_seq (
     cfo_slip,
     cfo_slip_dir,
     cfo_slip_lane,
-    cfo_res_rmarker,
-    cfo_res_mean,
-    cfo_res_sts,
+    cfo_drift_rx,
+    cfo_drift_sts,
+    cfo_drift_valid,
     seq_time,
     seq_phase,
     seq_abort,
@@ -126,9 +126,9 @@ module nvu_seq (
   input wire dem_phr_err;
   input wire dem_done;
   input wire dem_pay_err;
-  input wire [15:0] cfo_res_rmarker;
-  input wire [15:0] cfo_res_mean;
-  input wire [15:0] cfo_res_sts;
+  input wire [15:0] cfo_drift_rx;
+  input wire [15:0] cfo_drift_sts;
+  input wire cfo_drift_valid;
 
   // Interface signals with no sequencer logic behind them, read by the checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -626,9 +626,9 @@ module nvu_seq (
       .cfg_rx_ant_dly (cfg_rx_ant_dly),
       .fp_index       (fp_index),
       .fp_sts_index   (fp_sts_index),
-      .cfo_res_rmarker(cfo_res_rmarker),
-      .cfo_res_mean   (cfo_res_mean),
-      .cfo_res_sts    (cfo_res_sts),
+      .cfo_drift_rx   (cfo_drift_rx),
+      .cfo_drift_sts  (cfo_drift_sts),
+      .cfo_drift_valid(cfo_drift_valid),
       .ts_rx          (seq_rx_ts),
       .ts_sts         (seq_sts_ts),
       .ts_valid       (ts_valid_raw)

@@ -11,9 +11,9 @@ module nvu_seq_ts (
     cfg_rx_ant_dly,
     fp_index,
     fp_sts_index,
-    cfo_res_rmarker,
-    cfo_res_mean,
-    cfo_res_sts,
+    cfo_drift_rx,
+    cfo_drift_sts,
+    cfo_drift_valid,
     ts_rx,
     ts_sts,
     ts_valid
@@ -34,9 +34,9 @@ module nvu_seq_ts (
   input wire [NVU_ANT_DLY_W-1:0] cfg_rx_ant_dly;
   input wire [15:0] fp_index;
   input wire [15:0] fp_sts_index;
-  input wire [15:0] cfo_res_rmarker;
-  input wire [15:0] cfo_res_mean;
-  input wire [15:0] cfo_res_sts;
+  input wire [15:0] cfo_drift_rx;
+  input wire [15:0] cfo_drift_sts;
+  input wire cfo_drift_valid;
   output reg [NVU_TIME_W-1:0] ts_rx;
   output reg [NVU_TIME_W-1:0] ts_sts;
   output reg ts_valid;
@@ -47,9 +47,8 @@ module nvu_seq_ts (
   wire signed [NVU_SEQ_OFS_W-1:0] peak_ofs;
   wire signed [NVU_SEQ_OFS_W-1:0] fp_ofs;
   wire signed [NVU_SEQ_OFS_W-1:0] fp_sts_ofs;
-  wire signed [NVU_SEQ_OFS_W-1:0] res_marker;
-  wire signed [NVU_SEQ_OFS_W-1:0] res_mean;
-  wire signed [NVU_SEQ_OFS_W-1:0] res_sts;
+  wire signed [NVU_SEQ_OFS_W-1:0] drift_rx;
+  wire signed [NVU_SEQ_OFS_W-1:0] drift_sts;
   wire signed [NVU_SEQ_OFS_W-1:0] ant_dly;
 
   assign peak_ofs = {
@@ -57,10 +56,37 @@ module nvu_seq_ts (
   };
   assign fp_ofs = {{(NVU_SEQ_OFS_W - 16) {1'b0}}, fp_index};
   assign fp_sts_ofs = {{(NVU_SEQ_OFS_W - 16) {1'b0}}, fp_sts_index};
-  assign res_marker = {{(NVU_SEQ_OFS_W - 16) {cfo_res_rmarker[15]}}, cfo_res_rmarker};
-  assign res_mean = {{(NVU_SEQ_OFS_W - 16) {cfo_res_mean[15]}}, cfo_res_mean};
-  assign res_sts = {{(NVU_SEQ_OFS_W - 16) {cfo_res_sts[15]}}, cfo_res_sts};
+  assign drift_rx = {{(NVU_SEQ_OFS_W - 16) {cfo_drift_rx[15]}}, cfo_drift_rx};
+  assign drift_sts = {{(NVU_SEQ_OFS_W - 16) {cfo_drift_sts[15]}}, cfo_drift_sts};
   assign ant_dly = {{(NVU_SEQ_OFS_W - NVU_ANT_DLY_W) {1'b0}}, cfg_rx_ant_dly};
+
+  // ==========================================================================
+  // First-path terms, held until the drift terms are valid
+  // ==========================================================================
+  reg signed [NVU_SEQ_OFS_W-1:0] rx_fp_q;
+  reg signed [NVU_SEQ_OFS_W-1:0] sts_fp_q;
+  reg wait_q;
+
+  wire signed [NVU_SEQ_OFS_W-1:0] rx_fp_now = fp_ofs - peak_ofs - ant_dly;
+  wire signed [NVU_SEQ_OFS_W-1:0] sts_fp_now = fp_sts_ofs - peak_ofs - ant_dly;
+  wire signed [NVU_SEQ_OFS_W-1:0] rx_fp = ts_take ? rx_fp_now : rx_fp_q;
+  wire signed [NVU_SEQ_OFS_W-1:0] sts_fp = ts_take ? sts_fp_now : sts_fp_q;
+  wire fire = (ts_take | wait_q) & cfo_drift_valid & ~ts_kill;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_fp_q  <= {NVU_SEQ_OFS_W{1'b0}};
+      sts_fp_q <= {NVU_SEQ_OFS_W{1'b0}};
+      wait_q   <= 1'b0;
+    end else begin
+      if (ts_take) begin
+        rx_fp_q  <= rx_fp_now;
+        sts_fp_q <= sts_fp_now;
+      end
+      if (ts_kill || fire) wait_q <= 1'b0;
+      else if (ts_take) wait_q <= 1'b1;
+    end
+  end
 
   // ==========================================================================
   // Stage 1, offset sums
@@ -75,10 +101,10 @@ module nvu_seq_ts (
       sts_ofs_q   <= {NVU_SEQ_OFS_W{1'b0}};
       sum_valid_q <= 1'b0;
     end else begin
-      sum_valid_q <= ts_take & ~ts_kill;
-      if (ts_take) begin
-        rx_ofs_q  <= fp_ofs - peak_ofs + res_marker - res_mean - ant_dly;
-        sts_ofs_q <= fp_sts_ofs - peak_ofs + res_marker - res_sts - ant_dly;
+      sum_valid_q <= fire;
+      if (fire) begin
+        rx_ofs_q  <= rx_fp + drift_rx;
+        sts_ofs_q <= sts_fp + drift_sts;
       end
     end
   end

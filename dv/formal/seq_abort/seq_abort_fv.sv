@@ -46,9 +46,9 @@ module seq_abort_fv (
     input wire        cfo_slip,
     input wire        cfo_slip_dir,
     input wire [ 2:0] cfo_slip_lane,
-    input wire [15:0] cfo_res_rmarker,
-    input wire [15:0] cfo_res_mean,
-    input wire [15:0] cfo_res_sts
+    input wire [15:0] cfo_drift_rx,
+    input wire [15:0] cfo_drift_sts,
+    input wire        cfo_drift_valid
 );
 
   `include "nvu_params.vh"
@@ -120,9 +120,9 @@ module seq_abort_fv (
       .cfo_slip        (cfo_slip),
       .cfo_slip_dir    (cfo_slip_dir),
       .cfo_slip_lane   (cfo_slip_lane),
-      .cfo_res_rmarker (cfo_res_rmarker),
-      .cfo_res_mean    (cfo_res_mean),
-      .cfo_res_sts     (cfo_res_sts),
+      .cfo_drift_rx    (cfo_drift_rx),
+      .cfo_drift_sts   (cfo_drift_sts),
+      .cfo_drift_valid (cfo_drift_valid),
       .seq_time        (seq_time),
       .seq_phase       (seq_phase),
       .seq_abort       (seq_abort),
