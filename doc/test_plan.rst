@@ -858,6 +858,14 @@ cfo_unit_fit           Six closed-loop frames at N = 124 from synthetic windows,
                        update into the fit, and ``check_cfo`` requires the fit result and
                        ``cfo_ppm`` to equal the bit-exact model of section 6.4 of the NVU-1 Offset
                        Tracker Specification. A clean frame must be within 0.02 ppm of its offset.
+cfo_unit_drift         Three open-loop frames at +-480 and +10 ppm with the RMARKER and one STS
+                       segment, whose last symbol carries the mark of element -1 or 0, and three
+                       closed-loop frames, two on offsets near +-300 ppm preloaded by NCO_INIT
+                       with slips inside the CIR and the STS. The bench keeps its own sums of the
+                       delayed-cycle time and slip count, and ``cfo_drift_rx`` and
+                       ``cfo_drift_sts`` must equal section 8.3 of the NVU-1 Offset Tracker
+                       Specification, from CFO_PPM in a fitted frame and from the residuals in an
+                       open-loop frame, where the form with the word's rate must agree within 2.
 =====================  ==========================================================================
 
 The open-loop offsets stay within +-480 ppm, where slips come no closer than 260 cycles, so the

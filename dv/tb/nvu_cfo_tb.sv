@@ -218,6 +218,27 @@ module nvu_cfo_tb;
   int     slipped_last = 0;
   longint last_taken = 0;
 
+  // Time and slip count of the delayed cycles, summed like the residual
+  longint k_values[$];
+  longint m_k = 0;
+  longint t_prev = 0;
+  bit     t_run = 1'b0;
+  longint acc_tsum = 0;
+  longint acc_ksum = 0;
+  longint sym_tsums[$];
+  longint sym_ksums[$];
+  bit     mark_armed = 1'b0;
+  bit     mark_seen = 1'b0;
+  longint mark_tag = 0;
+  longint mark_age = 0;
+  longint mark_t = 0;
+  longint mark_k = 0;
+  longint mark_r = 0;
+  longint sts_n = 0;
+  longint sts_tsum = 0;
+  longint sts_ksum = 0;
+  longint sts_rsum = 0;
+
   function automatic longint sext32(longint value);
     return longint'($signed(value[31:0]));
   endfunction
@@ -227,6 +248,11 @@ module nvu_cfo_tb;
     return m_values[m_values.size()-back];
   endfunction
 
+  function automatic longint slips_at(int back);
+    if (k_values.size() < back) return 0;
+    return k_values[k_values.size()-back];
+  endfunction
+
   always @(posedge clk) begin
     longint lead;
     longint rate;
@@ -234,6 +260,9 @@ module nvu_cfo_tb;
     bit     late;
     bit     early;
     bit     slip_now;
+    longint t_now;
+    longint k_taken;
+    longint d;
 
     // The unit's slip of this cycle against the prediction of the last
     if (watching) begin
@@ -269,6 +298,20 @@ module nvu_cfo_tb;
         margin_saves++;
       m_values.push_back(m_res >>> 16);
       if (m_values.size() > 4 * DLY_BACK) void'(m_values.pop_front());
+      k_values.push_back(m_k);
+      if (k_values.size() > 4 * DLY_BACK) void'(k_values.pop_front());
+      if (slip_now) m_k += late ? 1 : -1;
+
+      // T of this cycle, restarted by the capture
+      if (m_ref_armed && !sfd_acc_start && longint'(rfe_dly_cyc) == m_ref_tag) begin
+        t_now = 0;
+        t_run = 1'b1;
+      end else if (t_run) begin
+        t_now = (t_prev < (1 << 20) - 1) ? t_prev + 1 : t_prev;
+      end else begin
+        t_now = 0;
+      end
+      k_taken = slips_at(DLY_BACK);
       if (m_ref_age == 0) begin
         m_arm_late  = 1'b1;
         m_arm_early = 1'b1;
@@ -304,13 +347,19 @@ module nvu_cfo_tb;
         m_range = 1'b1;
         acc_sum += taken;
         acc_count++;
+        acc_tsum += t_prev;
+        acc_ksum += k_taken;
         if (ring_on && sym_first) begin
           sym_sums.push_front(taken);
           sym_counts.push_front(1);
           sym_slips.push_front(1'b0);
+          sym_tsums.push_front(t_prev);
+          sym_ksums.push_front(k_taken);
         end else if (sym_sums.size() > 0) begin
           sym_sums[0] += taken;
           sym_counts[0]++;
+          sym_tsums[0] += t_prev;
+          sym_ksums[0] += k_taken;
           if (taken - last_taken > 1024 || last_taken - taken > 1024) sym_slips[0] = 1'b1;
         end
         last_taken = taken;
@@ -318,9 +367,41 @@ module nvu_cfo_tb;
         sym_sums.push_front(0);
         sym_counts.push_front(0);
         sym_slips.push_front(1'b0);
+        sym_tsums.push_front(0);
+        sym_ksums.push_front(0);
       end
       sym_first = sfd_acc_sym;
       if (sfd_confirm) ring_on = 1'b0;
+
+      // RMARKER capture and the STS set that follows it
+      if (sfd_confirm) begin
+        sts_n = 0;
+        sts_tsum = 0;
+        sts_ksum = 0;
+        sts_rsum = 0;
+      end
+      if (mark_seen) begin
+        mark_age++;
+        d = mark_age % 4160;
+        if (mark_age < 4160 * longint'(cfg_sts_segs == 2'd3 ? 4 : cfg_sts_segs) && d >= 64) begin
+          sts_n++;
+          sts_tsum += t_now;
+          sts_ksum += slips_at(DLY_BACK - 1);
+          sts_rsum += value_at(DLY_BACK - 1);
+        end
+      end
+      if (sfd_commit) begin
+        mark_armed = 1'b1;
+        mark_tag = longint'(sfd_rmarker[NVU_TIME_W-1:10]);
+      end else if (mark_armed && longint'(rfe_dly_cyc) == mark_tag) begin
+        mark_armed = 1'b0;
+        mark_seen = 1'b1;
+        mark_age = 0;
+        mark_t = t_now;
+        mark_k = slips_at(DLY_BACK - 1);
+        mark_r = (value_at(DLY_BACK - 1) + 8) >>> 4;
+      end
+      t_prev = t_now;
 
       // Reference capture, the re-arm a cycle later and the slip enable a cycle after that
       if (m_ref_age >= 0 && m_ref_age < 2) m_ref_age++;
@@ -332,8 +413,12 @@ module nvu_cfo_tb;
         sym_sums.delete();
         sym_counts.delete();
         sym_slips.delete();
+        sym_tsums.delete();
+        sym_ksums.delete();
         acc_sum   = 0;
         acc_count = 0;
+        acc_tsum  = 0;
+        acc_ksum  = 0;
       end else if (m_ref_armed && longint'(rfe_dly_cyc) == m_ref_tag) begin
         m_ref_armed = 1'b0;
         m_ref_age   = 0;
@@ -356,6 +441,16 @@ module nvu_cfo_tb;
     m_ref_age   = -1;
     m_enabled   = 1'b0;
     m_values.delete();
+    k_values.delete();
+    m_k = 0;
+    t_prev = 0;
+    t_run = 1'b0;
+    mark_armed = 1'b0;
+    mark_seen = 1'b0;
+    sts_n = 0;
+    sts_tsum = 0;
+    sts_ksum = 0;
+    sts_rsum = 0;
     model_count = 0;
     slips_seen  = 0;
     pairs       = 0;
@@ -392,6 +487,72 @@ module nvu_cfo_tb;
     end
     return mean_of(total, count);
   endfunction
+
+  // ==========================================================================
+  // Drift term model
+  // ==========================================================================
+  function automatic longint term_of(longint n, longint time_sum, longint slip_sum, longint rate);
+    longint a;
+    longint b;
+    longint x;
+    longint magnitude;
+    longint quotient;
+    if (n <= 0) return 0;
+    a = n * mark_t - time_sum;
+    b = n * mark_k - slip_sum;
+    x = rate * a - (b <<< 27);
+    magnitude = x < 0 ? -x : x;
+    quotient = (magnitude + (n <<< 19)) / (n <<< 20);
+    if (quotient > 32767) quotient = 32767;
+    return x < 0 ? -quotient : quotient;
+  endfunction
+
+  function automatic longint sat16(longint value);
+    return value > 32767 ? 32767 : value < -32768 ? -32768 : value;
+  endfunction
+
+  // With the fit the rate comes from CFO_PPM, which holds P_f after the frame. Without it the
+  // terms are the residual differences, which the rate of an open-loop word must reproduce.
+  task automatic check_drift(longint ppm, bit fitted, logic [15:0] neg, logic [15:0] zero,
+                             longint open_word = 0);
+    longint count, time_sum, slip_sum, total;
+    longint rate;
+    longint exp_rx, exp_sts, alt_rx, alt_sts;
+    count = acc_count;
+    total = acc_sum;
+    time_sum = acc_tsum;
+    slip_sum = acc_ksum;
+    for (int i = 0; i < RING && i < sym_sums.size(); i++) begin
+      int loss;
+      loss = neg[i] ? 2 : zero[i] ? 1 : 0;
+      count -= loss * sym_counts[i];
+      total -= loss * sym_sums[i];
+      time_sum -= loss * sym_tsums[i];
+      slip_sum -= loss * sym_ksums[i];
+    end
+    rate = -((ppm * 17180) >>> 20);
+    if (fitted) begin
+      exp_rx  = term_of(count, time_sum, slip_sum, rate);
+      exp_sts = term_of(sts_n, sts_tsum, sts_ksum, rate);
+    end else begin
+      exp_rx  = sat16(mark_r - mean_of(total, count));
+      exp_sts = sat16(mark_r - mean_of(sts_rsum, sts_n));
+      rate    = -((ppm_of(open_word) * 17180) >>> 20);
+      alt_rx  = term_of(count, time_sum, slip_sum, rate);
+      alt_sts = term_of(sts_n, sts_tsum, sts_ksum, rate);
+      if (alt_rx - exp_rx > 2 || exp_rx - alt_rx > 2 || (sts_n > 0 &&
+          (alt_sts - exp_sts > 2 || exp_sts - alt_sts > 2)))
+        fail("open-loop drift terms against the rate of the word",
+             $sformatf("%0d %0d", exp_rx, exp_sts), $sformatf("%0d %0d", alt_rx, alt_sts));
+    end
+    if (cfo_drift_valid !== 1'b1) fail("drift terms valid", "1", $sformatf("%b", cfo_drift_valid));
+    if (longint'($signed(cfo_drift_rx)) != exp_rx)
+      fail("RX drift term", $sformatf("%0d", exp_rx), $sformatf("%0d", $signed(cfo_drift_rx)));
+    if (longint'($signed(cfo_drift_sts)) != exp_sts)
+      fail("STS drift term", $sformatf("%0d", exp_sts), $sformatf("%0d", $signed(cfo_drift_sts)));
+    $display("drift terms %0d and %0d (fit %0d), %0d weighted cycles, %0d STS cycles, slips %0d",
+             $signed(cfo_drift_rx), $signed(cfo_drift_sts), fitted, count, sts_n, mark_k);
+  endtask
 
   // ==========================================================================
   // Frame steps
@@ -626,14 +787,15 @@ module nvu_cfo_tb;
     window(sigma, value_i, value_q);
   endtask
 
-  task automatic fit_frame(real ppm, real sigma, int symbols, real sts_channel = -1.0);
+  task automatic fit_frame(real ppm, real sigma, int symbols, real sts_channel = -1.0,
+                           real init_ppm = 0.0, bit cir = 1'b0, logic [15:0] neg = '0);
     real prev_i, prev_q, win_i, win_q, tpl_i, tpl_q;
     int  symbol;
     int  count;
     real seen;
     cfg_prf <= 1'b0;
     cfg_code_len <= 1'b0;
-    cfg_nco_init <= '0;
+    cfg_nco_init <= NVU_NCO_W'(word_of_ppm(init_ppm));
     cfg_cfo <= '0;
     cfg_sts_segs <= (sts_channel < 0.0) ? 2'd0 : 2'd1;
     true_word = ppm * 1e-6 * 13.0 * 16777216.0;
@@ -668,23 +830,46 @@ module nvu_cfo_tb;
     @(posedge clk);
     sfd_acc_start <= 1'b0;
     count = 1;
-    repeat (symbols) begin
-      next_symbol(symbol, sigma, win_i, win_q);
-      project((win_i * tpl_i + win_q * tpl_q) / 4.0, (win_q * tpl_i - win_i * tpl_q) / 4.0, 1'b1);
-      if (count < FIT_TPL) begin
-        tpl_i += win_i;
-        tpl_q += win_q;
-        count++;
+    fork
+      begin
+        repeat (symbols) begin
+          next_symbol(symbol, sigma, win_i, win_q);
+          project((win_i * tpl_i + win_q * tpl_q) / 4.0, (win_q * tpl_i - win_i * tpl_q) / 4.0,
+                  1'b1);
+          if (count < FIT_TPL) begin
+            tpl_i += win_i;
+            tpl_q += win_q;
+            count++;
+          end
+        end
       end
+      begin
+        // CIR symbols of SYM_CYC cycles from the capture on, about as long as the projections
+        if (cir) begin
+          repeat (CAPTURE_LAG - 2) @(posedge clk);
+          accumulate((symbols * FIT_SYM) / (8 * SYM_CYC) - 1);
+        end
+      end
+    join
+    if (cir) begin
+      confirm(neg, '0);
+    end else begin
+      sfd_confirm <= 1'b1;
+      @(posedge clk);
+      sfd_confirm <= 1'b0;
+      @(posedge clk);
+      sfd_acc_wt <= 1'b1;
+      @(posedge clk);
+      sfd_acc_wt <= 1'b0;
     end
-    sfd_confirm <= 1'b1;
-    @(posedge clk);
-    sfd_confirm <= 1'b0;
-    @(posedge clk);
-    sfd_acc_wt <= 1'b1;
-    @(posedge clk);
-    sfd_acc_wt <= 1'b0;
-    if (sts_channel >= 0.0) sts_segment(sts_channel, sigma);
+    if (sts_channel >= 0.0) begin
+      sts_segment(sts_channel, sigma);
+    end else if (cir) begin
+      sfd_commit <= 1'b1;
+      sfd_rmarker <= {rfe_dly_cyc + NVU_CYC_W'(40), 10'd0};
+      @(posedge clk);
+      sfd_commit <= 1'b0;
+    end
     repeat (FIT_WAIT) @(posedge clk);
 
     seq_phase <= NVU_PH_RX_END;
@@ -705,7 +890,25 @@ module nvu_cfo_tb;
     if (dut.fit_used_q !== 1'b1) fail("fit result at frame end", "valid", "not valid");
     if (sigma == 0.0 && (seen - ppm > 0.02 || ppm - seen > 0.02))
       fail("CFO_PPM of a clean frame", $sformatf("%.4f", ppm), $sformatf("%.4f", seen));
+    if (cir) check_drift(longint'($signed(cfo_ppm)), 1'b1, neg, '0);
     repeat (HOLD_CYC) @(posedge clk);
+  endtask
+
+  // Open-loop frame with the RMARKER and one STS segment, so the terms fall back to the residuals
+  task automatic hold_drift_frame(longint word, logic [15:0] neg, logic [15:0] zero);
+    cfg_sts_segs <= 2'd1;
+    open_frame(word, 1'b1);
+    start_accumulation();
+    accumulate(ACC_SYMS);
+    confirm(neg, zero);
+    sfd_commit <= 1'b1;
+    sfd_rmarker <= {rfe_dly_cyc + NVU_CYC_W'(40), 10'd0};
+    @(posedge clk);
+    sfd_commit <= 1'b0;
+    repeat (4600) @(posedge clk);
+    close_frame(1'b1);
+    check_drift(ppm_of(word), 1'b0, neg, zero, word);
+    cfg_sts_segs <= 2'd0;
   endtask
 
   // ==========================================================================
@@ -778,6 +981,17 @@ module nvu_cfo_tb;
         fit_frame(12.4, 0.0, 56, 0.45);
         fit_frame(-27.3, 250.0, 56, 0.3);
       end
+      "drift": begin
+        // Open loop at 480 ppm, slips every 260 cycles, last symbol of element -1 or 0
+        hold_drift_frame(104690, 16'h0002, 16'h0000);
+        hold_drift_frame(-104690, 16'h0000, 16'h0002);
+        hold_drift_frame(2181, 16'h0000, 16'h0000);
+
+        // Closed loop on a preloaded offset, so slips fall inside the CIR and the STS
+        fit_frame(303.1, 0.0, 56, 0.2, 300.0, 1'b1, 16'h0002);
+        fit_frame(-297.4, 250.0, 56, 0.45, -300.0, 1'b1, 16'h0000);
+        fit_frame(21.3, 250.0, 56, -1.0, 0.0, 1'b1, 16'h0002);
+      end
       "weights": begin
         // Bit 0 is the start after the last entered symbol, which never entered. The last
         // entered symbol of element -1 and 0, two marked symbols, and no marks.
@@ -832,7 +1046,8 @@ module nvu_cfo_tb;
                  margin_saves, slips_seen, pairs);
       end
       default:
-        fail("test name", "hold_ppm, slip_sat, data_slips, fit, weights or hysteresis", test_name);
+        fail("test name", "hold_ppm, slip_sat, data_slips, fit, drift, weights or hysteresis",
+             test_name);
     endcase
   endtask
 
