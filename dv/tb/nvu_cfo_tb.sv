@@ -139,6 +139,9 @@ module nvu_cfo_tb;
   string  test_name;
   string  seed_name;
   int     failures = 0;
+  int     trace_file = 0;
+  bit     fit_watch = 1'b0;
+  bit     fit_begun = 1'b0;
   longint cycle = 0;
   longint watchdog = 10_000_000;
   longint nco_now = 0;
@@ -227,6 +230,8 @@ module nvu_cfo_tb;
   longint acc_ksum = 0;
   longint sym_tsums[$];
   longint sym_ksums[$];
+  longint sym_firsts[$];
+  longint sym_lasts[$];
   bit     mark_armed = 1'b0;
   bit     mark_seen = 1'b0;
   longint mark_tag = 0;
@@ -234,6 +239,7 @@ module nvu_cfo_tb;
   longint mark_t = 0;
   longint mark_k = 0;
   longint mark_r = 0;
+  longint mark_cycle = 0;
   longint sts_n = 0;
   longint sts_tsum = 0;
   longint sts_ksum = 0;
@@ -355,11 +361,14 @@ module nvu_cfo_tb;
           sym_slips.push_front(1'b0);
           sym_tsums.push_front(t_prev);
           sym_ksums.push_front(k_taken);
+          sym_firsts.push_front(cycle - 1);
+          sym_lasts.push_front(cycle - 1);
         end else if (sym_sums.size() > 0) begin
           sym_sums[0] += taken;
           sym_counts[0]++;
           sym_tsums[0] += t_prev;
           sym_ksums[0] += k_taken;
+          sym_lasts[0] = cycle - 1;
           if (taken - last_taken > 1024 || last_taken - taken > 1024) sym_slips[0] = 1'b1;
         end
         last_taken = taken;
@@ -369,6 +378,8 @@ module nvu_cfo_tb;
         sym_slips.push_front(1'b0);
         sym_tsums.push_front(0);
         sym_ksums.push_front(0);
+        sym_firsts.push_front(-1);
+        sym_lasts.push_front(-1);
       end
       sym_first = sfd_acc_sym;
       if (sfd_confirm) ring_on = 1'b0;
@@ -397,10 +408,13 @@ module nvu_cfo_tb;
         mark_armed = 1'b0;
         mark_seen = 1'b1;
         mark_age = 0;
+        mark_cycle = cycle;
         mark_t = t_now;
         mark_k = slips_at(DLY_BACK - 1);
         mark_r = (value_at(DLY_BACK - 1) + 8) >>> 4;
       end
+      if (fit_watch && m_ref_armed && !sfd_acc_start && longint'(rfe_dly_cyc) == m_ref_tag)
+        $fdisplay(trace_file, "capture %0d", cycle);
       t_prev = t_now;
 
       // Reference capture, the re-arm a cycle later and the slip enable a cycle after that
@@ -415,6 +429,8 @@ module nvu_cfo_tb;
         sym_slips.delete();
         sym_tsums.delete();
         sym_ksums.delete();
+        sym_firsts.delete();
+        sym_lasts.delete();
         acc_sum   = 0;
         acc_count = 0;
         acc_tsum  = 0;
@@ -545,6 +561,15 @@ module nvu_cfo_tb;
         fail("open-loop drift terms against the rate of the word",
              $sformatf("%0d %0d", exp_rx, exp_sts), $sformatf("%0d %0d", alt_rx, alt_sts));
     end
+    for (int i = sym_sums.size() - 1; i >= 0; i--) begin
+      if (sym_counts[i] > 0)
+        $fdisplay(trace_file, "acc %0d %0d %0d", sym_firsts[i], sym_lasts[i],
+                  i < RING ? (neg[i] ? -1 : zero[i] ? 0 : 1) : 1);
+    end
+    $fdisplay(trace_file, "rmarker %0d %0d %0d %0d %0d", mark_cycle, sts_n > 0 ? 1 : 0, mark_r,
+              $signed(cfo_res_mean), $signed(cfo_res_sts));
+    $fdisplay(trace_file, "drift %0d %0d %0d", cfo_drift_valid, $signed(cfo_drift_rx),
+              $signed(cfo_drift_sts));
     if (cfo_drift_valid !== 1'b1) fail("drift terms valid", "1", $sformatf("%b", cfo_drift_valid));
     if (longint'($signed(cfo_drift_rx)) != exp_rx)
       fail("RX drift term", $sformatf("%0d", exp_rx), $sformatf("%0d", $signed(cfo_drift_rx)));
@@ -704,9 +729,7 @@ module nvu_cfo_tb;
   localparam integer STS_STEP  = 128;
   localparam real    STS_AMP   = 200000.0;
 
-  int     trace_file = 0;
   string  out_dir;
-  bit     fit_watch = 1'b0;
   real    carrier = 0.0;
   real    true_word = 0.0;
 
@@ -747,12 +770,15 @@ module nvu_cfo_tb;
 
   // Inputs of the fit, for the model check after the run
   always @(posedge clk) begin
-    if (fit_watch) begin
+    if (!fit_watch) fit_begun = 1'b0;
+    if (fit_watch && dut.frame_go) fit_begun = 1'b1;
+    if (fit_begun) begin
       if (dut.frame_go) $fdisplay(trace_file, "begin %0d %0d", cycle, $signed(cfo_nco_word));
       if (cfo_nco_load) $fdisplay(trace_file, "load %0d %0d", cycle, $signed(cfo_nco_word));
       if (dut.fit_take)
         $fdisplay(trace_file, "take %0d %0d %0d %0d %0d", cycle, dut.fit_source,
                   $signed(dut.fit_angle), dut.fit_weight_h, dut.fit_weight_g);
+      if (cfo_slip) $fdisplay(trace_file, "slip %0d %0d", cycle, cfo_slip_dir ? -1 : 1);
     end
   end
 
@@ -897,6 +923,7 @@ module nvu_cfo_tb;
   // Open-loop frame with the RMARKER and one STS segment, so the terms fall back to the residuals
   task automatic hold_drift_frame(longint word, logic [15:0] neg, logic [15:0] zero);
     cfg_sts_segs <= 2'd1;
+    fit_watch = 1'b1;
     open_frame(word, 1'b1);
     start_accumulation();
     accumulate(ACC_SYMS);
@@ -907,6 +934,9 @@ module nvu_cfo_tb;
     sfd_commit <= 1'b0;
     repeat (4600) @(posedge clk);
     close_frame(1'b1);
+    fit_watch = 1'b0;
+    $fdisplay(trace_file, "result %0d %0d %0d %0d", dut.fit_used_q, $signed(dut.fit_ppm_end_q),
+              $signed(cfo_ppm), $signed(dut.loop_ppm));
     check_drift(ppm_of(word), 1'b0, neg, zero, word);
     cfg_sts_segs <= 2'd0;
   endtask
