@@ -69,11 +69,13 @@ module nvu_cfo_tb;
   logic [15:0]            cfo_slip_cnt;
   logic [31:0]            cfo_ppm;
   logic [NVU_NCO_W-1:0]   cfo_nco_end;
-  logic [15:0]            cfo_res_rmarker;
   logic [15:0]            cfo_res_mean;
   logic [7:0]             cfo_res_span;
   logic [15:0]            cfo_res_sts;
   logic                   cfo_res_valid;
+  logic [15:0]            cfo_drift_rx;
+  logic [15:0]            cfo_drift_sts;
+  logic                   cfo_drift_valid;
 
   always #(CLK_NS / 2.0) clk = ~clk;
   initial #1 rst_n = 1'b0;
@@ -122,11 +124,13 @@ module nvu_cfo_tb;
       .cfo_slip_cnt   (cfo_slip_cnt),
       .cfo_ppm        (cfo_ppm),
       .cfo_nco_end    (cfo_nco_end),
-      .cfo_res_rmarker(cfo_res_rmarker),
       .cfo_res_mean   (cfo_res_mean),
       .cfo_res_span   (cfo_res_span),
       .cfo_res_sts    (cfo_res_sts),
-      .cfo_res_valid  (cfo_res_valid)
+      .cfo_res_valid  (cfo_res_valid),
+      .cfo_drift_rx   (cfo_drift_rx),
+      .cfo_drift_sts  (cfo_drift_sts),
+      .cfo_drift_valid(cfo_drift_valid)
   );
 
   // ==========================================================================
@@ -135,6 +139,9 @@ module nvu_cfo_tb;
   string  test_name;
   string  seed_name;
   int     failures = 0;
+  int     trace_file = 0;
+  bit     fit_watch = 1'b0;
+  bit     fit_begun = 1'b0;
   longint cycle = 0;
   longint watchdog = 10_000_000;
   longint nco_now = 0;
@@ -214,6 +221,30 @@ module nvu_cfo_tb;
   int     slipped_last = 0;
   longint last_taken = 0;
 
+  // Time and slip count of the delayed cycles, summed like the residual
+  longint k_values[$];
+  longint m_k = 0;
+  longint t_prev = 0;
+  bit     t_run = 1'b0;
+  longint acc_tsum = 0;
+  longint acc_ksum = 0;
+  longint sym_tsums[$];
+  longint sym_ksums[$];
+  longint sym_firsts[$];
+  longint sym_lasts[$];
+  bit     mark_armed = 1'b0;
+  bit     mark_seen = 1'b0;
+  longint mark_tag = 0;
+  longint mark_age = 0;
+  longint mark_t = 0;
+  longint mark_k = 0;
+  longint mark_r = 0;
+  longint mark_cycle = 0;
+  longint sts_n = 0;
+  longint sts_tsum = 0;
+  longint sts_ksum = 0;
+  longint sts_rsum = 0;
+
   function automatic longint sext32(longint value);
     return longint'($signed(value[31:0]));
   endfunction
@@ -223,6 +254,11 @@ module nvu_cfo_tb;
     return m_values[m_values.size()-back];
   endfunction
 
+  function automatic longint slips_at(int back);
+    if (k_values.size() < back) return 0;
+    return k_values[k_values.size()-back];
+  endfunction
+
   always @(posedge clk) begin
     longint lead;
     longint rate;
@@ -230,6 +266,9 @@ module nvu_cfo_tb;
     bit     late;
     bit     early;
     bit     slip_now;
+    longint t_now;
+    longint k_taken;
+    longint d;
 
     // The unit's slip of this cycle against the prediction of the last
     if (watching) begin
@@ -265,6 +304,20 @@ module nvu_cfo_tb;
         margin_saves++;
       m_values.push_back(m_res >>> 16);
       if (m_values.size() > 4 * DLY_BACK) void'(m_values.pop_front());
+      k_values.push_back(m_k);
+      if (k_values.size() > 4 * DLY_BACK) void'(k_values.pop_front());
+      if (slip_now) m_k += late ? 1 : -1;
+
+      // T of this cycle, restarted by the capture
+      if (m_ref_armed && !sfd_acc_start && longint'(rfe_dly_cyc) == m_ref_tag) begin
+        t_now = 0;
+        t_run = 1'b1;
+      end else if (t_run) begin
+        t_now = (t_prev < (1 << 20) - 1) ? t_prev + 1 : t_prev;
+      end else begin
+        t_now = 0;
+      end
+      k_taken = slips_at(DLY_BACK);
       if (m_ref_age == 0) begin
         m_arm_late  = 1'b1;
         m_arm_early = 1'b1;
@@ -300,13 +353,22 @@ module nvu_cfo_tb;
         m_range = 1'b1;
         acc_sum += taken;
         acc_count++;
+        acc_tsum += t_prev;
+        acc_ksum += k_taken;
         if (ring_on && sym_first) begin
           sym_sums.push_front(taken);
           sym_counts.push_front(1);
           sym_slips.push_front(1'b0);
+          sym_tsums.push_front(t_prev);
+          sym_ksums.push_front(k_taken);
+          sym_firsts.push_front(cycle - 1);
+          sym_lasts.push_front(cycle - 1);
         end else if (sym_sums.size() > 0) begin
           sym_sums[0] += taken;
           sym_counts[0]++;
+          sym_tsums[0] += t_prev;
+          sym_ksums[0] += k_taken;
+          sym_lasts[0] = cycle - 1;
           if (taken - last_taken > 1024 || last_taken - taken > 1024) sym_slips[0] = 1'b1;
         end
         last_taken = taken;
@@ -314,9 +376,46 @@ module nvu_cfo_tb;
         sym_sums.push_front(0);
         sym_counts.push_front(0);
         sym_slips.push_front(1'b0);
+        sym_tsums.push_front(0);
+        sym_ksums.push_front(0);
+        sym_firsts.push_front(-1);
+        sym_lasts.push_front(-1);
       end
       sym_first = sfd_acc_sym;
       if (sfd_confirm) ring_on = 1'b0;
+
+      // RMARKER capture and the STS set that follows it
+      if (sfd_confirm) begin
+        sts_n = 0;
+        sts_tsum = 0;
+        sts_ksum = 0;
+        sts_rsum = 0;
+      end
+      if (mark_seen) begin
+        mark_age++;
+        d = mark_age % 4160;
+        if (mark_age < 4160 * longint'(cfg_sts_segs == 2'd3 ? 4 : cfg_sts_segs) && d >= 64) begin
+          sts_n++;
+          sts_tsum += t_now;
+          sts_ksum += slips_at(DLY_BACK - 1);
+          sts_rsum += value_at(DLY_BACK - 1);
+        end
+      end
+      if (sfd_commit) begin
+        mark_armed = 1'b1;
+        mark_tag = longint'(sfd_rmarker[NVU_TIME_W-1:10]);
+      end else if (mark_armed && longint'(rfe_dly_cyc) == mark_tag) begin
+        mark_armed = 1'b0;
+        mark_seen = 1'b1;
+        mark_age = 0;
+        mark_cycle = cycle;
+        mark_t = t_now;
+        mark_k = slips_at(DLY_BACK - 1);
+        mark_r = (value_at(DLY_BACK - 1) + 8) >>> 4;
+      end
+      if (fit_watch && m_ref_armed && !sfd_acc_start && longint'(rfe_dly_cyc) == m_ref_tag)
+        $fdisplay(trace_file, "capture %0d", cycle);
+      t_prev = t_now;
 
       // Reference capture, the re-arm a cycle later and the slip enable a cycle after that
       if (m_ref_age >= 0 && m_ref_age < 2) m_ref_age++;
@@ -328,8 +427,14 @@ module nvu_cfo_tb;
         sym_sums.delete();
         sym_counts.delete();
         sym_slips.delete();
+        sym_tsums.delete();
+        sym_ksums.delete();
+        sym_firsts.delete();
+        sym_lasts.delete();
         acc_sum   = 0;
         acc_count = 0;
+        acc_tsum  = 0;
+        acc_ksum  = 0;
       end else if (m_ref_armed && longint'(rfe_dly_cyc) == m_ref_tag) begin
         m_ref_armed = 1'b0;
         m_ref_age   = 0;
@@ -352,6 +457,16 @@ module nvu_cfo_tb;
     m_ref_age   = -1;
     m_enabled   = 1'b0;
     m_values.delete();
+    k_values.delete();
+    m_k = 0;
+    t_prev = 0;
+    t_run = 1'b0;
+    mark_armed = 1'b0;
+    mark_seen = 1'b0;
+    sts_n = 0;
+    sts_tsum = 0;
+    sts_ksum = 0;
+    sts_rsum = 0;
     model_count = 0;
     slips_seen  = 0;
     pairs       = 0;
@@ -388,6 +503,81 @@ module nvu_cfo_tb;
     end
     return mean_of(total, count);
   endfunction
+
+  // ==========================================================================
+  // Drift term model
+  // ==========================================================================
+  function automatic longint term_of(longint n, longint time_sum, longint slip_sum, longint rate);
+    longint a;
+    longint b;
+    longint x;
+    longint magnitude;
+    longint quotient;
+    if (n <= 0) return 0;
+    a = n * mark_t - time_sum;
+    b = n * mark_k - slip_sum;
+    x = rate * a - (b <<< 27);
+    magnitude = x < 0 ? -x : x;
+    quotient = (magnitude + (n <<< 19)) / (n <<< 20);
+    if (quotient > 32767) quotient = 32767;
+    return x < 0 ? -quotient : quotient;
+  endfunction
+
+  function automatic longint sat16(longint value);
+    return value > 32767 ? 32767 : value < -32768 ? -32768 : value;
+  endfunction
+
+  // With the fit the rate comes from CFO_PPM, which holds P_f after the frame. Without it the
+  // terms are the residual differences, which the rate of an open-loop word must reproduce.
+  task automatic check_drift(longint ppm, bit fitted, logic [15:0] neg, logic [15:0] zero,
+                             longint open_word = 0);
+    longint count, time_sum, slip_sum, total;
+    longint rate;
+    longint exp_rx, exp_sts, alt_rx, alt_sts;
+    count = acc_count;
+    total = acc_sum;
+    time_sum = acc_tsum;
+    slip_sum = acc_ksum;
+    for (int i = 0; i < RING && i < sym_sums.size(); i++) begin
+      int loss;
+      loss = neg[i] ? 2 : zero[i] ? 1 : 0;
+      count -= loss * sym_counts[i];
+      total -= loss * sym_sums[i];
+      time_sum -= loss * sym_tsums[i];
+      slip_sum -= loss * sym_ksums[i];
+    end
+    rate = -((ppm * 17180) >>> 20);
+    if (fitted) begin
+      exp_rx  = term_of(count, time_sum, slip_sum, rate);
+      exp_sts = term_of(sts_n, sts_tsum, sts_ksum, rate);
+    end else begin
+      exp_rx  = sat16(mark_r - mean_of(total, count));
+      exp_sts = sat16(mark_r - mean_of(sts_rsum, sts_n));
+      rate    = -((ppm_of(open_word) * 17180) >>> 20);
+      alt_rx  = term_of(count, time_sum, slip_sum, rate);
+      alt_sts = term_of(sts_n, sts_tsum, sts_ksum, rate);
+      if (alt_rx - exp_rx > 2 || exp_rx - alt_rx > 2 || (sts_n > 0 &&
+          (alt_sts - exp_sts > 2 || exp_sts - alt_sts > 2)))
+        fail("open-loop drift terms against the rate of the word",
+             $sformatf("%0d %0d", exp_rx, exp_sts), $sformatf("%0d %0d", alt_rx, alt_sts));
+    end
+    for (int i = sym_sums.size() - 1; i >= 0; i--) begin
+      if (sym_counts[i] > 0)
+        $fdisplay(trace_file, "acc %0d %0d %0d", sym_firsts[i], sym_lasts[i],
+                  i < RING ? (neg[i] ? -1 : zero[i] ? 0 : 1) : 1);
+    end
+    $fdisplay(trace_file, "rmarker %0d %0d %0d %0d %0d", mark_cycle, sts_n > 0 ? 1 : 0, mark_r,
+              $signed(cfo_res_mean), $signed(cfo_res_sts));
+    $fdisplay(trace_file, "drift %0d %0d %0d", cfo_drift_valid, $signed(cfo_drift_rx),
+              $signed(cfo_drift_sts));
+    if (cfo_drift_valid !== 1'b1) fail("drift terms valid", "1", $sformatf("%b", cfo_drift_valid));
+    if (longint'($signed(cfo_drift_rx)) != exp_rx)
+      fail("RX drift term", $sformatf("%0d", exp_rx), $sformatf("%0d", $signed(cfo_drift_rx)));
+    if (longint'($signed(cfo_drift_sts)) != exp_sts)
+      fail("STS drift term", $sformatf("%0d", exp_sts), $sformatf("%0d", $signed(cfo_drift_sts)));
+    $display("drift terms %0d and %0d (fit %0d), %0d weighted cycles, %0d STS cycles, slips %0d",
+             $signed(cfo_drift_rx), $signed(cfo_drift_sts), fitted, count, sts_n, mark_k);
+  endtask
 
   // ==========================================================================
   // Frame steps
@@ -539,9 +729,7 @@ module nvu_cfo_tb;
   localparam integer STS_STEP  = 128;
   localparam real    STS_AMP   = 200000.0;
 
-  int     trace_file = 0;
   string  out_dir;
-  bit     fit_watch = 1'b0;
   real    carrier = 0.0;
   real    true_word = 0.0;
 
@@ -582,12 +770,15 @@ module nvu_cfo_tb;
 
   // Inputs of the fit, for the model check after the run
   always @(posedge clk) begin
-    if (fit_watch) begin
+    if (!fit_watch) fit_begun = 1'b0;
+    if (fit_watch && dut.frame_go) fit_begun = 1'b1;
+    if (fit_begun) begin
       if (dut.frame_go) $fdisplay(trace_file, "begin %0d %0d", cycle, $signed(cfo_nco_word));
       if (cfo_nco_load) $fdisplay(trace_file, "load %0d %0d", cycle, $signed(cfo_nco_word));
       if (dut.fit_take)
         $fdisplay(trace_file, "take %0d %0d %0d %0d %0d", cycle, dut.fit_source,
                   $signed(dut.fit_angle), dut.fit_weight_h, dut.fit_weight_g);
+      if (cfo_slip) $fdisplay(trace_file, "slip %0d %0d", cycle, cfo_slip_dir ? -1 : 1);
     end
   end
 
@@ -622,14 +813,15 @@ module nvu_cfo_tb;
     window(sigma, value_i, value_q);
   endtask
 
-  task automatic fit_frame(real ppm, real sigma, int symbols, real sts_channel = -1.0);
+  task automatic fit_frame(real ppm, real sigma, int symbols, real sts_channel = -1.0,
+                           real init_ppm = 0.0, bit cir = 1'b0, logic [15:0] neg = '0);
     real prev_i, prev_q, win_i, win_q, tpl_i, tpl_q;
     int  symbol;
     int  count;
     real seen;
     cfg_prf <= 1'b0;
     cfg_code_len <= 1'b0;
-    cfg_nco_init <= '0;
+    cfg_nco_init <= NVU_NCO_W'(word_of_ppm(init_ppm));
     cfg_cfo <= '0;
     cfg_sts_segs <= (sts_channel < 0.0) ? 2'd0 : 2'd1;
     true_word = ppm * 1e-6 * 13.0 * 16777216.0;
@@ -664,23 +856,46 @@ module nvu_cfo_tb;
     @(posedge clk);
     sfd_acc_start <= 1'b0;
     count = 1;
-    repeat (symbols) begin
-      next_symbol(symbol, sigma, win_i, win_q);
-      project((win_i * tpl_i + win_q * tpl_q) / 4.0, (win_q * tpl_i - win_i * tpl_q) / 4.0, 1'b1);
-      if (count < FIT_TPL) begin
-        tpl_i += win_i;
-        tpl_q += win_q;
-        count++;
+    fork
+      begin
+        repeat (symbols) begin
+          next_symbol(symbol, sigma, win_i, win_q);
+          project((win_i * tpl_i + win_q * tpl_q) / 4.0, (win_q * tpl_i - win_i * tpl_q) / 4.0,
+                  1'b1);
+          if (count < FIT_TPL) begin
+            tpl_i += win_i;
+            tpl_q += win_q;
+            count++;
+          end
+        end
       end
+      begin
+        // CIR symbols of SYM_CYC cycles from the capture on, about as long as the projections
+        if (cir) begin
+          repeat (CAPTURE_LAG - 2) @(posedge clk);
+          accumulate((symbols * FIT_SYM) / (8 * SYM_CYC) - 1);
+        end
+      end
+    join
+    if (cir) begin
+      confirm(neg, '0);
+    end else begin
+      sfd_confirm <= 1'b1;
+      @(posedge clk);
+      sfd_confirm <= 1'b0;
+      @(posedge clk);
+      sfd_acc_wt <= 1'b1;
+      @(posedge clk);
+      sfd_acc_wt <= 1'b0;
     end
-    sfd_confirm <= 1'b1;
-    @(posedge clk);
-    sfd_confirm <= 1'b0;
-    @(posedge clk);
-    sfd_acc_wt <= 1'b1;
-    @(posedge clk);
-    sfd_acc_wt <= 1'b0;
-    if (sts_channel >= 0.0) sts_segment(sts_channel, sigma);
+    if (sts_channel >= 0.0) begin
+      sts_segment(sts_channel, sigma);
+    end else if (cir) begin
+      sfd_commit <= 1'b1;
+      sfd_rmarker <= {rfe_dly_cyc + NVU_CYC_W'(40), 10'd0};
+      @(posedge clk);
+      sfd_commit <= 1'b0;
+    end
     repeat (FIT_WAIT) @(posedge clk);
 
     seq_phase <= NVU_PH_RX_END;
@@ -701,7 +916,29 @@ module nvu_cfo_tb;
     if (dut.fit_used_q !== 1'b1) fail("fit result at frame end", "valid", "not valid");
     if (sigma == 0.0 && (seen - ppm > 0.02 || ppm - seen > 0.02))
       fail("CFO_PPM of a clean frame", $sformatf("%.4f", ppm), $sformatf("%.4f", seen));
+    if (cir) check_drift(longint'($signed(cfo_ppm)), 1'b1, neg, '0);
     repeat (HOLD_CYC) @(posedge clk);
+  endtask
+
+  // Open-loop frame with the RMARKER and one STS segment, so the terms fall back to the residuals
+  task automatic hold_drift_frame(longint word, logic [15:0] neg, logic [15:0] zero);
+    cfg_sts_segs <= 2'd1;
+    fit_watch = 1'b1;
+    open_frame(word, 1'b1);
+    start_accumulation();
+    accumulate(ACC_SYMS);
+    confirm(neg, zero);
+    sfd_commit <= 1'b1;
+    sfd_rmarker <= {rfe_dly_cyc + NVU_CYC_W'(40), 10'd0};
+    @(posedge clk);
+    sfd_commit <= 1'b0;
+    repeat (4600) @(posedge clk);
+    close_frame(1'b1);
+    fit_watch = 1'b0;
+    $fdisplay(trace_file, "result %0d %0d %0d %0d", dut.fit_used_q, $signed(dut.fit_ppm_end_q),
+              $signed(cfo_ppm), $signed(dut.loop_ppm));
+    check_drift(ppm_of(word), 1'b0, neg, zero, word);
+    cfg_sts_segs <= 2'd0;
   endtask
 
   // ==========================================================================
@@ -774,6 +1011,17 @@ module nvu_cfo_tb;
         fit_frame(12.4, 0.0, 56, 0.45);
         fit_frame(-27.3, 250.0, 56, 0.3);
       end
+      "drift": begin
+        // Open loop at 480 ppm, slips every 260 cycles, last symbol of element -1 or 0
+        hold_drift_frame(104690, 16'h0002, 16'h0000);
+        hold_drift_frame(-104690, 16'h0000, 16'h0002);
+        hold_drift_frame(2181, 16'h0000, 16'h0000);
+
+        // Closed loop on a preloaded offset, so slips fall inside the CIR and the STS
+        fit_frame(303.1, 0.0, 56, 0.2, 300.0, 1'b1, 16'h0002);
+        fit_frame(-297.4, 250.0, 56, 0.45, -300.0, 1'b1, 16'h0000);
+        fit_frame(21.3, 250.0, 56, -1.0, 0.0, 1'b1, 16'h0002);
+      end
       "weights": begin
         // Bit 0 is the start after the last entered symbol, which never entered. The last
         // entered symbol of element -1 and 0, two marked symbols, and no marks.
@@ -828,7 +1076,8 @@ module nvu_cfo_tb;
                  margin_saves, slips_seen, pairs);
       end
       default:
-        fail("test name", "hold_ppm, slip_sat, data_slips, fit, weights or hysteresis", test_name);
+        fail("test name", "hold_ppm, slip_sat, data_slips, fit, drift, weights or hysteresis",
+             test_name);
     endcase
   endtask
 
