@@ -277,12 +277,13 @@ where K is the number of elements among s_0 to s_{S-2} that are not 0, and E is 
 energy that the decision of symbol c uses (section 5.3). The soft test also needs all S-1 symbols
 to have been projected onto the template (``sfd_proj_tpl`` set), so that no window of the coarse
 estimate enters the sum. Those windows come before the FIRST update, and their values do not scale
-with E. A zero element subtracts the magnitude of
-its projection, because a window that is shifted against the SFD puts a preamble or SFD symbol
-where the table holds 0. With the example tables every window that holds preamble symbols then
-scores at most 0 against K, and a clean preamble scores -3 (S = 8) or -5 (S = 16) projections.
-Note that the terms keep the E and n of their own symbols. After the preamble end these no longer
-change, so the sum is in the scale of E.
+with E.
+
+A zero element subtracts the magnitude of its projection, because a window that is shifted
+against the SFD puts a preamble or SFD symbol where the table holds 0. With equal terms and the
+example tables, every window that holds preamble symbols then scores at most 0 against K, and a
+clean preamble scores -3 (S = 8) or -5 (S = 16). Note that each term keeps the n and E of its own
+symbol. After the preamble end these no longer change, so the sum is then in the scale of E.
 
 If the test passes, symbol c is taken as SFD symbol S-2, so u_s = c - S + 2, and the frame timing
 is committed: ``sfd_commit`` is set for one cycle and ``sfd_rmarker`` takes the RMARKER time in
@@ -307,9 +308,9 @@ symbols so far, and the accumulation count accounts for them (section 8.3).
 After a commit the last symbol u_s + S - 1 is checked against s_{S-1}. With SOFT = 0 it matches
 when d = s_{S-1}. With SOFT other than 0 it matches when y > 0 for s_{S-1} = +1, when y < 0 for
 s_{S-1} = -1, and when d = 0 for s_{S-1} = 0. The sign test lets a weak last symbol through but
-still cancels a frame whose last symbol has the wrong polarity. On a match
-``sfd_confirm`` is set for one cycle and the unit stops tracking. Otherwise ``sfd_cancel`` is set
-for one cycle and the unit returns to idle. Each frame therefore gives at most one of
+still cancels a frame whose last symbol has the wrong polarity. On a match ``sfd_confirm`` is set
+for one cycle and the unit stops tracking. Otherwise ``sfd_cancel`` is set for one cycle and the
+unit returns to idle. Each frame therefore gives at most one of
 ``sfd_confirm`` and ``sfd_cancel``, and never without a ``sfd_commit`` before it.
 
 7.3 RMARKER
