@@ -44,6 +44,7 @@ rtl/cir/nvu_cir_res.v
 rtl/cir/nvu_cir.v
 rtl/sfd/nvu_sfd_win.v
 rtl/sfd/nvu_sfd_proj.v
+rtl/sfd/nvu_sfd_soft.v
 rtl/sfd/nvu_sfd_ctrl.v
 rtl/sfd/nvu_sfd_rec.v
 rtl/sfd/nvu_sfd.v
@@ -52,6 +53,8 @@ rtl/cfo/nvu_cfo_loop.v
 rtl/cfo/nvu_cfo_drift.v
 rtl/cfo/nvu_cfo_res.v
 rtl/cfo/nvu_cfo_fit.v
+rtl/cfo/nvu_cfo_time.v
+rtl/cfo/nvu_cfo_term.v
 rtl/cfo/nvu_cfo.v
 rtl/fp/nvu_fp_mag.v
 rtl/fp/nvu_fp_chain.v
