@@ -95,7 +95,7 @@ Port                    Dir  Width  Description
 ``cfo_slip_lane``       out  3      First affected lane, always 0
 ``cfo_slip_cnt``        out  16     Slips of the operation, signed
 ``cfo_ppm``             out  32     Clock offset latched at frame end, 2^-16 ppm, signed
-``cfo_nco_end``         out  24     W latched at frame end, for the host statistics
+``cfo_nco_end``         out  24     F latched at frame end, for the host statistics
 ``cfo_res_mean``        out  16     Mean R over the preamble CIR, by CIR weight, 1/128 sample, signed
 ``cfo_res_span``        out  8      Span of R over the preamble CIR samples, 1/128 sample
 ``cfo_res_sts``         out  16     Mean R over the STS CIR samples, 1/128 sample, signed
@@ -181,6 +181,13 @@ keeps its value when the unit goes idle.
 
 The unit keeps a frequency estimate F beside W. F is the word without the proportional term of the
 loop (section 6.3). Outside the fine loop F equals W.
+
+``cfo_nco_end`` (register CFO_NCO) takes F, not W, at ``seq_frame_end``. After the last update W
+keeps that update's proportional term, which is the phase error of one block times the gain and
+not a frequency. While the loop is still pulling in a coarse error its sign stays the same over
+several updates, so it is largest at the end of a short frame. In ``e2e_sfd_fail_n62_s16`` (N = 62,
+64 symbols, six blocks after settling) W ends 1.03 ppm from the true word while F ends 0.12 ppm
+from it. The NCO runs on W as before.
 
 5.2 Coarse estimate
 -------------------
@@ -430,8 +437,8 @@ settling. In about one frame in five the loop has not pulled that error in by th
 preamble, and the fit of such a frame is more than 1 ppm off. Those frames dominate the RMS.
 
 The end-to-end bench runs at a far higher ratio (about 38 dB per symbol at N = 62) and checks
-``cfo_ppm`` and the loop word at frame end (CFO_NCO) of every frame against 1 ppm, or 3 ppm at
-N = 62 with fewer than 64 symbols. At that ratio the model test (N = 62, 16 SFD symbols, 300 frames
+``cfo_ppm`` and F at frame end (CFO_NCO) of every frame against 1 ppm, or 3 ppm at N = 62 with
+fewer than 64 symbols. At that ratio the model test (N = 62, 16 SFD symbols, 300 frames
 per row, commit 8cc149e) keeps F within 0.10 ppm and the fit within 0.14 ppm when detection comes at
 the tenth symbol, and gives up to 1.9 ppm and 1.6 ppm when it comes at the fortieth.
 

@@ -214,7 +214,7 @@ Offset      Name            Fields
 0x178       ACC_COUNT       [12:0] coherent symbol count, [28:16] skipped symbols
 0x17C       PDOA            [15:0] phase difference, 2^16 = one turn, signed
 0x180       CFO_PPM         Clock offset, signed, 2^-16 ppm
-0x184       CFO_NCO         [23:0] NCO word at frame end
+0x184       CFO_NCO         [23:0] Loop frequency word F at frame end
 0x188       SLIPS           [15:0] whole-sample slips, signed
 0x18C       AGC_STAT        [4:0] chain 0 gain, [12:8] chain 1 gain, [23:16] chain 0 gain
                             steps, [31:24] chain 1 gain steps, steps saturating at 255
@@ -520,7 +520,7 @@ Signal                      Width                       Destination   Meaning
 ``sfd_proj_tpl``            1                           cfo           Projection taken against the template
 ``sfd_acc_count``           ACCCNT_W                    fp            Accumulated symbols, SFD polarities applied
 ``cfo_nco_word``            NCO_W                       rfe x2        NCO frequency word
-``cfo_nco_end``             NCO_W                       host          NCO word latched at frame end
+``cfo_nco_end``             NCO_W                       host          Loop word F latched at frame end
 ``cfo_nco_load``            1                           rfe x2        Load the word, both chains together
 ``cfo_slip``                1                           rfe, sfd,     Slip command, on the undelayed
                                                         seq           stream (rfe delays it for cir,

@@ -224,20 +224,22 @@ module nvu_cfo (
   assign cfo_coarse_done = (state_q == NVU_CFO_TRACK);
   assign cfo_slip_lane   = {NVU_LANE_W{1'b0}};
 
+  wire [NVU_NCO_W-1:0] loop_word_f;
+
   // A re-arm loads NCO_INIT two cycles after the frame end, before the host
-  // takes its statistics, so the frame's word is kept here.
+  // takes its statistics, so the frame's word is kept here. F is kept, not W,
+  // because W still carries the proportional kick of the last update.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfo_nco_end <= {NVU_NCO_W{1'b0}};
     end else if (seq_frame_end) begin
-      cfo_nco_end <= cfo_nco_word;
+      cfo_nco_end <= loop_word_f;
     end
   end
 
   // ==========================================================================
   // Loop, drift and reports
   // ==========================================================================
-  wire [NVU_NCO_W-1:0] loop_word_f;
   wire [NVU_CFO_VAL_W-1:0] drift_res;
   wire [NVU_CFO_VAL_W-1:0] res_ref_low;
   wire [NVU_CFO_VAL_W-1:0] res_ref_high;
