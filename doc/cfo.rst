@@ -186,8 +186,8 @@ loop (section 6.3). Outside the fine loop F equals W.
 keeps that update's proportional term, which is the phase error of one block times the gain and
 not a frequency. While the loop is still pulling in a coarse error its sign stays the same over
 several updates, so it is largest at the end of a short frame. In ``e2e_sfd_fail_n62_s16`` (N = 62,
-64 symbols, six blocks after settling) W ends 1.03 ppm from the true word while F ends 0.12 ppm
-from it. The NCO runs on W as before.
+64 symbols, six blocks after settling) W ended 1.03 ppm from the true word on commit 4a5bc8f, while
+F, traced at the frame end of the same run, ended 0.12 ppm from it. The NCO runs on W as before.
 
 5.2 Coarse estimate
 -------------------
@@ -441,6 +441,15 @@ The end-to-end bench runs at a far higher ratio (about 38 dB per symbol at N = 6
 fewer than 64 symbols. At that ratio the model test (N = 62, 16 SFD symbols, 300 frames
 per row, commit 8cc149e) keeps F within 0.10 ppm and the fit within 0.14 ppm when detection comes at
 the tenth symbol, and gives up to 1.9 ppm and 1.6 ppm when it comes at the fortieth.
+
+In the CI slice of the target conditions (``e2e_target_slice``, N = 508, one STS segment) F is
+within about 0.1 ppm of the true word by the end of the preamble in every frame, but in a few
+frames it then moves by up to 1.8 ppm over the 32 STS updates, and at the frame end one frame of the
+32 (``target25``) is 1.09 ppm off. The traces of F on commit 4a5bc8f show this, with W ending up to
+3.2 ppm off through its proportional term. The STS partial sums enter the loop without the
+magnitude gate of the projection blocks (section 6.1), and the frame with the largest excursion
+(``target26``) also fails the STS trust test of ``nvu_fp``. A gate or a lower gain for the STS
+source is the likely fix, but it has not been modelled, so the loop is left as it is.
 
 7.2 Residual
 ------------

@@ -117,6 +117,7 @@ The figures below come from the make targets named with them, run on this reposi
 | STS agreement | every forged STS (both PRFs) and every STS shifted by 6 samples raises ATTACK with STS_VALID clear, an aligned STS is trusted | `make test` (`sts_forged`, `sts_forged_p124`, `sts_early_preamble`) |
 | Slips, offset and residual reports of `nvu_cfo` | every slip in the cycle and direction of the slip-rule model, open loop and with a dithering loop word, no slip pair inside the hysteresis margin, CFO_PPM and NCO word equal to the formulas, slip count saturating at -32,768, mean residual by CIR weight equal to the bench's 35 cycles after the confirm | `make test` (`cfo_unit_hold_ppm`, `cfo_unit_slip_sat`, `cfo_unit_data_slips`, `cfo_unit_weights`, `cfo_unit_hysteresis`) |
 | Least-squares clock offset of `nvu_cfo` | equal to the bit-exact model in six closed-loop frames, with and without STS partial sums far from the template's phase, clean frames within 0.02 ppm | `make test` (`cfo_unit_fit`), commit `d6c2091` |
+| Timestamp drift terms of `nvu_cfo` from the fitted slope | equal to the bit-exact model in three closed-loop frames (two preloaded near +-300 ppm, slips inside the CIR and the STS) and, as the fallback to the residuals, in three open-loop frames | `make test` (`cfo_unit_drift`), commit `25055d7` |
 | Ends of the offset range, +50 and -50 ppm at N = 508, NCO_INIT = 0 | frames received, CFO_PPM within 0.003 ppm of the offset | `make test` (`e2e_range_n508_pos50`, `e2e_range_n508_neg50`), commit `d6c2091` |
 | Clock offset of the float model, 64 symbols at 30 dB, +-40 ppm | 0.055 ppm RMS at N = 508 without STS and 0.037 ppm with one STS segment, the other modes in the NVU-1 Offset Tracker Specification, section 7.1 | `make ci` (model test `test_fit`), commit `5cc6c73` |
 | Keystream | equal to AES-128 counter mode of the cryptography package | `make ci` (model self-test), `make test` (`sts_unit_ks_*`) |
@@ -124,9 +125,9 @@ The figures below come from the make targets named with them, run on this reposi
 | Payload of 1,023 octets at +40 and -40 ppm, NCO_INIT = 0 | decoded without error at 9.0 dB per-sample SNR at 6.8 Mb/s, where the float model decodes it without error, and at 27.2 Mb/s at +40 ppm | `make test` (`data_dr4_p40`, `data_dr4_m40`, `data_dr4_r272_p40`) |
 | Two-way ranging with a payload and one STS segment | poll and reply decoded, round trip within its bound | `make test` (`data_twr`) |
 | Every event of the interrupt table | raised by its source at the top level, including SFDTO, PAY_ERR and ATTACK | `make test` (`data_irq_all`, `top_irq`) |
-| Timestamps readable after the last STS pulse | at most 312 cycles (budget 2,496) in 1, 2 and 4 segments at both PRFs | `make test` (`sts_s*`, target run) |
+| Timestamps readable after the last STS pulse | at most 312 cycles (budget 2,496) in 1, 2 and 4 segments at both PRFs, unchanged by the wait for the drift terms | `make test` (`sts_s*`, target run), and `sts_s1_p62`, `sts_s4_p124`, `e2e_target_slice` on commit `25055d7` |
 | Accuracy-review cases | SFD at half and at a whole sample of drift at +40 and -40 ppm received, CFO_PPM within 0.1 ppm with the STS path at 0.45, -0.45 and 0.5 turn, RX_TS within 40 ps with the path half a sample past a tap, two-way ranging within 20 ps per timestamp at angles up to 60 degrees with the truth at antenna 0 | `make test` (`e2e_sfd_slip_edge_*`, `e2e_sts_phase_n508`, `e2e_half_sample_n508`, `e2e_twr_angle_n508`), commit `c1d7f76` |
-| CI slice of the target conditions, 32 frames | 32 received and bit-exact with the model, first-path RMS error 31.1 ps, bias +5.4 ps, PDoA RMS 2.03 degrees, clock-offset RMS 0.139 ppm, TS_READY at most 312 cycles after the last STS pulse. Not a measurement of the 400-frame targets | `make test` (`e2e_target_slice`), commit `c1d7f76`. The bench failed on its loop-word check (known issues), so its post-check and figure report were run by hand on the run's output |
+| CI slice of the target conditions, 32 frames | 32 received and bit-exact with the model, first-path RMS error 30.7 ps, bias +2.9 ps, PDoA RMS 2.03 degrees, clock-offset RMS 0.139 ppm, TS_READY at most 312 cycles after the last STS pulse. Not a measurement of the 400-frame targets | `make test` (`e2e_target_slice`), commit `25055d7`. The bench failed on the loop word of one frame and the ATTACK of another (known issues), so its post-check and figure report were run by hand on the run's output |
 | Line and branch coverage of `rtl/` | 99.3 % of line points (1,746 of 1,758) and 98.5 % of branch points (1,781 of 1,808), all 50 test-plan cover points hit. Two checker cover points outside the plan were not hit (`c_fwd_done` of `nvu_cir_bank_chk`, `c_queue_two` of `nvu_dem_soft_chk`) | `make coverage` after `make test`, commit `c1d7f76` |
 | Tests in CI | 169 listed, 164 pass and 5 fail as listed known issues (`e2e_sfd_fail_n62_s16`, `e2e_target_slice` and the three offset sweeps `e2e_sweep_n508_*`) | `make test` in `bash .ci/run`, commit `c1d7f76` |
 | Two-device bench build | Verilator peak memory 0.64 GB and 64 s, against 10.07 GB and 211 s before the test library moved into a class | by hand with the runner's flags and coverage on, `doc/test_plan.rst`, section 11 |
@@ -167,12 +168,11 @@ issues are listed below.
 
 | Issue | Reason |
 |---|---|
-| Accuracy targets not measured on the current design | the last 400-frame run (`f78e28d`) missed first-path RMS error (45.3 ps against 40 ps), clock-offset RMS error (0.336 ppm against 0.1 ppm) and frames received (367 of 400). Since then the offset comes from a least-squares fit, slips are centred with hysteresis and the mean residual weights every symbol by its CIR weight. The 32-frame CI slice now receives every frame with 31.1 ps RMS and 0.139 ppm RMS, which is no substitute for `make target` |
+| Accuracy targets not measured on the current design | the last 400-frame run (`f78e28d`) missed first-path RMS error (45.3 ps against 40 ps), clock-offset RMS error (0.336 ppm against 0.1 ppm) and frames received (367 of 400). Since then the offset comes from a least-squares fit, slips are centred with hysteresis and the mean residual weights every symbol by its CIR weight. The 32-frame CI slice now receives every frame with 30.7 ps RMS and 0.139 ppm RMS, which is no substitute for `make target` |
 | Frames lost at the SFD | the float model of the SFD decision at the target PNR loses 133 of 2,000 frames with the centred slips (163 with the former whole-sample rule). A soft SFD correlation normalized by the recent preamble projections lost 2 of 2,000 in the same model. That is an `nvu_sfd` change not made yet |
 | First-path bias over the offset | the noise-free sweeps `e2e_sweep_n508_*` hold the RX_TS error within 0.0 to 23.5 ps of its value at 0 ppm, against 5 ps. The weights of the symbol that ends the preamble are fixed (AR-2), and the alignment of residuals and samples was checked by reading the code, so the remaining cause is open |
 | Two-chain first path and antenna-0 referral not in the RTL | the fraction still comes from the chain that MODE.CHAIN selects, so AR-3 cannot arise and timestamps refer to that chain's antenna (antenna 0 at reset). The two-chain fraction, which the float model puts at 24.6 ps RMS against 34.8 ps for one chain, is designed but not merged |
-| Timestamp drift term | the drift between the accumulation and the RMARKER still comes from the loop word F, not from the fitted slope |
-| Loop word at frame end | in 6 of the 32 slice frames the loop word CFO_NCO ends 1.1 to 3.2 ppm from the true word, against the bench's 1 ppm, while CFO_PPM from the fit is used for the reported offset. `e2e_sfd_fail_n62_s16` fails the same check at N = 62 (1.03 ppm) with CFO_PPM within 0.03 ppm |
+| Loop word at frame end | CFO_NCO now holds the loop's frequency estimate F instead of the NCO word W, whose proportional term left it up to 3.2 ppm off, so `e2e_sfd_fail_n62_s16` passes. In slice frame `target25` F itself ends 1.09 ppm off after moving during the STS updates, which enter the loop without a magnitude gate (NVU-1 Offset Tracker Specification, section 7.1) |
 | False ATTACK at the target PNR | slice frame `target26` raised ATTACK with STS_VALID clear on an aligned STS |
 | Offset fit in the shortest mode | at N = 62 with 64 symbols the float model gives 8.7 ppm RMS (median 0.50 ppm), because the loop does not pull in the coarse error in about one frame in five (NVU-1 Offset Tracker Specification, section 7.1) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
