@@ -13,7 +13,7 @@ mode prove
 abc scorr; fraig; pdr
 
 [script]
-read_verilog -sv -I. nvu_ram_2p.v nvu_cfo_cordic.v gold_loop.v nvu_cfo_drift.v nvu_cfo_res.v nvu_cfo_fit.v nvu_cfo.v
+read_verilog -sv -I. nvu_ram_2p.v nvu_cfo_cordic.v gold_loop.v nvu_cfo_drift.v nvu_cfo_res.v nvu_cfo_fit.v nvu_cfo_time.v nvu_cfo_term.v nvu_cfo.v
 hierarchy -top nvu_cfo
 proc
 flatten
@@ -24,7 +24,7 @@ expose w:u_loop.loop_word_f w:u_loop.loop_coarse_load w:u_loop.cfo_nco_word w:u_
 rename nvu_cfo gold
 design -stash gold
 
-read_verilog -sv -I. nvu_ram_2p.v nvu_cfo_cordic.v gate_loop.v nvu_cfo_drift.v nvu_cfo_res.v nvu_cfo_fit.v nvu_cfo.v
+read_verilog -sv -I. nvu_ram_2p.v nvu_cfo_cordic.v gate_loop.v nvu_cfo_drift.v nvu_cfo_res.v nvu_cfo_fit.v nvu_cfo_time.v nvu_cfo_term.v nvu_cfo.v
 hierarchy -top nvu_cfo
 proc
 flatten
@@ -56,6 +56,8 @@ nvu_cfo_cordic.v  ../../../rtl/cfo/nvu_cfo_cordic.v
 nvu_cfo_drift.v   ../../../rtl/cfo/nvu_cfo_drift.v
 nvu_cfo_res.v     ../../../rtl/cfo/nvu_cfo_res.v
 nvu_cfo_fit.v     ../../../rtl/cfo/nvu_cfo_fit.v
+nvu_cfo_time.v    ../../../rtl/cfo/nvu_cfo_time.v
+nvu_cfo_term.v    ../../../rtl/cfo/nvu_cfo_term.v
 nvu_cfo.v         ../../../rtl/cfo/nvu_cfo.v
 nvu_ram_2p.v      ../../../rtl/lib/sim/nvu_ram_2p.v
 equiv_fv.sv
