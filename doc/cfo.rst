@@ -647,19 +647,19 @@ fallback and the fit form agree to within the rounding.
 The products share one multiplier of 28 by 44 bits, signed, with registered operands and product,
 and the quotients come from a shift-and-subtract engine of 15 steps that starts with the bits of
 floor((|X| + 2^19 n) / 2^20) above the 15 quotient bits in its remainder and saturates when they
-reach n. ``cfo_drift_valid`` rises at most 64 cycles after the start, and both terms are valid
-with it. ``acq_detect`` clears both terms and ``cfo_drift_valid``, and they hold their values after
+reach n. ``cfo_drift_valid`` rises 42 cycles after the start cycle when the fit has a slope and
+in the cycle after it otherwise, and both terms are valid with it. ``acq_detect`` clears both terms and ``cfo_drift_valid``, and they hold their values after
 the frame. A computation still running when the unit goes idle is dropped, and
 ``cfo_drift_valid`` stays low.
 
 The fit closes when the accumulations are over (section 6.4), so the slope covers every update
 that came before the timestamps can be formed. In a frame with STS the fit covers the preamble, SFD
 and STS updates and finishes about 220 cycles after the last STS pulse at the ADC port, so
-``cfo_drift_valid`` rises at most about 290 cycles after it. In a frame without STS the fit closes
+``cfo_drift_valid`` rises at most about 280 cycles after it. In a frame without STS the fit closes
 at ``cfo_res_valid``, 35 cycles after ``sfd_confirm``, and covers the preamble and SFD blocks only.
 The data phase errors of the PHR and payload steer the loop and never enter the fit, so a frame
 with payload has the same slope in its timestamp and in CFO_PPM. ``cfo_drift_valid`` then rises
-at most about 150 cycles after ``sfd_confirm``, which is the RMARKER capture and the fit at their
+at most about 140 cycles after ``sfd_confirm``, which is the RMARKER capture and the fit at their
 latest plus the engine, long before ``nvu_fp`` has despread the CIR.
 
 8.4 Use of the reports
@@ -742,7 +742,8 @@ The fit result is ready within 56 cycles of the close              ``a_fit_laten
 The fit result is set only by the finishing steps                  ``a_fit_valid``
 ``cfo_drift_valid`` rises only after the fit result is ready and   ``a_drift_order``
 r_m has been taken
-``cfo_drift_valid`` rises at most 64 cycles after that             ``a_drift_latency``
+``cfo_drift_valid`` rises 42 cycles after that, or 1 in the        ``a_drift_latency``
+fallback
 The drift terms change only while ``cfo_drift_valid`` is low       ``a_drift_stable``
 The drift divider is never loaded while busy                       ``a_drift_busy``
 Every step of the drift divider leaves the remainder below the     ``a_drift_remainder``

@@ -278,10 +278,10 @@ high. ``seq_rx_ts`` and ``seq_sts_ts`` are valid with ``seq_ts_valid`` two cycle
 cycle, which is two cycles after ``fp_done`` when the terms are already valid, and TS_READY is
 raised in the same cycle. ATTACK is raised in the cycle after ``fp_done`` when ``fp_attack`` is set.
 
-The terms are valid about 150 cycles after ``sfd_confirm`` in a frame without STS, well before
-``fp_done``. In a frame with STS they are valid at most about 290 cycles after the last STS pulse,
-close to ``fp_done``, and the wait can move TS_READY a few cycles later. Both stay far inside the
-2,496-cycle result budget. A frame whose terms never become valid ends at the frame timeout.
+The terms are valid at most about 140 cycles after ``sfd_confirm`` in a frame without STS, well
+before ``fp_done``. In a frame with STS they are valid at most about 280 cycles after the last STS
+pulse, close to ``fp_done``, and the wait can move TS_READY a few cycles later. Both stay far
+inside the 2,496-cycle result budget. A frame whose terms never become valid ends at the frame timeout.
 
 7 Abort
 =======

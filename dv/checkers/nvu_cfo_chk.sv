@@ -355,7 +355,8 @@ module nvu_cfo_term_chk (
   else $error("cfo term: drift terms before the fit and the RMARKER residual");
 
   a_drift_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) term_age <= NVU_CFO_DRIFT_LAT)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (term_age <= NVU_CFO_DRIFT_LAT) && (!$rose(cfo_drift_valid) || term_age == 42 || term_age == 1))
   else $error("cfo term: drift terms %0d cycles after the start", term_age);
 
   a_drift_stable :
