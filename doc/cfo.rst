@@ -646,7 +646,7 @@ fallback and the fit form agree to within the rounding.
 
 The products share one multiplier of 28 by 44 bits, signed, with registered operands and product,
 and the quotients come from a shift-and-subtract engine of 15 steps that starts with the bits of
-floor((|X| + 2^19 n) / 2^20) above the 15 quotient bits in its remainder and saturates when they
+floor((abs(X) + 2^19 n) / 2^20) above the 15 quotient bits in its remainder and saturates when they
 reach n. ``cfo_drift_valid`` rises 42 cycles after the start cycle when the fit has a slope and
 in the cycle after it otherwise, and both terms are valid with it. ``acq_detect`` clears both terms and ``cfo_drift_valid``, and they hold their values after
 the frame. A computation still running when the unit goes idle is dropped, and
