@@ -95,7 +95,7 @@ Port                    Dir  Width  Description
 ``cfo_slip_lane``       out  3      First affected lane, always 0
 ``cfo_slip_cnt``        out  16     Slips of the operation, signed
 ``cfo_ppm``             out  32     Clock offset latched at frame end, 2^-16 ppm, signed
-``cfo_nco_end``         out  24     W latched at frame end, for the host statistics
+``cfo_nco_end``         out  24     F latched at frame end, for the host statistics
 ``cfo_res_mean``        out  16     Mean R over the preamble CIR, by CIR weight, 1/128 sample, signed
 ``cfo_res_span``        out  8      Span of R over the preamble CIR samples, 1/128 sample
 ``cfo_res_sts``         out  16     Mean R over the STS CIR samples, 1/128 sample, signed
@@ -181,6 +181,13 @@ keeps its value when the unit goes idle.
 
 The unit keeps a frequency estimate F beside W. F is the word without the proportional term of the
 loop (section 6.3). Outside the fine loop F equals W.
+
+``cfo_nco_end`` (register CFO_NCO) takes F, not W, at ``seq_frame_end``. After the last update W
+keeps that update's proportional term, which is the phase error of one block times the gain and
+not a frequency. While the loop is still pulling in a coarse error its sign stays the same over
+several updates, so it is largest at the end of a short frame. In ``e2e_sfd_fail_n62_s16`` (N = 62,
+64 symbols, six blocks after settling) W ended 1.03 ppm from the true word on commit 4a5bc8f, while
+F, traced at the frame end of the same run, ended 0.12 ppm from it. The NCO runs on W as before.
 
 5.2 Coarse estimate
 -------------------
@@ -430,10 +437,19 @@ settling. In about one frame in five the loop has not pulled that error in by th
 preamble, and the fit of such a frame is more than 1 ppm off. Those frames dominate the RMS.
 
 The end-to-end bench runs at a far higher ratio (about 38 dB per symbol at N = 62) and checks
-``cfo_ppm`` and the loop word at frame end (CFO_NCO) of every frame against 1 ppm, or 3 ppm at
-N = 62 with fewer than 64 symbols. At that ratio the model test (N = 62, 16 SFD symbols, 300 frames
+``cfo_ppm`` and F at frame end (CFO_NCO) of every frame against 1 ppm, or 3 ppm at N = 62 with
+fewer than 64 symbols. At that ratio the model test (N = 62, 16 SFD symbols, 300 frames
 per row, commit 8cc149e) keeps F within 0.10 ppm and the fit within 0.14 ppm when detection comes at
 the tenth symbol, and gives up to 1.9 ppm and 1.6 ppm when it comes at the fortieth.
+
+In the CI slice of the target conditions (``e2e_target_slice``, N = 508, one STS segment) F is
+within about 0.1 ppm of the true word by the end of the preamble in every frame, but in a few
+frames it then moves by up to 1.8 ppm over the 32 STS updates, and at the frame end one frame of the
+32 (``target25``) is 1.09 ppm off. The traces of F on commit 4a5bc8f show this, with W ending up to
+3.2 ppm off through its proportional term. The STS partial sums enter the loop without the
+magnitude gate of the projection blocks (section 6.1), and the frame with the largest excursion
+(``target26``) also fails the STS trust test of ``nvu_fp``. A gate or a lower gain for the STS
+source is the likely fix, but it has not been modelled, so the loop is left as it is.
 
 7.2 Residual
 ------------
@@ -630,20 +646,20 @@ fallback and the fit form agree to within the rounding.
 
 The products share one multiplier of 28 by 44 bits, signed, with registered operands and product,
 and the quotients come from a shift-and-subtract engine of 15 steps that starts with the bits of
-floor((|X| + 2^19 n) / 2^20) above the 15 quotient bits in its remainder and saturates when they
-reach n. ``cfo_drift_valid`` rises at most 64 cycles after the start, and both terms are valid
-with it. ``acq_detect`` clears both terms and ``cfo_drift_valid``, and they hold their values after
+floor((abs(X) + 2^19 n) / 2^20) above the 15 quotient bits in its remainder and saturates when they
+reach n. ``cfo_drift_valid`` rises 42 cycles after the start cycle when the fit has a slope and
+in the cycle after it otherwise, and both terms are valid with it. ``acq_detect`` clears both terms and ``cfo_drift_valid``, and they hold their values after
 the frame. A computation still running when the unit goes idle is dropped, and
 ``cfo_drift_valid`` stays low.
 
 The fit closes when the accumulations are over (section 6.4), so the slope covers every update
 that came before the timestamps can be formed. In a frame with STS the fit covers the preamble, SFD
 and STS updates and finishes about 220 cycles after the last STS pulse at the ADC port, so
-``cfo_drift_valid`` rises at most about 290 cycles after it. In a frame without STS the fit closes
+``cfo_drift_valid`` rises at most about 280 cycles after it. In a frame without STS the fit closes
 at ``cfo_res_valid``, 35 cycles after ``sfd_confirm``, and covers the preamble and SFD blocks only.
 The data phase errors of the PHR and payload steer the loop and never enter the fit, so a frame
 with payload has the same slope in its timestamp and in CFO_PPM. ``cfo_drift_valid`` then rises
-at most about 150 cycles after ``sfd_confirm``, which is the RMARKER capture and the fit at their
+at most about 140 cycles after ``sfd_confirm``, which is the RMARKER capture and the fit at their
 latest plus the engine, long before ``nvu_fp`` has despread the CIR.
 
 8.4 Use of the reports
@@ -726,7 +742,8 @@ The fit result is ready within 56 cycles of the close              ``a_fit_laten
 The fit result is set only by the finishing steps                  ``a_fit_valid``
 ``cfo_drift_valid`` rises only after the fit result is ready and   ``a_drift_order``
 r_m has been taken
-``cfo_drift_valid`` rises at most 64 cycles after that             ``a_drift_latency``
+``cfo_drift_valid`` rises 42 cycles after that, or 1 in the        ``a_drift_latency``
+fallback
 The drift terms change only while ``cfo_drift_valid`` is low       ``a_drift_stable``
 The drift divider is never loaded while busy                       ``a_drift_busy``
 Every step of the drift divider leaves the remainder below the     ``a_drift_remainder``
