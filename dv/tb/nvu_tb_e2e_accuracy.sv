@@ -529,3 +529,76 @@ task automatic test_sfd_clean();
            TARGET_PNR_DB, r.events);
   set_tx_table(rx_sfd_table);
 endtask
+
+// ============================================================================
+// SFD symbols in a noise burst, soft against mismatch rule
+// ============================================================================
+// The preamble runs at 40 dB accumulated-CIR PNR, which keeps the loop word
+// well inside the bench's bound, and a noise burst brings the SFD symbols
+// down to about 6 dB each, where the mismatch rule with ERRS = 2 loses about
+// one frame in seven and the soft rule one in several hundred (SFD model).
+// +sfdcfg=N sets SFD_CFG, the soft setting by default.
+localparam real BURST_PNR_DB  = 40.0;
+localparam real BURST_GAIN_DB = 17.0;
+
+task automatic sfd_noise(longint rmarker, real sigma);
+  longint start_sample;
+  longint stop_sample;
+  start_sample = longint'($floor(arrival(ANCHOR, rmarker - 128 * longint'(sfd_symbols() * symbol()),
+                                         0) / 128.0)) - 8 * rx_offset[TAG];
+  stop_sample = longint'($floor(arrival(ANCHOR, rmarker + 128 * longint'(symbol()), 0) / 128.0))
+                - 8 * rx_offset[TAG];
+  air[0].chan.set_noise_step(start_sample, sigma);
+  while (8 * (air[0].chan.cycle + 1) < stop_sample) @(posedge clk);
+  air[0].chan.set_noise_step(-1, 0.0);
+endtask
+
+task automatic test_sfd_burst();
+  rx_result_t  r;
+  longint      rmarker;
+  int          frames;
+  int          received;
+  logic [31:0] sfd_cfg;
+  real         burst;
+
+  if (!$value$plusargs("frames=%d", frames)) frames = 8;
+  if (!$value$plusargs("sfdcfg=%h", sfd_cfg)) sfd_cfg = SOFT_SFD_CFG;
+  amplitude = TARGET_AMPLITUDE;
+  acq_cfar  = TARGET_CFAR;
+  pick_shift();
+  draw_antenna_delays();
+  for (int d = 0; d < 2; d++) check_time_base(d);
+  received = 0;
+  for (int k = 0; k < frames; k++) begin
+    string label;
+    label = $sformatf("burst%0d", k);
+    noise_sigma = pnr_sigma(BURST_PNR_DB, real'(TARGET_ACC));
+    burst = noise_sigma * (10.0 ** (BURST_GAIN_DB / 20.0));
+    draw_channel(1, 0.0);
+    configure(ANCHOR);
+    configure(TAG);
+    wr(TAG, NVU_REG_SFD_CFG, sfd_cfg);
+    trace_channel(label);
+    start_rx(TAG);
+    send_frame(ANCHOR, frame_lead(), rmarker);
+    trace($sformatf("#send %s %0d", label, rmarker));
+    trace($sformatf("#burst %s sigma %.6f burst %.6f sfd_cfg %08h", label, noise_sigma, burst,
+                    sfd_cfg));
+    fork
+      check_tx(ANCHOR, rmarker);
+      collect_rx(TAG, rx_limit(), r);
+      sfd_noise(rmarker, burst);
+    join
+    check_rx(TAG, ANCHOR, rmarker, r, label);
+    received += r.done;
+    $display("%s: %s, events 0x%0h, offset %.3f ppm", label, r.done ? "received" : "lost",
+             r.events, link_ppm(ANCHOR));
+    if (!r.done) begin
+      wr(TAG, NVU_REG_CTRL, 32'(1 << NVU_CTRL_ABORT));
+      repeat (20) @(posedge clk);
+    end
+    clear_events(TAG);
+    clear_events(ANCHOR);
+  end
+  $display("sfd_burst: %0d of %0d frames received with SFD_CFG %08h", received, frames, sfd_cfg);
+endtask

@@ -1115,6 +1115,7 @@ task automatic run_test(string name);
     "half":       test_half_sample();
     "twr_angle":  test_twr_angle();
     "sfd_clean":  test_sfd_clean();
+    "sfd_burst":  test_sfd_burst();
     default:      run_data_test(name);
   endcase
 endtask
