@@ -517,6 +517,16 @@ e2e_slip_pairs_n508_*         4,096 symbols at 0, +0.3 and -0.3 ppm with the sli
 e2e_sts_phase_n508            One STS segment at 0 ppm with the phase of the path at antenna 0
                               set to 0.45, -0.45 and 0.5 turn, which the STS partial sums carry.
                               CFO_PPM within 0.1 ppm of the truth in each frame (AR-1)
+e2e_sts_phase_n508_pos20      The same frames at +20 ppm, where the RX_TS drift term is about
+                              -43 units and the post-check below compares it with CFO_PPM
+e2e_sfd_clean_n508            256 + 8 preamble symbols at 30 dB PNR with no SFD (the anchor sends
+                              every SFD element as +1) under the soft SFD rule, SFD_CFG =
+                              0x6000_0040. The frame must end at the SFD timeout without SFD or
+                              SFD_FAIL
+e2e_sfd_burst_n508            Eight frames at 40 dB PNR whose SFD symbols lie in a noise burst of
+                              about 6 dB per symbol, under the soft rule. Every frame must be
+                              received. ``e2e_sfd_burst_hard_n508`` in ``make target`` sends the
+                              same frames under the mismatch rule with ERRS = 2 for comparison
 e2e_half_sample_n508          The path half a sample past a tap at antenna 0 and angles of +-20
                               and +-60 degrees, so antenna 1 sees it up to 0.033 sample either
                               side. RX_TS within 40 ps of the truth at antenna 0, and
@@ -556,6 +566,12 @@ On ``ee7b91f`` every sweep failed at all eight points away from 0 ppm, with both
 the sign of the difference alternated from one offset to the next, so it was not proportional to
 the offset. On ``c1d7f76`` 4, 3 and 5 of the eight points fail in the three sweeps. Every other
 check of the 40 frames passes in both runs.
+
+The post-check of every end-to-end frame also compares the RX_TS drift term (RX_TS less the
+sequencer formula without it) with the term that CFO_PPM gives by the rule of the NVU-1 Offset
+Tracker Specification, section 8.3, over the accumulation window that ACC_COUNT, the SFD table
+and PEAK_TAP place, within one unit. It applies to frames whose window has no gap and, above
+35 ppm, no slip, because slip times are not in the frame record.
 
 The specifications give no per-frame bound for these cases, so the bounds are the requirements'
 figures: 0.1 ppm for the clock offset, 40 ps for the first path and 20 ps for the bias. The

@@ -104,6 +104,18 @@ class Tracker:
         self.outcome = None
         self.events = []
 
+    def matches(self, c, energy):
+        """Commit test of symbol c. The soft rule takes only template projections, so the
+        FIRST window, which is projected onto the previous window, never enters its sum."""
+        if c < self.count - 2 or self.first_end is None:
+            return False
+        first = c - self.count + 2
+        elements = self.elements[:-1]
+        if self.soft:
+            return first >= 1 and soft_match(self.values[first:c + 1], elements, self.soft,
+                                              energy)
+        return hard_match(self.decisions[first:c + 1], elements, self.errs)
+
     def step(self, window):
         """One window; returns None until the frame is confirmed or cancelled."""
         if self.outcome is not None:
@@ -145,17 +157,10 @@ class Tracker:
 
         # SFD match over the last S-1 symbols
         c = u
-        if c >= self.count - 2 and self.first_end is not None:
-            first = c - self.count + 2
-            elements = self.elements[:-1]
-            if self.soft:
-                passed = soft_match(self.values[first:c + 1], elements, self.soft, energy)
-            else:
-                passed = hard_match(self.decisions[first:c + 1], elements, self.errs)
-            if passed:
-                self.committed = first
-                self.events.append((u, "commit"))
-                return None
+        if self.matches(c, energy):
+            self.committed = c - self.count + 2
+            self.events.append((u, "commit"))
+            return None
 
         # A preamble end without a commit by its S-2 symbol was false. The template is
         # frozen on that symbol, so no new preamble end can fall on it.

@@ -62,6 +62,16 @@ expect("threshold one above", not sfd.soft_match(values, elements, 96, 256 * tot
 expect("clean preamble scores -3 projections",
        sfd.soft_sum([10] * 7, elements) == -30, f"{sfd.soft_sum([10] * 7, elements)}")
 
+# The soft sum takes template projections only, never the FIRST window
+tracker = sfd.Tracker(sfd.EXAMPLE_SFD8, 8, sfd.TARGET_SFD_CFG, [1 + 0j] * 32)
+tracker.values = [1000 * s for s in sfd.table_elements(sfd.EXAMPLE_SFD8, 8)[:7]] * 2
+expect("soft test without the FIRST window", not tracker.matches(6, 1000), "commit")
+tracker.values = [0] + tracker.values[:7]
+expect("soft test on template projections", tracker.matches(7, 1000), "no commit")
+tracker.soft = 0
+tracker.decisions = [s for s in sfd.table_elements(sfd.EXAMPLE_SFD8, 8)[:7]]
+expect("mismatch test counts the FIRST window", tracker.matches(6, 1000), "no commit")
+
 # ----------------------------------------------------------------------------
 # Noise-free frames: commit on the SFD, confirm, cancel on a wrong last symbol
 # ----------------------------------------------------------------------------
