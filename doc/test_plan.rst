@@ -523,9 +523,9 @@ e2e_sfd_clean_n508            256 + 8 preamble symbols at 30 dB PNR with no SFD 
                               every SFD element as +1) under the soft SFD rule, SFD_CFG =
                               0x6000_0040. The frame must end at the SFD timeout without SFD or
                               SFD_FAIL
-e2e_sfd_burst_n508            Eight frames at 40 dB PNR whose SFD symbols lie in a noise burst of
-                              about 6 dB per symbol, under the soft rule. Every frame must be
-                              received. ``e2e_sfd_burst_hard_n508`` in ``make target`` sends the
+e2e_sfd_burst_n508            Eight frames at 40 dB PNR whose SFD symbols lie in a noise burst
+                              14 dB above the preamble's noise, about 9 dB per symbol, under the
+                              soft rule. Every frame must be received. ``e2e_sfd_burst_hard_n508`` in ``make target`` sends the
                               same frames under the mismatch rule with ERRS = 2 for comparison
 e2e_half_sample_n508          The path half a sample past a tap at antenna 0 and angles of +-20
                               and +-60 degrees, so antenna 1 sees it up to 0.033 sample either

@@ -533,13 +533,13 @@ endtask
 // ============================================================================
 // SFD symbols in a noise burst, soft against mismatch rule
 // ============================================================================
-// The preamble runs at 40 dB accumulated-CIR PNR, which keeps the loop word
-// well inside the bench's bound, and a noise burst brings the SFD symbols
-// down to about 6 dB each, where the mismatch rule with ERRS = 2 loses about
-// one frame in seven and the soft rule one in several hundred (SFD model).
-// +sfdcfg=N sets SFD_CFG, the soft setting by default.
-localparam real BURST_PNR_DB  = 40.0;
-localparam real BURST_GAIN_DB = 17.0;
+// The preamble runs at 40 dB accumulated-CIR PNR, and a noise burst raises
+// the noise over the SFD symbols by +burstdb=N dB (14 by default, about 9 dB
+// per symbol), where the SFD model loses about one frame in sixteen under
+// the mismatch rule with ERRS = 2 and none in 400 under the soft rule. A
+// burst of 17 dB clips the ADC. +sfdcfg=N sets SFD_CFG, the soft setting by
+// default.
+localparam real BURST_PNR_DB = 40.0;
 
 task automatic sfd_noise(longint rmarker, real sigma);
   longint start_sample;
@@ -560,8 +560,10 @@ task automatic test_sfd_burst();
   int          received;
   logic [31:0] sfd_cfg;
   real         burst;
+  real         gain_db;
 
   if (!$value$plusargs("frames=%d", frames)) frames = 8;
+  if (!$value$plusargs("burstdb=%f", gain_db)) gain_db = 14.0;
   if (!$value$plusargs("sfdcfg=%h", sfd_cfg)) sfd_cfg = SOFT_SFD_CFG;
   amplitude = TARGET_AMPLITUDE;
   acq_cfar  = TARGET_CFAR;
@@ -573,7 +575,7 @@ task automatic test_sfd_burst();
     string label;
     label = $sformatf("burst%0d", k);
     noise_sigma = pnr_sigma(BURST_PNR_DB, real'(TARGET_ACC));
-    burst = noise_sigma * (10.0 ** (BURST_GAIN_DB / 20.0));
+    burst = noise_sigma * (10.0 ** (gain_db / 20.0));
     draw_channel(1, 0.0);
     configure(ANCHOR);
     configure(TAG);
