@@ -573,6 +573,32 @@ Tracker Specification, section 8.3, over the accumulation window that ACC_COUNT,
 and PEAK_TAP place, within one unit. It applies to frames whose window has no gap and, above
 35 ppm, no slip, because slip times are not in the frame record.
 
+The tests of this section, e2e_sfd_fail_n124, e2e_sfd_fail_n62_s16, e2e_sfdto_edge_n124,
+e2e_range_n508_pos50 and _neg50, the slice and the soft slice were also run by hand
+(``dv/run_tests.py`` without coverage) on commit ``8f269d6``, which takes the drift terms from the
+fitted slope and adds the soft SFD rule, with the bench of ``428ca99``. The table gives the
+results. The slip-pair frames and e2e_twr_angle_n508 were not run.
+
+==========================  ================================================================
+Test                        ``8f269d6``
+==========================  ================================================================
+e2e_sweep_n508_f1           fail, 0.0 to 15.7 ps from 0 ppm, 5 of 8 points
+e2e_sweep_n508_f4           fail, 0.0 to 7.8 ps, 1 of 8 points
+e2e_sweep_n508_f7           fail, 3.9 to 11.7 ps, 3 of 8 points
+e2e_sts_phase_n508,         pass, drift term within one unit of CFO_PPM in all 6 frames
+e2e_sts_phase_n508_pos20
+e2e_sfd_clean_n508          pass, 264 symbols at 30 dB, SFD timeout without SFD or SFD_FAIL
+e2e_sfd_burst_n508          pass, 8 of 8 frames (the mismatch rule received 6 of 8)
+e2e_target_slice_soft       pass, 32 of 32 frames, first-path RMS 31.9 ps, bias +3.2 ps,
+                            clock offset 0.085 ppm RMS
+other tests listed above    pass
+==========================  ================================================================
+
+In the sweeps the drift term, rounded once to 1/128 sample, is the same in the four frames of a
+point and adds up to 4.5 ps. The rest is the first-path fraction, which moves by up to 12 ps as
+the mean residual shifts the lobe across the fraction table, whose span bins are 1/8 sample wide
+and whose interpolation is floored.
+
 The specifications give no per-frame bound for these cases, so the bounds are the requirements'
 figures: 0.1 ppm for the clock offset, 40 ps for the first path and 20 ps for the bias. The
 sweep's 5 ps and the slip spacing of 256 cycles (NVU-1 Interface Specification, section 5.1) are
