@@ -543,6 +543,16 @@ e2e_slip_pairs_n508_*         4,096 symbols at 0, +0.3 and -0.3 ppm with the sli
 e2e_sts_phase_n508            One STS segment at 0 ppm with the phase of the path at antenna 0
                               set to 0.45, -0.45 and 0.5 turn, which the STS partial sums carry.
                               CFO_PPM within 0.1 ppm of the truth in each frame (AR-1)
+e2e_sts_phase_n508_pos20      The same frames at +20 ppm, where the RX_TS drift term is about
+                              -43 units and the post-check below compares it with CFO_PPM
+e2e_sfd_clean_n508            256 + 8 preamble symbols at 30 dB PNR with no SFD (the anchor sends
+                              every SFD element as +1) under the soft SFD rule, SFD_CFG =
+                              0x6000_0040. The frame must end at the SFD timeout without SFD or
+                              SFD_FAIL
+e2e_sfd_burst_n508            Eight frames at 40 dB PNR whose SFD symbols lie in a noise burst
+                              14 dB above the preamble's noise, about 9 dB per symbol, under the
+                              soft rule. Every frame must be received. ``e2e_sfd_burst_hard_n508`` in ``make target`` sends the
+                              same frames under the mismatch rule with ERRS = 2 for comparison
 e2e_half_sample_n508          The path half a sample past a tap at antenna 0 and angles of +-20
                               and +-60 degrees, so antenna 1 sees it up to 0.033 sample either
                               side. RX_TS within 40 ps of the truth at antenna 0, and
@@ -583,6 +593,38 @@ On ``ee7b91f`` every sweep failed at all eight points away from 0 ppm, with both
 the sign of the difference alternated from one offset to the next, so it was not proportional to
 the offset. On ``c1d7f76`` 4, 3 and 5 of the eight points fail in the three sweeps. Every other
 check of the 40 frames passes in both runs.
+
+The post-check of every end-to-end frame also compares the RX_TS drift term (RX_TS less the
+sequencer formula without it) with the term that CFO_PPM gives by the rule of the NVU-1 Offset
+Tracker Specification, section 8.3, over the accumulation window that ACC_COUNT, the SFD table
+and PEAK_TAP place, within one unit. It applies to frames whose window has no gap and, above
+35 ppm, no slip, because slip times are not in the frame record.
+
+The tests of this section, e2e_sfd_fail_n124, e2e_sfd_fail_n62_s16, e2e_sfdto_edge_n124,
+e2e_range_n508_pos50 and _neg50, the slice and the soft slice were also run by hand
+(``dv/run_tests.py`` without coverage) on commit ``8f269d6``, which takes the drift terms from the
+fitted slope and adds the soft SFD rule, with the bench of ``428ca99``. The table gives the
+results. The slip-pair frames and e2e_twr_angle_n508 were not run.
+
+==========================  ================================================================
+Test                        ``8f269d6``
+==========================  ================================================================
+e2e_sweep_n508_f1           fail, 0.0 to 15.7 ps from 0 ppm, 5 of 8 points
+e2e_sweep_n508_f4           fail, 0.0 to 7.8 ps, 1 of 8 points
+e2e_sweep_n508_f7           fail, 3.9 to 11.7 ps, 3 of 8 points
+e2e_sts_phase_n508,         pass, drift term within one unit of CFO_PPM in all 6 frames
+e2e_sts_phase_n508_pos20
+e2e_sfd_clean_n508          pass, 264 symbols at 30 dB, SFD timeout without SFD or SFD_FAIL
+e2e_sfd_burst_n508          pass, 8 of 8 frames (the mismatch rule received 6 of 8)
+e2e_target_slice_soft       pass, 32 of 32 frames, first-path RMS 31.9 ps, bias +3.2 ps,
+                            clock offset 0.085 ppm RMS
+other tests listed above    pass
+==========================  ================================================================
+
+In the sweeps the drift term, rounded once to 1/128 sample, is the same in the four frames of a
+point and adds up to 4.5 ps. The rest is the first-path fraction, which moves by up to 12 ps as
+the mean residual shifts the lobe across the fraction table, whose span bins are 1/8 sample wide
+and whose interpolation is floored.
 
 The specifications give no per-frame bound for these cases, so the bounds are the requirements'
 figures: 0.1 ppm for the clock offset, 40 ps for the first path and 20 ps for the bias. The
