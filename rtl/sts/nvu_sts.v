@@ -47,7 +47,12 @@ module nvu_sts (
   `include "nvu_sts_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // STS CIR taps per chain, fewer only for reduced-size layout
+  parameter integer STS_TAPS = NVU_STS_TAPS;
+
   localparam integer ChainSmpW = NVU_LANES * NVU_SMP_W;
+  localparam integer LastTapInt = STS_TAPS - 1;
+  localparam [7:0] LastTap = LastTapInt[7:0];
 
   // ==========================================================================
   // Ports
@@ -135,7 +140,7 @@ module nvu_sts (
   wire [7:0] offset_neg = -offset_q;
 
   assign peak_tap = ~offset_q[7] ? {NVU_STS_TAP_W{1'b0}} :
-                    (offset_neg > 8'd63) ? {NVU_STS_TAP_W{1'b1}} : offset_neg[NVU_STS_TAP_W-1:0];
+                    (offset_neg > LastTap) ? LastTap[NVU_STS_TAP_W-1:0] : offset_neg[NVU_STS_TAP_W-1:0];
 
   // ==========================================================================
   // Keystream
@@ -187,7 +192,9 @@ module nvu_sts (
   wire signed [NVU_STS_POS_W-1:0] trk_first_pos;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  nvu_sts_track u_track (
+  nvu_sts_track #(
+      .STS_TAPS(STS_TAPS)
+  ) u_track (
       .clk          (clk),
       .rst_n        (rst_n),
       .trk_stop     (seq_abort | phase_off),
@@ -233,7 +240,9 @@ module nvu_sts (
   genvar chain;
   generate
     for (chain = 0; chain < NVU_CHAINS; chain = chain + 1) begin : g_chain
-      nvu_sts_cir u_cir (
+      nvu_sts_cir #(
+          .STS_TAPS(STS_TAPS)
+      ) u_cir (
           .clk        (clk),
           .rst_n      (rst_n),
           .rt_enter   (rt_enter),

@@ -58,6 +58,8 @@ module nvu_sts_cir (
   output reg [NVU_STS_ACC_W-1:0] part_q;
   output reg cir_sat;
 
+  parameter integer STS_TAPS = NVU_STS_TAPS;
+
   localparam integer SW = NVU_STS_SLOT_W;
   localparam integer TW = NVU_STS_TERM_W;
   localparam integer AW = NVU_STS_ACC_W;
@@ -173,15 +175,15 @@ module nvu_sts_cir (
   // ==========================================================================
   // Taps
   // ==========================================================================
-  reg [NVU_STS_TAPS*AW-1:0] acc_i_q;
-  reg [NVU_STS_TAPS*AW-1:0] acc_q_q;
-  wire [NVU_STS_TAPS*TW-1:0] term_i;
-  wire [NVU_STS_TAPS*TW-1:0] term_q;
-  wire [NVU_STS_TAPS-1:0] tap_sat;
+  reg [STS_TAPS*AW-1:0] acc_i_q;
+  reg [STS_TAPS*AW-1:0] acc_q_q;
+  wire [STS_TAPS*TW-1:0] term_i;
+  wire [STS_TAPS*TW-1:0] term_q;
+  wire [STS_TAPS-1:0] tap_sat;
 
   genvar tap;
   generate
-    for (tap = 0; tap < NVU_STS_TAPS; tap = tap + 1) begin : g_tap
+    for (tap = 0; tap < STS_TAPS; tap = tap + 1) begin : g_tap
       localparam integer A8 = tap / 8;
       localparam integer B8 = tap % 8;
       localparam integer A4 = tap / 4;
@@ -249,6 +251,26 @@ module nvu_sts_cir (
     end
   endgenerate
 
+  // Taps missing from a reduced build read as zero
+  wire [NVU_STS_TAPS*AW-1:0] read_i;
+  wire [NVU_STS_TAPS*AW-1:0] read_q;
+  wire [NVU_STS_TAPS*TW-1:0] pick_term_i;
+  wire [NVU_STS_TAPS*TW-1:0] pick_term_q;
+
+  generate
+    if (STS_TAPS < NVU_STS_TAPS) begin : g_pad
+      assign read_i      = {{((NVU_STS_TAPS - STS_TAPS) * AW) {1'b0}}, acc_i_q};
+      assign read_q      = {{((NVU_STS_TAPS - STS_TAPS) * AW) {1'b0}}, acc_q_q};
+      assign pick_term_i = {{((NVU_STS_TAPS - STS_TAPS) * TW) {1'b0}}, term_i};
+      assign pick_term_q = {{((NVU_STS_TAPS - STS_TAPS) * TW) {1'b0}}, term_q};
+    end else begin : g_full
+      assign read_i      = acc_i_q;
+      assign read_q      = acc_q_q;
+      assign pick_term_i = term_i;
+      assign pick_term_q = term_q;
+    end
+  endgenerate
+
   // ==========================================================================
   // Saturation flag, partial sums and read port
   // ==========================================================================
@@ -279,8 +301,8 @@ module nvu_sts_cir (
     for (slot_tap = 0; slot_tap < SlotTaps; slot_tap = slot_tap + 1) begin : g_slot_tap
       wire [NVU_STS_TAP_W:0] index = {1'b0, peak_tap} + slot_tap;
       wire in_slot = ~index[NVU_STS_TAP_W] & (~acc_p4 | (slot_tap < 2));
-      wire [TW-1:0] pick_i = term_i[index[NVU_STS_TAP_W-1:0]*TW+:TW];
-      wire [TW-1:0] pick_q = term_q[index[NVU_STS_TAP_W-1:0]*TW+:TW];
+      wire [TW-1:0] pick_i = pick_term_i[index[NVU_STS_TAP_W-1:0]*TW+:TW];
+      wire [TW-1:0] pick_q = pick_term_q[index[NVU_STS_TAP_W-1:0]*TW+:TW];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -342,8 +364,8 @@ module nvu_sts_cir (
       end
 
       if (rd_en) begin
-        cir_i <= acc_i_q[rd_tap*AW+:AW];
-        cir_q <= acc_q_q[rd_tap*AW+:AW];
+        cir_i <= read_i[rd_tap*AW+:AW];
+        cir_q <= read_q[rd_tap*AW+:AW];
       end
     end
   end

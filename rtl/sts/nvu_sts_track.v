@@ -77,9 +77,13 @@ module nvu_sts_track (
   // ==========================================================================
   // Mode constants
   // ==========================================================================
+  parameter integer STS_TAPS = NVU_STS_TAPS;
+
   localparam integer PW = NVU_STS_POS_W;
-  localparam integer LAST_P8_POS = NVU_STS_ACTIVE - 8 + NVU_STS_TAPS - 1;
-  localparam integer LAST_P4_POS = NVU_STS_ACTIVE - 4 + NVU_STS_TAPS - 1;
+  localparam integer LAST_P8_POS = NVU_STS_ACTIVE - 8 + STS_TAPS - 1;
+  localparam integer LAST_P4_POS = NVU_STS_ACTIVE - 4 + STS_TAPS - 1;
+  localparam integer LAST_TAP_INT = STS_TAPS - 1;
+  localparam [NVU_STS_TAP_W-1:0] LAST_TAP = LAST_TAP_INT[NVU_STS_TAP_W-1:0];
   localparam signed [PW-1:0] SEG_LEN = NVU_STS_SEG_LEN[PW-1:0];
   localparam signed [PW-1:0] SEG_SWITCH = NVU_STS_SEG_SWITCH[PW-1:0];
   localparam signed [PW-1:0] GAP = NVU_STS_GAP[PW-1:0];
@@ -358,7 +362,7 @@ module nvu_sts_track (
           end
 
           NVU_STS_ST_STREAM: begin
-            if (out_tap == {NVU_STS_TAP_W{1'b1}}) begin
+            if (out_tap == LAST_TAP) begin
               state_q   <= NVU_STS_ST_IDLE;
               out_valid <= 1'b0;
               out_done  <= 1'b1;
