@@ -43,13 +43,19 @@ module nvu_acq (
   `include "nvu_acq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer WIN_SMP = NVU_ACQ_WIN_CYC * NVU_LANES;
+  // Longest code held, 2^k - 1, shorter only for reduced-size layout
+  parameter integer LONG_CODE_LEN = NVU_ACQ_LC_LONG;
+
+  // Four samples per correlator term at L = 4
+  localparam integer TERMS = LONG_CODE_LEN + 1;
+  localparam integer WIN_CYC = TERMS / 2;
+  localparam integer WIN_SMP = WIN_CYC * NVU_LANES;
   localparam integer WIN_W = WIN_SMP * NVU_ACQ_Q_W;
   localparam integer CYC_Q_W = NVU_LANES * NVU_ACQ_Q_W;
   localparam integer REQ_W = NVU_SMP_W - NVU_ACQ_Q_SHIFT + 1;
-  localparam [NVU_ACQ_RUN_W-1:0] RUN_FULL = NVU_ACQ_WIN_CYC[NVU_ACQ_RUN_W-1:0];
+  localparam [NVU_ACQ_RUN_W-1:0] RUN_FULL = WIN_CYC[NVU_ACQ_RUN_W-1:0];
   localparam [NVU_ACQ_RUN_W-1:0] RUN_SAT = RUN_FULL + 1'b1;
-  localparam integer WIN_BACK_INT = NVU_ACQ_WIN_CYC - 1;
+  localparam integer WIN_BACK_INT = WIN_CYC - 1;
   localparam [NVU_CYC_W-1:0] WIN_BACK = WIN_BACK_INT[NVU_CYC_W-1:0];
   localparam integer Q_MIN_INT = -NVU_ACQ_Q_MAX;
   localparam signed [REQ_W-1:0] Q_MAX = NVU_ACQ_Q_MAX[REQ_W-1:0];
@@ -164,13 +170,13 @@ module nvu_acq (
   // ==========================================================================
   // Code, decoded once per cycle
   // ==========================================================================
-  reg [NVU_ACQ_TERMS-1:0] code_pos;
-  reg [NVU_ACQ_TERMS-1:0] code_neg;
+  reg [TERMS-1:0] code_pos;
+  reg [TERMS-1:0] code_neg;
 
   genvar element;
   generate
-    for (element = 0; element < NVU_ACQ_TERMS; element = element + 1) begin : g_code
-      wire in_code = (element < NVU_CODE_MAX) && (cfg_code_len || (element < NVU_ACQ_LC_SHORT));
+    for (element = 0; element < TERMS; element = element + 1) begin : g_code
+      wire in_code = (element < LONG_CODE_LEN) && (cfg_code_len || (element < NVU_ACQ_LC_SHORT));
       wire [1:0] symbol = host_code[2*element+:2];
 
       always @(posedge clk or negedge rst_n) begin
@@ -195,7 +201,9 @@ module nvu_acq (
   generate
     for (lane = 0; lane < NVU_LANES; lane = lane + 1) begin : g_lane
       nvu_acq_tree #(
-          .LANE(lane)
+          .LANE   (lane),
+          .TERMS  (TERMS),
+          .WIN_CYC(WIN_CYC)
       ) u_tree_i (
           .clk        (clk),
           .spread_two (cfg_prf),
@@ -206,7 +214,9 @@ module nvu_acq (
       );
 
       nvu_acq_tree #(
-          .LANE(lane)
+          .LANE   (lane),
+          .TERMS  (TERMS),
+          .WIN_CYC(WIN_CYC)
       ) u_tree_q (
           .clk        (clk),
           .spread_two (cfg_prf),
@@ -262,7 +272,9 @@ module nvu_acq (
   wire [NVU_GAIN_DELTA_W-1:0] res_delta;
   wire res_first;
 
-  nvu_acq_stat u_stat (
+  nvu_acq_stat #(
+      .LONG_CODE_LEN(LONG_CODE_LEN)
+  ) u_stat (
       .clk         (clk),
       .rst_n       (rst_n),
       .cfg_prf     (cfg_prf),
@@ -286,7 +298,9 @@ module nvu_acq (
       .res_first   (res_first)
   );
 
-  nvu_acq_det u_det (
+  nvu_acq_det #(
+      .LONG_CODE_LEN(LONG_CODE_LEN)
+  ) u_det (
       .clk          (clk),
       .rst_n        (rst_n),
       .cfg_code_len (cfg_code_len),

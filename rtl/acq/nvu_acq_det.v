@@ -32,6 +32,9 @@ module nvu_acq_det (
   `include "nvu_acq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter integer LONG_CODE_LEN = NVU_ACQ_LC_LONG;
+
+  localparam integer LONG_SHIFT = $clog2(LONG_CODE_LEN + 1);
   localparam integer E_W = NVU_ACQ_NOISE_W;
   localparam integer PROD_W = E_W + NVU_ACQ_SCALE_W;
   localparam integer LC_W = NVU_ACQ_STAT_W + NVU_ACQ_SLOT_W;
@@ -83,9 +86,9 @@ module nvu_acq_det (
   end
 
   wire [LC_W-1:0] peak_wide = {{NVU_ACQ_SLOT_W{1'b0}}, res_peak};
-  wire [LC_W-1:0] peak_x127 = (peak_wide << 7) - peak_wide;
+  wire [LC_W-1:0] peak_long = (peak_wide << LONG_SHIFT) - peak_wide;
   wire [LC_W-1:0] peak_x31 = (peak_wide << 5) - peak_wide;
-  wire [LC_W-1:0] peak_lc = cfg_code_len ? peak_x127 : peak_x31;
+  wire [LC_W-1:0] peak_lc = cfg_code_len ? peak_long : peak_x31;
 
   reg [NVU_ACQ_LHS_W-1:0] lhs_s6;
   reg [NVU_ACQ_RHS_W-1:0] rhs_s6;

@@ -32,11 +32,13 @@ module nvu_acq_stat (
   `include "nvu_acq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter integer LONG_CODE_LEN = NVU_ACQ_LC_LONG;
+
   localparam integer SUM_W = NVU_ACQ_NOISE_W;
-  localparam integer RING_N = NVU_ACQ_LC_LONG;
+  localparam integer RING_N = LONG_CODE_LEN;
   localparam integer G = NVU_ACQ_GROUPS;
   localparam [NVU_ACQ_SLOT_W-1:0] LC_SHORT = NVU_ACQ_LC_SHORT[NVU_ACQ_SLOT_W-1:0];
-  localparam [NVU_ACQ_SLOT_W-1:0] LC_LONG = NVU_ACQ_LC_LONG[NVU_ACQ_SLOT_W-1:0];
+  localparam [NVU_ACQ_SLOT_W-1:0] LC_LONG = LONG_CODE_LEN[NVU_ACQ_SLOT_W-1:0];
   localparam [NVU_ACQ_DIRTY_W-1:0] DIRTY_LOAD = NVU_ACQ_DIRTY[NVU_ACQ_DIRTY_W-1:0];
   localparam signed [NVU_GAIN_DELTA_W:0] DELTA_MAX = (1 << (NVU_GAIN_DELTA_W - 1)) - 1;
   localparam signed [NVU_GAIN_DELTA_W:0] DELTA_MIN = -(1 << (NVU_GAIN_DELTA_W - 1));

@@ -17,8 +17,12 @@ module nvu_acq_tree (
   /* verilator lint_on UNUSEDPARAM */
 
   parameter integer LANE = 0;
+  parameter integer TERMS = NVU_ACQ_TERMS;
+  parameter integer WIN_CYC = NVU_ACQ_WIN_CYC;
 
-  localparam integer WIN_SMP = NVU_ACQ_WIN_CYC * NVU_LANES;
+  // The stages keep their full size. Terms past TERMS are constant zero and are
+  // removed by synthesis.
+  localparam integer WIN_SMP = WIN_CYC * NVU_LANES;
   localparam integer S1_W = NVU_ACQ_Q_W + 2;
   localparam integer S2_W = S1_W + 2;
   localparam integer S3_W = S2_W + 2;
@@ -28,8 +32,8 @@ module nvu_acq_tree (
 
   input wire clk;
   input wire spread_two;
-  input wire [NVU_ACQ_TERMS-1:0] code_pos;
-  input wire [NVU_ACQ_TERMS-1:0] code_neg;
+  input wire [TERMS-1:0] code_pos;
+  input wire [TERMS-1:0] code_neg;
   // The lowest lanes never reach the top of the window
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [WIN_SMP*NVU_ACQ_Q_W-1:0] window;
@@ -47,18 +51,20 @@ module nvu_acq_tree (
 
   always @(*) begin
     for (i = 0; i < NVU_ACQ_TERMS; i = i + 1) begin
-      if (LANE + 4 * i < WIN_SMP) begin
-        sample = spread_two ? window[(LANE+2*i)*NVU_ACQ_Q_W+:NVU_ACQ_Q_W]
-                            : window[(LANE+4*i)*NVU_ACQ_Q_W+:NVU_ACQ_Q_W];
-      end else begin
-        sample = window[(LANE+2*i)*NVU_ACQ_Q_W+:NVU_ACQ_Q_W];
-      end
-      if (code_pos[i]) begin
-        term[i*S1_W+:S1_W] = {{(S1_W - NVU_ACQ_Q_W) {sample[NVU_ACQ_Q_W-1]}}, sample};
-      end else if (code_neg[i]) begin
-        term[i*S1_W+:S1_W] = -{{(S1_W - NVU_ACQ_Q_W) {sample[NVU_ACQ_Q_W-1]}}, sample};
-      end else begin
-        term[i*S1_W+:S1_W] = {S1_W{1'b0}};
+      sample = {NVU_ACQ_Q_W{1'b0}};
+      term[i*S1_W+:S1_W] = {S1_W{1'b0}};
+      if (i < TERMS) begin
+        if (LANE + 4 * i < WIN_SMP) begin
+          sample = spread_two ? window[(LANE+2*i)*NVU_ACQ_Q_W+:NVU_ACQ_Q_W]
+                              : window[(LANE+4*i)*NVU_ACQ_Q_W+:NVU_ACQ_Q_W];
+        end else begin
+          sample = window[(LANE+2*i)*NVU_ACQ_Q_W+:NVU_ACQ_Q_W];
+        end
+        if (code_pos[i]) begin
+          term[i*S1_W+:S1_W] = {{(S1_W - NVU_ACQ_Q_W) {sample[NVU_ACQ_Q_W-1]}}, sample};
+        end else if (code_neg[i]) begin
+          term[i*S1_W+:S1_W] = -{{(S1_W - NVU_ACQ_Q_W) {sample[NVU_ACQ_Q_W-1]}}, sample};
+        end
       end
     end
     for (i = 0; i < S1_N; i = i + 1) begin
