@@ -49,6 +49,10 @@ module nvu_cir (
   `include "nvu_cir_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Longest code and largest spreading factor L, smaller only for reduced-size layout
+  parameter integer LONG_CODE_LEN = NVU_CIR_LC_LONG;
+  parameter integer MAX_SPREAD = NVU_CIR_ACCS / NVU_CIR_SLOTS;
+
   localparam integer LN = NVU_LANES;
   localparam integer BK = NVU_ACC_BANKS;
   localparam integer AW = NVU_ACC_AW;
@@ -135,7 +139,10 @@ module nvu_cir (
   wire drained = ~route_busy & ~(|bank_busy) & ~pend_v;
   wire sat_evt = (|bank_sat) | (wr_v & wr_take & wr_sat);
 
-  nvu_cir_ctrl u_ctrl (
+  nvu_cir_ctrl #(
+      .LONG_CODE_LEN(LONG_CODE_LEN),
+      .MAX_SPREAD   (MAX_SPREAD)
+  ) u_ctrl (
       .clk          (clk),
       .rst_n        (rst_n),
       .seq_abort    (seq_abort),
@@ -305,7 +312,10 @@ module nvu_cir (
   wire [DW-1:0] wr_i;
   wire [DW-1:0] wr_q;
 
-  nvu_cir_dsp u_dsp (
+  nvu_cir_dsp #(
+      .LONG_CODE_LEN(LONG_CODE_LEN),
+      .MAX_SPREAD   (MAX_SPREAD)
+  ) u_dsp (
       .clk          (clk),
       .rst_n        (rst_n),
       .kill         (kill),

@@ -33,6 +33,13 @@ module nvu_cir_ctrl (
   `include "nvu_cir_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter integer LONG_CODE_LEN = NVU_CIR_LC_LONG;
+  parameter integer MAX_SPREAD = NVU_CIR_ACCS / NVU_CIR_SLOTS;
+
+  // A reduced build holds the mode bits at their constant value
+  localparam HAS_L4 = (MAX_SPREAD == NVU_CIR_ACCS / NVU_CIR_SLOTS) ? 1'b1 : 1'b0;
+  localparam HAS_LONG = (LONG_CODE_LEN == NVU_CIR_LC_LONG) ? 1'b1 : 1'b0;
+
   // ==========================================================================
   // Ports
   // ==========================================================================
@@ -127,13 +134,13 @@ module nvu_cir_ctrl (
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mode_l4   <= 1'b1;
+      mode_l4   <= HAS_L4;
       mode_long <= 1'b0;
       cir_sat   <= 1'b0;
     end else begin
       if (start_take) begin
-        mode_l4   <= ~cfg_prf;
-        mode_long <= cfg_code_len;
+        mode_l4   <= ~cfg_prf & HAS_L4;
+        mode_long <= cfg_code_len & HAS_LONG;
       end
       if (s0_start) begin
         cir_sat <= 1'b0;

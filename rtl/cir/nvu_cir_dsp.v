@@ -29,14 +29,17 @@ module nvu_cir_dsp (
   `include "nvu_cir_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter integer LONG_CODE_LEN = NVU_CIR_LC_LONG;
+  parameter integer MAX_SPREAD = NVU_CIR_ACCS / NVU_CIR_SLOTS;
+
   localparam integer BK = NVU_ACC_BANKS;
   localparam integer AW = NVU_ACC_AW;
   localparam integer DW = NVU_CIR_W;
   localparam integer FW = NVU_CIR_FOLD_W;
   localparam integer HW = NVU_CIR_H_W;
-  localparam integer NA = NVU_CIR_ACCS;
+  localparam integer NA = NVU_CIR_SLOTS * MAX_SPREAD;
   localparam integer NS = NVU_CIR_SLOTS;
-  localparam integer LCM = NVU_CODE_MAX;
+  localparam integer LCM = LONG_CODE_LEN;
   localparam integer CP = NVU_CIR_CODE_POS;
 
   // ==========================================================================
