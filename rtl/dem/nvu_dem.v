@@ -45,7 +45,10 @@ module nvu_dem (
   `include "nvu_dem_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer F = NVU_DEM_FINGERS;
+  // Rake fingers, fewer only for reduced-size layout
+  parameter integer FINGERS = NVU_DEM_FINGERS;
+
+  localparam integer F = FINGERS;
   localparam integer ChainSmpW = NVU_LANES * NVU_SMP_W;
   localparam integer WordW = 2 * ChainSmpW + 3 + NVU_LANE_W;
   localparam integer SeedW = 14;
@@ -288,7 +291,9 @@ module nvu_dem (
   wire [ F*NVU_DEM_WGT_W-1:0] finger_wi;
   wire [ F*NVU_DEM_WGT_W-1:0] finger_wq;
 
-  nvu_dem_finger u_finger (
+  nvu_dem_finger #(
+      .FINGERS(F)
+  ) u_finger (
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (flush),
@@ -345,7 +350,9 @@ module nvu_dem (
   wire signed [NVU_DEM_Y_W-1:0] y1_re;
   wire signed [NVU_DEM_Y_W-1:0] y1_im;
 
-  nvu_dem_rake u_rake (
+  nvu_dem_rake #(
+      .FINGERS(F)
+  ) u_rake (
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),

@@ -20,7 +20,9 @@ module nvu_dem_finger (
   `include "nvu_dem_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer F = NVU_DEM_FINGERS;
+  parameter integer FINGERS = NVU_DEM_FINGERS;
+
+  localparam integer F = FINGERS;
 
   input wire clk;
   input wire rst_n;

@@ -31,7 +31,10 @@ module nvu_dem_rake (
   `include "nvu_dem_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer F = NVU_DEM_FINGERS;
+  parameter integer FINGERS = NVU_DEM_FINGERS;
+
+  localparam integer F = FINGERS;
+  localparam integer FMAX = NVU_DEM_FINGERS;
   localparam integer SmpW = NVU_SMP_W;
   localparam integer WinSmp = NVU_DEM_HIST_CYC * NVU_LANES;
   localparam integer PartW = NVU_DEM_PART_W;
@@ -290,16 +293,38 @@ module nvu_dem_rake (
     end
   endfunction
 
+  // Products of fingers missing from a reduced build are zero
+  wire signed [YW-1:0] re0_x[0:2*FMAX-1];
+  wire signed [YW-1:0] im0_x[0:2*FMAX-1];
+  wire signed [YW-1:0] re1_x[0:2*FMAX-1];
+  wire signed [YW-1:0] im1_x[0:2*FMAX-1];
+
+  generate
+    for (g = 0; g < 2 * FMAX; g = g + 1) begin : g_prod
+      if (g < 2 * F) begin : g_live
+        assign re0_x[g] = ext(re0_q[g]);
+        assign im0_x[g] = ext(im0_q[g]);
+        assign re1_x[g] = ext(re1_q[g]);
+        assign im1_x[g] = ext(im1_q[g]);
+      end else begin : g_none
+        assign re0_x[g] = {YW{1'b0}};
+        assign im0_x[g] = {YW{1'b0}};
+        assign re1_x[g] = {YW{1'b0}};
+        assign im1_x[g] = {YW{1'b0}};
+      end
+    end
+  endgenerate
+
   // Four fingers, two products each, summed as a balanced tree
   always @(*) begin
-    acc0_re = ((ext(re0_q[0]) + ext(re0_q[1])) + (ext(re0_q[2]) + ext(re0_q[3]))) +
-        ((ext(re0_q[4]) + ext(re0_q[5])) + (ext(re0_q[6]) + ext(re0_q[7])));
-    acc0_im = ((ext(im0_q[0]) - ext(im0_q[1])) + (ext(im0_q[2]) - ext(im0_q[3]))) +
-        ((ext(im0_q[4]) - ext(im0_q[5])) + (ext(im0_q[6]) - ext(im0_q[7])));
-    acc1_re = ((ext(re1_q[0]) + ext(re1_q[1])) + (ext(re1_q[2]) + ext(re1_q[3]))) +
-        ((ext(re1_q[4]) + ext(re1_q[5])) + (ext(re1_q[6]) + ext(re1_q[7])));
-    acc1_im = ((ext(im1_q[0]) - ext(im1_q[1])) + (ext(im1_q[2]) - ext(im1_q[3]))) +
-        ((ext(im1_q[4]) - ext(im1_q[5])) + (ext(im1_q[6]) - ext(im1_q[7])));
+    acc0_re = ((re0_x[0] + re0_x[1]) + (re0_x[2] + re0_x[3])) +
+        ((re0_x[4] + re0_x[5]) + (re0_x[6] + re0_x[7]));
+    acc0_im = ((im0_x[0] - im0_x[1]) + (im0_x[2] - im0_x[3])) +
+        ((im0_x[4] - im0_x[5]) + (im0_x[6] - im0_x[7]));
+    acc1_re = ((re1_x[0] + re1_x[1]) + (re1_x[2] + re1_x[3])) +
+        ((re1_x[4] + re1_x[5]) + (re1_x[6] + re1_x[7]));
+    acc1_im = ((im1_x[0] - im1_x[1]) + (im1_x[2] - im1_x[3])) +
+        ((im1_x[4] - im1_x[5]) + (im1_x[6] - im1_x[7]));
   end
 
   always @(posedge clk or negedge rst_n) begin
