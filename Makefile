@@ -86,17 +86,21 @@ synth:
 # Layout unit by unit, outside CI
 # ----------------------------------------------------------------------------
 PNR_DIR   ?= $(if $(filter /%,$(BUILD)),$(BUILD)/pnr,/tmp/nvu_pnr)
-PNR_UNITS ?= nvu_seq nvu_tx nvu_host nvu_rfe
+PNR_UNITS ?= nvu_seq nvu_tx nvu_host nvu_rfe nvu_acq nvu_cir nvu_sts nvu_dem
 PNR_CORES ?= 3
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	$(PYTHON) syn/pnr_report.py --out $(PNR_DIR)/layout.rst $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
 
+# Units with a reduced size in config.mk run at that size
+PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk NVU_TOP=$* NVU_REDUCED=1
+
 pnr-%:
 	mkdir -p $(PNR_DIR)/$*
 	git describe --always --dirty > $(PNR_DIR)/$*/commit
-	cd $(PNR_DIR)/$* && env -u MAKEFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk NVU_TOP=$* NUM_CORES=$(PNR_CORES) finish
+	cd $(PNR_DIR)/$* && $(PNR_FLOW) -s print-VERILOG_TOP_PARAMS > size
+	cd $(PNR_DIR)/$* && $(PNR_FLOW) NUM_CORES=$(PNR_CORES) finish
 
 # ----------------------------------------------------------------------------
 # Unit netlists in a top-level test and from X, outside CI

@@ -22,6 +22,16 @@ export VERILOG_INCLUDE_DIRS := $(shell $(NVU_LIST) incdirs)
 export VERILOG_DEFINES      := $(shell $(NVU_LIST) defines)
 export SDC_FILE             = $(NVU_ROOT)/syn/constraints.sdc
 
+# Reduced sizes for layout, as name and value pairs for the frontend's -G.
+# They apply only with NVU_REDUCED=1, so full-size unit runs stay as they are.
+NVU_REDUCED ?= 0
+NVU_PARAMS_nvu_acq          = LONG_CODE_LEN 31
+NVU_PARAMS_nvu_cir          = LONG_CODE_LEN 31 MAX_SPREAD 2
+NVU_PARAMS_nvu_sts          = STS_TAPS 8
+NVU_PARAMS_nvu_dem          = FINGERS 1
+NVU_PARAMS ?= $(if $(filter 1,$(NVU_REDUCED)),$(NVU_PARAMS_$(NVU_TOP)))
+export VERILOG_TOP_PARAMS   = $(NVU_PARAMS)
+
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
 # The largest array left to synthesis is the first-path template table (1,024 x 10 bits), a

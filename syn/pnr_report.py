@@ -40,6 +40,17 @@ def unit_figures(run):
     if not figures["commit"]:
         raise ReportError(f"empty commit file in {run}")
 
+    # The flow prints the top parameters as name and value pairs, none for a whole unit
+    size_file = run / "size"
+    text = read(size_file)
+    if not text.startswith("VERILOG_TOP_PARAMS:"):
+        raise ReportError(f"no parameter line in {size_file}")
+    words = text.split(":", 1)[1].split()
+    if len(words) % 2:
+        raise ReportError(f"odd parameter list in {size_file}")
+    pairs = [f"{name}={value}" for name, value in zip(words[0::2], words[1::2])]
+    figures["size"] = ", ".join(pairs) if pairs else "Whole"
+
     route_log = logs / "5_2_route.log"
     text = read(route_log)
     last_match(r"Complete detail routing", text, route_log)
@@ -94,6 +105,7 @@ def misses(figures):
 COLUMNS = (
     ("Unit", lambda f: f"``{f['unit']}``"),
     ("Commit", lambda f: f"``{f['commit']}``"),
+    ("Size", lambda f: f["size"]),
     ("Cells", lambda f: f"{f['cells']:,}"),
     ("Macros", lambda f: str(f["macros"])),
     ("Die, um", lambda f: f"{f['die']:.0f}"),
