@@ -123,8 +123,8 @@ module nvu_rfe_dly (
   assign rfe_dly_q         = rd_word[BUS_W+:BUS_W];
   assign rfe_dly_valid     = word_live & rd_word[2*BUS_W];
   assign rfe_dly_slip      = word_live & rd_word[2*BUS_W+1];
-  assign rfe_dly_slip_dir  = rd_word[2*BUS_W+2];
-  assign rfe_dly_slip_lane = rd_word[2*BUS_W+3+:NVU_LANE_W];
+  assign rfe_dly_slip_dir  = rfe_dly_slip & rd_word[2*BUS_W+2];
+  assign rfe_dly_slip_lane = {NVU_LANE_W{rfe_dly_slip}} & rd_word[2*BUS_W+3+:NVU_LANE_W];
 
   // The tag runs one per cycle, so it is derived rather than stored
   always @(posedge clk or negedge rst_n) begin
