@@ -413,16 +413,24 @@ module nvu_cir_dsp (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_tap <= {NVU_TAP_W{1'b0}};
+    end else if (copy_v) begin
+      out_tap <= block_tap;
+    end else if (move) begin
+      out_tap <= out_tap + 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     copy_block <= f_block;
     if (copy_v) begin
-      out_tap <= block_tap;
       for (r = 0; r < NA; r = r + 1) begin
         out_i[r] <= acc_i[r];
         out_q[r] <= acc_q[r];
       end
     end else if (move) begin
-      out_tap <= out_tap + 1'b1;
       for (r = 0; r < NA - 1; r = r + 1) begin
         out_i[r] <= out_i[r+1];
         out_q[r] <= out_q[r+1];
@@ -459,9 +467,16 @@ module nvu_cir_dsp (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_tap <= {NVU_TAP_W{1'b0}};
+    end else if (move) begin
+      wr_tap <= out_tap;
+    end
+  end
+
   always @(posedge clk) begin
     if (move) begin
-      wr_tap <= out_tap;
       wr_i   <= tap_i;
       wr_q   <= tap_q;
       wr_sat <= over_i | under_i | over_q | under_q;
