@@ -74,11 +74,41 @@ if want top; then
     s/^(\s*)(ihp_dff\w*) \((\w+), /$1wire $3_udp;\n$1assign #0.01 $3 = $3_udp;\n$1$2 ($3_udp, /;
   ' "$cells/sg13g2_stdcell.v" > "$build/sg13g2_stdcell.v"
 
+  # The bench reads its units from the RTL and checker lists, where the folder
+  # and checker of each netlisted unit give way to its netlist.
+  units_f=$build/nvu_tb_top_units.f
+  : > "$units_f"
+  for dir in $(sh syn/flist.sh "$root" rtl/nvu_top.f incdirs); do
+    echo "+incdir+$dir" >> "$units_f"
+  done
+  for define in $(sh syn/flist.sh "$root" rtl/nvu_top.f defines); do
+    echo "+define+${define#-D}" >> "$units_f"
+  done
+
   missing=""
   for unit in $top_units; do
     [ -f "$build/$unit.v" ] || missing="$missing $unit"
+    echo "$build/$unit.v" >> "$units_f"
   done
-  if [ -n "$missing" ]; then
+
+  replaced=0
+  for file in $(sh syn/flist.sh "$root" rtl/nvu_top.f files) \
+              $(sh syn/flist.sh "$root" dv/checkers/checkers.f files); do
+    for unit in $top_units; do
+      case $file in
+        "$root/rtl/${unit#nvu_}/"* | "$root/dv/checkers/${unit}_chk.sv")
+          replaced=$((replaced + 1))
+          continue 2
+          ;;
+      esac
+    done
+    echo "$file" >> "$units_f"
+  done
+
+  if [ $replaced = 0 ]; then
+    note "top tests" "FAILED, no source of$top_units in the file lists"
+    failed=1
+  elif [ -n "$missing" ]; then
     note "top tests" "FAILED, no netlist of$missing"
     failed=1
   # top_tx_data needs about 20 minutes with the netlists, past the runner's
