@@ -12,6 +12,8 @@ module nvu_xstart_tb;
   `include "nvu_sfd_defs.vh"
   `include "nvu_dem_defs.vh"
   `include "nvu_sts_defs.vh"
+  `include "nvu_cfo_defs.vh"
+  `include "nvu_fp_defs.vh"
 
   localparam realtime CLK_HALF = 8.0;
   localparam integer ResetCycles = 8;
@@ -777,6 +779,251 @@ module nvu_xstart_tb;
     data("sts_cir_q", sts_cir_q);
     data("sts_part_i", sts_part_i);
     data("sts_part_q", sts_part_q);
+  endtask
+
+`elsif NVU_XSTART_CFO
+  localparam string Unit = "nvu_cfo";
+
+  wire [         NVU_NCO_W-1:0] cfo_nco_word;
+  wire                          cfo_nco_load;
+  wire                          cfo_coarse_done;
+  wire                          cfo_slip;
+  wire                          cfo_slip_dir;
+  wire [        NVU_LANE_W-1:0] cfo_slip_lane;
+  wire [NVU_CFO_SLIP_CNT_W-1:0] cfo_slip_cnt;
+  wire [     NVU_CFO_PPM_W-1:0] cfo_ppm;
+  wire [         NVU_NCO_W-1:0] cfo_nco_end;
+  wire [     NVU_CFO_REP_W-1:0] cfo_res_rmarker;
+  wire [     NVU_CFO_REP_W-1:0] cfo_res_mean;
+  wire [    NVU_CFO_SPAN_W-1:0] cfo_res_span;
+  wire [     NVU_CFO_REP_W-1:0] cfo_res_sts;
+  wire                          cfo_res_valid;
+
+  nvu_cfo dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_phase      ('0),
+      .seq_abort      ('0),
+      .seq_rx_start   ('0),
+      .seq_frame_end  ('0),
+      .cfg_prf        ('0),
+      .cfg_code_len   ('0),
+      .cfg_sts_segs   ('0),
+      .cfg_nco_init   ('0),
+      .cfg_cfo        ('0),
+      .acq_detect     ('0),
+      .rfe_dly_cyc    ('0),
+      .sfd_proj_valid ('0),
+      .sfd_proj_i     ('0),
+      .sfd_proj_q     ('0),
+      .sfd_proj_tpl   ('0),
+      .sfd_acc_start  ('0),
+      .sfd_acc_time   ('0),
+      .sfd_acc_on     ('0),
+      .sfd_acc_sym    ('0),
+      .sfd_acc_neg    ('0),
+      .sfd_acc_zero   ('0),
+      .sfd_acc_wt     ('0),
+      .sfd_commit     ('0),
+      .sfd_confirm    ('0),
+      .sfd_cancel     ('0),
+      .sfd_rmarker    ('0),
+      .sts_part_valid ('0),
+      .sts_part_i     ('0),
+      .sts_part_q     ('0),
+      .dem_phase_valid('0),
+      .dem_phase_err  ('0),
+      .cfo_nco_word   (cfo_nco_word),
+      .cfo_nco_load   (cfo_nco_load),
+      .cfo_coarse_done(cfo_coarse_done),
+      .cfo_slip       (cfo_slip),
+      .cfo_slip_dir   (cfo_slip_dir),
+      .cfo_slip_lane  (cfo_slip_lane),
+      .cfo_slip_cnt   (cfo_slip_cnt),
+      .cfo_ppm        (cfo_ppm),
+      .cfo_nco_end    (cfo_nco_end),
+      .cfo_res_rmarker(cfo_res_rmarker),
+      .cfo_res_mean   (cfo_res_mean),
+      .cfo_res_span   (cfo_res_span),
+      .cfo_res_sts    (cfo_res_sts),
+      .cfo_res_valid  (cfo_res_valid)
+  );
+
+  task automatic sample_ports();
+    control("cfo_nco_word", cfo_nco_word);
+    control("cfo_nco_load", cfo_nco_load);
+    control("cfo_coarse_done", cfo_coarse_done);
+    control("cfo_slip", cfo_slip);
+    control("cfo_slip_dir", cfo_slip_dir);
+    control("cfo_slip_lane", cfo_slip_lane);
+    control("cfo_slip_cnt", cfo_slip_cnt);
+    control("cfo_res_valid", cfo_res_valid);
+    data("cfo_ppm", cfo_ppm);
+    data("cfo_nco_end", cfo_nco_end);
+    data("cfo_res_rmarker", cfo_res_rmarker);
+    data("cfo_res_mean", cfo_res_mean);
+    data("cfo_res_span", cfo_res_span);
+    data("cfo_res_sts", cfo_res_sts);
+  endtask
+
+`elsif NVU_XSTART_FP
+  localparam string Unit = "nvu_fp";
+
+  wire                      fp_sts_rd;
+  wire [ NVU_FP_STS_AW-1:0] fp_sts_addr;
+  wire                      fp_done;
+  wire [NVU_FP_INDEX_W-1:0] fp_index;
+  wire [  NVU_FP_MAG_W-1:0] fp_amp;
+  wire [  NVU_FP_MAG_W-1:0] fp_peak;
+  wire [  NVU_FP_MAG_W-1:0] fp_noise;
+  wire [  NVU_ACCCNT_W-1:0] fp_acc_count;
+  wire [NVU_FP_ANGLE_W-1:0] fp_pdoa;
+  wire [NVU_FP_INDEX_W-1:0] fp_sts_index;
+  wire                      fp_sts_valid;
+  wire                      fp_attack;
+
+  nvu_fp dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .seq_abort     ('0),
+      .seq_phase     ('0),
+      .cir_dsp_valid ('0),
+      .cir_dsp_tap   ('0),
+      .cir_dsp_i     ('0),
+      .cir_dsp_q     ('0),
+      .cir_dsp_done  ('0),
+      .cir_dsp_buf   ('0),
+      .sfd_acc_count ('0),
+      .sts_done      ('0),
+      .sts_cir_i     ('0),
+      .sts_cir_q     ('0),
+      .cfo_res_span  ('0),
+      .cfo_res_mean  ('0),
+      .cfo_res_sts   ('0),
+      .cfg_chain     ('0),
+      .cfg_cir_peak  ('0),
+      .cfg_fp_noise  ('0),
+      .cfg_fp_peak   ('0),
+      .cfg_sts_segs  ('0),
+      .cfg_sts_offset('0),
+      .cfg_sts_margin('0),
+      .cfg_sts_pnr   ('0),
+      .fp_sts_rd     (fp_sts_rd),
+      .fp_sts_addr   (fp_sts_addr),
+      .fp_done       (fp_done),
+      .fp_index      (fp_index),
+      .fp_amp        (fp_amp),
+      .fp_peak       (fp_peak),
+      .fp_noise      (fp_noise),
+      .fp_acc_count  (fp_acc_count),
+      .fp_pdoa       (fp_pdoa),
+      .fp_sts_index  (fp_sts_index),
+      .fp_sts_valid  (fp_sts_valid),
+      .fp_attack     (fp_attack)
+  );
+
+  task automatic sample_ports();
+    control("fp_sts_rd", fp_sts_rd);
+    control("fp_sts_addr", fp_sts_addr);
+    control("fp_done", fp_done);
+    control("fp_acc_count", fp_acc_count);
+    control("fp_sts_valid", fp_sts_valid);
+    control("fp_attack", fp_attack);
+    data("fp_index", fp_index);
+    data("fp_amp", fp_amp);
+    data("fp_peak", fp_peak);
+    data("fp_noise", fp_noise);
+    data("fp_pdoa", fp_pdoa);
+    data("fp_sts_index", fp_sts_index);
+  endtask
+
+`elsif NVU_XSTART_SFD
+  localparam string Unit = "nvu_sfd";
+
+  wire [   2*NVU_CIR_W-1:0] sfd_tpl_data;
+  wire                      sfd_acc_start;
+  wire [    NVU_SMPT_W-1:0] sfd_acc_time;
+  wire                      sfd_acc_freeze;
+  wire                      sfd_acc_resume;
+  wire                      sfd_acc_on;
+  wire                      sfd_commit;
+  wire                      sfd_confirm;
+  wire                      sfd_cancel;
+  wire [    NVU_TIME_W-1:0] sfd_rmarker;
+  wire                      sfd_proj_valid;
+  wire [NVU_SFD_PROJ_W-1:0] sfd_proj_i;
+  wire [NVU_SFD_PROJ_W-1:0] sfd_proj_q;
+  wire                      sfd_proj_tpl;
+  wire [  NVU_ACCCNT_W-1:0] sfd_acc_count;
+  wire                      sfd_acc_sym;
+  wire [   NVU_SFD_MAX-1:0] sfd_acc_neg;
+  wire [   NVU_SFD_MAX-1:0] sfd_acc_zero;
+  wire                      sfd_acc_wt;
+
+  nvu_sfd dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_phase      ('0),
+      .seq_abort      ('0),
+      .acq_detect     ('0),
+      .acq_peak_time  ('0),
+      .acq_slot       ('0),
+      .acq_corr_i     ('0),
+      .acq_corr_q     ('0),
+      .acq_corr_valid ('0),
+      .acq_corr_cyc   ('0),
+      .cfo_coarse_done('0),
+      .cfo_slip       ('0),
+      .cfo_slip_dir   ('0),
+      .cfo_slip_lane  ('0),
+      .cfg_prf        ('0),
+      .cfg_code_len   ('0),
+      .cfg_sfd_len    ('0),
+      .cfg_cir_peak   ('0),
+      .cfg_sfd        ('0),
+      .host_sfd_tbl   ('0),
+      .dem_tpl_addr   ('0),
+      .sfd_tpl_data   (sfd_tpl_data),
+      .sfd_acc_start  (sfd_acc_start),
+      .sfd_acc_time   (sfd_acc_time),
+      .sfd_acc_freeze (sfd_acc_freeze),
+      .sfd_acc_resume (sfd_acc_resume),
+      .sfd_acc_on     (sfd_acc_on),
+      .sfd_commit     (sfd_commit),
+      .sfd_confirm    (sfd_confirm),
+      .sfd_cancel     (sfd_cancel),
+      .sfd_rmarker    (sfd_rmarker),
+      .sfd_proj_valid (sfd_proj_valid),
+      .sfd_proj_i     (sfd_proj_i),
+      .sfd_proj_q     (sfd_proj_q),
+      .sfd_proj_tpl   (sfd_proj_tpl),
+      .sfd_acc_count  (sfd_acc_count),
+      .sfd_acc_sym    (sfd_acc_sym),
+      .sfd_acc_neg    (sfd_acc_neg),
+      .sfd_acc_zero   (sfd_acc_zero),
+      .sfd_acc_wt     (sfd_acc_wt)
+  );
+
+  task automatic sample_ports();
+    control("sfd_acc_start", sfd_acc_start);
+    control("sfd_acc_freeze", sfd_acc_freeze);
+    control("sfd_acc_resume", sfd_acc_resume);
+    control("sfd_acc_on", sfd_acc_on);
+    control("sfd_commit", sfd_commit);
+    control("sfd_confirm", sfd_confirm);
+    control("sfd_cancel", sfd_cancel);
+    control("sfd_proj_valid", sfd_proj_valid);
+    control("sfd_proj_tpl", sfd_proj_tpl);
+    control("sfd_acc_count", sfd_acc_count);
+    control("sfd_acc_sym", sfd_acc_sym);
+    control("sfd_acc_neg", sfd_acc_neg);
+    control("sfd_acc_zero", sfd_acc_zero);
+    control("sfd_acc_wt", sfd_acc_wt);
+    data("sfd_tpl_data", sfd_tpl_data);
+    data("sfd_acc_time", sfd_acc_time);
+    data("sfd_rmarker", sfd_rmarker);
+    data("sfd_proj_i", sfd_proj_i);
+    data("sfd_proj_q", sfd_proj_q);
   endtask
 
 `else
