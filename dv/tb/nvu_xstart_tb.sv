@@ -793,11 +793,13 @@ module nvu_xstart_tb;
   wire [NVU_CFO_SLIP_CNT_W-1:0] cfo_slip_cnt;
   wire [     NVU_CFO_PPM_W-1:0] cfo_ppm;
   wire [         NVU_NCO_W-1:0] cfo_nco_end;
-  wire [     NVU_CFO_REP_W-1:0] cfo_res_rmarker;
   wire [     NVU_CFO_REP_W-1:0] cfo_res_mean;
   wire [    NVU_CFO_SPAN_W-1:0] cfo_res_span;
   wire [     NVU_CFO_REP_W-1:0] cfo_res_sts;
   wire                          cfo_res_valid;
+  wire [     NVU_CFO_REP_W-1:0] cfo_drift_rx;
+  wire [     NVU_CFO_REP_W-1:0] cfo_drift_sts;
+  wire                          cfo_drift_valid;
 
   nvu_cfo dut (
       .clk            (clk),
@@ -842,11 +844,13 @@ module nvu_xstart_tb;
       .cfo_slip_cnt   (cfo_slip_cnt),
       .cfo_ppm        (cfo_ppm),
       .cfo_nco_end    (cfo_nco_end),
-      .cfo_res_rmarker(cfo_res_rmarker),
       .cfo_res_mean   (cfo_res_mean),
       .cfo_res_span   (cfo_res_span),
       .cfo_res_sts    (cfo_res_sts),
-      .cfo_res_valid  (cfo_res_valid)
+      .cfo_res_valid  (cfo_res_valid),
+      .cfo_drift_rx   (cfo_drift_rx),
+      .cfo_drift_sts  (cfo_drift_sts),
+      .cfo_drift_valid(cfo_drift_valid)
   );
 
   task automatic sample_ports();
@@ -858,12 +862,14 @@ module nvu_xstart_tb;
     control("cfo_slip_lane", cfo_slip_lane);
     control("cfo_slip_cnt", cfo_slip_cnt);
     control("cfo_res_valid", cfo_res_valid);
+    control("cfo_drift_valid", cfo_drift_valid);
     data("cfo_ppm", cfo_ppm);
     data("cfo_nco_end", cfo_nco_end);
-    data("cfo_res_rmarker", cfo_res_rmarker);
     data("cfo_res_mean", cfo_res_mean);
     data("cfo_res_span", cfo_res_span);
     data("cfo_res_sts", cfo_res_sts);
+    data("cfo_drift_rx", cfo_drift_rx);
+    data("cfo_drift_sts", cfo_drift_sts);
   endtask
 
 `elsif NVU_XSTART_FP
