@@ -268,17 +268,20 @@ module nvu_fp_refine #(
   integer                     v_chain;
   integer                     v_tap;
 
-  function automatic [CPLX_W-1:0] lobe_tap;
+  function automatic [NVU_CIR_W-1:0] lobe_part;
     input integer tap;
     input integer chain;
+    input integer part;
+    reg [CPLX_W-1:0] value;
     begin
       if (tap == 0) begin
-        lobe_tap = lobe_minus_q[chain*CPLX_W+:CPLX_W];
+        value = lobe_minus_q[chain*CPLX_W+:CPLX_W];
       end else if (tap == 1) begin
-        lobe_tap = lobe_zero_q[chain*CPLX_W+:CPLX_W];
+        value = lobe_zero_q[chain*CPLX_W+:CPLX_W];
       end else begin
-        lobe_tap = lobe_plus_q[chain*CPLX_W+:CPLX_W];
+        value = lobe_plus_q[chain*CPLX_W+:CPLX_W];
       end
+      lobe_part = value[part*NVU_CIR_W+:NVU_CIR_W];
     end
   endfunction
 
@@ -293,12 +296,8 @@ module nvu_fp_refine #(
       if (scl_valid_q) begin
         for (v_chain = 0; v_chain < NVU_CHAINS; v_chain = v_chain + 1) begin
           for (v_tap = 0; v_tap < 3; v_tap = v_tap + 1) begin
-            v_q[v_chain*6+v_tap*2] <= scale_value(
-                lobe_tap(v_tap, v_chain) [NVU_CIR_W+:NVU_CIR_W], shift_q
-            );
-            v_q[v_chain*6+v_tap*2+1] <= scale_value(
-                lobe_tap(v_tap, v_chain) [0+:NVU_CIR_W], shift_q
-            );
+            v_q[v_chain*6+v_tap*2]   <= scale_value(lobe_part(v_tap, v_chain, 1), shift_q);
+            v_q[v_chain*6+v_tap*2+1] <= scale_value(lobe_part(v_tap, v_chain, 0), shift_q);
           end
         end
       end
