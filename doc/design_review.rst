@@ -15,8 +15,8 @@ slips, a least-squares clock offset and a two-chain first path) added the AR fin
 finding below was fixed in the architecture or the
 specification. The table gives each failing case, its severity, the fix and the test or run that
 covers it. A finding whose test does not exist yet is marked as not yet covered. The tests of the
-AR findings have run once (NVU-1 Test Plan, section 7.7). The sweeps of AR-2 fail and stand in
-the known issues.
+AR findings run in CI, apart from the target run and the slip-pair frames of ``make target``
+(NVU-1 Test Plan, section 7.7). The sweeps of AR-2 fail and stand in the known issues.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -186,12 +186,14 @@ the known issues.
        pick taps 20 and 21 in about 1.4 % of frames, the combined ratio cancels and the error is
        half a sample (1,001 ps), about 118 ps RMS from those frames, and the first path can pass
        the peak.
-     - One lobe tap, edge and peak from the combined magnitude, each chain projected onto its
-       own phase at that common tap. This two-chain fraction is not in the RTL yet. The RTL
-       refines on the chain that MODE.CHAIN selects, where the case cannot arise.
+     - One lobe tap, edge and peak from the combined magnitude of both chains, each chain
+       projected onto its own phase at that common tap after one common scaling shift, and the
+       projections summed (NVU-1 First-Path Unit Specification, sections 3.4 to 3.6).
      - ``e2e_half_sample_n508`` (path half a sample past a tap at antenna 0, antenna 1 up to
-       0.033 sample either side, RX_TS within 40 ps, first path not past the combined peak), the
-       first-path-not-past-peak assertion of ``nvu_fp_chk``.
+       0.033 sample either side, RX_TS within 40 ps, both chains read back and FP_INDEX bit-exact
+       with the model), ``e2e_back2back_n124`` (both chains read back in every frame), the
+       assertion of ``nvu_fp_chk`` that the first path never passes the combined peak, model
+       test ``test_fp`` (two chains against one, no first path past the lobe or the peak).
    * - AR-4
      - medium
      - Centred thresholds without hysteresis: at +0.3 ppm a 4,096-symbol preamble reaches +0.5,
@@ -211,10 +213,10 @@ the known issues.
        each two-way-ranging leg is off by (d/2) sin(theta)/c, 27 ps at 60 degrees, which depends
        on the angle so no antenna delay absorbs it. A bench with per-antenna phase only cannot
        see it.
-     - The receive timestamp is referred to antenna 0 through the measured PDoA and the combining
-       weights. The bench's channel gives each antenna the delay that its phase implies. The
-       referral belongs to the two-chain fraction and is not in the RTL yet. The RTL refines on
-       the selected chain, antenna 0 at reset, so its timestamps refer to that antenna.
+     - The first path is referred to antenna 0 through the measured PDoA and the weight of chain
+       1 in the combined fraction (NVU-1 First-Path Unit Specification, section 4.2). The bench's
+       channel gives each antenna the delay that its phase implies, and the truth is taken at
+       antenna 0.
      - ``e2e_twr_angle_n508`` (five exchanges up to 60 degrees at both ends, each RX_TS within
        20 ps and the round trip within 40 ps of broadside), ``e2e_target_summary`` (angles of
        arrival within +-60 degrees, truth at antenna 0).
