@@ -18,6 +18,9 @@ ACQ_CFAR = 0x40
 SHAPE_MIN = 0.9
 
 
+# Symbols of the SFD template, over which the slips are centred
+TEMPLATE_SYMBOLS = 64
+
 def parse_fields(text):
     """'key value key value ...' into a dict of strings."""
     words = text.split()
@@ -199,16 +202,20 @@ def check_drift_term(trace, record, report, symbol):
     preamble end, which means a gap in the window, is left out; the rate comes
     from CFO_PPM, which the
     fit gives. One unit covers the rounding and a cycle of window placement.
-    Slip times are not in the record. Below 35 ppm the drift over the window
-    stays under the sample that a slip inside it needs, so every slip lies
-    before or after the window and moves the term by a whole sample, up to the
-    number of slips of the frame. Faster frames with slips are left out.
+    Slip times are not in the record. The slips are centred on the residual
+    range of the template's first symbols, so over an accumulation of at most
+    TEMPLATE_SYMBOLS symbols below 35 ppm the drift stays under the sample that
+    a slip inside the window needs, every slip lies before or after the window
+    and moves the term by a whole sample, up to the number of slips of the
+    frame. Longer accumulations and faster frames with slips are left out, and
+    the unit test cfo_unit_drift holds slips inside the window bit-exact.
     """
     label = record["label"]
     setup = trace["frames"].get(label)
     slips = int(record.get("slips", 0))
     if (record.get("done") != "1" or setup is None
-            or (slips and abs(float(record.get("ppm", 0.0))) >= 35.0)):
+            or (slips and (abs(float(record.get("ppm", 0.0))) >= 35.0
+                           or int(record["acc"]) > TEMPLATE_SYMBOLS))):
         return False
     sfd_count = 16 if int(trace["head"].get("sfd16", 0)) else 8
     elements = sfd_elements(int(setup["sfd"], 16), sfd_count)
