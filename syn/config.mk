@@ -74,7 +74,8 @@ NVU_DIE_nvu_host            = 1000
 NVU_DIE_nvu_rfe             = 1700
 NVU_DIE_nvu_acq             = 1200
 NVU_DIE_nvu_sts             = 1200
-NVU_DIE_nvu_cir             = 2000
+NVU_DIE_nvu_cir             = 1900
+NVU_DIE_nvu_dem             = 1900
 
 # The core sits 20 um inside the die to leave room for the power ring.
 export DIE_AREA             := 0 0 $(NVU_DIE) $(NVU_DIE)
