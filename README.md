@@ -51,11 +51,11 @@ built are in the RTL.
 | DC removal, AGC, 24-bit NCO and 8-lane rotator per chain | built |
 | 8-lane matched correlator, noncoherent combining, CFAR detection and coarse timing | built |
 | CIR accumulation with slips in eight two-port banks, despreading, double-buffered result RAM | built |
-| Tracking window, template, preamble-end and SFD detection, frame timing | built |
-| First path with noise floor, quality figures and refinement to 1/128 sample | built |
+| Tracking window, template, preamble-end and SFD detection by mismatch count or soft correlation, frame timing | built |
+| First path from both chains (combined magnitude, one lobe tap, both chains' projections) with noise floor, quality figures, refinement to 1/128 sample and referral to antenna 0 | built |
 | PDoA at the refined first path, STS first path and agreement check | built |
 | STS keystream (AES-128 counter mode), STS transmission, STS CIR per chain (`nvu_sts`) | built |
-| Carrier and clock offset tracking (`nvu_cfo`): coarse estimate, second-order loop on both NCOs, least-squares offset fit, drift, centred slips, residual reports | built |
+| Carrier and clock offset tracking (`nvu_cfo`): coarse estimate, second-order loop on both NCOs, least-squares offset fit, drift, centred slips, residual reports, timestamp drift terms from the fitted slope | built |
 | PHR and payload coding and demodulation (`nvu_dem`): rake, soft BPM-BPSK metrics, Viterbi, RS(63,55), CRC-16, RX buffer | built |
 
 ## Repository
@@ -87,9 +87,11 @@ The test command is `make ci`. It runs the checks below and ends with a `N passe
 | `make pnr` | layout of the units in `PNR_UNITS` through the stock OpenROAD flow, one unit at a time, and the table of their figures, outside CI (`syn/README.rst`, section 7) |
 | `make netlist` | the top-level register and TX tests with the netlists of `nvu_host`, `nvu_seq` and `nvu_tx`, and each unit netlist started from X in Icarus, outside CI (`syn/README.rst`, section 8) |
 
-CI runs one fixed-seed slice of the target conditions instead of the target run. The test
-`e2e_target_slice` (`dv/tests/slice.list`) sends 32 frames, checks every frame received and
-bit-exact with the model, and prints the figures in its `post.log` without judging them. Work that
+CI runs one fixed-seed slice of the target conditions instead of the target run. The tests
+`e2e_target_slice` and `e2e_target_slice_soft` (`dv/tests/slice.list`) send the same 32 frames,
+under the SFD mismatch rule with ERRS = 2 and under the soft setting that the target run uses,
+check every frame received and bit-exact with the model, and print the figures in their
+`post.log` without judging them. Work that
 changes an accuracy figure runs `make target` and updates the accuracy table below.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Python 3.11 with
@@ -140,26 +142,34 @@ The figures below come from the make targets named with them, run on this reposi
 | Worst setup slack at 62.4 MHz, fast corner | +10.69 ns, no failing path (zero wire load, before placement) | `make synth`, commit `13ecfea` |
 | Layout of `nvu_seq` and `nvu_tx` | every net routed, no router DRC violation, supplies connected. Setup and hold slack, slow and fast corner: `nvu_seq` +5.46, +0.40, +7.36, +0.16 ns, `nvu_tx` +7.14, +0.45, +9.98, +0.15 ns | `make pnr`, commit `774f5c8` (same RTL as `dd8718a`, `syn/README.rst`, section 7) |
 | Layout of `nvu_host` and `nvu_rfe`, global route only | no antenna violation. Setup and hold slack, slow and fast corner: `nvu_host` +3.35, +0.25, +6.81, +0.21 ns, `nvu_rfe` +4.09, +0.37, +8.48, +0.20 ns. Detailed routing not finished | `make pnr-nvu_host` on `7a7edf1` and a flow run by hand on `dd8718a` (`syn/README.rst`, section 7) |
-| Netlists of `nvu_host`, `nvu_seq` and `nvu_tx` inside the RTL top | `top_reg_access`, `top_reg_shadow`, `top_tx_full` and `top_tx_data` pass | `make netlist`, commit `c014d3b` (same RTL as `dd8718a`, `syn/README.rst`, section 8) |
-| Unit netlists started from X in Icarus | every control output known after reset in `nvu_host`, `nvu_seq`, `nvu_tx`, `nvu_dem` and `nvu_acq`. `nvu_rfe` and `nvu_cir` fail (known issues) | `make netlist`, commits `c014d3b` to `2a65e38` (same RTL as `dd8718a`) |
+| Netlists of `nvu_host`, `nvu_seq` and `nvu_tx` inside the RTL top | `top_reg_access`, `top_reg_shadow`, `top_tx_full` and `top_tx_data` pass on `c014d3b`, and `top_reg_access` and `top_tx_full` again on `5c1d086` with the bench sources taken from `rtl/nvu_top.f` | `make netlist` (`syn/README.rst`, section 8) |
+| Unit netlists started from X in Icarus | every control output known after reset in `nvu_host`, `nvu_seq`, `nvu_tx`, `nvu_dem`, `nvu_acq`, `nvu_rfe`, `nvu_cir`, `nvu_cfo`, `nvu_fp` and `nvu_sfd`, and unknown outputs reported when reset is never asserted. `nvu_sts` and the whole top not checked (known issues) | `make netlist`: `nvu_cfo`, `nvu_fp` and `nvu_sfd` on `450747e`, `nvu_rfe` and `nvu_cir` on `5c1d086`, the others on `c014d3b` to `2a65e38` (`syn/README.rst`, section 8.3) |
 
-The accuracy targets were measured by the target run (list `dv/tests/target.list`, now `make target`,
-printed by `e2e_target_summary`) over 400 frames at 62.4 MHz PRF, Lc = 127, SFD 8, 64 preamble
-symbols and one STS segment, line of sight, random fractional delay, a random offset within
-+-40 ppm and SFD_CFG.ERRS = 2, at an accumulated-CIR PNR of 29.7 dB. The table gives the run on
-commit `f78e28d`, which came before the least-squares offset fit, the centred slips, the
-CIR-weighted mean residual and the bench's exact 30 dB noise and per-antenna delay. The 400-frame
-run has not been repeated on the current design. The CI slice above gives 32 frames of it.
+The accuracy targets were measured by `make target` (list `dv/tests/target.list`, printed by
+`e2e_target_summary`) on commit `7065cfc` over 400 frames at 62.4 MHz PRF, Lc = 127, SFD 8, 64
+preamble symbols and one STS segment, line of sight, random fractional delay, a random offset
+within +-40 ppm, angles of arrival within +-60 degrees with the truth at antenna 0, NCO_INIT = 0,
+the soft SFD setting that the NVU-1 SFD Unit Specification recommends at this PNR
+(SFD_CFG = 0x6000_0040) and an accumulated-CIR PNR of 29.98 dB. The later commits change the RTL
+only in `nvu_fp_refine`, where one function call took a Verilog-2005 form with the same logic.
+The earlier column is `make target` on `4a5bc8f`, the design before the two-chain first path, the
+soft SFD commit and the drift terms from the fitted slope, with SFD_CFG.ERRS = 2.
 
-| Figure | Target | Measured |
-|---|---|---|
-| Frames received | 400 of 400 | 367, every frame detected, 33 lost at the SFD |
-| First-path RMS error against the true delay | at most 40 ps | 45.3 ps |
-| First-path bias | at most 20 ps | +1.4 ps over all frames, from -36.7 ps at -40 ppm to +28.7 ps at +40 ppm |
-| Frames within 2 LSB of the float model | at least 99 % | 100 %, and FP_INDEX and PDOA bit-exact with the model in every frame |
-| PDoA RMS error | at most 3 degrees | 2.16 degrees |
-| Clock-offset RMS error | at most 0.1 ppm | 0.336 ppm |
-| TS_READY after the last STS pulse | at most 2,496 cycles | 312 cycles in the worst frame |
+| Figure | Target | Measured, `7065cfc` | Measured, `4a5bc8f` |
+|---|---|---|---|
+| Frames received | 400 of 400 | 400, every frame detected | 384, 16 lost at the SFD |
+| First-path RMS error against the true delay | at most 40 ps | 27.4 ps | 35.3 ps |
+| First-path bias | at most 20 ps | -0.5 ps over all frames, -8.3 to +7.1 ps in the 10-ppm bins | +1.1 ps, -14.4 to +8.5 ps in the bins |
+| Frames within 2 LSB of the float model | at least 99 % | 100 %, and FP_INDEX and PDOA bit-exact with the model on both chains in every frame | 100 %, bit-exact in 99.7 % |
+| PDoA RMS error | at most 3 degrees | 2.22 degrees | 2.12 degrees |
+| Clock-offset RMS error | at most 0.1 ppm | 0.121 ppm, missed (known issues) | 0.099 ppm over the 384 received frames |
+| TS_READY after the last STS pulse | at most 2,496 cycles | 313 cycles in the worst frame | 312 cycles |
+
+The 4,096-symbol slip-pair frames of `make target` (`e2e_slip_pairs_n508_*`) pass on `4a5bc8f`.
+On `7065cfc` their simulations pass and their post-checks failed on the end-to-end drift-term
+check, which wrongly counted slips inside long accumulations. That check was restricted to
+accumulations of the template's length in `51999b4`, and the same post-checks then pass on the
+same outputs.
 
 ## Known issues
 
@@ -168,18 +178,19 @@ issues are listed below.
 
 | Issue | Reason |
 |---|---|
-| Accuracy targets not measured on the current design | the last 400-frame run (`f78e28d`) missed first-path RMS error (45.3 ps against 40 ps), clock-offset RMS error (0.336 ppm against 0.1 ppm) and frames received (367 of 400). Since then the offset comes from a least-squares fit, slips are centred with hysteresis and the mean residual weights every symbol by its CIR weight. The 32-frame CI slice now receives every frame with 30.7 ps RMS and 0.139 ppm RMS, which is no substitute for `make target` |
-| Frames lost at the SFD | the float model of the SFD decision at the target PNR loses 133 of 2,000 frames with the centred slips (163 with the former whole-sample rule). A soft SFD correlation normalized by the recent preamble projections lost 2 of 2,000 in the same model. That is an `nvu_sfd` change not made yet |
-| First-path bias over the offset | the noise-free sweeps `e2e_sweep_n508_*` hold the RX_TS error within 0.0 to 23.5 ps of its value at 0 ppm, against 5 ps. The weights of the symbol that ends the preamble are fixed (AR-2), and the alignment of residuals and samples was checked by reading the code, so the remaining cause is open |
-| Two-chain first path and antenna-0 referral not in the RTL | the fraction still comes from the chain that MODE.CHAIN selects, so AR-3 cannot arise and timestamps refer to that chain's antenna (antenna 0 at reset). The two-chain fraction, which the float model puts at 24.6 ps RMS against 34.8 ps for one chain, is designed but not merged |
-| Loop word at frame end | CFO_NCO now holds the loop's frequency estimate F instead of the NCO word W, whose proportional term left it up to 3.2 ppm off, so `e2e_sfd_fail_n62_s16` passes. In slice frame `target25` F itself ends 1.09 ppm off after moving during the STS updates, which enter the loop without a magnitude gate (NVU-1 Offset Tracker Specification, section 7.1) |
-| False ATTACK at the target PNR | slice frame `target26` raised ATTACK with STS_VALID clear on an aligned STS |
+| Clock-offset RMS error | 0.121 ppm against 0.1 ppm in the 400-frame run on `7065cfc`, after the second attempt at the offset redesign (least-squares fit, then drift terms from the fit, F as CFO_NCO and the soft SFD). One frame of the 400 ends with CFO_PPM 1.24 ppm off (-14.19 against -15.42 ppm), which alone gives 0.062 ppm of the RMS. The run on `4a5bc8f` gave 0.099 ppm over its 384 received frames, which is not a 400-frame figure. The float model gives 0.037 ppm with one STS segment (NVU-1 Offset Tracker Specification, section 7.1), so the outlier's cause in the fit is open |
+| Loop word after the STS updates | CFO_NCO holds the loop's frequency estimate F. The STS partial sums reach the loop without the magnitude gate of the projection blocks, and F moves during them, ending more than 1 ppm from the true word in slice frame `target25` (1.09 ppm) and in 4 of the 400 target frames. The bench bound of 1 ppm makes those shards fail (known issues). CFO_PPM and the drift terms come from the fit, not from F |
+| RMARKER against the coarse slot | in 6 of the 400 target frames the RMARKER lies 136 to 179 units from the strongest path's coarse slot, against the bench bound of 128, while RX_TS is within a few units of the truth. The bound predates the centred slips and has not been re-derived |
+| First-path bias over the offset | the noise-free sweeps `e2e_sweep_n508_*` hold the RX_TS error within 0.0 to 15.7 ps of its value at 0 ppm, against 5 ps. The deviation is rounding that repeats in every frame of a sweep point: the drift term and the first-path fraction are each rounded to 1/128 sample (up to 4.5 ps), and the fraction table uses span bins 16/128 sample wide with a floored ratio and interpolation (up to about 11 ps). A single rounding of the timestamp sum, which needs an unrounded fraction from `nvu_fp`, and interpolation between span bins are not made |
+| SFD soft commit seen only through frame outcomes at the top level | the end-to-end bench traces no projections or decisions, so the RTL soft rule is compared with the model of `nvu_model.sfd` only through received and lost frames. The bound checker `nvu_sfd_chk` recomputes the soft test from the unit's own values in every cycle |
+| Short codes at the target PNR | with 31-chip codes (`e2e_figures_n62`, `e2e_figures_n124`) some frames end without RX_DONE and some RX_TS are more than one sample from the truth, and one frame of 20 is lost at N = 254, so those figure runs stop before their figures |
+| Referral to antenna 0 on one carrier | `nvu_fp` refers the first path to antenna 0 with the carrier of 13 sample rates, while the offset tracker's carrier scale is programmable. On another carrier the referral is off by the ratio of the two carriers, about 7 ps at the largest PDoA with equal chains on a carrier of 16 sample rates. The STS first path stays on the MODE.CHAIN chain, is not referred and is checked through the agreement flag only |
+| False ATTACK at the target PNR | slice frame `target26` raised ATTACK with STS_VALID clear on an aligned STS under the mismatch rule. No frame of the 400-frame soft run raised it |
 | Offset fit in the shortest mode | at N = 62 with 64 symbols the float model gives 8.7 ppm RMS (median 0.50 ppm), because the loop does not pull in the coarse error in about one frame in five (NVU-1 Offset Tracker Specification, section 7.1) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
-| Synthesis of the latest changes | `make synth` ran on `13ecfea`. The later changes to detection, SFD matching, the STS trust test, the STS partial sums over the coarse-peak slot, the centred slips, the offset fit and the demodulator's soft-value queue have not been synthesized |
-| Layout incomplete | `nvu_seq` and `nvu_tx` are routed and meet timing. `nvu_host` and `nvu_rfe` reached global route only. The other units need reduced sizes set by parameters that the RTL does not have yet, and `nvu_cfo`, `nvu_fp` and `nvu_sfd` wait for the accuracy work (`syn/README.rst`, section 7) |
-| X-start of `nvu_rfe` and `nvu_cir` | started from X, `rfe_dly_slip_dir` and `rfe_dly_slip_lane` stay unknown for 95 cycles after reset (read from the delay buffer without the gate of `rfe_dly_slip`), and `cir_dsp_tap` stays unknown (`wr_tap` of `nvu_cir_dsp` has no reset). `nvu_sts`, `nvu_cfo`, `nvu_fp`, `nvu_sfd` and the whole top have not been checked from X |
-| CI time on two cores | the run on two cores (`taskset -c 0,1`), which must stay under 100 minutes, has not been made. From 116 CPU-minutes it cannot take less than about an hour |
+| Synthesis of the latest changes | `make synth` ran on `13ecfea`. The later changes to detection, SFD matching, the STS trust test, the STS partial sums over the coarse-peak slot, the centred slips, the offset fit, the demodulator's soft-value queue, the two-chain first path, the soft SFD commit and the drift terms have not been through full synthesis and timing. The unit netlists of `make netlist` synthesize `nvu_cfo`, `nvu_fp` and `nvu_sfd` of `450747e` but report no timing |
+| Layout incomplete | `nvu_seq` and `nvu_tx` are routed and meet timing. `nvu_host` and `nvu_rfe` reached global route only. `nvu_acq`, `nvu_cir`, `nvu_sts` and `nvu_dem` now take their code length, spreading factor, STS CIR taps and rake fingers as parameters, and `config.mk` passes reduced sizes for layout, which have not been laid out yet. `nvu_cfo`, `nvu_fp` and `nvu_sfd` have no reduced size and no layout (`syn/README.rst`, section 7) |
+| X-start of `nvu_sts` and of the whole top | the unit synthesis of `nvu_sts` was stopped in ABC after 40 minutes before it wrote a netlist, so `nvu_sts` has never been started from X. The whole `nvu_top` netlist would need about 12 GB to compile in Icarus by a scale from two units, and was not tried (`syn/README.rst`, section 8) |
 | Tests that stop through `$fatal` write no coverage data | so the known failures add nothing to the coverage figures |
 | Accumulation-bank saturation not exercised | it needs more than 16,384 accumulated symbols |
 | Bound checkers start after the first clock edge | flops behind the reset synchronizer keep their power-up state until then in simulation |
