@@ -438,7 +438,8 @@ residual difference, and exactly against the truth in the target run.
 The list ``dv/tests/target.list`` runs 400 line-of-sight frames in sixteen shards of 25 frames
 (e2e_target_0 to e2e_target_15), in the mode of 62.4 MHz PRF, Lc = 127, SFD 8, 64 preamble symbols
 and one STS segment without payload. Each frame draws a new fractional delay, a new offset within
-+/-40 ppm, a new angle of arrival and new antenna phases, and NCO_INIT is zero.
++/-40 ppm, a new angle of arrival and new antenna phases, and NCO_INIT is zero. SFD_CFG holds the
+soft setting that the NVU-1 SFD Unit Specification recommends at this PNR (0x6000_0040).
 
 The accumulated-CIR PNR of a frame is the despread peak of a path on a sample instant over the RMS
 noise of one tap. For a path amplitude A (16 LSB), code weight W (126), n coherently accumulated
@@ -506,8 +507,9 @@ refinement. The same taps give the share of frames whose FP_INDEX and PDOA equal
 for one of the span bins that the true offset allows.
 
 The target list takes over an hour of simulation, so it runs with ``make target`` and not in CI.
-CI runs ``e2e_target_slice`` from ``dv/tests/slice.list`` instead, 32 frames of one seed in the
-same mode and at the same noise setting. The bench checks every frame as a shard does, so a lost
+CI runs ``e2e_target_slice`` and ``e2e_target_slice_soft`` from ``dv/tests/slice.list`` instead,
+the same 32 frames of one seed in the same mode and at the same noise setting, under the mismatch
+rule with ERRS = 2 and under the soft setting. The bench checks every frame as a shard does, so a lost
 frame fails it, and the post-check compares every received frame with the bit-exact model. The
 figures of the slice are printed with ``python3 -m nvu_model.target --report`` and are not judged,
 because 32 frames cannot measure the 400-frame targets.
@@ -597,8 +599,10 @@ check of the 40 frames passes in both runs.
 The post-check of every end-to-end frame also compares the RX_TS drift term (RX_TS less the
 sequencer formula without it) with the term that CFO_PPM gives by the rule of the NVU-1 Offset
 Tracker Specification, section 8.3, over the accumulation window that ACC_COUNT, the SFD table
-and PEAK_TAP place, within one unit. It applies to frames whose window has no gap and, above
-35 ppm, no slip, because slip times are not in the frame record.
+and PEAK_TAP place, within one unit. It applies to frames whose window has no gap, and to frames
+with slips only below 35 ppm and with at most the template's 64 accumulated symbols, because slip
+times are not in the frame record and a slip can fall inside a longer window. Slips inside the
+window are held bit-exact by ``cfo_unit_drift``.
 
 The tests of this section, e2e_sfd_fail_n124, e2e_sfd_fail_n62_s16, e2e_sfdto_edge_n124,
 e2e_range_n508_pos50 and _neg50, the slice and the soft slice were also run by hand
