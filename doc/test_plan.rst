@@ -572,8 +572,14 @@ The results below come from two runs. The first ran every test on commit ``ee7b9
 of section 11 with the design before the offset fit and the centred slips, with the runner's
 ``run_one`` and the post-checks. The second is ``make test`` in ``bash .ci/run`` on commit
 ``c1d7f76``, which holds both and ran every test here except the slip-pair frames, which moved to
-``make target`` and have not run on that design. The sweeps stand in the known issues. The target
-run and the changes of this section to its summary (``target.py``) have not run yet.
+``make target`` and have not run on that design. The sweeps stand in the known issues.
+
+``make target`` ran on ``4a5bc8f`` (the offset fit and the centred slips, ERRS = 2) and on
+``7065cfc`` (the two-chain first path, the soft SFD setting and the drift terms). On ``4a5bc8f``
+the slip-pair frames pass and 384 of 400 target frames are received. On ``7065cfc`` all 400 are
+received and the summary misses only the clock-offset RMS error (0.121 ppm). The post-checks of
+the slip-pair frames on ``7065cfc`` failed on the drift-term check for slips inside the window,
+and pass on the same outputs with the check of ``51999b4``. The README gives the figures.
 
 ==========================  ==========  ==================================  ===========================
 Test                        Seed name   ``ee7b91f``                         ``c1d7f76``
