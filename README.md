@@ -130,11 +130,11 @@ The figures below come from the make targets named with them, run on this reposi
 | Timestamps readable after the last STS pulse | at most 312 cycles (budget 2,496) in 1, 2 and 4 segments at both PRFs, unchanged by the wait for the drift terms | `make test` (`sts_s*`, target run), and `sts_s1_p62`, `sts_s4_p124`, `e2e_target_slice` on commit `25055d7` |
 | Accuracy-review cases | SFD at half and at a whole sample of drift at +40 and -40 ppm received, CFO_PPM within 0.1 ppm with the STS path at 0.45, -0.45 and 0.5 turn, RX_TS within 40 ps with the path half a sample past a tap, two-way ranging within 20 ps per timestamp at angles up to 60 degrees with the truth at antenna 0 | `make test` (`e2e_sfd_slip_edge_*`, `e2e_sts_phase_n508`, `e2e_half_sample_n508`, `e2e_twr_angle_n508`), commit `c1d7f76` |
 | CI slice of the target conditions, 32 frames | 32 received and bit-exact with the model, first-path RMS error 30.7 ps, bias +2.9 ps, PDoA RMS 2.03 degrees, clock-offset RMS 0.139 ppm, TS_READY at most 312 cycles after the last STS pulse. Not a measurement of the 400-frame targets | `make test` (`e2e_target_slice`), commit `25055d7`. The bench failed on the loop word of one frame and the ATTACK of another (known issues), so its post-check and figure report were run by hand on the run's output |
-| Line and branch coverage of `rtl/` | 99.3 % of line points (1,746 of 1,758) and 98.5 % of branch points (1,781 of 1,808), all 50 test-plan cover points hit. Two checker cover points outside the plan were not hit (`c_fwd_done` of `nvu_cir_bank_chk`, `c_queue_two` of `nvu_dem_soft_chk`) | `make coverage` after `make test`, commit `c1d7f76` |
-| Tests in CI | 169 listed, 164 pass and 5 fail as listed known issues (`e2e_sfd_fail_n62_s16`, `e2e_target_slice` and the three offset sweeps `e2e_sweep_n508_*`) | `make test` in `bash .ci/run`, commit `c1d7f76` |
+| Line and branch coverage of `rtl/` | 99.3 % of line points (1,860 of 1,874) and 98.6 % of branch points (1,916 of 1,944), all 50 test-plan cover points hit. Two checker cover points outside the plan were not hit (`c_fwd_done` of `nvu_cir_bank_chk`, `c_queue_two` of `nvu_dem_soft_chk`) | `make coverage` after `make test` in `bash .ci/run`, commit `913a9f7` |
+| Tests in CI | 174 listed, 170 pass and 4 fail as listed known issues (`e2e_target_slice` and the three offset sweeps `e2e_sweep_n508_*`) | `make test` in `bash .ci/run`, commit `913a9f7` |
 | Two-device bench build | Verilator peak memory 0.64 GB and 64 s, against 10.07 GB and 211 s before the test library moved into a class | by hand with the runner's flags and coverage on, `doc/test_plan.rst`, section 11 |
-| Deliberate one-line faults (30 drawn) | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30). M28 now runs against `cfo_unit_slip_sat`, which kills it without the two-device bench | `make mutants` in `bash .ci/run`, commit `bb42354` |
-| CI run | 205 checks passed, 116 CPU-minutes (user plus system) and 26.0 minutes on eight cores for `bash .ci/run`, against limits of 150 and 30. The two-core run has not been made | `/usr/bin/time -v bash .ci/run`, clean clone of `bb42354`, on an otherwise idle eight-core machine (118 CPU-minutes and 26.4 minutes on `c1d7f76`) |
+| Deliberate one-line faults (30 drawn) | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30). M28 runs against `cfo_unit_slip_sat`, which kills it without the two-device bench | `make mutants` in `bash .ci/run`, commit `913a9f7` |
+| CI run | 212 checks passed, 104.8 CPU-minutes (user plus system) and 29.4 minutes on eight cores for `bash .ci/run`, against limits of 150 and 30, on a machine that also ran a full synthesis and a layout flow at the lowest priority. Restricted to two cores (`taskset -c 0,1`), 205 checks passed in 61.9 minutes and 113.4 CPU-minutes, against a limit of 100 minutes | `/usr/bin/time -v bash .ci/run` on clean clones: eight cores on `913a9f7`, two cores on `4a5bc8f` |
 | Cells as synthesized, full design | 1,527,387 cells, 72,015 flops, 22.43 mm2 with macros | `make synth`, commit `13ecfea` (`syn/README.rst`) |
 | SRAM macros | 61, 5.12 mm2, all provided by the PDK, no RAM built from flops | `make synth`, commit `13ecfea` |
 | Cells per unit | `u_sts` 350,796, `u_sfd` 200,195, `u_dem` 197,741, each `u_cir` about 165,000, `u_acq` 159,772, `u_fp` 133,992, each `u_rfe` 49,168, `u_cfo` 34,309, others below 10,000 | `make synth`, commit `13ecfea` |
