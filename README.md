@@ -129,7 +129,7 @@ The figures below come from the make targets named with them, run on this reposi
 | Every event of the interrupt table | raised by its source at the top level, including SFDTO, PAY_ERR and ATTACK | `make test` (`data_irq_all`, `top_irq`) |
 | Timestamps readable after the last STS pulse | at most 312 cycles (budget 2,496) in 1, 2 and 4 segments at both PRFs, unchanged by the wait for the drift terms | `make test` (`sts_s*`, target run), and `sts_s1_p62`, `sts_s4_p124`, `e2e_target_slice` on commit `25055d7` |
 | Accuracy-review cases | SFD at half and at a whole sample of drift at +40 and -40 ppm received, CFO_PPM within 0.1 ppm with the STS path at 0.45, -0.45 and 0.5 turn, RX_TS within 40 ps with the path half a sample past a tap, two-way ranging within 20 ps per timestamp at angles up to 60 degrees with the truth at antenna 0 | `make test` (`e2e_sfd_slip_edge_*`, `e2e_sts_phase_n508`, `e2e_half_sample_n508`, `e2e_twr_angle_n508`), commit `c1d7f76` |
-| CI slice of the target conditions, 32 frames | 32 received and bit-exact with the model, first-path RMS error 30.7 ps, bias +2.9 ps, PDoA RMS 2.03 degrees, clock-offset RMS 0.139 ppm, TS_READY at most 312 cycles after the last STS pulse. Not a measurement of the 400-frame targets | `make test` (`e2e_target_slice`), commit `25055d7`. The bench failed on the loop word of one frame and the ATTACK of another (known issues), so its post-check and figure report were run by hand on the run's output |
+| CI slice of the target conditions, 32 frames | at the soft SFD setting of the target run, 32 received and bit-exact with the model on both chains, first-path RMS error 26.5 ps, bias +3.7 ps, PDoA RMS 2.14 degrees, clock-offset RMS 0.085 ppm, TS_READY at most 312 cycles after the last STS pulse. Not a measurement of the 400-frame targets. The same frames under ERRS = 2 (`e2e_target_slice`) are all received, and the bench fails on the loop word of one frame and the ATTACK of another (known issues) | `make test` (`e2e_target_slice_soft`, `e2e_target_slice`) in `bash .ci/run`, commit `913a9f7` |
 | Line and branch coverage of `rtl/` | 99.3 % of line points (1,860 of 1,874) and 98.6 % of branch points (1,916 of 1,944), all 50 test-plan cover points hit. Two checker cover points outside the plan were not hit (`c_fwd_done` of `nvu_cir_bank_chk`, `c_queue_two` of `nvu_dem_soft_chk`) | `make coverage` after `make test` in `bash .ci/run`, commit `913a9f7` |
 | Tests in CI | 174 listed, 170 pass and 4 fail as listed known issues (`e2e_target_slice` and the three offset sweeps `e2e_sweep_n508_*`) | `make test` in `bash .ci/run`, commit `913a9f7` |
 | Two-device bench build | Verilator peak memory 0.64 GB and 64 s, against 10.07 GB and 211 s before the test library moved into a class | by hand with the runner's flags and coverage on, `doc/test_plan.rst`, section 11 |
