@@ -136,6 +136,7 @@ The figures below come from the make targets named with them, run on this reposi
 | Deliberate one-line faults (30 drawn) | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30). M28 runs against `cfo_unit_slip_sat`, which kills it without the two-device bench | `make mutants` in `bash .ci/run`, commit `913a9f7` |
 | CI run | 212 checks passed, 104.8 CPU-minutes (user plus system) and 29.4 minutes on eight cores for `bash .ci/run`, against limits of 150 and 30, on a machine that also ran a full synthesis and a layout flow at the lowest priority. Restricted to two cores (`taskset -c 0,1`), 205 checks passed in 61.9 minutes and 113.4 CPU-minutes, against a limit of 100 minutes | `/usr/bin/time -v bash .ci/run` on clean clones: eight cores on `913a9f7`, two cores on `4a5bc8f` |
 | Cells as synthesized, full design | 1,527,387 cells, 72,015 flops, 22.43 mm2 with macros | `make synth`, commit `13ecfea` (`syn/README.rst`) |
+| Cells as synthesized, design before the merged accuracy work | 1,587,608 cells and 61 macros, 23.08 mm2 of cells and macros: `u_sts` 368,506, `u_sfd` 198,322, `u_dem` 196,931, each `u_cir` about 166,000, `u_acq` 162,041, `u_fp` 138,055, `u_cfo` 72,321, each `u_rfe` 49,219, others below 10,000. The timing step of this run had not finished at the time of writing | synthesis step of `make synth`, commit `4a5bc8f` |
 | SRAM macros | 61, 5.12 mm2, all provided by the PDK, no RAM built from flops | `make synth`, commit `13ecfea` |
 | Cells per unit | `u_sts` 350,796, `u_sfd` 200,195, `u_dem` 197,741, each `u_cir` about 165,000, `u_acq` 159,772, `u_fp` 133,992, each `u_rfe` 49,168, `u_cfo` 34,309, others below 10,000 | `make synth`, commit `13ecfea` |
 | Worst setup slack at 62.4 MHz, slow corner | +3.55 ns, no failing path (zero wire load, before placement) | `make synth`, commit `13ecfea` |
