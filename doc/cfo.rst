@@ -106,9 +106,9 @@ Port                    Dir  Width  Description
 ======================  ===  =====  ==============================================================
 
 ``nvu_sts`` and ``nvu_dem`` take their slips from ``rfe_dly_slip``, ``rfe_dly_slip_dir`` and
-``rfe_dly_slip_lane``, which carry ``cfo_slip`` with the delay of their samples. The STS and data
-inputs are tied to zero until those units are built. The loop then receives no update after the SFD
-and holds its last frequency through the STS, PHR and payload.
+``rfe_dly_slip_lane``, which carry ``cfo_slip`` with the delay of their samples. The STS partial
+sums of ``nvu_sts`` and the data phase errors of ``nvu_dem`` keep the loop updated after the SFD,
+through the STS segments and through the PHR and payload.
 
 An STS partial sum is the sum of the keystream-weighted terms that ``nvu_sts`` adds into the STS CIR
 taps of the coarse peak slot over 1,024 samples, as the NVU-1 STS Unit Specification defines it.
