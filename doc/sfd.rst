@@ -78,6 +78,8 @@ Port                    Dir  Width  Description
 ``sfd_proj_q``          out  24     Projection, imaginary part
 ``sfd_proj_tpl``        out  1      The projection is onto the template (0: onto the previous window)
 ``sfd_acc_count``       out  13     Coherent symbol count of the CIR, section 8.3
+``sfd_acc_on``          out  1      The delayed samples of the previous cycle entered the CIR,
+                                    section 8.3
 ``sfd_acc_sym``         out  1      A CIR symbol starts in the delayed cycle, section 8.3
 ``sfd_acc_neg``         out  16     History of entered symbols with SFD element -1, section 8.3
 ``sfd_acc_zero``        out  16     History of entered symbols with SFD element 0, section 8.3
@@ -403,7 +405,10 @@ itself on ``cir_skip_count``.
 
 ``nvu_cfo`` weights its mean residual by the same elements, and the replay gives it what it needs.
 ``sfd_acc_sym`` is set in every cycle of the replay in which a CIR symbol starts, whether it
-enters or not. Two cycles after ``sfd_confirm``, ``sfd_acc_wt`` is set for one cycle, and bit i of
+enters or not. ``sfd_acc_on`` states in cycle t whether the delayed samples of cycle t-1 belong
+to an entered symbol. It takes the verdict of a start in the cycle after that start, so the cycle
+in which a symbol starts counts to the new symbol, and it clears in the cycle after
+``sfd_confirm``, ``sfd_cancel``, an abort or a new detection. Two cycles after ``sfd_confirm``, ``sfd_acc_wt`` is set for one cycle, and bit i of
 ``sfd_acc_neg`` (``sfd_acc_zero``) is set when the i-th latest symbol started before
 ``sfd_confirm`` (bit 0 the latest) is an SFD symbol that entered and whose element is -1 (0). Each
 marked symbol takes two (one) from the count above, so the masks and ``sfd_acc_count`` always
