@@ -404,15 +404,15 @@ the next ``acq_detect``, and holds its value in between. ``nvu_cir`` reports the
 itself on ``cir_skip_count``.
 
 ``nvu_cfo`` weights its mean residual by the same elements, and the replay gives it what it needs.
-``sfd_acc_sym`` is set in every cycle of the replay in which a CIR symbol starts, whether it
-enters or not. ``sfd_acc_on`` states in cycle t whether the delayed samples of cycle t-1 belong
-to an entered symbol. It takes the verdict of a start in the cycle after that start, so the cycle
-in which a symbol starts counts to the new symbol, and it clears in the cycle after
-``sfd_confirm``, ``sfd_cancel``, an abort or a new detection. Two cycles after ``sfd_confirm``, ``sfd_acc_wt`` is set for one cycle, and bit i of
-``sfd_acc_neg`` (``sfd_acc_zero``) is set when the i-th latest symbol started before
-``sfd_confirm`` (bit 0 the latest) is an SFD symbol that entered and whose element is -1 (0). Each
-marked symbol takes two (one) from the count above, so the masks and ``sfd_acc_count`` always
-agree. The masks hold their values until the next confirmation.
+``sfd_acc_sym`` is set in every cycle of the replay in which a CIR symbol starts, whether it enters
+or not. ``sfd_acc_on`` states in cycle t whether the delayed samples of cycle t-1 belong to an
+entered symbol. It takes the verdict of a start in the cycle after that start, so the cycle in which
+a symbol starts counts to the new symbol, and it clears in the cycle after ``sfd_confirm``,
+``sfd_cancel``, an abort or a new detection. Two cycles after ``sfd_confirm``, ``sfd_acc_wt`` is set
+for one cycle, and bit i of ``sfd_acc_neg`` (``sfd_acc_zero``) is set when the i-th latest symbol
+started before ``sfd_confirm`` (bit 0 the latest) is an SFD symbol that entered and whose element is
+-1 (0). Each marked symbol takes two (one) from the count above, so the masks and ``sfd_acc_count``
+always agree. The masks hold their values until the next confirmation.
 
 9 Abort, phase exit and reset
 =============================
