@@ -286,7 +286,9 @@ ratio is the mirror image, because p_B is even, so the table needs no negative h
 two chains keep this mapping, because both chains see the same pulse shape.
 
 The box is centred, so the refined first path refers to the middle of the smeared lobe. Over a
-sawtooth of residuals this is their mean, which the sequencer removes with ``cfo_res_mean``.
+sawtooth of residuals this is the mean time of the accumulated samples, from which the drift term
+``cfo_drift_rx`` of the sequencer moves it to the RMARKER (NVU-1 Offset Tracker Specification,
+section 8.3).
 
 3.9 Choice of estimator
 -----------------------
