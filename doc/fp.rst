@@ -259,7 +259,7 @@ The peak-to-noise ratio of a frame is PEAK_AMP / NOISE. It is not a register and
 software. The outputs are registered together and change only in the cycle of ``fp_done``. They
 hold their values until the next ``fp_done`` and are zero after reset.
 
-The sequencer forms RX_TS from ``fp_index`` with the RMARKER, the residuals and the antenna delay.
+The sequencer forms RX_TS from ``fp_index`` with the RMARKER, the drift term and the antenna delay.
 A first path on PEAK_TAP therefore adds no offset to the RMARKER time.
 
 3.8 Fraction table
