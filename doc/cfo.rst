@@ -666,7 +666,7 @@ latest plus the engine, long before ``nvu_fp`` has despread the CIR.
 ----------------------
 
 ``nvu_seq`` adds ``cfo_drift_rx`` to the RX timestamp and ``cfo_drift_sts`` to the STS timestamp,
-and waits for ``cfo_drift_valid`` when it comes after ``fp_done`` (NVU-1 Frame Sequencer, section
+and waits for ``cfo_drift_valid`` when it comes after ``fp_done`` (NVU-1 Frame Sequencer Specification, section
 6). The whole slips up to the RMARKER are contained in ``sfd_rmarker``. ``nvu_fp`` selects its
 smeared pulse template by ``cfo_res_span`` and compares the first paths with ``cfo_res_mean`` and
 ``cfo_res_sts``.

@@ -14,10 +14,13 @@ and one asynchronous active-low reset, ``rst_n``. Every sample port carries eigh
 lane 0 first in time. The host sees the block through one APB4 slave and one interrupt line. The air
 format is specified in the NVU-1 Air Format Specification, the receive front end and acquisition in the
 NVU-1 Receive Front-End Specification, the CIR unit in the NVU-1 CIR Unit Specification, the offset
-tracker in the NVU-1 Offset Tracker Specification, the sequencer in the NVU-1 Sequencer
-Specification, the PHR and payload receiver in the NVU-1 Demodulator Specification and the
-encoders and decoders in the NVU-1 Channel Coding Specification. The STS keystream and the STS CIR
-are specified in the NVU-1 STS Unit Specification.
+tracker in the NVU-1 Offset Tracker Specification, SFD detection and frame timing in the NVU-1 SFD
+Unit Specification, the sequencer in the NVU-1 Frame Sequencer Specification, the PHR and payload
+receiver in the NVU-1 Demodulator Specification and the encoders and decoders in the NVU-1 Channel
+Coding Specification. The STS keystream and the STS CIR are specified in the NVU-1 STS Unit
+Specification, the first path and PDoA in the NVU-1 First-Path Unit Specification, and the rules
+that turn their results into timestamps and the attack flag in the NVU-1 Ranging Results
+Specification.
 
 1.1 Time base
 -------------

@@ -11,9 +11,9 @@ NVU-1 Ranging Results Specification
 
 This document fixes how the offset tracker (``nvu_cfo``), the STS unit (``nvu_sts``) and the
 first-path unit (``nvu_fp``) turn their measurements into the RX and STS timestamps and the attack
-flag. These units are specified here ahead of their RTL, so the rules below bind their design and
-the reference model. The sequencer assembles the timestamps as the NVU-1 Sequencer Specification
-states.
+flag. The rules below bind those units and the reference model alike, and the unit specifications
+give the arithmetic. The sequencer assembles the timestamps as the NVU-1 Frame Sequencer
+Specification states.
 
 2 Drift residuals
 =================

@@ -2,9 +2,9 @@
 .. seq.rst : frame sequencer behaviour and timing
 .. ============================================================================
 
-==============================
-NVU-1 Frame Sequencer
-==============================
+=====================================
+NVU-1 Frame Sequencer Specification
+=====================================
 
 1 Design
 ========

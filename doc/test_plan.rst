@@ -39,7 +39,7 @@ expects a reception.
 
 Expected values come from the Python package ``nvu_model`` and from the register and timing
 model inside the bench. Both are written from the NVU-1 Interface Specification, the NVU-1 Air
-Format Specification and the NVU-1 Frame Sequencer specification. The models are listed below.
+Format Specification and the NVU-1 Frame Sequencer Specification. The models are listed below.
 
 ==================  =================================================================
 Model               Contents
@@ -196,7 +196,7 @@ The bench makes the assumptions below where the specification leaves a detail op
   cycles after the cycle that follows the expiry, and the W1C sweep of top_irq relies on that cycle.
 * The REARM interrupt follows the copy cycle by one to three cycles, and that latency is then
   required to stay constant. The copy cycle and the restart three cycles after it are taken from
-  the NVU-1 Frame Sequencer specification, because the interface specification only says that
+  the NVU-1 Frame Sequencer Specification, because the interface specification only says that
   hunting restarts at once.
 * STATUS.PHASE is required to show TX_WAIT from W+4, where W is the CTRL write cycle, because the
   read latency of STATUS is not specified.
@@ -427,7 +427,7 @@ a_quiet_in_reset       ``pready``, ``irq``, both enables and the pulse port are 
 ----------
 
 The wrap test deposits into the time counter ``u_seq.cyc_q`` that the NVU-1 Frame Sequencer
-specification names, given to the bench as the define ``NVU_TB_TIME_PATH`` in its file list. The top-level checker takes the applied offset in its
+Specification names, given to the bench as the define ``NVU_TB_TIME_PATH`` in its file list. The top-level checker takes the applied offset in its
 ``time_shift`` variable. The residuals of
 ``nvu_cfo`` are not readable from the host, so RX_TS is checked against the formula only up to the
 residual difference, and exactly against the truth in the target run.
