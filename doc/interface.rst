@@ -535,7 +535,6 @@ Signal                      Width                       Destination   Meaning
 ``cfo_slip_cnt``            16                          host          Slips of the operation, signed
 ``cfo_coarse_done``         1                           sfd           Coarse frequency loaded
 ``cfo_ppm``                 32                          host          Clock offset, 2^-16 ppm
-``cfo_slip_cnt``            16                          host          Whole slips of the frame, signed
 ``cfo_res_mean``            16                          fp            Mean residual of the preamble CIR
 ``cfo_res_sts``             16                          fp            Mean residual of the STS CIR
 ``cfo_res_span``            8                           fp            Residual span after slips, 1/128 sample
@@ -550,8 +549,8 @@ Signal                      Width                       Destination   Meaning
 ``dem_phase_valid``         1                           cfo           Data phase error valid
 ``sts_tx_bits``             2                           tx            Next two keystream bits, bit 0 first
 ``sts_tx_valid``            1                           tx            At least two keystream bits held
-``sts_cir_valid``           1                           fp            STS CIR tap valid, 64 cycles
-``sts_cir_tap``             6                           fp            STS tap index, 0 to 63
+``sts_cir_valid``           1                           checker       STS CIR tap stream valid, 64 cycles
+``sts_cir_tap``             6                           checker       STS tap index of the stream, 0 to 63
 ``sts_cir_i``, ``_q``       2 x CIR_W                   fp            STS tap of both chains, stream or read
 ``fp_sts_rd``               1                           sts           STS CIR read request
 ``fp_sts_addr``             6                           sts           STS CIR read tap, data next cycle
@@ -589,7 +588,7 @@ Signal                      Width                       Destination   Meaning
 ==========================  ==========================  ============  =========================================
 
 The statistics inputs of the host (``rfe_clip_cnt``, ``acq_noise``, the ``cir_`` counts and flags,
-``sts_cir_sat``, ``cfo_ppm``, ``cfo_nco_word``, ``cfo_slip_cnt`` and the ``dem_`` status and
+``sts_sat``, ``cfo_ppm``, ``cfo_nco_end``, ``cfo_slip_cnt`` and the ``dem_`` status and
 length signals) are levels that describe the current operation. Each must hold its value from the
 end of the operation until ``NVU_HOST_STAT_DLY`` cycles after ``seq_frame_end``, when the host
 takes them.
