@@ -29,7 +29,12 @@ stage adds the weighted samples into the 64 taps of each chain. Every stage keep
 cycle per cycle, so the unit never stalls the sample stream.
 
 The transmit half, ``nvu_tx_sts`` inside ``nvu_tx``, places the STS pulses after the SFD and
-takes their polarities from the FIFO (section 7).
+takes their polarities from the FIFO (section 5).
+
+The tap count is the parameter ``STS_TAPS`` of ``nvu_sts``, which defaults to ``NVU_STS_TAPS`` =
+64. Every simulation and the full-size synthesis use the default, and this document describes it.
+A smaller value serves only the reduced-size layout of the unit (NVU-1 Synthesis and Layout
+Set-up, section 7.2).
 
 2 Ports
 =======
@@ -268,13 +273,12 @@ a_track_gapless         The tag of the tracked delayed stream counts by one
 a_done_phase            ``sts_done`` comes in RX_STS only
 ======================  ======================================================================
 
-The unit was checked bit-exactly against an independent NumPy implementation of section 4, with the
-keystream from the cryptography package, in a stand-alone simulation outside the test lists. It
-covered both PRFs, 1, 2 and 4 segments, offsets from -40 to +20 taps, and up to ten slips of both
-kinds and every lane, some before and some after the RMARKER. The project's own model and tests
-for the STS CIR are separate from that run.
+The unit bench ``nvu_sts_tb`` runs the tests of ``dv/tests/sts_unit.list``, whose post-check
+``check_sts`` compares the keystream and the STS CIR of both chains bit-exactly with the reference
+model ``nvu_model.sts`` at both PRFs, in 1, 2 and 4 segments, with slips, saturation and an abort.
+The model takes its keystream from AES-128 of the cryptography package. The top-level STS tests
+are in ``dv/tests/sts.list`` (NVU-1 Test Plan, section 8).
 
-The unit alone was synthesized with Yosys to generic gates (``synth -flatten``, then ``abc`` to
-simple gates), which gives about 149,000 cells, 8,506 of them flops. The longest path found by
-``ltp`` has 69 levels and runs through the 32-bit counter adder, which that mapping builds as a
-ripple-carry chain. Timing in IHP SG13G2 has not been run for the unit.
+The unit is synthesized and timed in IHP SG13G2 as part of the whole design by ``make synth``, and
+its reduced size is laid out by ``make pnr-nvu_sts`` (NVU-1 Synthesis and Layout Set-up, sections
+6 and 7).
