@@ -27,6 +27,11 @@ published buffer, and publishing swaps the two.
 
 The unit runs from ``clk`` and ``rst_n`` only and never stalls its sample input.
 
+The longest code and the largest spreading factor are the parameters ``LONG_CODE_LEN`` and
+``MAX_SPREAD`` of ``nvu_cir``, which default to ``NVU_CIR_LC_LONG`` = 127 and 4. Every simulation
+and the full-size synthesis use the defaults, and this document describes them. Smaller values
+serve only the reduced-size layout of the unit (NVU-1 Synthesis and Layout Set-up, section 7.2).
+
 2 Ports
 =======
 

@@ -123,7 +123,10 @@ scaled by one common shift s, the smallest value for which every part of every k
    w_f = (I_f >>> s) + j (Q_f >>> s)          (8 bits per part, two's complement)
 
 Finger f has the offset d_f = t_f - 16 samples. The fingers, weights and shift are fixed for the
-whole frame. The table gives the latencies.
+whole frame. The finger count is the parameter ``FINGERS`` of ``nvu_dem``, which defaults to
+``NVU_DEM_FINGERS`` = 4. Every simulation and the full-size synthesis use the default, and a single
+finger serves only the reduced-size layout of the unit (NVU-1 Synthesis and Layout Set-up, section
+7.2). The table gives the latencies.
 
 ==========================================  ======
 Step                                        Cycles

@@ -292,6 +292,12 @@ Port                       Dir   Width  Description
 ``acq_noise``              out   24     Noise estimate used by the detection
 =========================  ====  =====  =========================================================
 
+The longest code that the unit holds is the parameter ``LONG_CODE_LEN`` of ``nvu_acq``, which
+defaults to ``NVU_ACQ_LC_LONG`` = 127. Every simulation and the full-size synthesis use the
+default, and this section describes it. A value of 31 serves only the reduced-size layout of the
+unit, where the correlator latency no longer equals ``NVU_ACQ_CORR_LAT`` (NVU-1 Synthesis and
+Layout Set-up, section 7.2).
+
 3.2 Runs and requantization
 ---------------------------
 
