@@ -274,7 +274,8 @@ TX_TS                     DX_TIME + ANT_DLY.TX modulo 2^40, exact
 First pulse, pulse count  First nonzero code element of the first preamble symbol, DX_TIME - 128
                           (PSR + S) N ahead of the RMARKER, exact
 RX_TS, formula            RX_TS - (RMARKER + FP_INDEX - 128 PEAK_TAP - ANT_DLY.RX) modulo 2^40 is
-                          the residual difference, which lies within two samples (255 units)
+                          the drift term ``cfo_drift_rx``, which lies within two samples
+                          (255 units)
 RX_TS, truth              True first-path arrival at the ADC port in the receiver's time base less
                           ANT_DLY.RX, which is the arrival at the antenna, within 128 units (one
                           sample) or the tolerance that the test states
@@ -428,9 +429,9 @@ a_quiet_in_reset       ``pready``, ``irq``, both enables and the pulse port are 
 
 The wrap test deposits into the time counter ``u_seq.cyc_q`` that the NVU-1 Frame Sequencer
 Specification names, given to the bench as the define ``NVU_TB_TIME_PATH`` in its file list. The top-level checker takes the applied offset in its
-``time_shift`` variable. The residuals of
+``time_shift`` variable. The drift terms of
 ``nvu_cfo`` are not readable from the host, so RX_TS is checked against the formula only up to the
-residual difference, and exactly against the truth in the target run.
+drift term, which section 7.7 checks against CFO_PPM, and against the truth in the target run.
 
 7.6 Target run
 --------------
