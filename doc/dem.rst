@@ -115,10 +115,10 @@ offsets from the burst, and a burst that has started when a slip arrives keeps i
 ==============
 
 At the start the unit reads template taps 0 to 31, one per cycle. Each tap T = I + jQ (18 bits per
-part) is ranked by |I| + |Q|. The four largest are kept in order, and a tap replaces an entry only
-when it is strictly larger, so of two equal taps the lower tap index ranks first. The weights are
-scaled by one common shift s, the smallest value for which every part of every kept tap satisfies
-|part| < 2^(7+s)::
+part) is ranked by abs(I) + abs(Q). The four largest are kept in order, and a tap replaces an entry
+only when it is strictly larger, so of two equal taps the lower tap index ranks first. The weights
+are scaled by one common shift s, the smallest value for which every part of every kept tap
+satisfies abs(part) < 2^(7+s)::
 
    w_f = (I_f >>> s) + j (Q_f >>> s)          (8 bits per part, two's complement)
 
@@ -169,8 +169,8 @@ With A_b = Re(Y_b) the symbol gives::
    m_pos = |A_1| - |A_0|
    m_pol = -A_sel
 
-so a positive metric favours a coded 1 in both cases. The metrics are scaled by a running
-amplitude V. Let a = max(|A_0|, |A_1|). V is set to a by the first PHR symbol and then follows::
+so a positive metric favours a coded 1 in both cases. The metrics are scaled by a running amplitude
+V. Let a = max(abs(A_0), abs(A_1)). V is set to a by the first PHR symbol and then follows::
 
    V = V + ((a - V) >>> 3)
 
@@ -225,19 +225,19 @@ cycles. Nothing is written for a PHR with a CRC error.
 8 Phase error
 =============
 
-For every symbol the decided bin gives the value E = |A_sel| + j Im(Y_sel) sign(A_sel), which
+For every symbol the decided bin gives the value E = abs(A_sel) + j Im(Y_sel) sign(A_sel), which
 removes the BPSK modulation. The values of eight symbols at 6.8 Mb/s, or 32 symbols at 27.2 Mb/s,
-that is of one 512-sample block, are summed. The PHR and the payload start new blocks, and a
-partial block at the end of the PHR is dropped. The sum is shifted right (arithmetic) by the
-smallest amount that leaves the leading one of |Re| OR |Im| at bit 14 or below. A vector with a
-negative real part is then turned by half a turn, with the angle z starting at 2^15 instead of 0.
-Fifteen vectoring iterations i = 0 to 14 follow on 18-bit x and y: when y is negative,
-x = x - (y >>> i), y = y + (x >>> i) and z = z - a_i, otherwise x = x + (y >>> i),
-y = y - (x >>> i) and z = z + a_i, with a_i = round(2^16 atan(2^-i) / 2 pi), that is 8192, 4836,
-2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1 and 1. The final z leaves on ``dem_phase_err``
-(2^16 per turn) with ``dem_phase_valid``. Because the weights are the conjugate template, the angle is the carrier phase against
-the template, which the loop of ``nvu_cfo`` drives to zero. Note that payload values lag the
-delayed stream by ``NVU_DEM_LAG_PAY`` cycles more than those of the PHR.
+that is of one 512-sample block, are summed. The PHR and the payload start new blocks, and a partial
+block at the end of the PHR is dropped. The sum is shifted right (arithmetic) by the smallest amount
+that leaves the leading one of abs(Re) OR abs(Im) at bit 14 or below. A vector with a negative real
+part is then turned by half a turn, with the angle z starting at 2^15 instead of 0. Fifteen
+vectoring iterations i = 0 to 14 follow on 18-bit x and y: when y is negative, x = x - (y >>> i),
+y = y + (x >>> i) and z = z - a_i, otherwise x = x + (y >>> i), y = y - (x >>> i) and z = z + a_i,
+with a_i = round(2^16 atan(2^-i) / 2 pi), that is 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20,
+10, 5, 3, 1 and 1. The final z leaves on ``dem_phase_err`` (2^16 per turn) with ``dem_phase_valid``.
+Because the weights are the conjugate template, the angle is the carrier phase against the template,
+which the loop of ``nvu_cfo`` drives to zero. Note that payload values lag the delayed stream by
+``NVU_DEM_LAG_PAY`` cycles more than those of the PHR.
 
 9 Results and errors
 ====================

@@ -47,47 +47,47 @@ Notation                    Meaning
 One instance serves one chain. The ports are listed below. Lane vectors hold lane k at
 ``[k*W +: W]``, and lane 0 is the earliest sample.
 
-====================  ====  =====  ==============================================================
-Port                  Dir   Width  Description
-====================  ====  =====  ==============================================================
-``clk``               in    1      Clock
-``rst_n``             in    1      Asynchronous reset, active low
-``adc_i``             in    64     ADC in-phase samples, 8 lanes x 8-bit two's complement
-``adc_q``             in    64     ADC quadrature samples, same layout
-``seq_time``          in    40     System time T(p)
-``seq_phase``         in    4      Sequencer phase
-``seq_rx_start``      in    1      Operation starts with the next port cycle
-``seq_rx_on``         in    1      Receiver running
-``seq_frame_end``     in    1      Operation ended, unfreezes the AGC
-``seq_abort``         in    1      Abort pulse
-``acq_detect``        in    1      Preamble detected, freezes the AGC
-``cfo_nco_word``      in    24     NCO frequency word, two's complement
-``cfo_nco_load``      in    1      Load ``cfo_nco_word``
-``cfo_slip``          in    1      Slip command, aligned with ``rfe_i``/``rfe_q``
-``cfo_slip_dir``      in    1      0: REPEAT, 1: SKIP
-``cfo_slip_lane``     in    3      First affected lane
-``cfg_agc_en``        in    1      AGC enable
-``cfg_agc_init``      in    5      Gain word loaded at every start
-``cfg_agc_high``      in    7      Upper level threshold
-``cfg_agc_low``       in    7      Lower level threshold
-``cfg_dc_shift``      in    4      DC loop shift
-``rfe_i``             out   80     Derotated in-phase samples, 8 lanes x 10 bits
-``rfe_q``             out   80     Derotated quadrature samples, same layout
-``rfe_valid``         out   1      Samples valid
-``rfe_cyc``           out   30     Cycle tag, T(p) bits [39:10] of the port cycle
-``rfe_gain``          out   5      Gain-step word to the AFE
-``rfe_gain_step``     out   1      First output cycle carrying a new gain
-``rfe_gain_delta``    out   3      Signed gain change in steps, zero without a step
-``rfe_clip_cnt``      out   16     Clipped ADC samples of the operation, saturating
-``rfe_nco_phase``     out   24     NCO phase of lane 0 of the current port cycle
-``rfe_dly_i``         out   80     ``rfe_i`` delayed by ``NVU_RFE_DLY_CYC`` cycles
-``rfe_dly_q``         out   80     ``rfe_q`` delayed by the same amount
-``rfe_dly_valid``     out   1      ``rfe_valid`` delayed by the same amount
-``rfe_dly_cyc``       out   30     Cycle tag of the delayed samples
-``rfe_dly_slip``      out   1      ``cfo_slip`` delayed by the same amount
-``rfe_dly_slip_dir``  out   1      ``cfo_slip_dir`` delayed by the same amount
-``rfe_dly_slip_lane`` out   3      ``cfo_slip_lane`` delayed by the same amount
-====================  ====  =====  ==============================================================
+======================  ====  =====  ==============================================================
+Port                    Dir   Width  Description
+======================  ====  =====  ==============================================================
+``clk``                 in    1      Clock
+``rst_n``               in    1      Asynchronous reset, active low
+``adc_i``               in    64     ADC in-phase samples, 8 lanes x 8-bit two's complement
+``adc_q``               in    64     ADC quadrature samples, same layout
+``seq_time``            in    40     System time T(p)
+``seq_phase``           in    4      Sequencer phase
+``seq_rx_start``        in    1      Operation starts with the next port cycle
+``seq_rx_on``           in    1      Receiver running
+``seq_frame_end``       in    1      Operation ended, unfreezes the AGC
+``seq_abort``           in    1      Abort pulse
+``acq_detect``          in    1      Preamble detected, freezes the AGC
+``cfo_nco_word``        in    24     NCO frequency word, two's complement
+``cfo_nco_load``        in    1      Load ``cfo_nco_word``
+``cfo_slip``            in    1      Slip command, aligned with ``rfe_i``/``rfe_q``
+``cfo_slip_dir``        in    1      0: REPEAT, 1: SKIP
+``cfo_slip_lane``       in    3      First affected lane
+``cfg_agc_en``          in    1      AGC enable
+``cfg_agc_init``        in    5      Gain word loaded at every start
+``cfg_agc_high``        in    7      Upper level threshold
+``cfg_agc_low``         in    7      Lower level threshold
+``cfg_dc_shift``        in    4      DC loop shift
+``rfe_i``               out   80     Derotated in-phase samples, 8 lanes x 10 bits
+``rfe_q``               out   80     Derotated quadrature samples, same layout
+``rfe_valid``           out   1      Samples valid
+``rfe_cyc``             out   30     Cycle tag, T(p) bits [39:10] of the port cycle
+``rfe_gain``            out   5      Gain-step word to the AFE
+``rfe_gain_step``       out   1      First output cycle carrying a new gain
+``rfe_gain_delta``      out   3      Signed gain change in steps, zero without a step
+``rfe_clip_cnt``        out   16     Clipped ADC samples of the operation, saturating
+``rfe_nco_phase``       out   24     NCO phase of lane 0 of the current port cycle
+``rfe_dly_i``           out   80     ``rfe_i`` delayed by ``NVU_RFE_DLY_CYC`` cycles
+``rfe_dly_q``           out   80     ``rfe_q`` delayed by the same amount
+``rfe_dly_valid``       out   1      ``rfe_valid`` delayed by the same amount
+``rfe_dly_cyc``         out   30     Cycle tag of the delayed samples
+``rfe_dly_slip``        out   1      ``cfo_slip`` delayed by the same amount
+``rfe_dly_slip_dir``    out   1      ``cfo_slip_dir`` delayed by the same amount
+``rfe_dly_slip_lane``   out   3      ``cfo_slip_lane`` delayed by the same amount
+======================  ====  =====  ==============================================================
 
 2.2 Operation and latency
 -------------------------
