@@ -12,11 +12,14 @@ NVU-1 Design Review Table
 The architecture was reviewed before design work by working concrete cases through it. A second
 review of the plan added the SR findings, and the review of the accuracy redesign (centred
 slips, a least-squares clock offset and a two-chain first path) added the AR findings. Every
-finding below was fixed in the architecture or the
-specification. The table gives each failing case, its severity, the fix and the test or run that
-covers it. A finding whose test does not exist yet is marked as not yet covered. The tests of the
-AR findings run in CI, apart from the target run and the slip-pair frames of ``make target``
-(NVU-1 Test Plan, section 7.7). The sweeps of AR-2 fail and stand in the known issues.
+finding below was fixed in the architecture or the specification, and the fix column gives the
+design as built. The table gives each failing case, its severity, the fix and the test or run
+that covers it. Every finding has its test. The tests run in CI (``make ci``), apart from the
+target run, the figure runs and the slip-pair frames of ``make target`` (NVU-1 Test Plan, sections
+7.6 and 7.7). The outcomes are those of ``make ci`` on commit ``913a9f7``, whose RTL is the
+release RTL, and of ``make target`` on commit ``7065cfc``, whose RTL differs from it only in one
+function of ``nvu_fp_refine`` rewritten in Verilog-2005 with the same logic. A test that fails is
+listed in ``dv/tests/known_issues.list``, and its row says so.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -32,83 +35,116 @@ AR findings run in CI, apart from the target run and the slip-pair frames of ``m
      - At +20 ppm with 48 accumulated symbols of N = 508 the first path sits at the mean drift
        residual, about 0.24 sample away from a single residual, so one residual misplaced the
        timestamp by about 490 ps. A slip inside the window split the pulse.
-     - The timestamp uses the residual at the RMARKER minus the mean residual, plus the whole
-       slips. Slips inside an accumulation follow a whole sample of drift since its start.
-     - ``e2e_slip_*`` (+40 and -40 ppm in every symbol length, slips inside the accumulation, RX_TS against the truth), ``e2e_target_*`` (bias and RMS over uniform +/-40 ppm). The slip tests pass. The target shards fail because most frames miss their SFD at the target conditions, so the figure is not yet measured (known issues).
+     - The drift term ``cfo_drift_rx`` moves the first path from the mean time of the
+       accumulated samples to the RMARKER at the fitted clock offset, with the whole slips in
+       between counted exactly. Slips are centred on the residual range of the template
+       (AR-4), so a slip inside the window leaves a sawtooth of one sample, never a split pulse.
+     - ``e2e_slip_*`` (+40 and -40 ppm in every symbol length, slips inside the accumulation,
+       RX_TS against the truth) pass. ``e2e_target_summary`` (bias and RMS over uniform +/-40
+       ppm, 400 frames) gives -0.5 ps bias and 27.4 ps RMS, both met. The summary and 4 of the 16
+       shards ``e2e_target_*`` fail on other figures and bench bounds and are known issues
+       (clock offset, loop word, RMARKER bound).
    * - DR-2
      - high
      - The drift smears the accumulated pulse by up to 0.85 sample at 40 ppm, moving a
        threshold-crossing estimate by up to 232 ps.
      - The first path is refined against the pulse smeared by the reported span.
-     - ``e2e_target_summary`` (bias per ppm bin of 0, 10, 20, 30 and 40 ppm, both signs, against 20 ps). Fails until ``nvu_cfo`` and the refinement are in the top (known issues).
+     - ``e2e_target_summary`` (bias per 10-ppm bin from -40 to +40 ppm against 20 ps): -8.3 to
+       +7.1 ps, met. The noise-free sweeps of AR-2 hold the remaining deviation over the offset.
    * - DR-3
      - high
      - Slips reached only the CIR and STS units, so a long preamble at 40 ppm left the SFD
        window and the RMARKER was off by a sample.
      - Slips go to every unit that holds sample timing with matched delay.
-     - ``e2e_long_n124_p4096_pos40``, ``e2e_long_n62_p4096_neg40`` (4,096 symbols at 40 ppm), ``e2e_slip_*`` (RMARKER and RX_TS on frames with slips). Pass.
+     - ``e2e_long_n124_p4096_pos40``, ``e2e_long_n62_p4096_neg40`` (4,096 symbols at 40 ppm),
+       ``e2e_slip_*`` (RMARKER and RX_TS on frames with slips). Pass.
    * - DR-4
      - high
      - The demodulator had no timing or carrier tracking over long payloads.
      - Slips move the rake fingers and the carrier loop stays closed for the whole frame.
      - ``data_dr4_p40``, ``data_dr4_m40`` (1,023 octets at 6.8 Mb/s, +40 and -40 ppm, NCO_INIT = 0,
        9.0 dB per-sample SNR at which the float reference decodes without error),
-       ``data_dr4_r272_p40`` (27.2 Mb/s at +40 ppm), ``cfo_unit_data_slips``. Slips keep the
-       residual within half a sample of the middle of the accumulated range for the whole
-       frame, so the fingers stay within about half a sample of the signal.
+       ``data_dr4_r272_p40`` (27.2 Mb/s at +40 ppm), ``cfo_unit_data_slips``. All pass. Slips
+       keep the residual within half a sample of the middle of the template's range for the
+       whole frame, so the fingers stay within about half a sample of the signal.
    * - DR-5
      - high
      - The despreader could read the banks while a resumed or restarted accumulation wrote them.
      - Despreading starts after SFD confirmation and the drain. A new accumulation waits for an
        idle despreader.
-     - ``cir_mixed_*`` (restart requests during despreading wait for the idle despreader), ``cir_abort_n124``. The ``cir_banks`` proof covers the bank arbitration only, not the drain.
+     - ``cir_mixed_*`` (a false preamble end resumed two symbols later, restart requests during
+       despreading wait for the idle despreader), ``cir_abort_n124``, and the assertion
+       ``a_dsp_drained`` of ``nvu_cir_chk`` (no bank access or pending sample while the
+       despreader runs) in every test. Pass. The ``cir_banks`` proof starts its read-back only
+       from drained banks, so it covers the bank arbitration and not the drain itself.
    * - DR-6
      - high
      - The first-path unit read the published buffer, which was published only after it
        finished.
      - ``nvu_fp`` reads the working buffer named by the despreader's done. Publishing switches
        only the host's window.
-     - ``cir_mixed_*`` (working buffer named by done, publish on ``fp_done``), ``e2e_back2back_n124`` (back-to-back frames with different delays, each timestamp checked), ``e2e_cir_live_n124``
+     - ``cir_mixed_*`` (working buffer named by done, publish on ``fp_done``),
+       ``e2e_back2back_n124`` (back-to-back frames with different delays, each timestamp
+       checked), ``e2e_cir_live_n124``. Pass.
    * - DR-7
      - high
      - Without STS the SFD was confirmed after the RMARKER, so the first PHR symbols were lost.
      - Frame timing is committed from the first S-1 SFD symbols and confirmed by the last.
-     - ``e2e_sfd_fail_n124``, ``e2e_sfd_fail_n62_s16`` (a wrong last SFD symbol cancels the frame), ``data_dr7_no_sts`` (a frame without STS with payload in each of the eight preamble modes, and a cancelled frame that decodes no PHR). ``e2e_sfd_fail_n124`` and ``data_dr7_no_sts`` pass. ``e2e_sfd_fail_n62_s16`` fails on its 1 ppm bound for CFO_NCO after the re-arm (known issue).
+     - ``e2e_sfd_fail_n124``, ``e2e_sfd_fail_n62_s16`` (a wrong last SFD symbol cancels the
+       frame), ``data_dr7_no_sts`` (a frame without STS with payload in each of the eight
+       preamble modes, and a cancelled frame that decodes no PHR). All pass. These tests run
+       under the mismatch rule (SFD_CFG.SOFT = 0). A wrong last symbol under the soft rule is
+       cancelled in the model test ``test_sfd`` only, not yet at the top level.
    * - DR-8
      - high
      - PDoA at the leading-edge tap gave about 5.3 degrees RMS.
      - PDoA uses both chains' complex amplitudes at the refined first path.
-     - ``e2e_target_summary`` (PDoA RMS against 3 degrees). Fails until the PDoA of ``nvu_fp`` is in the top (known issue).
+     - ``e2e_target_summary`` (PDoA RMS against 3 degrees): 2.22 degrees, met. PDOA is
+       bit-exact with the model on both chains in every frame of the run.
    * - DR-9
      - medium
      - A preamble-only frequency estimate cannot reach 0.1 ppm in short modes.
-     - The frequency detector runs through the whole frame and ppm is latched at frame end.
-     - ``e2e_target_summary`` (CFO_PPM RMS against 0.1 ppm in the default mode), ``e2e_figures_n62``, ``e2e_figures_n124``, ``e2e_figures_n254`` (figures of the other symbol lengths, reported). The NVU-1 Offset Tracker Specification, section 7.1, states the expected figure of the other modes. These tests fail because most frames miss their SFD at the target conditions (known issues).
+     - The carrier loop runs through the whole frame, and CFO_PPM, latched at frame end, is the
+       least-squares slope of the carrier phase over the preamble, SFD and STS updates (AR-1).
+     - ``e2e_target_summary`` (CFO_PPM RMS against 0.1 ppm in the default mode): 0.121 ppm,
+       missed, one frame alone giving 0.062 ppm of it (known issue). ``e2e_figures_n62``,
+       ``e2e_figures_n124``, ``e2e_figures_n254`` (figures of the other symbol lengths) stop
+       before their figures because frames end without RX_DONE (known issues). The NVU-1 Offset
+       Tracker Specification, section 7.1, states the figure that the float model expects in
+       every mode.
    * - DR-10
      - medium
      - A short frame published a new CIR while the host was still reading the previous one.
      - The results hold bit stops later frames from latching or publishing.
-     - ``e2e_cir_hold_n124``, ``e2e_cir_live_n124``, ``host_result_set``, ``host_hold_sweep``
+     - ``e2e_cir_hold_n124``, ``e2e_cir_live_n124``, ``host_result_set``, ``host_hold_sweep``.
+       Pass.
    * - DR-11
      - medium
      - A +6 dB AGC step left the CFAR noise estimate 6 dB low and caused false detections.
      - The noise estimate is rescaled by the known step and one clean round is required.
-     - ``rx_agc_noise_p0``, ``rx_agc_noise_p1`` (steps without a preamble), ``rx_agc_preamble_p0``, ``rx_agc_preamble_p1``
+     - ``rx_agc_noise_p0``, ``rx_agc_noise_p1`` (steps without a preamble),
+       ``rx_agc_preamble_p0``, ``rx_agc_preamble_p1``. Pass.
    * - DR-12
      - medium
      - An auto re-arm copied a half-written register set.
      - A commit bit copies the whole shadow set. Start and re-arm use the committed set.
-     - ``top_commit_rearm``
+     - ``top_commit_rearm`` (COMMIT from three cycles before the copy to two after it).
+       Pass.
    * - DR-13
      - medium
      - Unused low bits of the delayed time made the TX timestamp differ from the schedule.
      - Bits [6:0] of the delayed time are read-only zero.
-     - ``top_tx_ts``, ``top_tx_pulse_*`` (exact TX timestamps over random schedules), ``e2e_wrap_n124`` (TX_TS across the 40-bit wrap, a known issue until the bench can preload the time counter).
+     - ``top_tx_ts``, ``top_tx_pulse_*`` (exact TX timestamps over random schedules),
+       ``e2e_wrap_n124`` (TX_TS and RX_TS across the 40-bit wrap, with the time counter
+       preloaded by the bench). Pass.
    * - DR-14
      - medium
      - The leading-edge search read the result RAM tap by tap through the host's port.
      - Peak and noise come from the despreader stream and a tap window is captured in flops.
-     - ``e2e_*`` (FP_INDEX bit-exact against the first-path model on the CIR read back), the fixed-latency assertion of ``nvu_fp_chk``
+     - ``e2e_*`` (FP_INDEX bit-exact against the first-path model on the CIRs read back), the
+       assertion of ``nvu_fp_chk`` that ``fp_done`` comes exactly at the fixed latency, and
+       ``e2e_back2back_n124`` (CIR reads while the next frame is processed). Pass, apart from
+       the known issues of the end-to-end accuracy runs, none of which is a first-path mismatch.
    * - SR-1
      - high
      - The STS frame counter rule was open. A receiver that missed one frame generated the
@@ -143,20 +179,22 @@ AR findings run in CI, apart from the target run and the slip-pair frames of ``m
      - The smear span was drift rate times accumulation length, which ignores slips and reached
        83 samples at 4,096 symbols.
      - The span is measured on the residual after slips.
-     - ``e2e_long_*`` (1,024 and 4,096 symbols at 40 ppm, RX_TS against the truth with the template from the span after slips), span rule self-tested in ``test_cfo.py``. Pass.
+     - ``e2e_long_*`` (1,024 and 4,096 symbols at 40 ppm, RX_TS against the truth with the
+       template from the span after slips), span rule self-tested in ``test_cfo.py``. Pass.
    * - SR-5
      - medium
      - Results hold could pair one frame's timestamps with the previous frame's statistics and
        drop the current frame's own statistics.
      - One numbered result set per operation with valid flags. Hold blocks new sets but lets the
        owning operation complete its own.
-     - ``host_result_set``, ``host_hold_sweep``, ``host_rx_hold_sweep``
+     - ``host_result_set``, ``host_hold_sweep``, ``host_rx_hold_sweep``. Pass.
    * - SR-6
      - high
      - A slip that takes effect at a cycle boundary sends lane 7 of one cycle and lane 0 of the
        next to one entry while the first read-modify-write is in flight, losing a sample.
      - The bank pipeline forwards the in-flight sum to a back-to-back access of one entry.
-     - ``cir_hazard_n62``, ``cir_hazard_n508`` (slip at lane 0), the ``cir_banks`` proof (bounded at 11 steps)
+     - ``cir_hazard_n62``, ``cir_hazard_n508`` (slip at lane 0), the ``cir_banks`` proof
+       (bounded at 11 steps). Pass.
    * - AR-1
      - high
      - A least-squares fit of the frame's carrier phase with one intercept: the STS partial sums
@@ -168,8 +206,9 @@ AR findings run in CI, apart from the target run and the slip-pair frames of ``m
      - ``e2e_sts_phase_n508`` (channel phase of 0.45, -0.45 and 0.5 turn at the STS tap, CFO_PPM
        within 0.1 ppm in each frame), ``cfo_unit_fit`` (STS partial sums 0.45 and 0.3 turn from
        the template's phase, fit equal to the bit-exact model), model test ``test_fit`` (one
-       intercept against one per source), ``e2e_target_summary`` (clock-offset RMS with one STS
-       segment).
+       intercept against one per source) pass. ``e2e_target_summary`` (clock-offset RMS with one
+       STS segment) gives 0.121 ppm against 0.1 ppm, a known issue whose largest part is one frame
+       whose fit is 1.24 ppm off.
    * - AR-2
      - high
      - The symbol that ends the preamble is an SFD symbol of weight 0 or -1. Counted at +1 in the
@@ -177,9 +216,11 @@ AR findings run in CI, apart from the target run and the slip-pair frames of ``m
        the mean by about 2r/n, 20 ps (0 element) to 42 ps (-1 element) at 40 ppm with 48
        symbols, the measured 0.8 ps per ppm.
      - Every accumulated symbol enters the mean residual and the histogram with its CIR weight.
-     - ``e2e_sweep_n508_f1``, ``_f4``, ``_f7`` (60 dB PNR, -40 to +40 ppm, three fractional delays, preamble end on a
-       0 and on a -1 element, error within 5 ps of 0 ppm), ``e2e_target_summary`` (bias per
-       10-ppm bin).
+     - ``e2e_sweep_n508_f1``, ``_f4``, ``_f7`` (60 dB PNR, -40 to +40 ppm, three fractional
+       delays, preamble end on a 0 and on a -1 element, error within 5 ps of 0 ppm) fail and are
+       known issues: the error moves 0.0 to 15.7 ps from 0 ppm, through the rounding of the drift
+       term and of the first-path fraction and the span bins of the fraction table, not through
+       the symbol weights. ``e2e_target_summary`` (bias per 10-ppm bin) meets 20 ps in every bin.
    * - AR-3
      - high
      - A two-chain fraction with each chain's own lobe tap: with the path at tap 20.5 the chains
@@ -193,7 +234,8 @@ AR findings run in CI, apart from the target run and the slip-pair frames of ``m
        0.033 sample either side, RX_TS within 40 ps, both chains read back and FP_INDEX bit-exact
        with the model), ``e2e_back2back_n124`` (both chains read back in every frame), the
        assertion of ``nvu_fp_chk`` that the first path never passes the combined peak, model
-       test ``test_fp`` (two chains against one, no first path past the lobe or the peak).
+       test ``test_fp`` (two chains against one, no first path past the lobe or the peak). All
+       pass.
    * - AR-4
      - medium
      - Centred thresholds without hysteresis: at +0.3 ppm a 4,096-symbol preamble reaches +0.5,
@@ -204,9 +246,13 @@ AR findings run in CI, apart from the target run and the slip-pair frames of ``m
        the residual at the accumulation start, which the float model showed to lose more frames
        (NVU-1 Offset Tracker Specification, section 7.3).
      - ``e2e_slip_pairs_n508_zero``, ``e2e_slip_pairs_n508_pos03``, ``e2e_slip_pairs_n508_neg03``
-       (4,096 symbols, slips traced, no slip pair), ``e2e_sfd_slip_edge_pos40``,
+       (4,096 symbols, slips traced, no slip pair) in ``make target``, ``e2e_sfd_slip_edge_pos40``,
        ``e2e_sfd_slip_edge_neg40`` (SFD where the drift sits at the centred and at the
-       whole-sample threshold).
+       whole-sample threshold), the assertion ``a_slip_pair`` of ``nvu_cfo_chk``. The edge tests
+       pass. The slip-pair frames passed on ``4a5bc8f``. On ``7065cfc`` their simulations passed
+       and their post-checks failed in the end-to-end drift-term check, which then counted slips
+       inside accumulations longer than the template. That check was restricted in ``51999b4``,
+       and the same post-checks pass on the same outputs. They have not been run again since.
    * - AR-5
      - medium
      - Receive timestamps at the midpoint of the antennas and transmit timestamps at antenna 0:
@@ -218,5 +264,7 @@ AR findings run in CI, apart from the target run and the slip-pair frames of ``m
        channel gives each antenna the delay that its phase implies, and the truth is taken at
        antenna 0.
      - ``e2e_twr_angle_n508`` (five exchanges up to 60 degrees at both ends, each RX_TS within
-       20 ps and the round trip within 40 ps of broadside), ``e2e_target_summary`` (angles of
-       arrival within +-60 degrees, truth at antenna 0).
+       20 ps and the round trip within 40 ps of broadside) passes. ``e2e_target_summary`` (angles
+       of arrival within +-60 degrees, truth at antenna 0) meets the first-path figures. The
+       referral holds for a carrier of 13 times the sample rate only (NVU-1 First-Path Unit
+       Specification, section 4.2).
