@@ -127,10 +127,9 @@ top_irq                  IRQ_EN masking, W1C of other bits and of zero, LATE, TX
 top_phase_edges          Phase changes of frames with one STS segment to the cycle: TX_SHR    written
                          at the first sample, TX_STS at the RMARKER cycle, TX_END after the
                          STS, IDLE after the last sample, by back-to-back STATUS reads
-top_abort_built          The same as top_abort without the TX_STS and TX_DATA aborts, whose   written
-                         fields are not transmitted yet
-fp_long_preamble         Timestamp bias at 1,024 and 4,096 preamble symbols at 40 ppm, with   planned
-                         the template chosen from the span after slips (SR-4)
+top_abort_built          The same as top_abort without the TX_STS and TX_DATA aborts, on its  written
+                         own seed. It predates the STS and payload transmission and stays as
+                         a second seed of the other phases
 =======================  ===================================================================  =======
 
 4 Cover Points
