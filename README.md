@@ -195,21 +195,20 @@ The synthesis, layout and netlist figures are listed below.
 
 ## 6 Known issues
 
-Failing tests are listed with their reasons in `dv/tests/known_issues.list`. The table below
-lists every known issue, those that stand against the release first: the missed clock-offset
-figure, the frames lost or mistimed in the modes with 31-chip codes, and the parts of synthesis,
-layout and the netlist checks that have not run. No test has shown a hang. In the figure runs
-every lost frame ended with SFDTO or SFD_FAIL and the next frame was received. One frame of the
+Failing tests are listed with their reasons in `dv/tests/known_issues.list`. The table below lists
+every known issue, those that stand against the release first: the missed clock-offset figure, the
+offset tracking and the frames lost or mistimed in the modes with 31-chip codes, and the parts of
+synthesis, layout and the netlist checks that have not run. No test has shown a hang. In the figure
+runs every lost frame ended with SFDTO or SFD_FAIL and the next frame was received. One frame of the
 mismatch-rule comparison run (`e2e_sfd_burst_hard_n508`, burst6, on `7065cfc`) ran with the SFD
-timeout disabled (SFDTO = 0), so it waited for an SFD until the bench aborted it, and the next
-frame was received. No test has shown a payload reported
-good that differs from the one sent. The frames of the second row below are reported good with a
-wrong timestamp.
+timeout disabled (SFDTO = 0), so it waited for an SFD until the bench aborted it, and the next frame
+was received. No test has shown a payload reported good that differs from the one sent. The frames
+of the second row below are reported good with a wrong timestamp.
 
 | Issue | Reason |
 |---|---|
 | Clock-offset RMS error | 0.121 ppm against 0.1 ppm in the 400-frame run on `7065cfc`, after the second attempt at the offset redesign (least-squares fit, then drift terms from the fit, F as CFO_NCO and the soft SFD). One frame of the 400 ends with CFO_PPM 1.24 ppm off (-14.19 against -15.42 ppm), which alone gives 0.062 ppm of the RMS. The run on `4a5bc8f` gave 0.099 ppm over its 384 received frames, which is not a 400-frame figure. The float model gives 0.037 ppm with one STS segment (NVU-1 Offset Tracker Specification, section 7.1), so the outlier's cause in the fit is open |
-| Timestamps three symbols off with 31-chip codes | in the figure runs on `7065cfc` at the target PNR, 2 of 20 frames at N = 62 (`e2e_figures_n62`) and 5 of 20 at N = 124 (`e2e_figures_n124`) were reported received with RX_TS and the RMARKER exactly three symbols from the truth, so the SFD was committed on the wrong symbol. Each of them raised ATTACK with STS_VALID clear, but in a frame without STS nothing would flag the wrong timestamp. Frames with 127-chip codes showed none in 400 + 20 frames |
+| Offset tracking and timestamps with 31-chip codes | in the figure runs on `7065cfc` at the target PNR, 5 of the 12 received frames at N = 62 (`e2e_figures_n62`) and 6 of the 16 at N = 124 (`e2e_figures_n124`) ended with CFO_PPM 10 to 36 ppm from the true offset. The float model of the NVU-1 Offset Tracker Specification, section 7.1, expects 0.040 ppm RMS at N = 124 with one STS segment, so the RTL runs fall far short of it in that mode. 2 of those frames at N = 62 and 5 at N = 124 were reported received with RX_TS and the RMARKER exactly three symbols from the truth, so the SFD was committed on the wrong symbol. Each of them raised ATTACK with STS_VALID clear, but in a frame without STS nothing would flag the wrong timestamp. Frames with 127-chip codes showed none of this in 400 + 20 frames. The cause has not been traced |
 | Frames lost with short symbols at the target PNR | the same runs lost 8 of 20 frames at N = 62, 4 of 20 at N = 124 and 1 of 20 at N = 254, each ended by SFDTO or SFD_FAIL and followed by normal reception. The figure runs therefore stop before their figures, and the clock-offset and first-path figures of those modes are not measured on the RTL |
 | Loop word after the STS updates | CFO_NCO holds the loop's frequency estimate F. The STS partial sums reach the loop without the magnitude gate of the projection blocks, and F moves during them, ending more than 1 ppm from the true word in slice frame `target25` (1.09 ppm) and in 4 of the 400 target frames. The bench bound of 1 ppm makes those shards fail (known issues). CFO_PPM and the drift terms come from the fit, not from F |
 | RMARKER against the coarse slot | in 6 of the 400 target frames the RMARKER lies 136 to 179 units from the strongest path's coarse slot, against the bench bound of 128, while RX_TS is within a few units of the truth. The bound predates the centred slips and has not been re-derived |
