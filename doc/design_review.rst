@@ -109,9 +109,10 @@ listed in ``dv/tests/known_issues.list``, and its row says so.
      - ``e2e_target_summary`` (CFO_PPM RMS against 0.1 ppm in the default mode): 0.121 ppm,
        missed, one frame alone giving 0.062 ppm of it (known issue). ``e2e_figures_n62``,
        ``e2e_figures_n124``, ``e2e_figures_n254`` (figures of the other symbol lengths) stop
-       before their figures because frames end without RX_DONE (known issues). The NVU-1 Offset
-       Tracker Specification, section 7.1, states the figure that the float model expects in
-       every mode.
+       before their figures because frames end without RX_DONE (known issues). In the two runs
+       with 31-chip codes, CFO_PPM also lies 10 to 36 ppm off in 5 of 12 and 6 of 16 received
+       frames, far from what the float model expects. The NVU-1 Offset Tracker Specification,
+       section 7.1, states the figure that the float model expects in every mode.
    * - DR-10
      - medium
      - A short frame published a new CIR while the host was still reading the previous one.
