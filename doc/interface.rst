@@ -443,12 +443,14 @@ Signal                      Width                       Destination   Meaning
 ``seq_phase``               PHASE_W                     all           Sequencer phase
 ``seq_abort``               1                           all           Abort pulse
 ``seq_cfg_load``            1                           host          Re-arm: copy committed set to active set
-``seq_tx_start``            1                           tx            Start the frame, see below
+``seq_tx_start``            1                           tx, sts       Start the frame, see below
 ``seq_tx_lane``             LANE_W                      tx            Lane of the first preamble sample
-``seq_rx_start``            1                           rfe, acq      Start hunting with the next ADC cycle
-``seq_rx_on``               1                           rfe, acq,     Receiver running
-                                                        cir
-``seq_frame_end``           1                           rfe, host     Operation ended (unfreezes the AGC)
+``seq_rx_start``            1                           rfe, acq,     Start hunting with the next ADC cycle
+                                                        cfo, sts,
+                                                        dem
+``seq_rx_on``               1                           rfe           Receiver running
+``seq_frame_end``           1                           rfe, cfo,     Operation ended (unfreezes the AGC)
+                                                        host
 ``seq_evt``                 EVT_W                       host          Event pulses, IRQ_PEND bit positions
 ``seq_res_open``            1                           host          Open a result set
 ``seq_res_is_tx``           1                           host          The set belongs to a TX
@@ -460,17 +462,16 @@ Signal                      Width                       Destination   Meaning
 ``seq_ts_valid``            1                           host          RX, RMARKER and STS times valid
 ``seq_busy``                1                           host          Not idle
 ``tx_pulse``                LANES x PULSE_W             port          Pulse lanes
-``tx_busy``                 1                           seq, host     Frame in progress
+``tx_busy``                 1                           seq           Frame in progress
 ``tx_done``                 1                           seq           Last frame sample has left
 ``tx_buf_rd``               1                           host          TX buffer read strobe
 ``tx_buf_addr``             BUF_AW                      host          TX buffer word address
 ``tx_sts_take``             2                           sts           Keystream bits taken, 0 to 2
-``rfe_i``, ``rfe_q``        LANES x SMP_W               acq, cir,     Derotated samples
-                                                        sts, dem
-``rfe_valid``               1                           acq, cir      Samples valid
-``rfe_cyc``                 CYC_W                       acq, cir      Cycle tag
+``rfe_i``, ``rfe_q``        LANES x SMP_W               acq           Derotated samples
+``rfe_valid``               1                           acq           Samples valid
+``rfe_cyc``                 CYC_W                       acq           Cycle tag
 ``rfe_gain``                GAIN_W                      port          Gain-step word
-``rfe_gain_step``           1                           acq           Gain changed, aligned to the samples
+``rfe_gain_step``           1                           acq, host     Gain changed, aligned to the samples
 ``rfe_gain_delta``          3                           acq           Signed steps of that change
 ``rfe_clip_cnt``            COUNT_W                     host          ADC clip count of the operation
 ``rfe_nco_phase``           NCO_W                       checker       NCO phase, for the equal-phase check
@@ -479,7 +480,7 @@ Signal                      Width                       Destination   Meaning
 ``rfe_dly_valid``           1                           cir, sts,     Delayed samples valid
                                                         dem
 ``rfe_dly_cyc``             CYC_W                       cir, sts,     Cycle tag of the delayed samples
-                                                        dem
+                                                        dem, cfo
 ``rfe_dly_slip``            1                           cir, sts,     Slip command, delayed with the samples
                                                         dem
 ``rfe_dly_slip_dir``        1                           same          REPEAT or SKIP
@@ -509,15 +510,18 @@ Signal                      Width                       Destination   Meaning
 ``cir_host_rdata``          2 x CIR_W                   host          CIR window read data
 ``cir_host_ready``          1                           host          CIR window read done
 ``sfd_acc_start``           1                           cir, cfo      Start accumulation
-``sfd_acc_time``            SMPT_W                      cir           Sample time of tap 0 of the first symbol
+``sfd_acc_time``            SMPT_W                      cir, cfo      Sample time of tap 0 of the first symbol
 ``sfd_acc_freeze``          1                           cir           Freeze from the next symbol boundary
 ``sfd_acc_resume``          1                           cir           Resume from the next symbol boundary
 ``sfd_confirm``             1                           cir, seq,     SFD confirmed, despreading may start
-                                                        sts, dem
-``sfd_commit``              1                           seq, dem      Frame timing committed
-``sfd_cancel``              1                           cir, seq      Last SFD symbol failed
+                                                        sts, dem,
+                                                        cfo
+``sfd_commit``              1                           seq, dem,     Frame timing committed
+                                                        cfo
+``sfd_cancel``              1                           cir, seq,     Last SFD symbol failed
+                                                        dem, cfo
 ``sfd_rmarker``             TIME_W                      seq, dem,     RMARKER sample time
-                                                        sts
+                                                        sts, cfo
 ``sfd_proj_valid``          1                           cfo           Per-symbol projection valid
 ``sfd_proj_i``, ``_q``      24                          cfo           Projection onto the template
 ``dem_tpl_addr``            5                           sfd           Template read address
@@ -538,7 +542,7 @@ Signal                      Width                       Destination   Meaning
 ``cfo_res_mean``            16                          fp            Mean residual of the preamble CIR
 ``cfo_res_sts``             16                          fp            Mean residual of the STS CIR
 ``cfo_res_span``            8                           fp            Residual span after slips, 1/128 sample
-``cfo_res_valid``           1                           fp            Mean and span valid
+``cfo_res_valid``           1                           checker       Mean and span valid
 ``cfo_drift_rx``            16                          seq           Drift term of RX_TS, 1/128 sample
 ``cfo_drift_sts``           16                          seq           Drift term of STS_TS, 1/128 sample
 ``cfo_drift_valid``         1                           seq           Both drift terms valid
@@ -559,7 +563,8 @@ Signal                      Width                       Destination   Meaning
 ``sts_part_valid``          1                           cfo           Partial sum valid
 ``sts_part_i``, ``_q``      2 x CIR_W                   cfo           Partial sums of the coarse peak slot
 ``sts_underrun``            1                           host          Keystream underrun (ERR.STS_UNDERRUN)
-``fp_done``                 1                           cir, seq      First path finished on the working buffer
+``fp_done``                 1                           cir, seq,     First path finished on the working buffer
+                                                        host
 ``fp_index``                16                          seq, host     First path at antenna 0, tap x 128 + fraction
 ``fp_sts_index``            16                          seq, host     STS first path
 ``fp_sts_valid``            1                           seq, host     STS first path trusted and agreeing
