@@ -671,6 +671,10 @@ commit.
 7.8 Results
 -----------
 
+On the release RTL, ``bash .ci/run`` on commit ``913a9f7`` ran 174 tests, of which 170 passed and 4
+failed as listed known issues (``e2e_target_slice`` and the three sweeps). ``e2e_sfd_fail_n62_s16``
+passes there. The rest of this section records the earlier full run.
+
 Every list was run by ``bash .ci/run`` on a clean clone of commit ``9b079ed``, which holds every
 unit. Of the 174 tests, 150 passed and 23 failed as listed in ``dv/tests/known_issues.list``. The
 one other failure, the first-path check of ``e2e_mode_n508_s16_p32``, came from the span bins of
@@ -1039,6 +1043,10 @@ Verilator's ``verilated_std``   The simulator's own ``std`` package (process, se
 
 10.4 Results
 ------------
+
+On the release RTL, ``make coverage`` in ``bash .ci/run`` on commit ``913a9f7`` gives 99.3 % of
+the line points of ``rtl`` (1,860 of 1,874) and 98.6 % of the branch points (1,916 of 1,944),
+with every test-plan cover point hit. The per-unit figures below are of an earlier run.
 
 The figures below come from ``dv/coverage.py`` on the design of commit ``f1a1503`` (the RTL
 before the last merge of the offset-tracker and SFD changes), with every list run except
