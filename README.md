@@ -82,8 +82,9 @@ The repository holds the folders below.
 
 ## 3 Running
 
-The test command is `make ci`. It runs the checks below and ends with a `N passed, N failed` line.
-`bash .ci/run` installs the Python packages and runs it. The targets are listed below.
+The test command is `make ci`. It runs `lint`, `elab`, `formal`, the model self-tests of
+`dv/model/tests`, `test`, `coverage` and `mutants`, and ends with a `N passed, N failed` line.
+`bash .ci/run` installs the Python packages and runs it. The make targets are listed below.
 
 | Target | What it runs |
 |---|---|
