@@ -100,9 +100,9 @@ top_tx_full              Frames with 1, 2 and 4 STS segments and payloads at bot
                          both PRFs, compared sample by sample
 top_tx_data              PHR and payload without STS at both PRFs, both rates and both code   written
                          lengths, LEN 0, 1, 2, 39, 55, 68, 80, 127, 1,023 and random (39 and
-                         80 fill one and two RS blocks exactly), compared sample
-                         by sample, afe_tx_en falling after the last payload sample, reset in
-                         the payload of a 1,023-octet frame and a clean frame after it
+                         80 fill one and two RS blocks exactly), compared sample by sample,
+                         afe_tx_en falling after the last payload sample, reset in the
+                         payload of a 1,023-octet frame and a clean frame after it
 top_tx_ts                TX_TS = DX_TIME + ANT_DLY.TX modulo 2^40 with random schedules and   written
                          delays (0, 65,535 and random), immediate TX at lane 0 of W+16
 top_late                 Delayed TX at 0, -1, 127, 128, 129 samples from W+16 and far in the  written
@@ -688,7 +688,7 @@ Tests                          Result
 e2e_slip_*, e2e_long_*         pass, every symbol length at +40 and -40 ppm with NCO_INIT = 0,
                                4,096 symbols without loss of lock
 e2e_frame_n124, e2e_multipath  pass, FP_INDEX, FP_AMP and PDOA equal to the bit-exact model
-_*, e2e_mode_* (seven of eight)
+_*, e2e_mode_* (7 of 8)
 e2e_weak_first_*               pass, RX_TS within 32 units with the first path 20 dB down
 e2e_twr_*, e2e_wrap_n124       pass
 e2e_rearm, e2e_back2back,      pass
@@ -918,7 +918,8 @@ sts_forged, sts_forged_p124,    pass, ATTACK with STS_VALID clear for every forg
 sts_early_preamble              STS, aligned STS trusted
 data_len*, data_mode_*,         pass, PHR fields, statuses and every RX buffer octet equal to
 data_rs_*, data_phr_err,        the model
-data_back2back, data_rx_buffer,
+data_back2back,
+data_rx_buffer,
 data_dr7_no_sts, data_irq_all
 data_dr4_p40, data_dr4_m40      pass, 1,023 octets at 9.0 dB per-sample SNR
 data_dr4_r272_p40               pass, with half-sample slips once the accumulations are over
