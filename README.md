@@ -120,34 +120,34 @@ gives the requirement where one applies.
 | Elaboration, latches, loops, drivers | none unintended | clean | `make elab`, commit `913a9f7` |
 | Abort to idle | a bound, proved | within 8 cycles, unbounded proof | `make formal` (`seq_abort`), commit `913a9f7` |
 | CIR bank arbitration loses no sample | proved | proved, bounded at 11 steps, small size | `make formal` (`cir_banks`), commit `913a9f7` |
-| Despreading, largest mode | - | within the 1,100-cycle budget of the specification | `make test` (`cir_mixed_n508`), commit `913a9f7` |
+| Despreading, largest mode | no requirement | within the 1,100-cycle budget of the specification | `make test` (`cir_mixed_n508`), commit `913a9f7` |
 | TX timestamp | scheduled time plus TX antenna delay, exactly | DX_TIME plus TX antenna delay, exact | `make test` (`top_tx_ts`), commit `913a9f7` |
-| TX pulses with STS, PHR and payload | - | equal to the model in every PRF, rate and STS mode tested | `make test` (`top_tx_full`, `top_tx_data`, `sts_s*`), commit `913a9f7` |
-| Slips at +40 and -40 ppm, NCO_INIT = 0 | - | frames received in every symbol length, 4,096 symbols without loss of lock | `make test` (`e2e_slip_*`, `e2e_long_*`), commit `913a9f7` |
-| RX timestamp, weak first path 20 dB below the peak | - | within 32 units of the true first path | `make test` (`e2e_weak_first_*`), commit `913a9f7` |
-| First path, PDoA | - | equal to the bit-exact model on the published CIRs | `make test` (`e2e_*` post-checks), commit `913a9f7` |
-| Published CIR of both chains | - | equal to the bit-exact model of front end, accumulation and despreading on the dumped ADC samples, every symbol length, with SKIP and REPEAT slips inside the accumulation, with the offset loop held or closed | `make test` (`e2e_cir_exact_*`), commit `913a9f7` |
+| TX pulses with STS, PHR and payload | no requirement | equal to the model in every PRF, rate and STS mode tested | `make test` (`top_tx_full`, `top_tx_data`, `sts_s*`), commit `913a9f7` |
+| Slips at +40 and -40 ppm, NCO_INIT = 0 | no requirement | frames received in every symbol length, 4,096 symbols without loss of lock | `make test` (`e2e_slip_*`, `e2e_long_*`), commit `913a9f7` |
+| RX timestamp, weak first path 20 dB below the peak | no requirement | within 32 units of the true first path | `make test` (`e2e_weak_first_*`), commit `913a9f7` |
+| First path, PDoA | no requirement | equal to the bit-exact model on the published CIRs | `make test` (`e2e_*` post-checks), commit `913a9f7` |
+| Published CIR of both chains | no requirement | equal to the bit-exact model of front end, accumulation and despreading on the dumped ADC samples, every symbol length, with SKIP and REPEAT slips inside the accumulation, with the offset loop held or closed | `make test` (`e2e_cir_exact_*`), commit `913a9f7` |
 | 40-bit time wrap in a frame | timestamps monotonic and consistent with the schedule | RX and TX timestamps correct across the wrap | `make test` (`e2e_wrap_n124`), commit `913a9f7` |
-| STS CIR | - | equal to the bit-exact model, 1, 2 and 4 segments, both PRFs, with slips | `make test` (`sts_unit_*`), commit `913a9f7` |
-| STS agreement | - | every forged STS (both PRFs) and every STS shifted by 6 samples raises ATTACK with STS_VALID clear, an aligned STS is trusted | `make test` (`sts_forged`, `sts_forged_p124`, `sts_early_preamble`), commit `913a9f7` |
-| Slips, offset and residual reports of `nvu_cfo` | - | every slip in the cycle and direction of the slip-rule model, open loop and with a dithering loop word, no slip pair inside the hysteresis margin, CFO_PPM and NCO word equal to the formulas, slip count saturating at -32,768, mean residual by CIR weight equal to the bench's 35 cycles after the confirm | `make test` (`cfo_unit_hold_ppm`, `cfo_unit_slip_sat`, `cfo_unit_data_slips`, `cfo_unit_weights`, `cfo_unit_hysteresis`), commit `913a9f7` |
-| Least-squares clock offset of `nvu_cfo` | - | equal to the bit-exact model in six closed-loop frames, with and without STS partial sums far from the template's phase, clean frames within 0.02 ppm | `make test` (`cfo_unit_fit`), commit `d6c2091` |
-| Timestamp drift terms of `nvu_cfo` from the fitted slope | - | equal to the bit-exact model in three closed-loop frames (two preloaded near +-300 ppm, slips inside the CIR and the STS) and, as the fallback to the residuals, in three open-loop frames | `make test` (`cfo_unit_drift`), commit `25055d7` |
+| STS CIR | no requirement | equal to the bit-exact model, 1, 2 and 4 segments, both PRFs, with slips | `make test` (`sts_unit_*`), commit `913a9f7` |
+| STS agreement | no requirement | every forged STS (both PRFs) and every STS shifted by 6 samples raises ATTACK with STS_VALID clear, an aligned STS is trusted | `make test` (`sts_forged`, `sts_forged_p124`, `sts_early_preamble`), commit `913a9f7` |
+| Slips, offset and residual reports of `nvu_cfo` | no requirement | every slip in the cycle and direction of the slip-rule model, open loop and with a dithering loop word, no slip pair inside the hysteresis margin, CFO_PPM and NCO word equal to the formulas, slip count saturating at -32,768, mean residual by CIR weight equal to the bench's 35 cycles after the confirm | `make test` (`cfo_unit_hold_ppm`, `cfo_unit_slip_sat`, `cfo_unit_data_slips`, `cfo_unit_weights`, `cfo_unit_hysteresis`), commit `913a9f7` |
+| Least-squares clock offset of `nvu_cfo` | no requirement | equal to the bit-exact model in six closed-loop frames, with and without STS partial sums far from the template's phase, clean frames within 0.02 ppm | `make test` (`cfo_unit_fit`), commit `d6c2091` |
+| Timestamp drift terms of `nvu_cfo` from the fitted slope | no requirement | equal to the bit-exact model in three closed-loop frames (two preloaded near +-300 ppm, slips inside the CIR and the STS) and, as the fallback to the residuals, in three open-loop frames | `make test` (`cfo_unit_drift`), commit `25055d7` |
 | Ends of the offset range, +50 and -50 ppm at N = 508, NCO_INIT = 0 | +-40 ppm | frames received, CFO_PPM within 0.003 ppm of the offset | `make test` (`e2e_range_n508_pos50`, `e2e_range_n508_neg50`), commit `d6c2091` |
-| Clock offset of the float model, 64 symbols at 30 dB, +-40 ppm | - | 0.055 ppm RMS at N = 508 without STS and 0.037 ppm with one STS segment, the other modes in the NVU-1 Offset Tracker Specification, section 7.1 | `make ci` (model test `test_fit`), commit `5cc6c73` |
-| Keystream | - | equal to AES-128 counter mode of the cryptography package | `make ci` (model self-test), `make test` (`sts_unit_ks_*`), commit `913a9f7` |
-| Payload decoding | - | 1,023 octets at both rates, RS corrections and failures, PHR CRC error, equal to the model | `make test` (`data_*`), commit `913a9f7` |
-| Payload of 1,023 octets at +40 and -40 ppm, NCO_INIT = 0 | - | decoded without error at 9.0 dB per-sample SNR at 6.8 Mb/s, where the float model decodes it without error, and at 27.2 Mb/s at +40 ppm | `make test` (`data_dr4_p40`, `data_dr4_m40`, `data_dr4_r272_p40`), commit `913a9f7` |
-| Two-way ranging with a payload and one STS segment | - | poll and reply decoded, round trip within its bound | `make test` (`data_twr`), commit `913a9f7` |
-| Every event of the interrupt table | - | raised by its source at the top level, including SFDTO, PAY_ERR and ATTACK | `make test` (`data_irq_all`, `top_irq`), commit `913a9f7` |
+| Clock offset of the float model, 64 symbols at 30 dB, +-40 ppm | no requirement | 0.055 ppm RMS at N = 508 without STS and 0.037 ppm with one STS segment, the other modes in the NVU-1 Offset Tracker Specification, section 7.1 | `make ci` (model test `test_fit`), commit `5cc6c73` |
+| Keystream | no requirement | equal to AES-128 counter mode of the cryptography package | `make ci` (model self-test), `make test` (`sts_unit_ks_*`), commit `913a9f7` |
+| Payload decoding | no requirement | 1,023 octets at both rates, RS corrections and failures, PHR CRC error, equal to the model | `make test` (`data_*`), commit `913a9f7` |
+| Payload of 1,023 octets at +40 and -40 ppm, NCO_INIT = 0 | no requirement | decoded without error at 9.0 dB per-sample SNR at 6.8 Mb/s, where the float model decodes it without error, and at 27.2 Mb/s at +40 ppm | `make test` (`data_dr4_p40`, `data_dr4_m40`, `data_dr4_r272_p40`), commit `913a9f7` |
+| Two-way ranging with a payload and one STS segment | no requirement | poll and reply decoded, round trip within its bound | `make test` (`data_twr`), commit `913a9f7` |
+| Every event of the interrupt table | no requirement | raised by its source at the top level, including SFDTO, PAY_ERR and ATTACK | `make test` (`data_irq_all`, `top_irq`), commit `913a9f7` |
 | Timestamps readable after the last STS pulse | at most 2,496 cycles | at most 312 cycles in 1, 2 and 4 segments at both PRFs, 313 cycles in the worst frame of the target run | `make test` (`sts_s*`) on commit `913a9f7`, `make target` on commit `7065cfc` |
-| Accuracy-review cases | - | SFD at half and at a whole sample of drift at +40 and -40 ppm received, CFO_PPM within 0.1 ppm with the STS path at 0.45, -0.45 and 0.5 turn, RX_TS within 40 ps with the path half a sample past a tap, two-way ranging within 20 ps per timestamp at angles up to 60 degrees with the truth at antenna 0 | `make test` (`e2e_sfd_slip_edge_*`, `e2e_sts_phase_n508`, `e2e_half_sample_n508`, `e2e_twr_angle_n508`), commit `c1d7f76`, and passing on `913a9f7` |
-| CI slice of the target conditions, 32 frames | - | at the soft SFD setting of the target run, 32 received and bit-exact with the model on both chains, first-path RMS error 26.5 ps, bias +3.7 ps, PDoA RMS 2.14 degrees, clock-offset RMS 0.085 ppm, TS_READY at most 312 cycles after the last STS pulse. Not a measurement of the 400-frame targets. The same frames under ERRS = 2 (`e2e_target_slice`) are all received, and the bench fails on the loop word of one frame and the ATTACK of another (section 6) | `make test` (`e2e_target_slice_soft`, `e2e_target_slice`) in `bash .ci/run`, commit `913a9f7` |
+| Accuracy-review cases | no requirement | SFD at half and at a whole sample of drift at +40 and -40 ppm received, CFO_PPM within 0.1 ppm with the STS path at 0.45, -0.45 and 0.5 turn, RX_TS within 40 ps with the path half a sample past a tap, two-way ranging within 20 ps per timestamp at angles up to 60 degrees with the truth at antenna 0 | `make test` (`e2e_sfd_slip_edge_*`, `e2e_sts_phase_n508`, `e2e_half_sample_n508`, `e2e_twr_angle_n508`), commit `c1d7f76`, and passing on `913a9f7` |
+| CI slice of the target conditions, 32 frames | no requirement | at the soft SFD setting of the target run, 32 received and bit-exact with the model on both chains, first-path RMS error 26.5 ps, bias +3.7 ps, PDoA RMS 2.14 degrees, clock-offset RMS 0.085 ppm, TS_READY at most 312 cycles after the last STS pulse. Not a measurement of the 400-frame targets. The same frames under ERRS = 2 (`e2e_target_slice`) are all received, and the bench fails on the loop word of one frame and the ATTACK of another (section 6) | `make test` (`e2e_target_slice_soft`, `e2e_target_slice`) in `bash .ci/run`, commit `913a9f7` |
 | Line and branch coverage of `rtl/` | 90 % of lines and branches, every test-plan cover point | 99.3 % of line points (1,860 of 1,874) and 98.6 % of branch points (1,916 of 1,944), all 50 test-plan cover points hit. Two checker cover points outside the plan were not hit (`c_fwd_done` of `nvu_cir_bank_chk`, `c_queue_two` of `nvu_dem_soft_chk`) | `make coverage` after `make test` in `bash .ci/run`, commit `913a9f7` |
-| Tests in CI | - | 174 listed, 170 pass and 4 fail as listed known issues (`e2e_target_slice` and the three offset sweeps `e2e_sweep_n508_*`) | `make test` in `bash .ci/run`, commit `913a9f7` |
+| Tests in CI | no requirement | 174 listed, 170 pass and 4 fail as listed known issues (`e2e_target_slice` and the three offset sweeps `e2e_sweep_n508_*`) | `make test` in `bash .ci/run`, commit `913a9f7` |
 | Deliberate one-line faults | 30 drawn, each caught or proved equivalent, at most 2 waived | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30). M28 runs against `cfo_unit_slip_sat`, which kills it without the two-device bench | `make mutants` in `bash .ci/run`, commit `913a9f7` |
 | CI run | about half an hour | 212 checks passed, 104.8 CPU-minutes (user plus system) and 29.4 minutes on eight cores for `bash .ci/run`, on a machine that also ran a full synthesis and a layout flow at the lowest priority. Restricted to two cores (`taskset -c 0,1`), 205 checks passed in 61.9 minutes and 113.4 CPU-minutes | `/usr/bin/time -v bash .ci/run` on clean clones: eight cores on `913a9f7`, two cores on `4a5bc8f` |
-| Two-device bench build | - | Verilator peak memory 0.64 GB and 64 s, against 10.07 GB and 211 s before the test library moved into a class | the build step of `make test`, timed by hand with `/usr/bin/time -v` and coverage on, commits `ee7b91f` and `dd8718a` (`doc/test_plan.rst`, section 11) |
+| Two-device bench build | no requirement | Verilator peak memory 0.64 GB and 64 s, against 10.07 GB and 211 s before the test library moved into a class | the build step of `make test`, timed by hand with `/usr/bin/time -v` and coverage on, commits `ee7b91f` and `dd8718a` (`doc/test_plan.rst`, section 11) |
 
 The accuracy targets were measured by `make target` (list `dv/tests/target.list`, printed by
 `e2e_target_summary`) on commit `7065cfc` over 400 frames at 62.4 MHz PRF, Lc = 127, SFD 8, 64
