@@ -25,39 +25,58 @@ link_design $top
 read_sdc $sdc
 
 # ----------------------------------------------------------------------------
-# Cells and area per unit, as synthesized
+# Cells, flops, macros and area per unit, as synthesized
 # ----------------------------------------------------------------------------
+proc unit_of {name} {
+  set path [split $name /]
+  expr {[llength $path] > 1 ? [lindex $path 0] : "(top)"}
+}
+
+proc unit_of_pin {name} {
+  set path [split $name /]
+  expr {[llength $path] > 2 ? [lindex $path 0] : "(top)"}
+}
+
 set units {}
 array set count {}
 array set area {}
-set macros 0
+array set flops {}
+array set unit_macros {}
 
 foreach cell [get_cells -hierarchical *] {
   if {[get_property $cell is_hierarchical]} { continue }
-  set path [split [get_full_name $cell] /]
-  set unit [expr {[llength $path] > 1 ? [lindex $path 0] : "(top)"}]
+  set unit [unit_of [get_full_name $cell]]
   if {![info exists count($unit)]} {
     lappend units $unit
     set count($unit) 0
     set area($unit) 0.0
+    set flops($unit) 0
+    set unit_macros($unit) 0
   }
   incr count($unit)
   set area($unit) [expr {$area($unit) + [get_property [get_property $cell liberty_cell] area]}]
-  if {[string match RM_IHPSG13_* [get_property $cell ref_name]]} { incr macros }
+  if {[string match RM_IHPSG13_* [get_property $cell ref_name]]} { incr unit_macros($unit) }
 }
 if {[llength $units] < 2} { error "no unit hierarchy in $netlist" }
 
+foreach cell [all_registers -cells] {
+  if {[string match RM_IHPSG13_* [get_property $cell ref_name]]} { continue }
+  incr flops([unit_of [get_full_name $cell]])
+}
+
 puts "== Units"
-puts [format "%-28s %9s %14s" Instance Cells "Area, um2"]
-set total_cells 0
-set total_area 0.0
+puts [format "%-28s %9s %8s %6s %14s" Instance Cells Flops Macros "Area, um2"]
+foreach total {cells flops macros area} { set total_$total 0 }
 foreach unit [lsort $units] {
-  puts [format "%-28s %9d %14.0f" $unit $count($unit) $area($unit)]
+  puts [format "%-28s %9d %8d %6d %14.0f" $unit $count($unit) $flops($unit) \
+    $unit_macros($unit) $area($unit)]
   incr total_cells $count($unit)
+  incr total_flops $flops($unit)
+  incr total_macros $unit_macros($unit)
   set total_area [expr {$total_area + $area($unit)}]
 }
-puts [format "%-28s %9d %14.0f" Total $total_cells $total_area]
-puts "== Macros $macros"
+puts [format "%-28s %9d %8d %6d %14.0f" Total $total_cells $total_flops $total_macros $total_area]
+puts "== Macros $total_macros"
 
 # ----------------------------------------------------------------------------
 # Setup timing, data pins only
@@ -78,6 +97,9 @@ foreach cell [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13_*"] {
   foreach pin [get_pins -of_objects $cell -filter "direction == input"] { lappend ends $pin }
 }
 
+array set unit_ends {}
+foreach pin $ends { lappend unit_ends([unit_of_pin [get_full_name $pin]]) $pin }
+
 # Each path search frees the paths of the one before, so every list is read before the next.
 foreach corner {slow fast} {
   set worst [find_timing_paths -corner $corner -path_delay max -to $ends]
@@ -92,7 +114,7 @@ foreach corner {slow fast} {
 
   array unset fails
   foreach path $paths {
-    set unit [lindex [split [get_full_name [get_property $path endpoint]] /] 0]
+    set unit [unit_of_pin [get_full_name [get_property $path endpoint]]]
     set slack [get_property $path slack]
     if {![info exists fails($unit)]} { set fails($unit) [list 0 $slack] }
     set fails($unit) [list [expr {[lindex $fails($unit) 0] + 1}] \
@@ -100,6 +122,16 @@ foreach corner {slow fast} {
   }
   foreach unit [lsort [array names fails]] {
     puts [format "  %-26s %6d failing, worst %.3f ns" $unit {*}$fails($unit)]
+  }
+
+  puts "Worst setup slack per unit"
+  foreach unit [lsort [array names unit_ends]] {
+    set path [find_timing_paths -corner $corner -path_delay max -to $unit_ends($unit)]
+    if {[llength $path] == 1} {
+      puts [format "  %-26s %8.3f ns" $unit [get_property $path slack]]
+    } else {
+      puts [format "  %-26s  no path" $unit]
+    }
   }
 
   report_checks -corner $corner -path_delay max -to $ends -format full -digits 3 \
