@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# test_sfd_inverted.py : soft SFD commit on an inverted template
+# sfd_inverted.py : soft SFD commit on an inverted template
 # ============================================================================
 
 import os
@@ -119,5 +119,5 @@ check_timing("soft rule, noise-free inverted stream", tracker, 40)
 
 for line in failures:
     print(f"FAIL {line}")
-print(f"test_sfd_inverted: {len(failures)} failures")
+print(f"sfd_inverted: {len(failures)} failures")
 sys.exit(1 if failures else 0)
