@@ -15,3 +15,5 @@ dv/tb/nvu_peer_model.sv
 dv/tb/nvu_tb_e2e.sv
 dv/tb/nvu_tb_cfo_trace.sv
 dv/tb/nvu_tb_cir_trace.sv
+dv/tb/nvu_tb_seq_trace.sv
+dv/tb/nvu_tb_sfd_trace.sv

@@ -671,6 +671,14 @@ module nvu_tb_e2e;
   bit     adc_lines      [2] = '{1'b1, 1'b1};
   bit     pulse_dump     [2] = '{1'b0, 1'b0};
 
+  // Sequencer verdicts, written by nvu_tb_seq_trace
+  longint      seq_detect_at  [2] = '{-1, -1};
+  longint      seq_cancel_at  [2] = '{-1, -1};
+  longint      seq_end_at     [2] = '{-1, -1};
+  logic [31:0] seq_end_evt    [2];
+  logic [31:0] seq_end_phase  [2];
+  bit          seq_end_failed [2];
+
   always @(negedge clk) begin
     for (int d = 0; d < 2; d++) begin
       if (sys_cycle[d] >= 0) begin
@@ -857,6 +865,10 @@ module nvu_tb_e2e;
     r.noise    = value[8];
   endtask
 
+  // Samples from the RMARKER to the frame end, for the slip bound. Slips go on
+  // through the STS and the data, so a test that sends them sets it.
+  longint rx_tail = 0;
+
   // One received frame against the channel truth. tx_rmarker is the TX
   // device's scheduled RMARKER, src that device.
   task automatic check_rx(int d, int src, longint tx_rmarker, rx_result_t r, string label);
@@ -926,7 +938,7 @@ module nvu_tb_e2e;
       int  slips;
       rate = (link_ppm(src) < 0.0) ? -link_ppm(src) * 1e-6 : link_ppm(src) * 1e-6;
       accumulated = rate * real'(r.acc_count[12:0]) * real'(symbol());
-      frame_drift = rate * real'(shr_samples());
+      frame_drift = rate * real'(shr_samples() + rx_tail);
       slips = $signed(r.slips[15:0]);
       if (slips < 0) slips = -slips;
       // a fast transmitter moves the signal earlier, so its slips are SKIPs

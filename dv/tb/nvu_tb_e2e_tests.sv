@@ -6,6 +6,7 @@
 
 localparam int EVT_RX_FAIL = (1 << NVU_EVT_PTO) | (1 << NVU_EVT_SFDTO) | (1 << NVU_EVT_FTO)
                            | (1 << NVU_EVT_SFD_FAIL);
+localparam int EVT_TARGET_END = EVT_RX_FAIL | (1 << NVU_EVT_PHR_ERR);
 
 // ============================================================================
 // Shared steps
@@ -300,7 +301,7 @@ task automatic collect_target(int d, int limit, output rx_result_t r, output lon
   wr(d, NVU_REG_IRQ_EN, 32'(1 << NVU_EVT_TS_READY));
   deadline = longint'(abs_cycle) + limit;
   while (!(events[d][NVU_EVT_RX_DONE] && events[d][NVU_EVT_TS_READY])
-         && (events[d] & EVT_RX_FAIL) == 0 && longint'(abs_cycle) < deadline) begin
+         && (events[d] & EVT_TARGET_END) == 0 && longint'(abs_cycle) < deadline) begin
     poll_events(d);
     repeat (12) @(posedge clk);
   end
@@ -310,12 +311,78 @@ task automatic collect_target(int d, int limit, output rx_result_t r, output lon
   collect_rx(d, 1, r);
 endtask
 
-// A lost frame can leave the receiver tracking, so it is aborted before the
-// next frame is armed
-task automatic drop_frame(int d);
-  wr(d, NVU_REG_CTRL, 32'(1 << NVU_CTRL_ABORT));
-  repeat (20) @(posedge clk);
-  clear_events(d);
+// A lost frame must have been ended by one of the failure rules of the
+// sequencer, with a failed result set of its own and the receiver idle. A
+// receiver that is still busy is aborted so that the run can go on.
+task automatic judge_lost(string label, rx_result_t r, int sfdto, longint first_cycle,
+                          int last_set, output string verdict);
+  logic [31:0] status;
+  logic [31:0] ends;
+  string       rule;
+  bit          timed;
+
+  ends = r.events & EVT_TARGET_END;
+  rd(TAG, NVU_REG_STATUS, status);
+  timed = 1'b0;
+  rule  = "no end event";
+  if (ends == 32'(1 << NVU_EVT_SFDTO)) begin
+    rule  = "SFDTO";
+    timed = seq_detect_at[TAG] >= first_cycle
+            && seq_end_at[TAG] == seq_detect_at[TAG] + sfdto + 1;
+  end else if (ends == 32'(1 << NVU_EVT_SFD_FAIL)) begin
+    rule  = "SFD_FAIL";
+    timed = seq_cancel_at[TAG] >= first_cycle && seq_end_at[TAG] == seq_cancel_at[TAG] + 1;
+  end else if (ends == 32'(1 << NVU_EVT_PHR_ERR)) begin
+    rule  = "PHR_ERR";
+    timed = seq_end_at[TAG] >= first_cycle;
+  end else if (ends == 32'(1 << NVU_EVT_PTO)) begin
+    rule  = "PTO";
+    timed = seq_end_at[TAG] >= first_cycle;
+  end else if (ends != 0) rule = $sformatf("events 0x%0h", ends);
+
+  check_true({label, ": lost frame ended by one failure rule in its cycle"},
+             timed && (seq_end_evt[TAG] & ends) == ends && seq_end_failed[TAG],
+             $sformatf("%s, detection %0d, taken cancel %0d, frame end %0d, end events 0x%0h",
+                       rule, seq_detect_at[TAG], seq_cancel_at[TAG], seq_end_at[TAG],
+                       seq_end_evt[TAG]));
+  check_true({label, ": failed result set of its own"},
+             r.frame[NVU_RES_FAILED] && r.frame[NVU_RES_STATS_VALID] && !r.frame[NVU_RES_IS_TX]
+             && (last_set < 0 || int'(r.frame[15:0]) == ((last_set + 1) & 16'hFFFF)),
+             $sformatf("RES_FRAME 0x%08h, set before %0d", r.frame, last_set));
+  check_true({label, ": receiver idle after the lost frame"}, !status[NVU_STATUS_BUSY],
+             $sformatf("STATUS 0x%08h", status));
+  verdict = $sformatf("lost by %s %0d cycles after detection, set %0d failed, receiver %s",
+                      rule, seq_end_at[TAG] - seq_detect_at[TAG], r.frame[15:0],
+                      status[NVU_STATUS_BUSY] ? string'("still busy (hang)") : string'("idle"));
+  if (status[NVU_STATUS_BUSY]) begin
+    wr(TAG, NVU_REG_CTRL, 32'(1 << NVU_CTRL_ABORT));
+    repeat (20) @(posedge clk);
+  end
+  clear_events(TAG);
+endtask
+
+// Payload of a received frame: one that is reported good must equal the one
+// sent, and one that is not must say so in RX_INFO or PAY_ERR
+task automatic judge_payload(string label, rx_result_t r, output string verdict,
+                             output bit reported);
+  logic [31:0]  rx_info;
+  byte unsigned octets [$];
+  bit           good;
+  int           wrong;
+
+  rd(TAG, NVU_REG_RX_INFO, rx_info);
+  read_rx_buffer(TAG, payload_len, octets);
+  good  = rx_info[17] && !rx_info[19] && !r.events[NVU_EVT_PAY_ERR];
+  wrong = (rx_info[9:0] == 10'(payload_len)) ? 0 : 1;
+  foreach (payload[i]) if (octets[i] != payload[i]) wrong++;
+  check_true({label, ": no payload reported good that differs from the one sent"},
+             !(good && wrong != 0),
+             $sformatf("RX_INFO 0x%08h, %0d of %0d octets or the length differ", rx_info,
+                       wrong, payload_len));
+  reported = !good;
+  if (!good) verdict = $sformatf("payload error reported (RX_INFO 0x%08h)", rx_info);
+  else if (wrong != 0) verdict = "payload reported good but different";
+  else verdict = "payload equal";
 endtask
 
 task automatic test_target();
@@ -337,11 +404,24 @@ task automatic test_target();
   int         noise_first;
   int         first_guess;
   int         sfd_cfg;
+  int         length;
+  int         last_set;
+  bit         last_lost;
+  string      verdict;
+  string      data_verdict;
+  bit         reported;
+  string      off_frames;
+  int         lost_by [string];
+  int         after_lost [2];
+  int         off_count;
+  int         payload_errors;
 
   if (!$value$plusargs("frames=%d", frames)) frames = 10;
   if (!$value$plusargs("sfdcfg=%h", sfd_cfg)) sfd_cfg = TARGET_SFD_ERRS << NVU_SFD_ERRS_LSB;
   if (!$value$plusargs("acc=%d", first_guess)) first_guess = TARGET_ACC;
   if (!$value$plusargs("sts=%d", sts_segs)) sts_segs = 1;
+  if (!$value$plusargs("len=%d", length)) length = -1;
+  if (length >= 0) draw_payload(length);
   mode_name    = data_mode();
   noise_first  = noise_first_tap();
   amplitude   = TARGET_AMPLITUDE;
@@ -364,16 +444,24 @@ task automatic test_target();
   dump_adc[TAG]  = 1'b1;
   adc_lines[TAG] = 1'b0;
 
-  detected  = 0;
-  confirmed = 0;
-  received  = 0;
+  detected       = 0;
+  confirmed      = 0;
+  received       = 0;
+  last_set       = -1;
+  last_lost      = 1'b0;
+  off_frames     = "";
+  off_count      = 0;
+  payload_errors = 0;
+  after_lost     = '{0, 0};
   for (int k = 0; k < frames; k++) begin
     string label;
     label = $sformatf("target%0d", k);
     noise_sigma = pnr_sigma(TARGET_PNR_DB, acc_estimate(first_guess));
     draw_channel(1, 0.0);
+    if (length >= 0) draw_payload(length);
     configure_data(ANCHOR);
     configure_data(TAG, 0, pto, sfdto, 0);
+    if (length > 0) load_payload(ANCHOR);
     wr(TAG, NVU_REG_SFD_CFG, 32'(sfd_cfg));
     trace_channel(label);
 
@@ -385,13 +473,17 @@ task automatic test_target();
       check_data_tx(ANCHOR, rmarker, label);
       collect_target(TAG, data_limit(), r, ts_ready);
     join
+    rx_tail = tail_samples();
     check_rx(TAG, ANCHOR, rmarker, r, label);
+    rx_tail = 0;
     count_accumulation(r);
 
     // outcome of every frame, lost ones included
     detected  += r.events[NVU_EVT_DETECT];
     confirmed += r.events[NVU_EVT_SFD];
     received  += r.done;
+    if (last_lost) after_lost[r.done]++;
+    last_lost = !r.done;
     trace($sformatf("#target_rx %0d done %0d detect %0d sfd %0d events %0d", k, r.done,
                     r.events[NVU_EVT_DETECT], r.events[NVU_EVT_SFD], r.events));
     if (!r.done) begin
@@ -403,11 +495,15 @@ task automatic test_target();
                       r.events, r.frame, r.acc_count[12:0], r.acc_count[28:16],
                       $signed(r.slips[15:0]), $signed(r.cfo_ppm), $signed(r.cfo_nco[23:0]),
                       r.rmarker));
-      $display("%s: lost, events 0x%0h, offset %.3f ppm, fractional delay %.3f", label,
-               r.events, link_ppm(ANCHOR), link_fraction());
-      drop_frame(TAG);
+      judge_lost(label, r, sfdto, first_cycle, last_set, verdict);
+      last_set = int'(r.frame[15:0]);
+      lost_by[rule_of(r.events)]++;
+      trace($sformatf("#class %s %s", label, verdict));
+      $display("%s: lost, events 0x%0h, offset %.3f ppm, fractional delay %.3f: %s", label,
+               r.events, link_ppm(ANCHOR), link_fraction(), verdict);
       continue;
     end
+    last_set = int'(r.frame[15:0]);
 
     // STS of an honest frame, and TS_READY after its last pulse at the ADC port
     latency = -1;
@@ -427,6 +523,25 @@ task automatic test_target();
     error = real'(signed_diff(longint'(r.rx_ts), longint'($floor(truth))))
             - (truth - $floor(truth));
 
+    // class of a received frame
+    verdict = "received";
+    if (error > ts_tolerance || error < -ts_tolerance) begin
+      verdict = $sformatf("received with RX_TS %.1f units (%.2f symbols) from the truth",
+                          error, error / (128.0 * real'(symbol())));
+      off_frames = $sformatf("%s %s (%.2f symbols)", off_frames, label,
+                             error / (128.0 * real'(symbol())));
+      off_count++;
+    end
+    if (sts_segs > 0 && !r.frame[NVU_RES_STS_VALID])
+      verdict = {verdict, r.frame[NVU_RES_ATTACK] ? ", ATTACK" : ", STS_VALID clear"};
+    if (length >= 0) begin
+      judge_payload(label, r, data_verdict, reported);
+      payload_errors += reported;
+      verdict = {verdict, ", ", data_verdict};
+    end
+    trace($sformatf("#class %s %s", label, verdict));
+    $display("%s: %s", label, verdict);
+
     // noise taps and first-path window of both chains for the model
     trace_cirs(TAG, label, peak_tap + 9 - noise_first, noise_first);
     phase[0] = air[0].chan.antenna_phase[0];
@@ -441,7 +556,24 @@ task automatic test_target();
   adc_lines[TAG] = 1'b1;
   $display("target: %0d frames, %0d detected, %0d with SFD, %0d received", frames, detected,
            confirmed, received);
+  $display("target: %0d received with RX_TS more than %.0f units from the truth%s", off_count,
+           ts_tolerance, off_frames);
+  foreach (lost_by[rule])
+    $display("target: %0d lost by %s", lost_by[rule], rule);
+  $display("target: after a lost frame %0d received and %0d lost", after_lost[1], after_lost[0]);
+  if (length >= 0)
+    $display("target: %0d received frames with a payload error reported", payload_errors);
 endtask
+
+// Failure event of a lost frame, by name
+function automatic string rule_of(logic [31:0] events);
+  if (events[NVU_EVT_SFDTO]) return "SFDTO";
+  if (events[NVU_EVT_SFD_FAIL]) return "SFD_FAIL";
+  if (events[NVU_EVT_PHR_ERR]) return "PHR_ERR";
+  if (events[NVU_EVT_PTO]) return "PTO";
+  if (events[NVU_EVT_FTO]) return "FTO";
+  return "no end event";
+endfunction
 
 // ============================================================================
 // Two-way ranging with the tag firmware as responder
