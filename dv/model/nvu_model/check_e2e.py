@@ -30,7 +30,8 @@ def parse_fields(text):
 def load(folder):
     trace = {"head": {}, "code": 0, "links": {}, "paths": {}, "config": None, "rx": [],
              "adc": {}, "cir": {}, "twr": None, "irq": {}, "rxcfg": None, "commands": {},
-             "cir_commands": {}, "cir_reads": {}, "end": False, "frames": {}}
+             "cir_commands": {}, "cir_reads": {}, "end": False, "frames": {}, "verdicts": {},
+             "projections": {}}
     with open(os.path.join(folder, "e2e_trace.txt")) as handle:
         for line in handle:
             line = line.rstrip("\n")
@@ -84,6 +85,12 @@ def load(folder):
             elif line.startswith("F "):
                 values = [int(v) for v in line.split()[1:]]
                 trace["commands"].setdefault(values[0], []).append(tuple(values[1:]))
+            elif line.startswith("S "):
+                values = [int(v) for v in line.split()[1:11]]
+                trace["verdicts"].setdefault(values[0], []).append(tuple(values[1:]))
+            elif line.startswith("Q "):
+                values = [int(v) for v in line.split()[1:]]
+                trace["projections"].setdefault(values[0], []).append(tuple(values[1:]))
             elif line.startswith("K "):
                 values = tuple(int(v) for v in line.split()[1:])
                 trace["cir_commands"].setdefault(values[0], set()).add(values[1:])
@@ -426,6 +433,53 @@ def check_adc(trace, record, report, symbol, spread, length, combine):
         report.errors.append(f"TEST FAILED: {report.prefix}, {record['label']}: RMARKER from the "
                              f"bit-exact coarse peak and {slips} slips: expected one of {allowed}, "
                              f"seen {seen}")
+
+
+# ----------------------------------------------------------------------------
+# Coarse offset word
+# ----------------------------------------------------------------------------
+
+COARSE_MIN = 128
+COARSE_LOAD_CYCLES = 22
+PHASE_HUNT = 7
+
+
+def check_coarse(trace, report, symbol):
+    """Coarse word of every detection against the rule of the offset tracker.
+
+    The first four DIFF projections after a detection in RX_HUNT are added into
+    D, and the word loaded 22 cycles after the fourth is W plus the CORDIC angle
+    of D times RS, or W unchanged when the CORDIC magnitude of D is below 128.
+    W is the last word loaded before the detection. Returns the frames checked
+    and how many of them kept W.
+    """
+    checked = kept = 0
+    for device, verdicts in trace["verdicts"].items():
+        projections = trace["projections"].get(device, [])
+        loads = [(row[0], row[2]) for row in trace["commands"].get(device, []) if row[1]]
+        for cycle, phase, detect, *_ in verdicts:
+            if not detect or phase != PHASE_HUNT:
+                continue
+            diffs = [row for row in projections if row[0] > cycle and not row[1]][:cfo.COARSE_SYMBOLS]
+            before = [word for at, word in loads if at <= cycle]
+            if len(diffs) < cfo.COARSE_SYMBOLS or not before:
+                continue
+            total_i = sum(row[2] for row in diffs)
+            total_q = sum(row[3] for row in diffs)
+            _, magnitude = cfo.cordic(total_i, total_q)
+            word = before[-1] % cfo.NCO_MOD
+            expected = word if magnitude < COARSE_MIN else cfo.coarse_word(word, total_i, total_q,
+                                                                           symbol)
+            load_cycle = diffs[-1][0] + COARSE_LOAD_CYCLES
+            seen = [w % cfo.NCO_MOD for at, w in loads if at == load_cycle]
+            report.expect(f"coarse word after the detection in cycle {cycle} (D = {total_i} "
+                          f"{total_q}, CORDIC magnitude {magnitude})", expected,
+                          seen[0] if seen else "no load", load_cycle)
+            print(f"coarse: detection {cycle}, D {total_i} {total_q}, magnitude {magnitude}, "
+                  f"word {expected - (cfo.NCO_MOD if expected >= cfo.NCO_MOD // 2 else 0)}")
+            checked += 1
+            kept += magnitude < COARSE_MIN
+    return checked, kept
 
 
 def nco_init(trace):
@@ -805,7 +859,7 @@ def check_slip_pairs(trace, folder, report):
                       "REPEAT only" if not any(skip for _, skip in slips) else "SKIP seen")
 
 
-def main(folder, exact=False, pairs=False):
+def main(folder, exact=False, pairs=False, coarse=False):
     seed_name = os.path.basename(os.path.normpath(folder))
     try:
         trace = load(folder)
@@ -854,6 +908,11 @@ def main(folder, exact=False, pairs=False):
     if pairs:
         check_slip_pairs(trace, folder, report)
 
+    if coarse:
+        checked, kept = check_coarse(trace, report, symbol)
+        print(f"coarse word checked after {checked} detections, {kept} below the magnitude floor")
+        report.expect("detections with traced DIFF projections", True, checked > 0)
+
     if trace["twr"]:
         twr = {k: int(v) if re.fullmatch(r"-?\d+", v) else float(v) for k, v in trace["twr"].items()}
         report.expect("round trip from the four timestamps",
@@ -875,4 +934,5 @@ def main(folder, exact=False, pairs=False):
 if __name__ == "__main__":
     arguments = [a for a in sys.argv[1:] if not a.startswith("--")]
     sys.exit(main(arguments[0] if arguments else os.environ.get("OUT", "."),
-                  "--cir-exact" in sys.argv[1:], "--slip-pairs" in sys.argv[1:]))
+                  "--cir-exact" in sys.argv[1:], "--slip-pairs" in sys.argv[1:],
+                  "--coarse" in sys.argv[1:]))
