@@ -202,7 +202,8 @@ which gives its angle d (2^16 per turn). The coarse word is::
 where RS = round(2^24 / N) for the symbol length N of the mode, given below. When the CORDIC
 magnitude of D is below ``NVU_CFO_COARSE_MIN`` = 128, d is taken as 0 and Wc = W. Such a sum
 carries only a few LSB of the projections, whose angle is noise. This happens with a very clean
-or very weak correlator output, and the fine loop then starts from W. W takes Wc, and the
+or very weak correlator output, and in every frame with 31-chip codes at the 30 dB ratio of the
+accuracy targets (section 7.1). The fine loop then starts from W. W takes Wc, and the
 load is issued, 22 cycles after the fourth DIFF projection. ``cfo_coarse_done`` is raised
 ``NVU_CFO_SETTLE_CYC`` = 80 cycles after the load and stays high until the unit goes idle. The wait
 covers the front end and the correlator latency of 68 cycles, so the first template window and
@@ -259,7 +260,8 @@ An STS partial sum covers the taps of the coarse peak slot (NVU-1 STS Unit Speci
 4.5), so it holds the signal wherever the path lies within that slot. Its phase is the channel phase
 at those taps, which has no relation to the phase of the SFD template. The first partial sum of a
 frame therefore only sets the reference r_s, and the fit of section 6.4 gives the STS its own
-intercept.
+intercept. A path that lies more than half a sample outside the slot taps leaves the partial sums
+with almost no signal, and their angles still update the loop and the fit (section 7.1).
 
 6.3 Loop filter
 ---------------
@@ -436,20 +438,46 @@ All figures are in ppm. At N = 62 the coarse estimate from four symbols has an R
 settling. In about one frame in five the loop has not pulled that error in by the end of the
 preamble, and the fit of such a frame is more than 1 ppm off. Those frames dominate the RMS.
 
+The float model of the table applies the coarse word in every frame, without the floor
+``NVU_CFO_COARSE_MIN`` of section 5.2, and takes each window as one value at the ratio per symbol,
+so it leaves out the noise that the other taps of a tracking window add to its projection. With
+31-chip codes at the target ratio the CORDIC magnitude of D lies between 52 and 119, below the
+floor, so the coarse word is never taken and the fine loop has to pull in the whole offset from
+NCO_INIT. Above about 14 to 18 ppm it does not pull it in before the windows have turned a quarter
+turn against the template. Frames are then lost, or the projections settle half a turn off the
+template through the polarity removal of section 6.1, and the soft SFD rule can commit on the wrong
+symbol (NVU-1 SFD Unit Specification, section 7.1). The rows for N = 62 and N = 124 therefore do
+not hold at the target ratio. In the end-to-end runs of those modes at that ratio no frame above
+18.1 ppm is received clean.
+
 The end-to-end bench runs at a far higher ratio (about 38 dB per symbol at N = 62) and checks
 ``cfo_ppm`` and F at frame end (CFO_NCO) of every frame against 1 ppm, or 3 ppm at N = 62 with
 fewer than 64 symbols. At that ratio the model test (N = 62, 16 SFD symbols, 300 frames
 per row, commit 8cc149e) keeps F within 0.10 ppm and the fit within 0.14 ppm when detection comes at
 the tenth symbol, and gives up to 1.9 ppm and 1.6 ppm when it comes at the fortieth.
 
-In the CI slice of the target conditions (``e2e_target_slice``, N = 508, one STS segment) F is
-within about 0.1 ppm of the true word by the end of the preamble in every frame, but in a few
-frames it then moves by up to 1.8 ppm over the 32 STS updates, and at the frame end one frame of the
-32 (``target25``) is 1.09 ppm off. The traces of F on commit 4a5bc8f show this, with W ending up to
-3.2 ppm off through its proportional term. The STS partial sums enter the loop without the
-magnitude gate of the projection blocks (section 6.1), and the frame with the largest excursion
-(``target26``) also fails the STS trust test of ``nvu_fp``. A gate or a lower gain for the STS
-source is the likely fix, but it has not been modelled, so the loop is left as it is.
+With 127-chip codes at the target ratio the remaining error comes from the STS source. The partial
+sums add the L = 4 slot taps of the coarse peak slot (NVU-1 STS Unit Specification, section 4.5).
+When the strongest path lies more than half a sample outside those taps, the partial sums carry
+almost no signal, yet they steer the loop at the full gain of section 6.3 and enter the fit of
+section 6.4 with the weight of a clean block. In the target run (``make target`` on commit 7065cfc)
+38 of the 400 frames are of this kind. They give 0.354 ppm RMS and 81 % of the squared error,
+against 0.056 ppm for the other 362 frames. They include the frame whose CFO_PPM is 1.24 ppm off
+and the four frames whose F ends more than 1 ppm off after moving during the STS updates. A replay
+of the recorded loop words through the fit model gives CFO_PPM within 0.0003 ppm of the design's in
+all 400 frames, so the error lies in the method of this section, not in its arithmetic. The test
+``cfo_sts_slot_edge`` replays the worst frame and runs model frames with its offset and path
+position.
+
+Three changes have been studied on the model, outside the test lists, and none of them is in the
+design:
+
+* the two fit sources pooled by the inverse of their residual variance (section 6.4), which in the
+  replay of the 400 frames gives 0.052 ppm RMS and brings the worst frame from 1.24 to 0.19 ppm;
+* the STS partial sums steering only the proportional term of the loop (sections 6.2 and 6.3),
+  which lowers the RMS error of F in the model from 0.255 to 0.143 ppm;
+* partial-sum taps that follow the path instead of the slot, which changes ``nvu_sts`` (NVU-1 STS
+  Unit Specification, section 4.5).
 
 7.2 Residual
 ------------
