@@ -287,6 +287,20 @@ example tables, every window that holds preamble symbols then scores at most 0 a
 clean preamble scores -3 (S = 8) or -5 (S = 16). Note that each term keeps the n and E of its own
 symbol. After the preamble end these no longer change, so the sum is then in the scale of E.
 
+That bound holds only while the projections keep the polarity of the template. When they are
+inverted against it, every term changes sign. This happens in the 31-chip modes at the 30 dB ratio
+of the accuracy targets, where the coarse offset estimate is not taken and the offset loop can
+settle half a turn off the template (NVU-1 Offset Tracker Specification, section 7.1). With the
+example table of 8 symbols the window three symbols before the SFD, which holds three preamble
+symbols and SFD symbols 0 to 3, then scores +4 against K = 5, and the window three symbols after it
+scores +2, while the true window scores -5. Both pass at the recommended SOFT = 96, whose threshold
+is 1.875. The confirm symbol of either window carries SFD element 0 or no signal, so the sign test
+of section 7.2 passes on its noise about half the time. The frame is then confirmed with an RMARKER
+three symbols early or late. The mismatch rule loses such frames instead. A guard that confirms a
+last element of +1 or -1 only when s_{S-1} y >= END x E / 256 has been proposed and is not part of
+the design. The test ``sfd_inverted_commit`` runs the tracker model on the recorded correlator
+windows of two such frames and on a noise-free inverted stream.
+
 If the test passes, symbol c is taken as SFD symbol S-2, so u_s = c - S + 2, and the frame timing
 is committed: ``sfd_commit`` is set for one cycle and ``sfd_rmarker`` takes the RMARKER time in
 the same cycle. Both rules decide in the same cycle, so the latencies of section 10 hold for
