@@ -5,7 +5,8 @@ SG13G2. It runs on one 62.4 MHz clock and takes eight complex samples per cycle 
 path. The host sees it through an APB4 slave, one interrupt line and a C register header
 (`sw/nvu_regs.h`). Release 1.0 has every feature and every unit that the requirements list, and
 meets every accuracy target but the clock-offset RMS error. Section 6 lists what stands against
-the release.
+the release, first of all frames with 31-chip codes that are reported good with a timestamp three
+symbols off.
 
 ```
              APB4, irq
@@ -57,8 +58,8 @@ says otherwise.
 | `nvu_rfe` per chain: DC removal, digital AGC with the gain-step word, 24-bit NCO and 8-lane rotator, clip counters | `rx_agc_noise_*`, `rx_agc_preamble_*`, `rx_clip_p0`, `e2e_cir_exact_*` (front end bit-exact with the model) |
 | `nvu_acq`: matched correlator on the selected chain, noncoherent combining over 4 to 16 symbols, CFAR detection, coarse timing, rescaled noise after an AGC step | `rx_acq_*`, `rx_agc_preamble_*` (AGC step during acquisition) |
 | `nvu_cir` per chain: 512-tap coherent accumulation in eight two-port SRAM banks, slips, despreading, double-buffered result RAM, CIR readout window | `cir_*` (bit-exact with the model), `e2e_cir_exact_*`, `e2e_cir_hold_n124`, `e2e_cir_live_n124`, the bounded proof `cir_banks` |
-| `nvu_sfd`: tracking window, template, preamble end, SFD detection by mismatch count or by soft correlation, commit ahead of the RMARKER | `e2e_sfd_fail_*`, `e2e_sfd_slip_edge_*`, `e2e_sfd_clean_n508`, `e2e_sfd_burst_n508`, `data_dr7_no_sts`, `e2e_target_slice_soft`. A wrong last SFD symbol under the soft rule is cancelled in the model test `test_sfd` only |
-| `nvu_cfo`: coarse estimate, second-order loop on both NCOs through preamble, SFD, STS and payload, least-squares clock offset (CFO_PPM), centred slips with hysteresis, residual reports and drift terms | `cfo_unit_*` (bit-exact with the model), `e2e_range_n508_pos50` and `_neg50` (ends of the +-50 ppm range at N = 508), `e2e_sts_phase_n508`, `data_dr4_*` |
+| `nvu_sfd`: tracking window, template, preamble end, SFD detection by mismatch count or by soft correlation, commit ahead of the RMARKER | `e2e_sfd_fail_*`, `e2e_sfd_slip_edge_*`, `e2e_sfd_clean_n508`, `e2e_sfd_burst_n508`, `data_dr7_no_sts`, `e2e_target_slice_soft`. A wrong last SFD symbol under the soft rule is cancelled in the model test `test_sfd` only. With 31-chip codes at the target PNR the soft rule can commit three symbols off the SFD (`sfd_inverted_commit`, section 6) |
+| `nvu_cfo`: coarse estimate, second-order loop on both NCOs through preamble, SFD, STS and payload, least-squares clock offset (CFO_PPM), centred slips with hysteresis, residual reports and drift terms | `cfo_unit_*` (bit-exact with the model), `e2e_range_n508_pos50` and `_neg50` (ends of the +-50 ppm range at N = 508), `e2e_sts_phase_n508`, `data_dr4_*`, the coarse word after every detection of the figure and payload runs against the rule of the NVU-1 Offset Tracker Specification, section 5.2 (`check_e2e --coarse`, 152 detections on `7825f27`). The offset figure and the loop word are limited by the STS partial sums at the edge of their slot taps (`cfo_sts_slot_edge`, section 6) |
 | `nvu_fp`: noise floor, leading edge from the combined magnitude of both chains, refinement to 1/128 sample, quality figures (FP_AMP, PEAK_AMP, NOISE, ACC_COUNT), first path never past the peak | FP_INDEX bit-exact with the model in every frame of the `e2e_*` tests of `make ci`, `e2e_weak_first_*` (first path 20 dB below the strongest), `e2e_half_sample_n508`, the assertions of `nvu_fp_chk` |
 | PDoA at the refined first path | PDOA bit-exact with the model in every frame of the `e2e_*` tests of `make ci`, 2.22 degrees RMS in the target run |
 | `nvu_sts`: AES-128 counter-mode keystream, write-only key and IV, frame counter STS_FRAME, STS transmission, STS CIR per chain, STS first path, agreement check and ATTACK flag | `sts_unit_*` (bit-exact with the model, keystream from the cryptography package), `sts_*`, `sts_slip_40ppm` (slips inside an STS segment at +40 ppm), `sts_forged`, `sts_forged_p124`, `sts_early_preamble` (STS first path that disagrees), `sts_frame_counter` |
@@ -89,12 +90,12 @@ The test command is `make ci`. It runs `lint`, `elab`, `formal`, the model self-
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, register header check |
-| `make test` | every test in `dv/tests/*.list` except `target.list`, with assertions on and random initial state |
+| `make test` | every test in `dv/tests/*.list` except `target.list`, with assertions on and random initial state. The entries `cfo_sts_slot_edge` and `sfd_inverted_commit` of `accuracy.list` send no frame and run a model script on recorded cases as their post-check |
 | `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points, merged from the data of the last `make test` (`doc/test_plan.rst`, section 10) |
 | `make elab` | Yosys `read_slang` of the whole design, latch, loop and driver checks |
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests, and the equivalence proofs of `dv/mutants/equiv/`. Each copy is verilated again but compiles only the C++ files that its fault changed, reusing the objects of the last `make test` |
-| `make target` | `dv/tests/target.list`, outside CI: the 400-frame target run in sixteen shards of 25 frames (`e2e_target_0` to `e2e_target_15`), its summary `e2e_target_summary`, the figure runs `e2e_figures_n62`, `e2e_figures_n124` and `e2e_figures_n254`, the 4,096-symbol slip-pair frames `e2e_slip_pairs_n508_zero`, `_pos03` and `_neg03`, and `e2e_sfd_burst_hard_n508` |
+| `make target` | `dv/tests/target.list`, outside CI: the 400-frame target run in sixteen shards of 25 frames (`e2e_target_0` to `e2e_target_15`), its summary `e2e_target_summary`, the figure runs `e2e_figures_n62`, `e2e_figures_n124` and `e2e_figures_n254` and the same conditions with a 20-octet payload (`e2e_payload_n62`, `_n124`, `_n254`), which class every frame and check the coarse word after every detection (`check_e2e --coarse`), the 4,096-symbol slip-pair frames `e2e_slip_pairs_n508_zero`, `_pos03` and `_neg03`, and `e2e_sfd_burst_hard_n508` |
 | `make synth` | full-size synthesis and setup timing before placement, outside CI (`syn/README.rst`) |
 | `make pnr` | layout of the units in `PNR_UNITS` through the stock OpenROAD flow, one unit at a time, and the table of their figures, outside CI (`syn/README.rst`, section 7) |
 | `make netlist` | the top-level register and TX tests with the netlists of `nvu_host`, `nvu_seq` and `nvu_tx`, and each unit netlist started from X in Icarus, outside CI (`syn/README.rst`, section 8) |
@@ -134,7 +135,7 @@ gives the requirement where one applies.
 | Least-squares clock offset of `nvu_cfo` | no requirement | equal to the bit-exact model in six closed-loop frames, with and without STS partial sums far from the template's phase, clean frames within 0.02 ppm | `make test` (`cfo_unit_fit`), commit `d6c2091` |
 | Timestamp drift terms of `nvu_cfo` from the fitted slope | no requirement | equal to the bit-exact model in three closed-loop frames (two preloaded near +-300 ppm, slips inside the CIR and the STS) and, as the fallback to the residuals, in three open-loop frames | `make test` (`cfo_unit_drift`), commit `25055d7` |
 | Ends of the offset range, +50 and -50 ppm at N = 508, NCO_INIT = 0 | +-40 ppm | frames received, CFO_PPM within 0.003 ppm of the offset | `make test` (`e2e_range_n508_pos50`, `e2e_range_n508_neg50`), commit `d6c2091` |
-| Clock offset of the float model, 64 symbols at 30 dB, +-40 ppm | no requirement | 0.055 ppm RMS at N = 508 without STS and 0.037 ppm with one STS segment, the other modes in the NVU-1 Offset Tracker Specification, section 7.1 | `make ci` (model test `test_fit`), commit `5cc6c73` |
+| Clock offset of the float model, 64 symbols at 30 dB, +-40 ppm | no requirement | 0.055 ppm RMS at N = 508 without STS and 0.037 ppm with one STS segment, the other modes in the NVU-1 Offset Tracker Specification, section 7.1. The model applies the coarse word in every frame and leaves out the noise taps of each window, so its 31-chip figures do not hold at the target PNR (section 6) | `make ci` (model test `test_fit`), commit `5cc6c73` |
 | Keystream | no requirement | equal to AES-128 counter mode of the cryptography package | `make ci` (model self-test), `make test` (`sts_unit_ks_*`), commit `913a9f7` |
 | Payload decoding | no requirement | 1,023 octets at both rates, RS corrections and failures, PHR CRC error, equal to the model | `make test` (`data_*`), commit `913a9f7` |
 | Payload of 1,023 octets at +40 and -40 ppm, NCO_INIT = 0 | no requirement | decoded without error at 9.0 dB per-sample SNR at 6.8 Mb/s, where the float model decodes it without error, and at 27.2 Mb/s at +40 ppm | `make test` (`data_dr4_p40`, `data_dr4_m40`, `data_dr4_r272_p40`), commit `913a9f7` |
@@ -174,8 +175,9 @@ The 4,096-symbol slip-pair frames of `make target` (`e2e_slip_pairs_n508_*`) pas
 On `7065cfc` their simulations pass and their post-checks failed on the end-to-end drift-term
 check, which wrongly counted slips inside long accumulations. That check was restricted to
 accumulations of the template's length in `51999b4`, and the same post-checks then pass on the
-same outputs. The figure runs of the other symbol lengths (`e2e_figures_*`) ran on `7065cfc`
-and stop before their figures (section 6).
+same outputs. The figure runs of the other symbol lengths (`e2e_figures_*`) ran on `7065cfc`,
+and they and the payload runs (`e2e_payload_*`) ran on the release RTL of `7825f27` with the bench
+that classes every frame (`e286552`). All of them stop before their figures (section 6).
 
 ## 5 Synthesis and layout
 
