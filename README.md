@@ -177,7 +177,8 @@ check, which wrongly counted slips inside long accumulations. That check was res
 accumulations of the template's length in `51999b4`, and the same post-checks then pass on the
 same outputs. The figure runs of the other symbol lengths (`e2e_figures_*`) ran on `7065cfc`,
 and they and the payload runs (`e2e_payload_*`) ran on the release RTL of `7825f27` with the bench
-that classes every frame (`e286552`). All of them stop before their figures (section 6).
+that classes every frame (`e286552`). The figure runs stop before their figures and the payload
+runs fail on their lost frames (section 6).
 
 ## 5 Synthesis and layout
 
@@ -199,27 +200,36 @@ The synthesis, layout and netlist figures are listed below.
 ## 6 Known issues
 
 Failing tests are listed with their reasons in `dv/tests/known_issues.list`. The table below lists
-every known issue, those that stand against the release first: the missed clock-offset figure, the
-offset tracking and the frames lost or mistimed in the modes with 31-chip codes, and the parts of
-synthesis, layout and the netlist checks that have not run. No test has shown a hang. In the figure
-runs every lost frame ended with SFDTO or SFD_FAIL and the next frame was received. One frame of the
-mismatch-rule comparison run (`e2e_sfd_burst_hard_n508`, burst6, on `7065cfc`) ran with the SFD
-timeout disabled (SFDTO = 0), so it waited for an SFD until the bench aborted it, and the next frame
-was received. No test has shown a payload reported good that differs from the one sent. The frames
-of the second row below are reported good with a wrong timestamp.
+every known issue, those that stand against the release first.
+
+Frames reported good with a wrong timestamp stand against the release. With 31-chip codes at the
+target PNR the receiver can report a frame with RX_DONE and an RX_TS exactly three symbols early or
+late. Only ATTACK flags such a frame when it carries an STS, and a frame without STS and without
+payload is reported good with the wrong timestamp. The missed clock-offset figure, the frames lost
+with 31-chip codes, the payload errors at N = 254 at the target PNR and the parts of synthesis,
+layout and the netlist checks that have not run also stand against the release.
+
+No test has shown a hang or a payload reported good that differs from the one sent. The target
+test of the end-to-end bench classes every frame. In the 120 frames of the figure and payload runs
+on `7825f27`, every lost frame ended by SFDTO, SFD_FAIL or PHR_ERR in the cycle of its rule, with a
+failed result set of its own and the receiver idle, and the next frame was armed normally. One
+frame of the mismatch-rule comparison run (`e2e_sfd_burst_hard_n508`, burst6, on `7065cfc`) ran
+with the SFD timeout disabled (SFDTO = 0), so it waited for an SFD until the bench aborted it, and
+the next frame was received.
 
 | Issue | Reason |
 |---|---|
-| Clock-offset RMS error | 0.121 ppm against 0.1 ppm in the 400-frame run on `7065cfc`, after the second attempt at the offset redesign (least-squares fit, then drift terms from the fit, F as CFO_NCO and the soft SFD). One frame of the 400 ends with CFO_PPM 1.24 ppm off (-14.19 against -15.42 ppm), which alone gives 0.062 ppm of the RMS. The run on `4a5bc8f` gave 0.099 ppm over its 384 received frames, which is not a 400-frame figure. The float model gives 0.037 ppm with one STS segment (NVU-1 Offset Tracker Specification, section 7.1), so the outlier's cause in the fit is open |
-| Offset tracking and timestamps with 31-chip codes | in the figure runs on `7065cfc` at the target PNR, 5 of the 12 received frames at N = 62 (`e2e_figures_n62`) and 6 of the 16 at N = 124 (`e2e_figures_n124`) ended with CFO_PPM 10 to 36 ppm from the true offset. The float model of the NVU-1 Offset Tracker Specification, section 7.1, expects 0.040 ppm RMS at N = 124 with one STS segment, so the RTL runs fall far short of it in that mode. 2 of those frames at N = 62 and 5 at N = 124 were reported received with RX_TS and the RMARKER exactly three symbols from the truth, so the SFD was committed on the wrong symbol. Each of them raised ATTACK with STS_VALID clear, but in a frame without STS nothing would flag the wrong timestamp. Frames with 127-chip codes showed none of this in 400 + 20 frames. The cause has not been traced |
-| Frames lost with short symbols at the target PNR | the same runs lost 8 of 20 frames at N = 62, 4 of 20 at N = 124 and 1 of 20 at N = 254, each ended by SFDTO or SFD_FAIL and followed by normal reception. The figure runs therefore stop before their figures, and the clock-offset and first-path figures of those modes are not measured on the RTL |
-| Loop word after the STS updates | CFO_NCO holds the loop's frequency estimate F. The STS partial sums reach the loop without the magnitude gate of the projection blocks, and F moves during them, ending more than 1 ppm from the true word in slice frame `target25` (1.09 ppm) and in 4 of the 400 target frames. The bench bound of 1 ppm makes those shards fail (known issues). CFO_PPM and the drift terms come from the fit, not from F |
-| RMARKER against the coarse slot | in 6 of the 400 target frames the RMARKER lies 136 to 179 units from the strongest path's coarse slot, against the bench bound of 128, while RX_TS is within a few units of the truth. The bound predates the centred slips and has not been re-derived |
+| Timestamps three symbols off with 31-chip codes | with 31-chip codes at the target PNR the CORDIC magnitude of the four summed DIFF projections is 52 to 119, below the floor of 128 (NVU-1 Offset Tracker Specification, section 5.2), so the coarse offset word is never taken and the loop has to pull in the whole offset. Above about 14 to 18 ppm the projections can settle half a turn off the template. The soft SFD rule then commits on the sidelobe of the inverted SFD sequence three symbols early or late and confirms on the sign of an element-0 symbol (NVU-1 SFD Unit Specification, sections 7.1 and 7.2). In `e2e_figures_n124` on `7825f27` 3 of 20 frames were reported so, each with ATTACK and STS_VALID clear, and on `7065cfc` 2 at N = 62 and 5 at N = 124. With a payload the same false locks end in PHR_ERR (`e2e_payload_n62`, `e2e_payload_n124`). The RTL applies the coarse rule exactly (`check_e2e --coarse`, no mismatch in 152 detections), and `sfd_inverted_commit` reproduces the commit in the model. Proposed fix, not made: the coarse estimate must act in the 31-chip modes, with NVU_CFO_COARSE_MIN scaled to the shifted projection format and more DIFF projections summed where N is short (in the model at N = 62 with 16 DIFF symbols, 32 of 40 frames right, none wrong and 8 lost). A guard in the confirm, also proposed and not made, would accept a last SFD element of +1 or -1 only when its soft value times the element reaches END x E / 256 (NVU-1 SFD Unit Specification, section 7.2). With 127-chip codes no such frame was seen in the 400 target frames and the 40 frames of the N = 254 runs |
+| Clock-offset RMS error | 0.121 ppm against 0.1 ppm in the 400-frame run on `7065cfc`. The 38 frames whose strongest path lies more than half a sample outside the four slot taps that the STS partial sums add (NVU-1 STS Unit Specification, section 4.5) give 0.354 ppm RMS and 81 % of the squared error, and the other 362 give 0.056 ppm. In those frames the partial sums carry almost no signal, yet they steer the loop at full gain and count at full weight in the fit. The worst frame ends with CFO_PPM 1.24 ppm off (-14.19 against -15.42 ppm), and `cfo_sts_slot_edge` reproduces it in the model. A replay of the recorded loop words through the fit model gives the RTL's CFO_PPM within 0.0003 ppm in all 400 frames. The run on `4a5bc8f` gave 0.099 ppm over its 384 received frames, which is not a 400-frame figure. Proposed fix, not made: pool the two fit sources by the inverse of their residual variance (NVU-1 Offset Tracker Specification, section 6.4), which gives 0.052 ppm over the 400 frames in the replay and brings the worst frame to 0.19 ppm. Partial-sum taps that follow the path would also remove the cause, but change `nvu_sts` |
+| Frames lost with 31-chip codes | for the cause of the first row, `e2e_figures_n62` on `7825f27` lost 10 of 20 frames (6 by SFDTO, 4 by SFD_FAIL) and `e2e_figures_n124` lost 4 of 20 (SFD_FAIL). With a 20-octet payload 13 of 20 were lost in each mode, by PHR_ERR, SFDTO and SFD_FAIL, and every received frame carried the payload that was sent. No frame above 18.1 ppm was received clean, and on `7065cfc` the received frames above that offset had CFO_PPM 10 to 36 ppm off. The figure runs therefore stop before their figures, and the clock-offset and first-path figures of those modes are not measured on the RTL. The float model's figures for these modes do not hold at the target PNR, because it applies the coarse word in every frame and leaves out the noise taps of each window (NVU-1 Offset Tracker Specification, section 7.1). The fix is that of the first row |
+| Frames and payloads at N = 254 at the target PNR | in `e2e_figures_n254` one frame of 20 (target18, -27.4 ppm) is lost by SFDTO after repeated false preamble ends, with the coarse word taken, so the run stops before its figures. In `e2e_payload_n254` every SFD is found at the right RMARKER, but 7 of 20 frames end with PHR_ERR and 9 of the 13 received report a payload error (RX_INFO, PAY_ERR). The 4 frames reported good carry the payload that was sent. The data path has not been compared with the model at this noise level, so the cause is open |
+| Loop word after the STS updates | CFO_NCO holds the loop's frequency estimate F. In the slot-edge frames of the clock-offset row F moves during the STS updates, and it ends more than 1 ppm from the true word in 4 of the 400 target frames and in slice frame `target25` (1.09 ppm). The bench bound of 1 ppm makes those shards fail. CFO_PPM and the drift terms come from the fit, not from F. Proposed fix, not made: let the STS partial sums steer only the proportional term of the loop (NVU-1 Offset Tracker Specification, sections 6.2 and 6.3), which lowers the RMS error of F in the model from 0.255 to 0.143 ppm |
+| RMARKER against the coarse slot | in 6 of the 400 target frames the RMARKER lies 136 to 179 units after the strongest path, against the bench bound of 128, while RX_TS is within a few units of the truth. The specifications place the RMARKER exactly on the coarse slot plus whole symbols and slips, which `check_e2e` confirms where the ADC samples are dumped. They bound neither the coarse slot against the true path nor the residual at the RMARKER against the drift since the detection, so the bench bound stays as it is (NVU-1 Test Plan, section 7.2) |
 | False ATTACK at the target PNR | slice frame `target26` raised ATTACK with STS_VALID clear on an aligned STS under the mismatch rule. No frame of the 400-frame soft run raised it |
 | First-path bias over the offset | the noise-free sweeps `e2e_sweep_n508_*` hold the RX_TS error within 0.0 to 15.7 ps of its value at 0 ppm, against 5 ps. The deviation is rounding that repeats in every frame of a sweep point: the drift term and the first-path fraction are each rounded to 1/128 sample (up to 4.5 ps), and the fraction table uses span bins 16/128 sample wide with a floored ratio and interpolation (up to about 11 ps). A single rounding of the timestamp sum, which needs an unrounded fraction from `nvu_fp`, and interpolation between span bins are not made. The bias target of 20 ps is met in every bin of the target run |
-| Offset fit in the shortest mode | at N = 62 with 64 symbols the float model gives 8.7 ppm RMS (median 0.50 ppm), because the loop does not pull in the coarse error in about one frame in five (NVU-1 Offset Tracker Specification, section 7.1) |
+| Offset fit in the shortest mode | at N = 62 with 64 symbols the float model gives 8.7 ppm RMS (median 0.50 ppm), because the loop does not pull in the coarse error in about one frame in five (NVU-1 Offset Tracker Specification, section 7.1). The model takes the coarse word, which the design never takes in this mode at the target PNR (frames lost with 31-chip codes, above) |
 | Referral to antenna 0 on one carrier | `nvu_fp` refers the first path to antenna 0 with the carrier of 13 sample rates, while the offset tracker's carrier scale is programmable. On another carrier the referral is off by the ratio of the two carriers, about 7 ps at the largest PDoA with equal chains on a carrier of 16 sample rates. The STS first path stays on the MODE.CHAIN chain, is not referred and is checked through the agreement flag only |
-| SFD soft rule at the top level | the end-to-end bench traces no projections or decisions, so the RTL soft rule is compared with the model of `nvu_model.sfd` only through received and lost frames, and no top-level test sends a wrong last SFD symbol under the soft rule. The bound checker `nvu_sfd_chk` recomputes the soft test from the unit's own values in every cycle |
+| SFD soft rule at the top level | the end-to-end bench traces the projections for the coarse-word check but not the soft values or decisions, so the RTL soft rule is compared with the model of `nvu_model.sfd` only through received and lost frames, and no top-level test sends a wrong last SFD symbol under the soft rule. A chain model of the front end, windows, coarse word, SFD tracker and loop gave the RTL's coarse word, every loop word and the RMARKER exactly in four dumped frames of `7825f27` at N = 62 and 124, run by hand and not in a list. Those frames do not reach the inverted case of the first row. The bound checker `nvu_sfd_chk` recomputes the soft test from the unit's own values in every cycle |
 | Target run not repeated on the release commit | `make target` ran on `7065cfc`. The release RTL differs only in a Verilog-2005 form of one function of `nvu_fp_refine` with the same logic, which every CI test on `913a9f7` passed |
 | Synthesis of the latest changes | `make synth` ran on `13ecfea`. The later changes to detection, SFD matching, the STS trust test, the STS partial sums over the coarse-peak slot, the centred slips, the offset fit, the demodulator's soft-value queue, the two-chain first path, the soft SFD commit and the drift terms have not been through full synthesis and timing. The unit netlists of `make netlist` synthesize `nvu_cfo`, `nvu_fp` and `nvu_sfd` of `450747e` but report no timing |
 | Layout incomplete | `nvu_seq` and `nvu_tx` are routed and meet timing. `nvu_host` and `nvu_rfe` reached global route only. `nvu_acq`, `nvu_cir`, `nvu_sts` and `nvu_dem` now take their code length, spreading factor, STS CIR taps and rake fingers as parameters, and `config.mk` passes reduced sizes for layout, which have not been laid out yet. `nvu_cfo`, `nvu_fp` and `nvu_sfd` have no reduced size and no layout (`syn/README.rst`, section 7) |
