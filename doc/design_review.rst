@@ -15,11 +15,12 @@ slips, a least-squares clock offset and a two-chain first path) added the AR fin
 finding below was fixed in the architecture or the specification, and the fix column gives the
 design as built. The table gives each failing case, its severity, the fix and the test or run
 that covers it. Every finding has its test. The tests run in CI (``make ci``), apart from the
-target run, the figure runs and the slip-pair frames of ``make target`` (NVU-1 Test Plan, sections
-7.6 and 7.7). The outcomes are those of ``make ci`` on commit ``913a9f7``, whose RTL is the
-release RTL, and of ``make target`` on commit ``7065cfc``, whose RTL differs from it only in one
-function of ``nvu_fp_refine`` rewritten in Verilog-2005 with the same logic. A test that fails is
-listed in ``dv/tests/known_issues.list``, and its row says so.
+target run, the figure and payload runs and the slip-pair frames of ``make target`` (NVU-1 Test
+Plan, sections 7.6 and 7.7). The outcomes are those of ``make ci`` on commit ``913a9f7``, whose RTL
+is the release RTL, of ``make target`` on commit ``7065cfc``, whose RTL differs from it only in one
+function of ``nvu_fp_refine`` rewritten in Verilog-2005 with the same logic, and of the figure and
+payload runs on the release RTL of ``7825f27``. A test that fails is listed in
+``dv/tests/known_issues.list``, and its row says so.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -43,7 +44,9 @@ listed in ``dv/tests/known_issues.list``, and its row says so.
        RX_TS against the truth) pass. ``e2e_target_summary`` (bias and RMS over uniform +/-40
        ppm, 400 frames) gives -0.5 ps bias and 27.4 ps RMS, both met. The summary and 4 of the 16
        shards ``e2e_target_*`` fail on other figures and bench bounds and are known issues
-       (clock offset, loop word, RMARKER bound).
+       (clock offset, loop word, RMARKER bound). The RMARKER bound is the bench's own, because the
+       specifications bound neither the coarse slot against the path nor the residual at the
+       RMARKER (NVU-1 Test Plan, section 7.2).
    * - DR-2
      - high
      - The drift smears the accumulated pulse by up to 0.85 sample at 40 ppm, moving a
@@ -94,7 +97,12 @@ listed in ``dv/tests/known_issues.list``, and its row says so.
        frame), ``data_dr7_no_sts`` (a frame without STS with payload in each of the eight
        preamble modes, and a cancelled frame that decodes no PHR). All pass. These tests run
        under the mismatch rule (SFD_CFG.SOFT = 0). A wrong last symbol under the soft rule is
-       cancelled in the model test ``test_sfd`` only, not yet at the top level.
+       cancelled in the model test ``test_sfd`` only, not yet at the top level. With projections
+       inverted against the template, as in the 31-chip modes at 30 dB, the soft rule commits
+       three symbols off the SFD and confirms on the sign of an element-0 symbol
+       (``sfd_inverted_commit``, ``e2e_figures_n124``), which fail and are known issues. The
+       frame is then reported good with RX_TS three symbols off, flagged only by ATTACK when it
+       carries an STS.
    * - DR-8
      - high
      - PDoA at the leading-edge tap gave about 5.3 degrees RMS.
@@ -107,12 +115,18 @@ listed in ``dv/tests/known_issues.list``, and its row says so.
      - The carrier loop runs through the whole frame, and CFO_PPM, latched at frame end, is the
        least-squares slope of the carrier phase over the preamble, SFD and STS updates (AR-1).
      - ``e2e_target_summary`` (CFO_PPM RMS against 0.1 ppm in the default mode): 0.121 ppm,
-       missed, one frame alone giving 0.062 ppm of it (known issue). ``e2e_figures_n62``,
-       ``e2e_figures_n124``, ``e2e_figures_n254`` (figures of the other symbol lengths) stop
-       before their figures because frames end without RX_DONE (known issues). In the two runs
-       with 31-chip codes, CFO_PPM also lies 10 to 36 ppm off in 5 of 12 and 6 of 16 received
-       frames, far from what the float model expects. The NVU-1 Offset Tracker Specification,
-       section 7.1, states the figure that the float model expects in every mode.
+       missed (known issue). The 38 frames whose strongest path lies more than half a sample
+       outside the STS slot taps give 81 % of the squared error, because their partial sums carry
+       almost no signal yet steer the loop and enter the fit at full weight.
+       ``cfo_sts_slot_edge`` reproduces the worst frame in the model and fails (known issue).
+       ``e2e_figures_n62``, ``e2e_figures_n124``, ``e2e_figures_n254`` (figures of the other
+       symbol lengths) and ``e2e_payload_n62``, ``_n124``, ``_n254`` fail on lost frames (known
+       issues). With 31-chip codes at 30 dB the magnitude of the DIFF sum stays below
+       ``NVU_CFO_COARSE_MIN``, so the coarse word is never taken and no frame above 18.1 ppm is
+       received clean. ``check_e2e --coarse`` shows the RTL applying that rule exactly in 152
+       detections. The float figures of the NVU-1 Offset Tracker Specification, section 7.1,
+       leave out that floor and the noise taps of each window, so they do not hold in those
+       modes.
    * - DR-10
      - medium
      - A short frame published a new CIR while the host was still reading the previous one.
@@ -208,8 +222,10 @@ listed in ``dv/tests/known_issues.list``, and its row says so.
        within 0.1 ppm in each frame), ``cfo_unit_fit`` (STS partial sums 0.45 and 0.3 turn from
        the template's phase, fit equal to the bit-exact model), model test ``test_fit`` (one
        intercept against one per source) pass. ``e2e_target_summary`` (clock-offset RMS with one
-       STS segment) gives 0.121 ppm against 0.1 ppm, a known issue whose largest part is one frame
-       whose fit is 1.24 ppm off.
+       STS segment) gives 0.121 ppm against 0.1 ppm, a known issue. The STS source of the frames
+       whose path lies outside the slot taps carries noise only but enters the fit at the weight
+       of a clean block (``cfo_sts_slot_edge``, NVU-1 Offset Tracker Specification, section
+       7.1).
    * - AR-2
      - high
      - The symbol that ends the preamble is an SFD symbol of weight 0 or -1. Counted at +1 in the
