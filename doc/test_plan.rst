@@ -283,9 +283,11 @@ SLIPS                     At least the whole samples of drift over the accumulat
                           positive offset
 RMARKER                   Coarse peak time of the strongest path (bit-exact acquisition model on
                           the dumped ADC samples) plus the whole symbols to the true RMARKER and
-                          one sample per slip before it, exact, and within [-(L + 1), +1] samples
-                          of the true arrival. Slip times are not readable, so the count is SLIPS
-                          or, because only the last slip can follow the RMARKER, SLIPS less one
+                          one sample per slip before it, exact (NVU-1 SFD Unit Specification,
+                          section 7.3). Slip times are not readable, so the count is SLIPS or,
+                          because only the last slip can follow the RMARKER, SLIPS less one. In
+                          every frame, within [-(L + 1), +1] samples of the strongest path's
+                          arrival, a bench bound given below
 DETECT                    The first interrupt after the start rises one to three cycles after the
                           bit-exact ``acq_detect`` cycle
 First-path results        FP_INDEX, FP_AMP, PEAK_AMP, NOISE and PDOA from the search, refinement
@@ -304,6 +306,18 @@ Offset                    CFO_PPM and CFO_NCO within 1 ppm of the sender's true 
 Round trip                (t4 - t1) - (t3 - t2) equals twice the time of flight, antenna to
                           antenna, within 256 units, because ANT_DLY equals the physical delays
 ========================  ========================================================================
+
+The RMARKER bound of the bench follows from the coarse peak slot, and L is the slot length (4 at
+62.4 MHz PRF, 2 at 124.8 MHz). The RMARKER is the first sample of that slot in the RMARKER symbol,
+and the strongest path lies within the L samples after it (NVU-1 SFD Unit Specification, sections
+7.3 and 12), which gives [-L, 0] samples. The bench adds one sample on each side for the rounding of
+the arrival and for the drift since the detection that the slips have not removed. The
+specifications bound neither the coarse slot against the true path, apart from the pulse spread,
+nor that residual at the RMARKER, so the bound is the bench's own and not a limit of the design.
+It stays at one sample (128 units) after the path. In 6 of the 400 target frames the RMARKER lies
+136 to 179 units after the strongest path while RX_TS is within a few units of the truth, and the
+bound fails those shards (known issues). The exact rule above needs the dumped ADC samples and is
+not checked in the target run.
 
 The one-sample tolerance on RX_TS holds for the leading-edge search at tap resolution as well as
 for the refined first path, so the general tests do not depend on the refinement. Its accuracy is
@@ -455,11 +469,19 @@ received frame from its own noise and ACC_COUNT and fails when their mean is mor
 magnitude, so the acquisition CFAR factor is 1.625.
 
 The tag is programmed as firmware would program it. PTO covers the lead and the SHR, and SFDTO is
-one SHR length, so a frame whose SFD is missed fails with SFDTO. SFD_CFG.ERRS is 2, as the NVU-1
-SFD Unit Specification (section 3) recommends near this PNR. A frame that ends without RX_DONE
-is aborted with CTRL.ABORT, its events are cleared 20 cycles later and it is counted as lost, so
-the next frame finds the receiver idle. Every shard checks each received frame as e2e_frame does,
-and checks STS_VALID without ATTACK. A lost frame fails its shard. The entry
+one SHR length, so a frame whose SFD is missed fails with SFDTO. SFD_CFG comes from the list entry,
+and without one the bench uses the mismatch rule with ERRS = 2. Every shard checks each received
+frame as e2e_frame does, and checks STS_VALID without ATTACK. A lost frame fails its shard.
+
+The bench classes every frame and prints the count of each class at the end of ``sim.log``. A frame
+that ends without RX_DONE is lost, and it must have been ended by one failure rule in the cycle of
+that rule: SFDTO exactly SFDTO + 1 cycles after the detection, SFD_FAIL one cycle after the cancel
+that the sequencer takes, or PHR_ERR or PTO within the frame. It must also leave a failed result
+set of its own, numbered after the previous set, with STATUS.BUSY clear. A receiver that is still
+busy fails these checks as a hang, and it is aborted with CTRL.ABORT so that the run can go on. A
+received frame is marked when RX_TS lies more than the tolerance from the truth and, with STS, when
+STS_VALID is clear or ATTACK is set. With a payload (``+len``) a frame reported good in RX_INFO
+without PAY_ERR must carry the length and every octet that was sent. The entry
 ``e2e_target_summary`` sends no frame. It waits for the sixteen shard traces of the same build, for
 at most 540 seconds because the test runner stops a post-check after 600, and prints the figures
 below with ``python3 -m nvu_model.target``. A figure that misses its target, a shard that does not
@@ -514,6 +536,44 @@ frame fails it, and the post-check compares every received frame with the bit-ex
 figures of the slice are printed with ``python3 -m nvu_model.target --report`` and are not judged,
 because 32 frames cannot measure the 400-frame targets.
 
+The list also runs 20 frames in the same conditions at the other symbol lengths, without targets.
+``e2e_figures_n62`` (124.8 MHz PRF, Lc = 31), ``e2e_figures_n124`` (62.4 MHz PRF, Lc = 31) and
+``e2e_figures_n254`` (124.8 MHz PRF, Lc = 127) print the figures with ``python3 -m nvu_model.target
+--report``, and ``e2e_payload_n62``, ``_n124`` and ``_n254`` send the same frames with a 20-octet
+payload. The target test traces the projections of the tag (``nvu_tb_sfd_trace``), and in these
+six runs the post-check ``check_e2e --coarse`` compares the coarse word loaded after every
+detection in RX_HUNT with the rule of the NVU-1 Offset Tracker Specification, section 5.2, from the
+traced DIFF projections and the word loaded before the detection.
+
+On the release RTL of ``7825f27``, with the bench that classes every frame (``e286552``) and the
+test runner, the six runs gave the results below. The coarse word equalled the rule in all 152
+detections. In the 80 detections with 31-chip codes the CORDIC magnitude of D was 52 to 119, so
+the word was never taken, and in the 72 with 127-chip codes it was 202 to 1,937. No frame was left
+busy, and no payload reported good differed from the one sent. Every run fails and is a known issue.
+
+=================  ===========================================================================
+Test               Frames
+=================  ===========================================================================
+e2e_figures_n62    10 lost, 6 by SFDTO 559 cycles after the detection and 4 by SFD_FAIL. The
+                   10 received have RX_TS within a sample, one of them with ATTACK
+e2e_figures_n124   4 lost by SFD_FAIL. target3, target10 and target18 received with RX_TS three
+                   symbols (47,600 units) early, each with ATTACK and STS_VALID clear
+e2e_figures_n254   target18 (-27.4 ppm) lost by SFDTO after repeated false preamble ends, with
+                   the coarse word taken, so the figures are not printed
+e2e_payload_n62    13 lost, 7 by PHR_ERR (3 of them locked three symbols early), 2 by SFDTO and
+                   4 by SFD_FAIL. The 7 received carry the payload that was sent
+e2e_payload_n124   13 lost, 7 by PHR_ERR (4 of them locked three or six symbols early), 1 by
+                   SFDTO and 5 by SFD_FAIL. The 7 received carry the payload that was sent
+e2e_payload_n254   every SFD at the right RMARKER. 7 lost by PHR_ERR without ATTACK, and 9 of the
+                   13 received report a payload error in RX_INFO and PAY_ERR. The 4 reported
+                   good carry the payload that was sent
+=================  ===========================================================================
+
+The cause of the short-code results is given in the NVU-1 Offset Tracker Specification, section
+7.1, and the NVU-1 SFD Unit Specification, section 7.1. The payload errors at N = 254 have not
+been compared with the data-path model at this noise level (about 27 LSB of noise per component
+against a path amplitude of 16).
+
 7.7 Accuracy tests
 ------------------
 
@@ -566,6 +626,20 @@ e2e_twr_angle_n508            Five two-way exchanges at 0 ppm with the angles at
                               of (0, 0), (60, 60), (-60, -60), (30, -45) and (-45, 30) degrees.
                               Each RX_TS within 20 ps, and the round trip within 40 ps, of its
                               value at broadside (AR-5)
+cfo_sts_slot_edge             No frame. The post-check replays the NCO loads recorded for the
+                              worst offset frame of the target run (``target8`` of
+                              ``e2e_target_4`` on ``7065cfc``, path 3.96 samples into the coarse
+                              slot, -15.42 ppm) through the bit-exact loop and fit, and runs 64
+                              model frames with that offset and path position and control frames
+                              with the path in the middle of the slot taps. CFO_PPM and F must lie
+                              within 1 ppm of the truth in every frame (AR-1). Fails, known issue
+sfd_inverted_commit           No frame. The post-check runs the SFD tracker model on the
+                              correlator windows of an N = 62 and an N = 124 frame at 30 dB with
+                              the coarse word skipped, generated by the receive-chain model with
+                              the loop closed (``gen_sfd_inverted.py``), and on a noise-free
+                              inverted stream, under the soft setting and the mismatch rule. A
+                              commit may fall only on the SFD's own window (NVU-1 SFD Unit
+                              Specification, sections 7.1 to 7.3, DR-7). Fails, known issue
 ============================  ===================================================================
 
 The results below come from two runs. The first ran every test on commit ``ee7b91f``, the bench
@@ -740,7 +814,8 @@ The clock-offset error was traced to the STS phase detector. It takes its partia
 coarse-peak tap, while the first path lies up to four samples later, and a loop model driven at the
 resulting signal level gives the same 0.6 to 0.8 ppm. At N = 62 and 124 (``e2e_figures_*``) some
 frames with large negative offsets ended with CFO_PPM near NCO_INIT, so the coarse step did not take
-effect there. That case has not been traced.
+effect there. That case was later traced to the magnitude floor of the coarse estimate (section
+7.6).
 
 The sixteen shards of 25 frames took 3,900 seconds of simulation in that run, about 240 seconds
 each on eight cores.
