@@ -219,7 +219,7 @@ the next frame was received.
 
 | Issue | Reason |
 |---|---|
-| Timestamps three symbols off with 31-chip codes | with 31-chip codes at the target PNR the CORDIC magnitude of the four summed DIFF projections is 52 to 119, below the floor of 128 (NVU-1 Offset Tracker Specification, section 5.2), so the coarse offset word is never taken and the loop has to pull in the whole offset. Above about 14 to 18 ppm the projections can settle half a turn off the template. The soft SFD rule then commits on the sidelobe of the inverted SFD sequence three symbols early or late and confirms on the sign of an element-0 symbol (NVU-1 SFD Unit Specification, sections 7.1 and 7.2). In `e2e_figures_n124` on `7825f27` 3 of 20 frames were reported so, each with ATTACK and STS_VALID clear, and on `7065cfc` 2 at N = 62 and 5 at N = 124. With a payload the same false locks end in PHR_ERR (`e2e_payload_n62`, `e2e_payload_n124`). The RTL applies the coarse rule exactly (`check_e2e --coarse`, no mismatch in 152 detections), and `sfd_inverted_commit` reproduces the commit in the model. Proposed fix, not made: the coarse estimate must act in the 31-chip modes, with NVU_CFO_COARSE_MIN scaled to the shifted projection format and more DIFF projections summed where N is short (in the model at N = 62 with 16 DIFF symbols, 32 of 40 frames right, none wrong and 8 lost). A guard in the confirm, also proposed and not made, would accept a last SFD element of +1 or -1 only when its soft value times the element reaches END x E / 256 (NVU-1 SFD Unit Specification, section 7.2). With 127-chip codes no such frame was seen in the 400 target frames and the 40 frames of the N = 254 runs |
+| Timestamps three symbols off with 31-chip codes | with 31-chip codes at the target PNR the CORDIC magnitude of the four summed DIFF projections is 52 to 119, below the floor of 128 (NVU-1 Offset Tracker Specification, section 5.2), so the coarse offset word is never taken and the loop has to pull in the whole offset. Above about 14 to 18 ppm the projections can settle half a turn off the template. The soft SFD rule then commits on the sidelobe of the inverted SFD sequence three symbols early or late and confirms on the sign of an element-0 symbol (NVU-1 SFD Unit Specification, sections 7.1 and 7.2). In `e2e_figures_n124` on `7825f27` 3 of 20 frames were reported so, each with ATTACK and STS_VALID clear, and on `7065cfc` 2 at N = 62 and 5 at N = 124. With a payload the same false locks end in PHR_ERR (`e2e_payload_n62`, `e2e_payload_n124`). The RTL applies the coarse rule exactly (`check_e2e --coarse`, no mismatch in 152 detections), and `sfd_inverted_commit` reproduces the commit in the model. With 127-chip codes no such frame was seen in the 400 target frames and the 40 frames of the N = 254 runs. Proposed fix, not made: the coarse estimate must act in the 31-chip modes, with NVU_CFO_COARSE_MIN scaled to the shifted projection format and more DIFF projections summed where N is short (in the model at N = 62 with 16 DIFF symbols, 32 of 40 frames right, none wrong and 8 lost). A guard in the confirm, also proposed and not made, would accept a last SFD element of +1 or -1 only when its soft value times the element reaches END x E / 256 (NVU-1 SFD Unit Specification, section 7.2). |
 | Clock-offset RMS error | 0.121 ppm against 0.1 ppm in the 400-frame run on `7065cfc`. The 38 frames whose strongest path lies more than half a sample outside the four slot taps that the STS partial sums add (NVU-1 STS Unit Specification, section 4.5) give 0.354 ppm RMS and 81 % of the squared error, and the other 362 give 0.056 ppm. In those frames the partial sums carry almost no signal, yet they steer the loop at full gain and count at full weight in the fit. The worst frame ends with CFO_PPM 1.24 ppm off (-14.19 against -15.42 ppm), and `cfo_sts_slot_edge` reproduces it in the model. A replay of the recorded loop words through the fit model gives the RTL's CFO_PPM within 0.0003 ppm in all 400 frames. The run on `4a5bc8f` gave 0.099 ppm over its 384 received frames, which is not a 400-frame figure. Proposed fix, not made: pool the two fit sources by the inverse of their residual variance (NVU-1 Offset Tracker Specification, section 6.4), which gives 0.052 ppm over the 400 frames in the replay and brings the worst frame to 0.19 ppm. Partial-sum taps that follow the path would also remove the cause, but change `nvu_sts` |
 | Frames lost with 31-chip codes | for the cause of the first row, `e2e_figures_n62` on `7825f27` lost 10 of 20 frames (6 by SFDTO, 4 by SFD_FAIL) and `e2e_figures_n124` lost 4 of 20 (SFD_FAIL). With a 20-octet payload 13 of 20 were lost in each mode, by PHR_ERR, SFDTO and SFD_FAIL, and every received frame carried the payload that was sent. No frame above 18.1 ppm was received clean, and on `7065cfc` 11 of the 28 received frames ended with CFO_PPM 10 to 36 ppm from the true offset. The figure runs therefore stop before their figures, and the clock-offset and first-path figures of those modes are not measured on the RTL. The float model's figures for these modes do not hold at the target PNR, because it applies the coarse word in every frame and leaves out the noise taps of each window (NVU-1 Offset Tracker Specification, section 7.1). The fix is that of the first row |
 | Frames and payloads at N = 254 at the target PNR | in `e2e_figures_n254` one frame of 20 (target18, -27.4 ppm) is lost by SFDTO after repeated false preamble ends, with the coarse word taken, so the run stops before its figures. In `e2e_payload_n254` every SFD is found at the right RMARKER, but 7 of 20 frames end with PHR_ERR and 9 of the 13 received report a payload error (RX_INFO, PAY_ERR). The 4 frames reported good carry the payload that was sent. The data path has not been compared with the model at this noise level, so the cause is open |
