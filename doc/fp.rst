@@ -480,8 +480,16 @@ window. A chain that has finished must not deliver taps again before ``fp_done``
 because the search reads the chain figures in place. The despreaders meet this rule because a new
 accumulation takes hundreds of cycles. In a frame with STS the rule ends when the preamble result
 is due (section 9), because a frame can fail in its STS without ``sts_done``. A despread that starts
-after that point drops the waiting results, and no ``fp_done`` follows for the failed frame. ``sts_done`` before the preamble pair has finished is
-accepted, and the STS results wait for the preamble.
+after that point drops the waiting results, and no ``fp_done`` follows for the failed frame.
+
+``sts_done`` must come after the later ``cir_dsp_done`` of its frame. The agreement test of
+section 5.2 reads the preamble first path when the STS refinement ends, so an earlier STS result
+would be compared with the previous frame's first path, and an STS result that is ready before the
+preamble search starts is dropped, after which no ``fp_done`` follows. The order holds in the block
+by a wide margin, because the despread ends at most 1,100 cycles after ``sfd_confirm`` (NVU-1 CIR
+Unit Specification, section 9), while the last STS window ends more than 32,000 samples (4,000
+cycles) after the RMARKER (NVU-1 STS Unit Specification, section 4.4). The bound checker
+asserts the order (``a_fp_sts_after_pair``).
 
 7 Configuration
 ===============

@@ -228,6 +228,24 @@ module nvu_fp_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       fp_done |-> fp_peak == peak_mag[cfg_chain] && fp_amp <= fp_peak);
 
+  // An STS result that finished before its preamble pair would be checked
+  // against the previous frame's first path, so the order is required.
+  logic pair_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_done <= 1'b0;
+    end else if (seq_abort || expect_done) begin
+      pair_done <= 1'b0;
+    end else if (pair_now) begin
+      pair_done <= 1'b1;
+    end
+  end
+
+  a_fp_sts_after_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sts_done && sts_frame && !seq_abort |-> pair_done || pair_now);
+
   a_fp_done_once_fixed :
   assert property (@(posedge clk) disable iff (!rst_n) fp_done == expect_done);
 
