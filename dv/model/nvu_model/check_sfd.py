@@ -23,6 +23,7 @@ COMMAND_SLACK = 2
 COMMIT_CYC = 11
 VERDICT_CYC = 9
 RMARKER_MOVE_CYC = 2
+START_CYC = 24
 SAT = 1 << 23
 
 
@@ -124,7 +125,8 @@ def runs_of(device):
             runs.append(current)
             current = None
     if current is not None:
-        current["end"], current["cause"] = max(device.stream, default=current["detect"]), "trace end"
+        current["end"] = max(device.stream, default=current["detect"])
+        current["cause"] = "trace end"
         runs.append(current)
     return runs
 
@@ -135,7 +137,7 @@ class Replay:
     def __init__(self, device, run):
         self.device = device
         self.detect = run["detect"]
-        phase, peak_time, self.config, self.table, long_sfd, prf, long_code, self.cir_peak = \
+        _, peak_time, self.config, self.table, long_sfd, prf, long_code, self.cir_peak = \
             run["values"]
         self.count = 16 if long_sfd else 8
         self.symbol = (2 if prf else 4) * (127 if long_code else 31)
@@ -192,13 +194,11 @@ class Replay:
         last = self.end if until is None else until
         pending = sorted((s, step, cycle) for cycle, s, step in self.slips if cycle <= last)
         result = []
-        applied = 0
         while True:
-            for s, step, _ in list(pending):
-                if signed(start + CENTRE_TAP - s, SAMPLE_MOD) >= 0:
-                    start = (start + step) % SAMPLE_MOD
-                    pending.remove((s, step, _))
-                    applied += 1
+            for slip in list(pending):
+                if signed(start + CENTRE_TAP - slip[0], SAMPLE_MOD) >= 0:
+                    start = (start + slip[1]) % SAMPLE_MOD
+                    pending.remove(slip)
             first_tag = start >> 3
             cycles = [self.cycle_of(first_tag + k) for k in range(5)]
             if any(c is None for c in cycles) or any(self.tag(c) is None for c in cycles):
@@ -236,7 +236,6 @@ def check_run(device_index, device, run, report):
     previous = None
     tracker = None
     first = None
-    energies = []
     for index, (start, taps, end) in enumerate(windows):
         if taps is None:
             break
@@ -256,10 +255,9 @@ def check_run(device_index, device, run, report):
         if tracker.taps:
             expected.append((end + PROJ_CYC, int(tracker.symbol >= 0), *shifted(projection),
                              index, f"template symbol {tracker.symbol + 1}"))
-        energies.append(tracker.energy)
         marks = len(tracker.events)
         outcome = tracker.step(taps)
-        for symbol, kind in tracker.events[marks:]:
+        for _, kind in tracker.events[marks:]:
             events.append((kind, index, end))
         if outcome is not None:
             break
@@ -294,15 +292,18 @@ def check_run(device_index, device, run, report):
     model = [(kind, index, end) for kind, index, end in events if kind in ("freeze", "resume")]
     start_event = next(((cycle, values[0]) for cycle, _, kind, values, _ in device.events
                         if kind == "start" and run["detect"] < cycle <= run["end"]), None)
-    model = [m for m in model if verdict_cycle is None or m[2] + COMMAND_CYC <= verdict_cycle]
-    for k, (kind, index, end) in enumerate(model):
+    # a verdict empties the command queue, and the trace ends with the run
+    cutoff = verdict_cycle if verdict_cycle is not None else run["end"] + 1
+    issues = [command_cycle(replay, start_event, windows, index, end)
+              for _, index, end in model]
+    model = [(*m, issue) for m, issue in zip(model, issues) if issue is None or issue < cutoff]
+    for k, (kind, index, end, issue) in enumerate(model):
         name = f"window {index} (template symbol {index - first})"
         got = traced[k] if k < len(traced) else None
         if got is None or got[1] != kind:
             report.expect(f"{where}, {name}", f"CIR command {k}", kind,
                           got[1] if got else "none")
             break
-        issue = command_cycle(replay, start_event, windows, index, end)
         report.checks += 1
         if issue is not None and abs(got[0] - issue) > COMMAND_SLACK:
             report.errors.append(f"TEST FAILED: {report.prefix}, {where}, {name}, "
@@ -311,6 +312,20 @@ def check_run(device_index, device, run, report):
     extra = traced[len(model):]
     report.expect(where, "CIR commands beyond the model's preamble ends", [],
                   [f"{kind} in cycle {cycle}" for cycle, kind in extra])
+
+    # CIR start
+    start_model = expected_start(replay, windows, first)
+    if start_model is None:
+        report.expect(where, "CIR start search on the traced stream", "decided", "no decision")
+    else:
+        time, decided = start_model
+        latest = windows[first][2] + MODE_CYC + START_CYC
+        report.expect(where, f"sfd_acc_time, search decided in cycle {decided}", time,
+                      start_event[1] if start_event else None)
+        report.checks += 1
+        if start_event and not decided <= start_event[0] <= latest:
+            report.errors.append(f"TEST FAILED: {report.prefix}, {where}, sfd_acc_start: "
+                                 f"expected cycle {decided} to {latest}, seen {start_event[0]}")
 
     # commit, verdict and RMARKER
     commit = next(((index, end) for kind, index, end in events if kind == "commit"), None)
@@ -364,10 +379,41 @@ def check_run(device_index, device, run, report):
             "rule": "soft" if sfd.config_fields(replay.config)[4] else "mismatch"}
 
 
+def expected_start(replay, windows, first):
+    """sfd_acc_time and the cycle of the decision by the CIR start search.
+
+    The search starts in the cycle after the FIRST update with tap 0 of the
+    next window's CIR symbol and adds N per cycle until a candidate is taken.
+    Slips held at the start or arriving before the decision move the time.
+    """
+    if first + 1 >= len(windows) or windows[first][2] is None:
+        return None
+    search = windows[first][2] + MODE_CYC + 1
+    cycle = search
+    following = (windows[first + 1][0] + CENTRE_TAP) % SAMPLE_MOD
+    candidate = (following - replay.cir_peak) % SAMPLE_MOD
+    for _ in range(START_CYC):
+        tag = replay.tag(cycle)
+        if tag is None:
+            return None
+        stream = tag + CORR_LAT
+        lead = signed((candidate >> 3) - stream, TAG_MOD)
+        earlier = [s for at, s, _ in replay.slips if at < cycle]
+        behind = (lead <= -3 and not any(at == cycle - 1 for at, _, _ in replay.slips)
+                  and all(signed(candidate - s, SAMPLE_MOD) > 2 for s in earlier))
+        if lead >= 4 - DELAY_CYC and (lead >= 4 or behind):
+            moves = sum(step for at, s, step in replay.slips
+                        if at < cycle and (at >= search or signed(s - following, SAMPLE_MOD) > 0))
+            return (candidate + moves) % SAMPLE_MOD, cycle
+        candidate = (candidate + replay.symbol) % SAMPLE_MOD
+        cycle += 1
+    return None
+
+
 def marker_at(replay, window_index, cycle):
     """RMARKER time from the window start of the symbol after the SFD, with the slips
     that arrived up to cycle."""
-    windows = Replay.windows(replay, until=cycle)
+    windows = replay.windows(until=cycle)
     if window_index >= len(windows):
         return None
     start = windows[window_index][0]
@@ -420,10 +466,10 @@ def main(folder):
             if summary is not None:
                 summaries.append(summary)
     for summary in summaries:
+        commit = summary["commit"]
+        where = "none" if commit is None else f"at template symbol {commit}"
         print(f"{summary['label']}: {summary['rule']} rule, {summary['windows']} windows, "
-              f"{summary['preamble ends']} preamble ends, commit "
-              f"{'none' if summary['commit'] is None else 'at template symbol ' + str(summary['commit'])}"
-              f", {summary['outcome']}")
+              f"{summary['preamble ends']} preamble ends, commit {where}, {summary['outcome']}")
     for line in report.errors[:20]:
         print(line)
     print(f"check_sfd: {len(summaries)} runs, {report.checks} checks")
