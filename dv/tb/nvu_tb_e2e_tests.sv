@@ -1246,6 +1246,9 @@ task automatic run_test(string name);
     "twr_angle":  test_twr_angle();
     "sfd_clean":  test_sfd_clean();
     "sfd_burst":  test_sfd_burst();
+    "sfd_last":   test_sfd_last();
+    "sfd_clean_traced": test_sfd_clean_traced();
+    "sfd_burst_traced": test_sfd_burst_traced();
     default:      run_data_test(name);
   endcase
 endtask
