@@ -19,7 +19,7 @@ SEARCH_LEAD = 2
 MODE_CYC = 3
 PROJ_CYC = 7
 COMMAND_CYC = 10
-COMMAND_SLACK = 2
+COMMAND_SLACK = 1
 COMMIT_CYC = 11
 VERDICT_CYC = 9
 RMARKER_MOVE_CYC = 2
@@ -437,7 +437,8 @@ def command_cycle(replay, start_event, windows, index, end):
     The command leaves two cycles after the delayed stream carries tap 0 of the
     decided CIR symbol, the window start plus 16 less CFG_CIR_PEAK, or in the
     cycle after the decision when that sample has already passed, so that the
-    CIR applies it from the next symbol.
+    CIR applies it from the next symbol. A slip between tap 0 and the window
+    centre moves the CIR grid but not the window, so a cycle of slack is allowed.
     """
     if start_event is None:
         return None
