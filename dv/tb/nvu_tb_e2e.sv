@@ -670,6 +670,7 @@ module nvu_tb_e2e;
   bit     dump_adc       [2] = '{1'b0, 1'b0};
   bit     adc_lines      [2] = '{1'b1, 1'b1};
   bit     pulse_dump     [2] = '{1'b0, 1'b0};
+  bit     sfd_stream     [2] = '{1'b0, 1'b0};
 
   // Sequencer verdicts, written by nvu_tb_seq_trace
   longint      seq_detect_at  [2] = '{-1, -1};

@@ -16,10 +16,12 @@ function automatic logic [31:0] zero_last(logic [31:0] table_words);
   return result;
 endfunction
 
-// The SFD port trace without the ADC samples, which the SFD check does not need
+// The SFD port trace with the correlator stream and without the ADC samples,
+// which the SFD check does not need
 function automatic void sfd_trace_on(bit on);
-  dump_adc[TAG]  = on;
-  adc_lines[TAG] = !on;
+  dump_adc[TAG]   = on;
+  adc_lines[TAG]  = !on;
+  sfd_stream[TAG] = on;
 endfunction
 
 // TX_DONE and the pulse count of a sent frame. check_tx takes the last pulse

@@ -43,7 +43,13 @@ module nvu_tb_sfd_trace (
   // Device index from the instance path, because one bind serves both devices
   int device_index = -1;
 
-  initial device_index = nvu_tb_e2e.device_of($sformatf("%m"));
+  // The correlator stream is traced when the test sets sfd_stream or +sfdstream is given
+  bit stream_all = 1'b0;
+
+  initial begin
+    device_index = nvu_tb_e2e.device_of($sformatf("%m"));
+    stream_all   = $test$plusargs("sfdstream");
+  end
 
   // Correlator stream from a detection in RX_HUNT until TAIL_CYC cycles after
   // the verdict, an abort or the phase exit
@@ -94,7 +100,8 @@ module nvu_tb_sfd_trace (
       if (seq_abort) nvu_tb_e2e.trace(event_head("abort"));
 
       // correlator stream
-      if (acq_detect && seq_phase == NVU_PH_RX_HUNT) begin
+      if (acq_detect && seq_phase == NVU_PH_RX_HUNT
+          && (stream_all || nvu_tb_e2e.sfd_stream[device_index])) begin
         stream_open = 1'b1;
         tail_left   = -1;
       end
