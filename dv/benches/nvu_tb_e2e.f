@@ -17,3 +17,4 @@ dv/tb/nvu_tb_cfo_trace.sv
 dv/tb/nvu_tb_cir_trace.sv
 dv/tb/nvu_tb_seq_trace.sv
 dv/tb/nvu_tb_sfd_trace.sv
+dv/tb/nvu_tb_dem_trace.sv
