@@ -1079,6 +1079,7 @@ module nvu_tb_e2e;
     `include "nvu_tb_e2e_tests.sv"
     `include "nvu_tb_e2e_data.sv"
     `include "nvu_tb_e2e_accuracy.sv"
+    `include "nvu_tb_e2e_stages.sv"
   endclass
 
   e2e_tests tests = new;

@@ -1204,6 +1204,7 @@ task automatic run_data_test(string name);
     "data_no_sts":   test_data_no_sts();
     "data_rx_buffer": test_data_rx_buffer();
     "data_irq":      test_data_irq();
+    "data_stages":   test_data_stages();
     default:         fail("test name", "a known test", name);
   endcase
 endtask
