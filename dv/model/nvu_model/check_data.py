@@ -500,6 +500,9 @@ def check_frame_stages(frame, sent, failures, summary):
     if phr_err == phr_good or phr_valid != phr_good:
         notes.append(f"PHR verdict: model CRC {'good' if phr_good else 'error'}, design "
                      f"PHR valid {phr_valid} error {phr_err}")
+    elif phr_good and (rx_len, rx_rate) != (coding.bits_to_int(phr_bits[:10]), phr_bits[10]):
+        notes.append(f"PHR fields: model LEN {coding.bits_to_int(phr_bits[:10])} RATE "
+                     f"{phr_bits[10]}, design {rx_len} and {rx_rate}")
     summary["phr"] += 1
     summary["phr_err"] += not phr_good
     line = (f"{where}: PHR coded bits {wrong} wrong and {erased} erased of {2 * len(blocks[0])}, "
@@ -531,7 +534,7 @@ def check_frame_stages(frame, sent, failures, summary):
         # RS input is the decided bits in 6-bit symbols
         symbols = coding.bits_to_symbols(decided)
         rs_symbols = [s for _, _, s in frame["rs_in"]]
-        rs_in_ok = compare_list("RS input symbols", symbols[:len(rs_symbols)], rs_symbols, notes)
+        rs_in_ok = compare_list("RS input symbols", symbols, rs_symbols, notes)
         data_symbols = math.ceil(8 * (length + 2) / 6)
         model_data, counts, failed = coding.rs_decode(rs_symbols, data_symbols)
         design_data = [s for s, _, _, _ in frame["rs_out"]]
