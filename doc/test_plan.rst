@@ -260,8 +260,8 @@ arrival of any pulse-port time is known in the time base of the receiving device
 
 The reference models are ``ranging.py`` (channel truth and timestamp rules), ``fp.py`` (first-path
 search, refinement and PDoA, bit-exact and float, with its own fraction table), ``cfo.py`` (offset
-tracker arithmetic, bit-exact and float) and ``target.py`` (target figures) in
-``dv/model/nvu_model``, with self-tests in ``dv/model/tests``. The bench computes the float
+tracker arithmetic, bit-exact and float), ``sfd.py`` (SFD tracker) and ``target.py`` (target
+figures) in ``dv/model/nvu_model``, with self-tests in ``dv/model/tests``. The bench computes the float
 expectations in the same way and checks them during the run, and the post-check ``check_e2e``
 repeats them from the trace ``e2e_trace.txt`` and adds the bit-exact comparisons. The rules are
 listed below.
@@ -349,6 +349,40 @@ Bit-exact model, both chains, referred          32.0 ps
 
 The bit-exact model lies within 2 LSB of the float model in 99.9 % of these frames.
 
+The post-check ``check_sfd`` compares the ports of ``nvu_sfd`` with the SFD tracker model. The
+monitor ``nvu_tb_sfd_trace``, bound to every ``nvu_sfd``, writes the unit's events to the trace as
+``E`` records (detection with the configuration, coarse word, slips, CIR start, freeze, resume,
+commit, confirm, cancel, RMARKER, phase and abort) and every projection as a ``Q`` record. When the
+test asks for it, it also writes the correlator stream as ``X`` records, from a detection in RX_HUNT
+to 16 cycles after the verdict, an abort or the phase exit. The check places the tracking windows
+on the traced stream by the rules of the NVU-1 SFD Unit Specification, section 4, moves them by the
+traced slips and runs the tracker model on them under the rule that SFD_CFG selects. The items
+below must match, in the cycles of section 10 of that specification.
+
+==================  ============================================================================
+Quantity            Rule
+==================  ============================================================================
+Projections         Every projection with ``sfd_proj_tpl``, as P >> 8 saturated to 24 bits.
+                    DIFF projections until the coarse word is loaded, template projections
+                    after it, and at most one more after the verdict
+Preamble ends       Every ``sfd_acc_freeze`` and ``sfd_acc_resume`` of the model in order and
+                    no other, each within one cycle, because a slip between tap 0 of the CIR
+                    symbol and the window centre moves the CIR grid but not the window
+CIR start           ``sfd_acc_time`` of the start search (section 8.1), and ``sfd_acc_start``
+                    from the decision cycle to 27 cycles after the end of the window that
+                    loads the template
+Commit              ``sfd_commit`` in the model's cycle, with the RMARKER of the symbol after
+                    the SFD at that cycle
+Verdict             ``sfd_confirm`` or ``sfd_cancel`` in the model's cycle, and after a confirm
+                    the RMARKER moved by the slips up to it. A phase exit cancels an open
+                    accumulation in the next cycle
+==================  ============================================================================
+
+The soft value y and the decision d of a symbol are not on the unit's ports. A difference in the
+low 8 bits of a projection therefore shows only when it changes a decision, the commit or the
+verdict. The correlator stream is taken as traced, because acquisition is compared with the model
+by ``check_e2e``. A trace cut short or without a detection that the unit accepts fails the check.
+
 7.3 Tests
 ---------
 
@@ -399,6 +433,14 @@ e2e_sfdto_edge_n124      The same noise-free frame three times on the same relat
 e2e_sfd_fail_*           TX SFD table differs from the receiver's in the last element: SFD_FAIL, a
                          failed set without timestamps, no CIR published, re-arm, then a good frame
                          received without a new start
+e2e_sfd_last_*           With the SFD ports traced, a last SFD symbol of the wrong polarity and a
+                         pulse where the receiver's table holds 0, each under the soft rule
+                         (SFD_CFG = 0x6000_0040) and each followed by a good frame, then the wrong
+                         polarity and a good frame under the mismatch rule with ERRS = 1. A wrong
+                         symbol must raise SFD_FAIL without SFD or RX_DONE, open one failed set
+                         without timestamps and publish no CIR, and ``check_sfd`` compares every
+                         frame. n124 and n62_s16 run at 0 ppm, slip_n124 at +40 ppm with 512
+                         preamble symbols, so slips move the windows and the RMARKER
 e2e_rearm_n124           AUTO_REARM through PTO, SFDTO (a TX table of all +1) and SFD_FAIL, then a
                          good frame; result sets opened equal operations ended
 e2e_back2back_n124       Three frames one gap apart with delays 3.37 samples apart, the receiver
@@ -615,6 +657,12 @@ e2e_sfd_burst_n508            Eight frames at 40 dB PNR whose SFD symbols lie in
                               14 dB above the preamble's noise, about 9 dB per symbol, under the
                               soft rule. Every frame must be received. ``e2e_sfd_burst_hard_n508`` in ``make target`` sends the
                               same frames under the mismatch rule with ERRS = 2 for comparison
+e2e_sfd_clean_trace_n508,     The runs of e2e_sfd_clean_n508 and e2e_sfd_burst_n508 on the same
+e2e_sfd_burst_trace_n508      seeds with the SFD ports and the correlator stream traced, and
+                              ``check_sfd`` (section 7.2) on every detection
+e2e_sfd_last_pnr30_n508       The frames of e2e_sfd_last_n124 (section 7.3) at N = 508 and 30 dB
+                              PNR, with ERRS = 2 for the mismatch rule as in the target runs, and
+                              ``check_sfd`` on every frame
 e2e_half_sample_n508          The path half a sample past a tap at antenna 0 and angles of +-20
                               and +-60 degrees, so antenna 1 sees it up to 0.033 sample either
                               side. RX_TS within 40 ps of the truth at antenna 0, and
@@ -895,6 +943,11 @@ TS_READY latency          From the cycle of the last STS pulse's first-path arri
 Forged or shifted STS     ATTACK event and RES_FRAME.ATTACK, STS_VALID clear, TS_VALID still set
 ========================  ========================================================================
 
+In every frame with STS the bound checker ``nvu_fp_chk`` also requires ``sts_done`` to come after
+the later ``cir_dsp_done`` of its frame (``a_fp_sts_after_pair``), because ``nvu_fp`` compares the
+STS first path with the preamble first path that it holds when the STS refinement ends (NVU-1
+First-Path Unit Specification, section 6).
+
 8.4 Tests
 ---------
 
@@ -970,6 +1023,11 @@ sample is at most 254 (twice the ADC code) before derotation, and 32,768 pulses 
 their errors with noise, so the number of corrected RS symbols is whatever the float receiver
 finds on the same samples, and the exact limit of four symbols per block is checked on the
 decoder model against ``galois`` and ``reedsolo``.
+
+The despread ends at most 1,100 cycles after the SFD confirmation, and the last STS window more
+than 4,000 cycles after the RMARKER, so no top-level frame brings ``sts_done`` before the preamble
+pair. No bench drives ``nvu_fp`` alone, so ``a_fp_sts_after_pair`` guards an order that no test
+produces.
 
 8.6 Results
 -----------

@@ -58,7 +58,7 @@ says otherwise.
 | `nvu_rfe` per chain: DC removal, digital AGC with the gain-step word, 24-bit NCO and 8-lane rotator, clip counters | `rx_agc_noise_*`, `rx_agc_preamble_*`, `rx_clip_p0`, `e2e_cir_exact_*` (front end bit-exact with the model) |
 | `nvu_acq`: matched correlator on the selected chain, noncoherent combining over 4 to 16 symbols, CFAR detection, coarse timing, rescaled noise after an AGC step | `rx_acq_*`, `rx_agc_preamble_*` (AGC step during acquisition) |
 | `nvu_cir` per chain: 512-tap coherent accumulation in eight two-port SRAM banks, slips, despreading, double-buffered result RAM, CIR readout window | `cir_*` (bit-exact with the model), `e2e_cir_exact_*`, `e2e_cir_hold_n124`, `e2e_cir_live_n124`, the bounded proof `cir_banks` |
-| `nvu_sfd`: tracking window, template, preamble end, SFD detection by mismatch count or by soft correlation, commit ahead of the RMARKER | `e2e_sfd_fail_*`, `e2e_sfd_slip_edge_*`, `e2e_sfd_clean_n508`, `e2e_sfd_burst_n508`, `data_dr7_no_sts`, `e2e_target_slice_soft`. A wrong last SFD symbol under the soft rule is cancelled in the model test `test_sfd` only. With 31-chip codes at the target PNR the soft rule can commit three symbols off the SFD (`sfd_inverted_commit`, section 6) |
+| `nvu_sfd`: tracking window, template, preamble end, SFD detection by mismatch count or by soft correlation, commit ahead of the RMARKER | `e2e_sfd_fail_*`, `e2e_sfd_slip_edge_*`, `e2e_sfd_clean_n508`, `e2e_sfd_burst_n508`, `data_dr7_no_sts`, `e2e_target_slice_soft`, and the SFD port check `check_sfd` in `e2e_sfd_last_n124`, `e2e_sfd_last_n62_s16`, `e2e_sfd_last_slip_n124` (+40 ppm, slips), `e2e_sfd_last_pnr30_n508` (30 dB PNR), `e2e_sfd_clean_trace_n508` and `e2e_sfd_burst_trace_n508`. The check runs the tracker model on the traced correlator stream and requires every projection (P >> 8, 24 bits), the CIR start, every freeze and resume, the commit cycle and its RMARKER, the confirm or cancel and the final RMARKER to equal the ports of `nvu_sfd`. A wrong last SFD symbol, of the wrong polarity or sent where the table holds 0, raises SFD_FAIL without RX_DONE under the soft and the mismatch rule, with one failed result set and no CIR published. These tests were added after the CI run on `913a9f7` and pass on `bdacd46`, whose RTL is the release RTL. The soft value and decision of each symbol are not compared (section 6). With 31-chip codes at the target PNR the soft rule can commit three symbols off the SFD (`sfd_inverted_commit`, section 6) |
 | `nvu_cfo`: coarse estimate, second-order loop on both NCOs through preamble, SFD, STS and payload, least-squares clock offset (CFO_PPM), centred slips with hysteresis, residual reports and drift terms | `cfo_unit_*` (bit-exact with the model), `e2e_range_n508_pos50` and `_neg50` (ends of the +-50 ppm range at N = 508), `e2e_sts_phase_n508`, `data_dr4_*`, the coarse word after every detection of the figure and payload runs against the rule of the NVU-1 Offset Tracker Specification, section 5.2 (`check_e2e --coarse`, 152 detections on `7825f27`). The offset figure and the loop word are limited by the STS partial sums at the edge of their slot taps (`cfo_sts_slot_edge`, section 6) |
 | `nvu_fp`: noise floor, leading edge from the combined magnitude of both chains, refinement to 1/128 sample, quality figures (FP_AMP, PEAK_AMP, NOISE, ACC_COUNT), first path never past the peak | FP_INDEX bit-exact with the model in every frame of the `e2e_*` tests of `make ci`, `e2e_weak_first_*` (first path 20 dB below the strongest), `e2e_half_sample_n508`, the assertions of `nvu_fp_chk` |
 | PDoA at the refined first path | PDOA bit-exact with the model in every frame of the `e2e_*` tests of `make ci`, 2.22 degrees RMS in the target run |
@@ -90,7 +90,7 @@ The test command is `make ci`. It runs `lint`, `elab`, `formal`, the model self-
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, register header check |
-| `make test` | every test in `dv/tests/*.list` except `target.list`, with assertions on and random initial state. The entries `cfo_sts_slot_edge` and `sfd_inverted_commit` of `accuracy.list` send no frame and run a model script on stored cases as their post-check |
+| `make test` | every test in `dv/tests/*.list` except `target.list`, with assertions on and random initial state. The entries `cfo_sts_slot_edge` and `sfd_inverted_commit` of `accuracy.list` send no frame and run a model script on stored cases as their post-check. The SFD tests `e2e_sfd_last_*` of `e2e.list` and `e2e_sfd_clean_trace_n508`, `e2e_sfd_burst_trace_n508` and `e2e_sfd_last_pnr30_n508` of `accuracy.list` trace the ports of `nvu_sfd` and add the post-check `check_sfd` |
 | `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points, merged from the data of the last `make test` (`doc/test_plan.rst`, section 10) |
 | `make elab` | Yosys `read_slang` of the whole design, latch, loop and driver checks |
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
@@ -209,13 +209,15 @@ payload is reported good with the wrong timestamp. The missed clock-offset figur
 with 31-chip codes, the payload errors at N = 254 at the target PNR and the parts of synthesis,
 layout and the netlist checks that have not run also stand against the release.
 
-No test has shown a hang or a payload reported good that differs from the one sent. The target
-test of the end-to-end bench classes every frame. In the 120 frames of the figure and payload runs
-on `7825f27`, every lost frame ended by SFDTO, SFD_FAIL or PHR_ERR in the cycle of its rule, with a
-failed result set of its own and the receiver idle, and the next frame was armed normally. One
-frame of the mismatch-rule comparison run (`e2e_sfd_burst_hard_n508`, burst6, on `7065cfc`) ran
-with the SFD timeout disabled (SFDTO = 0), so it waited for an SFD until the bench aborted it, and
-the next frame was received.
+No test has shown a hang or a payload reported good that differs from the one sent. The one known
+path to a hang, an STS result that reaches `nvu_fp` before the preamble pair of its frame, cannot
+arise in the block, and the order that prevents it is specified and asserted (STS result before
+the preamble pair, below). The target test of the end-to-end bench classes every frame. In the 120
+frames of the figure and payload runs on `7825f27`, every lost frame ended by SFDTO, SFD_FAIL or
+PHR_ERR in the cycle of its rule, with a failed result set of its own and the receiver idle, and the
+next frame was armed normally. One frame of the mismatch-rule comparison run
+(`e2e_sfd_burst_hard_n508`, burst6, on `7065cfc`) ran with the SFD timeout disabled (SFDTO = 0), so
+it waited for an SFD until the bench aborted it, and the next frame was received.
 
 | Issue | Reason |
 |---|---|
@@ -229,12 +231,18 @@ the next frame was received.
 | First-path bias over the offset | the noise-free sweeps `e2e_sweep_n508_*` hold the RX_TS error within 0.0 to 15.7 ps of its value at 0 ppm, against 5 ps. The deviation is rounding that repeats in every frame of a sweep point: the drift term and the first-path fraction are each rounded to 1/128 sample (up to 4.5 ps), and the fraction table uses span bins 16/128 sample wide with a floored ratio and interpolation (up to about 11 ps). A single rounding of the timestamp sum, which needs an unrounded fraction from `nvu_fp`, and interpolation between span bins are not made. The bias target of 20 ps is met in every bin of the target run |
 | Offset fit in the shortest mode | at N = 62 with 64 symbols the float model gives 8.7 ppm RMS (median 0.50 ppm), because the loop does not pull in the coarse error in about one frame in five (NVU-1 Offset Tracker Specification, section 7.1). The model takes the coarse word, which the design never takes in this mode at the target PNR (frames lost with 31-chip codes, above) |
 | Referral to antenna 0 on one carrier | `nvu_fp` refers the first path to antenna 0 with the carrier of 13 sample rates, while the offset tracker's carrier scale is programmable. On another carrier the referral is off by the ratio of the two carriers, about 7 ps at the largest PDoA with equal chains on a carrier of 16 sample rates. The STS first path stays on the MODE.CHAIN chain, is not referred and is checked through the agreement flag only |
-| SFD soft rule at the top level | the end-to-end bench traces the projections for the coarse-word check but not the soft values or decisions, so the RTL soft rule is compared with the model of `nvu_model.sfd` only through received and lost frames, and no top-level test sends a wrong last SFD symbol under the soft rule. A chain model of the front end, windows, coarse word, SFD tracker and loop gave the RTL's coarse word, every loop word and the RMARKER exactly in four dumped frames of `7825f27` at N = 62 and 124, run by hand and not in a list. Those frames do not reach the inverted case of the first row. The bound checker `nvu_sfd_chk` recomputes the soft test from the unit's own values in every cycle |
+| SFD soft rule at the top level | `check_sfd` compares the ports of `nvu_sfd` with the tracker model of `nvu_model.sfd`, run on the traced correlator stream under both rules (section 1). The soft value y and the decision d of a symbol are not on the unit's ports, so they are checked only through the projections, which the port carries as P >> 8, and through the events that follow from them. A difference in the low 8 bits of a projection shows only when it changes a decision, the commit or the verdict. The correlator stream is taken as the design gives it, and acquisition is compared with the model by `check_e2e`. The traced frames use 127-chip codes at 30 and 40 dB PNR, and 31-chip codes at the bench's default noise only, so none reaches the inverted commit of the first row, which `sfd_inverted_commit` reproduces in the model. The bound checker `nvu_sfd_chk` recomputes the soft test from the unit's own values in every cycle |
+| STS result before the preamble pair | `nvu_fp` forms the STS agreement from the preamble first path held when the STS refinement ends. An STS result that finished before the preamble pair of its frame would be compared with the previous frame's first path and give a wrong STS_VALID and ATTACK, and one ready before the preamble search starts would be dropped with no `fp_done`, after which a sequencer with FTO = 0 would wait in RX_END. The order cannot arise in the block, because the despread ends within 1,100 cycles of `sfd_confirm` and the last STS window ends more than 4,000 cycles after the RMARKER. The NVU-1 First-Path Unit Specification, section 6, requires `sts_done` after the later `cir_dsp_done` of its frame, and `a_fp_sts_after_pair` of `nvu_fp_chk` asserts it in every test. No test produces the early order, since no bench drives `nvu_fp` alone. Proposed fix, not made: form the agreement at the commit from the held preamble index and keep an STS result across the search start |
 | Target run not repeated on the release commit | `make target` ran on `7065cfc`. The release RTL differs only in a Verilog-2005 form of one function of `nvu_fp_refine` with the same logic, which every CI test on `913a9f7` passed |
 | Synthesis of the latest changes | `make synth` ran on `13ecfea`. The later changes to detection, SFD matching, the STS trust test, the STS partial sums over the coarse-peak slot, the centred slips, the offset fit, the demodulator's soft-value queue, the two-chain first path, the soft SFD commit and the drift terms have not been through full synthesis and timing. The unit netlists of `make netlist` synthesize `nvu_cfo`, `nvu_fp` and `nvu_sfd` of `450747e` but report no timing |
 | Layout incomplete | `nvu_seq` and `nvu_tx` are routed and meet timing. `nvu_host` and `nvu_rfe` reached global route only. `nvu_acq`, `nvu_cir`, `nvu_sts` and `nvu_dem` now take their code length, spreading factor, STS CIR taps and rake fingers as parameters, and `config.mk` passes reduced sizes for layout, which have not been laid out yet. `nvu_cfo`, `nvu_fp` and `nvu_sfd` have no reduced size and no layout (`syn/README.rst`, section 7) |
 | X-start of `nvu_sts` and of the whole top | the unit synthesis of `nvu_sts` was stopped in ABC after 40 minutes before it wrote a netlist, so `nvu_sts` has never been started from X. The whole `nvu_top` netlist would need about 12 GB to compile in Icarus by a scale from two units, and was not tried (`syn/README.rst`, section 8) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
+| `nvu_fp_refine` past the split size | the file holds 691 lines of logic, against the split at about 600 lines that the requirements set. The PDoA, weight and referral part behind `PDOA_EN` would make a module of its own |
+| Two chains fixed in `nvu_fp_refine` | the port widths and `PAIR_W` use `NVU_CHAINS`, but the packing of the head taps, the combined magnitudes, the larger of the two lobe magnitudes, the twelve scaled taps `v_q`, the chain sums of the projections and the CORDIC operands are written out for two chains |
+| Unnamed operations of the fit engine | `nvu_cfo_fit` names 7 of the 21 operations of its shared multiplier (`OP_CORR` to `OP_FIRST`, `OP_DEN`, `OP_PPM`). The operand case gives every operation as a raw number, and the case that takes each product uses raw numbers for the steps of the centred sums (5'd6, 5'd9, 5'd12, 5'd15, 5'd17), so the pairing of a product with its consumer is kept by hand in two places |
+| Ports without a net type | `dec_y` and `last_y` of `nvu_sfd_soft`, `last_y` of `nvu_sfd_proj`, `tap_base` and `peak_pos` of `nvu_fp_refine`, `den` of `nvu_fp_div` and `in_x` and `in_y` of `nvu_fp_cordic` are declared `input signed` or `output signed` without `wire`, unlike the other ports. They are nets by default, because no file sets `default_nettype` |
+| Duplicated symbol ring in `nvu_cfo_time` | `nvu_cfo_time` keeps its own 16-entry ring of per-symbol time and slip sums and its own weighted walk, driven by the push, index and step signals of the residual ring in `nvu_cfo_res`. One ring with 80-bit entries would serve both, saving about 50 lines and the risk that the two copies drift apart, but no area (1,280 flops either way) |
 | Tests that stop through `$fatal` write no coverage data | so the known failures add nothing to the coverage figures |
 | Accumulation-bank saturation not exercised | it needs more than 16,384 accumulated symbols |
 | Bound checkers start after the first clock edge | flops behind the reset synchronizer keep their power-up state until then in simulation |
