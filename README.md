@@ -85,7 +85,10 @@ The repository holds the folders below.
 
 The test command is `make ci`. It runs `lint`, `elab`, `formal`, the model self-tests of
 `dv/model/tests`, `test`, `coverage` and `mutants`, and ends with a `N passed, N failed` line.
-`bash .ci/run` installs the Python packages and runs it. The make targets are listed below.
+`bash .ci/run` installs `make`, `git` and `python3-venv` from Debian where `apt-get` exists, installs
+NumPy, SciPy, cryptography, galois and reedsolo into a virtual environment in `build/venv`, puts it
+first on `PATH` for every Python step, and runs `make ci`. It needs no home folder and no Python
+package outside that environment. The make targets are listed below.
 
 | Target | What it runs |
 |---|---|
