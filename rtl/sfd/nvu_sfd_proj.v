@@ -80,6 +80,7 @@ module nvu_sfd_proj (
 
   input wire soft_pass;
   output signed [NVU_SFD_NP_W-1:0] last_y;
+  wire signed [NVU_SFD_NP_W-1:0] last_y;
   output wire [NVU_SFD_E_W-1:0] last_energy;
   output reg signed [NVU_SFD_NP_W-1:0] dec_y;
   output reg dec_soft;

@@ -33,10 +33,12 @@ module nvu_sfd_soft (
   input wire soft_clear;
   input wire hist_shift;
   input signed [NVU_SFD_NP_W-1:0] dec_y;
+  wire signed [NVU_SFD_NP_W-1:0] dec_y;
   input wire [NVU_SFD_WT_W*HIST-1:0] soft_wt;
   input wire [NVU_SFD_WT_W-1:0] soft_last;
   input wire [NVU_SFD_SCALE_W-1:0] soft_scale;
   input signed [NVU_SFD_NP_W-1:0] last_y;
+  wire signed [NVU_SFD_NP_W-1:0] last_y;
   input wire [NVU_SFD_E_W-1:0] last_energy;
   output wire soft_pass;
   output wire soft_busy;
