@@ -244,7 +244,7 @@ it waited for an SFD until the bench aborted it, and the next frame was received
 | `nvu_fp_refine` past the split size | the file holds 691 lines of logic, against the split at about 600 lines that the requirements set. The PDoA, weight and referral part behind `PDOA_EN` would make a module of its own |
 | Two chains fixed in `nvu_fp_refine` | the port widths and `PAIR_W` use `NVU_CHAINS`, but the packing of the head taps, the combined magnitudes, the larger of the two lobe magnitudes, the twelve scaled taps `v_q`, the chain sums of the projections and the CORDIC operands are written out for two chains |
 | Unnamed operations of the fit engine | `nvu_cfo_fit` names 7 of the 21 operations of its shared multiplier (`OP_CORR` to `OP_FIRST`, `OP_DEN`, `OP_PPM`). The operand case gives every operation as a raw number, and the case that takes each product uses raw numbers for the steps of the centred sums (5'd6, 5'd9, 5'd12, 5'd15, 5'd17), so the pairing of a product with its consumer is kept by hand in two places |
-| Ports without a net type | `dec_y` and `last_y` of `nvu_sfd_soft`, `last_y` of `nvu_sfd_proj`, `tap_base` and `peak_pos` of `nvu_fp_refine`, `den` of `nvu_fp_div` and `in_x` and `in_y` of `nvu_fp_cordic` are declared `input signed` or `output signed` without `wire`, unlike the other ports. They are nets by default, because no file sets `default_nettype` |
+| Ports without a net type | `tap_base` and `peak_pos` of `nvu_fp_refine`, `den` of `nvu_fp_div` and `in_x` and `in_y` of `nvu_fp_cordic` are declared `input signed` without a separate `wire signed` declaration, unlike the other ports. They are nets by default, because no file sets `default_nettype`. The formatter aborts on `input wire signed` in a non-ANSI port list, so the net type goes on a line of its own, as in `nvu_sfd_soft` and `nvu_sfd_proj` |
 | Duplicated symbol ring in `nvu_cfo_time` | `nvu_cfo_time` keeps its own 16-entry ring of per-symbol time and slip sums and its own weighted walk, driven by the push, index and step signals of the residual ring in `nvu_cfo_res`. One ring with 80-bit entries would serve both, saving about 50 lines and the risk that the two copies drift apart, but no area (1,280 flops either way) |
 | Tests that stop through `$fatal` write no coverage data | so the known failures add nothing to the coverage figures |
 | Accumulation-bank saturation not exercised | it needs more than 16,384 accumulated symbols |
