@@ -399,6 +399,13 @@ e2e_sfdto_edge_n124      The same noise-free frame three times on the same relat
 e2e_sfd_fail_*           TX SFD table differs from the receiver's in the last element: SFD_FAIL, a
                          failed set without timestamps, no CIR published, re-arm, then a good frame
                          received without a new start
+e2e_pullin_*             One frame of the target test at N = 62 or N = 124, +40 or -40 ppm, NCO_INIT
+                         = 0, the soft SFD rule and 12 dB per symbol (30 dB over 64 accumulated
+                         symbols). The post-check runs the loop of the NVU-1 Offset Tracker
+                         Specification, sections 5.2 and 6, on the traced projections. Its words must
+                         equal the traced NCO loads up to the SFD, and its F after the last projection
+                         block before ``sfd_confirm`` must lie within 1 ppm (218 LSB) of the word of
+                         the channel's offset
 e2e_rearm_n124           AUTO_REARM through PTO, SFDTO (a TX table of all +1) and SFD_FAIL, then a
                          good frame; result sets opened equal operations ended
 e2e_back2back_n124       Three frames one gap apart with delays 3.37 samples apart, the receiver
@@ -534,7 +541,9 @@ the same 32 frames of one seed in the same mode and at the same noise setting, u
 rule with ERRS = 2 and under the soft setting. The bench checks every frame as a shard does, so a lost
 frame fails it, and the post-check compares every received frame with the bit-exact model. The
 figures of the slice are printed with ``python3 -m nvu_model.target --report`` and are not judged,
-because 32 frames cannot measure the 400-frame targets.
+because 32 frames cannot measure the 400-frame targets. A genuine STS must never raise ATTACK, so the
+bench fails a received frame with ATTACK or STS_VALID clear, and ``check_e2e --no-attack`` fails
+any frame of the trace, lost ones included, whose events hold ATTACK.
 
 The list also runs 20 frames in the same conditions at the other symbol lengths, without targets.
 ``e2e_figures_n62`` (124.8 MHz PRF, Lc = 31), ``e2e_figures_n124`` (62.4 MHz PRF, Lc = 31) and

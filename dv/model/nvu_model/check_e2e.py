@@ -20,6 +20,7 @@ SHAPE_MIN = 0.9
 
 # Symbols of the SFD template, over which the slips are centred
 TEMPLATE_SYMBOLS = 64
+TAG = 1
 
 def parse_fields(text):
     """'key value key value ...' into a dict of strings."""
@@ -803,11 +804,156 @@ def check_cir_exact(trace, record, report, symbol, spread, length, held):
 
 
 # ----------------------------------------------------------------------------
+# Loop word at the SFD and attack flags of genuine frames
+# ----------------------------------------------------------------------------
+
+LOAD_CYCLES = 22
+WORD_BOUND_PPM = 1.0
+EVENT_ATTACK = 11
+
+
+def traced_frames(folder, device=TAG):
+    """Per frame label, in order, the truth and the traced ports of one device.
+
+    A frame runs from its channel record to the next one, because the receiver
+    is started after the channel is set up.
+    """
+    frames = []
+    current = None
+    with open(os.path.join(folder, "e2e_trace.txt")) as handle:
+        for line in handle:
+            words = line.split()
+            if not words:
+                continue
+            if words[0] == "#channel" and int(words[2]) == 1 - device:
+                fields = parse_fields(" ".join(words[3:]))
+                current = {"label": words[1], "ppm": float(fields["ppm"]), "loads": [],
+                           "verdicts": [], "projections": [], "events": None, "class": None,
+                           "end_word": None}
+                frames.append(current)
+            elif current is None:
+                continue
+            elif words[0] == "F" and int(words[1]) == device and int(words[3]):
+                current["loads"].append((int(words[2]), int(words[4]) % cfo.NCO_MOD))
+            elif words[0] == "S" and int(words[1]) == device:
+                current["verdicts"].append(tuple(int(v) for v in words[2:11]))
+            elif words[0] == "Q" and int(words[1]) == device:
+                current["projections"].append(tuple(int(v) for v in words[2:6]))
+            elif words[0] == "#target_rx":
+                current["events"] = int(parse_fields(" ".join(words[2:]))["events"])
+            elif words[0] == "#rx" and words[1] == current["label"] and "cfo_nco" in words:
+                current["end_word"] = int(words[words.index("cfo_nco") + 1])
+            elif words[0] == "#class" and words[1] == current["label"]:
+                current["class"] = " ".join(words[2:])
+    return frames
+
+
+def loop_at_sfd(frame, symbol):
+    """Loop of the offset tracker run on the traced projections of one frame.
+
+    The coarse word is the load 22 cycles after the fourth DIFF projection that
+    follows the last detection in RX_HUNT. Template projections from then until
+    sfd_confirm form blocks of B, each of which updates the loop. Returns the
+    model loop, the loads it expects by cycle, and the detection, coarse load
+    and confirm cycles, or None without a detection.
+    """
+    detections = [row[0] for row in frame["verdicts"] if row[2] and row[1] == PHASE_HUNT]
+    confirms = [row[0] for row in frame["verdicts"] if row[4]]
+    if not detections:
+        return None
+    confirm = confirms[-1] if confirms else None
+    detect = max(cycle for cycle in detections if confirm is None or cycle < confirm)
+    later = [row for row in frame["projections"] if row[0] > detect]
+    diffs = [row for row in later if not row[1]][:cfo.COARSE_SYMBOLS]
+    if len(diffs) < cfo.COARSE_SYMBOLS:
+        return None
+    coarse_at = diffs[-1][0] + LOAD_CYCLES
+    before = [word for cycle, word in frame["loads"] if cycle <= detect]
+    if not before:
+        return None
+    total_i = sum(row[2] for row in diffs)
+    total_q = sum(row[3] for row in diffs)
+    _, magnitude = cfo.cordic(total_i, total_q)
+    coarse = before[-1] if magnitude < COARSE_MIN else cfo.coarse_word(before[-1], total_i,
+                                                                       total_q, symbol)
+    loop = cfo.Loop(coarse % cfo.NCO_MOD)
+    expected = {coarse_at: coarse % cfo.NCO_MOD}
+    size = cfo.MODES[symbol][2]
+    block = []
+    for cycle, template, value_i, value_q in later:
+        if not template or cycle <= coarse_at or (confirm is not None and cycle > confirm):
+            continue
+        block.append((value_i, value_q))
+        if len(block) == size:
+            updates = loop.updates
+            word = loop.block(block, symbol)
+            if loop.updates != updates:
+                expected[cycle + LOAD_CYCLES] = word
+            block = []
+    return loop, expected, detect, coarse_at, confirm
+
+
+def check_sfd_word(folder, report, symbol):
+    """F of the offset tracker at the SFD of every frame against the true word.
+
+    F is not a port, so it comes from the specified loop run on the traced
+    projections. The loop words that the model expects must equal the traced
+    NCO loads up to the SFD, which ties the model's F to the design's.
+    Returns the frames checked.
+    """
+    bound = cfo.word_for_ppm(WORD_BOUND_PPM)
+    checked = 0
+    for frame in traced_frames(folder):
+        label = frame["label"]
+        result = loop_at_sfd(frame, symbol)
+        if result is None:
+            report.expect(f"{label}: detection, coarse word and loads traced", "traced",
+                          "missing")
+            continue
+        loop, expected, detect, coarse_at, confirm = result
+        last = max(expected)
+        seen = {cycle: word for cycle, word in frame["loads"] if coarse_at <= cycle <= last}
+        for cycle in sorted(set(expected) | set(seen)):
+            report.expect(f"{label}: NCO load of the offset tracker model",
+                          expected.get(cycle, "no load"), seen.get(cycle, "no load"), cycle)
+        truth = cfo.word_for_ppm(frame["ppm"])
+        error = cfo.signed(loop.frequency - truth, 24)
+        where = f"cycle {confirm}" if confirm is not None else "no sfd_confirm, last block"
+        report.within(f"{label}: loop word F at the SFD ({where}) against the true word "
+                      f"{cfo.signed(truth, 24)} (NCO LSB)", 0.0, float(error), bound)
+        word = [w for cycle, w in frame["loads"] if confirm is not None and cycle <= confirm]
+        print(f"{label}: offset {frame['ppm']:+.3f} ppm, detection {detect}, "
+              f"{'confirm ' + str(confirm) if confirm is not None else 'no confirm'}, "
+              f"{loop.updates} loop updates, F at the SFD {cfo.signed(loop.frequency, 24)} "
+              f"against {cfo.signed(truth, 24)}, error {error / bound * WORD_BOUND_PPM:+.3f} ppm, "
+              f"W at the confirm {cfo.signed(word[-1], 24) if word else '-'}, CFO_NCO at the "
+              f"frame end {frame['end_word'] if frame['end_word'] is not None else '-'}")
+        checked += 1
+    report.expect("frames with a traced loop", True, checked > 0)
+    return checked
+
+
+def check_attack(folder, report):
+    """No frame of a genuine STS raises ATTACK or leaves STS_VALID clear."""
+    frames = traced_frames(folder)
+    for frame in frames:
+        label = frame["label"]
+        if frame["events"] is not None:
+            report.expect(f"{label}: no ATTACK event on a genuine STS", 0,
+                          (frame["events"] >> EVENT_ATTACK) & 1)
+        if frame["class"] is not None:
+            flagged = "ATTACK" in frame["class"] or "STS_VALID clear" in frame["class"]
+            report.expect(f"{label}: STS trusted ({frame['class']})", False, flagged)
+    report.expect("frames with recorded events", True,
+                  any(frame["events"] is not None for frame in frames))
+    return len(frames)
+
+
+# ----------------------------------------------------------------------------
 # Slip pairs over a long preamble
 # ----------------------------------------------------------------------------
 
 SLIP_MIN_CYC = 256
-TAG = 1
 
 
 def pairs_window(folder):
@@ -859,7 +1005,7 @@ def check_slip_pairs(trace, folder, report):
                       "REPEAT only" if not any(skip for _, skip in slips) else "SKIP seen")
 
 
-def main(folder, exact=False, pairs=False, coarse=False):
+def main(folder, exact=False, pairs=False, coarse=False, sfd_word=False, attack=False):
     seed_name = os.path.basename(os.path.normpath(folder))
     try:
         trace = load(folder)
@@ -913,6 +1059,14 @@ def main(folder, exact=False, pairs=False, coarse=False):
         print(f"coarse word checked after {checked} detections, {kept} below the magnitude floor")
         report.expect("detections with traced DIFF projections", True, checked > 0)
 
+    if sfd_word:
+        checked = check_sfd_word(folder, report, symbol)
+        print(f"loop word at the SFD checked in {checked} frames")
+
+    if attack:
+        checked = check_attack(folder, report)
+        print(f"attack flags checked in {checked} frames")
+
     if trace["twr"]:
         twr = {k: int(v) if re.fullmatch(r"-?\d+", v) else float(v) for k, v in trace["twr"].items()}
         report.expect("round trip from the four timestamps",
@@ -935,4 +1089,5 @@ if __name__ == "__main__":
     arguments = [a for a in sys.argv[1:] if not a.startswith("--")]
     sys.exit(main(arguments[0] if arguments else os.environ.get("OUT", "."),
                   "--cir-exact" in sys.argv[1:], "--slip-pairs" in sys.argv[1:],
-                  "--coarse" in sys.argv[1:]))
+                  "--coarse" in sys.argv[1:], "--sfd-word" in sys.argv[1:],
+                  "--no-attack" in sys.argv[1:]))
