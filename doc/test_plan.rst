@@ -829,6 +829,33 @@ effect there. That case was later traced to the magnitude floor of the coarse es
 The sixteen shards of 25 frames took 3,900 seconds of simulation in that run, about 240 seconds
 each on eight cores.
 
+The pull-in tests, ``e2e_sfd_fail_n62_s16``, both slices and the STS attack tests were run by hand
+with ``dv/run_tests.py`` and its coverage build on commit ``43e1eb4``, whose RTL is that of
+``5adab49``. F at the SFD was taken with ``check_e2e --sfd-word`` from each trace, and in every
+frame the loop model's words equalled the traced NCO loads. The table gives the results.
+
+==================================  ===========================================================
+Test                                Result
+==================================  ===========================================================
+e2e_pullin_n62_pos40                fail (known issue), received, coarse word not taken (CORDIC
+                                    magnitude 67), F at the SFD 36.6 ppm short of +40 ppm
+e2e_pullin_n62_neg40                fail (known issue), received, magnitude 106, F 38.2 ppm short
+                                    of -40 ppm
+e2e_pullin_n124_pos40               fail (known issue), lost by SFD_FAIL, magnitude 52, F after
+                                    the last block 33.6 ppm short of +40 ppm
+e2e_pullin_n124_neg40               fail (known issue), received 6 symbols early, magnitude 82, F
+                                    32.7 ppm short of -40 ppm
+e2e_sfd_fail_n62_s16                pass, CFO_NCO 0.12 ppm and CFO_PPM 0.03 ppm from the true
+                                    -32.038 ppm after the re-arm
+e2e_target_slice                    fail (known issue), F at the SFD within 0.45 ppm in all 32
+                                    frames, CFO_NCO of target25 1.09 ppm off at the frame end,
+                                    target26 ATTACK with STS_VALID clear
+e2e_target_slice_soft               pass, F at the SFD within 0.42 ppm in all 32 frames, no
+                                    ATTACK
+sts_forged, sts_forged_p124,        pass, ATTACK with STS_VALID clear in all ten forged frames and
+sts_early_preamble                  in both frames shifted by 6 samples, the aligned frame trusted
+==================================  ===========================================================
+
 8 STS and Data Path
 ===================
 
