@@ -859,10 +859,11 @@ def loop_at_sfd(frame, symbol):
     """
     detections = [row[0] for row in frame["verdicts"] if row[2] and row[1] == PHASE_HUNT]
     confirms = [row[0] for row in frame["verdicts"] if row[4]]
+    confirm = confirms[-1] if confirms else None
+    detections = [cycle for cycle in detections if confirm is None or cycle < confirm]
     if not detections:
         return None
-    confirm = confirms[-1] if confirms else None
-    detect = max(cycle for cycle in detections if confirm is None or cycle < confirm)
+    detect = detections[-1]
     later = [row for row in frame["projections"] if row[0] > detect]
     diffs = [row for row in later if not row[1]][:cfo.COARSE_SYMBOLS]
     if len(diffs) < cfo.COARSE_SYMBOLS:
