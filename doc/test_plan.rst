@@ -856,6 +856,13 @@ sts_forged, sts_forged_p124,        pass, ATTACK with STS_VALID clear in all ten
 sts_early_preamble                  in both frames shifted by 6 samples, the aligned frame trusted
 ==================================  ===========================================================
 
+The target test was also run by hand in the conditions of the pull-in tests with 16 frames at
+offsets uniform within +-40 ppm (seed ``dipper``). The coarse word was skipped after every
+detection (CORDIC magnitudes 51 to 113). At N = 62, F at the SFD came within 1 ppm of the true word
+in 1 of 16 frames (-3.6 ppm), and at N = 124 in 7 of 16, none beyond 11.6 ppm. The same frame at
+N = 62 and +40 ppm with the noise of 30 dB per symbol still gave a magnitude of 88, so the floor is
+missed at the signal level of the target runs whatever the noise.
+
 8 STS and Data Path
 ===================
 

@@ -853,7 +853,8 @@ def loop_at_sfd(frame, symbol):
 
     The coarse word is the load 22 cycles after the fourth DIFF projection that
     follows the last detection in RX_HUNT. Template projections from then until
-    sfd_confirm form blocks of B, each of which updates the loop. Returns the
+    sfd_confirm form blocks of B, each of which updates the loop, unless its
+    load would come after the frame end. Returns the
     model loop, the loads it expects by cycle, and the detection, coarse load
     and confirm cycles, or None without a detection.
     """
@@ -864,6 +865,8 @@ def loop_at_sfd(frame, symbol):
     if not detections:
         return None
     detect = detections[-1]
+    ends = [row[0] for row in frame["verdicts"] if row[7] and row[0] > detect]
+    end = ends[0] if ends else None
     later = [row for row in frame["projections"] if row[0] > detect]
     diffs = [row for row in later if not row[1]][:cfo.COARSE_SYMBOLS]
     if len(diffs) < cfo.COARSE_SYMBOLS:
@@ -884,6 +887,9 @@ def loop_at_sfd(frame, symbol):
     for cycle, template, value_i, value_q in later:
         if not template or cycle <= coarse_at or (confirm is not None and cycle > confirm):
             continue
+        # an update that would land after the frame end is never loaded
+        if end is not None and cycle + LOAD_CYCLES > end:
+            break
         block.append((value_i, value_q))
         if len(block) == size:
             updates = loop.updates
