@@ -831,8 +831,9 @@ each on eight cores.
 
 The pull-in tests, ``e2e_sfd_fail_n62_s16``, both slices and the STS attack tests were run by hand
 with ``dv/run_tests.py`` and its coverage build on commit ``43e1eb4``, whose RTL is that of
-``5adab49``. F at the SFD was taken with ``check_e2e --sfd-word`` from each trace, and in every
-frame the loop model's words equalled the traced NCO loads. The table gives the results.
+``5adab49``. F at the SFD was taken from each trace with ``check_e2e --sfd-word`` of commit
+``2c9b6bb``, and in every frame the loop model's words equalled the traced NCO loads. The table
+gives the results.
 
 ==================================  ===========================================================
 Test                                Result
