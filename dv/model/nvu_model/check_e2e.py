@@ -851,8 +851,9 @@ def traced_frames(folder, device=TAG):
 def loop_at_sfd(frame, symbol):
     """Loop of the offset tracker run on the traced projections of one frame.
 
-    The coarse word is the load 22 cycles after the fourth DIFF projection that
-    follows the last detection in RX_HUNT. Template projections from then until
+    The loop starts from the traced coarse load, 22 cycles after the fourth DIFF
+    projection that follows the last detection in RX_HUNT, because --coarse
+    checks that word against its rule. Template projections from then until
     sfd_confirm form blocks of B, each of which updates the loop, unless its
     load would come after the frame end. Returns the
     model loop, the loads it expects by cycle, and the detection, coarse load
@@ -872,16 +873,11 @@ def loop_at_sfd(frame, symbol):
     if len(diffs) < cfo.COARSE_SYMBOLS:
         return None
     coarse_at = diffs[-1][0] + LOAD_CYCLES
-    before = [word for cycle, word in frame["loads"] if cycle <= detect]
-    if not before:
+    coarse = [word for cycle, word in frame["loads"] if cycle == coarse_at]
+    if not coarse:
         return None
-    total_i = sum(row[2] for row in diffs)
-    total_q = sum(row[3] for row in diffs)
-    _, magnitude = cfo.cordic(total_i, total_q)
-    coarse = before[-1] if magnitude < COARSE_MIN else cfo.coarse_word(before[-1], total_i,
-                                                                       total_q, symbol)
-    loop = cfo.Loop(coarse % cfo.NCO_MOD)
-    expected = {coarse_at: coarse % cfo.NCO_MOD}
+    loop = cfo.Loop(coarse[0])
+    expected = {}
     size = cfo.MODES[symbol][2]
     block = []
     for cycle, template, value_i, value_q in later:
@@ -914,12 +910,11 @@ def check_sfd_word(folder, report, symbol):
         label = frame["label"]
         result = loop_at_sfd(frame, symbol)
         if result is None:
-            report.expect(f"{label}: detection, coarse word and loads traced", "traced",
-                          "missing")
+            report.expect(f"{label}: detection and coarse load traced", "traced", "missing")
             continue
         loop, expected, detect, coarse_at, confirm = result
-        last = max(expected)
-        seen = {cycle: word for cycle, word in frame["loads"] if coarse_at <= cycle <= last}
+        last = max(expected, default=coarse_at)
+        seen = {cycle: word for cycle, word in frame["loads"] if coarse_at < cycle <= last}
         for cycle in sorted(set(expected) | set(seen)):
             report.expect(f"{label}: NCO load of the offset tracker model",
                           expected.get(cycle, "no load"), seen.get(cycle, "no load"), cycle)
