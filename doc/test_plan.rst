@@ -401,11 +401,11 @@ e2e_sfd_fail_*           TX SFD table differs from the receiver's in the last el
                          received without a new start
 e2e_pullin_*             One frame of the target test at N = 62 or N = 124, +40 or -40 ppm, NCO_INIT
                          = 0, the soft SFD rule and 12 dB per symbol (30 dB over 64 accumulated
-                         symbols). The post-check runs the loop of the NVU-1 Offset Tracker
-                         Specification, sections 5.2 and 6, on the traced projections. Its words must
-                         equal the traced NCO loads up to the SFD, and its F after the last projection
-                         block before ``sfd_confirm`` must lie within 1 ppm (218 LSB) of the word of
-                         the channel's offset
+                         symbols). The post-check holds the coarse word to the NVU-1 Offset Tracker
+                         Specification, section 5.2, and runs the loop of section 6 from it on the
+                         traced projections. The loop's words must equal the traced NCO loads up to
+                         the SFD, and its F after the last projection block before ``sfd_confirm``
+                         must lie within 1 ppm (218 LSB) of the word of the channel's offset
 e2e_rearm_n124           AUTO_REARM through PTO, SFDTO (a TX table of all +1) and SFD_FAIL, then a
                          good frame; result sets opened equal operations ended
 e2e_back2back_n124       Three frames one gap apart with delays 3.37 samples apart, the receiver
