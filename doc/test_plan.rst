@@ -399,9 +399,9 @@ e2e_sfdto_edge_n124      The same noise-free frame three times on the same relat
 e2e_sfd_fail_*           TX SFD table differs from the receiver's in the last element: SFD_FAIL, a
                          failed set without timestamps, no CIR published, re-arm, then a good frame
                          received without a new start
-e2e_pullin_*             One frame of the target test at N = 62 or N = 124, +40 or -40 ppm, NCO_INIT
-                         = 0, the soft SFD rule and 12 dB per symbol (30 dB over 64 accumulated
-                         symbols). The post-check holds the coarse word to the NVU-1 Offset Tracker
+e2e_pullin_*             One frame of the target test at N = 62 or N = 124, +40 or -40 ppm,
+                         NCO_INIT = 0, the soft SFD rule and 12 dB per symbol (30 dB over 64
+                         accumulated symbols). The post-check holds the coarse word to the NVU-1 Offset Tracker
                          Specification, section 5.2, and runs the loop of section 6 from it on the
                          traced projections. The loop's words must equal the traced NCO loads up to
                          the SFD, and its F after the last projection block before ``sfd_confirm``
