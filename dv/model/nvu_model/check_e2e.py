@@ -855,9 +855,9 @@ def loop_at_sfd(frame, symbol):
     projection that follows the last detection in RX_HUNT, because --coarse
     checks that word against its rule. Template projections from then until
     sfd_confirm form blocks of B, each of which updates the loop, unless its
-    load would come after the frame end. Returns the
-    model loop, the loads it expects by cycle, and the detection, coarse load
-    and confirm cycles, or None without a detection.
+    load would come after the frame end. Returns the model loop, the loads it
+    expects by cycle, and the detection, coarse load and confirm cycles, or
+    None without a detection.
     """
     detections = [row[0] for row in frame["verdicts"] if row[2] and row[1] == PHASE_HUNT]
     confirms = [row[0] for row in frame["verdicts"] if row[4]]
