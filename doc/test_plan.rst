@@ -441,6 +441,13 @@ e2e_sfd_last_*           With the SFD ports traced, a last SFD symbol of the wro
                          without timestamps and publish no CIR, and ``check_sfd`` compares every
                          frame. n124 and n62_s16 run at 0 ppm, slip_n124 at +40 ppm with 512
                          preamble symbols, so slips move the windows and the RMARKER
+e2e_pullin_*             One frame of the target test at N = 62 or N = 124, +40 or -40 ppm,
+                         NCO_INIT = 0, the soft SFD rule and 12 dB per symbol (30 dB over 64
+                         accumulated symbols). The post-check holds the coarse word to the NVU-1 Offset Tracker
+                         Specification, section 5.2, and runs the loop of section 6 from it on the
+                         traced projections. The loop's words must equal the traced NCO loads up to
+                         the SFD, and its F after the last projection block before ``sfd_confirm``
+                         must lie within 1 ppm (218 LSB) of the word of the channel's offset
 e2e_rearm_n124           AUTO_REARM through PTO, SFDTO (a TX table of all +1) and SFD_FAIL, then a
                          good frame; result sets opened equal operations ended
 e2e_back2back_n124       Three frames one gap apart with delays 3.37 samples apart, the receiver
@@ -576,7 +583,9 @@ the same 32 frames of one seed in the same mode and at the same noise setting, u
 rule with ERRS = 2 and under the soft setting. The bench checks every frame as a shard does, so a lost
 frame fails it, and the post-check compares every received frame with the bit-exact model. The
 figures of the slice are printed with ``python3 -m nvu_model.target --report`` and are not judged,
-because 32 frames cannot measure the 400-frame targets.
+because 32 frames cannot measure the 400-frame targets. A genuine STS must never raise ATTACK, so the
+bench fails a received frame with ATTACK or STS_VALID clear, and ``check_e2e --no-attack`` fails
+any frame of the trace, lost ones included, whose events hold ATTACK.
 
 The list also runs 20 frames in the same conditions at the other symbol lengths, without targets.
 ``e2e_figures_n62`` (124.8 MHz PRF, Lc = 31), ``e2e_figures_n124`` (62.4 MHz PRF, Lc = 31) and
@@ -867,6 +876,41 @@ effect there. That case was later traced to the magnitude floor of the coarse es
 
 The sixteen shards of 25 frames took 3,900 seconds of simulation in that run, about 240 seconds
 each on eight cores.
+
+The pull-in tests, ``e2e_sfd_fail_n62_s16``, both slices and the STS attack tests were run by hand
+with ``dv/run_tests.py`` and its coverage build on commit ``43e1eb4``, whose RTL is that of
+``5adab49``. F at the SFD was taken from each trace with ``check_e2e --sfd-word`` of commit
+``2c9b6bb``, and in every frame the loop model's words equalled the traced NCO loads. The table
+gives the results.
+
+==================================  ===========================================================
+Test                                Result
+==================================  ===========================================================
+e2e_pullin_n62_pos40                fail (known issue), received, coarse word not taken (CORDIC
+                                    magnitude 67), F at the SFD 36.6 ppm short of +40 ppm
+e2e_pullin_n62_neg40                fail (known issue), received, magnitude 106, F 38.2 ppm short
+                                    of -40 ppm
+e2e_pullin_n124_pos40               fail (known issue), lost by SFD_FAIL, magnitude 52, F after
+                                    the last block 33.6 ppm short of +40 ppm
+e2e_pullin_n124_neg40               fail (known issue), received 6 symbols early, magnitude 82, F
+                                    32.7 ppm short of -40 ppm
+e2e_sfd_fail_n62_s16                pass, CFO_NCO 0.12 ppm and CFO_PPM 0.03 ppm from the true
+                                    -32.038 ppm after the re-arm
+e2e_target_slice                    fail (known issue), F at the SFD within 0.45 ppm in all 32
+                                    frames, CFO_NCO of target25 1.09 ppm off at the frame end,
+                                    target26 ATTACK with STS_VALID clear
+e2e_target_slice_soft               pass, F at the SFD within 0.42 ppm in all 32 frames, no
+                                    ATTACK
+sts_forged, sts_forged_p124,        pass, ATTACK with STS_VALID clear in all ten forged frames and
+sts_early_preamble                  in both frames shifted by 6 samples, the aligned frame trusted
+==================================  ===========================================================
+
+The target test was also run by hand in the conditions of the pull-in tests with 16 frames at
+offsets uniform within +-40 ppm (seed ``dipper``). The coarse word was skipped after every
+detection (CORDIC magnitudes 51 to 113). At N = 62, F at the SFD came within 1 ppm of the true word
+in 1 of 16 frames (-3.6 ppm), and at N = 124 in 7 of 16, none beyond 11.6 ppm. The same frame at
+N = 62 and +40 ppm with the noise of 30 dB per symbol still gave a magnitude of 88, so the floor is
+missed at the signal level of the target runs whatever the noise.
 
 8 STS and Data Path
 ===================
