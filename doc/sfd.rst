@@ -204,6 +204,13 @@ Window u is projected onto the template as it stands before the update by window
 
    P_u = sum over t of conj(T[t]) w_u[t]                   (36 bits per part)
 
+The sum runs over taps 0 to 31 when T holds the template. When it holds only the previous window
+(a DIFF projection), it runs over taps ``NVU_SFD_DIFF_LO`` = 12 to ``NVU_SFD_DIFF_HI`` = 19, the
+eight taps around the coarse peak at tap 16, and the products of the other taps are taken as 0.
+Those taps hold little of the signal before the coarse word is loaded, while their noise products
+would enter the coarse estimate of ``nvu_cfo`` in full. With 31-chip codes at the accuracy targets
+they double its error.
+
 The template energy ``E = sum over t of |T[t]|^2`` (41 bits) is kept alongside T. It is updated
 exactly, without squaring the template, to ``E + 2 Re(P_u) + |w_u|^2`` for ADD and to ``|w_u|^2``
 for DIFF and FIRST.
