@@ -81,7 +81,11 @@ NVU_DIE_nvu_dem             = 1900
 export DIE_AREA             := 0 0 $(NVU_DIE) $(NVU_DIE)
 export CORE_AREA            := 20 20 $(shell expr $(NVU_DIE) - 20) $(shell expr $(NVU_DIE) - 20)
 export PDN_TCL              = $(NVU_ROOT)/syn/pdn.tcl
-export MACRO_PLACE_HALO     = 40 40
+# The six delay-line macros of nvu_rfe have their pins along one long edge, and with 40 um halos
+# the macro placer stacks them with 80 um channels, too narrow for the pin nets (global routing
+# overflow in every channel). Wider halos give those channels twice the tracks.
+NVU_HALO_nvu_rfe            = 80 80
+export MACRO_PLACE_HALO     = $(or $(NVU_HALO_$(NVU_TOP)),40 40)
 export PLACE_DENSITY        = 0.60
 export TNS_END_PERCENT      = 100
 export HOLD_SLACK_MARGIN    = 0.2
