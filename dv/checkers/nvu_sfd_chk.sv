@@ -16,6 +16,12 @@ module nvu_sfd_chk (
     input wire        slip_dir,
     input wire        chunk_valid,
     input wire [ 1:0] chunk_idx,
+    input wire [95:0] chunk_i,
+    input wire [95:0] chunk_q,
+    input wire        sfd_proj_valid,
+    input wire [23:0] sfd_proj_i,
+    input wire [23:0] sfd_proj_q,
+    input wire        sfd_proj_tpl,
     input wire        cmd_freeze,
     input wire        cmd_resume,
     input wire [15:0] cmd_sym,
@@ -150,6 +156,83 @@ module nvu_sfd_chk (
     (win_step && first_win) |-> ((next_start + NVU_SFD_PRE - seek_peak) % {24'd0, sym_len} <= 33'd1) ||
                                 ((next_start + NVU_SFD_PRE - seek_peak) % {24'd0, sym_len} == {24'd0, sym_len} - 33'd1))
   else $error("sfd: first window not at the coarse peak");
+
+  // ==========================================================================
+  // DIFF projections
+  // ==========================================================================
+  // The DIFF projection is recomputed from the last two complete windows of
+  // the chunk stream over taps DIFF_LO to DIFF_HI, so a product of any other
+  // tap shows up as a mismatch. A window cut short by a stream gap leaves the
+  // template partly written, and the next projection goes unchecked.
+  longint window_i[NVU_SFD_TAPS];
+  longint window_q[NVU_SFD_TAPS];
+  longint last_i[NVU_SFD_TAPS];
+  longint last_q[NVU_SFD_TAPS];
+  longint prev_i[NVU_SFD_TAPS];
+  longint prev_q[NVU_SFD_TAPS];
+  bit last_whole;
+  bit prev_whole;
+  int next_chunk;
+  int chunk_tap;
+  longint diff_re;
+  longint diff_im;
+  longint diff_expect_i;
+  longint diff_expect_q;
+
+  function automatic longint sample(input [95:0] lanes, int lane);
+    return longint'($signed(lanes[lane*NVU_CORR_W+:NVU_CORR_W]));
+  endfunction
+
+  function automatic longint proj_out(longint value);
+    longint shifted = value >>> NVU_SFD_PROJ_SHIFT;
+    if (shifted > 64'sd8388607) return 64'sd8388607;
+    if (shifted < -64'sd8388608) return -64'sd8388608;
+    return shifted;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_whole <= 1'b0;
+      prev_whole <= 1'b0;
+      next_chunk <= 0;
+    end else if (chunk_valid) begin
+      for (int lane = 0; lane < NVU_LANES; lane++) begin
+        chunk_tap = 8 * int'(chunk_idx) + lane;
+        window_i[chunk_tap] <= sample(chunk_i, lane);
+        window_q[chunk_tap] <= sample(chunk_q, lane);
+      end
+      if (chunk_idx == 2'd0 && next_chunk != 0) last_whole <= 1'b0;
+      next_chunk <= (chunk_idx == 2'd3) ? 0 : int'(chunk_idx) + 1;
+      if (chunk_idx == 2'd3) begin
+        for (int t = 0; t < NVU_SFD_TAPS; t++) begin
+          prev_i[t] <= last_i[t];
+          prev_q[t] <= last_q[t];
+          last_i[t] <= (t >= 24) ? sample(chunk_i, t - 24) : window_i[t];
+          last_q[t] <= (t >= 24) ? sample(chunk_q, t - 24) : window_q[t];
+        end
+        prev_whole <= last_whole;
+        last_whole <= (next_chunk == 3);
+      end
+    end
+  end
+
+  always @(*) begin
+    diff_re = 0;
+    diff_im = 0;
+    for (int t = NVU_SFD_DIFF_LO; t <= NVU_SFD_DIFF_HI; t++) begin
+      diff_re += prev_i[t] * last_i[t] + prev_q[t] * last_q[t];
+      diff_im += prev_i[t] * last_q[t] - prev_q[t] * last_i[t];
+    end
+    diff_expect_i = proj_out(diff_re);
+    diff_expect_q = proj_out(diff_im);
+  end
+
+  a_diff_taps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sfd_proj_valid && !sfd_proj_tpl && last_whole && prev_whole) |->
+      longint'($signed(sfd_proj_i)) == diff_expect_i && longint'($signed(sfd_proj_q)) == diff_expect_q)
+  else $error("sfd: DIFF projection %0d %0d, taps %0d to %0d give %0d %0d", $signed(sfd_proj_i),
+              $signed(sfd_proj_q), NVU_SFD_DIFF_LO, NVU_SFD_DIFF_HI, diff_expect_i, diff_expect_q);
 
   // ==========================================================================
   // SFD symbols in the CIR

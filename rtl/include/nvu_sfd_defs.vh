@@ -40,6 +40,10 @@ localparam integer NVU_SFD_THR_W      = 49;
 localparam integer NVU_SFD_PROJ_SHIFT = 8;
 localparam integer NVU_SFD_PROJ_W     = 24;
 
+// Taps of a DIFF projection
+localparam integer NVU_SFD_DIFF_LO    = 12;
+localparam integer NVU_SFD_DIFF_HI    = 19;
+
 // Soft commit sum and threshold
 localparam integer NVU_SFD_TERM_W     = 44;
 localparam integer NVU_SFD_YSUM_W     = 48;

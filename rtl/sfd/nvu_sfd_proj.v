@@ -43,6 +43,8 @@ module nvu_sfd_proj (
   localparam integer LANE_BUS_W = NVU_LANES * NVU_CORR_W;
   localparam integer STAGES = 5;
   localparam [NVU_SFD_CNT_W-1:0] TPL_MAX = NVU_SFD_TPL_MAX[NVU_SFD_CNT_W-1:0];
+  localparam [NVU_SFD_TAP_AW-1:0] DIFF_LO = NVU_SFD_DIFF_LO[NVU_SFD_TAP_AW-1:0];
+  localparam [NVU_SFD_TAP_AW-1:0] DIFF_HI = NVU_SFD_DIFF_HI[NVU_SFD_TAP_AW-1:0];
 
   // ==========================================================================
   // Ports
@@ -100,6 +102,7 @@ module nvu_sfd_proj (
   reg tpl_on_q;
   reg [NVU_SFD_CNT_W-1:0] cnt_q;
   reg [NVU_SFD_E_W-1:0] energy_q;
+  reg [NVU_SFD_MODE_W-1:0] mode_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,6 +129,20 @@ module nvu_sfd_proj (
   reg signed [NVU_SFD_TPL_W-1:0] t2_i[0:NVU_LANES-1];
   reg signed [NVU_SFD_TPL_W-1:0] t2_q[0:NVU_LANES-1];
 
+  // DIFF tap mask
+  // mode_q still holds the mode of the previous window during these reads,
+  // because the mode of this window is latched five cycles after its first chunk.
+  wire tpl_diff = (mode_q == NVU_SFD_MODE_DIFF);
+  reg [NVU_LANES-1:0] tap_keep;
+  reg [NVU_SFD_TAP_AW-1:0] tap;
+
+  always @(*) begin
+    for (k = 0; k < NVU_LANES; k = k + 1) begin
+      tap = {chunk_idx, k[2:0]};
+      tap_keep[k] = ~tpl_diff | ((tap >= DIFF_LO) & (tap <= DIFF_HI));
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       v2_q <= 1'b0;
@@ -144,8 +161,8 @@ module nvu_sfd_proj (
       for (k = 0; k < NVU_LANES; k = k + 1) begin
         a2_i[k] <= chunk_i[k*NVU_CORR_W+:NVU_CORR_W];
         a2_q[k] <= chunk_q[k*NVU_CORR_W+:NVU_CORR_W];
-        t2_i[k] <= tpl_i[{chunk_idx, k[2:0]}];
-        t2_q[k] <= tpl_q[{chunk_idx, k[2:0]}];
+        t2_i[k] <= tpl_i[{chunk_idx, k[2:0]}] & {NVU_SFD_TPL_W{tap_keep[k]}};
+        t2_q[k] <= tpl_q[{chunk_idx, k[2:0]}] & {NVU_SFD_TPL_W{tap_keep[k]}};
       end
     end
   end
@@ -327,7 +344,6 @@ module nvu_sfd_proj (
   // next window reads the same chunk (windows start at least 7 cycles apart).
   reg [STAGES-1:0] upd_v_q;
   reg [NVU_SFD_CHUNK_AW*STAGES-1:0] upd_c_q;
-  reg [NVU_SFD_MODE_W-1:0] mode_q;
 
   wire upd_v = upd_v_q[STAGES-1];
   wire [NVU_SFD_CHUNK_AW-1:0] upd_c = upd_c_q[NVU_SFD_CHUNK_AW*(STAGES-1)+:NVU_SFD_CHUNK_AW];
