@@ -16,7 +16,7 @@ KI_DEFAULT = 7
 RATE_CONSTANT = 17180
 STS_NORM = 16384
 DATA_NORM = 32768
-COARSE_SYMBOLS = 4
+COARSE_MIN = 4
 SLIP_MIN_CYCLES = 256
 ONE_SAMPLE = 1 << 27
 HALF_SAMPLE = 1 << 26
@@ -30,12 +30,12 @@ CORDIC_STEPS = 16
 CORDIC_ANGLES = [round((1 << 20) * math.atan(2.0 ** -i) / (2 * math.pi))
                  for i in range(CORDIC_STEPS)]
 
-# Per symbol length: RS, RB, projections per block B
+# Per symbol length: RS, RB, projections per block B, DIFF projections of the coarse sum K
 MODES = {
-    62: (270600, 33825, 8),
-    124: (135300, 33825, 4),
-    254: (66052, 33026, 2),
-    508: (33026, 33026, 1),
+    62: (270600, 33825, 8, 12),
+    124: (135300, 33825, 4, 6),
+    254: (66052, 33026, 2, 4),
+    508: (33026, 33026, 1, 4),
 }
 
 
@@ -90,15 +90,27 @@ def angle_float(x, y):
 # Coarse word and loop
 # ----------------------------------------------------------------------------
 
+def coarse_symbols(symbol):
+    return MODES[symbol][3]
+
+
 def coarse_word(word, diff_i, diff_q, symbol):
-    """Wc from the sum of the first four DIFF projections."""
+    """Wc from the sum of the first K DIFF projections, or W below the magnitude floor."""
     rs = MODES[symbol][0]
-    angle = cordic_angle(diff_i, diff_q)
+    count = coarse_symbols(symbol)
+    angle, size = cordic(diff_i + count // 2, diff_q + count // 2)
+    if size < COARSE_MIN * count:
+        return word % NCO_MOD
     return (word + ((angle * rs) >> 16)) % NCO_MOD
 
 
 def coarse_word_float(word, diff, symbol):
     return word + angle_float(diff.real, diff.imag) / 65536.0 * NCO_MOD / symbol
+
+
+def fit_word(reference, quotient):
+    """Word of a fitted slope: W_0 plus q rounded from 2^-8 LSB."""
+    return (reference + ((quotient + 128) >> 8)) % NCO_MOD
 
 
 def round_shift(value, shift):
@@ -151,6 +163,13 @@ class Loop:
             step = signed(size - self.mean_magnitude, 30) >> 3
             self.mean_magnitude = (self.mean_magnitude + step) & ((1 << 29) - 1)
         return self.update(angle, MODES[symbol][1])
+
+    def load_fit(self, reference, quotient):
+        """F, W and I from a finished fit: reference word W_0 and quotient q."""
+        self.frequency = fit_word(reference, quotient)
+        self.word = self.frequency
+        self.integral = signed(signed(self.frequency - self.coarse, 24), 26)
+        return self.word
 
     def sts(self, value_i, value_q):
         """One STS partial sum; the first of a frame is the phase reference."""
@@ -520,6 +539,7 @@ PROJECTION_LAG = (68 + 7) * 8
 LOAD_LAG = 22 * 8
 ANGLE_LAG = 19 * 8
 STS_LAG = (96 + 5) * 8
+FIT_LOAD_LAG = 92 * 8
 SFD_EXAMPLE = [-1, 0, -1, 1, 0, 1, -1, -1]
 
 
@@ -540,14 +560,19 @@ class _Nco:
         return total / NCO_MOD
 
 
-def frame_float(symbol, ppm, snr_db, rng, psr=64, sts_segments=0, detect=10, sfd=SFD_EXAMPLE):
-    """One frame of windows, template, loop, NCO and fit; returns the fit and loop errors in ppm.
+def frame_float(symbol, ppm, snr_db, rng, psr=64, sts_segments=0, detect=10, sfd=SFD_EXAMPLE,
+                bound=False):
+    """One frame of windows, template, loop, NCO and fit; returns errors in ppm.
 
     Windows carry the carrier phase at their centre and complex noise at snr_db per symbol. The
     NCO runs the loop's words from their load time, and the fit takes the NCO phase
-    FIT_LAG_CYCLES before each angle.
+    FIT_LAG_CYCLES before each angle. The result holds the errors of the fit, of F at the frame
+    end, of F after the fit load that follows the SFD, and of F at the last preamble block.
+    With bound set, the coarse word is the true word and the template starts at the detection,
+    which no rule of the unit can do better than.
     """
     size = MODES[symbol][2]
+    count = coarse_symbols(symbol)
     frequency = ppm * 1e-6 * CARRIER_RATIO
     sigma = math.sqrt(10 ** (-snr_db / 10) / 2)
     nco = _Nco()
@@ -559,15 +584,18 @@ def frame_float(symbol, ppm, snr_db, rng, psr=64, sts_segments=0, detect=10, sfd
         noise = complex(rng.gauss(0.0, sigma), rng.gauss(0.0, sigma))
         return polarity * cmath.exp(2j * math.pi * turns) + noise
 
-    # coarse word from four DIFF products
+    # coarse word from K DIFF products
     previous = window(detect * symbol, (detect + 1) * symbol, 1, channel)
     diff = 0
-    for u in range(detect + 1, detect + 5):
+    for u in range(detect + 1, detect + 1 + count):
         current = window(u * symbol, (u + 1) * symbol, 1, channel)
         diff += current * previous.conjugate()
         previous = current
-    load = (detect + 5) * symbol + PROJECTION_LAG + LOAD_LAG
+    load = (detect + 1 + count) * symbol + PROJECTION_LAG + LOAD_LAG
     coarse = round(cmath.phase(diff) / (2 * math.pi) * NCO_MOD / symbol) % NCO_MOD
+    if bound:
+        load = detect * symbol
+        coarse = word_for_ppm(ppm)
     nco.load(load, coarse)
     loop = Loop(coarse)
     fit_points = []
@@ -581,9 +609,11 @@ def frame_float(symbol, ppm, snr_db, rng, psr=64, sts_segments=0, detect=10, sfd
 
     # template from the first window after the settling time
     polarities = [1] * psr + list(sfd)
-    u = detect + 5
+    u = detect + 1 + count
     while (u + 1) * symbol + PROJECTION_LAG - 32 < load + 640:
         u += 1
+    if bound:
+        u = detect + 1
     template = window(u * symbol, (u + 1) * symbol, polarities[u], channel)
     count = 1
     projections = 0
@@ -591,7 +621,10 @@ def frame_float(symbol, ppm, snr_db, rng, psr=64, sts_segments=0, detect=10, sfd
     block = []
     counts = []
     magnitude = 0.0
+    preamble_end = None
     for u in range(u + 1, len(polarities)):
+        if u == psr:
+            preamble_end = ppm_float(loop.frequency) - ppm
         value = window(u * symbol, (u + 1) * symbol, polarities[u], channel)
         projection = template.conjugate() * value
         projections += 1
@@ -617,8 +650,21 @@ def frame_float(symbol, ppm, snr_db, rng, psr=64, sts_segments=0, detect=10, sfd
         alpha += turns * sum(weights)
         nco.load(end + LOAD_LAG, loop.update(int(round(turns * 65536)), MODES[symbol][1]))
 
-    # STS partial sums, relative to the first one
+    def load_fit(sample):
+        slope = fit_slope_float(fit_points)
+        if slope is not None:
+            word = round(slope / 8 * NCO_MOD) % NCO_MOD
+            loop.integral = signed(word - coarse, 26)
+            loop.frequency = word
+            loop.word = word
+            nco.load(sample, word)
+
+    # fit load after the preamble finish
     rmarker = len(polarities) * symbol
+    load_fit(rmarker + PROJECTION_LAG + FIT_LOAD_LAG)
+    sfd_end = ppm_float(loop.frequency) - ppm
+
+    # STS partial sums, relative to the first one
     channel_sts = rng.uniform(0.0, 1.0)
     reference = None
     for segment in range(sts_segments):
@@ -635,4 +681,7 @@ def frame_float(symbol, ppm, snr_db, rng, psr=64, sts_segments=0, detect=10, sfd
 
     slope = fit_slope_float(fit_points)
     fit_ppm = slope / 8 / (CARRIER_RATIO * 1e-6) if slope is not None else ppm_float(loop.frequency)
-    return fit_ppm - ppm, ppm_float(loop.frequency) - ppm
+    if sts_segments:
+        load_fit(rmarker + 33280 * sts_segments + STS_LAG + FIT_LOAD_LAG)
+    return (fit_ppm - ppm, ppm_float(loop.frequency) - ppm, sfd_end,
+            preamble_end if preamble_end is not None else ppm_float(loop.frequency) - ppm)

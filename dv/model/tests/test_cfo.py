@@ -50,6 +50,69 @@ for symbol in cfo.MODES:
                f"{estimate:.4f} ppm")
 
 # ----------------------------------------------------------------------------
+# Coarse sum: truncated projections, the K/2 term and the magnitude floor
+# ----------------------------------------------------------------------------
+# Projections of about 10 LSB, truncated by 8 bits as nvu_sfd gives them, at a
+# fixed angle. The mean angle error of the rule is near zero, and without the
+# K/2 term it is biased.
+generator = random.Random("coarse-truncation")
+for symbol in (62, 124):
+    count = cfo.coarse_symbols(symbol)
+    advance = 0.07
+    kept = plain = 0.0
+    for _ in range(400):
+        total_i = total_q = 0
+        for _ in range(count):
+            value = 2560 * cmath.exp(2j * math.pi * advance)
+            total_i += int(math.floor(value.real + generator.uniform(-400, 400))) >> 8
+            total_q += int(math.floor(value.imag + generator.uniform(-400, 400))) >> 8
+        word = cfo.coarse_word(0, total_i, total_q, symbol)
+        kept += cfo.signed(word, 24) / cfo.MODES[symbol][0] * 65536 / 65536 - advance
+        plain += cfo.cordic_angle(total_i, total_q) / 65536 - advance
+    kept /= 400
+    plain /= 400
+    expect(f"coarse mean angle with the K/2 term at N={symbol}", abs(kept) < 0.001,
+           f"{kept:.5f} turn")
+    expect(f"truncation bias without it at N={symbol}", abs(plain) > 0.004,
+           f"{plain:.5f} turn, so the test sees nothing")
+
+# Sums on either side of the floor, judged by the CORDIC magnitude of the corrected sum
+for symbol in cfo.MODES:
+    count = cfo.coarse_symbols(symbol)
+    floor = cfo.COARSE_MIN * count
+    for size in range(2, 8 * count):
+        x, y = size, size // 2
+        magnitude = cfo.cordic(x, y)[1]
+        word = cfo.coarse_word(1234, x - count // 2, y - count // 2, symbol)
+        expected = 1234 if magnitude < floor else (1234 + ((cfo.cordic_angle(x, y)
+                                                           * cfo.MODES[symbol][0]) >> 16))
+        expect(f"floor at N={symbol}, sum ({x}, {y}), magnitude {magnitude}", word == expected,
+               f"{word} against {expected}")
+    expect(f"floor reached at N={symbol}", cfo.cordic(8 * count, 4 * count)[1] >= floor,
+           "never, so the test sees nothing")
+
+# ----------------------------------------------------------------------------
+# Fit load: rounded word, and I against the coarse word
+# ----------------------------------------------------------------------------
+for quotient, expected in ((127, 1000), (128, 1001), (-128, 1000), (-129, 999), (-256 * 1000, 0),
+                           (-256 * 1001, cfo.NCO_MOD - 1)):
+    seen = cfo.fit_word(1000, quotient)
+    expect(f"fit word for q = {quotient}", seen == expected, f"{seen} against {expected}")
+loop = cfo.Loop(cfo.word_for_ppm(12.0))
+for angle in (3000, 2500, -400):
+    loop.update(angle, cfo.MODES[124][1])
+gears = loop.updates
+word = loop.load_fit(cfo.word_for_ppm(-30.0), -256 * 40)
+expect("fit load sets F and W", word == loop.frequency == cfo.word_for_ppm(-30.0) - 40,
+       f"{word} {loop.frequency}")
+expect("fit load sets I to F - Wc",
+       loop.integral == cfo.signed(cfo.word_for_ppm(-30.0) - 40 - cfo.word_for_ppm(12.0), 24),
+       f"{loop.integral}")
+expect("fit load keeps the gear count", loop.updates == gears, f"{loop.updates}")
+loop.update(0, cfo.MODES[124][1])
+expect("update after the fit load starts from it", loop.frequency == word, f"{loop.frequency}")
+
+# ----------------------------------------------------------------------------
 # Loop pulls a residual error to zero; the block angle is the carrier phase
 # against the template, which integrates the frequency error
 # ----------------------------------------------------------------------------

@@ -16,6 +16,12 @@ FRAMES = 400
 SYMBOL_SNR_DB = 12.0
 TARGET_PPM = 0.1
 
+# Pull-in requirement per mode: F within 1 ppm in every frame, CFO_PPM RMS within 0.25 ppm.
+# The model misses both at N = 62, which cfo_pull_in.py checks as a known issue.
+WORD_BOUND_PPM = 1.0
+MODE_RMS_PPM = 0.25
+MET_SYMBOLS = (124, 254, 508)
+
 failures = []
 
 
@@ -64,8 +70,12 @@ expect("one intercept is bent by the STS phase", rms(pooled) > 10 * rms(separate
 # ----------------------------------------------------------------------------
 # Figures per mode: 64 symbols, 12 dB per symbol, offsets uniform in +-40 ppm
 # ----------------------------------------------------------------------------
-print(f"{'N':>4}  {'STS':>3}  {'fit RMS':>8}  {'fit p90':>8}  {'median':>8}  {'loop RMS':>8}")
+# F at the SFD is the word after the fit load of the preamble finish, and the
+# loop's F is taken at the last preamble block before it.
+print(f"{'N':>4}  {'STS':>3}  {'fit RMS':>8}  {'fit p90':>8}  {'median':>8}  {'F SFD max':>9}  "
+      f"{'over 1':>6}  {'F end max':>9}  {'loop max':>8}")
 figures = {}
+word_errors = {}
 for symbol in (508, 254, 124, 62):
     for segments in (0, 1):
         generator = random.Random(f"fit-figures-{symbol}-{segments}")
@@ -73,9 +83,31 @@ for symbol in (508, 254, 124, 62):
                                   sts_segments=segments) for _ in range(FRAMES)]
         fit_errors = sorted(abs(e[0]) for e in errors)
         figures[(symbol, segments)] = rms([e[0] for e in errors])
+        word_errors[(symbol, segments)] = max(abs(e[2]) for e in errors)
         print(f"{symbol:>4}  {segments:>3}  {figures[(symbol, segments)]:8.4f}  "
               f"{fit_errors[int(0.9 * FRAMES)]:8.4f}  {fit_errors[FRAMES // 2]:8.4f}  "
-              f"{rms([e[1] for e in errors]):8.4f}")
+              f"{word_errors[(symbol, segments)]:9.3f}  "
+              f"{sum(abs(e[2]) > WORD_BOUND_PPM for e in errors):6d}  "
+              f"{max(abs(e[1]) for e in errors):9.3f}  {max(abs(e[3]) for e in errors):8.3f}")
+
+for symbol in MET_SYMBOLS:
+    for segments in (0, 1):
+        expect(f"F at the SFD at N = {symbol}, {segments} STS segments",
+               word_errors[(symbol, segments)] <= WORD_BOUND_PPM,
+               f"worst {word_errors[(symbol, segments)]:.3f} ppm")
+        expect(f"fit RMS at N = {symbol}, {segments} STS segments",
+               figures[(symbol, segments)] <= MODE_RMS_PPM, f"{figures[(symbol, segments)]:.4f}")
+expect("fit at N = 62 with one STS segment", figures[(62, 1)] <= MODE_RMS_PPM,
+       f"{figures[(62, 1)]:.4f}")
+
+# ----------------------------------------------------------------------------
+# Bound at N = 62: true coarse word and the template from the detection
+# ----------------------------------------------------------------------------
+generator = random.Random("fit-bound-62-0")
+errors = [cfo.frame_float(62, generator.uniform(-40.0, 40.0), SYMBOL_SNR_DB, generator, bound=True)
+          for _ in range(FRAMES)]
+print(f"bound N = 62 without STS: fit RMS {rms([e[0] for e in errors]):.4f}, "
+      f"F at the SFD worst {max(abs(e[2]) for e in errors):.3f} ppm")
 
 # ----------------------------------------------------------------------------
 # Short mode at the end-to-end bench's ratio, detection late in the preamble
