@@ -560,8 +560,19 @@ class _Nco:
         return total / NCO_MOD
 
 
+def coarse_error_float(symbol, count, ppm, snr_db, rng):
+    """Error in ppm of the float coarse word from count DIFF products of windows at snr_db."""
+    frequency = ppm * 1e-6 * CARRIER_RATIO
+    sigma = math.sqrt(10 ** (-snr_db / 10) / 2)
+    channel = rng.uniform(0.0, 1.0)
+    windows = [cmath.exp(2j * math.pi * (frequency * (u + 0.5) * symbol + channel))
+               + complex(rng.gauss(0.0, sigma), rng.gauss(0.0, sigma)) for u in range(count + 1)]
+    diff = sum(windows[u + 1] * windows[u].conjugate() for u in range(count))
+    return cmath.phase(diff) / (2 * math.pi) / symbol / (CARRIER_RATIO * 1e-6) - ppm
+
+
 def frame_float(symbol, ppm, snr_db, rng, psr=64, sts_segments=0, detect=10, sfd=SFD_EXAMPLE,
-                bound=False):
+                bound=False, coarse_error=None):
     """One frame of windows, template, loop, NCO and fit; returns errors in ppm.
 
     Windows carry the carrier phase at their centre and complex noise at snr_db per symbol. The
@@ -569,7 +580,8 @@ def frame_float(symbol, ppm, snr_db, rng, psr=64, sts_segments=0, detect=10, sfd
     FIT_LAG_CYCLES before each angle. The result holds the errors of the fit, of F at the frame
     end, of F after the fit load that follows the SFD, and of F at the last preamble block.
     With bound set, the coarse word is the true word and the template starts at the detection,
-    which no rule of the unit can do better than.
+    which no rule of the unit can do better than. With coarse_error set, the coarse word is that
+    many ppm from the true word instead of the estimate.
     """
     size = MODES[symbol][2]
     count = coarse_symbols(symbol)
@@ -593,6 +605,8 @@ def frame_float(symbol, ppm, snr_db, rng, psr=64, sts_segments=0, detect=10, sfd
         previous = current
     load = (detect + 1 + count) * symbol + PROJECTION_LAG + LOAD_LAG
     coarse = round(cmath.phase(diff) / (2 * math.pi) * NCO_MOD / symbol) % NCO_MOD
+    if coarse_error is not None:
+        coarse = word_for_ppm(ppm + coarse_error)
     if bound:
         load = detect * symbol
         coarse = word_for_ppm(ppm)

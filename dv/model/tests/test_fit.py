@@ -101,6 +101,30 @@ expect("fit at N = 62 with one STS segment", figures[(62, 1)] <= MODE_RMS_PPM,
        f"{figures[(62, 1)]:.4f}")
 
 # ----------------------------------------------------------------------------
+# Coarse error per mode and K, and the loop's pull-in range
+# ----------------------------------------------------------------------------
+print(f"{'N':>4}  {'K':>3}  {'coarse RMS':>10}  {'1 in 400':>8}")
+for symbol, count in ((62, 4), (62, 12), (124, 4), (124, 6), (254, 4), (508, 4)):
+    generator = random.Random(f"coarse-error-{symbol}-{count}")
+    errors = sorted(abs(cfo.coarse_error_float(symbol, count, generator.uniform(-40.0, 40.0),
+                                               SYMBOL_SNR_DB, generator)) for _ in range(8000))
+    print(f"{symbol:>4}  {count:>3}  {rms(errors):10.2f}  {errors[int(0.9975 * len(errors))]:8.2f}")
+
+print("frames of 100 with the fit over 3 ppm, coarse word off by the given ppm")
+for symbol in (62, 124, 254, 508):
+    row = []
+    for error in (8.0, 12.0, 16.0, 20.0):
+        generator = random.Random(f"pull-in-{symbol}-{error}")
+        lost = 0
+        for _ in range(100):
+            ppm = generator.uniform(-40.0, 40.0)
+            sign = 1 if generator.random() < 0.5 else -1
+            lost += abs(cfo.frame_float(symbol, ppm, SYMBOL_SNR_DB, generator,
+                                        coarse_error=sign * error)[0]) > 3.0
+        row.append(f"{error:.0f} ppm: {lost:3d}")
+    print(f"{symbol:>4}  " + "  ".join(row))
+
+# ----------------------------------------------------------------------------
 # Bound at N = 62: true coarse word and the template from the detection
 # ----------------------------------------------------------------------------
 generator = random.Random("fit-bound-62-0")
