@@ -14,11 +14,13 @@ chains, and derives the sample-clock drift from the same estimate, because carri
 share one crystal. It issues the whole-sample slips that keep the receive timing on the signal and
 reports the fractional residuals that the timestamp needs.
 
-After ``acq_detect`` the unit adds four successive-window products of ``nvu_sfd`` (the DIFF
+After ``acq_detect`` the unit adds 4 to 12 successive-window products of ``nvu_sfd`` (the DIFF
 projections), takes their angle, and converts it to a coarse frequency word, which it loads into
 both NCOs. It then raises ``cfo_coarse_done``, so ``nvu_sfd`` starts its template and the CIR
 accumulation. From then on a second-order loop runs on the angle of partial accumulations of the
 projections onto the template, and later on the STS and data phase detectors, until the frame ends.
+Once the preamble and SFD are over, the slope of the offset fit below replaces the loop's frequency
+estimate, so the PHR, the STS and the payload run on the fitted word.
 
 The loop's frequency estimate is multiplied by the programmed scale to give a running offset in
 ppm, and that figure by a constant to give the drift per cycle. The offset reported for the frame is
@@ -39,7 +41,8 @@ The loop, the NCO word, the slips and the span keep running on F.
 
 Angles come from one pipelined CORDIC in vectoring mode (``nvu_cfo_cordic``). The unit contains no
 divide operator. The mean residual is formed by a shift-and-subtract engine once per accumulation,
-the slope of the fit by a second one once per frame, and the two drift terms by a third one.
+the slope of the fit by a second one once or twice per frame, and the two drift terms by a third
+one.
 
 Signal names and the cycle-tag convention are those of the NVU-1 Interface Specification, section 5.
 The NCO and the delayed stream are specified in the NVU-1 Receive Front-End Specification, sections
@@ -180,7 +183,8 @@ NCO_INIT remains the starting word of every operation, and it clears the loop st
 keeps its value when the unit goes idle.
 
 The unit keeps a frequency estimate F beside W. F is the word without the proportional term of the
-loop (section 6.3). Outside the fine loop F equals W.
+loop (section 6.3). Outside the fine loop F equals W. After a fit load (section 6.5) F and W both
+hold the fitted word until the next update.
 
 ``cfo_nco_end`` (register CFO_NCO) takes F, not W, at ``seq_frame_end``. After the last update W
 keeps that update's proportional term, which is the phase error of one block times the gain and
@@ -192,39 +196,71 @@ F, traced at the frame end of the same run, ended 0.12 ppm from it. The NCO runs
 5.2 Coarse estimate
 -------------------
 
-``acq_detect`` while ``seq_phase`` is RX_HUNT starts a frame (section 9). The unit adds the first
-``NVU_CFO_COARSE_SYM`` = 4 DIFF projections (``sfd_proj_tpl`` clear) that follow, without
-rounding, into D = D_I + j D_Q. In the cycle after the fourth one, D is presented to the CORDIC,
-which gives its angle d (2^16 per turn). The coarse word is::
+``acq_detect`` while ``seq_phase`` is RX_HUNT starts a frame (section 9). The unit adds the first K
+DIFF projections (``sfd_proj_tpl`` clear) that follow, without rounding, into D = D_I + j D_Q,
+where K is given per mode below. In the cycle after the K-th one, the CORDIC is presented with::
+
+   x = D_I + K/2        y = D_Q + K/2
+
+and gives the angle d (2^16 per turn) and the magnitude M. The coarse word is::
 
    Wc = W + ((d x RS) >>> 16)      (mod 2^24)
 
-where RS = round(2^24 / N) for the symbol length N of the mode, given below. When the CORDIC
-magnitude of D is below ``NVU_CFO_COARSE_MIN`` = 128, d is taken as 0 and Wc = W. Such a sum
-carries only a few LSB of the projections, whose angle is noise. This happens with a very clean
-or very weak correlator output, and in every frame with 31-chip codes at the 30 dB ratio of the
-accuracy targets (section 7.1). The fine loop then starts from W. W takes Wc, and the
-load is issued, 22 cycles after the fourth DIFF projection. ``cfo_coarse_done`` is raised
+where RS = round(2^24 / N) for the symbol length N of the mode. When M is below
+``NVU_CFO_COARSE_MIN`` x K, with ``NVU_CFO_COARSE_MIN`` = 4, d is taken as 0 and Wc = W. W takes
+Wc, and the load is issued, 22 cycles after the K-th DIFF projection. ``cfo_coarse_done`` is raised
 ``NVU_CFO_SETTLE_CYC`` = 80 cycles after the load and stays high until the unit goes idle. The wait
 covers the front end and the correlator latency of 68 cycles, so the first template window and
 nearly all of the CIR see the coarse word. A template that starts on a window from before the load
 holds a phase offset, which the loop would take for a frequency error.
 
+The term K/2 restores the mean of the projections, which ``nvu_sfd`` truncates by 8 bits (NVU-1
+SFD Unit Specification, section 5.2) and so lowers by half an LSB in each part. With 31-chip codes
+at the target ratio a DIFF projection is only 8 to 18 LSB, and the uncorrected sum of K of them
+would turn the angle by up to 0.09 rad, which is 17 ppm at N = 62 for a carrier of 13 times the
+sample rate. x and y fit the 28-bit input of the CORDIC for every K of the table, also with
+saturated projections. The floor of 4 LSB of CORDIC magnitude per projection rejects only sums that
+hold no correlator output. At the target ratio M is about 13 to 30 per projection with 31-chip
+codes and 50 to 480 with 127-chip codes.
+
 The table gives the constants of each mode.
 
-=====  ======  ======  ===  ======
-N      RS      RB      B    B x N
-=====  ======  ======  ===  ======
-62     270600  33825   8    496
-124    135300  33825   4    496
-254    66052   33026   2    508
-508    33026   33026   1    508
-=====  ======  ======  ===  ======
+=====  ======  ======  ===  ======  ===
+N      RS      RB      B    B x N   K
+=====  ======  ======  ===  ======  ===
+62     270600  33825   8    496     12
+124    135300  33825   4    496     6
+254    66052   33026   2    508     4
+508    33026   33026   1    508     4
+=====  ======  ======  ===  ======  ===
 
 The product d x RS removes the phase advance of one symbol. At 50 ppm and a carrier of 16 times the
 sample rate that advance is 0.41 turn at N = 508, so the estimate is unambiguous at every symbol
 length within the offset range of section 7.1. Note that the DIFF projections that ``nvu_sfd`` gives
 between the load and ``cfo_coarse_done`` are ignored.
+
+K is chosen against the pull-in range of the fine loop. The loop corrects its first error only
+about two blocks after the template starts, and by then the projections must still lie within a
+quarter turn of the template. In the float model of section 7.1 at the target ratio this holds for
+a coarse error of up to about 15 ppm at N = 62 to 254 and 10 ppm at N = 508. The error of the
+coarse word falls with K x N. The table gives its RMS value and the value that 1 frame in 400
+exceeds, from the same window model over 8,000 draws (``make ci``, model test ``test_fit``, commit
+44a86ac).
+
+=====  ===  =========  ===============
+N      K    RMS, ppm   1 in 400, ppm
+=====  ===  =========  ===============
+62     4    13.5       41.9
+62     12   4.9        15.7
+124    4    6.6        21.3
+124    6    4.6        13.9
+254    4    3.2        10.4
+508    4    1.6        5.0
+=====  ===  =========  ===============
+
+A larger K delays the template and the CIR by K - 4 symbols and takes their blocks from the fit,
+so K stops where the tail of the coarse error meets the pull-in range. K x N is 744 in both 31-chip
+modes. At N = 62 the tail reaches the edge of the range, so the margin is smallest there.
 
 6 Fine loop
 ===========
@@ -297,6 +333,7 @@ Fourth DIFF projection (coarse)                  22
 Last projection of a block                       22
 ``sts_part_valid``                               22
 ``dem_phase_valid``                              4
+Fit result ready (section 6.5)                   1
 ==============================================  ======
 
 6.4 Offset fit
@@ -320,8 +357,9 @@ changes within the 125 cycles between those samples and their angle, and a phase
 follow words loaded after the samples. The unit therefore keeps a lagged word W_d. A load in cycle l
 reaches W_d in cycle l + ``NVU_CFO_FIT_LAG`` + 1, with ``NVU_CFO_FIT_LAG`` = 125 (the correlator,
 the window, half a block and the CORDIC). ``acq_detect`` sets W_d to the current word from the next
-cycle on. A queue of four loads holds the words on their way, which is enough because loads are at
-least 62 cycles apart.
+cycle on. A queue of four loads holds the words on their way. That is enough because updates load at
+least 62 cycles apart and a fit load (section 6.5) adds at most one, so no 127 cycles hold more
+than three loads.
 
 For the first accepted update of the frame, in cycle c0, the unit takes W_0 = W_d. From the next
 cycle on it adds 8 (W_d - W_0) into the phase Q (40 bits, 2^-24 turn, wrapping), with the difference
@@ -386,6 +424,34 @@ port in a frame with STS, inside the 2,496-cycle result budget. ``cfo_ppm`` take
 ``seq_frame_end`` when the fit has finished with a slope in that frame (section 7.1), and the
 drift terms of section 8.3 take their rate from P_f.
 
+In a frame with STS the unit also runs the finish once without closing, in the first cycle in
+which ``cfo_res_valid`` is high (the preamble finish). It uses the sums as they stand, which hold
+the preamble and SFD blocks only, and its q serves only the fit load of section 6.5. It sets neither
+P_f nor the fit result that ``cfo_ppm`` and section 8.3 wait for. The sums keep their values and
+take the STS updates afterwards. The preamble finish is over about 91 cycles after ``sfd_confirm``.
+The first STS partial sum ends 192 cycles after the RMARKER capture and reaches the fit about 200
+cycles after ``sfd_confirm`` at the earliest, so no update finds the engine busy. In a frame without STS the finish at the close is the preamble finish.
+
+6.5 Fit load
+------------
+
+The loop's F carries the noise of its first gears and pulls in only slowly, so at the end of a
+short preamble it can lie a few ppm from the offset while the fit is within a fraction of a ppm.
+Every finish of section 6.4 that gives a slope therefore loads its result into the loop, with
+W_0 and q of that finish::
+
+   Wf = (W_0 + ((q + 2^7) >>> 8))      (mod 2^24, the sum on 33 bits)
+   F  = Wf
+   W  = Wf
+   I  = Wf - Wc                        (taken as a signed 24-bit value, sign-extended to 26 bits)
+
+The load of Wf is issued in the cycle after the result is ready. A frame with STS has two fit
+loads, after the preamble finish and after the close, and a frame without STS has one. The fit load
+does not change the gear count k of section 6.3, and later updates add to the new I as usual. A
+loop update whose load falls in the same cycle as a fit load is dropped and does not count towards
+k. There is no fit load in a HOLD frame, after a finish without a slope, or when the unit has gone
+idle before the result.
+
 7 Clock offset, drift and slips
 ===============================
 
@@ -412,49 +478,59 @@ symbol of N = 508 must stay below half a turn (61.5 ppm at 16 times the sample r
 preload up to +-430 ppm, so that the total stays within the +-480 ppm that slips 256 cycles apart
 can follow.
 
-The table gives the error of ``cfo_ppm`` that the float model of the phase detectors and the fit
-reaches over 400 frames per row: 64 preamble symbols with detection at the tenth, the example SFD
-of 8 symbols, NCO_INIT = 0, offsets uniform within +-40 ppm, and 12 dB per symbol, which is the
-30 dB accumulated-CIR peak-to-noise ratio of the accuracy targets. The last column is the RMS error
-of the loop's F for comparison. The figures were produced by ``make ci`` (model test
-``test_fit``) on commit 5cc6c73. The requirement of 0.1 ppm RMS
-applies to N = 508 and is measured by the target run of the end-to-end bench.
+The table gives the error of ``cfo_ppm`` and of F that the float model of the phase detectors,
+the loop and the fit reaches over 400 frames per row: 64 preamble symbols with detection at the
+tenth, the example SFD of 8 symbols, NCO_INIT = 0, offsets uniform within +-40 ppm, and 12 dB per
+symbol, which is the 30 dB accumulated-CIR peak-to-noise ratio of the accuracy targets. F at the
+SFD is the word after the fit load of the preamble finish (section 6.5), which the PHR, the STS and
+the payload start on. The loop column gives the worst F at the last preamble block, before that
+load. The figures were produced by ``make ci`` (model test ``test_fit``) on commit 44a86ac.
 
-=====  ===========  ========  ============  =========  ===========
-N      STS          RMS       90 % within   Median     F, RMS
-=====  ===========  ========  ============  =========  ===========
-508    none         0.055     0.087         0.036      0.136
-508    1 segment    0.037     0.061         0.024      0.055
-254    none         0.097     0.155         0.061      0.180
-254    1 segment    0.041     0.069         0.027      0.053
-124    none         0.228     0.368         0.146      0.582
-124    1 segment    0.040     0.068         0.026      0.066
-62     none         8.7       4.6           0.50       8.8
-62     1 segment    11.2      15.4          0.054      11.2
-=====  ===========  ========  ============  =========  ===========
+=====  ===========  ========  ============  =========  ============  =============  ==========
+N      STS          RMS       90 % within   Median     F at SFD,     Frames with    Loop F,
+                                                       worst         F over 1 ppm   worst
+=====  ===========  ========  ============  =========  ============  =============  ==========
+508    none         0.055     0.087         0.036      0.20          0              0.29
+508    1 segment    0.037     0.061         0.024      0.18          0              0.28
+254    none         0.097     0.155         0.061      0.34          0              0.80
+254    1 segment    0.040     0.068         0.026      0.26          0              0.66
+124    none         0.216     0.363         0.150      0.59          0              2.15
+124    1 segment    0.040     0.064         0.027      0.74          0              2.01
+62     none         0.852     1.354         0.572      3.59          92             12.9
+62     1 segment    0.042     0.070         0.028      2.31          79             9.76
+=====  ===========  ========  ============  =========  ============  =============  ==========
 
-All figures are in ppm. At N = 62 the coarse estimate from four symbols has an RMS error of about
-14 ppm at this ratio, and a frame of 64 symbols gives the loop only four or five blocks after
-settling. In about one frame in five the loop has not pulled that error in by the end of the
-preamble, and the fit of such a frame is more than 1 ppm off. Those frames dominate the RMS.
+All figures are in ppm. The requirement for every mode is F within 1 ppm of the true word at the
+end of the preamble in every frame and ``cfo_ppm`` within 0.25 ppm RMS. The requirement of
+0.1 ppm RMS applies to N = 508 and is measured by the target run of the end-to-end bench. Every
+frame of the table pulls in, and the requirement holds at N = 124 to 508. At N = 62 it does not
+hold, and the model test ``cfo_pull_in`` checks it in every mode.
 
-The float model of the table applies the coarse word in every frame, without the floor
-``NVU_CFO_COARSE_MIN`` of section 5.2, and takes each window as one value at the ratio per symbol,
-so it leaves out the noise that the other taps of a tracking window add to its projection. With
-31-chip codes at the target ratio the CORDIC magnitude of D lies between 52 and 119, below the
-floor, so the coarse word is never taken and the fine loop has to pull in the whole offset from
-NCO_INIT. Above about 14 to 18 ppm it does not pull it in before the windows have turned a quarter
-turn against the template. Frames are then lost, or the projections settle half a turn off the
-template through the polarity removal of section 6.1, and the soft SFD rule can commit on the wrong
-symbol (NVU-1 SFD Unit Specification, section 7.1). The rows for N = 62 and N = 124 therefore do
-not hold at the target ratio. In the end-to-end runs of those modes at that ratio no frame above
-18.1 ppm is received clean.
+At N = 62 the error is set by the number of preamble symbols that the template sees, not by the
+loop. Detection at the tenth symbol, 12 DIFF projections and the settling time of 80 cycles (10
+symbols at N = 62) leave about 28 template symbols before the SFD, and the fit of such a frame
+reaches about 0.8 ppm RMS. With the true offset in place of the coarse word and the template
+started at the detection, which no rule of this unit can do, the same frames give 0.29 ppm RMS and
+a worst F at the SFD of 1.01 ppm (``test_fit``, same commit). With one STS segment the fit meets
+the requirement, and F is within 0.13 ppm of the true word at the frame end, but not at the SFD.
+
+Before the changes of sections 5.2 and 6.5 the same run gave 8.7 ppm RMS at N = 62 without STS
+(commit 5cc6c73). The coarse word came from four DIFF projections with an RMS error of 13 ppm,
+and in about one frame in five the loop had not pulled it in by the end of the preamble. In the
+design, the floor of 128 on the magnitude of four 31-chip DIFF projections (52 to 119 at the target
+ratio) skipped the coarse word in every frame of the 31-chip modes, so the loop had to pull in the
+whole offset, which it does only up to about 15 ppm. F ended a few ppm off also in frames that
+pulled in, because the first gears of the loop leave their noise in I (the loop column).
+
+The float model takes each window as one value at the ratio per symbol, so it leaves out the noise
+that the other taps of a tracking window add to its projection. It applies the coarse word without
+the floor of section 5.2, which lies about three times below the magnitudes of the target ratio.
 
 The end-to-end bench runs at a far higher ratio (about 38 dB per symbol at N = 62) and checks
 ``cfo_ppm`` and F at frame end (CFO_NCO) of every frame against 1 ppm, or 3 ppm at N = 62 with
-fewer than 64 symbols. At that ratio the model test (N = 62, 16 SFD symbols, 300 frames
-per row, commit 8cc149e) keeps F within 0.10 ppm and the fit within 0.14 ppm when detection comes at
-the tenth symbol, and gives up to 1.9 ppm and 1.6 ppm when it comes at the fortieth.
+fewer than 64 symbols. At that ratio the model test ``test_fit`` (N = 62, 16 SFD symbols, 300
+frames per row, commit 44a86ac) keeps F at frame end and the fit within 0.13 ppm when detection
+comes at the tenth symbol, and gives up to 0.65 ppm for both when it comes at the fortieth.
 
 With 127-chip codes at the target ratio the remaining error comes from the STS source. The partial
 sums add the L = 4 slot taps of the coarse peak slot (NVU-1 STS Unit Specification, section 4.5).
@@ -767,6 +843,8 @@ STS at least 64 cycles after
 The divider never runs with D = 0, and every step gives one        ``a_fit_divisor``,
 quotient bit (remainder below twice the shifted divisor)           ``a_fit_remainder``
 The fit result is ready within 56 cycles of the close              ``a_fit_latency``
+A fit load comes only in the cycle after a finish that gave a      ``a_fit_load``
+slope, at most twice in a frame with STS and once without
 The fit result is set only by the finishing steps                  ``a_fit_valid``
 ``cfo_drift_valid`` rises only after the fit result is ready and   ``a_drift_order``
 r_m has been taken
