@@ -502,9 +502,9 @@ N      STS          RMS       90 % within   Median     F at SFD,     Frames with
 
 All figures are in ppm. The requirement for every mode is F within 1 ppm of the true word at the
 end of the preamble in every frame and ``cfo_ppm`` within 0.25 ppm RMS. The requirement of
-0.1 ppm RMS applies to N = 508 and is measured by the target run of the end-to-end bench. Every
-frame of the table pulls in, and the requirement holds at N = 124 to 508. At N = 62 it does not
-hold, and the model test ``cfo_pull_in`` checks it in every mode.
+0.1 ppm RMS applies to N = 508 and is measured by the target run of the end-to-end bench. The
+requirement holds at N = 124 to 508. At N = 62 it does not hold, and the model test
+``cfo_pull_in`` checks it in every mode.
 
 At N = 62 the error is set by the number of preamble symbols that the template sees, not by the
 loop. Detection at the tenth symbol, 12 DIFF projections and the settling time of 80 cycles (10
@@ -525,6 +525,30 @@ pulled in, because the first gears of the loop leave their noise in I (the loop 
 The float model takes each window as one value at the ratio per symbol, so it leaves out the noise
 that the other taps of a tracking window add to its projection. It applies the coarse word without
 the floor of section 5.2, which lies about three times below the magnitudes of the target ratio.
+The DIFF projections suffer most from the missing noise, because the products of the noise taps of
+two windows grow with the square root of K, not with K. The script
+``dv/model/tests/cfo_coarse_chain.py`` runs 200 frames per 31-chip mode at the target level from
+the channel through the front-end and correlator models and gives the coarse error below (commit
+3ec316a, run by hand outside CI). The last column counts the frames whose coarse error lies beyond
+the pull-in range of 15 ppm of section 5.2.
+
+=====  =============================  ==========  ============  ===============
+N      DIFF sum                       RMS, ppm    Worst, ppm    Beyond 15 ppm
+=====  =============================  ==========  ============  ===============
+62     section 5.2, K = 12            14.7        43.3          57 of 200
+62     32 taps, K = 24                11.0        34.6          36 of 200
+62     taps 12 to 19, K = 12          8.1         23.4          11 of 200
+62     taps 12 to 19, K = 24          5.4         16.1          1 of 200
+124    section 5.2, K = 6             9.4         27.3          25 of 199
+124    32 taps, K = 12                6.5         20.5          2 of 199
+124    taps 12 to 19, K = 8           5.4         25.7          2 of 199
+=====  =============================  ==========  ============  ===============
+
+The coarse word is now taken in every frame of the 31-chip modes, but in this model its error
+still lies beyond the pull-in range in about a quarter of the frames at N = 62 and one in eight at
+N = 124, and those frames are expected to be lost in the design. A DIFF projection over the eight
+taps around the coarse peak roughly halves the error. It needs a change of the NVU-1 SFD Unit
+Specification, section 5.2, and is not part of this specification.
 
 The end-to-end bench runs at a far higher ratio (about 38 dB per symbol at N = 62) and checks
 ``cfo_ppm`` and F at frame end (CFO_NCO) of every frame against 1 ppm, or 3 ppm at N = 62 with

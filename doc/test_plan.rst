@@ -349,6 +349,14 @@ Bit-exact model, both chains, referred          32.0 ps
 
 The bit-exact model lies within 2 LSB of the float model in 99.9 % of these frames.
 
+The offset tracker's self-tests ``test_cfo`` and ``test_fit`` check the bit-exact coarse rule, the
+fit load, the loop and the fit against float values, and ``test_fit`` prints the per-mode figures
+of the NVU-1 Offset Tracker Specification, section 7.1, and fails when a mode that met the offset
+requirement there misses it. ``cfo_pull_in.py`` checks that requirement in every mode and runs as
+``cfo_pull_in_model`` (section 7.7). The script ``cfo_coarse_chain.py`` measures the coarse error
+of the 31-chip modes through the receive-chain model. It takes about four minutes for 200 frames
+per mode, so it runs by hand outside CI (``python3 dv/model/tests/cfo_coarse_chain.py 200``).
+
 7.3 Tests
 ---------
 
