@@ -30,13 +30,17 @@ CORDIC_STEPS = 16
 CORDIC_ANGLES = [round((1 << 20) * math.atan(2.0 ** -i) / (2 * math.pi))
                  for i in range(CORDIC_STEPS)]
 
-# Per symbol length: RS, RB, projections per block B, DIFF projections of the coarse sum K
+# Per symbol length: RS, RB, projections per block B, DIFF projections of the coarse sum K,
+# wide first updates
 MODES = {
-    62: (270600, 33825, 8, 12),
-    124: (135300, 33825, 4, 6),
-    254: (66052, 33026, 2, 4),
-    508: (33026, 33026, 1, 4),
+    62: (270600, 33825, 8, 12, True),
+    124: (135300, 33825, 4, 6, True),
+    254: (66052, 33026, 2, 4, False),
+    508: (33026, 33026, 1, 4, False),
 }
+
+# Shifts (sp, si) of the first updates in the modes with wide first updates
+WIDE_SHIFTS = [(0, 0), (1, 2), (1, 2), (1, 2)]
 
 
 def signed(value, bits):
@@ -123,10 +127,11 @@ def round_shift(value, shift):
 class Loop:
     """Second-order loop of the fine phase detectors, from one coarse word."""
 
-    def __init__(self, coarse, kp=KP_DEFAULT, ki=KI_DEFAULT):
+    def __init__(self, coarse, kp=KP_DEFAULT, ki=KI_DEFAULT, wide=False):
         self.coarse = coarse
         self.kp = kp
         self.ki = ki
+        self.wide = wide
         self.integral = 0
         self.updates = 0
         self.frequency = coarse
@@ -138,6 +143,8 @@ class Loop:
         gear = min(self.updates >> 3, 2)
         shift_p = self.kp - 2 + gear
         shift_i = self.ki - 4 + 2 * gear
+        if self.wide and self.updates < len(WIDE_SHIFTS):
+            shift_p, shift_i = WIDE_SHIFTS[self.updates]
         error = (angle * norm) >> 16
         self.integral = signed(self.integral + round_shift(error, shift_i), 26)
         self.frequency = (self.coarse + self.integral) % NCO_MOD
@@ -611,7 +618,7 @@ def frame_float(symbol, ppm, snr_db, rng, psr=64, sts_segments=0, detect=10, sfd
         load = detect * symbol
         coarse = word_for_ppm(ppm)
     nco.load(load, coarse)
-    loop = Loop(coarse)
+    loop = Loop(coarse, wide=MODES[symbol][4])
     fit_points = []
     first = [None]
 

@@ -24,7 +24,7 @@ from nvu_model import cfo, rx, sfd  # noqa: E402
 
 SIGMA = 13.5733808
 # Pull-in range of the fine loop in the float model, NVU-1 Offset Tracker Specification, 5.2
-PULL_IN_PPM = {62: 15.0, 124: 15.0}
+PULL_IN_PPM = {62: 20.0, 124: 20.0}
 COUNTS = (4, 8, 12, 16, 24)
 PEAK_TAPS = range(12, 20)
 

@@ -92,6 +92,31 @@ for symbol in cfo.MODES:
            "never, so the test sees nothing")
 
 # ----------------------------------------------------------------------------
+# Wide first updates of the 31-chip modes
+# ----------------------------------------------------------------------------
+for symbol in cfo.MODES:
+    wide = cfo.MODES[symbol][4]
+    loop = cfo.Loop(1000, wide=wide)
+    narrow = cfo.Loop(1000)
+    steps = []
+    for angle in (800, -600, 400, -200, 100):
+        error = (angle * cfo.MODES[symbol][1]) >> 16
+        before = loop.integral
+        loop.update(angle, cfo.MODES[symbol][1])
+        narrow.update(angle, cfo.MODES[symbol][1])
+        steps.append((error, loop.integral - before))
+    if wide:
+        expect(f"first update at full gain at N={symbol}", steps[0][1] == steps[0][0],
+               f"{steps[0]}")
+        expect(f"updates 1 to 3 with si = 2 at N={symbol}",
+               all(step == cfo.round_shift(error, 2) for error, step in steps[1:4]), f"{steps}")
+        expect(f"update 4 back on the first gear at N={symbol}",
+               steps[4][1] == cfo.round_shift(steps[4][0], cfo.KI_DEFAULT - 4), f"{steps[4]}")
+    else:
+        expect(f"no wide updates at N={symbol}", loop.integral == narrow.integral,
+               f"{loop.integral} against {narrow.integral}")
+
+# ----------------------------------------------------------------------------
 # Fit load: rounded word, and I against the coarse word
 # ----------------------------------------------------------------------------
 for quotient, expected in ((127, 1000), (128, 1001), (-128, 1000), (-129, 999), (-256 * 1000, 0),

@@ -113,7 +113,7 @@ for symbol, count in ((62, 4), (62, 12), (124, 4), (124, 6), (254, 4), (508, 4))
 print("frames of 100 with the fit over 3 ppm, coarse word off by the given ppm")
 for symbol in (62, 124, 254, 508):
     row = []
-    for error in (8.0, 12.0, 16.0, 20.0):
+    for error in (8.0, 12.0, 16.0, 20.0, 24.0, 28.0):
         generator = random.Random(f"pull-in-{symbol}-{error}")
         lost = 0
         for _ in range(100):
