@@ -242,10 +242,10 @@ between the load and ``cfo_coarse_done`` are ignored.
 K is chosen against the pull-in range of the fine loop. The loop corrects its first error only
 about two blocks after the template starts, and by then the projections must still lie within a
 quarter turn of the template. In the float model of section 7.1 at the target ratio this holds for
-a coarse error of up to about 15 ppm at N = 62 to 254 and 10 ppm at N = 508. The error of the
-coarse word falls with K x N. The table gives its RMS value and the value that 1 frame in 400
-exceeds, from the same window model over 8,000 draws (``make ci``, model test ``test_fit``, commit
-44a86ac).
+a coarse error of up to about 20 ppm at N = 62 and 124 with the first updates of section 6.3,
+15 ppm at N = 254 and 10 ppm at N = 508. The error of the coarse word falls with K x N. The table
+gives its RMS value and the value that 1 frame in 400 exceeds, from the same window model over
+8,000 draws (``make ci``, model test ``test_fit``, commit 911491b).
 
 =====  ===  =========  ===============
 N      K    RMS, ppm   1 in 400, ppm
@@ -260,7 +260,7 @@ N      K    RMS, ppm   1 in 400, ppm
 
 A larger K delays the template and the CIR by K - 4 symbols and takes their blocks from the fit,
 so K stops where the tail of the coarse error meets the pull-in range. K x N is 744 in both 31-chip
-modes. At N = 62 the tail reaches the edge of the range, so the margin is smallest there.
+modes.
 
 6 Fine loop
 ===========
@@ -322,6 +322,22 @@ would settle the loop on a small positive phase error, whose proportional term k
 below W. The shifts start wide so that the loop pulls in the coarse error within the first eight
 updates, and they reach KP and KI after 16. An update from any source counts towards k, except a
 dropped block and the first STS partial sum.
+
+In the 31-chip modes (N = 62 and N = 124) the first four updates use fixed shifts in place of
+those of gear 0, independent of KP and KI.
+
+=========  ====  ====
+k          sp    si
+=========  ====  ====
+0          0     0
+1 to 3     1     2
+=========  ====  ====
+
+The coarse word of these modes is the least accurate (section 5.2), and the first update at full
+gain corrects most of its error before the projections have turned far against the template. In
+the float model of section 7.1 this widens the pull-in range at N = 62 and 124 from about 15 to
+about 20 ppm. The same updates make the loop lose frames at N = 254 and 508, whose blocks hold
+only one or two symbols, so these modes keep gear 0.
 
 The updates of each source reach W a fixed time after the source delivers. The table gives the
 cycles from the delivering input to the load.
@@ -484,7 +500,7 @@ tenth, the example SFD of 8 symbols, NCO_INIT = 0, offsets uniform within +-40 p
 symbol, which is the 30 dB accumulated-CIR peak-to-noise ratio of the accuracy targets. F at the
 SFD is the word after the fit load of the preamble finish (section 6.5), which the PHR, the STS and
 the payload start on. The loop column gives the worst F at the last preamble block, before that
-load. The figures were produced by ``make ci`` (model test ``test_fit``) on commit 44a86ac.
+load. The figures were produced by ``make ci`` (model test ``test_fit``) on commit 911491b.
 
 =====  ===========  ========  ============  =========  ============  =============  ==========
 N      STS          RMS       90 % within   Median     F at SFD,     Frames with    Loop F,
@@ -494,10 +510,10 @@ N      STS          RMS       90 % within   Median     F at SFD,     Frames with
 508    1 segment    0.037     0.061         0.024      0.18          0              0.28
 254    none         0.097     0.155         0.061      0.34          0              0.80
 254    1 segment    0.040     0.068         0.026      0.26          0              0.66
-124    none         0.216     0.363         0.150      0.59          0              2.15
-124    1 segment    0.040     0.064         0.027      0.74          0              2.01
-62     none         0.852     1.354         0.572      3.59          92             12.9
-62     1 segment    0.042     0.070         0.028      2.31          79             9.76
+124    none         0.213     0.358         0.143      0.73          0              3.62
+124    1 segment    0.040     0.063         0.027      0.76          0              3.54
+62     none         0.828     1.314         0.577      2.52          89             7.45
+62     1 segment    0.041     0.071         0.026      2.30          83             7.71
 =====  ===========  ========  ============  =========  ============  =============  ==========
 
 All figures are in ppm. The requirement for every mode is F within 1 ppm of the true word at the
@@ -510,17 +526,19 @@ At N = 62 the error is set by the number of preamble symbols that the template s
 loop. Detection at the tenth symbol, 12 DIFF projections and the settling time of 80 cycles (10
 symbols at N = 62) leave about 28 template symbols before the SFD, and the fit of such a frame
 reaches about 0.8 ppm RMS. With the true offset in place of the coarse word and the template
-started at the detection, which no rule of this unit can do, the same frames give 0.29 ppm RMS and
-a worst F at the SFD of 1.01 ppm (``test_fit``, same commit). With one STS segment the fit meets
-the requirement, and F is within 0.13 ppm of the true word at the frame end, but not at the SFD.
+started at the detection, which no rule of this unit can do, 400 frames of the same conditions
+give 0.29 ppm RMS and a worst F at the SFD of 1.02 ppm (``test_fit``, same commit). With one STS
+segment the fit meets the requirement, and F is within 0.13 ppm of the true word at the frame end,
+but not at the SFD.
 
-Before the changes of sections 5.2 and 6.5 the same run gave 8.7 ppm RMS at N = 62 without STS
+Before the changes of sections 5.2, 6.3 and 6.5 the same run gave 8.7 ppm RMS at N = 62 without STS
 (commit 5cc6c73). The coarse word came from four DIFF projections with an RMS error of 13 ppm,
 and in about one frame in five the loop had not pulled it in by the end of the preamble. In the
 design, the floor of 128 on the magnitude of four 31-chip DIFF projections (52 to 119 at the target
 ratio) skipped the coarse word in every frame of the 31-chip modes, so the loop had to pull in the
 whole offset, which it does only up to about 15 ppm. F ended a few ppm off also in frames that
-pulled in, because the first gears of the loop leave their noise in I (the loop column).
+pulled in, because the first gears of the loop leave their noise in I (the loop column). The wide
+first updates of section 6.3 add to that noise at N = 62 and 124, which the fit load removes.
 
 The float model takes each window as one value at the ratio per symbol, so it leaves out the noise
 that the other taps of a tracking window add to its projection. It applies the coarse word without
@@ -529,23 +547,23 @@ The DIFF projections suffer most from the missing noise, because the products of
 two windows grow with the square root of K, not with K. The script
 ``dv/model/tests/cfo_coarse_chain.py`` runs 200 frames per 31-chip mode at the target level from
 the channel through the front-end and correlator models and gives the coarse error below (commit
-3ec316a, run by hand outside CI). The last column counts the frames whose coarse error lies beyond
-the pull-in range of 15 ppm of section 5.2.
+911491b, run by hand outside CI). The last column counts the frames whose coarse error lies beyond
+the pull-in range of 20 ppm of section 5.2.
 
 =====  =============================  ==========  ============  ===============
-N      DIFF sum                       RMS, ppm    Worst, ppm    Beyond 15 ppm
+N      DIFF sum                       RMS, ppm    Worst, ppm    Beyond 20 ppm
 =====  =============================  ==========  ============  ===============
-62     section 5.2, K = 12            14.7        43.3          57 of 200
-62     32 taps, K = 24                11.0        34.6          36 of 200
-62     taps 12 to 19, K = 12          8.1         23.4          11 of 200
-62     taps 12 to 19, K = 24          5.4         16.1          1 of 200
-124    section 5.2, K = 6             9.4         27.3          25 of 199
-124    32 taps, K = 12                6.5         20.5          2 of 199
-124    taps 12 to 19, K = 8           5.4         25.7          2 of 199
+62     section 5.2, K = 12            14.7        43.3          33 of 200
+62     32 taps, K = 24                11.0        34.6          14 of 200
+62     taps 12 to 19, K = 12          8.1         23.4          3 of 200
+62     taps 12 to 19, K = 24          5.4         16.1          0 of 200
+124    section 5.2, K = 6             9.4         27.3          7 of 199
+124    32 taps, K = 12                6.5         20.5          1 of 199
+124    taps 12 to 19, K = 8           5.4         25.7          1 of 199
 =====  =============================  ==========  ============  ===============
 
 The coarse word is now taken in every frame of the 31-chip modes, but in this model its error
-still lies beyond the pull-in range in about a quarter of the frames at N = 62 and one in eight at
+still lies beyond the pull-in range in about one frame in six at N = 62 and one in thirty at
 N = 124, and those frames are expected to be lost in the design. A DIFF projection over the eight
 taps around the coarse peak roughly halves the error. It needs a change of the NVU-1 SFD Unit
 Specification, section 5.2, and is not part of this specification.
@@ -553,8 +571,8 @@ Specification, section 5.2, and is not part of this specification.
 The end-to-end bench runs at a far higher ratio (about 38 dB per symbol at N = 62) and checks
 ``cfo_ppm`` and F at frame end (CFO_NCO) of every frame against 1 ppm, or 3 ppm at N = 62 with
 fewer than 64 symbols. At that ratio the model test ``test_fit`` (N = 62, 16 SFD symbols, 300
-frames per row, commit 44a86ac) keeps F at frame end and the fit within 0.13 ppm when detection
-comes at the tenth symbol, and gives up to 0.65 ppm for both when it comes at the fortieth.
+frames per row, commit 911491b) keeps F at frame end and the fit within 0.12 ppm when detection
+comes at the tenth symbol, and gives up to 0.78 ppm for both when it comes at the fortieth.
 
 With 127-chip codes at the target ratio the remaining error comes from the STS source. The partial
 sums add the L = 4 slot taps of the coarse peak slot (NVU-1 STS Unit Specification, section 4.5).
