@@ -446,7 +446,8 @@ the preamble and SFD blocks only, and its q serves only the fit load of section 
 P_f nor the fit result that ``cfo_ppm`` and section 8.3 wait for. The sums keep their values and
 take the STS updates afterwards. The preamble finish is over about 91 cycles after ``sfd_confirm``.
 The first STS partial sum ends 192 cycles after the RMARKER capture and reaches the fit about 200
-cycles after ``sfd_confirm`` at the earliest, so no update finds the engine busy. In a frame without STS the finish at the close is the preamble finish.
+cycles after ``sfd_confirm`` at the earliest, so no update finds the engine busy. In a frame
+without STS the finish at the close is the preamble finish.
 
 6.5 Fit load
 ------------
