@@ -241,7 +241,7 @@ def check_run(device_index, device, run, report):
             break
         if tracker is None and not replay.coarse_seen(end + MODE_CYC):
             if previous is not None:
-                projection = sum(t.conjugate() * w for t, w in zip(previous, taps))
+                projection = sfd.projection(previous, taps, diff=True)
                 expected.append((end + PROJ_CYC, 0, *shifted(projection), index, "DIFF"))
             previous = taps
             continue
@@ -251,7 +251,7 @@ def check_run(device_index, device, run, report):
                                   previous or [0j] * WINDOW_TAPS)
             if previous is None:
                 tracker.taps = 0
-        projection = sum(t.conjugate() * w for t, w in zip(tracker.template, taps))
+        projection = tracker.project(taps)
         if tracker.taps:
             expected.append((end + PROJ_CYC, int(tracker.symbol >= 0), *shifted(projection),
                              index, f"template symbol {tracker.symbol + 1}"))

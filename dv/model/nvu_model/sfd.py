@@ -14,6 +14,8 @@ TERN_DEFAULT = 128
 ARM_DEFAULT = 8
 TEMPLATE_MAX = 64
 WINDOW_TAPS = 32
+DIFF_LO = 12
+DIFF_HI = 19
 EXAMPLE_SFD8 = 0x0000F473
 EXAMPLE_SFD16 = 0xD3C5C74F
 TARGET_SFD_CFG = 0x60000040
@@ -33,6 +35,13 @@ def table_elements(word, count):
     """SFD_TABLE word to ternary elements; 2'b10 acts as 0."""
     values = {0: 0, 1: 1, 2: 0, 3: -1}
     return [values[(word >> (2 * j)) & 3] for j in range(count)]
+
+
+def projection(template, window, diff=False):
+    """P_u of a window onto T. A DIFF projection, onto the previous window alone, takes
+    only taps DIFF_LO to DIFF_HI."""
+    taps = range(DIFF_LO, DIFF_HI + 1) if diff else range(len(window))
+    return sum((template[t].conjugate() * window[t] for t in taps), 0j)
 
 
 # ----------------------------------------------------------------------------
@@ -92,6 +101,7 @@ class Tracker:
         self.count = count
         self.end, self.tern, self.errs, self.arm, self.soft = config_fields(config)
         self.template = list(previous)
+        self.diff = True
         self.taps = 1
         self.energy = sum(abs(v) ** 2 for v in previous)
         self.first_end = next((j for j, e in enumerate(self.elements[:-1]) if e != 1), None)
@@ -116,15 +126,18 @@ class Tracker:
                                               energy)
         return hard_match(self.decisions[first:c + 1], elements, self.errs)
 
+    def project(self, window):
+        """P_u of the next window onto the template as it stands."""
+        return projection(self.template, window, self.diff)
+
     def step(self, window):
         """One window; returns None until the frame is confirmed or cancelled."""
         if self.outcome is not None:
             return self.outcome
         self.symbol += 1
         u = self.symbol
-        projection = sum(t.conjugate() * w for t, w in zip(self.template, window))
         n, energy = self.taps, self.energy
-        projection_re = projection.real
+        projection_re = self.project(window).real
         value = n * projection_re
         ternary = decision(n, projection_re, energy, self.tern)
         self.decisions.append(ternary)
@@ -133,6 +146,7 @@ class Tracker:
         # template update chosen by the state of the previous decision
         if u == 0:
             self.template = list(window)
+            self.diff = False
             self.taps = 1
             self.energy = sum(abs(v) ** 2 for v in window)
         elif not self.frozen and self.taps < TEMPLATE_MAX:

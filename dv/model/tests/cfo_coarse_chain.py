@@ -6,9 +6,10 @@
 
 Frames of the 31-chip modes at the accuracy-target level run from the channel
 through the front end and correlator models with NCO_INIT = 0. The DIFF
-projections of the tracking windows after the detection give the coarse word
-of the NVU-1 Offset Tracker Specification, section 5.2, and its error against
-the true offset is printed per mode.
+projections of the tracking windows after the detection, over taps 12 to 19
+as the SFD tracker model forms them, give the coarse word of the NVU-1 Offset
+Tracker Specification, section 5.2, and its error against the true offset is
+printed per mode. The same rule over all 32 taps is printed for comparison.
 """
 
 import math
@@ -26,11 +27,10 @@ SIGMA = 13.5733808
 # Pull-in range of the fine loop in the float model, NVU-1 Offset Tracker Specification, 5.2
 PULL_IN_PPM = {62: 20.0, 124: 20.0}
 COUNTS = (4, 8, 12, 16, 24)
-PEAK_TAPS = range(12, 20)
 
 
 def diff_products(prf_high, ppm, delay, phase, seed, count):
-    """The first count DIFF products after the detection, as 32-tap and 8-tap sums."""
+    """The first count DIFF products after the detection, over 32 taps and over taps 12 to 19."""
     spread = 2 if prf_high else 4
     symbol = 31 * spread
     code = rx.code_elements(chain.CODE_WORDS, 31)
@@ -48,10 +48,8 @@ def diff_products(prf_high, ppm, delay, phase, seed, count):
     first = detection["peak_sample"] - 16 + k * symbol
     windows = [chain.window_at(samples_i, samples_q, first + u * symbol, code, spread)
                for u in range(count + 1)]
-    whole = [sum(t.conjugate() * w for t, w in zip(windows[u - 1], windows[u]))
-             for u in range(1, count + 1)]
-    peak = [sum(windows[u - 1][t].conjugate() * windows[u][t] for t in PEAK_TAPS)
-            for u in range(1, count + 1)]
+    whole = [sfd.projection(windows[u - 1], windows[u]) for u in range(1, count + 1)]
+    peak = [sfd.projection(windows[u - 1], windows[u], diff=True) for u in range(1, count + 1)]
     return whole, peak
 
 
@@ -79,10 +77,12 @@ def main():
 
             # the rule of section 5.2 on the truncated projections
             count = cfo.coarse_symbols(symbol)
-            shifted = [chain.shifted(value) for value in whole[:count]]
-            word = cfo.coarse_word(0, sum(v[0] for v in shifted), sum(v[1] for v in shifted),
-                                   symbol)
-            errors.setdefault(f"section 5.2, K = {count}", []).append(cfo.ppm_float(word) - ppm)
+            for name, products in (("section 5.2", peak), ("5.2 on 32 taps", whole)):
+                shifted = [chain.shifted(value) for value in products[:count]]
+                word = cfo.coarse_word(0, sum(v[0] for v in shifted),
+                                       sum(v[1] for v in shifted), symbol)
+                errors.setdefault(f"{name}, K = {count}", []).append(
+                    cfo.ppm_float(word) - ppm)
 
             # float sums for other counts, over every tap and over the peak taps
             for total_count in COUNTS:

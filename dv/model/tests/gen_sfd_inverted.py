@@ -150,7 +150,7 @@ def run_frame(prf_high, ppm, delay, phase, sigma, seed, table=sfd.EXAMPLE_SFD8, 
         # DIFF windows and the coarse word
         if coarse_done is None or coarse_done > ready - PROJ_CYC + MODE_CYC:
             if previous is not None and coarse is None:
-                diff.append(shifted(sum(t.conjugate() * w for t, w in zip(previous, window))))
+                diff.append(shifted(sfd.projection(previous, window, diff=True)))
                 if len(diff) == cfo.COARSE_SYMBOLS:
                     total_i = sum(v[0] for v in diff)
                     total_q = sum(v[1] for v in diff)

@@ -73,6 +73,51 @@ tracker.decisions = [s for s in sfd.table_elements(sfd.EXAMPLE_SFD8, 8)[:7]]
 expect("mismatch test counts the FIRST window", tracker.matches(6, 1000), "no commit")
 
 # ----------------------------------------------------------------------------
+# DIFF projections over taps 12 to 19 only
+# ----------------------------------------------------------------------------
+generator = random.Random("diff-peak-taps")
+peak = range(12, 20)
+
+
+def noisy_window(scale):
+    return [complex(generator.randint(-scale, scale), generator.randint(-scale, scale))
+            for _ in range(sfd.WINDOW_TAPS)]
+
+
+previous = noisy_window(3000)
+window = noisy_window(3000)
+outside = [w if t in peak else complex(-w.imag, w.real) + 977 for t, w in enumerate(window)]
+peak_sum = sum(previous[t].conjugate() * window[t] for t in peak)
+whole_sum = sum(p.conjugate() * w for p, w in zip(previous, window))
+expect("DIFF projection over the peak taps", sfd.projection(previous, window, diff=True) == peak_sum,
+       f"{sfd.projection(previous, window, diff=True)} against {peak_sum}")
+expect("DIFF projection ignores the other taps",
+       sfd.projection(previous, outside, diff=True) == peak_sum,
+       f"{sfd.projection(previous, outside, diff=True)} against {peak_sum}")
+expect("template projection over all taps", sfd.projection(previous, window) == whole_sum,
+       f"{sfd.projection(previous, window)} against {whole_sum}")
+
+# the FIRST window is projected onto the previous window, E kept over all taps
+tracker = sfd.Tracker(sfd.EXAMPLE_SFD8, 8, sfd.TARGET_SFD_CFG, previous)
+energy = sum(v.real ** 2 + v.imag ** 2 for v in previous)
+expect("E of the previous window over all taps", tracker.energy == energy,
+       f"{tracker.energy} against {energy}")
+expect("projection before the FIRST update", tracker.project(outside) == peak_sum,
+       f"{tracker.project(outside)} against {peak_sum}")
+tracker.step(outside)
+expect("soft value of the FIRST window", tracker.values[0] == peak_sum.real,
+       f"{tracker.values[0]} against {peak_sum.real}")
+threshold = 128 * energy
+want = 1 if 256 * peak_sum.real > threshold else -1 if 256 * peak_sum.real < -threshold else 0
+expect("decision of the FIRST window", tracker.decisions[0] == want,
+       f"{tracker.decisions[0]} against {want}")
+following = noisy_window(3000)
+template_sum = sum(p.conjugate() * w for p, w in zip(outside, following))
+tracker.step(following)
+expect("template projection after the FIRST update", tracker.values[1] == template_sum.real,
+       f"{tracker.values[1]} against {template_sum.real}")
+
+# ----------------------------------------------------------------------------
 # Noise-free frames: commit on the SFD, confirm, cancel on a wrong last symbol
 # ----------------------------------------------------------------------------
 for table, count in TABLES:
