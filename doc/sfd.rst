@@ -209,7 +209,8 @@ The sum runs over taps 0 to 31 when T holds the template. When it holds only the
 eight taps around the coarse peak at tap 16, and the products of the other taps are taken as 0.
 Those taps hold little of the signal before the coarse word is loaded, while their noise products
 would enter the coarse estimate of ``nvu_cfo`` in full. With 31-chip codes at the accuracy targets
-they double its error.
+they raise its RMS error by about three quarters at N = 62 and by a third at N = 124 (NVU-1 Offset
+Tracker Specification, section 7.1).
 
 The template energy ``E = sum over t of |T[t]|^2`` (41 bits) is kept alongside T. It is updated
 exactly, without squaring the template, to ``E + 2 Re(P_u) + |w_u|^2`` for ADD and to ``|w_u|^2``

@@ -363,8 +363,9 @@ below must match, in the cycles of section 10 of that specification.
 Quantity            Rule
 ==================  ============================================================================
 Projections         Every projection with ``sfd_proj_tpl``, as P >> 8 saturated to 24 bits.
-                    DIFF projections until the coarse word is loaded, template projections
-                    after it, and at most one more after the verdict
+                    DIFF projections over taps 12 to 19 until the coarse word is loaded,
+                    template projections over all 32 taps after it, and at most one more
+                    after the verdict
 Preamble ends       Every ``sfd_acc_freeze`` and ``sfd_acc_resume`` of the model in order and
                     no other, each within one cycle, because a slip between tap 0 of the CIR
                     symbol and the window centre moves the CIR grid but not the window
