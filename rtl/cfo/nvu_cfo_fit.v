@@ -31,23 +31,12 @@ module nvu_cfo_fit (
   localparam integer DIV_W = NVU_CFO_FIT_DEN_W + NVU_CFO_FIT_QUO_W;
   localparam integer FIFO_AW = 2;
   localparam integer WAIT_W = 7;
-  localparam integer OP_W = 5;
   localparam integer STEP_W = 5;
   localparam [NVU_CFO_FIT_STAMP_W-1:0] LAG = NVU_CFO_FIT_LAG[NVU_CFO_FIT_STAMP_W-1:0];
   localparam [WAIT_W-1:0] WAIT_LAST = NVU_CFO_FIT_WAIT[WAIT_W-1:0] - 1'b1;
   localparam [NVU_CFO_FIT_CNT_W-1:0] CNT_FULL = {NVU_CFO_FIT_CNT_W{1'b1}};
   localparam [NVU_CFO_FIT_CYC_W-1:0] CYC_FULL = {NVU_CFO_FIT_CYC_W{1'b1}};
   localparam [STEP_W-1:0] DIV_LAST = NVU_CFO_FIT_QUO_W[STEP_W-1:0] - 1'b1;
-
-  // Engine operations, update group first
-  localparam [OP_W-1:0] OP_CORR = 5'd0;
-  localparam [OP_W-1:0] OP_ALPHA = 5'd1;
-  localparam [OP_W-1:0] OP_TT = 5'd2;
-  localparam [OP_W-1:0] OP_TP = 5'd3;
-  localparam [OP_W-1:0] OP_FIRST = 5'd4;
-  localparam [OP_W-1:0] OP_DEN = 5'd19;
-  localparam [OP_W-1:0] OP_PPM = 5'd20;
-  localparam [OP_W-1:0] OP_NONE = 5'd31;
 
   localparam [2:0] ST_OPEN = 3'd0;
   localparam [2:0] ST_UPDATE = 3'd1;
@@ -201,8 +190,8 @@ module nvu_cfo_fit (
   // ==========================================================================
   // Shared multiplier, one operation per cycle
   // ==========================================================================
-  reg [OP_W-1:0] op_q;
-  reg [OP_W-1:0] use_q;
+  reg [NVU_CFO_OP_W-1:0] op_q;
+  reg [NVU_CFO_OP_W-1:0] use_q;
   reg [15:0] digit;
   reg signed [NVU_CFO_FIT_WIDE_W-1:0] wide;
   reg [1:0] acc_mode;
@@ -236,51 +225,51 @@ module nvu_cfo_fit (
     acc_mode = ACC_LOAD;
     acc_high = 1'b0;
     case (op_q)
-      5'd0: begin
+      NVU_CFO_OP_CORR: begin
         digit = weight_g_q;
         wide  = {{(NVU_CFO_FIT_WIDE_W - NVU_CFO_ANG_W) {angle_q[NVU_CFO_ANG_W-1]}}, angle_q};
       end
-      5'd1: begin
+      NVU_CFO_OP_ALPHA: begin
         digit = weight_h_q;
         wide  = {{(NVU_CFO_FIT_WIDE_W - NVU_CFO_ANG_W) {angle_q[NVU_CFO_ANG_W-1]}}, angle_q};
       end
-      5'd2: begin
+      NVU_CFO_OP_TT: begin
         digit = time_q;
         wide  = {{(NVU_CFO_FIT_WIDE_W - NVU_CFO_FIT_T_W) {1'b0}}, time_q};
       end
-      5'd3: begin
+      NVU_CFO_OP_TP: begin
         digit = time_q;
         wide  = {{(NVU_CFO_FIT_WIDE_W - NVU_CFO_FIT_PSI_W) {psi_q[NVU_CFO_FIT_PSI_W-1]}}, psi_q};
       end
 
       // Centred sums of source 0
-      5'd4: begin
+      NVU_CFO_OP_NUM0_TP: begin
         digit = count0;
         wide = {
           {(NVU_CFO_FIT_WIDE_W - NVU_CFO_FIT_STP_W) {sum_tp0_q[NVU_CFO_FIT_STP_W-1]}}, sum_tp0_q
         };
       end
-      5'd5: begin
+      NVU_CFO_OP_NUM0_LOW: begin
         digit = t0_low;
         wide = {{(NVU_CFO_FIT_WIDE_W - NVU_CFO_FIT_SP_W) {sum_p0_q[NVU_CFO_FIT_SP_W-1]}}, sum_p0_q};
         acc_mode = ACC_SUB;
       end
-      5'd6: begin
+      NVU_CFO_OP_NUM0_HIGH: begin
         digit = t0_high;
         wide = {{(NVU_CFO_FIT_WIDE_W - NVU_CFO_FIT_SP_W) {sum_p0_q[NVU_CFO_FIT_SP_W-1]}}, sum_p0_q};
         acc_mode = ACC_SUB;
         acc_high = 1'b1;
       end
-      5'd7: begin
+      NVU_CFO_OP_DEN0_TT: begin
         digit = count0;
         wide  = widen_u(sum_tt0_q);
       end
-      5'd8: begin
+      NVU_CFO_OP_DEN0_LOW: begin
         digit    = t0_low;
         wide     = widen_u({{(NVU_CFO_FIT_STT_W - NVU_CFO_FIT_ST_W) {1'b0}}, sum_t0_q});
         acc_mode = ACC_SUB;
       end
-      5'd9: begin
+      NVU_CFO_OP_DEN0_HIGH: begin
         digit    = t0_high;
         wide     = widen_u({{(NVU_CFO_FIT_STT_W - NVU_CFO_FIT_ST_W) {1'b0}}, sum_t0_q});
         acc_mode = ACC_SUB;
@@ -288,33 +277,33 @@ module nvu_cfo_fit (
       end
 
       // Centred sums of source 1
-      5'd10: begin
+      NVU_CFO_OP_NUM1_TP: begin
         digit = count1;
         wide = {
           {(NVU_CFO_FIT_WIDE_W - NVU_CFO_FIT_STP_W) {sum_tp1_q[NVU_CFO_FIT_STP_W-1]}}, sum_tp1_q
         };
       end
-      5'd11: begin
+      NVU_CFO_OP_NUM1_LOW: begin
         digit = t1_low;
         wide = {{(NVU_CFO_FIT_WIDE_W - NVU_CFO_FIT_SP_W) {sum_p1_q[NVU_CFO_FIT_SP_W-1]}}, sum_p1_q};
         acc_mode = ACC_SUB;
       end
-      5'd12: begin
+      NVU_CFO_OP_NUM1_HIGH: begin
         digit = t1_high;
         wide = {{(NVU_CFO_FIT_WIDE_W - NVU_CFO_FIT_SP_W) {sum_p1_q[NVU_CFO_FIT_SP_W-1]}}, sum_p1_q};
         acc_mode = ACC_SUB;
         acc_high = 1'b1;
       end
-      5'd13: begin
+      NVU_CFO_OP_DEN1_TT: begin
         digit = count1;
         wide  = widen_u(sum_tt1_q);
       end
-      5'd14: begin
+      NVU_CFO_OP_DEN1_LOW: begin
         digit    = t1_low;
         wide     = widen_u({{(NVU_CFO_FIT_STT_W - NVU_CFO_FIT_ST_W) {1'b0}}, sum_t1_q});
         acc_mode = ACC_SUB;
       end
-      5'd15: begin
+      NVU_CFO_OP_DEN1_HIGH: begin
         digit    = t1_high;
         wide     = widen_u({{(NVU_CFO_FIT_STT_W - NVU_CFO_FIT_ST_W) {1'b0}}, sum_t1_q});
         acc_mode = ACC_SUB;
@@ -322,25 +311,25 @@ module nvu_cfo_fit (
       end
 
       // Pooled over the sources
-      5'd16: begin
+      NVU_CFO_OP_POOL_NUM0: begin
         digit = floor1;
         wide  = num0_q;
       end
-      5'd17: begin
+      NVU_CFO_OP_POOL_NUM1: begin
         digit    = floor0;
         wide     = num1_q;
         acc_mode = ACC_ADD;
       end
-      5'd18: begin
+      NVU_CFO_OP_POOL_DEN0: begin
         digit = floor1;
         wide  = den0_q;
       end
-      5'd19: begin
+      NVU_CFO_OP_POOL_DEN1: begin
         digit    = floor0;
         wide     = den1_q;
         acc_mode = ACC_ADD;
       end
-      5'd20: begin
+      NVU_CFO_OP_PPM: begin
         digit = fit_scale;
         wide  = freq_q;
       end
@@ -361,11 +350,11 @@ module nvu_cfo_fit (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      use_q  <= OP_NONE;
+      use_q  <= NVU_CFO_OP_NONE;
       mode_q <= ACC_LOAD;
       high_q <= 1'b0;
     end else begin
-      use_q  <= (fit_begin || fit_flush) ? OP_NONE : op_q;
+      use_q  <= (fit_begin || fit_flush) ? NVU_CFO_OP_NONE : op_q;
       mode_q <= acc_mode;
       high_q <= acc_high;
     end
@@ -442,7 +431,7 @@ module nvu_cfo_fit (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q    <= ST_OPEN;
-      op_q       <= OP_NONE;
+      op_q       <= NVU_CFO_OP_NONE;
       step_q     <= {STEP_W{1'b0}};
       cnt0_q     <= {NVU_CFO_FIT_CNT_W{1'b0}};
       cnt1_q     <= {NVU_CFO_FIT_CNT_W{1'b0}};
@@ -476,7 +465,7 @@ module nvu_cfo_fit (
       fit_ppm    <= {NVU_CFO_PPM_W{1'b0}};
     end else if (fit_begin || fit_flush) begin
       state_q   <= ST_OPEN;
-      op_q      <= OP_NONE;
+      op_q      <= NVU_CFO_OP_NONE;
       cnt0_q    <= {NVU_CFO_FIT_CNT_W{1'b0}};
       cnt1_q    <= {NVU_CFO_FIT_CNT_W{1'b0}};
       sum_t0_q  <= {NVU_CFO_FIT_ST_W{1'b0}};
@@ -492,13 +481,13 @@ module nvu_cfo_fit (
     end else begin
       // Consume the product of the previous operation
       case (use_q)
-        OP_CORR:  psi_q <= psi_q + alpha_q + weighted;
-        OP_ALPHA: alpha_q <= alpha_q + weighted;
-        OP_TT: begin
+        NVU_CFO_OP_CORR:  psi_q <= psi_q + alpha_q + weighted;
+        NVU_CFO_OP_ALPHA: alpha_q <= alpha_q + weighted;
+        NVU_CFO_OP_TT: begin
           if (source_q) sum_tt1_q <= sum_tt1_q + acc_next[NVU_CFO_FIT_STT_W-1:0];
           else sum_tt0_q <= sum_tt0_q + acc_next[NVU_CFO_FIT_STT_W-1:0];
         end
-        OP_TP: begin
+        NVU_CFO_OP_TP: begin
           if (source_q) begin
             sum_tp1_q <= sum_tp1_q + acc_next[NVU_CFO_FIT_STP_W-1:0];
             sum_t1_q  <= sum_t1_q + {{(NVU_CFO_FIT_ST_W - NVU_CFO_FIT_T_W) {1'b0}}, time_q};
@@ -511,13 +500,13 @@ module nvu_cfo_fit (
             cnt0_q    <= cnt0_q + 1'b1;
           end
         end
-        5'd6:  num0_q <= acc_next[NVU_CFO_FIT_WIDE_W-1:0];
-        5'd9:  den0_q <= acc_next[NVU_CFO_FIT_WIDE_W-1:0];
-        5'd12: num1_q <= acc_next[NVU_CFO_FIT_WIDE_W-1:0];
-        5'd15: den1_q <= acc_next[NVU_CFO_FIT_WIDE_W-1:0];
-        5'd17: num_q <= acc_next[NVU_CFO_FIT_NUM_W-1:0];
-        OP_DEN: den_q <= acc_next[NVU_CFO_FIT_DEN_W-1:0];
-        OP_PPM: begin
+        NVU_CFO_OP_NUM0_HIGH: num0_q <= acc_next[NVU_CFO_FIT_WIDE_W-1:0];
+        NVU_CFO_OP_DEN0_HIGH: den0_q <= acc_next[NVU_CFO_FIT_WIDE_W-1:0];
+        NVU_CFO_OP_NUM1_HIGH: num1_q <= acc_next[NVU_CFO_FIT_WIDE_W-1:0];
+        NVU_CFO_OP_DEN1_HIGH: den1_q <= acc_next[NVU_CFO_FIT_WIDE_W-1:0];
+        NVU_CFO_OP_POOL_NUM1: num_q <= acc_next[NVU_CFO_FIT_NUM_W-1:0];
+        NVU_CFO_OP_POOL_DEN1: den_q <= acc_next[NVU_CFO_FIT_DEN_W-1:0];
+        NVU_CFO_OP_PPM: begin
           fit_valid <= 1'b1;
           if (ppm_wide > $signed({{(NVU_CFO_FIT_ACC_W - NVU_CFO_PPM_W + 1) {1'b0}}, {(NVU_CFO_PPM_W - 1) {1'b1}}})) begin
             fit_ppm <= {1'b0, {(NVU_CFO_PPM_W - 1) {1'b1}}};
@@ -535,7 +524,7 @@ module nvu_cfo_fit (
         ST_OPEN: begin
           if (accept) begin
             state_q <= ST_UPDATE;
-            op_q <= OP_CORR;
+            op_q <= NVU_CFO_OP_CORR;
             source_q <= fit_source;
             angle_q <= fit_angle;
             weight_h_q <= fit_source ? {NVU_CFO_FIT_WT_W{1'b0}} : fit_weight_h;
@@ -544,23 +533,23 @@ module nvu_cfo_fit (
             psi_q      <= theta_now + {{(NVU_CFO_FIT_PSI_W - NVU_CFO_ANG_W) {fit_angle[NVU_CFO_ANG_W-1]}}, fit_angle};
           end else if (close_now) begin
             state_q <= ST_FINISH;
-            op_q    <= OP_FIRST;
+            op_q    <= NVU_CFO_OP_NUM0_TP;
           end
         end
         ST_UPDATE: begin
-          if (op_q == OP_TP) begin
+          if (op_q == NVU_CFO_OP_TP) begin
             state_q <= ST_OPEN;
-            op_q    <= OP_NONE;
+            op_q    <= NVU_CFO_OP_NONE;
           end else begin
             op_q <= op_q + 1'b1;
           end
         end
         ST_FINISH: begin
-          if (op_q == OP_DEN) begin
-            op_q <= OP_NONE;
-          end else if (op_q != OP_NONE) begin
+          if (op_q == NVU_CFO_OP_POOL_DEN1) begin
+            op_q <= NVU_CFO_OP_NONE;
+          end else if (op_q != NVU_CFO_OP_NONE) begin
             op_q <= op_q + 1'b1;
-          end else if (use_q == OP_NONE) begin
+          end else if (use_q == NVU_CFO_OP_NONE) begin
             // Fewer than two updates in every source leave no slope
             state_q <= ($signed(den_q) > 0) ? ST_DIVIDE : ST_DONE;
             neg_q   <= num_q[NVU_CFO_FIT_NUM_W-1];
@@ -583,12 +572,12 @@ module nvu_cfo_fit (
         end
         ST_FREQ: begin
           state_q <= ST_PPM;
-          op_q <= OP_PPM;
+          op_q <= NVU_CFO_OP_PPM;
           freq_q  <= {{(NVU_CFO_FIT_WIDE_W - NVU_NCO_W - 8) {ref_signed[NVU_NCO_W-1]}}, ref_signed, 8'd0}
                    + {{(NVU_CFO_FIT_WIDE_W - NVU_CFO_FIT_QUO_W - 2) {quo_signed[NVU_CFO_FIT_QUO_W+1]}}, quo_signed};
         end
         ST_PPM: begin
-          op_q    <= OP_NONE;
+          op_q    <= NVU_CFO_OP_NONE;
           state_q <= ST_DONE;
         end
         default: state_q <= state_q;
@@ -596,6 +585,6 @@ module nvu_cfo_fit (
     end
   end
 
-  assign fit_done = (state_q == ST_DONE) & (use_q == OP_NONE);
+  assign fit_done = (state_q == ST_DONE) & (use_q == NVU_CFO_OP_NONE);
 
 endmodule

@@ -120,6 +120,31 @@ localparam integer NVU_CFO_FIT_QUO_W    = 31;
 localparam integer NVU_CFO_FIT_QSHIFT   = 9;
 localparam integer NVU_CFO_FIT_PPM_SHIFT = 14;
 
+// Fit engine operations, issued in code order within each group
+localparam integer NVU_CFO_OP_W           = 5;
+localparam [4:0]   NVU_CFO_OP_CORR        = 5'd0;
+localparam [4:0]   NVU_CFO_OP_ALPHA       = 5'd1;
+localparam [4:0]   NVU_CFO_OP_TT          = 5'd2;
+localparam [4:0]   NVU_CFO_OP_TP          = 5'd3;
+localparam [4:0]   NVU_CFO_OP_NUM0_TP     = 5'd4;
+localparam [4:0]   NVU_CFO_OP_NUM0_LOW    = 5'd5;
+localparam [4:0]   NVU_CFO_OP_NUM0_HIGH   = 5'd6;
+localparam [4:0]   NVU_CFO_OP_DEN0_TT     = 5'd7;
+localparam [4:0]   NVU_CFO_OP_DEN0_LOW    = 5'd8;
+localparam [4:0]   NVU_CFO_OP_DEN0_HIGH   = 5'd9;
+localparam [4:0]   NVU_CFO_OP_NUM1_TP     = 5'd10;
+localparam [4:0]   NVU_CFO_OP_NUM1_LOW    = 5'd11;
+localparam [4:0]   NVU_CFO_OP_NUM1_HIGH   = 5'd12;
+localparam [4:0]   NVU_CFO_OP_DEN1_TT     = 5'd13;
+localparam [4:0]   NVU_CFO_OP_DEN1_LOW    = 5'd14;
+localparam [4:0]   NVU_CFO_OP_DEN1_HIGH   = 5'd15;
+localparam [4:0]   NVU_CFO_OP_POOL_NUM0   = 5'd16;
+localparam [4:0]   NVU_CFO_OP_POOL_NUM1   = 5'd17;
+localparam [4:0]   NVU_CFO_OP_POOL_DEN0   = 5'd18;
+localparam [4:0]   NVU_CFO_OP_POOL_DEN1   = 5'd19;
+localparam [4:0]   NVU_CFO_OP_PPM         = 5'd20;
+localparam [4:0]   NVU_CFO_OP_NONE        = 5'd31;
+
 // ----------------------------------------------------------------------------
 // Drift terms from the fitted slope
 // ----------------------------------------------------------------------------
