@@ -1,5 +1,7 @@
-// =====================================================================// nvu_tb_e2e.sv : two-device ranging bench through the channel
-// =====================================================================
+// ============================================================================
+// nvu_tb_e2e.sv : two-device ranging bench through the channel
+// ============================================================================
+
 `timescale 1ns / 1ps
 
 module nvu_tb_e2e;
@@ -15,8 +17,10 @@ module nvu_tb_e2e;
   localparam int     TAG       = 1;
   localparam int     PATHS     = 8;
 
-  // ===================================================================  // Clock, resets and device ports
-  // ===================================================================  logic clk = 1'b0;
+  // ==========================================================================
+  // Clock, resets and device ports
+  // ==========================================================================
+  logic clk = 1'b0;
   logic rst_n [2];
 
   always #(CLK_HALF) clk = ~clk;
@@ -53,8 +57,10 @@ module nvu_tb_e2e;
     rst_n[TAG]    = 1'b0;
   end
 
-  // ===================================================================  // Devices and their firmware
-  // ===================================================================  for (genvar d = 0; d < 2; d++) begin : device
+  // ==========================================================================
+  // Devices and their firmware
+  // ==========================================================================
+  for (genvar d = 0; d < 2; d++) begin : device
     nvu_top dut (
         .clk      (clk),
         .rst_n    (rst_n[d]),
@@ -93,8 +99,10 @@ module nvu_tb_e2e;
     );
   end
 
-  // ===================================================================  // Air: channel d carries the pulses of device d to the other device
-  // ===================================================================  for (genvar d = 0; d < 2; d++) begin : air
+  // ==========================================================================
+  // Air: channel d carries the pulses of device d to the other device
+  // ==========================================================================
+  for (genvar d = 0; d < 2; d++) begin : air
     `include "nvu_rfe_defs.vh"
 
     nvu_channel_model #(
@@ -122,8 +130,10 @@ module nvu_tb_e2e;
     );
   end
 
-  // ===================================================================  // Run context and checks
-  // ===================================================================  string           test_name;
+  // ==========================================================================
+  // Run context and checks
+  // ==========================================================================
+  string           test_name;
   string           seed_name;
   string           out_dir;
   string           mode_name = "-";
@@ -172,8 +182,10 @@ module nvu_tb_e2e;
     end
   end
 
-  // ===================================================================  // Time bases
-  // ===================================================================  // sys_cycle is the index of the current cycle in the device's own system
+  // ==========================================================================
+  // Time bases
+  // ==========================================================================
+  // sys_cycle is the index of the current cycle in the device's own system
   // time, zero from the second rising edge after rst_n rises. tx_offset maps
   // channel input samples and rx_offset channel output samples to it:
   // sample m on the pulse port is at system cycle m/8 + tx_offset, sample n at
@@ -251,8 +263,10 @@ module nvu_tb_e2e;
     return (r >= TIME_HALF) ? r - TIME_MOD : r;
   endfunction
 
-  // ===================================================================  // Channel truth
-  // ===================================================================  real    path_delay [PATHS];
+  // ==========================================================================
+  // Channel truth
+  // ==========================================================================
+  real    path_delay [PATHS];
   real    path_gain  [PATHS];
   real    path_phase [PATHS];
   int     path_count = 1;
@@ -377,8 +391,10 @@ module nvu_tb_e2e;
     return arrival(src, rmarker, path) - real'(hw_rx[1-src]);
   endfunction
 
-  // ===================================================================  // Mode and configuration
-  // ===================================================================  int          prf        = 0;
+  // ==========================================================================
+  // Mode and configuration
+  // ==========================================================================
+  int          prf        = 0;
   int          code_len   = 0;
   int          sfd_len    = 0;
   int          psr        = 64;
@@ -454,8 +470,10 @@ module nvu_tb_e2e;
     return $sformatf("prf %0d lc %0d sfd %0d psr %0d", prf ? 124 : 62, lc(), sfd_symbols(), psr);
   endfunction
 
-  // ===================================================================  // Firmware access by device index
-  // ===================================================================  // Accesses of the bench queue per device for one server process, which is
+  // ==========================================================================
+  // Firmware access by device index
+  // ==========================================================================
+  // Accesses of the bench queue per device for one server process, which is
   // the only caller of the APB host, so each call site stays small.
   typedef struct {
     logic        write;
@@ -608,8 +626,10 @@ module nvu_tb_e2e;
     wr(ANCHOR, NVU_REG_SFD_TABLE, table_words);
   endtask
 
-  // ===================================================================  // Time base check by register read
-  // ===================================================================  // A read returns the time of its setup phase, which the port shows
+  // ==========================================================================
+  // Time base check by register read
+  // ==========================================================================
+  // A read returns the time of its setup phase, which the port shows
   longint last_lo_setup [2];
 
   always @(negedge clk)
@@ -632,8 +652,10 @@ module nvu_tb_e2e;
     return wrap(last_lo_setup[d] * 1024 + time_shift[d]);
   endfunction
 
-  // ===================================================================  // Port monitors
-  // ===================================================================  // Transmit frames: first and last nonzero pulse, enable edges, pulse count
+  // ==========================================================================
+  // Port monitors
+  // ==========================================================================
+  // Transmit frames: first and last nonzero pulse, enable edges, pulse count
   longint tx_first_pulse [2];
   longint tx_last_pulse  [2];
   longint tx_pulses      [2];
@@ -714,8 +736,10 @@ module nvu_tb_e2e;
     end
   end
 
-  // ===================================================================  // Transmit and receive steps
-  // ===================================================================  // Delayed TX from the anchor whose first preamble sample leaves lead cycles
+  // ==========================================================================
+  // Transmit and receive steps
+  // ==========================================================================
+  // Delayed TX from the anchor whose first preamble sample leaves lead cycles
   // from now plus a random lane. Returns the scheduled RMARKER time.
   task automatic send_frame(int d, int lead, output longint rmarker);
     logic [31:0] low;
@@ -796,8 +820,10 @@ module nvu_tb_e2e;
                $sformatf("last %0d rmarker sample %0d", tx_last_pulse[d], first + shr_samples()));
   endtask
 
-  // ===================================================================  // Receive results
-  // ===================================================================  typedef struct {
+  // ==========================================================================
+  // Receive results
+  // ==========================================================================
+  typedef struct {
     bit          done;
     logic [31:0] events;
     logic [31:0] frame;
@@ -1024,8 +1050,10 @@ module nvu_tb_e2e;
     check_eq({label, ": PEAK_AMP is the largest CIR magnitude"}, best, longint'(r.peak_amp));
   endfunction
 
-  // ===================================================================  // Time counter deposit
-  // ===================================================================  // The tests request the deposit from this process, because Verilator
+  // ==========================================================================
+  // Time counter deposit
+  // ==========================================================================
+  // The tests request the deposit from this process, because Verilator
   // refuses a blocking write from a class method to a register that the
   // design assigns with a nonblocking one. It completes in the time step of
   // the request.
@@ -1042,8 +1070,10 @@ module nvu_tb_e2e;
       deposit_device = -1;
     end
 
-  // ===================================================================  // Tests
-  // ===================================================================  // The test library is a class because Verilator keeps class methods out of
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  // The test library is a class because Verilator keeps class methods out of
   // line. A task of the module would be inlined at every call site into the
   // main initial block, whose size sets the memory of the build.
   class e2e_tests;
@@ -1056,8 +1086,10 @@ module nvu_tb_e2e;
 
   e2e_tests tests = new;
 
-  // ===================================================================  // Pulse dump for the air-format post-check
-  // ===================================================================  always @(negedge clk)
+  // ==========================================================================
+  // Pulse dump for the air-format post-check
+  // ==========================================================================
+  always @(negedge clk)
     for (int d = 0; d < 2; d++)
       if (pulse_dump[d] && sys_cycle[d] >= 0)
         for (int k = 0; k < NVU_LANES; k++)
@@ -1065,8 +1097,10 @@ module nvu_tb_e2e;
             trace($sformatf("P %0d %0d %0d", d, sys_cycle[d] * 8 + k,
                             (tx_pulse[d][2*k+:2] == 2'b01) ? 1 : -1));
 
-  // ===================================================================  // Main
-  // ===================================================================  initial begin
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  initial begin
     string cases;
     if (!$value$plusargs("test=%s", test_name)) test_name = "frame";
     if (!$value$plusargs("seedname=%s", seed_name)) seed_name = "default";
