@@ -228,11 +228,15 @@ module nvu_cfo_fit_chk (
     input wire         fit_begin,
     input wire         fit_flush,
     input wire         fit_wait,
+    input wire         cfo_res_valid,
     input wire         fit_take,
     input wire         cfo_nco_load,
     input wire         fit_done,
     input wire         fit_valid,
+    input wire         fit_load,
     input wire [  2:0] state_q,
+    input wire [  4:0] use_q,
+    input wire         early_q,
     input wire [  2:0] fifo_cnt_q,
     input wire         close_seen_q,
     input wire [ 72:0] den_q,
@@ -249,16 +253,28 @@ module nvu_cfo_fit_chk (
   localparam [2:0] ST_UPDATE = 3'd1;
   localparam [2:0] ST_FINISH = 3'd2;
   localparam [2:0] ST_DIVIDE = 3'd3;
+  localparam [2:0] ST_DONE = 3'd6;
   localparam integer FINISH_MAX = 56;
 
   int finish_age;
   int close_age;
+  int fit_loads;
+  int early_count;
+  logic [2:0] state_last;
+
+  wire finish_entry = (state_q == ST_FINISH) && (state_last != ST_FINISH);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      finish_age <= 0;
-      close_age  <= 0;
+      finish_age  <= 0;
+      close_age   <= 0;
+      fit_loads   <= 0;
+      early_count <= 0;
+      state_last  <= ST_OPEN;
     end else begin
+      state_last  <= state_q;
+      fit_loads   <= (fit_begin || fit_flush) ? 0 : fit_loads + int'(fit_load);
+      early_count <= (fit_begin || fit_flush) ? 0 : early_count + int'(finish_entry && early_q);
       finish_age <= (state_q == ST_OPEN || state_q == ST_UPDATE || fit_begin || fit_flush) ? 0 :
           fit_done ? finish_age : finish_age + 1;
       close_age <= (!close_seen_q || fit_begin || fit_flush) ? 0 : close_age + 1;
@@ -273,11 +289,18 @@ module nvu_cfo_fit_chk (
   assert property (@(posedge clk) disable iff (!rst_n) cfo_nco_load |-> fifo_cnt_q < 3'(NVU_CFO_FIT_FIFO))
   else $error("cfo fit: NCO load with the lag queue full");
 
+  // The preamble finish comes once, in a frame with STS, after the mean residual
   a_fit_close :
-  assert property (@(posedge clk) disable iff (!rst_n) state_q == ST_FINISH && $past(
-      state_q
-  ) != ST_FINISH |-> close_seen_q && (!fit_wait || close_age >= NVU_CFO_FIT_WAIT))
-  else $error("cfo fit: closed %0d cycles after the accumulations", close_age);
+  assert property (@(posedge clk) disable iff (!rst_n) finish_entry |-> early_q ?
+      (fit_wait && $past(cfo_res_valid) && early_count == 0) :
+      (close_seen_q && (!fit_wait || close_age >= NVU_CFO_FIT_WAIT)))
+  else $error("cfo fit: finish %0d cycles after the accumulations", close_age);
+
+  a_fit_load :
+  assert property (@(posedge clk) disable iff (!rst_n) fit_load |->
+      state_q == ST_DONE && use_q == NVU_CFO_OP_NONE && $signed(den_q) > 0 &&
+      fit_loads < (fit_wait ? 2 : 1))
+  else $error("cfo fit: fit load without a finished slope, or load %0d of the frame", fit_loads + 1);
 
   a_fit_divisor :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == ST_DIVIDE |-> den_q != 73'd0)

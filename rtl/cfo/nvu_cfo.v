@@ -143,30 +143,35 @@ module nvu_cfo (
   reg [NVU_CFO_RECIP_W-1:0] recip_sym;
   reg [NVU_CFO_RECIP_W-1:0] recip_blk;
   reg [NVU_CFO_BLK_W-1:0] blk_len;
+  reg [NVU_CFO_COARSE_W-1:0] coarse_len;
 
   always @(*) begin
     case ({
       cfg_prf, cfg_code_len
     })
       2'b10: begin
-        recip_sym = NVU_CFO_RS_62;
-        recip_blk = NVU_CFO_RB_496;
-        blk_len   = 4'd8;
+        recip_sym  = NVU_CFO_RS_62;
+        recip_blk  = NVU_CFO_RB_496;
+        blk_len    = 4'd8;
+        coarse_len = NVU_CFO_K_62;
       end
       2'b00: begin
-        recip_sym = NVU_CFO_RS_124;
-        recip_blk = NVU_CFO_RB_496;
-        blk_len   = 4'd4;
+        recip_sym  = NVU_CFO_RS_124;
+        recip_blk  = NVU_CFO_RB_496;
+        blk_len    = 4'd4;
+        coarse_len = NVU_CFO_K_124;
       end
       2'b11: begin
-        recip_sym = NVU_CFO_RS_254;
-        recip_blk = NVU_CFO_RB_508;
-        blk_len   = 4'd2;
+        recip_sym  = NVU_CFO_RS_254;
+        recip_blk  = NVU_CFO_RB_508;
+        blk_len    = 4'd2;
+        coarse_len = NVU_CFO_K_254;
       end
       default: begin
-        recip_sym = NVU_CFO_RS_508;
-        recip_blk = NVU_CFO_RB_508;
-        blk_len   = 4'd1;
+        recip_sym  = NVU_CFO_RS_508;
+        recip_blk  = NVU_CFO_RB_508;
+        blk_len    = 4'd1;
+        coarse_len = NVU_CFO_K_508;
       end
     endcase
   end
@@ -264,6 +269,8 @@ module nvu_cfo (
   wire [NVU_CFO_ANG_W-1:0] fit_angle;
   wire [NVU_CFO_FIT_WT_W-1:0] fit_weight_h;
   wire [NVU_CFO_FIT_WT_W-1:0] fit_weight_g;
+  wire fit_load;
+  wire [NVU_NCO_W-1:0] fit_word;
 
   nvu_cfo_loop u_loop (
       .clk             (clk),
@@ -277,6 +284,7 @@ module nvu_cfo (
       .loop_rs         (recip_sym),
       .loop_rb         (recip_blk),
       .loop_blk_len    (blk_len),
+      .loop_coarse_len (coarse_len),
       .loop_kp         (kp),
       .loop_ki         (ki),
       .sfd_proj_valid  (sfd_proj_valid),
@@ -296,7 +304,9 @@ module nvu_cfo (
       .fit_source      (fit_source),
       .fit_angle       (fit_angle),
       .fit_weight_h    (fit_weight_h),
-      .fit_weight_g    (fit_weight_g)
+      .fit_weight_g    (fit_weight_g),
+      .fit_load        (fit_load),
+      .fit_word        (fit_word)
   );
 
   nvu_cfo_drift u_drift (
@@ -404,23 +414,26 @@ module nvu_cfo (
   reg [NVU_CFO_PPM_W-1:0] fit_ppm_end_q;
 
   nvu_cfo_fit u_fit (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .fit_begin   (frame_go),
-      .fit_flush   (go_idle | ~active),
-      .fit_close   (res_acc_over),
-      .fit_wait    (cfg_sts_segs != {NVU_STSSEG_W{1'b0}}),
-      .fit_scale   (scale),
-      .cfo_nco_word(cfo_nco_word),
-      .cfo_nco_load(cfo_nco_load),
-      .fit_take    (fit_take),
-      .fit_source  (fit_source),
-      .fit_angle   (fit_angle),
-      .fit_weight_h(fit_weight_h),
-      .fit_weight_g(fit_weight_g),
-      .fit_done    (fit_done),
-      .fit_valid   (fit_valid),
-      .fit_ppm     (fit_ppm)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fit_begin    (frame_go),
+      .fit_flush    (go_idle | ~active),
+      .fit_close    (res_acc_over),
+      .fit_wait     (cfg_sts_segs != {NVU_STSSEG_W{1'b0}}),
+      .cfo_res_valid(cfo_res_valid),
+      .fit_scale    (scale),
+      .cfo_nco_word (cfo_nco_word),
+      .cfo_nco_load (cfo_nco_load),
+      .fit_take     (fit_take),
+      .fit_source   (fit_source),
+      .fit_angle    (fit_angle),
+      .fit_weight_h (fit_weight_h),
+      .fit_weight_g (fit_weight_g),
+      .fit_done     (fit_done),
+      .fit_valid    (fit_valid),
+      .fit_ppm      (fit_ppm),
+      .fit_load     (fit_load),
+      .fit_word     (fit_word)
   );
 
   // A frame without a slope keeps the figure of the loop word

@@ -8,6 +8,7 @@ module nvu_cfo_fit (
     fit_flush,
     fit_close,
     fit_wait,
+    cfo_res_valid,
     fit_scale,
     cfo_nco_word,
     cfo_nco_load,
@@ -18,7 +19,9 @@ module nvu_cfo_fit (
     fit_weight_g,
     fit_done,
     fit_valid,
-    fit_ppm
+    fit_ppm,
+    fit_load,
+    fit_word
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -56,6 +59,7 @@ module nvu_cfo_fit (
   input wire fit_flush;
   input wire fit_close;
   input wire fit_wait;
+  input wire cfo_res_valid;
   input wire [NVU_CFO_SCALE_W-1:0] fit_scale;
   input wire [NVU_NCO_W-1:0] cfo_nco_word;
   input wire cfo_nco_load;
@@ -67,6 +71,8 @@ module nvu_cfo_fit (
   output wire fit_done;
   output reg fit_valid;
   output reg [NVU_CFO_PPM_W-1:0] fit_ppm;
+  output wire fit_load;
+  output reg [NVU_NCO_W-1:0] fit_word;
 
   // ==========================================================================
   // Lagged NCO word
@@ -124,12 +130,14 @@ module nvu_cfo_fit (
   // Phase and time since the first update
   // ==========================================================================
   reg [2:0] state_q;
+  reg early_q;
   reg first_seen_q;
   reg [NVU_NCO_W-1:0] word_ref_q;
   reg signed [NVU_CFO_FIT_THETA_W-1:0] theta_q;
   reg [NVU_CFO_FIT_CYC_W-1:0] elapsed_q;
 
-  wire open = (state_q == ST_OPEN) | (state_q == ST_UPDATE);
+  // Time and phase keep running through the preamble finish
+  wire open = (state_q == ST_OPEN) | (state_q == ST_UPDATE) | early_q;
   wire [NVU_NCO_W-1:0] word_step = word_lag_q - word_ref_q;
   wire signed [NVU_CFO_FIT_THETA_W-1:0] theta_step = {
     {(NVU_CFO_FIT_THETA_W - NVU_NCO_W - 3) {word_step[NVU_NCO_W-1]}}, word_step, 3'b000
@@ -406,14 +414,36 @@ module nvu_cfo_fit (
   );
   wire signed [NVU_NCO_W-1:0] ref_signed = word_ref_q;
 
+  // The fitted word is f rounded from 2^-8 LSB, modulo the word width
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NVU_NCO_W+7:0] freq_round = freq_q[NVU_NCO_W+7:0] + {{NVU_NCO_W{1'b0}}, 8'd128};
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
   reg [WAIT_W-1:0] wait_q;
   reg close_seen_q;
+  reg early_seen_q;
+  reg slope_q;
+  reg ready_q;
 
   // Only an STS partial sum can still be in the CORDIC when the accumulations are over
   wire close_now = close_seen_q & (~fit_wait | (wait_q == WAIT_LAST)) & (state_q == ST_OPEN);
+
+  // A frame with STS finishes once more when the preamble and SFD are over, for the fit load
+  wire early_now = cfo_res_valid & fit_wait & ~early_seen_q & (state_q == ST_OPEN);
+
+  // Result ready, the finish and its last product done
+  wire ready = (state_q == ST_DONE) & (use_q == NVU_CFO_OP_NONE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= ready;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -430,54 +460,61 @@ module nvu_cfo_fit (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q    <= ST_OPEN;
-      op_q       <= NVU_CFO_OP_NONE;
-      step_q     <= {STEP_W{1'b0}};
-      cnt0_q     <= {NVU_CFO_FIT_CNT_W{1'b0}};
-      cnt1_q     <= {NVU_CFO_FIT_CNT_W{1'b0}};
-      sum_t0_q   <= {NVU_CFO_FIT_ST_W{1'b0}};
-      sum_tt0_q  <= {NVU_CFO_FIT_STT_W{1'b0}};
-      sum_p0_q   <= {NVU_CFO_FIT_SP_W{1'b0}};
-      sum_tp0_q  <= {NVU_CFO_FIT_STP_W{1'b0}};
-      sum_t1_q   <= {NVU_CFO_FIT_ST_W{1'b0}};
-      sum_tt1_q  <= {NVU_CFO_FIT_STT_W{1'b0}};
-      sum_p1_q   <= {NVU_CFO_FIT_SP_W{1'b0}};
-      sum_tp1_q  <= {NVU_CFO_FIT_STP_W{1'b0}};
-      source_q   <= 1'b0;
-      angle_q    <= {NVU_CFO_ANG_W{1'b0}};
-      weight_h_q <= {NVU_CFO_FIT_WT_W{1'b0}};
-      weight_g_q <= {NVU_CFO_FIT_WT_W{1'b0}};
-      time_q     <= {NVU_CFO_FIT_T_W{1'b0}};
-      psi_q      <= {NVU_CFO_FIT_PSI_W{1'b0}};
-      alpha_q    <= {NVU_CFO_FIT_PSI_W{1'b0}};
-      num0_q     <= {NVU_CFO_FIT_WIDE_W{1'b0}};
-      num1_q     <= {NVU_CFO_FIT_WIDE_W{1'b0}};
-      den0_q     <= {NVU_CFO_FIT_WIDE_W{1'b0}};
-      den1_q     <= {NVU_CFO_FIT_WIDE_W{1'b0}};
-      freq_q     <= {NVU_CFO_FIT_WIDE_W{1'b0}};
-      num_q      <= {NVU_CFO_FIT_NUM_W{1'b0}};
-      den_q      <= {NVU_CFO_FIT_DEN_W{1'b0}};
-      rem_q      <= {REM_W{1'b0}};
-      div_q      <= {DIV_W{1'b0}};
-      quo_q      <= {NVU_CFO_FIT_QUO_W{1'b0}};
-      neg_q      <= 1'b0;
-      fit_valid  <= 1'b0;
-      fit_ppm    <= {NVU_CFO_PPM_W{1'b0}};
+      state_q      <= ST_OPEN;
+      early_q      <= 1'b0;
+      early_seen_q <= 1'b0;
+      slope_q      <= 1'b0;
+      op_q         <= NVU_CFO_OP_NONE;
+      step_q       <= {STEP_W{1'b0}};
+      cnt0_q       <= {NVU_CFO_FIT_CNT_W{1'b0}};
+      cnt1_q       <= {NVU_CFO_FIT_CNT_W{1'b0}};
+      sum_t0_q     <= {NVU_CFO_FIT_ST_W{1'b0}};
+      sum_tt0_q    <= {NVU_CFO_FIT_STT_W{1'b0}};
+      sum_p0_q     <= {NVU_CFO_FIT_SP_W{1'b0}};
+      sum_tp0_q    <= {NVU_CFO_FIT_STP_W{1'b0}};
+      sum_t1_q     <= {NVU_CFO_FIT_ST_W{1'b0}};
+      sum_tt1_q    <= {NVU_CFO_FIT_STT_W{1'b0}};
+      sum_p1_q     <= {NVU_CFO_FIT_SP_W{1'b0}};
+      sum_tp1_q    <= {NVU_CFO_FIT_STP_W{1'b0}};
+      source_q     <= 1'b0;
+      angle_q      <= {NVU_CFO_ANG_W{1'b0}};
+      weight_h_q   <= {NVU_CFO_FIT_WT_W{1'b0}};
+      weight_g_q   <= {NVU_CFO_FIT_WT_W{1'b0}};
+      time_q       <= {NVU_CFO_FIT_T_W{1'b0}};
+      psi_q        <= {NVU_CFO_FIT_PSI_W{1'b0}};
+      alpha_q      <= {NVU_CFO_FIT_PSI_W{1'b0}};
+      num0_q       <= {NVU_CFO_FIT_WIDE_W{1'b0}};
+      num1_q       <= {NVU_CFO_FIT_WIDE_W{1'b0}};
+      den0_q       <= {NVU_CFO_FIT_WIDE_W{1'b0}};
+      den1_q       <= {NVU_CFO_FIT_WIDE_W{1'b0}};
+      freq_q       <= {NVU_CFO_FIT_WIDE_W{1'b0}};
+      num_q        <= {NVU_CFO_FIT_NUM_W{1'b0}};
+      den_q        <= {NVU_CFO_FIT_DEN_W{1'b0}};
+      rem_q        <= {REM_W{1'b0}};
+      div_q        <= {DIV_W{1'b0}};
+      quo_q        <= {NVU_CFO_FIT_QUO_W{1'b0}};
+      neg_q        <= 1'b0;
+      fit_valid    <= 1'b0;
+      fit_ppm      <= {NVU_CFO_PPM_W{1'b0}};
+      fit_word     <= {NVU_NCO_W{1'b0}};
     end else if (fit_begin || fit_flush) begin
-      state_q   <= ST_OPEN;
-      op_q      <= NVU_CFO_OP_NONE;
-      cnt0_q    <= {NVU_CFO_FIT_CNT_W{1'b0}};
-      cnt1_q    <= {NVU_CFO_FIT_CNT_W{1'b0}};
-      sum_t0_q  <= {NVU_CFO_FIT_ST_W{1'b0}};
-      sum_tt0_q <= {NVU_CFO_FIT_STT_W{1'b0}};
-      sum_p0_q  <= {NVU_CFO_FIT_SP_W{1'b0}};
-      sum_tp0_q <= {NVU_CFO_FIT_STP_W{1'b0}};
-      sum_t1_q  <= {NVU_CFO_FIT_ST_W{1'b0}};
-      sum_tt1_q <= {NVU_CFO_FIT_STT_W{1'b0}};
-      sum_p1_q  <= {NVU_CFO_FIT_SP_W{1'b0}};
-      sum_tp1_q <= {NVU_CFO_FIT_STP_W{1'b0}};
-      alpha_q   <= {NVU_CFO_FIT_PSI_W{1'b0}};
-      fit_valid <= 1'b0;
+      state_q      <= ST_OPEN;
+      early_q      <= 1'b0;
+      early_seen_q <= 1'b0;
+      slope_q      <= 1'b0;
+      op_q         <= NVU_CFO_OP_NONE;
+      cnt0_q       <= {NVU_CFO_FIT_CNT_W{1'b0}};
+      cnt1_q       <= {NVU_CFO_FIT_CNT_W{1'b0}};
+      sum_t0_q     <= {NVU_CFO_FIT_ST_W{1'b0}};
+      sum_tt0_q    <= {NVU_CFO_FIT_STT_W{1'b0}};
+      sum_p0_q     <= {NVU_CFO_FIT_SP_W{1'b0}};
+      sum_tp0_q    <= {NVU_CFO_FIT_STP_W{1'b0}};
+      sum_t1_q     <= {NVU_CFO_FIT_ST_W{1'b0}};
+      sum_tt1_q    <= {NVU_CFO_FIT_STT_W{1'b0}};
+      sum_p1_q     <= {NVU_CFO_FIT_SP_W{1'b0}};
+      sum_tp1_q    <= {NVU_CFO_FIT_STP_W{1'b0}};
+      alpha_q      <= {NVU_CFO_FIT_PSI_W{1'b0}};
+      fit_valid    <= 1'b0;
     end else begin
       // Consume the product of the previous operation
       case (use_q)
@@ -506,7 +543,7 @@ module nvu_cfo_fit (
         NVU_CFO_OP_DEN1_HIGH: den1_q <= acc_next[NVU_CFO_FIT_WIDE_W-1:0];
         NVU_CFO_OP_POOL_NUM1: num_q <= acc_next[NVU_CFO_FIT_NUM_W-1:0];
         NVU_CFO_OP_POOL_DEN1: den_q <= acc_next[NVU_CFO_FIT_DEN_W-1:0];
-        NVU_CFO_OP_PPM: begin
+        NVU_CFO_OP_PPM: if (!early_q) begin
           fit_valid <= 1'b1;
           if (ppm_wide > $signed({{(NVU_CFO_FIT_ACC_W - NVU_CFO_PPM_W + 1) {1'b0}}, {(NVU_CFO_PPM_W - 1) {1'b1}}})) begin
             fit_ppm <= {1'b0, {(NVU_CFO_PPM_W - 1) {1'b1}}};
@@ -534,6 +571,11 @@ module nvu_cfo_fit (
           end else if (close_now) begin
             state_q <= ST_FINISH;
             op_q    <= NVU_CFO_OP_NUM0_TP;
+          end else if (early_now) begin
+            state_q <= ST_FINISH;
+            op_q    <= NVU_CFO_OP_NUM0_TP;
+            early_q <= 1'b1;
+            early_seen_q <= 1'b1;
           end
         end
         ST_UPDATE: begin
@@ -552,6 +594,7 @@ module nvu_cfo_fit (
           end else if (use_q == NVU_CFO_OP_NONE) begin
             // Fewer than two updates in every source leave no slope
             state_q <= ($signed(den_q) > 0) ? ST_DIVIDE : ST_DONE;
+            slope_q <= ($signed(den_q) > 0);
             neg_q   <= num_q[NVU_CFO_FIT_NUM_W-1];
             rem_q   <= dividend;
             div_q   <= {1'b0, den_q, {(NVU_CFO_FIT_QUO_W - 1) {1'b0}}};
@@ -577,14 +620,23 @@ module nvu_cfo_fit (
                    + {{(NVU_CFO_FIT_WIDE_W - NVU_CFO_FIT_QUO_W - 2) {quo_signed[NVU_CFO_FIT_QUO_W+1]}}, quo_signed};
         end
         ST_PPM: begin
-          op_q    <= NVU_CFO_OP_NONE;
-          state_q <= ST_DONE;
+          op_q     <= NVU_CFO_OP_NONE;
+          state_q  <= ST_DONE;
+          fit_word <= freq_round[NVU_NCO_W+7:8];
+        end
+        ST_DONE: begin
+          // The sums stay open after the preamble finish
+          if (early_q && use_q == NVU_CFO_OP_NONE) begin
+            state_q <= ST_OPEN;
+            early_q <= 1'b0;
+          end
         end
         default: state_q <= state_q;
       endcase
     end
   end
 
-  assign fit_done = (state_q == ST_DONE) & (use_q == NVU_CFO_OP_NONE);
+  assign fit_done = ready & ~early_q;
+  assign fit_load = ready & ~ready_q & slope_q;
 
 endmodule

@@ -13,6 +13,7 @@ module nvu_cfo_loop (
     loop_rs,
     loop_rb,
     loop_blk_len,
+    loop_coarse_len,
     loop_kp,
     loop_ki,
     sfd_proj_valid,
@@ -32,7 +33,9 @@ module nvu_cfo_loop (
     fit_source,
     fit_angle,
     fit_weight_h,
-    fit_weight_g
+    fit_weight_g,
+    fit_load,
+    fit_word
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -47,8 +50,7 @@ module nvu_cfo_loop (
   localparam [TAG_W-1:0] TAG_STS = 2'd2;
   localparam [TAG_W-1:0] TAG_DEM = 2'd3;
   localparam integer EXT_W = NVU_CFO_PROJ_W + 1;
-  localparam integer COARSE_BACK = NVU_CFO_COARSE_SYM - 1;
-  localparam [2:0] COARSE_LAST = COARSE_BACK[2:0];
+  localparam [NVU_CFO_MAG_W-1:0] COARSE_MIN_MAG = NVU_CFO_COARSE_MIN[NVU_CFO_MAG_W-1:0];
   localparam integer UPD_TOP = NVU_CFO_GEAR_UPD * NVU_CFO_GEARS;
   localparam [NVU_CFO_UPD_W-1:0] UPD_MAX = UPD_TOP[NVU_CFO_UPD_W-1:0];
   localparam [NVU_CFO_UPD_W-1:0] UPD_GEAR = NVU_CFO_GEAR_UPD[NVU_CFO_UPD_W-1:0];
@@ -66,6 +68,7 @@ module nvu_cfo_loop (
   input wire [NVU_CFO_RECIP_W-1:0] loop_rs;
   input wire [NVU_CFO_RECIP_W-1:0] loop_rb;
   input wire [NVU_CFO_BLK_W-1:0] loop_blk_len;
+  input wire [NVU_CFO_COARSE_W-1:0] loop_coarse_len;
   input wire [NVU_CFO_SHIFT_W-1:0] loop_kp;
   input wire [NVU_CFO_SHIFT_W-1:0] loop_ki;
 
@@ -96,6 +99,10 @@ module nvu_cfo_loop (
   output reg [NVU_CFO_FIT_WT_W-1:0] fit_weight_h;
   output reg [NVU_CFO_FIT_WT_W-1:0] fit_weight_g;
 
+  // Fitted word after each finish with a slope
+  input wire fit_load;
+  input wire [NVU_NCO_W-1:0] fit_word;
+
   // ==========================================================================
   // Coarse sum of DIFF projections
   // ==========================================================================
@@ -105,23 +112,30 @@ module nvu_cfo_loop (
 
   reg signed [NVU_CFO_IN_W-1:0] diff_i_q;
   reg signed [NVU_CFO_IN_W-1:0] diff_q_q;
-  reg [2:0] diff_cnt_q;
+  reg [NVU_CFO_COARSE_W-1:0] diff_cnt_q;
   reg diff_go_q;
+
+  // The sums start at K/2 to give back the half LSB per part that the
+  // projections lose to truncation, so the CORDIC takes them as they stand.
+  wire [NVU_CFO_COARSE_W-1:0] coarse_last = loop_coarse_len - 1'b1;
+  wire signed [NVU_CFO_IN_W-1:0] diff_start = {
+    {(NVU_CFO_IN_W - NVU_CFO_COARSE_W + 1) {1'b0}}, loop_coarse_len[NVU_CFO_COARSE_W-1:1]
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       diff_i_q   <= {NVU_CFO_IN_W{1'b0}};
       diff_q_q   <= {NVU_CFO_IN_W{1'b0}};
-      diff_cnt_q <= 3'd0;
+      diff_cnt_q <= {NVU_CFO_COARSE_W{1'b0}};
       diff_go_q  <= 1'b0;
     end else if (loop_begin || loop_flush) begin
-      diff_i_q   <= {NVU_CFO_IN_W{1'b0}};
-      diff_q_q   <= {NVU_CFO_IN_W{1'b0}};
-      diff_cnt_q <= 3'd0;
+      diff_i_q   <= diff_start;
+      diff_q_q   <= diff_start;
+      diff_cnt_q <= {NVU_CFO_COARSE_W{1'b0}};
       diff_go_q  <= 1'b0;
     end else begin
-      diff_go_q <= coarse_take & (diff_cnt_q == COARSE_LAST);
-      if (coarse_take && diff_cnt_q != COARSE_LAST + 1'b1) begin
+      diff_go_q <= coarse_take & (diff_cnt_q == coarse_last);
+      if (coarse_take && diff_cnt_q != loop_coarse_len) begin
         diff_i_q   <= diff_i_q + {{(NVU_CFO_IN_W - EXT_W) {proj_i[EXT_W-1]}}, proj_i};
         diff_q_q   <= diff_q_q + {{(NVU_CFO_IN_W - EXT_W) {proj_q[EXT_W-1]}}, proj_q};
         diff_cnt_q <= diff_cnt_q + 1'b1;
@@ -342,7 +356,10 @@ module nvu_cfo_loop (
   assign fit_angle  = ~sts_out ? angle : sts_first ? {NVU_CFO_ANG_W{1'b0}} : angle - sts_ref_q;
 
   // A coarse sum of a few LSB has no usable angle, so the coarse step is zero
-  wire coarse_weak = angle_valid & (angle_tag == TAG_COARSE) & (magnitude < NVU_CFO_COARSE_MIN);
+  wire [NVU_CFO_MAG_W-1:0] coarse_floor = {
+    {(NVU_CFO_MAG_W - NVU_CFO_COARSE_W) {1'b0}}, loop_coarse_len
+  } * COARSE_MIN_MAG;
+  wire coarse_weak = angle_valid & (angle_tag == TAG_COARSE) & (magnitude < coarse_floor);
 
   wire use_dem = dem_go_q & ~angle_valid;
   wire err_valid = (angle_valid & ~block_weak & ~sts_first) | use_dem;
@@ -441,6 +458,13 @@ module nvu_cfo_loop (
   wire step_coarse = step_v_q & (step_tag_q == TAG_COARSE);
   wire step_fine = step_v_q & (step_tag_q != TAG_COARSE) & loop_track;
 
+  // A fit load sets I so that F = Wc + I holds the fitted word
+  wire [NVU_NCO_W-1:0] fit_offset = fit_word - word_c_q;
+  wire signed [NVU_CFO_INT_W-1:0] fit_int = {
+    {(NVU_CFO_INT_W - NVU_NCO_W) {fit_offset[NVU_NCO_W-1]}}, fit_offset
+  };
+  wire fit_apply = fit_load & loop_track;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_q           <= {NVU_NCO_W{1'b0}};
@@ -474,6 +498,12 @@ module nvu_cfo_loop (
         loop_word_f      <= coarse_next;
         load_q           <= 1'b1;
         loop_coarse_load <= 1'b1;
+      end else if (fit_apply && !loop_flush) begin
+        // An update that meets a fit load is dropped and not counted
+        int_q       <= fit_int;
+        loop_word_f <= fit_word;
+        word_q      <= fit_word;
+        load_q      <= 1'b1;
       end else if (step_fine && !loop_flush) begin
         int_q       <= int_next;
         loop_word_f <= freq_next;

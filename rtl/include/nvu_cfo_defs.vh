@@ -17,8 +17,8 @@ localparam integer NVU_CFO_CORDIC_LAT  = 18;
 // ----------------------------------------------------------------------------
 // Coarse estimate and loop
 // ----------------------------------------------------------------------------
-localparam integer NVU_CFO_COARSE_SYM  = 4;
-localparam [28:0]  NVU_CFO_COARSE_MIN  = 29'd128;
+localparam integer NVU_CFO_COARSE_W    = 4;
+localparam integer NVU_CFO_COARSE_MIN  = 4;
 localparam integer NVU_CFO_SETTLE_CYC  = 80;
 localparam integer NVU_CFO_SETTLE_W    = 7;
 localparam integer NVU_CFO_PROJ_W      = 24;
@@ -40,6 +40,12 @@ localparam [18:0]  NVU_CFO_RB_496      = 19'd33825;
 localparam [18:0]  NVU_CFO_RB_508      = 19'd33026;
 localparam [18:0]  NVU_CFO_RB_STS      = 19'd16384;
 localparam [18:0]  NVU_CFO_RB_DEM      = 19'd32768;
+
+// DIFF projections K of the coarse sum
+localparam [3:0]   NVU_CFO_K_62        = 4'd12;
+localparam [3:0]   NVU_CFO_K_124       = 4'd6;
+localparam [3:0]   NVU_CFO_K_254       = 4'd4;
+localparam [3:0]   NVU_CFO_K_508       = 4'd4;
 
 // ----------------------------------------------------------------------------
 // CFO_CFG fields and defaults
