@@ -144,6 +144,7 @@ module nvu_cfo (
   reg [NVU_CFO_RECIP_W-1:0] recip_blk;
   reg [NVU_CFO_BLK_W-1:0] blk_len;
   reg [NVU_CFO_COARSE_W-1:0] coarse_len;
+  reg wide_first;
 
   always @(*) begin
     case ({
@@ -154,24 +155,28 @@ module nvu_cfo (
         recip_blk  = NVU_CFO_RB_496;
         blk_len    = 4'd8;
         coarse_len = NVU_CFO_K_62;
+        wide_first = 1'b1;
       end
       2'b00: begin
         recip_sym  = NVU_CFO_RS_124;
         recip_blk  = NVU_CFO_RB_496;
         blk_len    = 4'd4;
         coarse_len = NVU_CFO_K_124;
+        wide_first = 1'b1;
       end
       2'b11: begin
         recip_sym  = NVU_CFO_RS_254;
         recip_blk  = NVU_CFO_RB_508;
         blk_len    = 4'd2;
         coarse_len = NVU_CFO_K_254;
+        wide_first = 1'b0;
       end
       default: begin
         recip_sym  = NVU_CFO_RS_508;
         recip_blk  = NVU_CFO_RB_508;
         blk_len    = 4'd1;
         coarse_len = NVU_CFO_K_508;
+        wide_first = 1'b0;
       end
     endcase
   end
@@ -285,6 +290,7 @@ module nvu_cfo (
       .loop_rb         (recip_blk),
       .loop_blk_len    (blk_len),
       .loop_coarse_len (coarse_len),
+      .loop_wide       (wide_first),
       .loop_kp         (kp),
       .loop_ki         (ki),
       .sfd_proj_valid  (sfd_proj_valid),

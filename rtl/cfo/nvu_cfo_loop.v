@@ -14,6 +14,7 @@ module nvu_cfo_loop (
     loop_rb,
     loop_blk_len,
     loop_coarse_len,
+    loop_wide,
     loop_kp,
     loop_ki,
     sfd_proj_valid,
@@ -54,6 +55,7 @@ module nvu_cfo_loop (
   localparam integer UPD_TOP = NVU_CFO_GEAR_UPD * NVU_CFO_GEARS;
   localparam [NVU_CFO_UPD_W-1:0] UPD_MAX = UPD_TOP[NVU_CFO_UPD_W-1:0];
   localparam [NVU_CFO_UPD_W-1:0] UPD_GEAR = NVU_CFO_GEAR_UPD[NVU_CFO_UPD_W-1:0];
+  localparam [NVU_CFO_UPD_W-1:0] UPD_WIDE = NVU_CFO_WIDE_UPD[NVU_CFO_UPD_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -69,6 +71,7 @@ module nvu_cfo_loop (
   input wire [NVU_CFO_RECIP_W-1:0] loop_rb;
   input wire [NVU_CFO_BLK_W-1:0] loop_blk_len;
   input wire [NVU_CFO_COARSE_W-1:0] loop_coarse_len;
+  input wire loop_wide;
   input wire [NVU_CFO_SHIFT_W-1:0] loop_kp;
   input wire [NVU_CFO_SHIFT_W-1:0] loop_ki;
 
@@ -396,8 +399,14 @@ module nvu_cfo_loop (
   wire [1:0] gear = (upd_cnt_q >= UPD_MAX) ? 2'd2 : (upd_cnt_q >= UPD_GEAR) ? 2'd1 : 2'd0;
   wire [NVU_CFO_SHIFT_W:0] kp_gear = {1'b0, loop_kp} + {3'b000, gear};
   wire [NVU_CFO_SHIFT_W:0] ki_gear = {1'b0, loop_ki} + {2'b00, gear, 1'b0};
-  wire [NVU_CFO_SHIFT_W:0] sp = (kp_gear < 5'd2) ? 5'd0 : kp_gear - 5'd2;
-  wire [NVU_CFO_SHIFT_W:0] si = (ki_gear < 5'd4) ? 5'd0 : ki_gear - 5'd4;
+  wire [NVU_CFO_SHIFT_W:0] sp_gear = (kp_gear < 5'd2) ? 5'd0 : kp_gear - 5'd2;
+  wire [NVU_CFO_SHIFT_W:0] si_gear = (ki_gear < 5'd4) ? 5'd0 : ki_gear - 5'd4;
+
+  // The first updates of the 31-chip modes take fixed shifts, whatever KP and KI
+  wire upd_first = (upd_cnt_q == {NVU_CFO_UPD_W{1'b0}});
+  wire wide = loop_wide & (upd_cnt_q < UPD_WIDE);
+  wire [NVU_CFO_SHIFT_W:0] sp = ~wide ? sp_gear : upd_first ? NVU_CFO_WIDE_SP0 : NVU_CFO_WIDE_SP;
+  wire [NVU_CFO_SHIFT_W:0] si = ~wide ? si_gear : upd_first ? NVU_CFO_WIDE_SI0 : NVU_CFO_WIDE_SI;
 
   // The 16 product bits below the error only carry into it
   /* verilator lint_off UNUSEDSIGNAL */

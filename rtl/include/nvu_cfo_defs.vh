@@ -31,6 +31,13 @@ localparam integer NVU_CFO_GEARS       = 2;
 localparam integer NVU_CFO_UPD_W       = 5;
 localparam integer NVU_CFO_BLK_W       = 4;
 
+// Fixed shifts of the first updates in the 31-chip modes
+localparam integer NVU_CFO_WIDE_UPD    = 4;
+localparam [4:0]   NVU_CFO_WIDE_SP0    = 5'd0;
+localparam [4:0]   NVU_CFO_WIDE_SI0    = 5'd0;
+localparam [4:0]   NVU_CFO_WIDE_SP     = 5'd1;
+localparam [4:0]   NVU_CFO_WIDE_SI     = 5'd2;
+
 // Reciprocals of one symbol (RS) and one block (RB), round(2^24 / length)
 localparam [18:0]  NVU_CFO_RS_62       = 19'd270600;
 localparam [18:0]  NVU_CFO_RS_124      = 19'd135300;
