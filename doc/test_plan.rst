@@ -1057,6 +1057,9 @@ cfo_unit_fit           Six closed-loop frames at N = 124 from synthetic windows,
                        update into the fit, and ``check_cfo`` requires the fit result and
                        ``cfo_ppm`` to equal the bit-exact model of section 6.4 of the NVU-1 Offset
                        Tracker Specification. A clean frame must be within 0.02 ppm of its offset.
+                       With ``--loop`` every later NCO load must equal the loop model replayed
+                       from the coarse word (sections 6.3 and 6.5), with one fit load per finish
+                       that gives a slope.
 cfo_unit_drift         Three open-loop frames at +-480 and +10 ppm with the RMARKER and one STS
                        segment, whose last symbol carries the mark of element -1 or 0, and three
                        closed-loop frames, two on offsets near +-300 ppm preloaded by NCO_INIT

@@ -2,6 +2,7 @@
 # check_cfo.py : offset fit of the nvu_cfo unit bench against the model
 # ============================================================================
 
+import copy
 import os
 import sys
 
@@ -75,6 +76,77 @@ def expected_drift(frame, ppm_fit):
     return sets.terms(ppm_fit, rmarker, res_rmarker, res_mean, res_sts)
 
 
+# The angle of an update leaves the CORDIC 19 cycles after its source and its load follows 22 cycles
+# after the source (section 6.3 of the Offset Tracker Specification)
+UPDATE_LOAD_CYCLES = 3
+
+
+def check_loop(index, frame, symbol):
+    """Every NCO load of a tracking frame against the loop model from its coarse load.
+
+    The loop is replayed from the traced coarse word with the traced update angles. A load that
+    follows no update is a fit load, and a fit load that meets an update replaces it.
+    """
+    begin_cycle, begin_word = frame["begin"]
+    loads = [(cycle, word) for cycle, word in frame["loads"] if cycle > begin_cycle]
+    takes = sorted(frame["takes"])
+    if not loads or not takes:
+        return True
+    norm = cfo.MODES[symbol][1]
+    loop = cfo.Loop(loads[0][1] % cfo.NCO_MOD, wide=cfo.MODES[symbol][4])
+    words = cfo.Words(begin_cycle, begin_word)
+    words.load(*loads[0])
+    fit = cfo.Fit()
+    reference_seen = False
+    taken = 0
+    fit_loads = 0
+    failures = 0
+    for cycle, word in loads[1:]:
+        updated = None
+        while taken < len(takes) and takes[taken][0] + UPDATE_LOAD_CYCLES <= cycle:
+            take_cycle, source, angle, weight_h, weight_g = takes[taken]
+            fit.add(source, take_cycle, angle, words, (weight_h, weight_g))
+            if source == cfo.SOURCE_STS and not reference_seen:
+                reference_seen = True
+            elif take_cycle + UPDATE_LOAD_CYCLES == cycle:
+                updated = copy.deepcopy(loop)
+                updated.update(cfo.signed(angle, 16), norm if source == cfo.SOURCE_BLOCK
+                               else cfo.STS_NORM)
+            else:
+                loop.update(cfo.signed(angle, 16), norm if source == cfo.SOURCE_BLOCK
+                            else cfo.STS_NORM)
+            taken += 1
+        words.load(cycle, word)
+        if updated is not None and updated.word == word % cfo.NCO_MOD:
+            loop = updated
+            continue
+        quotient = fit.quotient()
+        if quotient is not None and cfo.fit_word(fit.reference, quotient) == word % cfo.NCO_MOD:
+            loop.load_fit(fit.reference, quotient)
+            fit_loads += 1
+            continue
+        expected = updated.word if updated is not None else None
+        print(f"frame {index}: load in cycle {cycle}: word {word}, model update "
+              f"{None if expected is None else cfo.signed(expected, 24)}, fit word "
+              f"{None if quotient is None else cfo.signed(cfo.fit_word(fit.reference, quotient), 24)}")
+        failures += 1
+        if updated is not None:
+            loop = updated
+    # One fit load after the close with a slope, and one after the preamble in a frame with STS
+    preamble = cfo.Fit()
+    for take_cycle, source, angle, weight_h, weight_g in takes:
+        if source == cfo.SOURCE_BLOCK:
+            preamble.add(source, take_cycle, angle, words, (weight_h, weight_g))
+    with_sts = any(take[1] == cfo.SOURCE_STS for take in takes)
+    expected_loads = int(fit.quotient() is not None)
+    expected_loads += int(with_sts and preamble.quotient() is not None)
+    if fit_loads != expected_loads:
+        failures += 1
+    print(f"frame {index}: {len(loads) - 1} loop loads, {fit_loads} of them fit loads "
+          f"(model {expected_loads}): {'ok' if failures == 0 else 'MISMATCH'}")
+    return failures == 0
+
+
 def check_drift(index, frame, model, required):
     """Drift terms of one frame. Without a drift line it fails only when required."""
     if frame["drift"] is None:
@@ -92,7 +164,7 @@ def check_drift(index, frame, model, required):
     return ok
 
 
-def main(folder, drift_required=False):
+def main(folder, drift_required=False, symbol=None):
     path = os.path.join(folder, "fit_trace.txt")
     checked = 0
     failures = 0
@@ -112,6 +184,8 @@ def main(folder, drift_required=False):
               f"fit {fit_ppm} (valid {valid}), CFO_PPM {cfo_ppm}: {'ok' if ok else 'MISMATCH'}")
         failures += 0 if ok else 1
         failures += 0 if check_drift(index, frame, model, drift_required) else 1
+        if symbol is not None:
+            failures += 0 if check_loop(index, frame, symbol) else 1
     if checked == 0:
         print("no frame in the trace")
         failures += 1
@@ -121,4 +195,6 @@ def main(folder, drift_required=False):
 
 if __name__ == "__main__":
     arguments = [a for a in sys.argv[1:] if not a.startswith("--")]
-    sys.exit(main(arguments[0], "--drift" in sys.argv[1:]))
+    loop_symbol = next((int(a.split("=", 1)[1]) for a in sys.argv[1:] if a.startswith("--loop=")),
+                       None)
+    sys.exit(main(arguments[0], "--drift" in sys.argv[1:], loop_symbol))
