@@ -5,6 +5,7 @@
 # The two copies of nvu_cfo are compared at the ports of u_loop, which is the only block that
 # differs, so every other block sees equal inputs. The CORDIC outputs become one free input of
 # both copies, and its inputs are compared instead, because its pipeline holds most of the state.
+# The fit outputs that return to u_loop are cut the same way, and the fit updates are compared.
 
 [options]
 mode prove
@@ -21,6 +22,8 @@ delete -port nvu_cfo/o:*
 expose -cut w:u_loop.u_cordic.out_valid w:u_loop.u_cordic.out_tag w:u_loop.u_cordic.out_angle w:u_loop.u_cordic.out_mag
 expose w:u_loop.u_cordic.flush w:u_loop.u_cordic.in_valid w:u_loop.u_cordic.in_tag w:u_loop.u_cordic.in_x w:u_loop.u_cordic.in_y
 expose w:u_loop.loop_word_f w:u_loop.loop_coarse_load w:u_loop.cfo_nco_word w:u_loop.cfo_nco_load
+expose -cut w:fit_load w:fit_word
+expose w:u_loop.fit_take w:u_loop.fit_source w:u_loop.fit_angle w:u_loop.fit_weight_h w:u_loop.fit_weight_g
 rename nvu_cfo gold
 design -stash gold
 
@@ -32,6 +35,8 @@ delete -port nvu_cfo/o:*
 expose -cut w:u_loop.u_cordic.out_valid w:u_loop.u_cordic.out_tag w:u_loop.u_cordic.out_angle w:u_loop.u_cordic.out_mag
 expose w:u_loop.u_cordic.flush w:u_loop.u_cordic.in_valid w:u_loop.u_cordic.in_tag w:u_loop.u_cordic.in_x w:u_loop.u_cordic.in_y
 expose w:u_loop.loop_word_f w:u_loop.loop_coarse_load w:u_loop.cfo_nco_word w:u_loop.cfo_nco_load
+expose -cut w:fit_load w:fit_word
+expose w:u_loop.fit_take w:u_loop.fit_source w:u_loop.fit_angle w:u_loop.fit_weight_h w:u_loop.fit_weight_g
 rename nvu_cfo gate
 design -stash gate
 
