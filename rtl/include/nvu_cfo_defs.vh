@@ -17,8 +17,8 @@ localparam integer NVU_CFO_CORDIC_LAT  = 18;
 // ----------------------------------------------------------------------------
 // Coarse estimate and loop
 // ----------------------------------------------------------------------------
-localparam integer NVU_CFO_COARSE_SYM  = 4;
-localparam [28:0]  NVU_CFO_COARSE_MIN  = 29'd128;
+localparam integer NVU_CFO_COARSE_W    = 4;
+localparam integer NVU_CFO_COARSE_MIN  = 4;
 localparam integer NVU_CFO_SETTLE_CYC  = 80;
 localparam integer NVU_CFO_SETTLE_W    = 7;
 localparam integer NVU_CFO_PROJ_W      = 24;
@@ -31,6 +31,13 @@ localparam integer NVU_CFO_GEARS       = 2;
 localparam integer NVU_CFO_UPD_W       = 5;
 localparam integer NVU_CFO_BLK_W       = 4;
 
+// Fixed shifts of the first updates in the 31-chip modes
+localparam integer NVU_CFO_WIDE_UPD    = 4;
+localparam [4:0]   NVU_CFO_WIDE_SP0    = 5'd0;
+localparam [4:0]   NVU_CFO_WIDE_SI0    = 5'd0;
+localparam [4:0]   NVU_CFO_WIDE_SP     = 5'd1;
+localparam [4:0]   NVU_CFO_WIDE_SI     = 5'd2;
+
 // Reciprocals of one symbol (RS) and one block (RB), round(2^24 / length)
 localparam [18:0]  NVU_CFO_RS_62       = 19'd270600;
 localparam [18:0]  NVU_CFO_RS_124      = 19'd135300;
@@ -40,6 +47,12 @@ localparam [18:0]  NVU_CFO_RB_496      = 19'd33825;
 localparam [18:0]  NVU_CFO_RB_508      = 19'd33026;
 localparam [18:0]  NVU_CFO_RB_STS      = 19'd16384;
 localparam [18:0]  NVU_CFO_RB_DEM      = 19'd32768;
+
+// DIFF projections K of the coarse sum
+localparam [3:0]   NVU_CFO_K_62        = 4'd12;
+localparam [3:0]   NVU_CFO_K_124       = 4'd6;
+localparam [3:0]   NVU_CFO_K_254       = 4'd4;
+localparam [3:0]   NVU_CFO_K_508       = 4'd4;
 
 // ----------------------------------------------------------------------------
 // CFO_CFG fields and defaults
@@ -119,6 +132,31 @@ localparam integer NVU_CFO_FIT_DEN_W    = 73;
 localparam integer NVU_CFO_FIT_QUO_W    = 31;
 localparam integer NVU_CFO_FIT_QSHIFT   = 9;
 localparam integer NVU_CFO_FIT_PPM_SHIFT = 14;
+
+// Fit engine operations, issued in code order within each group
+localparam integer NVU_CFO_OP_W           = 5;
+localparam [4:0]   NVU_CFO_OP_CORR        = 5'd0;
+localparam [4:0]   NVU_CFO_OP_ALPHA       = 5'd1;
+localparam [4:0]   NVU_CFO_OP_TT          = 5'd2;
+localparam [4:0]   NVU_CFO_OP_TP          = 5'd3;
+localparam [4:0]   NVU_CFO_OP_NUM0_TP     = 5'd4;
+localparam [4:0]   NVU_CFO_OP_NUM0_LOW    = 5'd5;
+localparam [4:0]   NVU_CFO_OP_NUM0_HIGH   = 5'd6;
+localparam [4:0]   NVU_CFO_OP_DEN0_TT     = 5'd7;
+localparam [4:0]   NVU_CFO_OP_DEN0_LOW    = 5'd8;
+localparam [4:0]   NVU_CFO_OP_DEN0_HIGH   = 5'd9;
+localparam [4:0]   NVU_CFO_OP_NUM1_TP     = 5'd10;
+localparam [4:0]   NVU_CFO_OP_NUM1_LOW    = 5'd11;
+localparam [4:0]   NVU_CFO_OP_NUM1_HIGH   = 5'd12;
+localparam [4:0]   NVU_CFO_OP_DEN1_TT     = 5'd13;
+localparam [4:0]   NVU_CFO_OP_DEN1_LOW    = 5'd14;
+localparam [4:0]   NVU_CFO_OP_DEN1_HIGH   = 5'd15;
+localparam [4:0]   NVU_CFO_OP_POOL_NUM0   = 5'd16;
+localparam [4:0]   NVU_CFO_OP_POOL_NUM1   = 5'd17;
+localparam [4:0]   NVU_CFO_OP_POOL_DEN0   = 5'd18;
+localparam [4:0]   NVU_CFO_OP_POOL_DEN1   = 5'd19;
+localparam [4:0]   NVU_CFO_OP_PPM         = 5'd20;
+localparam [4:0]   NVU_CFO_OP_NONE        = 5'd31;
 
 // ----------------------------------------------------------------------------
 // Drift terms from the fitted slope
