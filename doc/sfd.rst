@@ -559,4 +559,6 @@ decision uses it
 The soft test of every decision equals the sum of section 7.1      ``a_soft_sum``
 recomputed from the soft values, the table and SOFT
 A soft commit follows at least S-1 template projections            ``a_soft_window``
+Every DIFF projection equals sat24(P >>> 8) over taps 12 to 19    ``a_diff_taps``
+of the previous and the current window
 =================================================================  ================================
