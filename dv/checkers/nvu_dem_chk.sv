@@ -2,38 +2,41 @@
 // nvu_dem_chk.sv : data receiver assertions
 // ============================================================================
 module nvu_dem_chk (
-    input wire       clk,
-    input wire       rst_n,
-    input wire       seq_abort,
-    input wire [2:0] rx_start_dly_q,
-    input wire       sfd_cancel,
-    input wire [2:0] state_q,
-    input wire       go,
-    input wire       flush,
-    input wire       start_phr,
-    input wire       start_pay,
-    input wire       finger_done,
-    input wire       sched_busy,
-    input wire       sched_late,
-    input wire       frame_phr_done,
-    input wire       frame_phr_ok,
-    input wire       frame_pay_done,
-    input wire       vit_in_valid,
-    input wire       vit_in_first,
-    input wire       vit_in_last,
-    input wire       vit_out_valid,
-    input wire       vit_out_last,
-    input wire       rs_in_valid,
-    input wire       rs_in_first,
-    input wire       rs_out_valid,
-    input wire       crc_valid,
-    input wire       dem_phr_valid,
-    input wire       dem_phr_err,
-    input wire       dem_done,
-    input wire       dem_pay_err,
-    input wire       dem_buf_we,
-    input wire [7:0] dem_buf_addr,
-    input wire       dem_phase_valid
+    input wire        clk,
+    input wire        rst_n,
+    input wire        seq_abort,
+    input wire [ 2:0] rx_start_dly_q,
+    input wire        sfd_cancel,
+    input wire [ 2:0] state_q,
+    input wire        go,
+    input wire        flush,
+    input wire        start_phr,
+    input wire        start_pay,
+    input wire        finger_done,
+    input wire        sched_busy,
+    input wire        sched_late,
+    input wire        frame_phr_done,
+    input wire        frame_phr_ok,
+    input wire        frame_pay_done,
+    input wire        vit_in_valid,
+    input wire        vit_in_first,
+    input wire        vit_in_last,
+    input wire        vit_out_valid,
+    input wire        vit_out_last,
+    input wire        rs_in_valid,
+    input wire        rs_in_first,
+    input wire        rs_out_valid,
+    input wire        rs_out_last,
+    input wire [ 2:0] rs_out_nerr,
+    input wire        crc_valid,
+    input wire        dem_phr_valid,
+    input wire        dem_phr_err,
+    input wire        dem_done,
+    input wire        dem_pay_err,
+    input wire [10:0] dem_rs_fixed,
+    input wire        dem_buf_we,
+    input wire [ 7:0] dem_buf_addr,
+    input wire        dem_phase_valid
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -44,11 +47,12 @@ module nvu_dem_chk (
   // ==========================================================================
   // Frame bookkeeping
   // ==========================================================================
-  logic       in_block;
-  logic       wrote;
-  logic [7:0] next_addr;
-  logic       scanning;
-  logic [5:0] scan_age;
+  logic        in_block;
+  logic        wrote;
+  logic [ 7:0] next_addr;
+  logic        scanning;
+  logic [ 5:0] scan_age;
+  logic [10:0] rs_sum;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -81,6 +85,13 @@ module nvu_dem_chk (
         next_addr <= dem_buf_addr + 8'd1;
       end
     end
+  end
+
+  // Corrected RS symbols of the frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rs_sum <= 11'd0;
+    else if (go) rs_sum <= 11'd0;
+    else if (rs_out_valid && rs_out_last) rs_sum <= rs_sum + 11'(rs_out_nerr);
   end
 
   // ==========================================================================
@@ -155,6 +166,19 @@ module nvu_dem_chk (
 
   a_pay_err_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) dem_pay_err |-> dem_done);
+
+  a_rs_fixed_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(dem_done) |-> dem_rs_fixed == rs_sum);
+
+  a_rs_fixed_held :
+  assert property (@(posedge clk) disable iff (!rst_n) dem_done && !$rose(
+      dem_done
+  ) |-> $stable(
+      dem_rs_fixed
+  ));
+
+  a_rs_fixed_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !dem_done |-> dem_rs_fixed == 11'd0);
 
   a_phr_err_stops :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -88,7 +88,7 @@ module nvu_dem (
   output reg dem_pay_err;
   output reg [NVU_DEM_LEN_W-1:0] dem_rx_len;
   output reg dem_rx_rate;
-  output wire [NVU_DEM_RS_DCNT_W-1:0] dem_rs_fixed;
+  output reg [NVU_DEM_RS_DCNT_W-1:0] dem_rs_fixed;
   output wire dem_buf_we;
   output wire [NVU_BUF_AW-1:0] dem_buf_addr;
   output wire [NVU_APB_DW-1:0] dem_buf_wdata;
@@ -113,6 +113,7 @@ module nvu_dem (
   wire [NVU_DEM_SYMCNT_W-1:0] frame_pay_syms;
   wire frame_pay_done;
   wire frame_pay_err;
+  wire [NVU_DEM_RS_DCNT_W-1:0] frame_rs_fixed;
   // Read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire sched_busy;
@@ -198,6 +199,7 @@ module nvu_dem (
       dem_pay_err   <= 1'b0;
       dem_rx_len    <= {NVU_DEM_LEN_W{1'b0}};
       dem_rx_rate   <= 1'b0;
+      dem_rs_fixed  <= {NVU_DEM_RS_DCNT_W{1'b0}};
     end else if (seq_abort | rx_start_dly_q[2]) begin
       dem_phr_valid <= 1'b0;
       dem_phr_err   <= 1'b0;
@@ -205,6 +207,7 @@ module nvu_dem (
       dem_pay_err   <= 1'b0;
       dem_rx_len    <= {NVU_DEM_LEN_W{1'b0}};
       dem_rx_rate   <= 1'b0;
+      dem_rs_fixed  <= {NVU_DEM_RS_DCNT_W{1'b0}};
     end else if (active & rx_phase & ~sfd_cancel) begin
       if (frame_phr_done) begin
         dem_phr_valid <= frame_phr_ok;
@@ -212,9 +215,12 @@ module nvu_dem (
         dem_rx_len    <= frame_len;
         dem_rx_rate   <= frame_rate;
       end
+      // Take the RS count with frame_pay_done, because the flush it raises clears the frame's own
+      // count in the next cycle.
       if (frame_pay_done) begin
-        dem_done    <= 1'b1;
-        dem_pay_err <= frame_pay_err;
+        dem_done     <= 1'b1;
+        dem_pay_err  <= frame_pay_err;
+        dem_rs_fixed <= frame_rs_fixed;
       end
     end
   end
@@ -517,7 +523,7 @@ module nvu_dem (
       .pay_syms     (frame_pay_syms),
       .pay_done     (frame_pay_done),
       .pay_err      (frame_pay_err),
-      .rs_fixed     (dem_rs_fixed),
+      .rs_fixed     (frame_rs_fixed),
       .dem_buf_we   (dem_buf_we),
       .dem_buf_addr (dem_buf_addr),
       .dem_buf_wdata(dem_buf_wdata)
