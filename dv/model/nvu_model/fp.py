@@ -338,3 +338,88 @@ def refine_float(cirs, lobe_tap, span, chains=(0, 1), refer=True):
     width = max(span, 1e-3) / 128.0
     phi = float(phi_for_ratio(float_ratio(terms[0], terms[1]), width, steps=40))
     return float_position(cirs, lobe_tap, terms, phi, refer and len(chains) == 2)
+
+
+# ----------------------------------------------------------------------------
+# Bit-exact STS first path and agreement
+# ----------------------------------------------------------------------------
+
+STS_TAPS = 64
+STS_NOISE_TAPS = 8
+STS_WINDOW_FIRST = 8
+STS_CLASS = 8
+AGREEMENT_BITS = 19
+
+
+def sts_first_path(taps_i, taps_q, peak_tap, offset, noise_factor, peak_fraction, span_bin):
+    """STS first path of the selected chain from its 64 STS taps.
+
+    offset is the signed STS_CFG.OFFSET. The result holds the figures of the
+    search and fp_sts_index in preamble tap numbering.
+    """
+    mags = [magnitude(i, q) for i, q in zip(taps_i, taps_q)]
+    peak = max(mags)
+    peak_at = mags.index(peak)
+    noise = sum(mags[:STS_NOISE_TAPS]) // STS_NOISE_TAPS
+    base = peak_tap + offset + STS_WINDOW_FIRST
+    slots = [(mags[t], int(taps_i[t]), int(taps_q[t]))
+             for t in range(STS_WINDOW_FIRST, STS_WINDOW_FIRST + WINDOW_TAPS)]
+    threshold = max((noise_factor * noise) >> 4, (peak_fraction * peak) >> 8)
+    limit = peak_at - STS_WINDOW_FIRST
+    edge = next((s for s in range(WINDOW_TAPS) if s <= limit and slots[s][0] > threshold), None)
+    result = {"peak": peak, "peak_at": peak_at, "noise": noise, "edge": edge, "mags": mags}
+    if edge is None:
+        result.update(fp_sts_index=min(max(128 * (peak_tap + offset + peak_at), 0), INDEX_MAX),
+                      lobe=None, fraction=0)
+        return result
+
+    def level(s):
+        return slots[s][0] if s < WINDOW_TAPS else 0
+
+    lobe = edge + 3
+    for d in range(3):
+        if level(edge + d) >= level(edge + d + 1):
+            lobe = edge + d
+            break
+    shift = max(0, slots[lobe][0].bit_length() - 15)
+    a, b, c = projections(scaled(slots, lobe, shift))
+    num = c - a
+    den = 2 * b - a - c
+    _, u = table_fraction(num, den, span_bin)
+    signed_u = -u if num < 0 else u
+    t = min((signed_u + 4) // 8, 63)
+    result.update(fp_sts_index=max(0, min(INDEX_MAX, 128 * (base + lobe) + t)), lobe=lobe,
+                  fraction=signed_u)
+    return result
+
+
+SIDE_TAPS_KEPT = 5
+STS_FLOOR = 6
+
+
+def sidelobe_sum(mags, peak_at):
+    """S_side: sum of m over the five smallest of the seven sidelobe taps.
+
+    The sidelobe taps lie a nonzero multiple of eight taps from the peak, and
+    the two largest are left out because they may hold genuine echoes.
+    """
+    side = sorted(mags[t] for t in range(peak_at % STS_CLASS, STS_TAPS, STS_CLASS) if t != peak_at)
+    return sum(side[:SIDE_TAPS_KEPT])
+
+
+def sts_trusted(sts, pnr):
+    """(trusted, S_side): an edge, a peak clear of the noise floor and of the sidelobes."""
+    side = sidelobe_sum(sts["mags"], sts["peak_at"])
+    peak = sts["peak"]
+    noise = sts["noise"]
+    trusted = (sts["edge"] is not None and peak >= STS_FLOOR * noise
+               and 8 * SIDE_TAPS_KEPT * peak + SIDE_TAPS_KEPT * pnr * noise >= pnr * side)
+    return trusted, side
+
+
+def sts_agreement(sts, fp_index, res_mean, res_sts, margin, pnr):
+    """Trust, S_side, d and the agreement of the STS first path with the preamble one."""
+    trusted, side = sts_trusted(sts, pnr)
+    d = signed((sts["fp_sts_index"] - res_sts) - (fp_index - res_mean), AGREEMENT_BITS)
+    return {"trusted": trusted, "side": side, "d": d,
+            "agrees": trusted and abs(d) <= 8 * margin}
