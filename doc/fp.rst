@@ -73,7 +73,7 @@ Port                    Dir  Width  Description
 ``cfg_sts_segs``        in   2      MODE.STS, nonzero for a frame with STS
 ``cfg_sts_offset``      in   8      STS_CFG.OFFSET, signed taps
 ``cfg_sts_margin``      in   8      STS_CFG.MARGIN, 1/16 sample
-``cfg_sts_pnr``         in   8      STS_CFG.PNR, unsigned Q4.4
+``cfg_sts_pnr``         in   8      STS_CFG.PNR, unsigned Q5.3
 ``fp_sts_rd``           out  1      STS CIR read strobe
 ``fp_sts_addr``         out  6      STS CIR tap address
 ``fp_done``             out  1      Results valid and the working buffers released, one cycle
@@ -421,21 +421,42 @@ where u_s is the signed fraction of the STS search. When the STS search has no e
 The STS first path therefore refers to the antenna of the selected chain. With MODE.CHAIN = 1 it
 lies up to 1/26 sample (five units) from antenna 0, which is small against the agreement margin.
 
-5.2 Agreement
--------------
+5.2 Trust and agreement
+-----------------------
 
 The STS first path is trusted when the STS search found an edge and the STS peak stands clear of
-its sidelobe taps. The sidelobe taps are the seven STS taps whose distance from P_s is a nonzero
-multiple of eight, and S_side is the sum of their m. The peak passes when::
+the noise floor and of the sidelobe taps. The sidelobe taps are the seven STS taps whose distance
+from P_s is a nonzero multiple of eight. Eight is a multiple of the pulse spacing P at both PRFs,
+so the rule does not depend on the PRF. A forged STS correlates with the receiver's keystream only
+by chance. Its CIR repeats the channel every P taps with random gains, and the sidelobe taps hold
+copies of the same order as the peak. A genuine STS leaves correlation sidelobes near 1/64 of the
+peak and thermal noise on them, and a real echo can lie a multiple of eight taps after another
+path.
 
-    112 x peak_s >= PNR x S_side
+With the m of the seven sidelobe taps in increasing order m_1 to m_7, the sidelobe sum is taken
+over the five smallest::
 
-with PNR the STS_CFG.PNR field, so the peak must be at least PNR / 16 times the mean of the
-sidelobe taps. The noise floor of section 5.1 is not used here. A forged STS still carries one
-pulse every P samples, and its CIR repeats the channel every P taps with random gains. Taps 0 to 7
-can then hold a weak copy and give a high peak-to-noise ratio, while the sidelobe taps hold copies
-of the same order as the peak. A genuine STS leaves only correlation sidelobes near 1/64 of the
-peak on them. Eight is a multiple of P at both PRFs, so the rule does not depend on the PRF.
+    S_side = m_1 + m_2 + m_3 + m_4 + m_5
+
+The two largest are left out, so up to two echoes on the sidelobe taps cost no trust. Equal values
+may be ordered either way, because the sum does not change. With N_s the STS noise floor of section
+5.1 and PNR the unsigned STS_CFG.PNR field, the STS first path is trusted when all of the following
+hold:
+
+* the STS search found an edge,
+* peak_s >= 6 x N_s, and
+* 40 x peak_s + 5 x PNR x N_s >= PNR x S_side.
+
+The last condition reads peak_s >= (PNR / 8) x (S_side / 5 - N_s). PNR is therefore unsigned Q5.3,
+the least ratio of the peak to the mean level of the five sidelobe taps above the noise floor.
+Every term is an exact unsigned integer, and each side of the compare is below 2^34. The noise
+floor is subtracted because a genuine STS whose peak drops towards the thermal noise, for example
+after a loss of coherence during the accumulation, would otherwise fail on noise alone. The floor
+condition keeps a weak forged STS untrusted, whose sidelobe taps then hold mostly noise.
+
+S_side equals the sum of m over the eight STS taps whose index is congruent to P_s modulo 8, less
+the three largest m among them, the largest being peak_s. It can be formed while the taps are read
+by keeping the sum and the three largest m of each of the eight classes.
 
 Both first paths are referred to the RMARKER with their own mean residuals, as the NVU-1 Ranging
 Results Specification states (section 3)::
@@ -447,12 +468,56 @@ in 19-bit two's complement. The STS first path agrees when it is trusted and abs
 a frame with STS always reports exactly one of the two. In a frame without STS, ``fp_sts_index``
 is zero and ``fp_sts_valid`` and ``fp_attack`` are clear.
 
-The reset PNR of 6.0 was chosen with a NumPy simulation of the STS correlation that is not part
-of the repository (P = 8 and 4, one to three paths with echoes up to the first path's strength,
-thermal noise at two levels). It passed a forged STS in 0.7% to 1.0% of frames and failed a
-genuine one in at most 0.5%, all of those with a strong echo a multiple of eight taps from the
-peak. A passed forged STS still raises the attack flag unless its first path also falls within
-the margin.
+The reset values PNR = 160 (20.0) and MARGIN = 32 (two samples) were set with the model test
+``test_sts_trust`` (``python3 dv/model/tests/test_sts_trust.py``, run by ``make ci``, commit
+``047b0be``). It forms the STS CIR of the selected chain from the keystream correlations at every
+lag, with the pulse of the NVU-1 Air Format Specification (section 7), and the preamble CIRs of
+both chains, and runs both bit-exact searches of this unit with the reset values of FP_CFG and
+STS_CFG. The noise per sample is the one that gives the preamble CIR a PNR of 30 dB at ACC_COUNT 48
+with the 127-chip code (the target), or 6 dB more (24 dB). The first path lies in the coarse slot
+(0 to 3 samples after PEAK_TAP at 62.4 MHz, 0 to 1 at 124.8 MHz), at PEAK_TAP = 48. With echoes,
+each of two paths 8 and 16 taps after the first is present with probability 0.7 at a gain uniform
+in 0 to 1 of the first path's and a random phase. The frames of a genuine STS that ended with
+``fp_sts_valid`` clear are given below, as a count of the frames of the case.
+
+=======  ========  ==========  ==========  ==========  ==========
+PRF      Segments  30 dB LOS   30 dB echo  24 dB LOS   24 dB echo
+=======  ========  ==========  ==========  ==========  ==========
+62.4     1         0 / 500     0 / 500     0 / 150     5 / 150
+124.8    1         0 / 500     0 / 500     0 / 150     0 / 150
+62.4     2         0 / 500     0 / 500     0 / 150     0 / 150
+124.8    2         0 / 500     0 / 500     0 / 150     0 / 150
+62.4     4         0 / 500     0 / 500     0 / 150     0 / 150
+124.8    4         0 / 500     0 / 500     0 / 150     0 / 150
+=======  ========  ==========  ==========  ==========  ==========
+
+No genuine frame at the target failed, 0 of 2,000 for each segment count, and abs(d) stayed at or
+below 11 units there and 22 units at 24 dB. Four of the five failures at 24 dB were untrusted and
+one was beyond the margin. A forged STS was drawn with a sender keystream independent of the
+receiver's, over the channel with echoes, at the noise of the target, 18 dB less noise (48 dB) and
+almost none (0.5 LSB per sample). The frames that ended with ``fp_sts_valid`` set are given below.
+
+=======  ========  ==========  ==========  ==========
+PRF      Segments  30 dB       48 dB       No noise
+=======  ========  ==========  ==========  ==========
+62.4     1         0 / 150     0 / 150     0 / 150
+124.8    1         0 / 150     0 / 150     2 / 150
+62.4     2         0 / 150     0 / 150     1 / 150
+124.8    2         0 / 150     0 / 150     0 / 150
+62.4     4         0 / 150     0 / 150     0 / 150
+124.8    4         0 / 150     0 / 150     0 / 150
+=======  ========  ==========  ==========  ==========
+
+A genuine STS shifted by -6 and +6 samples against the preamble, the shifts of the bench test
+``sts_early_preamble``, was never valid (0 of 40 for each shift, PRF and segment count), because
+abs(d) then lies near 768 units. The test fails when a segment count exceeds 0.1 % genuine failures
+at the target, when a forged case exceeds 2 % valid frames or when a shifted frame is valid.
+
+A forged STS passes mainly where its largest copy happens to stand far above the others and the
+first copy above the thresholds lies on the preamble first path. A larger PNR lowers that chance
+and raises the genuine failures at low signal levels. MARGIN must stay well below the shift of a
+copy, P samples, and above the largest abs(d) of a genuine STS, and two samples lies between
+them.
 
 5.3 Results and publishing
 --------------------------
@@ -506,7 +571,7 @@ FP_CFG.NOISE          ``cfg_fp_noise``     48      Noise factor, unsigned Q4.4 (
 FP_CFG.PEAK           ``cfg_fp_peak``      64      Peak fraction, unsigned Q0.8 (0.25)
 STS_CFG.OFFSET        ``cfg_sts_offset``   -16     STS tap 0 relative to PEAK_TAP
 STS_CFG.MARGIN        ``cfg_sts_margin``   32      Agreement margin, 1/16 sample (2 samples)
-STS_CFG.PNR           ``cfg_sts_pnr``      96      Minimum STS peak-to-sidelobe ratio, Q4.4 (6.0)
+STS_CFG.PNR           ``cfg_sts_pnr``      160     STS peak to sidelobe excess, Q5.3 (20.0)
 ====================  ===================  ======  ================================================
 
 With NOISE at 3.0 a tap of Rayleigh noise crosses T_noise with a probability of about 10^-3, so

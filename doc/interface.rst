@@ -171,8 +171,8 @@ Offset      Name         Access  Reset         Fields
 0x06C       ACQ_CFG      RW      0x00004008    [4:0] M (4 to 16), [15:8] CFAR factor (unsigned Q4.4)
 0x070       CIR_CFG      RW      0x00000020    [8:0] PEAK_TAP, [15:12] despreader SHIFT
 0x074       FP_CFG       RW      0x00004030    [7:0] NOISE factor (Q4.4), [15:8] PEAK fraction (Q0.8)
-0x078       STS_CFG      RW      0x006020F0    [7:0] STS window OFFSET (signed taps), [15:8] attack
-                                               MARGIN (1/16 sample), [23:16] minimum STS PNR (Q4.4)
+0x078       STS_CFG      RW      0x00A020F0    [7:0] STS window OFFSET (signed taps), [15:8] attack
+                                               MARGIN (1/16 sample), [23:16] minimum STS PNR (Q5.3)
 0x07C       STS_FRAME    RW      0             STS frame counter value loaded at every start and re-arm
 0x080       TX_LEN       RW      0             [9:0] payload length in octets
 0x084       CFO_CFG      RW      0             [15:0] SCALE (2^-22 ppm per NCO LSB, 0 selects 19231),

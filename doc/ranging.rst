@@ -59,11 +59,13 @@ disagreement is::
 
    d = (fp_sts_index - cfo_res_sts) - (fp_index - cfo_res_mean)
 
-The STS first path is trusted only when both conditions below hold:
+The STS first path is trusted only when all conditions below hold:
 
-* the leading-edge search in the STS CIR found a tap above its thresholds, and
-* the STS CIR peak exceeds the mean magnitude of its sidelobe taps, the seven STS taps a nonzero
-  multiple of eight taps away from it, by at least STS_CFG.PNR (unsigned Q4.4 amplitude ratio).
+* the leading-edge search in the STS CIR found a tap above its thresholds,
+* the STS CIR peak is at least six times the STS noise floor, and
+* the STS CIR peak exceeds the mean magnitude of the five smaller of its seven sidelobe taps (the
+  STS taps a nonzero multiple of eight taps away from it), less the noise floor, by at least
+  STS_CFG.PNR (unsigned Q5.3 amplitude ratio).
 
 The STS first path agrees with the preamble's when it is trusted and ``|d|`` does not exceed
 8 x STS_CFG.MARGIN. A frame whose STS first path does not agree sets ``fp_attack``, raises the
