@@ -631,4 +631,7 @@ last STS pulse to ``fp_done``, which the STS path sets.
 * STS reads start at address 0 in the cycle after ``sts_done`` of a frame with STS and step by one.
 * A frame without STS reports no STS first path and no attack, and a frame with STS reports
   either a valid STS first path or an attack.
+* In a frame with STS the unit's outcome of the floor and sidelobe conditions of section 5.2
+  equals the one that the checker forms from the STS taps it reads on its own, and a valid STS
+  first path passes them.
 * The unit is idle in the cycle after ``seq_abort``.

@@ -17,8 +17,10 @@ module nvu_fp_chk (
     input logic [47:0] sts_cir_q,
     input logic [ 8:0] cfg_cir_peak,
     input logic [ 7:0] cfg_sts_offset,
+    input logic [ 7:0] cfg_sts_pnr,
     input logic        sts_frame,
     input logic        job_sts_q,
+    input logic        agr_level_q,
     input logic        fp_sts_rd,
     input logic [ 5:0] fp_sts_addr,
     input logic        pre_rotate,
@@ -131,6 +133,7 @@ module nvu_fp_chk (
   logic [ 5:0] sts_addr_q;
   logic [23:0] sts_peak_mag;
   logic [ 5:0] sts_peak_tap;
+  logic [23:0] sts_mag[64];
   logic signed [11:0] sts_peak_pos;
 
   assign sts_peak_pos = $signed({3'b000, cfg_cir_peak}) + $signed({{4{cfg_sts_offset[7]}}, cfg_sts_offset})
@@ -142,12 +145,14 @@ module nvu_fp_chk (
       sts_addr_q   <= '0;
       sts_peak_mag <= '0;
       sts_peak_tap <= '0;
+      sts_mag      <= '{default: '0};
     end else begin
       sts_read_q <= fp_sts_rd && !seq_abort;
       sts_addr_q <= fp_sts_addr;
       if (sts_read_q) begin
         logic [23:0] m;
         m = modulus(sts_cir_i[cfg_chain*24+:24], sts_cir_q[cfg_chain*24+:24]);
+        sts_mag[sts_addr_q] <= m;
         if (sts_addr_q == 6'd0 || m > sts_peak_mag) begin
           sts_peak_mag <= m;
           sts_peak_tap <= sts_addr_q;
@@ -155,6 +160,50 @@ module nvu_fp_chk (
       end
     end
   end
+
+  // Trust level of the read taps, without the edge condition
+  function automatic logic trust_level(input logic [23:0] mags[64], input logic [5:0] peak_at,
+                                       input logic [23:0] peak_level, input logic [7:0] pnr_field);
+    logic [23:0] side[7];
+    logic [23:0] swap;
+    logic [35:0] noise;
+    logic [35:0] side_sum;
+    logic [35:0] peak;
+    logic [35:0] pnr;
+    int          k;
+
+    noise = '0;
+    for (int t = 0; t < 8; t++) noise += 36'(mags[t]);
+    noise = noise >> 3;
+
+    side = '{default: '0};
+    k = 0;
+    for (int t = 0; t < 64; t++) begin
+      if (t % 8 == int'(peak_at) % 8 && t != int'(peak_at)) begin
+        side[k] = mags[t];
+        k++;
+      end
+    end
+    for (int a = 0; a < 7; a++) begin
+      for (int b = a + 1; b < 7; b++) begin
+        if (side[b] < side[a]) begin
+          swap    = side[a];
+          side[a] = side[b];
+          side[b] = swap;
+        end
+      end
+    end
+    side_sum = '0;
+    for (int a = 0; a < 5; a++) side_sum += 36'(side[a]);
+
+    peak = 36'(peak_level);
+    pnr  = 36'(pnr_field);
+    return peak >= 6 * noise && 40 * peak + 5 * pnr * noise >= pnr * side_sum;
+  endfunction
+
+  logic sts_level_ok;
+
+  assign sts_level_ok = trust_level(sts_mag, sts_peak_tap, sts_peak_mag, cfg_sts_pnr);
 
   // ==========================================================================
   // Expected fp_done
@@ -273,6 +322,10 @@ module nvu_fp_chk (
   a_no_sts_results :
   assert property (@(posedge clk) disable iff (!rst_n)
       fp_done && !job_sts_q |-> !fp_attack && !fp_sts_valid && fp_sts_index == 16'd0);
+
+  a_sts_trust_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fp_done && job_sts_q |-> agr_level_q == sts_level_ok && (sts_level_ok || !fp_sts_valid));
 
   a_valid_or_attack :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -380,8 +380,8 @@ module nvu_fp (
   wire [NVU_FP_SLOT_W-1:0] sts_srch_slot;
   wire [ NVU_FP_MAG_W-1:0] sts_srch_peak;
   wire [    NVU_TAP_W-1:0] sts_srch_peak_tap;
-  // The STS search reports no accumulation count, and the trust test uses the
-  // sidelobe level instead of its noise floor
+  // The STS search reports no accumulation count, and the trust test forms
+  // its own noise floor from the chain sum
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ NVU_FP_MAG_W-1:0] sts_srch_noise;
   wire [ NVU_ACCCNT_W-1:0] sts_srch_acc;
@@ -464,67 +464,164 @@ module nvu_fp (
   // ==========================================================================
   // A forged STS still carries a pulse every P samples, so its CIR repeats the
   // channel every P taps with random gains. The taps a multiple of eight away
-  // from the peak hold these copies, and for a genuine STS only the
-  // correlation sidelobes, so their sum is the noise of the trust test.
-  reg     [NVU_FP_SIDE_W-1:0] class_sum_q    [0:NVU_FP_STS_CLASSES-1];
-  reg     [NVU_FP_SIDE_W-1:0] side_sum_q;
-  integer                     class_index;
+  // from the peak hold these copies. Each class of taps congruent modulo eight
+  // keeps its three largest m and the sum of the others, so the sum over the
+  // five smaller sidelobe taps of the peak's class is ready at the last read.
+  reg     [      NVU_FP_MAG_W-1:0] class_first_q [0:NVU_FP_STS_CLASSES-1];
+  reg     [      NVU_FP_MAG_W-1:0] class_second_q[0:NVU_FP_STS_CLASSES-1];
+  reg     [      NVU_FP_MAG_W-1:0] class_third_q [0:NVU_FP_STS_CLASSES-1];
+  reg     [     NVU_FP_SIDE_W-1:0] class_rest_q  [0:NVU_FP_STS_CLASSES-1];
+  integer                          class_index;
 
-  wire                        sts_mag_first;
-  wire    [NVU_FP_SIDE_W-1:0] sts_mag_ext;
-  wire    [NVU_FP_SIDE_W-1:0] peak_class_sum;
-  wire    [NVU_FP_SIDE_W-1:0] sts_peak_ext;
+  wire    [NVU_FP_STS_CLASS_W-1:0] sts_mag_class;
+  wire                             sts_mag_first;
+  wire    [      NVU_FP_MAG_W-1:0] class_first;
+  wire    [      NVU_FP_MAG_W-1:0] class_second;
+  wire    [      NVU_FP_MAG_W-1:0] class_third;
+  wire    [     NVU_FP_SIDE_W-1:0] class_rest;
+  wire                             above_first;
+  wire                             above_second;
+  wire                             above_third;
+  wire    [      NVU_FP_MAG_W-1:0] new_first;
+  wire    [      NVU_FP_MAG_W-1:0] new_second;
+  wire    [      NVU_FP_MAG_W-1:0] new_third;
+  wire    [     NVU_FP_SIDE_W-1:0] new_rest;
 
-  assign sts_mag_first  = ~|sts_mag_index[NVU_TAP_W-1:NVU_FP_STS_CLASS_W];
-  assign sts_mag_ext    = {{(NVU_FP_SIDE_W - NVU_FP_MAG_W) {1'b0}}, sts_mag};
-  assign peak_class_sum = class_sum_q[sts_chain_peak_tap[NVU_FP_STS_CLASS_W-1:0]];
-  assign sts_peak_ext   = {{(NVU_FP_SIDE_W - NVU_FP_MAG_W) {1'b0}}, sts_chain_peak};
+  assign sts_mag_class = sts_mag_index[NVU_FP_STS_CLASS_W-1:0];
+  assign sts_mag_first = ~|sts_mag_index[NVU_TAP_W-1:NVU_FP_STS_CLASS_W];
+  assign class_first = class_first_q[sts_mag_class];
+  assign class_second = class_second_q[sts_mag_class];
+  assign class_third = class_third_q[sts_mag_class];
+  assign class_rest = class_rest_q[sts_mag_class];
+  assign above_first = sts_mag > class_first;
+  assign above_second = sts_mag > class_second;
+  assign above_third = sts_mag > class_third;
+
+  // The tap that leaves the three largest joins the rest
+  assign new_first = above_first ? sts_mag : class_first;
+  assign new_second = above_first ? class_first : (above_second ? sts_mag : class_second);
+  assign new_third = above_second ? class_second : (above_third ? sts_mag : class_third);
+  assign new_rest = class_rest + {{(NVU_FP_SIDE_W - NVU_FP_MAG_W) {1'b0}},
+                                  (above_third ? class_third : sts_mag)};
 
   // The first eight STS taps reload their classes
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (class_index = 0; class_index < NVU_FP_STS_CLASSES; class_index = class_index + 1) begin
-        class_sum_q[class_index] <= {NVU_FP_SIDE_W{1'b0}};
+        class_first_q[class_index]  <= {NVU_FP_MAG_W{1'b0}};
+        class_second_q[class_index] <= {NVU_FP_MAG_W{1'b0}};
+        class_third_q[class_index]  <= {NVU_FP_MAG_W{1'b0}};
+        class_rest_q[class_index]   <= {NVU_FP_SIDE_W{1'b0}};
       end
     end else if (sts_mag_valid) begin
       for (class_index = 0; class_index < NVU_FP_STS_CLASSES; class_index = class_index + 1) begin
-        if (sts_mag_index[NVU_FP_STS_CLASS_W-1:0] == class_index[NVU_FP_STS_CLASS_W-1:0]) begin
-          class_sum_q[class_index] <= sts_mag_first ? sts_mag_ext :
-              class_sum_q[class_index] + sts_mag_ext;
+        if (sts_mag_class == class_index[NVU_FP_STS_CLASS_W-1:0]) begin
+          if (sts_mag_first) begin
+            class_first_q[class_index]  <= sts_mag;
+            class_second_q[class_index] <= {NVU_FP_MAG_W{1'b0}};
+            class_third_q[class_index]  <= {NVU_FP_MAG_W{1'b0}};
+            class_rest_q[class_index]   <= {NVU_FP_SIDE_W{1'b0}};
+          end else begin
+            class_first_q[class_index]  <= new_first;
+            class_second_q[class_index] <= new_second;
+            class_third_q[class_index]  <= new_third;
+            class_rest_q[class_index]   <= new_rest;
+          end
         end
       end
     end
   end
 
-  // Peak figures are final in the cycle of sts_chain_done
+  // ==========================================================================
+  // Trust level
+  // ==========================================================================
+  // Trust needs peak >= 6 x floor and 40 x peak + 5 x PNR x floor >= PNR x
+  // side sum. The stages run freely from the figures taken at sts_chain_done
+  // and settle within six cycles, long before sts_ref_done samples them.
+  localparam integer PNR_HALF_W = NVU_FP_SIDE_W + 4;
+
+  reg  [ NVU_FP_SIDE_W-1:0] side_sum_q;
+  reg  [  NVU_FP_MAG_W-1:0] floor_q;
+  reg  [  NVU_FP_MAG_W-1:0] trust_peak_q;
+  reg  [ NVU_FP_SIDE_W-1:0] floor_five_q;
+  reg  [ NVU_FP_SIDE_W-1:0] floor_six_q;
+  reg  [NVU_FP_TRUST_W-1:0] peak_forty_q;
+  reg  [    PNR_HALF_W-1:0] side_lo_q;
+  reg  [    PNR_HALF_W-1:0] side_hi_q;
+  reg  [    PNR_HALF_W-1:0] floor_lo_q;
+  reg  [    PNR_HALF_W-1:0] floor_hi_q;
+  reg                       above_floor_q;
+  reg  [NVU_FP_TRUST_W-1:0] side_prod_q;
+  reg  [NVU_FP_TRUST_W-1:0] floor_prod_q;
+  reg  [NVU_FP_TRUST_W-1:0] peak_side_q;
+  reg                       level_ok_q;
+
+  // Only the mean of the eight noise taps is kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ NVU_FP_NSUM_W-1:0] sts_noise_mean;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ NVU_FP_SIDE_W-1:0] floor_ext;
+  wire [ NVU_FP_SIDE_W-1:0] trust_peak_ext;
+
+  assign sts_noise_mean = sts_chain_noise_sum >> NVU_FP_STS_NLOG;
+  assign floor_ext = {{(NVU_FP_SIDE_W - NVU_FP_MAG_W) {1'b0}}, floor_q};
+  assign trust_peak_ext = {{(NVU_FP_SIDE_W - NVU_FP_MAG_W) {1'b0}}, trust_peak_q};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      side_sum_q <= {NVU_FP_SIDE_W{1'b0}};
-    end else if (sts_chain_done) begin
-      side_sum_q <= peak_class_sum - sts_peak_ext;
+      side_sum_q    <= {NVU_FP_SIDE_W{1'b0}};
+      floor_q       <= {NVU_FP_MAG_W{1'b0}};
+      trust_peak_q  <= {NVU_FP_MAG_W{1'b0}};
+      floor_five_q  <= {NVU_FP_SIDE_W{1'b0}};
+      floor_six_q   <= {NVU_FP_SIDE_W{1'b0}};
+      peak_forty_q  <= {NVU_FP_TRUST_W{1'b0}};
+      side_lo_q     <= {PNR_HALF_W{1'b0}};
+      side_hi_q     <= {PNR_HALF_W{1'b0}};
+      floor_lo_q    <= {PNR_HALF_W{1'b0}};
+      floor_hi_q    <= {PNR_HALF_W{1'b0}};
+      above_floor_q <= 1'b0;
+      side_prod_q   <= {NVU_FP_TRUST_W{1'b0}};
+      floor_prod_q  <= {NVU_FP_TRUST_W{1'b0}};
+      peak_side_q   <= {NVU_FP_TRUST_W{1'b0}};
+      level_ok_q    <= 1'b0;
+    end else begin
+      if (sts_chain_done) begin
+        side_sum_q   <= class_rest_q[sts_chain_peak_tap[NVU_FP_STS_CLASS_W-1:0]];
+        floor_q      <= sts_noise_mean[NVU_FP_MAG_W-1:0];
+        trust_peak_q <= sts_chain_peak;
+      end
+
+      // Constant multiples
+      floor_five_q <= floor_ext * NVU_FP_SIDE_KEPT;
+      floor_six_q <= floor_ext * NVU_FP_STS_FLOOR;
+      peak_forty_q <= {{(NVU_FP_TRUST_W - NVU_FP_MAG_W) {1'b0}}, trust_peak_q} * NVU_FP_PEAK_SCALE;
+
+      // PNR products
+      side_lo_q <= cfg_sts_pnr[3:0] * side_sum_q;
+      side_hi_q <= cfg_sts_pnr[7:4] * side_sum_q;
+      floor_lo_q <= cfg_sts_pnr[3:0] * floor_five_q;
+      floor_hi_q <= cfg_sts_pnr[7:4] * floor_five_q;
+
+      // Both sides of the compare
+      above_floor_q <= trust_peak_ext >= floor_six_q;
+      side_prod_q <= {side_hi_q, 4'd0} + {5'd0, side_lo_q};
+      floor_prod_q <= {floor_hi_q, 4'd0} + {5'd0, floor_lo_q};
+      peak_side_q <= peak_forty_q + floor_prod_q;
+      level_ok_q <= above_floor_q && (peak_side_q >= side_prod_q);
     end
   end
 
   // ==========================================================================
   // Agreement
   // ==========================================================================
-  // Trust needs 16 x 7 peak >= PNR x side sum, the peak against the mean of
-  // its seven sidelobe taps. The 8x27 product is split by nibble like the
-  // search thresholds.
-  localparam integer PNR_HALF_W = NVU_FP_SIDE_W + 4;
-  localparam integer PNR_W = NVU_FP_SIDE_W + NVU_FP_CFG_W;
-
   reg                              agr_valid_q;
   reg                              agr_found_q;
-  reg         [    PNR_HALF_W-1:0] pnr_lo_q;
-  reg         [    PNR_HALF_W-1:0] pnr_hi_q;
-  reg         [         PNR_W-1:0] peak_scaled_q;
+  reg                              agr_level_q;
   reg signed  [ NVU_FP_DIFF_W-1:0] diff_q;
   reg         [NVU_FP_INDEX_W-1:0] sts_index_q;
 
   wire signed [ NVU_FP_DIFF_W-1:0] sts_ref;
   wire signed [ NVU_FP_DIFF_W-1:0] pre_ref;
-  wire        [         PNR_W-1:0] sts_peak_wide;
 
   assign sts_ref = $signed(
       {3'b000, sts_ref_index}
@@ -536,40 +633,33 @@ module nvu_fp (
   ) - $signed(
       {{(NVU_FP_DIFF_W - NVU_FP_INDEX_W) {cfo_res_mean[NVU_FP_INDEX_W-1]}}, cfo_res_mean}
   );
-  assign sts_peak_wide = {{(PNR_W - NVU_FP_MAG_W) {1'b0}}, sts_srch_peak};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      agr_valid_q   <= 1'b0;
-      agr_found_q   <= 1'b0;
-      pnr_lo_q      <= {PNR_HALF_W{1'b0}};
-      pnr_hi_q      <= {PNR_HALF_W{1'b0}};
-      peak_scaled_q <= {PNR_W{1'b0}};
-      diff_q        <= {NVU_FP_DIFF_W{1'b0}};
-      sts_index_q   <= {NVU_FP_INDEX_W{1'b0}};
+      agr_valid_q <= 1'b0;
+      agr_found_q <= 1'b0;
+      agr_level_q <= 1'b0;
+      diff_q      <= {NVU_FP_DIFF_W{1'b0}};
+      sts_index_q <= {NVU_FP_INDEX_W{1'b0}};
     end else begin
       agr_valid_q <= sts_ref_done & ~seq_abort;
       if (sts_ref_done) begin
-        agr_found_q   <= sts_srch_found;
-        pnr_lo_q      <= cfg_sts_pnr[3:0] * side_sum_q;
-        pnr_hi_q      <= cfg_sts_pnr[7:4] * side_sum_q;
-        peak_scaled_q <= (sts_peak_wide << 7) - (sts_peak_wide << 4);
-        diff_q        <= sts_ref - pre_ref;
-        sts_index_q   <= sts_ref_index;
+        agr_found_q <= sts_srch_found;
+        agr_level_q <= level_ok_q;
+        diff_q      <= sts_ref - pre_ref;
+        sts_index_q <= sts_ref_index;
       end
     end
   end
 
-  wire [        PNR_W-1:0] pnr_prod;
   wire [NVU_FP_DIFF_W-1:0] diff_abs;
   wire [NVU_FP_DIFF_W-1:0] margin_units;
   wire                     sts_trusted;
   wire                     sts_agrees;
 
-  assign pnr_prod     = {pnr_hi_q, 4'd0} + {4'd0, pnr_lo_q};
   assign diff_abs     = diff_q[NVU_FP_DIFF_W-1] ? -diff_q : diff_q;
   assign margin_units = {{(NVU_FP_DIFF_W - NVU_FP_CFG_W - 3) {1'b0}}, cfg_sts_margin, 3'd0};
-  assign sts_trusted  = agr_found_q && (peak_scaled_q >= pnr_prod);
+  assign sts_trusted  = agr_found_q && agr_level_q;
   assign sts_agrees   = sts_trusted && (diff_abs <= margin_units);
 
   reg                       sts_ready_q;
