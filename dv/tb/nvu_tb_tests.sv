@@ -130,7 +130,7 @@ class nvu_tb_env;
     add_reg(NVU_REG_ACQ_CFG, "ACQ_CFG", ACC_RW, 32'h4008, 32'hFF1F, 1);
     add_reg(NVU_REG_CIR_CFG, "CIR_CFG", ACC_RW, 32'h20, 32'hF1FF, 1);
     add_reg(NVU_REG_FP_CFG, "FP_CFG", ACC_RW, 32'h4030, 32'hFFFF, 1);
-    add_reg(NVU_REG_STS_CFG, "STS_CFG", ACC_RW, 32'h0060_20F0, 32'h00FF_FFFF, 1);
+    add_reg(NVU_REG_STS_CFG, "STS_CFG", ACC_RW, 32'h00A0_20F0, 32'h00FF_FFFF, 1);
     add_reg(NVU_REG_STS_FRAME, "STS_FRAME", ACC_RW, 0, 32'hFFFF_FFFF, 1);
     add_reg(NVU_REG_TX_LEN, "TX_LEN", ACC_RW, 0, 32'h3FF, 1);
     // CFO_CFG and SFD_CFG fields are not yet defined, so only bits that were

@@ -154,7 +154,7 @@ module nvu_host_cfg (
   localparam [NVU_FP_FIELD_W-1:0] FP_PEAK_RESET = 8'h40;
   localparam [NVU_STS_OFFSET_W-1:0] STS_OFFSET_RESET = 8'hF0;
   localparam [NVU_STS_MARGIN_W-1:0] STS_MARGIN_RESET = 8'h20;
-  localparam [NVU_STS_PNR_W-1:0] STS_PNR_RESET = 8'h60;
+  localparam [NVU_STS_PNR_W-1:0] STS_PNR_RESET = 8'hA0;
 
   localparam [CFG_W-1:0] CFG_RESET = {
     {NVU_MODE_W{1'b0}},
