@@ -298,6 +298,12 @@ CIR                       Normalized correlation with the noise-free despread ch
                           the drift of the accumulation and shifted by up to 1.5 samples for the
                           unreadable mean residual, at least 0.9 over the search window; peak within
                           one tap of the strongest path; FP_INDEX within one tap of the first path
+STS first path            STS_FP_INDEX, STS_VALID and ATTACK (``fp_sts_index``, ``fp_sts_valid``,
+                          ``fp_attack``) from the STS search, trust and agreement of the NVU-1
+                          First-Path Unit Specification (section 5) on the 64 STS taps that
+                          ``nvu_fp`` read, exact. The taps, residuals and configuration are traced
+                          at the unit's ports by ``nvu_tb_fp_trace`` while the test dumps the tag's
+                          commands or runs with ``+fptrace``
                           at the best shift
 Offset                    CFO_PPM and CFO_NCO within 1 ppm of the sender's true offset, a positive
                           offset being a fast sender. The bound is 3 ppm with N = 62 and fewer than
@@ -860,6 +866,11 @@ Model               Contents and its independent check
                     for the SNR statements. The self-test decodes 1,023 octets without error
                     at 9.0 dB (6.8 Mb/s) and 17.0 dB (27.2 Mb/s)
 ``check_data.py``   Post-check of the end-to-end STS and data tests
+``fp.py``           Bit-exact STS first path, trust and agreement. The model test
+                    ``test_sts_trust`` checks the trust rule on hand-built CIRs and measures
+                    the genuine, forged and shifted rates of the NVU-1 First-Path Unit
+                    Specification (section 5.2) on STS CIRs formed from the keystream
+                    correlation at every lag
 ==================  ==========================================================================
 
 ``check_data`` rebuilds every dumped frame with ``air.py`` and requires the nonzero pulses of
@@ -975,7 +986,10 @@ decoder model against ``galois`` and ``reedsolo``.
 -----------
 
 The model self-tests pass (``python3 dv/model/tests/test_coding.py``, 538 checks, and
-``test_sts.py``, 78 checks). On the integrated top level (section 7.8) the STS and data lists
+``test_sts.py``, 78 checks). ``test_sts_trust`` passes with no genuine failure at the target in
+2,000 frames for each segment count, at most 2 of 150 forged frames valid in any case and no
+shifted frame valid (``make ci``, commit ``047b0be``, NVU-1 First-Path Unit Specification, section
+5.2). On the integrated top level (section 7.8) the STS and data lists
 give the outcome below.
 
 ==============================  =============================================================

@@ -18,3 +18,4 @@ dv/tb/nvu_tb_cir_trace.sv
 dv/tb/nvu_tb_seq_trace.sv
 dv/tb/nvu_tb_sfd_trace.sv
 dv/tb/nvu_tb_dem_trace.sv
+dv/tb/nvu_tb_fp_trace.sv

@@ -21,6 +21,11 @@ SHAPE_MIN = 0.9
 # Symbols of the SFD template, over which the slips are centred
 TEMPLATE_SYMBOLS = 64
 
+STS_RESULT_FIELDS = ("cycle", "fp_index", "fp_sts_index", "valid", "attack", "span", "res_mean",
+                     "res_sts", "chain", "peak_tap", "fp_noise", "fp_peak", "sts_segs", "offset",
+                     "margin", "pnr")
+
+
 def parse_fields(text):
     """'key value key value ...' into a dict of strings."""
     words = text.split()
@@ -31,7 +36,7 @@ def load(folder):
     trace = {"head": {}, "code": 0, "links": {}, "paths": {}, "config": None, "rx": [],
              "adc": {}, "cir": {}, "twr": None, "irq": {}, "rxcfg": None, "commands": {},
              "cir_commands": {}, "cir_reads": {}, "end": False, "frames": {}, "verdicts": {},
-             "projections": {}}
+             "projections": {}, "sts_taps": {}, "sts_results": {}}
     with open(os.path.join(folder, "e2e_trace.txt")) as handle:
         for line in handle:
             line = line.rstrip("\n")
@@ -91,6 +96,15 @@ def load(folder):
             elif line.startswith("Q "):
                 values = [int(v) for v in line.split()[1:]]
                 trace["projections"].setdefault(values[0], []).append(tuple(values[1:]))
+            elif line.startswith("ST "):
+                values = [int(v) for v in line.split()[1:]]
+                taps = trace["sts_taps"].setdefault(values[0], {})
+                taps[values[1]] = [fp.signed(v, 24) for v in values[2:6]]
+            elif line.startswith("SF "):
+                values = [int(v) for v in line.split()[1:]]
+                fields = dict(zip(STS_RESULT_FIELDS, values[1:]))
+                fields["taps"] = trace["sts_taps"].pop(values[0], {})
+                trace["sts_results"].setdefault(values[0], []).append(fields)
             elif line.startswith("K "):
                 values = tuple(int(v) for v in line.split()[1:])
                 trace["cir_commands"].setdefault(values[0], set()).add(values[1:])
@@ -137,6 +151,42 @@ def link_for(trace, record):
             link["rx_shift"] = int(record.get("rx_shift", 0))
             return link
     return None
+
+
+def check_sts_first_path(trace, report):
+    """STS first path, trust and agreement of every traced fp_done against the model.
+
+    Returns the number of fp_done results with STS that were checked.
+    """
+    checked = 0
+    for device, results in trace["sts_results"].items():
+        for result in results:
+            cycle = result["cycle"]
+            if result["sts_segs"] == 0:
+                report.expect(f"device {device}: STS results of a frame without STS", (0, 0, 0),
+                              (result["fp_sts_index"], result["valid"], result["attack"]), cycle)
+                continue
+            taps = result["taps"]
+            if sorted(taps) != list(range(fp.STS_TAPS)):
+                report.expect(f"device {device}: STS taps read before fp_done", fp.STS_TAPS,
+                              len(taps), cycle)
+                continue
+            chain = result["chain"]
+            taps_i = [taps[t][2 * chain] for t in range(fp.STS_TAPS)]
+            taps_q = [taps[t][2 * chain + 1] for t in range(fp.STS_TAPS)]
+            search = fp.sts_first_path(taps_i, taps_q, result["peak_tap"], result["offset"],
+                                       result["fp_noise"], result["fp_peak"], result["span"] // 16)
+            verdict = fp.sts_agreement(search, result["fp_index"], result["res_mean"],
+                                       result["res_sts"], result["margin"], result["pnr"])
+            figures = (f"peak {search['peak']} at {search['peak_at']}, noise {search['noise']}, "
+                       f"S_side {verdict['side']}, d {verdict['d']}")
+            report.expect(f"device {device}: fp_sts_index ({figures})", search["fp_sts_index"],
+                          result["fp_sts_index"], cycle)
+            report.expect(f"device {device}: fp_sts_valid and fp_attack ({figures})",
+                          (int(verdict["agrees"]), int(not verdict["agrees"])),
+                          (result["valid"], result["attack"]), cycle)
+            checked += 1
+    return checked
 
 
 def check_rx_record(trace, record, report):
@@ -899,6 +949,9 @@ def main(folder, exact=False, pairs=False, coarse=False):
         print(f"first path of {exact_frames} frames against the bit-exact model on both chains")
     if trace["frames"]:
         print(f"drift term checked in {drift_checked} of {len(trace['rx'])} frames")
+    sts_checked = check_sts_first_path(trace, report)
+    if sts_checked:
+        print(f"STS first path and agreement of {sts_checked} frames against the bit-exact model")
     if trace["adc"] and trace["rx"][0].get("done") == "1":
         check_adc(trace, trace["rx"][0], report, symbol, spread, length, combine)
         held = bool(int(trace["config"].get("hold", 0)))
