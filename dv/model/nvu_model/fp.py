@@ -394,7 +394,7 @@ def sts_first_path(taps_i, taps_q, peak_tap, offset, noise_factor, peak_fraction
 
 
 SIDE_TAPS_KEPT = 5
-STS_FLOOR = 6
+STS_FLOOR = 5
 
 
 def sidelobe_sum(mags, peak_at):

@@ -215,9 +215,9 @@ def check_rule():
     expect("rule: noise above", not trusted([150] * 4 + [151, 900, 800], 160, noise=100),
            "trusted")
 
-    # the peak must be six times the noise floor
-    expect("rule: floor at the limit", trusted([0] * 7, noise=166), "not trusted")
-    expect("rule: floor above", not trusted([0] * 7, noise=167), "trusted")
+    # the peak must be five times the noise floor
+    expect("rule: floor at the limit", trusted([0] * 7, noise=200), "not trusted")
+    expect("rule: floor above", not trusted([0] * 7, noise=201), "trusted")
 
     # no edge is never trusted
     expect("rule: no edge", not trusted([0] * 7, edge=None), "trusted")
