@@ -444,7 +444,7 @@ may be ordered either way, because the sum does not change. With N_s the STS noi
 hold:
 
 * the STS search found an edge,
-* peak_s >= 6 x N_s, and
+* peak_s >= 5 x N_s, and
 * 40 x peak_s + 5 x PNR x N_s >= PNR x S_side.
 
 The last condition reads peak_s >= (PNR / 8) x (S_side / 5 - N_s). PNR is therefore unsigned Q5.3,
@@ -452,7 +452,10 @@ the least ratio of the peak to the mean level of the five sidelobe taps above th
 Every term is an exact unsigned integer, and each side of the compare is below 2^34. The noise
 floor is subtracted because a genuine STS whose peak drops towards the thermal noise, for example
 after a loss of coherence during the accumulation, would otherwise fail on noise alone. The floor
-condition keeps a weak forged STS untrusted, whose sidelobe taps then hold mostly noise.
+condition keeps a weak forged STS untrusted, whose sidelobe taps then hold mostly noise. Its
+factor of five lies below the 6.9 that the weakest of 338 traced genuine frames of the target
+conditions reached with the present offset loop (306 frames of the target run of ``make target``
+and the 32 of ``e2e_target_slice``, traced with commit ``000f0a7``).
 
 S_side equals the sum of m over the eight STS taps whose index is congruent to P_s modulo 8, less
 the three largest m among them, the largest being peak_s. It can be formed while the taps are read
@@ -470,7 +473,7 @@ is zero and ``fp_sts_valid`` and ``fp_attack`` are clear.
 
 The reset values PNR = 160 (20.0) and MARGIN = 32 (two samples) were set with the model test
 ``test_sts_trust`` (``python3 dv/model/tests/test_sts_trust.py``, run by ``make ci``, commit
-``047b0be``). It forms the STS CIR of the selected chain from the keystream correlations at every
+``e917e6a``). It forms the STS CIR of the selected chain from the keystream correlations at every
 lag, with the pulse of the NVU-1 Air Format Specification (section 7), and the preamble CIRs of
 both chains, and runs both bit-exact searches of this unit with the reset values of FP_CFG and
 STS_CFG. The noise per sample is the one that gives the preamble CIR a PNR of 30 dB at ACC_COUNT 48
@@ -500,12 +503,12 @@ almost none (0.5 LSB per sample). The frames that ended with ``fp_sts_valid`` se
 =======  ========  ==========  ==========  ==========
 PRF      Segments  30 dB       48 dB       No noise
 =======  ========  ==========  ==========  ==========
-62.4     1         0 / 150     0 / 150     0 / 150
-124.8    1         0 / 150     0 / 150     2 / 150
+62.4     1         0 / 150     1 / 150     0 / 150
+124.8    1         0 / 150     1 / 150     2 / 150
 62.4     2         0 / 150     0 / 150     1 / 150
-124.8    2         0 / 150     0 / 150     0 / 150
+124.8    2         0 / 150     0 / 150     1 / 150
 62.4     4         0 / 150     0 / 150     0 / 150
-124.8    4         0 / 150     0 / 150     0 / 150
+124.8    4         0 / 150     1 / 150     1 / 150
 =======  ========  ==========  ==========  ==========
 
 A genuine STS shifted by -6 and +6 samples against the preamble, the shifts of the bench test

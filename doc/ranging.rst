@@ -62,7 +62,7 @@ disagreement is::
 The STS first path is trusted only when all conditions below hold:
 
 * the leading-edge search in the STS CIR found a tap above its thresholds,
-* the STS CIR peak is at least six times the STS noise floor, and
+* the STS CIR peak is at least five times the STS noise floor, and
 * the STS CIR peak exceeds the mean magnitude of the five smaller of its seven sidelobe taps (the
   STS taps a nonzero multiple of eight taps away from it), less the noise floor, by at least
   STS_CFG.PNR (unsigned Q5.3 amplitude ratio).

@@ -988,7 +988,7 @@ decoder model against ``galois`` and ``reedsolo``.
 The model self-tests pass (``python3 dv/model/tests/test_coding.py``, 538 checks, and
 ``test_sts.py``, 78 checks). ``test_sts_trust`` passes with no genuine failure at the target in
 2,000 frames for each segment count, at most 2 of 150 forged frames valid in any case and no
-shifted frame valid (``make ci``, commit ``047b0be``, NVU-1 First-Path Unit Specification, section
+shifted frame valid (``make ci``, commit ``e917e6a``, NVU-1 First-Path Unit Specification, section
 5.2). On the integrated top level (section 7.8) the STS and data lists
 give the outcome below.
 
