@@ -453,9 +453,10 @@ Every term is an exact unsigned integer, and each side of the compare is below 2
 floor is subtracted because a genuine STS whose peak drops towards the thermal noise, for example
 after a loss of coherence during the accumulation, would otherwise fail on noise alone. The floor
 condition keeps a weak forged STS untrusted, whose sidelobe taps then hold mostly noise. Its
-factor of five lies below the 6.9 that the weakest of 338 traced genuine frames of the target
-conditions reached with the present offset loop (306 frames of the target run of ``make target``
-and the 32 of ``e2e_target_slice``, traced with commit ``000f0a7``).
+factor of five lies below the ratio peak_s / N_s of 6.9 that the weakest of 432 traced genuine
+frames at the target conditions reached with the present offset loop. These are the 400 frames of
+the target run (``make target``) and the 32 of ``e2e_target_slice``, traced with commit
+``000f0a7``, and every one of them is trusted and agrees under the rule above.
 
 S_side equals the sum of m over the eight STS taps whose index is congruent to P_s modulo 8, less
 the three largest m among them, the largest being peak_s. It can be formed while the taps are read
