@@ -198,7 +198,7 @@ module nvu_fp_chk (
 
     peak = 36'(peak_level);
     pnr  = 36'(pnr_field);
-    return peak >= 6 * noise && 40 * peak + 5 * pnr * noise >= pnr * side_sum;
+    return peak >= 5 * noise && 40 * peak + 5 * pnr * noise >= pnr * side_sum;
   endfunction
 
   logic sts_level_ok;

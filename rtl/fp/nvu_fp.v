@@ -535,7 +535,7 @@ module nvu_fp (
   // ==========================================================================
   // Trust level
   // ==========================================================================
-  // Trust needs peak >= 6 x floor and 40 x peak + 5 x PNR x floor >= PNR x
+  // Trust needs peak >= 5 x floor and 40 x peak + 5 x PNR x floor >= PNR x
   // side sum. The stages run freely from the figures taken at sts_chain_done
   // and settle within six cycles, long before sts_ref_done samples them.
   localparam integer PNR_HALF_W = NVU_FP_SIDE_W + 4;
@@ -543,8 +543,8 @@ module nvu_fp (
   reg  [ NVU_FP_SIDE_W-1:0] side_sum_q;
   reg  [  NVU_FP_MAG_W-1:0] floor_q;
   reg  [  NVU_FP_MAG_W-1:0] trust_peak_q;
-  reg  [ NVU_FP_SIDE_W-1:0] floor_five_q;
-  reg  [ NVU_FP_SIDE_W-1:0] floor_six_q;
+  reg  [ NVU_FP_SIDE_W-1:0] floor_side_q;
+  reg  [ NVU_FP_SIDE_W-1:0] floor_limit_q;
   reg  [NVU_FP_TRUST_W-1:0] peak_forty_q;
   reg  [    PNR_HALF_W-1:0] side_lo_q;
   reg  [    PNR_HALF_W-1:0] side_hi_q;
@@ -572,8 +572,8 @@ module nvu_fp (
       side_sum_q    <= {NVU_FP_SIDE_W{1'b0}};
       floor_q       <= {NVU_FP_MAG_W{1'b0}};
       trust_peak_q  <= {NVU_FP_MAG_W{1'b0}};
-      floor_five_q  <= {NVU_FP_SIDE_W{1'b0}};
-      floor_six_q   <= {NVU_FP_SIDE_W{1'b0}};
+      floor_side_q  <= {NVU_FP_SIDE_W{1'b0}};
+      floor_limit_q <= {NVU_FP_SIDE_W{1'b0}};
       peak_forty_q  <= {NVU_FP_TRUST_W{1'b0}};
       side_lo_q     <= {PNR_HALF_W{1'b0}};
       side_hi_q     <= {PNR_HALF_W{1'b0}};
@@ -592,18 +592,18 @@ module nvu_fp (
       end
 
       // Constant multiples
-      floor_five_q <= floor_ext * NVU_FP_SIDE_KEPT;
-      floor_six_q <= floor_ext * NVU_FP_STS_FLOOR;
+      floor_side_q <= floor_ext * NVU_FP_SIDE_KEPT;
+      floor_limit_q <= floor_ext * NVU_FP_STS_FLOOR;
       peak_forty_q <= {{(NVU_FP_TRUST_W - NVU_FP_MAG_W) {1'b0}}, trust_peak_q} * NVU_FP_PEAK_SCALE;
 
       // PNR products
       side_lo_q <= cfg_sts_pnr[3:0] * side_sum_q;
       side_hi_q <= cfg_sts_pnr[7:4] * side_sum_q;
-      floor_lo_q <= cfg_sts_pnr[3:0] * floor_five_q;
-      floor_hi_q <= cfg_sts_pnr[7:4] * floor_five_q;
+      floor_lo_q <= cfg_sts_pnr[3:0] * floor_side_q;
+      floor_hi_q <= cfg_sts_pnr[7:4] * floor_side_q;
 
       // Both sides of the compare
-      above_floor_q <= trust_peak_ext >= floor_six_q;
+      above_floor_q <= trust_peak_ext >= floor_limit_q;
       side_prod_q <= {side_hi_q, 4'd0} + {5'd0, side_lo_q};
       floor_prod_q <= {floor_hi_q, 4'd0} + {5'd0, floor_lo_q};
       peak_side_q <= peak_forty_q + floor_prod_q;

@@ -89,7 +89,7 @@ localparam integer NVU_FP_STS_CLASS_W = 3;
 localparam integer NVU_FP_SIDE_W      = NVU_FP_MAG_W + NVU_FP_STS_CLASS_W;
 localparam integer NVU_FP_TRUST_W     = NVU_FP_SIDE_W + NVU_FP_CFG_W + 1;
 localparam [2:0]   NVU_FP_SIDE_KEPT   = 3'd5;
-localparam [2:0]   NVU_FP_STS_FLOOR   = 3'd6;
+localparam [2:0]   NVU_FP_STS_FLOOR   = 3'd5;
 localparam [5:0]   NVU_FP_PEAK_SCALE  = 6'd40;
 
 // ----------------------------------------------------------------------------
