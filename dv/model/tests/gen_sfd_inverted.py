@@ -31,6 +31,9 @@ TAIL_SYMBOLS = 12
 TAIL_WINDOWS = 4
 ACQ_M = 4
 ACQ_CFAR = 0x1A
+# The stored cases were made with the earlier coarse rule of four DIFF projections and a floor
+# of 128, which is kept here so that they regenerate unchanged
+COARSE_SYMBOLS = 4
 COARSE_MIN = 128
 SETTLE_CYC = 80
 LOAD_CYC = 22
@@ -151,7 +154,7 @@ def run_frame(prf_high, ppm, delay, phase, sigma, seed, table=sfd.EXAMPLE_SFD8, 
         if coarse_done is None or coarse_done > ready - PROJ_CYC + MODE_CYC:
             if previous is not None and coarse is None:
                 diff.append(shifted(sum(t.conjugate() * w for t, w in zip(previous, window))))
-                if len(diff) == cfo.COARSE_SYMBOLS:
+                if len(diff) == COARSE_SYMBOLS:
                     total_i = sum(v[0] for v in diff)
                     total_q = sum(v[1] for v in diff)
                     angle, size = cfo.cordic(total_i, total_q)
