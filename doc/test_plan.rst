@@ -451,11 +451,13 @@ e2e_sfd_last_*           With the SFD ports traced, a last SFD symbol of the wro
                          preamble symbols, so slips move the windows and the RMARKER
 e2e_pullin_*             One frame of the target test at N = 62 or N = 124, +40 or -40 ppm,
                          NCO_INIT = 0, the soft SFD rule and 12 dB per symbol (30 dB over 64
-                         accumulated symbols). The post-check holds the coarse word to the NVU-1 Offset Tracker
-                         Specification, section 5.2, and runs the loop of section 6 from it on the
-                         traced projections. The loop's words must equal the traced NCO loads up to
-                         the SFD, and its F after the last projection block before ``sfd_confirm``
-                         must lie within 1 ppm (218 LSB) of the word of the channel's offset
+                         accumulated symbols). The post-check holds the coarse word to the NVU-1
+                         Offset Tracker Specification, section 5.2, and runs the loop of section 6
+                         and the fit of section 6.4 from it on the traced projections and NCO
+                         loads. The loop's words must equal the traced loads up to the last block,
+                         and the fit word of the preamble finish (section 6.5) must be loaded 36
+                         to 92 cycles after ``sfd_confirm``. F after that load must lie within
+                         1 ppm (218 LSB) of the word of the channel's offset
 e2e_rearm_n124           AUTO_REARM through PTO, SFDTO (a TX table of all +1) and SFD_FAIL, then a
                          good frame; result sets opened equal operations ended
 e2e_back2back_n124       Three frames one gap apart with delays 3.37 samples apart, the receiver

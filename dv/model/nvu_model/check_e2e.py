@@ -440,7 +440,6 @@ def check_adc(trace, record, report, symbol, spread, length, combine):
 # Coarse offset word
 # ----------------------------------------------------------------------------
 
-COARSE_MIN = 128
 COARSE_LOAD_CYCLES = 22
 PHASE_HUNT = 7
 
@@ -448,12 +447,13 @@ PHASE_HUNT = 7
 def check_coarse(trace, report, symbol):
     """Coarse word of every detection against the rule of the offset tracker.
 
-    The first four DIFF projections after a detection in RX_HUNT are added into
-    D, and the word loaded 22 cycles after the fourth is W plus the CORDIC angle
-    of D times RS, or W unchanged when the CORDIC magnitude of D is below 128.
-    W is the last word loaded before the detection. Returns the frames checked
-    and how many of them kept W.
+    The first K DIFF projections after a detection in RX_HUNT (K by symbol
+    length) are added into D, and the word loaded 22 cycles after the K-th is
+    the model's coarse word from W and D, which keeps W below the magnitude
+    floor. W is the last word loaded before the detection. Returns the frames
+    checked and how many of them kept W.
     """
+    count = cfo.coarse_symbols(symbol)
     checked = kept = 0
     for device, verdicts in trace["verdicts"].items():
         projections = trace["projections"].get(device, [])
@@ -461,25 +461,27 @@ def check_coarse(trace, report, symbol):
         for cycle, phase, detect, *_ in verdicts:
             if not detect or phase != PHASE_HUNT:
                 continue
-            diffs = [row for row in projections if row[0] > cycle and not row[1]][:cfo.COARSE_SYMBOLS]
+            diffs = [row for row in projections if row[0] > cycle and not row[1]][:count]
             before = [word for at, word in loads if at <= cycle]
-            if len(diffs) < cfo.COARSE_SYMBOLS or not before:
+            if len(diffs) < count or not before:
                 continue
             total_i = sum(row[2] for row in diffs)
             total_q = sum(row[3] for row in diffs)
-            _, magnitude = cfo.cordic(total_i, total_q)
+            _, magnitude = cfo.cordic(total_i + count // 2, total_q + count // 2)
+            below = magnitude < cfo.COARSE_MIN * count
             word = before[-1] % cfo.NCO_MOD
-            expected = word if magnitude < COARSE_MIN else cfo.coarse_word(word, total_i, total_q,
-                                                                           symbol)
+            expected = cfo.coarse_word(word, total_i, total_q, symbol)
             load_cycle = diffs[-1][0] + COARSE_LOAD_CYCLES
             seen = [w % cfo.NCO_MOD for at, w in loads if at == load_cycle]
-            report.expect(f"coarse word after the detection in cycle {cycle} (D = {total_i} "
-                          f"{total_q}, CORDIC magnitude {magnitude})", expected,
+            report.expect(f"coarse word after the detection in cycle {cycle} ({count} DIFF "
+                          f"projections, D = {total_i} {total_q}, CORDIC magnitude {magnitude}, "
+                          f"floor {cfo.COARSE_MIN * count})", expected,
                           seen[0] if seen else "no load", load_cycle)
-            print(f"coarse: detection {cycle}, D {total_i} {total_q}, magnitude {magnitude}, "
-                  f"word {expected - (cfo.NCO_MOD if expected >= cfo.NCO_MOD // 2 else 0)}")
+            print(f"coarse: detection {cycle}, D {total_i} {total_q} over {count} projections, "
+                  f"magnitude {magnitude}{' below the floor' if below else ''}, "
+                  f"word {cfo.signed(expected, 24)}")
             checked += 1
-            kept += magnitude < COARSE_MIN
+            kept += below
     return checked, kept
 
 
@@ -808,6 +810,10 @@ def check_cir_exact(trace, record, report, symbol, spread, length, held):
 # ----------------------------------------------------------------------------
 
 LOAD_CYCLES = 22
+ANGLE_CYCLES = 19
+SETTLE_CYCLES = 80
+RESULT_CYCLES = 35
+FINISH_CYCLES = 56
 WORD_BOUND_PPM = 1.0
 EVENT_ATTACK = 11
 
@@ -848,16 +854,30 @@ def traced_frames(folder, device=TAG):
     return frames
 
 
-def loop_at_sfd(frame, symbol):
-    """Loop of the offset tracker run on the traced projections of one frame.
+def block_sum(values):
+    """Sum of a projection block with the polarity of each projection removed."""
+    total_i = total_q = 0
+    for value_i, value_q in values:
+        if value_i < 0:
+            value_i, value_q = -value_i, -value_q
+        total_i += value_i
+        total_q += value_q
+    return total_i, total_q
 
-    The loop starts from the traced coarse load, 22 cycles after the fourth DIFF
+
+def loop_at_sfd(frame, symbol):
+    """Loop and fit of the offset tracker run on the traced projections of one frame.
+
+    The loop starts from the traced coarse load, 22 cycles after the K-th DIFF
     projection that follows the last detection in RX_HUNT, because --coarse
-    checks that word against its rule. Template projections from then until
-    sfd_confirm form blocks of B, each of which updates the loop, unless its
-    load would come after the frame end. Returns the model loop, the loads it
-    expects by cycle, and the detection, coarse load and confirm cycles, or
-    None without a detection.
+    checks that word against its rule. Template projections from
+    cfo_coarse_done until sfd_confirm form blocks of B, each of which updates
+    the loop, unless its load would come after the frame end. Every accepted
+    block enters the fit in the cycle its angle leaves the CORDIC, with the
+    NCO phase of the traced loads. The preamble finish then gives the fit
+    word. Returns a dict with the loop, the block loads it expects by cycle,
+    the fit word or None, and the detection, coarse load, confirm and frame
+    end cycles, or None without a detection.
     """
     detections = [row[0] for row in frame["verdicts"] if row[2] and row[1] == PHASE_HUNT]
     confirms = [row[0] for row in frame["verdicts"] if row[4]]
@@ -869,40 +889,71 @@ def loop_at_sfd(frame, symbol):
     ends = [row[0] for row in frame["verdicts"] if row[7] and row[0] > detect]
     end = ends[0] if ends else None
     later = [row for row in frame["projections"] if row[0] > detect]
-    diffs = [row for row in later if not row[1]][:cfo.COARSE_SYMBOLS]
-    if len(diffs) < cfo.COARSE_SYMBOLS:
+    count = cfo.coarse_symbols(symbol)
+    diffs = [row for row in later if not row[1]][:count]
+    if len(diffs) < count:
         return None
     coarse_at = diffs[-1][0] + LOAD_CYCLES
     coarse = [word for cycle, word in frame["loads"] if cycle == coarse_at]
     if not coarse:
         return None
-    loop = cfo.Loop(coarse[0])
+
+    # lagged words from the traced loads
+    before = [word for cycle, word in frame["loads"] if cycle <= detect]
+    words = cfo.Words(detect, before[-1] if before else 0)
+    for cycle, word in frame["loads"]:
+        if cycle > detect:
+            words.load(cycle, word)
+
+    # blocks, loop and fit
+    loop = cfo.Loop(coarse[0], wide=cfo.MODES[symbol][4])
+    fit = cfo.Fit()
     expected = {}
     size = cfo.MODES[symbol][2]
     block = []
+    projections = 0
     for cycle, template, value_i, value_q in later:
-        if not template or cycle <= coarse_at or (confirm is not None and cycle > confirm):
+        if not template or cycle < coarse_at + SETTLE_CYCLES:
+            continue
+        if confirm is not None and cycle > confirm:
             continue
         # an update that would land after the frame end is never loaded
         if end is not None and cycle + LOAD_CYCLES > end:
             break
         block.append((value_i, value_q))
-        if len(block) == size:
-            updates = loop.updates
-            word = loop.block(block, symbol)
-            if loop.updates != updates:
-                expected[cycle + LOAD_CYCLES] = word
-            block = []
-    return loop, expected, detect, coarse_at, confirm
+        projections += 1
+        if len(block) < size:
+            continue
+        updates = loop.updates
+        word = loop.block(block, symbol)
+        if loop.updates != updates:
+            expected[cycle + LOAD_CYCLES] = word
+            angle = cfo.cordic_angle(*block_sum(block))
+            fit.add(cfo.SOURCE_BLOCK, cycle + ANGLE_CYCLES, angle, words,
+                    cfo.block_weights(projections - size + 1, size))
+        block = []
+    loop_word = loop.frequency
+
+    # preamble finish and its fit load
+    quotient = fit.quotient() if confirm is not None else None
+    fit_word = None
+    if quotient is not None:
+        fit_word = loop.load_fit(fit.reference, quotient)
+    return {"loop": loop, "fit": fit, "expected": expected, "fit_word": fit_word,
+            "loop_word": loop_word, "detect": detect, "coarse_at": coarse_at, "confirm": confirm,
+            "end": end}
 
 
 def check_sfd_word(folder, report, symbol):
     """F of the offset tracker at the SFD of every frame against the true word.
 
-    F is not a port, so it comes from the specified loop run on the traced
-    projections. The loop words that the model expects must equal the traced
-    NCO loads up to the SFD, which ties the model's F to the design's.
-    Returns the frames checked.
+    F is not a port, so it comes from the specified loop and fit run on the
+    traced projections. The block loads that the model expects must equal the
+    traced NCO loads up to the last block, and the fit load of the preamble
+    finish must appear among the loads from cfo_res_valid to the latest ready
+    cycle of the fit, which ties the model's F to the design's. F at the SFD is
+    the word of that fit load, or the loop's F where the fit gives no slope or
+    the frame ends before the result. Returns the frames checked.
     """
     bound = cfo.word_for_ppm(WORD_BOUND_PPM)
     checked = 0
@@ -912,24 +963,49 @@ def check_sfd_word(folder, report, symbol):
         if result is None:
             report.expect(f"{label}: detection and coarse load traced", "traced", "missing")
             continue
-        loop, expected, detect, coarse_at, confirm = result
+        loop, expected = result["loop"], result["expected"]
+        coarse_at, confirm, end = result["coarse_at"], result["confirm"], result["end"]
+
+        # block loads
         last = max(expected, default=coarse_at)
         seen = {cycle: word for cycle, word in frame["loads"] if coarse_at < cycle <= last}
         for cycle in sorted(set(expected) | set(seen)):
             report.expect(f"{label}: NCO load of the offset tracker model",
                           expected.get(cycle, "no load"), seen.get(cycle, "no load"), cycle)
+
+        # fit load of the preamble finish
+        fit_word = result["fit_word"]
+        frequency = loop.frequency
+        fit_seen = "-"
+        if fit_word is not None:
+            first = confirm + RESULT_CYCLES + 1
+            latest = confirm + RESULT_CYCLES + FINISH_CYCLES + 1
+            window = [word for cycle, word in frame["loads"] if first <= cycle <= latest]
+            fit_seen = " ".join(str(cfo.signed(word, 24)) for word in window) or "none"
+            if end is None or end > latest:
+                report.expect(f"{label}: fit load of the preamble finish among the NCO loads of "
+                              f"cycles {first} to {latest}", cfo.signed(fit_word, 24),
+                              cfo.signed(fit_word, 24) if fit_word in window else
+                              f"loads {fit_seen}", confirm)
+            elif fit_word not in window:
+                frequency = result["loop_word"]
+
         truth = cfo.word_for_ppm(frame["ppm"])
-        error = cfo.signed(loop.frequency - truth, 24)
+        error = cfo.signed(frequency - truth, 24)
+        loop_error = cfo.signed(result["loop_word"] - truth, 24)
         where = f"cycle {confirm}" if confirm is not None else "no sfd_confirm, last block"
-        report.within(f"{label}: loop word F at the SFD ({where}) against the true word "
+        source = "fit load" if frequency == fit_word else "loop"
+        report.within(f"{label}: word F at the SFD ({where}, {source}) against the true word "
                       f"{cfo.signed(truth, 24)} (NCO LSB)", 0.0, float(error), bound)
-        word = [w for cycle, w in frame["loads"] if confirm is not None and cycle <= confirm]
-        print(f"{label}: offset {frame['ppm']:+.3f} ppm, detection {detect}, "
+        print(f"{label}: offset {frame['ppm']:+.3f} ppm, detection {result['detect']}, "
               f"{'confirm ' + str(confirm) if confirm is not None else 'no confirm'}, "
-              f"{loop.updates} loop updates, F at the SFD {cfo.signed(loop.frequency, 24)} "
-              f"against {cfo.signed(truth, 24)}, error {error / bound * WORD_BOUND_PPM:+.3f} ppm, "
-              f"W at the confirm {cfo.signed(word[-1], 24) if word else '-'}, CFO_NCO at the "
-              f"frame end {frame['end_word'] if frame['end_word'] is not None else '-'}")
+              f"{loop.updates} loop updates, loop F {cfo.signed(result['loop_word'], 24)} "
+              f"({loop_error / bound * WORD_BOUND_PPM:+.3f} ppm), fit word "
+              f"{cfo.signed(fit_word, 24) if fit_word is not None else '-'}, traced loads after "
+              f"the confirm {fit_seen}, F at the SFD {cfo.signed(frequency, 24)} against "
+              f"{cfo.signed(truth, 24)}, error {error / bound * WORD_BOUND_PPM:+.3f} ppm, "
+              f"CFO_NCO at the frame end "
+              f"{frame['end_word'] if frame['end_word'] is not None else '-'}")
         checked += 1
     report.expect("frames with a traced loop", True, checked > 0)
     return checked
