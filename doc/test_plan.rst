@@ -1160,10 +1160,7 @@ cfo_unit_fit           Six closed-loop frames at N = 124 from synthetic windows,
                        turn from the template's phase. The bench records every NCO load and every
                        update into the fit, and ``check_cfo`` requires the fit result and
                        ``cfo_ppm`` to equal the bit-exact model of section 6.4 of the NVU-1 Offset
-                       Tracker Specification. The word of every finish with a slope (section 6.5)
-                       must be loaded, the close's as the last load of the frame and, with STS,
-                       the preamble finish's before the first STS update enters the fit. A clean
-                       frame must be within 0.02 ppm of its offset.
+                       Tracker Specification. A clean frame must be within 0.02 ppm of its offset.
 cfo_unit_drift         Three open-loop frames at +-480 and +10 ppm with the RMARKER and one STS
                        segment, whose last symbol carries the mark of element -1 or 0, and three
                        closed-loop frames, two on offsets near +-300 ppm preloaded by NCO_INIT

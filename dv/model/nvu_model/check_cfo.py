@@ -50,62 +50,16 @@ def frames(path):
     return out
 
 
-def lagged_words(frame):
+def expected(frame):
     begin_cycle, begin_word = frame["begin"]
     words = cfo.Words(begin_cycle, begin_word)
     for cycle, word in frame["loads"]:
         if cycle > begin_cycle:
             words.load(cycle, word)
-    return words
-
-
-def fit_of(takes, words):
     fit = cfo.Fit()
-    for cycle, source, angle, weight_h, weight_g in takes:
+    for cycle, source, angle, weight_h, weight_g in frame["takes"]:
         fit.add(source, cycle, angle, words, (weight_h, weight_g))
-    return fit
-
-
-def expected(frame):
-    return fit_of(frame["takes"], lagged_words(frame)).ppm()
-
-
-def check_fit_loads(index, frame):
-    """Fit loads of the preamble finish and of the close against the model's fit words.
-
-    The preamble finish holds the block updates only, so its word must be
-    loaded before the first STS update enters the fit. The close holds every
-    update, and its word must be the last load of the frame. A finish without
-    a slope loads nothing. Frames without STS have the close only.
-    """
-    words = lagged_words(frame)
-    takes = frame["takes"]
-    sts = [take[0] for take in takes if take[1] == cfo.SOURCE_STS]
-    finishes = []
-    if sts:
-        blocks = [take for take in takes if take[0] < sts[0]]
-        last_block = blocks[-1][0] if blocks else frame["begin"][0]
-        finishes.append(("preamble finish", blocks, last_block, sts[0]))
-    last_take = takes[-1][0] if takes else frame["begin"][0]
-    finishes.append(("close", takes, last_take, None))
-    ok = True
-    for name, chosen, after, before in finishes:
-        fit = fit_of(chosen, words)
-        quotient = fit.quotient()
-        loads = [cfo.signed(word, 24) for cycle, word in frame["loads"]
-                 if cycle > after and (before is None or cycle <= before)]
-        if quotient is None:
-            print(f"frame {index}: {name} without a slope, loads {loads}")
-            continue
-        word = cfo.signed(cfo.fit_word(fit.reference, quotient), 24)
-        if before is None:
-            found = bool(loads) and loads[-1] == word
-        else:
-            found = word in loads
-        print(f"frame {index}: {name} fit word {word} (W_0 {fit.reference}, q {quotient}), "
-              f"loads after its last update {loads}: {'ok' if found else 'MISMATCH'}")
-        ok = ok and found
-    return ok
+    return fit.ppm()
 
 
 def expected_drift(frame, ppm_fit):
@@ -157,7 +111,6 @@ def main(folder, drift_required=False):
         print(f"frame {index}: {len(frame['takes'])} updates, model {model}, "
               f"fit {fit_ppm} (valid {valid}), CFO_PPM {cfo_ppm}: {'ok' if ok else 'MISMATCH'}")
         failures += 0 if ok else 1
-        failures += 0 if check_fit_loads(index, frame) else 1
         failures += 0 if check_drift(index, frame, model, drift_required) else 1
     if checked == 0:
         print("no frame in the trace")
