@@ -1172,6 +1172,8 @@ cfo_unit_drift         Three open-loop frames at +-480 and +10 ppm with the RMAR
                        ``cfo_drift_sts`` must equal section 8.3 of the NVU-1 Offset Tracker
                        Specification, from CFO_PPM in a fitted frame and from the residuals in an
                        open-loop frame, where the form with the word's rate must agree within 2.
+                       The NCO loads of the closed-loop frames are checked with ``--loop`` as in
+                       ``cfo_unit_fit``.
 =====================  ==========================================================================
 
 The open-loop offsets stay within +-480 ppm, where slips come no closer than 260 cycles, so the
