@@ -928,6 +928,41 @@ in 1 of 16 frames (-3.6 ppm), and at N = 124 in 7 of 16, none beyond 11.6 ppm. T
 N = 62 and +40 ppm with the noise of 30 dB per symbol still gave a magnitude of 88, so the floor is
 missed at the signal level of the target runs whatever the noise.
 
+The offset tests were run again by hand on the offset tracker with the coarse sum of K DIFF
+projections, the wide first loop updates and the fit load (NVU-1 Offset Tracker Specification,
+sections 5.2, 6.3 and 6.5), with ``dv/run_tests.py`` and its coverage build on commit ``da08250``,
+whose RTL is that of ``e33869b``, and ``check_e2e --coarse --sfd-word`` of commit ``32148c1``. In
+every frame of the pull-in tests and of both slices the coarse word, the loop's NCO loads and the
+fit load of the preamble finish equalled the model on the traced projections. The table gives the
+results.
+
+==================================  ===========================================================
+Test                                Result
+==================================  ===========================================================
+e2e_pullin_n124_pos40               pass, coarse word 9525 (true 8724), F after the fit load
+                                    0.11 ppm from the true word, loop F before it 2.52 ppm
+e2e_pullin_n124_neg40               pass, coarse word -7511 (true -8724), F after the fit load
+                                    0.34 ppm from the true word
+e2e_pullin_n62_pos40                fail (known issue), coarse word 1308 against 8724, 34 ppm
+                                    short, lost by SFD_FAIL with F 21.1 ppm short
+e2e_pullin_n62_neg40                fail (known issue), received, coarse word 21.9 ppm short, F
+                                    after the fit load 1.37 ppm from the true word
+e2e_sfd_fail_n62_s16                pass, CFO_NCO and CFO_PPM 0.15 ppm from the true -32.038 ppm
+                                    after the re-arm
+e2e_target_slice                    fail (known issue), target26 ATTACK with STS_VALID clear. F
+                                    after the fit load within 0.22 ppm and CFO_NCO within 0.46
+                                    ppm in all 32 frames
+e2e_target_slice_soft               pass, F after the fit load within 0.19 ppm and CFO_NCO within
+                                    0.51 ppm in all 32 frames
+cfo_pull_in_model                   fail (known issue), N = 62 only, figures of section 7.1
+e2e_mode_n62_s8_p32                 fail, not received (events 0x4, no SFD). With K = 12 the
+                                    template starts 28 symbols after the detection, at about the
+                                    last symbol of the 32-symbol preamble
+==================================  ===========================================================
+
+The cfo_unit list and ``e2e_frame_n124``, ``e2e_range_n508_pos50``, ``e2e_range_n508_neg50``,
+``e2e_cir_exact_loop_n62`` and ``e2e_mode_n62_s16_p4096`` passed in the same run.
+
 8 STS and Data Path
 ===================
 
