@@ -939,9 +939,8 @@ def loop_at_sfd(frame, symbol):
     fit_word = None
     if quotient is not None:
         fit_word = loop.load_fit(fit.reference, quotient)
-    return {"loop": loop, "fit": fit, "expected": expected, "fit_word": fit_word,
-            "loop_word": loop_word, "detect": detect, "coarse_at": coarse_at, "confirm": confirm,
-            "end": end}
+    return {"loop": loop, "expected": expected, "fit_word": fit_word, "loop_word": loop_word,
+            "detect": detect, "coarse_at": coarse_at, "confirm": confirm, "end": end}
 
 
 def check_sfd_word(folder, report, symbol):
