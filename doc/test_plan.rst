@@ -960,8 +960,8 @@ e2e_mode_n62_s8_p32                 fail, not received (events 0x4, no SFD). Wit
                                     last symbol of the 32-symbol preamble
 ==================================  ===========================================================
 
-The cfo_unit list and ``e2e_frame_n124``, ``e2e_range_n508_pos50``, ``e2e_range_n508_neg50``,
-``e2e_cir_exact_loop_n62`` and ``e2e_mode_n62_s16_p4096`` passed in the same run.
+On the same build every other test of the end-to-end, STS, data and cfo_unit lists passed (45,
+18, 23 and 7 tests). The accuracy, host and target lists were not run.
 
 8 STS and Data Path
 ===================
