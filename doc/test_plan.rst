@@ -961,7 +961,8 @@ e2e_mode_n62_s8_p32                 fail, not received (events 0x4, no SFD). Wit
 ==================================  ===========================================================
 
 On the same build every other test of the end-to-end, STS, data and cfo_unit lists passed (45,
-18, 23 and 7 tests). The accuracy, host and target lists were not run.
+18, 23 and 7 tests). Of the accuracy list only ``cfo_pull_in_model`` was run, and the other unit
+lists and the host, rx, top_tx and target lists were not run.
 
 8 STS and Data Path
 ===================
