@@ -458,11 +458,13 @@ e2e_sfd_last_*           With the SFD ports traced, a last SFD symbol of the wro
                          preamble symbols, so slips move the windows and the RMARKER
 e2e_pullin_*             One frame of the target test at N = 62 or N = 124, +40 or -40 ppm,
                          NCO_INIT = 0, the soft SFD rule and 12 dB per symbol (30 dB over 64
-                         accumulated symbols). The post-check holds the coarse word to the NVU-1 Offset Tracker
-                         Specification, section 5.2, and runs the loop of section 6 from it on the
-                         traced projections. The loop's words must equal the traced NCO loads up to
-                         the SFD, and its F after the last projection block before ``sfd_confirm``
-                         must lie within 1 ppm (218 LSB) of the word of the channel's offset
+                         accumulated symbols). The post-check holds the coarse word to the NVU-1
+                         Offset Tracker Specification, section 5.2, and runs the loop of section 6
+                         and the fit of section 6.4 from it on the traced projections and NCO
+                         loads. The loop's words must equal the traced loads up to the last block,
+                         and the fit word of the preamble finish (section 6.5) must be loaded 36
+                         to 92 cycles after ``sfd_confirm``. F after that load must lie within
+                         1 ppm (218 LSB) of the word of the channel's offset
 e2e_rearm_n124           AUTO_REARM through PTO, SFDTO (a TX table of all +1) and SFD_FAIL, then a
                          good frame; result sets opened equal operations ended
 e2e_back2back_n124       Three frames one gap apart with delays 3.37 samples apart, the receiver
@@ -933,6 +935,42 @@ in 1 of 16 frames (-3.6 ppm), and at N = 124 in 7 of 16, none beyond 11.6 ppm. T
 N = 62 and +40 ppm with the noise of 30 dB per symbol still gave a magnitude of 88, so the floor is
 missed at the signal level of the target runs whatever the noise.
 
+The offset tests were run again by hand on the offset tracker with the coarse sum of K DIFF
+projections, the wide first loop updates and the fit load (NVU-1 Offset Tracker Specification,
+sections 5.2, 6.3 and 6.5), with ``dv/run_tests.py`` and its coverage build on commit ``da08250``,
+whose RTL is that of ``e33869b``, and ``check_e2e --coarse --sfd-word`` of commit ``32148c1``. In
+every frame of the pull-in tests and of both slices the coarse word, the loop's NCO loads and the
+fit load of the preamble finish equalled the model on the traced projections. The table gives the
+results.
+
+==================================  ===========================================================
+Test                                Result
+==================================  ===========================================================
+e2e_pullin_n124_pos40               pass, coarse word 9525 (true 8724), F after the fit load
+                                    0.11 ppm from the true word, loop F before it 2.52 ppm
+e2e_pullin_n124_neg40               pass, coarse word -7511 (true -8724), F after the fit load
+                                    0.34 ppm from the true word
+e2e_pullin_n62_pos40                fail (known issue), coarse word 1308 against 8724, 34 ppm
+                                    short, lost by SFD_FAIL with F 21.1 ppm short
+e2e_pullin_n62_neg40                fail (known issue), received, coarse word 21.9 ppm short, F
+                                    after the fit load 1.37 ppm from the true word
+e2e_sfd_fail_n62_s16                pass, CFO_NCO and CFO_PPM 0.15 ppm from the true -32.038 ppm
+                                    after the re-arm
+e2e_target_slice                    fail (known issue), target26 ATTACK with STS_VALID clear. F
+                                    after the fit load within 0.22 ppm and CFO_NCO within 0.46
+                                    ppm in all 32 frames
+e2e_target_slice_soft               pass, F after the fit load within 0.19 ppm and CFO_NCO within
+                                    0.51 ppm in all 32 frames
+cfo_pull_in_model                   fail (known issue), N = 62 only, figures of section 7.1
+e2e_mode_n62_s8_p32                 fail, not received (events 0x4, no SFD). With K = 12 the
+                                    template starts 28 symbols after the detection, at about the
+                                    last symbol of the 32-symbol preamble
+==================================  ===========================================================
+
+On the same build every other test of the end-to-end, STS, data and cfo_unit lists passed (45,
+18, 23 and 7 tests). Of the accuracy list only ``cfo_pull_in_model`` was run, and the other unit
+lists and the host, rx, top_tx and target lists were not run.
+
 8 STS and Data Path
 ===================
 
@@ -1185,6 +1223,8 @@ cfo_unit_drift         Three open-loop frames at +-480 and +10 ppm with the RMAR
                        ``cfo_drift_sts`` must equal section 8.3 of the NVU-1 Offset Tracker
                        Specification, from CFO_PPM in a fitted frame and from the residuals in an
                        open-loop frame, where the form with the word's rate must agree within 2.
+                       The NCO loads of the closed-loop frames are checked with ``--loop`` as in
+                       ``cfo_unit_fit``.
 =====================  ==========================================================================
 
 The open-loop offsets stay within +-480 ppm, where slips come no closer than 260 cycles, so the
