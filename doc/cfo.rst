@@ -65,6 +65,7 @@ Port                    Dir  Width  Description
 ``seq_frame_end``       in   1      Operation ended, latches the ppm figure
 ``cfg_prf``             in   1      0: L = 4, 1: L = 2
 ``cfg_code_len``        in   1      0: Lc = 31, 1: Lc = 127
+``cfg_psr``             in   13     PSR, preamble symbols (32 to 4,096)
 ``cfg_sts_segs``        in   2      STS segments, 0, 1, 2 or 4
 ``cfg_nco_init``        in   24     NCO_INIT
 ``cfg_cfo``             in   32     CFO_CFG, section 3
@@ -261,6 +262,11 @@ N      K    RMS, ppm   1 in 400, ppm
 A larger K delays the template and the CIR by K - 4 symbols and takes their blocks from the fit,
 so K stops where the tail of the coarse error meets the pull-in range. K x N is 744 in both 31-chip
 modes.
+
+When ``cfg_psr`` is below ``NVU_CFO_K_PSR_MIN`` = 64, K is 4 in every mode. A short preamble has no
+room for the delay. With 32 preamble symbols at N = 62 and K = 12 the template started about one
+symbol before the end of the preamble, so no preamble end was found and the frame was lost
+(``e2e_mode_n62_s8_p32``). The pull-in figures of section 7.1 hold for 64 preamble symbols.
 
 6 Fine loop
 ===========

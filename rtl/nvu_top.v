@@ -713,6 +713,7 @@ module nvu_top (
       .seq_frame_end  (seq_frame_end),
       .cfg_prf        (cfg_prf),
       .cfg_code_len   (cfg_code_len),
+      .cfg_psr        (cfg_psr),
       .cfg_sts_segs   (cfg_sts_segs),
       .cfg_nco_init   (cfg_nco_init),
       .cfg_cfo        (cfg_cfo),

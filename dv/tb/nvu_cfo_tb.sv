@@ -37,6 +37,7 @@ module nvu_cfo_tb;
   logic                   seq_frame_end = 1'b0;
   logic                   cfg_prf = 1'b0;
   logic                   cfg_code_len = 1'b1;
+  logic [NVU_PSR_W-1:0]   cfg_psr = 13'd64;
   logic [1:0]             cfg_sts_segs = 2'd0;
   logic [NVU_NCO_W-1:0]   cfg_nco_init = '0;
   logic [31:0]            cfg_cfo = '0;
@@ -90,6 +91,7 @@ module nvu_cfo_tb;
       .seq_frame_end  (seq_frame_end),
       .cfg_prf        (cfg_prf),
       .cfg_code_len   (cfg_code_len),
+      .cfg_psr        (cfg_psr),
       .cfg_sts_segs   (cfg_sts_segs),
       .cfg_nco_init   (cfg_nco_init),
       .cfg_cfo        (cfg_cfo),

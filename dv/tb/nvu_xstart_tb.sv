@@ -810,6 +810,7 @@ module nvu_xstart_tb;
       .seq_frame_end  ('0),
       .cfg_prf        ('0),
       .cfg_code_len   ('0),
+      .cfg_psr        ('0),
       .cfg_sts_segs   ('0),
       .cfg_nco_init   ('0),
       .cfg_cfo        ('0),

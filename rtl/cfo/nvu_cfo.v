@@ -10,6 +10,7 @@ module nvu_cfo (
     seq_frame_end,
     cfg_prf,
     cfg_code_len,
+    cfg_psr,
     cfg_sts_segs,
     cfg_nco_init,
     cfg_cfo,
@@ -74,6 +75,7 @@ module nvu_cfo (
   input wire seq_frame_end;
   input wire cfg_prf;
   input wire cfg_code_len;
+  input wire [NVU_PSR_W-1:0] cfg_psr;
   input wire [NVU_STSSEG_W-1:0] cfg_sts_segs;
   input wire [NVU_NCO_W-1:0] cfg_nco_init;
   // Bits above HOLD are reserved
@@ -179,6 +181,9 @@ module nvu_cfo (
         wide_first = 1'b0;
       end
     endcase
+
+    // A short preamble leaves no room for the longer coarse sums
+    if (cfg_psr < NVU_CFO_K_PSR_MIN) coarse_len = NVU_CFO_K_SHORT;
   end
 
   // ==========================================================================

@@ -53,6 +53,8 @@ localparam [3:0]   NVU_CFO_K_62        = 4'd12;
 localparam [3:0]   NVU_CFO_K_124       = 4'd6;
 localparam [3:0]   NVU_CFO_K_254       = 4'd4;
 localparam [3:0]   NVU_CFO_K_508       = 4'd4;
+localparam [3:0]   NVU_CFO_K_SHORT     = 4'd4;
+localparam [NVU_PSR_W-1:0] NVU_CFO_K_PSR_MIN = 64;
 
 // ----------------------------------------------------------------------------
 // CFO_CFG fields and defaults

@@ -17,6 +17,8 @@ RATE_CONSTANT = 17180
 STS_NORM = 16384
 DATA_NORM = 32768
 COARSE_MIN = 4
+COARSE_PSR_MIN = 64
+COARSE_SHORT = 4
 SLIP_MIN_CYCLES = 256
 ONE_SAMPLE = 1 << 27
 HALF_SAMPLE = 1 << 26
@@ -94,14 +96,15 @@ def angle_float(x, y):
 # Coarse word and loop
 # ----------------------------------------------------------------------------
 
-def coarse_symbols(symbol):
-    return MODES[symbol][3]
+def coarse_symbols(symbol, psr=COARSE_PSR_MIN):
+    """K of the mode, or K = 4 in every mode for a preamble of fewer than 64 symbols."""
+    return MODES[symbol][3] if psr >= COARSE_PSR_MIN else COARSE_SHORT
 
 
-def coarse_word(word, diff_i, diff_q, symbol):
+def coarse_word(word, diff_i, diff_q, symbol, psr=COARSE_PSR_MIN):
     """Wc from the sum of the first K DIFF projections, or W below the magnitude floor."""
     rs = MODES[symbol][0]
-    count = coarse_symbols(symbol)
+    count = coarse_symbols(symbol, psr)
     angle, size = cordic(diff_i + count // 2, diff_q + count // 2)
     if size < COARSE_MIN * count:
         return word % NCO_MOD

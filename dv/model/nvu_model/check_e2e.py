@@ -494,7 +494,7 @@ COARSE_LOAD_CYCLES = 22
 PHASE_HUNT = 7
 
 
-def check_coarse(trace, report, symbol):
+def check_coarse(trace, report, symbol, psr):
     """Coarse word of every detection against the rule of the offset tracker.
 
     The first K DIFF projections after a detection in RX_HUNT (K by symbol
@@ -503,7 +503,7 @@ def check_coarse(trace, report, symbol):
     floor. W is the last word loaded before the detection. Returns the frames
     checked and how many of them kept W.
     """
-    count = cfo.coarse_symbols(symbol)
+    count = cfo.coarse_symbols(symbol, psr)
     checked = kept = 0
     for device, verdicts in trace["verdicts"].items():
         projections = trace["projections"].get(device, [])
@@ -520,7 +520,7 @@ def check_coarse(trace, report, symbol):
             _, magnitude = cfo.cordic(total_i + count // 2, total_q + count // 2)
             below = magnitude < cfo.COARSE_MIN * count
             word = before[-1] % cfo.NCO_MOD
-            expected = cfo.coarse_word(word, total_i, total_q, symbol)
+            expected = cfo.coarse_word(word, total_i, total_q, symbol, psr)
             load_cycle = diffs[-1][0] + COARSE_LOAD_CYCLES
             seen = [w % cfo.NCO_MOD for at, w in loads if at == load_cycle]
             report.expect(f"coarse word after the detection in cycle {cycle} ({count} DIFF "
@@ -915,7 +915,7 @@ def block_sum(values):
     return total_i, total_q
 
 
-def loop_at_sfd(frame, symbol):
+def loop_at_sfd(frame, symbol, psr):
     """Loop and fit of the offset tracker run on the traced projections of one frame.
 
     The loop starts from the traced coarse load, 22 cycles after the K-th DIFF
@@ -939,7 +939,7 @@ def loop_at_sfd(frame, symbol):
     ends = [row[0] for row in frame["verdicts"] if row[7] and row[0] > detect]
     end = ends[0] if ends else None
     later = [row for row in frame["projections"] if row[0] > detect]
-    count = cfo.coarse_symbols(symbol)
+    count = cfo.coarse_symbols(symbol, psr)
     diffs = [row for row in later if not row[1]][:count]
     if len(diffs) < count:
         return None
@@ -993,7 +993,7 @@ def loop_at_sfd(frame, symbol):
             "detect": detect, "coarse_at": coarse_at, "confirm": confirm, "end": end}
 
 
-def check_sfd_word(folder, report, symbol):
+def check_sfd_word(folder, report, symbol, psr):
     """F of the offset tracker at the SFD of every frame against the true word.
 
     F is not a port, so it comes from the specified loop and fit run on the
@@ -1008,7 +1008,7 @@ def check_sfd_word(folder, report, symbol):
     checked = 0
     for frame in traced_frames(folder):
         label = frame["label"]
-        result = loop_at_sfd(frame, symbol)
+        result = loop_at_sfd(frame, symbol, psr)
         if result is None:
             report.expect(f"{label}: detection and coarse load traced", "traced", "missing")
             continue
@@ -1151,6 +1151,7 @@ def main(folder, exact=False, pairs=False, coarse=False, sfd_word=False, attack=
     spread = 2 if int(head.get("prf", 0)) else 4
     length = 127 if int(head.get("code", 0)) else 31
     symbol = spread * length
+    psr = int(head.get("psr", cfo.COARSE_PSR_MIN))
     if trace["config"] is None:
         print(f"TEST FAILED: {report.prefix}, no configuration record")
         return 1
@@ -1185,12 +1186,12 @@ def main(folder, exact=False, pairs=False, coarse=False, sfd_word=False, attack=
         check_slip_pairs(trace, folder, report)
 
     if coarse:
-        checked, kept = check_coarse(trace, report, symbol)
+        checked, kept = check_coarse(trace, report, symbol, psr)
         print(f"coarse word checked after {checked} detections, {kept} below the magnitude floor")
         report.expect("detections with traced DIFF projections", True, checked > 0)
 
     if sfd_word:
-        checked = check_sfd_word(folder, report, symbol)
+        checked = check_sfd_word(folder, report, symbol, psr)
         print(f"loop word at the SFD checked in {checked} frames")
 
     if attack:
