@@ -121,12 +121,15 @@ payload runs on the release RTL of ``7825f27``. A test that fails is listed in
        ``cfo_sts_slot_edge`` reproduces the worst frame in the model and fails (known issue).
        ``e2e_figures_n62``, ``e2e_figures_n124``, ``e2e_figures_n254`` (figures of the other
        symbol lengths) and ``e2e_payload_n62``, ``_n124``, ``_n254`` fail on lost frames (known
-       issues). With 31-chip codes at 30 dB the magnitude of the DIFF sum stays below
-       ``NVU_CFO_COARSE_MIN``, so the coarse word is never taken and no frame above 18.1 ppm is
-       received clean. ``check_e2e --coarse`` shows the RTL applying that rule exactly in 152
-       detections. The float figures of the NVU-1 Offset Tracker Specification, section 7.1,
-       leave out that floor and the noise taps of each window, so they do not hold in those
-       modes.
+       issues). Those runs were made on the earlier coarse rule, under which the DIFF sum of the
+       31-chip modes stayed below ``NVU_CFO_COARSE_MIN`` and the coarse word was never taken. The
+       coarse sum now takes 12 or 6 DIFF projections over the eight taps around the coarse peak
+       with a floor per projection, the first loop updates are wider in those modes and the fit
+       loads its word after the preamble (NVU-1 Offset Tracker Specification, sections 5.2 and
+       6.5). ``cfo_pull_in_model`` checks the pull-in requirement in the float model and misses it
+       at N = 62 only, and ``e2e_pullin_n62_*`` and ``e2e_pullin_n124_*`` check the loop word at
+       the SFD at +-40 ppm in the RTL (known issues at N = 62). The figure and payload runs have not
+       been repeated.
    * - DR-10
      - medium
      - A short frame published a new CIR while the host was still reading the previous one.
@@ -172,14 +175,19 @@ payload runs on the release RTL of ``7825f27``. A test that fails is listed in
      - high
      - A forged frame with random STS polarities gave a noise-only STS CIR whose random first
        path agreed with the preamble in about 8% of frames.
-     - An STS first path that is missing, whose peak is below STS_CFG.PNR times the mean of its
-       sidelobe taps (a nonzero multiple of eight taps away), or that lies beyond the margin
-       counts as disagreement. A forged STS puts random copies of the channel on those taps. The
-       attack flag is set and STS_VALID stays clear, so the STS timestamp is not used.
+     - An STS first path that is missing, whose peak is below five STS noise floors or below
+       STS_CFG.PNR times the level of its five smaller sidelobe taps (a nonzero multiple of eight
+       taps away) above that floor, or that lies beyond the margin counts as disagreement. A
+       forged STS puts random copies of the channel on those taps. The attack flag is set and
+       STS_VALID stays clear, so the STS timestamp is not used. The earlier rule on all seven
+       sidelobe taps failed a weak genuine STS on thermal noise (slice frame ``target26``).
      - ``sts_forged`` (six frames with a wrong key), ``sts_forged_p124`` (four at 124.8 MHz),
        ``sts_early_preamble`` (an attacker's
        preamble six samples early and six samples late). Both pass: every forged and shifted
-       frame raises ATTACK with STS_VALID clear, and the aligned frame is trusted.
+       frame raises ATTACK with STS_VALID clear, and the aligned frame is trusted. The model test
+       ``test_sts_trust`` gives the genuine and forged rates per segment count and PRF (NVU-1
+       First-Path Unit Specification, section 5.2), and ``e2e_target_slice`` and
+       ``e2e_target_slice_soft`` fail any genuine frame with ATTACK (``check_e2e --no-attack``).
    * - SR-3
      - high
      - The STS and preamble CIRs cover different parts of the drift ramp, so an honest frame at
