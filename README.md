@@ -3,10 +3,12 @@
 NVU-1 release 1.0 is a two-chain impulse-radio UWB ranging baseband in Verilog-2005 for IHP
 SG13G2. It runs on one 62.4 MHz clock and takes eight complex samples per cycle on every sample
 path. The host sees it through an APB4 slave, one interrupt line and a C register header
-(`sw/nvu_regs.h`). Release 1.0 has every feature and every unit that the requirements list, and
-meets every accuracy target but the clock-offset RMS error. Section 6 lists what stands against
-the release, first of all frames with 31-chip codes that are reported good with a timestamp three
-symbols off.
+(`sw/nvu_regs.h`). Release 1.0 has every feature and every unit that the requirements list. The
+400-frame accuracy run met every target but the clock-offset RMS error on an earlier design, and it
+has not been repeated since the offset tracker, the STS trust test, the DIFF projections and the
+RS correction count changed (section 4). Section 6 lists what stands against the release, first of
+all the offset pull-in at N = 62 and the 31-chip frame runs, which have not been repeated on the
+current design.
 
 ```
              APB4, irq
@@ -46,8 +48,8 @@ symbols off.
 
 The table lists the features of release 1.0 with the tests that show them working. A feature is
 claimed only as far as those tests go, and a limit that they leave is given with it. Every test
-named here passed in `make ci` on commit `913a9f7`, whose RTL is the release RTL, unless the row
-says otherwise.
+named here passed in `make ci` on commit `913a9f7`, unless the row says otherwise. Rows that name
+the current design passed in `bash .ci/run` on the commit of section 4.
 
 | Feature | Shown by |
 |---|---|
@@ -58,12 +60,12 @@ says otherwise.
 | `nvu_rfe` per chain: DC removal, digital AGC with the gain-step word, 24-bit NCO and 8-lane rotator, clip counters | `rx_agc_noise_*`, `rx_agc_preamble_*`, `rx_clip_p0`, `e2e_cir_exact_*` (front end bit-exact with the model) |
 | `nvu_acq`: matched correlator on the selected chain, noncoherent combining over 4 to 16 symbols, CFAR detection, coarse timing, rescaled noise after an AGC step | `rx_acq_*`, `rx_agc_preamble_*` (AGC step during acquisition) |
 | `nvu_cir` per chain: 512-tap coherent accumulation in eight two-port SRAM banks, slips, despreading, double-buffered result RAM, CIR readout window | `cir_*` (bit-exact with the model), `e2e_cir_exact_*`, `e2e_cir_hold_n124`, `e2e_cir_live_n124`, the bounded proof `cir_banks` |
-| `nvu_sfd`: tracking window, template, preamble end, SFD detection by mismatch count or by soft correlation, commit ahead of the RMARKER | `e2e_sfd_fail_*`, `e2e_sfd_slip_edge_*`, `e2e_sfd_clean_n508`, `e2e_sfd_burst_n508`, `data_dr7_no_sts`, `e2e_target_slice_soft`, and the SFD port check `check_sfd` in `e2e_sfd_last_n124`, `e2e_sfd_last_n62_s16`, `e2e_sfd_last_slip_n124` (+40 ppm, slips), `e2e_sfd_last_pnr30_n508` (30 dB PNR), `e2e_sfd_clean_trace_n508` and `e2e_sfd_burst_trace_n508`. The check runs the tracker model on the traced correlator stream and requires every projection (P >> 8, 24 bits), the CIR start, every freeze and resume, the commit cycle and its RMARKER, the confirm or cancel and the final RMARKER to equal the ports of `nvu_sfd`. A wrong last SFD symbol, of the wrong polarity or sent where the table holds 0, raises SFD_FAIL without RX_DONE under the soft and the mismatch rule, with one failed result set and no CIR published. These tests were added after the CI run on `913a9f7` and pass on `bdacd46`, whose RTL is the release RTL. The soft value and decision of each symbol are not compared (section 6). With 31-chip codes at the target PNR the soft rule can commit three symbols off the SFD (`sfd_inverted_commit`, section 6) |
-| `nvu_cfo`: coarse estimate, second-order loop on both NCOs through preamble, SFD, STS and payload, least-squares clock offset (CFO_PPM), centred slips with hysteresis, residual reports and drift terms | `cfo_unit_*` (bit-exact with the model), `e2e_range_n508_pos50` and `_neg50` (ends of the +-50 ppm range at N = 508), `e2e_sts_phase_n508`, `data_dr4_*`, the coarse word after every detection of the figure and payload runs against the rule of the NVU-1 Offset Tracker Specification, section 5.2 (`check_e2e --coarse`, 152 detections on `7825f27`). The offset figure and the loop word are limited by the STS partial sums at the edge of their slot taps (`cfo_sts_slot_edge`, section 6) |
-| `nvu_fp`: noise floor, leading edge from the combined magnitude of both chains, refinement to 1/128 sample, quality figures (FP_AMP, PEAK_AMP, NOISE, ACC_COUNT), first path never past the peak | FP_INDEX bit-exact with the model in every frame of the `e2e_*` tests of `make ci`, `e2e_weak_first_*` (first path 20 dB below the strongest), `e2e_half_sample_n508`, the assertions of `nvu_fp_chk` |
+| `nvu_sfd`: tracking window, template, DIFF projections over the eight taps around the coarse peak, preamble end, SFD detection by mismatch count or by soft correlation, commit ahead of the RMARKER | `e2e_sfd_fail_*`, `e2e_sfd_slip_edge_*`, `e2e_sfd_clean_n508`, `e2e_sfd_burst_n508`, `data_dr7_no_sts`, `e2e_target_slice_soft`, and the SFD port check `check_sfd` in `e2e_sfd_last_n124`, `e2e_sfd_last_n62_s16`, `e2e_sfd_last_slip_n124` (+40 ppm, slips), `e2e_sfd_last_pnr30_n508` (30 dB PNR), `e2e_sfd_clean_trace_n508` and `e2e_sfd_burst_trace_n508`. The check runs the tracker model on the traced correlator stream and requires every projection (P >> 8, 24 bits), the CIR start, every freeze and resume, the commit cycle and its RMARKER, the confirm or cancel and the final RMARKER to equal the ports of `nvu_sfd`. A wrong last SFD symbol, of the wrong polarity or sent where the table holds 0, raises SFD_FAIL without RX_DONE under the soft and the mismatch rule, with one failed result set and no CIR published. These tests were added after the CI run on `913a9f7`. With the DIFF tap mask they pass on the current design, and `a_diff_taps` of `nvu_sfd_chk` recomputes every DIFF projection. The soft value and decision of each symbol are not compared (section 6). With 31-chip codes at the target PNR the soft rule can commit three symbols off the SFD (`sfd_inverted_commit`, section 6) |
+| `nvu_cfo`: coarse estimate from 12, 6 or 4 DIFF projections by symbol length (4 below 64 preamble symbols), second-order loop on both NCOs through preamble, SFD, STS and payload with wide first updates in the 31-chip modes, least-squares clock offset (CFO_PPM) whose word is loaded into the loop after the preamble and at the close, centred slips with hysteresis, residual reports and drift terms | `cfo_unit_*` (bit-exact with the model, every NCO load of `cfo_unit_fit` and `cfo_unit_drift` against the loop model), `e2e_pullin_n124_pos40` and `_neg40` (loop word at the SFD within 1 ppm at +-40 ppm and 12 dB per symbol, current design), `e2e_mode_n62_s8_p32` (32-symbol preamble), `e2e_range_n508_pos50` and `_neg50` (ends of the +-50 ppm range at N = 508), `e2e_sts_phase_n508`, `data_dr4_*`, the coarse word after every detection against the rule of the NVU-1 Offset Tracker Specification, section 5.2 (`check_e2e --coarse`). The pull-in at N = 62 misses its figure (`cfo_pull_in_model`, `e2e_pullin_n62_neg40`, section 6) |
+| `nvu_fp`: noise floor, leading edge from the combined magnitude of both chains, refinement to 1/128 sample, quality figures (FP_AMP, PEAK_AMP, NOISE, ACC_COUNT), first path never past the peak, STS trust from the peak against five STS noise floors and against the five smaller sidelobe taps above that floor | FP_INDEX bit-exact with the model in every frame of the `e2e_*` tests of `make ci`, `e2e_weak_first_*` (first path 20 dB below the strongest), `e2e_half_sample_n508`, STS first path, trust and agreement bit-exact with the model in every frame of `e2e_target_slice_soft` (current design), the assertions of `nvu_fp_chk` |
 | PDoA at the refined first path | PDOA bit-exact with the model in every frame of the `e2e_*` tests of `make ci`, 2.22 degrees RMS in the target run |
 | `nvu_sts`: AES-128 counter-mode keystream, write-only key and IV, frame counter STS_FRAME, STS transmission, STS CIR per chain, STS first path, agreement check and ATTACK flag | `sts_unit_*` (bit-exact with the model, keystream from the cryptography package), `sts_*`, `sts_slip_40ppm` (slips inside an STS segment at +40 ppm), `sts_forged`, `sts_forged_p124`, `sts_early_preamble` (STS first path that disagrees), `sts_frame_counter` |
-| PHR and payload: CRC-16, RS(63,55) and K = 7 rate-1/2 encoders, rake demodulator, soft BPM-BPSK metrics, Viterbi and RS decoders, RX buffer | `data_*` (every RX buffer octet against the model), `dec_*` (against independent reference coding in the bench), `top_tx_data`, `data_dr4_*` (1,023 octets at +-40 ppm) |
+| PHR and payload: CRC-16, RS(63,55) and K = 7 rate-1/2 encoders, rake demodulator, soft BPM-BPSK metrics, Viterbi and RS decoders, RX buffer, RS correction count | `data_*` (every RX buffer octet against the model), `data_stages_r68_s17` (soft values, Viterbi, RS, CRC verdicts and RS_CORR against the bit-exact model stage by stage at sigma 17, current design), `dec_*` (against independent reference coding in the bench), `top_tx_data`, `data_dr4_*` (1,023 octets at +-40 ppm) |
 | `nvu_host`: APB4 slave, shadow, committed and active sets, 1 KiB TX and RX buffers, CIR window, numbered result set with results hold, per-frame statistics, 18 interrupt events, sticky error flags | `top_reg_*`, `top_busy`, `top_irq`, `host_*`, `data_irq_all` (every event at the top level), `data_rx_buffer` |
 | Two-way ranging between two devices | `data_twr`, `e2e_twr_n124`, `e2e_twr_n508_s16`, `e2e_twr_angle_n508` |
 | One reset domain, reset in mid-traffic and an access in the first cycle after reset | `top_reset_traffic`, `top_reg_reset`, `e2e_reset_mid_n124`, `cir_reset_n508`, `sts_reset_mid` |
@@ -133,12 +135,12 @@ gives the requirement where one applies.
 | Published CIR of both chains | no requirement | equal to the bit-exact model of front end, accumulation and despreading on the dumped ADC samples, every symbol length, with SKIP and REPEAT slips inside the accumulation, with the offset loop held or closed | `make test` (`e2e_cir_exact_*`), commit `913a9f7` |
 | 40-bit time wrap in a frame | timestamps monotonic and consistent with the schedule | RX and TX timestamps correct across the wrap | `make test` (`e2e_wrap_n124`), commit `913a9f7` |
 | STS CIR | no requirement | equal to the bit-exact model, 1, 2 and 4 segments, both PRFs, with slips | `make test` (`sts_unit_*`), commit `913a9f7` |
-| STS agreement | no requirement | every forged STS (both PRFs) and every STS shifted by 6 samples raises ATTACK with STS_VALID clear, an aligned STS is trusted | `make test` (`sts_forged`, `sts_forged_p124`, `sts_early_preamble`), commit `913a9f7` |
+| STS agreement | no requirement | every forged STS (both PRFs) and every STS shifted by 6 samples raises ATTACK with STS_VALID clear, an aligned STS is trusted, and no genuine frame of the two CI slices raises ATTACK. In the model, no genuine STS failed at the target PNR in 2,000 frames per segment count (1, 2, 4) over both PRFs with and without echoes, and at most 2 of 150 forged frames passed in any case | `make test` (`sts_forged`, `sts_forged_p124`, `sts_early_preamble`, `e2e_target_slice_soft`), `make ci` (model test `test_sts_trust`, NVU-1 First-Path Unit Specification, section 5.2), current design |
 | Slips, offset and residual reports of `nvu_cfo` | no requirement | every slip in the cycle and direction of the slip-rule model, open loop and with a dithering loop word, no slip pair inside the hysteresis margin, CFO_PPM and NCO word equal to the formulas, slip count saturating at -32,768, mean residual by CIR weight equal to the bench's 35 cycles after the confirm | `make test` (`cfo_unit_hold_ppm`, `cfo_unit_slip_sat`, `cfo_unit_data_slips`, `cfo_unit_weights`, `cfo_unit_hysteresis`), commit `913a9f7` |
 | Least-squares clock offset of `nvu_cfo` | no requirement | equal to the bit-exact model in six closed-loop frames, with and without STS partial sums far from the template's phase, clean frames within 0.02 ppm | `make test` (`cfo_unit_fit`), commit `d6c2091` |
 | Timestamp drift terms of `nvu_cfo` from the fitted slope | no requirement | equal to the bit-exact model in three closed-loop frames (two preloaded near +-300 ppm, slips inside the CIR and the STS) and, as the fallback to the residuals, in three open-loop frames | `make test` (`cfo_unit_drift`), commit `25055d7` |
 | Ends of the offset range, +50 and -50 ppm at N = 508, NCO_INIT = 0 | +-40 ppm | frames received, CFO_PPM within 0.003 ppm of the offset | `make test` (`e2e_range_n508_pos50`, `e2e_range_n508_neg50`), commit `d6c2091` |
-| Clock offset of the float model, 64 symbols at 30 dB, +-40 ppm | no requirement | 0.055 ppm RMS at N = 508 without STS and 0.037 ppm with one STS segment, the other modes in the NVU-1 Offset Tracker Specification, section 7.1. The model applies the coarse word in every frame and leaves out the noise taps of each window, so its 31-chip figures do not hold at the target PNR (section 6) | `make ci` (model test `test_fit`), commit `5cc6c73` |
+| Clock offset of the float model, 64 symbols at 12 dB per symbol, +-40 ppm | F within 1 ppm at the end of the preamble in every frame, CFO_PPM at most 0.25 ppm RMS, in every mode | met at N = 124, 254 and 508 with and without one STS segment (CFO_PPM 0.037 to 0.213 ppm RMS, F after the preamble fit load at most 0.76 ppm off). Missed at N = 62: 0.828 ppm RMS and 89 of 400 frames with F more than 1 ppm off without STS (worst 2.52 ppm), 0.041 ppm and 83 of 400 (worst 2.30 ppm) with one segment | `make ci` (model tests `test_fit`, `cfo_pull_in_model`), commit `911491b` (NVU-1 Offset Tracker Specification, section 7.1) |
 | Keystream | no requirement | equal to AES-128 counter mode of the cryptography package | `make ci` (model self-test), `make test` (`sts_unit_ks_*`), commit `913a9f7` |
 | Payload decoding | no requirement | 1,023 octets at both rates, RS corrections and failures, PHR CRC error, equal to the model | `make test` (`data_*`), commit `913a9f7` |
 | Payload of 1,023 octets at +40 and -40 ppm, NCO_INIT = 0 | no requirement | decoded without error at 9.0 dB per-sample SNR at 6.8 Mb/s, where the float model decodes it without error, and at 27.2 Mb/s at +40 ppm | `make test` (`data_dr4_p40`, `data_dr4_m40`, `data_dr4_r272_p40`), commit `913a9f7` |
@@ -230,20 +232,19 @@ it waited for an SFD until the bench aborted it, and the next frame was received
 | Frames and payloads at N = 254 at the target PNR | in `e2e_figures_n254` one frame of 20 (target18, -27.4 ppm) is lost by SFDTO after repeated false preamble ends, with the coarse word taken, so the run stops before its figures. In `e2e_payload_n254` every SFD is found at the right RMARKER, but 7 of 20 frames end with PHR_ERR and 9 of the 13 received report a payload error (RX_INFO, PAY_ERR). The 4 frames reported good carry the payload that was sent. The data path has not been compared with the model at this noise level, so the cause is open |
 | Loop word after the STS updates | CFO_NCO holds the loop's frequency estimate F. In the slot-edge frames of the clock-offset row F moves during the STS updates, and it ends more than 1 ppm from the true word in 4 of the 400 target frames and in slice frame `target25` (1.09 ppm). The bench bound of 1 ppm makes those shards fail. CFO_PPM and the drift terms come from the fit, not from F. Proposed fix, not made: let the STS partial sums steer only the proportional term of the loop (NVU-1 Offset Tracker Specification, sections 6.2 and 6.3), which lowers the RMS error of F in the model from 0.255 to 0.143 ppm |
 | RMARKER against the coarse slot | in 6 of the 400 target frames the RMARKER lies 136 to 179 units after the strongest path, against the bench bound of 128, while RX_TS is within a few units of the truth. The specifications place the RMARKER exactly on the coarse slot plus whole symbols and slips, which `check_e2e` confirms where the ADC samples are dumped. They bound neither the coarse slot against the true path nor the residual at the RMARKER against the drift since the detection, so the bench bound stays as it is (NVU-1 Test Plan, section 7.2) |
-| False ATTACK at the target PNR | slice frame `target26` raised ATTACK with STS_VALID clear on an aligned STS under the mismatch rule. No frame of the 400-frame soft run raised it |
+| STS trust rates from the model only | the reset PNR and MARGIN come from `test_sts_trust`, whose STS CIR has no slip, drift or loss of coherence and whose preamble CIR has no code sidelobes. It saw no genuine failure in 2,000 frames per segment count at the target PNR, which bounds the rate below about 0.15 % at 95 % confidence, not below the 0.1 % asked. At 6 dB below the target 5 of 150 genuine frames at 62.4 MHz with one segment and echoes failed. The 400-frame target run has not been repeated with the new rule. In the traced frames of the earlier target run the weakest peak was 6.9 STS noise floors against the floor of 5 |
 | First-path bias over the offset | the noise-free sweeps `e2e_sweep_n508_*` hold the RX_TS error within 0.0 to 15.7 ps of its value at 0 ppm, against 5 ps. The deviation is rounding that repeats in every frame of a sweep point: the drift term and the first-path fraction are each rounded to 1/128 sample (up to 4.5 ps), and the fraction table uses span bins 16/128 sample wide with a floored ratio and interpolation (up to about 11 ps). A single rounding of the timestamp sum, which needs an unrounded fraction from `nvu_fp`, and interpolation between span bins are not made. The bias target of 20 ps is met in every bin of the target run |
-| Offset fit in the shortest mode | at N = 62 with 64 symbols the float model gives 8.7 ppm RMS (median 0.50 ppm), because the loop does not pull in the coarse error in about one frame in five (NVU-1 Offset Tracker Specification, section 7.1). The model takes the coarse word, which the design never takes in this mode at the target PNR (frames lost with 31-chip codes, above) |
+| Offset pull-in at N = 62 | the float model misses the requirement of F within 1 ppm at the end of the preamble in every frame at N = 62 (89 of 400 frames without STS, worst 2.52 ppm, CFO_PPM 0.83 ppm RMS against 0.25), because after the detection, 12 DIFF projections and the settling time the template sees only about 28 preamble symbols. Even the true word as coarse word gives a worst F of 1.02 ppm there. `e2e_pullin_n62_neg40` ends 1.49 ppm off at -40 ppm. The receive-chain model gives the coarse word 8.5 ppm RMS error at N = 62 with the DIFF tap mask, and 5 of 200 frames beyond the pull-in range of about 20 ppm, which are expected to be lost (NVU-1 Offset Tracker Specification, section 7.1). Eight runs by hand at N = 62 before the mask gave coarse words near -15 ppm whatever the offset, with a negative DIFF sum in Q in every detection, and the cause of that bias has not been found |
 | Referral to antenna 0 on one carrier | `nvu_fp` refers the first path to antenna 0 with the carrier of 13 sample rates, while the offset tracker's carrier scale is programmable. On another carrier the referral is off by the ratio of the two carriers, about 7 ps at the largest PDoA with equal chains on a carrier of 16 sample rates. The STS first path stays on the MODE.CHAIN chain, is not referred and is checked through the agreement flag only |
 | SFD soft rule at the top level | `check_sfd` compares the ports of `nvu_sfd` with the tracker model of `nvu_model.sfd`, run on the traced correlator stream under both rules (section 1). The soft value y and the decision d of a symbol are not on the unit's ports, so they are checked only through the projections, which the port carries as P >> 8, and through the events that follow from them. A difference in the low 8 bits of a projection shows only when it changes a decision, the commit or the verdict. The correlator stream is taken as the design gives it, and acquisition is compared with the model by `check_e2e`. The traced frames use 127-chip codes at 30 and 40 dB PNR, and 31-chip codes at the bench's default noise only, so none reaches the inverted commit of the first row, which `sfd_inverted_commit` reproduces in the model. The bound checker `nvu_sfd_chk` recomputes the soft test from the unit's own values in every cycle |
 | STS result before the preamble pair | `nvu_fp` forms the STS agreement from the preamble first path held when the STS refinement ends. An STS result that finished before the preamble pair of its frame would be compared with the previous frame's first path and give a wrong STS_VALID and ATTACK, and one ready before the preamble search starts would be dropped with no `fp_done`, after which a sequencer with FTO = 0 would wait in RX_END. The order cannot arise in the block, because the despread ends within 1,100 cycles of `sfd_confirm` and the last STS window ends more than 4,000 cycles after the RMARKER. The NVU-1 First-Path Unit Specification, section 6, requires `sts_done` after the later `cir_dsp_done` of its frame, and `a_fp_sts_after_pair` of `nvu_fp_chk` asserts it in every test. No test produces the early order, since no bench drives `nvu_fp` alone. Proposed fix, not made: form the agreement at the commit from the held preamble index and keep an STS result across the search start |
 | Target run not repeated on the release commit | `make target` ran on `7065cfc`. The release RTL differs only in a Verilog-2005 form of one function of `nvu_fp_refine` with the same logic, which every CI test on `913a9f7` passed |
-| Synthesis of the latest changes | `make synth` ran on `13ecfea`. The later changes to detection, SFD matching, the STS trust test, the STS partial sums over the coarse-peak slot, the centred slips, the offset fit, the demodulator's soft-value queue, the two-chain first path, the soft SFD commit and the drift terms have not been through full synthesis and timing. The unit netlists of `make netlist` synthesize `nvu_cfo`, `nvu_fp` and `nvu_sfd` of `450747e` but report no timing |
+| Synthesis of the latest changes | `make synth` ran in full on `13ecfea`, and its synthesis step on `4a5bc8f`. The coarse sum of K DIFF projections, the fit load, the STS trust rule and the DIFF tap mask of the current design have not been through synthesis or timing. The fit load adds a 24-bit subtract into the loop integral and the trust test a six-stage compare at 36 bits |
 | Layout incomplete | `nvu_seq` and `nvu_tx` are routed and meet timing. `nvu_host` and `nvu_rfe` reached global route only. `nvu_acq`, `nvu_cir`, `nvu_sts` and `nvu_dem` now take their code length, spreading factor, STS CIR taps and rake fingers as parameters, and `config.mk` passes reduced sizes for layout, which have not been laid out yet. `nvu_cfo`, `nvu_fp` and `nvu_sfd` have no reduced size and no layout (`syn/README.rst`, section 7) |
 | X-start of `nvu_sts` and of the whole top | the unit synthesis of `nvu_sts` was stopped in ABC after 40 minutes before it wrote a netlist, so `nvu_sts` has never been started from X. The whole `nvu_top` netlist would need about 12 GB to compile in Icarus by a scale from two units, and was not tried (`syn/README.rst`, section 8) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
 | `nvu_fp_refine` past the split size | the file holds 691 lines of logic, against the split at about 600 lines that the requirements set. The PDoA, weight and referral part behind `PDOA_EN` would make a module of its own |
 | Two chains fixed in `nvu_fp_refine` | the port widths and `PAIR_W` use `NVU_CHAINS`, but the packing of the head taps, the combined magnitudes, the larger of the two lobe magnitudes, the twelve scaled taps `v_q`, the chain sums of the projections and the CORDIC operands are written out for two chains |
-| Unnamed operations of the fit engine | `nvu_cfo_fit` names 7 of the 21 operations of its shared multiplier (`OP_CORR` to `OP_FIRST`, `OP_DEN`, `OP_PPM`). The operand case gives every operation as a raw number, and the case that takes each product uses raw numbers for the steps of the centred sums (5'd6, 5'd9, 5'd12, 5'd15, 5'd17), so the pairing of a product with its consumer is kept by hand in two places |
 | Ports without a net type | `tap_base` and `peak_pos` of `nvu_fp_refine`, `den` of `nvu_fp_div` and `in_x` and `in_y` of `nvu_fp_cordic` are declared `input signed` without a separate `wire signed` declaration, unlike the other ports. They are nets by default, because no file sets `default_nettype`. The formatter aborts on `input wire signed` in a non-ANSI port list, so the net type goes on a line of its own, as in `nvu_sfd_soft` and `nvu_sfd_proj` |
 | Duplicated symbol ring in `nvu_cfo_time` | `nvu_cfo_time` keeps its own 16-entry ring of per-symbol time and slip sums and its own weighted walk, driven by the push, index and step signals of the residual ring in `nvu_cfo_res`. One ring with 80-bit entries would serve both, saving about 50 lines and the risk that the two copies drift apart, but no area (1,280 flops either way) |
 | Tests that stop through `$fatal` write no coverage data | so the known failures add nothing to the coverage figures |
