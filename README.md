@@ -192,6 +192,7 @@ The synthesis, layout and netlist figures are listed below.
 | Figure | Result | Measured by |
 |---|---|---|
 | Cells as synthesized, full design | 1,527,387 cells, 72,015 flops, 22.43 mm2 with macros | `make synth`, commit `13ecfea` (`syn/README.rst`) |
+| Cells as synthesized, design of `bdacd46` | 1,730,949 cells, 79,178 flops and 61 macros, 24.76 mm2 of cells and macros: `u_sts` 371,597, `u_fp` 233,820, `u_sfd` 217,563, `u_dem` 198,175, each `u_cir` about 165,600, `u_acq` 162,465, `u_cfo` 95,834, each `u_rfe` 49,133, others below 10,000. The timing step was stopped in its fanout repair and gives no slack. The current design differs in `nvu_cfo`, `nvu_fp`, `nvu_sfd`, `nvu_dem` and the STS_CFG reset | synthesis step of `make synth`, commit `bdacd46` (`syn/README.rst`, section 6) |
 | Cells as synthesized, design before the merged accuracy work | 1,587,608 cells and 61 macros, 23.08 mm2 of cells and macros: `u_sts` 368,506, `u_sfd` 198,322, `u_dem` 196,931, each `u_cir` about 166,000, `u_acq` 162,041, `u_fp` 138,055, `u_cfo` 72,321, each `u_rfe` 49,219, others below 10,000. The timing step of this run had not finished at the time of writing | synthesis step of `make synth`, commit `4a5bc8f` |
 | SRAM macros | 61, 5.12 mm2, all provided by the PDK, no RAM built from flops | `make synth`, commit `13ecfea` |
 | Cells per unit | `u_sts` 350,796, `u_sfd` 200,195, `u_dem` 197,741, each `u_cir` about 165,000, `u_acq` 159,772, `u_fp` 133,992, each `u_rfe` 49,168, `u_cfo` 34,309, others below 10,000 | `make synth`, commit `13ecfea` |
