@@ -3,12 +3,11 @@
 NVU-1 release 1.0 is a two-chain impulse-radio UWB ranging baseband in Verilog-2005 for IHP
 SG13G2. It runs on one 62.4 MHz clock and takes eight complex samples per cycle on every sample
 path. The host sees it through an APB4 slave, one interrupt line and a C register header
-(`sw/nvu_regs.h`). Release 1.0 has every feature and every unit that the requirements list. The
-400-frame accuracy run met every target but the clock-offset RMS error on an earlier design, and it
-has not been repeated since the offset tracker, the STS trust test, the DIFF projections and the
-RS correction count changed (section 4). Section 6 lists what stands against the release, first of
-all the offset pull-in at N = 62 and the 31-chip frame runs, which have not been repeated on the
-current design.
+(`sw/nvu_regs.h`). Release 1.0 has every feature and every unit that the requirements list, and
+the current design meets every accuracy target in the 400-frame run, with no genuine frame flagged
+as an attack (section 4). Section 6 lists what stands against the release, first of all the offset
+pull-in at N = 62, lost frames in the 31-chip figure runs at N = 124 and the parts of synthesis and
+layout that have not run on the current design.
 
 ```
              APB4, irq
@@ -155,35 +154,42 @@ gives the requirement where one applies.
 | CI run | about half an hour | 212 checks passed, 104.8 CPU-minutes (user plus system) and 29.4 minutes on eight cores for `bash .ci/run`, on a machine that also ran a full synthesis and a layout flow at the lowest priority. Restricted to two cores (`taskset -c 0,1`), 205 checks passed in 61.9 minutes and 113.4 CPU-minutes | `/usr/bin/time -v bash .ci/run` on clean clones: eight cores on `913a9f7`, two cores on `4a5bc8f` |
 | Two-device bench build | no requirement | Verilator peak memory 0.64 GB and 64 s, against 10.07 GB and 211 s before the test library moved into a class | the build step of `make test`, timed by hand with `/usr/bin/time -v` and coverage on, commits `ee7b91f` and `dd8718a` (`doc/test_plan.rst`, section 11) |
 
-The accuracy targets were measured by `make target` (list `dv/tests/target.list`, printed by
-`e2e_target_summary`) on commit `7065cfc` over 400 frames at 62.4 MHz PRF, Lc = 127, SFD 8, 64
+The accuracy targets were measured by the tests `e2e_target_0` to `e2e_target_15` and
+`e2e_target_summary` of `make target` (list `dv/tests/target.list`, run through `dv/run_tests.py`
+without coverage) on commit `fd416c5`, the current design, over 400 frames at 62.4 MHz PRF, Lc = 127, SFD 8, 64
 preamble symbols and one STS segment, line of sight, random fractional delay, a random offset
 within +-40 ppm, angles of arrival within +-60 degrees with the truth at antenna 0, NCO_INIT = 0,
 the soft SFD setting that the NVU-1 SFD Unit Specification recommends at this PNR
-(SFD_CFG = 0x6000_0040) and an accumulated-CIR PNR of 29.98 dB. The release RTL differs from
-that commit only in `nvu_fp_refine`, where one function call took a Verilog-2005 form with the
-same logic, and the run was not repeated on the release commit. The earlier column is
-`make target` on `4a5bc8f`, the design before the two-chain first path, the soft SFD commit and
-the drift terms from the fitted slope, with SFD_CFG.ERRS = 2. The results are given below.
+(SFD_CFG = 0x6000_0040) and an accumulated-CIR PNR of 29.98 dB. Every received frame of the run
+had STS_VALID set and ATTACK clear, which the bench requires. The earlier columns are `make target`
+on `7065cfc`, the design before the coarse sum of K DIFF projections, the fit load and the STS
+trust rule of the current design, and on `4a5bc8f`, before the two-chain first path, the soft SFD
+commit and the drift terms from the fitted slope, with SFD_CFG.ERRS = 2. The results are given
+below.
 
-| Figure | Target | Measured, `7065cfc` | Measured, `4a5bc8f` |
-|---|---|---|---|
-| Frames received | 400 of 400 | 400, every frame detected | 384, 16 lost at the SFD |
-| First-path RMS error against the true delay | at most 40 ps | 27.4 ps | 35.3 ps |
-| First-path bias | at most 20 ps | -0.5 ps over all frames, -8.3 to +7.1 ps in the 10-ppm bins | +1.1 ps, -14.4 to +8.5 ps in the bins |
-| Frames within 2 LSB of the float model | at least 99 % | 100 %, and FP_INDEX and PDOA bit-exact with the model on both chains in every frame | 100 %, bit-exact in 99.7 % |
-| PDoA RMS error | at most 3 degrees | 2.22 degrees | 2.12 degrees |
-| Clock-offset RMS error | at most 0.1 ppm | 0.121 ppm, missed (known issues) | 0.099 ppm over the 384 received frames |
-| TS_READY after the last STS pulse | at most 2,496 cycles | 313 cycles in the worst frame | 312 cycles |
+| Figure | Target | Measured, `fd416c5` | Measured, `7065cfc` | Measured, `4a5bc8f` |
+|---|---|---|---|---|
+| Frames received | 400 of 400 | 400, every frame detected, none with ATTACK | 400, every frame detected | 384, 16 lost at the SFD |
+| First-path RMS error against the true delay | at most 40 ps | 26.9 ps | 27.4 ps | 35.3 ps |
+| First-path bias | at most 20 ps | +0.6 ps over all frames, -6.3 to +7.8 ps in the 10-ppm bins | -0.5 ps, -8.3 to +7.1 ps in the bins | +1.1 ps, -14.4 to +8.5 ps in the bins |
+| Frames within 2 LSB of the float model | at least 99 % | 100 %, and FP_INDEX and PDOA bit-exact with the model on both chains in every frame | 100 %, bit-exact in every frame | 100 %, bit-exact in 99.7 % |
+| PDoA RMS error | at most 3 degrees | 2.24 degrees | 2.22 degrees | 2.12 degrees |
+| Clock-offset RMS error | at most 0.1 ppm | 0.080 ppm | 0.121 ppm, missed | 0.099 ppm over the 384 received frames |
+| TS_READY after the last STS pulse | at most 2,496 cycles | 313 cycles in the worst frame | 313 cycles | 312 cycles |
 
 The 4,096-symbol slip-pair frames of `make target` (`e2e_slip_pairs_n508_*`) pass on `4a5bc8f`.
 On `7065cfc` their simulations pass and their post-checks failed on the end-to-end drift-term
 check, which wrongly counted slips inside long accumulations. That check was restricted to
 accumulations of the template's length in `51999b4`, and the same post-checks then pass on the
-same outputs. The figure runs of the other symbol lengths (`e2e_figures_*`) ran on `7065cfc`,
-and they and the payload runs (`e2e_payload_*`) ran on the release RTL of `7825f27` with the bench
-that classes every frame (`e286552`). The figure runs stop before their figures and the payload
-runs fail on their lost frames (section 6).
+same outputs, and they were not run on `fd416c5`. On `fd416c5` the figure and payload runs of
+the 31-chip modes ran with the same list. At N = 62 all 20 frames of `e2e_figures_n62` are received
+with first-path RMS error 23.8 ps, bias +5.6 ps, PDoA RMS 1.99 degrees and clock-offset RMS
+0.012 ppm, and all 20 of `e2e_payload_n62` with the payload that was sent. At N = 124 one of 20
+frames is lost by SFD_FAIL and 3 of 20 payload frames by PHR_ERR, and `e2e_figures_n254` loses one
+frame by SFDTO as before, so those runs stop before their figures (section 6). No frame of these
+runs was received with RX_TS more than 128 units from the truth, and the coarse word equalled the
+rule of the NVU-1 Offset Tracker Specification in every detection (`check_e2e --coarse`).
+`e2e_payload_n254` was not run on `fd416c5`.
 
 ## 5 Synthesis and layout
 
