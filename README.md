@@ -174,7 +174,7 @@ below.
 | First-path bias | at most 20 ps | +0.6 ps over all frames, -6.3 to +7.8 ps in the 10-ppm bins | -0.5 ps, -8.3 to +7.1 ps in the bins | +1.1 ps, -14.4 to +8.5 ps in the bins |
 | Frames within 2 LSB of the float model | at least 99 % | 100 %, and FP_INDEX and PDOA bit-exact with the model on both chains in every frame | 100 %, bit-exact in every frame | 100 %, bit-exact in 99.7 % |
 | PDoA RMS error | at most 3 degrees | 2.24 degrees | 2.22 degrees | 2.12 degrees |
-| Clock-offset RMS error | at most 0.1 ppm | 0.080 ppm | 0.121 ppm, missed | 0.099 ppm over the 384 received frames |
+| Offset error of slot-edge frames in the model | `cfo_sts_slot_edge` replays the worst frame of the target run on `7065cfc` (CFO_PPM 1.24 ppm off) and runs model frames with its path 3.96 samples into the coarse slot of the STS partial sums, which carry almost no signal there yet steer the loop and enter the fit at full weight. It still fails as listed. The target run on `fd416c5` meets 0.1 ppm (0.080 ppm) with no frame past 1 ppm, and the model case has not been rerun against the fit load. Proposed fixes, not made: pool the two fit sources by the inverse of their residual variance (NVU-1 Offset Tracker Specification, section 6.4), or partial-sum taps that follow the path, which change `nvu_sts` |
 | TS_READY after the last STS pulse | at most 2,496 cycles | 313 cycles in the worst frame | 313 cycles | 312 cycles |
 
 The 4,096-symbol slip-pair frames of `make target` (`e2e_slip_pairs_n508_*`) pass on `4a5bc8f`.
@@ -214,12 +214,12 @@ The synthesis, layout and netlist figures are listed below.
 Failing tests are listed with their reasons in `dv/tests/known_issues.list`. The table below lists
 every known issue, those that stand against the release first.
 
-Frames reported good with a wrong timestamp stand against the release. With 31-chip codes at the
-target PNR the receiver can report a frame with RX_DONE and an RX_TS exactly three symbols early or
-late. Only ATTACK flags such a frame when it carries an STS, and a frame without STS and without
-payload is reported good with the wrong timestamp. The missed clock-offset figure, the frames lost
-with 31-chip codes, the payload errors at N = 254 at the target PNR and the parts of synthesis,
-layout and the netlist checks that have not run also stand against the release.
+The offset pull-in at N = 62, the frames lost with 31-chip codes at N = 124, the frames and
+payload errors at N = 254 at the target PNR and the parts of synthesis, layout and the netlist
+checks that have not run stand against the release. A frame reported good with a timestamp three
+symbols off, which the earlier offset tracker gave with 31-chip codes, was not seen in the 80
+frames of the 31-chip figure and payload runs on `fd416c5`, but the guard that would exclude it is
+not made (first row).
 
 No test has shown a hang or a payload reported good that differs from the one sent. The one known
 path to a hang, an STS result that reaches `nvu_fp` before the preamble pair of its frame, cannot
@@ -233,11 +233,10 @@ it waited for an SFD until the bench aborted it, and the next frame was received
 
 | Issue | Reason |
 |---|---|
-| Timestamps three symbols off with 31-chip codes | with 31-chip codes at the target PNR the CORDIC magnitude of the four summed DIFF projections is 52 to 119, below the floor of 128 (NVU-1 Offset Tracker Specification, section 5.2), so the coarse offset word is never taken and the loop has to pull in the whole offset. Above about 14 to 18 ppm the projections can settle half a turn off the template. The soft SFD rule then commits on the sidelobe of the inverted SFD sequence three symbols early or late and confirms on the sign of an element-0 symbol (NVU-1 SFD Unit Specification, sections 7.1 and 7.2). In `e2e_figures_n124` on `7825f27` 3 of 20 frames were reported so, each with ATTACK and STS_VALID clear, and on `7065cfc` 2 at N = 62 and 5 at N = 124. With a payload the same false locks end in PHR_ERR (`e2e_payload_n62`, `e2e_payload_n124`). The RTL applies the coarse rule exactly (`check_e2e --coarse`, no mismatch in 152 detections), and `sfd_inverted_commit` reproduces the commit in the model. With 127-chip codes no such frame was seen in the 400 target frames and the 40 frames of the N = 254 runs. Proposed fix, not made: the coarse estimate must act in the 31-chip modes, with NVU_CFO_COARSE_MIN scaled to the shifted projection format and more DIFF projections summed where N is short (in the model at N = 62 with 16 DIFF symbols, 32 of 40 frames right, none wrong and 8 lost). A guard in the confirm, also proposed and not made, would accept a last SFD element of +1 or -1 only when its soft value times the element reaches END x E / 256 (NVU-1 SFD Unit Specification, section 7.2). |
+| Timestamps three symbols off with 31-chip codes | on the earlier offset tracker the coarse word was never taken with 31-chip codes at the target PNR, because the sum of four DIFF projections stayed below the floor of 128, and the loop could settle half a turn off the template. The soft SFD rule then committed on the sidelobe of the inverted SFD sequence three symbols early or late and confirmed on the sign of an element-0 symbol (NVU-1 SFD Unit Specification, sections 7.1 and 7.2), and such frames were reported with RX_DONE (3 of 20 in `e2e_figures_n124` on `7825f27`, each with ATTACK). The current coarse rule takes the word in every detection of those runs, and no such frame was seen on `fd416c5`. A frame whose coarse error lies beyond the pull-in range can still settle half a turn off, and `sfd_inverted_commit` keeps the commit in the model. Proposed fix, not made: accept a last SFD element of +1 or -1 only when its soft value times the element reaches END x E / 256 (NVU-1 SFD Unit Specification, section 7.2) |
 | Clock-offset RMS error | 0.121 ppm against 0.1 ppm in the 400-frame run on `7065cfc`. The 38 frames whose strongest path lies more than half a sample outside the four slot taps that the STS partial sums add (NVU-1 STS Unit Specification, section 4.5) give 0.354 ppm RMS and 81 % of the squared error, and the other 362 give 0.056 ppm. In those frames the partial sums carry almost no signal, yet they steer the loop at full gain and count at full weight in the fit. The worst frame ends with CFO_PPM 1.24 ppm off (-14.19 against -15.42 ppm), and `cfo_sts_slot_edge` reproduces it in the model. A replay of the recorded loop words through the fit model gives the RTL's CFO_PPM within 0.0003 ppm in all 400 frames. The run on `4a5bc8f` gave 0.099 ppm over its 384 received frames, which is not a 400-frame figure. Proposed fix, not made: pool the two fit sources by the inverse of their residual variance (NVU-1 Offset Tracker Specification, section 6.4), which gives 0.052 ppm over the 400 frames in the replay and brings the worst frame to 0.19 ppm. Partial-sum taps that follow the path would also remove the cause, but change `nvu_sts` |
-| Frames lost with 31-chip codes | for the cause of the first row, `e2e_figures_n62` on `7825f27` lost 10 of 20 frames (6 by SFDTO, 4 by SFD_FAIL) and `e2e_figures_n124` lost 4 of 20 (SFD_FAIL). With a 20-octet payload 13 of 20 were lost in each mode, by PHR_ERR, SFDTO and SFD_FAIL, and every received frame carried the payload that was sent. No frame above 18.1 ppm was received clean, and on `7065cfc` 11 of the 28 received frames ended with CFO_PPM 10 to 36 ppm from the true offset. The figure runs therefore stop before their figures, and the clock-offset and first-path figures of those modes are not measured on the RTL. The float model's figures for these modes do not hold at the target PNR, because it applies the coarse word in every frame and leaves out the noise taps of each window (NVU-1 Offset Tracker Specification, section 7.1). The fix is that of the first row |
-| Frames and payloads at N = 254 at the target PNR | in `e2e_figures_n254` one frame of 20 (target18, -27.4 ppm) is lost by SFDTO after repeated false preamble ends, with the coarse word taken, so the run stops before its figures. In `e2e_payload_n254` every SFD is found at the right RMARKER, but 7 of 20 frames end with PHR_ERR and 9 of the 13 received report a payload error (RX_INFO, PAY_ERR). The 4 frames reported good carry the payload that was sent. The data path has not been compared with the model at this noise level, so the cause is open |
-| Loop word after the STS updates | CFO_NCO holds the loop's frequency estimate F. In the slot-edge frames of the clock-offset row F moves during the STS updates, and it ends more than 1 ppm from the true word in 4 of the 400 target frames and in slice frame `target25` (1.09 ppm). The bench bound of 1 ppm makes those shards fail. CFO_PPM and the drift terms come from the fit, not from F. Proposed fix, not made: let the STS partial sums steer only the proportional term of the loop (NVU-1 Offset Tracker Specification, sections 6.2 and 6.3), which lowers the RMS error of F in the model from 0.255 to 0.143 ppm |
+| Frames lost with 31-chip codes | on `fd416c5` `e2e_figures_n124` loses target17 (-5.7 ppm) by SFD_FAIL and `e2e_payload_n124` loses 3 of 20 frames by PHR_ERR, each with a failed set, the receiver idle and the next frame armed, so those runs stop before their figures. The causes have not been traced. Every detection took the coarse word of the rule. At N = 62 all 40 frames of the figure and payload runs were received |
+| Frames and payloads at N = 254 at the target PNR | in `e2e_figures_n254` one frame of 20 (target18, -27.4 ppm) is lost by SFDTO after repeated false preamble ends, on `fd416c5` as before, so the run stops before its figures. In `e2e_payload_n254` on `7825f27` every SFD was found at the right RMARKER, but 7 of 20 frames ended with PHR_ERR and 9 of the 13 received reported a payload error. `data_stages_n254_target` finds every stage of the data receiver equal to the bit-exact model at this PNR (about 3.6 dB per information bit), so those errors come from the channel and the specified receiver, whose fixed rake fingers lose up to about 2.5 dB as the path drifts between slips |
 | RMARKER against the coarse slot | in 6 of the 400 target frames the RMARKER lies 136 to 179 units after the strongest path, against the bench bound of 128, while RX_TS is within a few units of the truth. The specifications place the RMARKER exactly on the coarse slot plus whole symbols and slips, which `check_e2e` confirms where the ADC samples are dumped. They bound neither the coarse slot against the true path nor the residual at the RMARKER against the drift since the detection, so the bench bound stays as it is (NVU-1 Test Plan, section 7.2) |
 | STS trust rates from the model only | the reset PNR and MARGIN come from `test_sts_trust`, whose STS CIR has no slip, drift or loss of coherence and whose preamble CIR has no code sidelobes. It saw no genuine failure in 2,000 frames per segment count at the target PNR, which bounds the rate below about 0.15 % at 95 % confidence, not below the 0.1 % asked. At 6 dB below the target 5 of 150 genuine frames at 62.4 MHz with one segment and echoes failed. The 400-frame target run has not been repeated with the new rule. In the traced frames of the earlier target run the weakest peak was 6.9 STS noise floors against the floor of 5 |
 | First-path bias over the offset | the noise-free sweeps `e2e_sweep_n508_*` hold the RX_TS error within 0.0 to 15.7 ps of its value at 0 ppm, against 5 ps. The deviation is rounding that repeats in every frame of a sweep point: the drift term and the first-path fraction are each rounded to 1/128 sample (up to 4.5 ps), and the fraction table uses span bins 16/128 sample wide with a floored ratio and interpolation (up to about 11 ps). A single rounding of the timestamp sum, which needs an unrounded fraction from `nvu_fp`, and interpolation between span bins are not made. The bias target of 20 ps is met in every bin of the target run |
@@ -245,7 +244,6 @@ it waited for an SFD until the bench aborted it, and the next frame was received
 | Referral to antenna 0 on one carrier | `nvu_fp` refers the first path to antenna 0 with the carrier of 13 sample rates, while the offset tracker's carrier scale is programmable. On another carrier the referral is off by the ratio of the two carriers, about 7 ps at the largest PDoA with equal chains on a carrier of 16 sample rates. The STS first path stays on the MODE.CHAIN chain, is not referred and is checked through the agreement flag only |
 | SFD soft rule at the top level | `check_sfd` compares the ports of `nvu_sfd` with the tracker model of `nvu_model.sfd`, run on the traced correlator stream under both rules (section 1). The soft value y and the decision d of a symbol are not on the unit's ports, so they are checked only through the projections, which the port carries as P >> 8, and through the events that follow from them. A difference in the low 8 bits of a projection shows only when it changes a decision, the commit or the verdict. The correlator stream is taken as the design gives it, and acquisition is compared with the model by `check_e2e`. The traced frames use 127-chip codes at 30 and 40 dB PNR, and 31-chip codes at the bench's default noise only, so none reaches the inverted commit of the first row, which `sfd_inverted_commit` reproduces in the model. The bound checker `nvu_sfd_chk` recomputes the soft test from the unit's own values in every cycle |
 | STS result before the preamble pair | `nvu_fp` forms the STS agreement from the preamble first path held when the STS refinement ends. An STS result that finished before the preamble pair of its frame would be compared with the previous frame's first path and give a wrong STS_VALID and ATTACK, and one ready before the preamble search starts would be dropped with no `fp_done`, after which a sequencer with FTO = 0 would wait in RX_END. The order cannot arise in the block, because the despread ends within 1,100 cycles of `sfd_confirm` and the last STS window ends more than 4,000 cycles after the RMARKER. The NVU-1 First-Path Unit Specification, section 6, requires `sts_done` after the later `cir_dsp_done` of its frame, and `a_fp_sts_after_pair` of `nvu_fp_chk` asserts it in every test. No test produces the early order, since no bench drives `nvu_fp` alone. Proposed fix, not made: form the agreement at the commit from the held preamble index and keep an STS result across the search start |
-| Target run not repeated on the release commit | `make target` ran on `7065cfc`. The release RTL differs only in a Verilog-2005 form of one function of `nvu_fp_refine` with the same logic, which every CI test on `913a9f7` passed |
 | Synthesis of the latest changes | `make synth` ran in full on `13ecfea`, and its synthesis step on `4a5bc8f`. The coarse sum of K DIFF projections, the fit load, the STS trust rule and the DIFF tap mask of the current design have not been through synthesis or timing. The fit load adds a 24-bit subtract into the loop integral and the trust test a six-stage compare at 36 bits |
 | Layout incomplete | `nvu_seq` and `nvu_tx` are routed and meet timing. `nvu_host` and `nvu_rfe` reached global route only. `nvu_acq`, `nvu_cir`, `nvu_sts` and `nvu_dem` now take their code length, spreading factor, STS CIR taps and rake fingers as parameters, and `config.mk` passes reduced sizes for layout, which have not been laid out yet. `nvu_cfo`, `nvu_fp` and `nvu_sfd` have no reduced size and no layout (`syn/README.rst`, section 7) |
 | X-start of `nvu_sts` and of the whole top | the unit synthesis of `nvu_sts` was stopped in ABC after 40 minutes before it wrote a netlist, so `nvu_sts` has never been started from X. The whole `nvu_top` netlist would need about 12 GB to compile in Icarus by a scale from two units, and was not tried (`syn/README.rst`, section 8) |
