@@ -237,7 +237,7 @@ it waited for an SFD until the bench aborted it, and the next frame was received
 | Clock-offset RMS error | 0.121 ppm against 0.1 ppm in the 400-frame run on `7065cfc`. The 38 frames whose strongest path lies more than half a sample outside the four slot taps that the STS partial sums add (NVU-1 STS Unit Specification, section 4.5) give 0.354 ppm RMS and 81 % of the squared error, and the other 362 give 0.056 ppm. In those frames the partial sums carry almost no signal, yet they steer the loop at full gain and count at full weight in the fit. The worst frame ends with CFO_PPM 1.24 ppm off (-14.19 against -15.42 ppm), and `cfo_sts_slot_edge` reproduces it in the model. A replay of the recorded loop words through the fit model gives the RTL's CFO_PPM within 0.0003 ppm in all 400 frames. The run on `4a5bc8f` gave 0.099 ppm over its 384 received frames, which is not a 400-frame figure. Proposed fix, not made: pool the two fit sources by the inverse of their residual variance (NVU-1 Offset Tracker Specification, section 6.4), which gives 0.052 ppm over the 400 frames in the replay and brings the worst frame to 0.19 ppm. Partial-sum taps that follow the path would also remove the cause, but change `nvu_sts` |
 | Frames lost with 31-chip codes | on `fd416c5` `e2e_figures_n124` loses target17 (-5.7 ppm) by SFD_FAIL and `e2e_payload_n124` loses 3 of 20 frames by PHR_ERR, each with a failed set, the receiver idle and the next frame armed, so those runs stop before their figures. The causes have not been traced. Every detection took the coarse word of the rule. At N = 62 all 40 frames of the figure and payload runs were received |
 | Frames and payloads at N = 254 at the target PNR | in `e2e_figures_n254` one frame of 20 (target18, -27.4 ppm) is lost by SFDTO after repeated false preamble ends, on `fd416c5` as before, so the run stops before its figures. In `e2e_payload_n254` on `7825f27` every SFD was found at the right RMARKER, but 7 of 20 frames ended with PHR_ERR and 9 of the 13 received reported a payload error. `data_stages_n254_target` finds every stage of the data receiver equal to the bit-exact model at this PNR (about 3.6 dB per information bit), so those errors come from the channel and the specified receiver, whose fixed rake fingers lose up to about 2.5 dB as the path drifts between slips |
-| RMARKER against the coarse slot | in 6 of the 400 target frames the RMARKER lies 136 to 179 units after the strongest path, against the bench bound of 128, while RX_TS is within a few units of the truth. The specifications place the RMARKER exactly on the coarse slot plus whole symbols and slips, which `check_e2e` confirms where the ADC samples are dumped. They bound neither the coarse slot against the true path nor the residual at the RMARKER against the drift since the detection, so the bench bound stays as it is (NVU-1 Test Plan, section 7.2) |
+| RMARKER against the coarse slot | in 4 of the 400 target frames on `fd416c5` (6 on `7065cfc`) the RMARKER lies 136 to 158 units after the strongest path, against the bench bound of 128, while RX_TS is within a few units of the truth. The specifications place the RMARKER exactly on the coarse slot plus whole symbols and slips, which `check_e2e` confirms where the ADC samples are dumped. They bound neither the coarse slot against the true path nor the residual at the RMARKER against the drift since the detection, so the bench bound stays as it is (NVU-1 Test Plan, section 7.2) |
 | STS trust rates from the model only | the reset PNR and MARGIN come from `test_sts_trust`, whose STS CIR has no slip, drift or loss of coherence and whose preamble CIR has no code sidelobes. It saw no genuine failure in 2,000 frames per segment count at the target PNR, which bounds the rate below about 0.15 % at 95 % confidence, not below the 0.1 % asked. At 6 dB below the target 5 of 150 genuine frames at 62.4 MHz with one segment and echoes failed. The 400-frame target run has not been repeated with the new rule. In the traced frames of the earlier target run the weakest peak was 6.9 STS noise floors against the floor of 5 |
 | First-path bias over the offset | the noise-free sweeps `e2e_sweep_n508_*` hold the RX_TS error within 0.0 to 15.7 ps of its value at 0 ppm, against 5 ps. The deviation is rounding that repeats in every frame of a sweep point: the drift term and the first-path fraction are each rounded to 1/128 sample (up to 4.5 ps), and the fraction table uses span bins 16/128 sample wide with a floored ratio and interpolation (up to about 11 ps). A single rounding of the timestamp sum, which needs an unrounded fraction from `nvu_fp`, and interpolation between span bins are not made. The bias target of 20 ps is met in every bin of the target run |
 | Offset pull-in at N = 62 | the float model misses the requirement of F within 1 ppm at the end of the preamble in every frame at N = 62 (89 of 400 frames without STS, worst 2.52 ppm, CFO_PPM 0.83 ppm RMS against 0.25), because after the detection, 12 DIFF projections and the settling time the template sees only about 28 preamble symbols. Even the true word as coarse word gives a worst F of 1.02 ppm there. `e2e_pullin_n62_neg40` ends 1.49 ppm off at -40 ppm. The receive-chain model gives the coarse word 8.5 ppm RMS error at N = 62 with the DIFF tap mask, and 5 of 200 frames beyond the pull-in range of about 20 ppm, which are expected to be lost (NVU-1 Offset Tracker Specification, section 7.1). Eight runs by hand at N = 62 before the mask gave coarse words near -15 ppm whatever the offset, with a negative DIFF sum in Q in every detection, and the cause of that bias has not been found |
