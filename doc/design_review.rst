@@ -114,11 +114,12 @@ payload runs on the release RTL of ``7825f27``. A test that fails is listed in
      - A preamble-only frequency estimate cannot reach 0.1 ppm in short modes.
      - The carrier loop runs through the whole frame, and CFO_PPM, latched at frame end, is the
        least-squares slope of the carrier phase over the preamble, SFD and STS updates (AR-1).
-     - ``e2e_target_summary`` (CFO_PPM RMS against 0.1 ppm in the default mode): 0.121 ppm,
-       missed (known issue). The 38 frames whose strongest path lies more than half a sample
-       outside the STS slot taps give 81 % of the squared error, because their partial sums carry
-       almost no signal yet steer the loop and enter the fit at full weight.
-       ``cfo_sts_slot_edge`` reproduces the worst frame in the model and fails (known issue).
+     - ``e2e_target_summary`` (CFO_PPM RMS against 0.1 ppm in the default mode): 0.080 ppm on
+       ``fd416c5``, met, after 0.121 ppm on ``7065cfc``. On ``7065cfc`` the 38 frames whose
+       strongest path lay more than half a sample outside the STS slot taps gave 81 % of the
+       squared error, because their partial sums carry almost no signal yet steer the loop and
+       enter the fit at full weight. ``cfo_sts_slot_edge`` reproduces that worst frame in the model
+       and fails (known issue).
        ``e2e_figures_n62``, ``e2e_figures_n124``, ``e2e_figures_n254`` (figures of the other
        symbol lengths) and ``e2e_payload_n62``, ``_n124``, ``_n254`` fail on lost frames (known
        issues). Those runs were made on the earlier coarse rule, under which the DIFF sum of the
