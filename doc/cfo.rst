@@ -591,7 +591,9 @@ and the four frames whose F ends more than 1 ppm off after moving during the STS
 of the recorded loop words through the fit model gives CFO_PPM within 0.0003 ppm of the design's in
 all 400 frames, so the error lies in the method of this section, not in its arithmetic. The test
 ``cfo_sts_slot_edge`` replays the worst frame and runs model frames with its offset and path
-position.
+position. With the fit load of section 6.5 the target run gives 0.080 ppm RMS and no frame beyond 1 ppm
+(``make target``, commit ``fd416c5``), so the partial sums at the slot edge no longer break the
+requirement there.
 
 Three changes have been studied on the model, outside the test lists, and none of them is in the
 design:
