@@ -205,7 +205,8 @@ The synthesis, layout and netlist figures are listed below.
 | Worst setup slack at 62.4 MHz, slow corner | +3.55 ns, no failing path (zero wire load, before placement) | `make synth`, commit `13ecfea` |
 | Worst setup slack at 62.4 MHz, fast corner | +10.69 ns, no failing path (zero wire load, before placement) | `make synth`, commit `13ecfea` |
 | Layout of `nvu_seq` and `nvu_tx` | every net routed, no router DRC violation, supplies connected. Setup and hold slack, slow and fast corner: `nvu_seq` +5.46, +0.40, +7.36, +0.16 ns, `nvu_tx` +7.14, +0.45, +9.98, +0.15 ns | `make pnr`, commit `774f5c8` (same RTL as `dd8718a`, `syn/README.rst`, section 7) |
-| Layout of `nvu_host` and `nvu_rfe`, global route only | no antenna violation. Setup and hold slack, slow and fast corner: `nvu_host` +3.35, +0.25, +6.81, +0.21 ns, `nvu_rfe` +4.09, +0.37, +8.48, +0.20 ns. Detailed routing not finished | `make pnr-nvu_host` on `7a7edf1` and a flow run by hand on `dd8718a` (`syn/README.rst`, section 7) |
+| Layout of `nvu_host` and `nvu_seq` on `7825f27` | every net routed (`nvu_seq` 7,782 of 7,782, `nvu_host` 15,367 of 15,367), no router DRC violation. Setup and hold slack, slow and fast corner: `nvu_seq` +5.80, +0.34, +7.25, +0.17 ns (7,502 cells, 0.106 mm2), `nvu_host` +4.53, +0.18, +6.92, +0.12 ns (14,808 cells and 2 macros, 0.392 mm2). The flow's reports of those runs were not kept, and the STS_CFG reset of the current design changes `nvu_host` | `make pnr-nvu_seq`, `make pnr-nvu_host` with `syn/pnr_report.py`, commit `7825f27` |
+| Layout of `nvu_rfe` and the reduced `nvu_acq` | `nvu_rfe` failed global routing with 1,874 overflowed tracks in the channels between its six delay-line macros, whose pins lie along one long edge, on `bdacd46` with 40 um halos. With 80 um halos for `nvu_rfe` (`syn/config.mk`) global routing passed, and detailed routing of that run and of the reduced `nvu_acq` (Lc = 31) did not finish within the session | `make pnr-nvu_rfe`, `make pnr-nvu_acq`, commits `bdacd46` and `1943453` |
 | Netlists of `nvu_host`, `nvu_seq` and `nvu_tx` inside the RTL top | `top_reg_access`, `top_reg_shadow`, `top_tx_full` and `top_tx_data` pass on `c014d3b`, and `top_reg_access` and `top_tx_full` again on `5c1d086` with the bench sources taken from `rtl/nvu_top.f` | `make netlist` (`syn/README.rst`, section 8) |
 | Unit netlists started from X in Icarus | every control output known after reset in `nvu_host`, `nvu_seq`, `nvu_tx`, `nvu_dem`, `nvu_acq`, `nvu_rfe`, `nvu_cir`, `nvu_cfo`, `nvu_fp` and `nvu_sfd`, and unknown outputs reported when reset is never asserted. `nvu_sts` and the whole top not checked (known issues) | `make netlist`: `nvu_cfo`, `nvu_fp` and `nvu_sfd` on `450747e`, `nvu_rfe` and `nvu_cir` on `5c1d086`, the others on `c014d3b` to `2a65e38` (`syn/README.rst`, section 8.3) |
 
