@@ -246,7 +246,7 @@ it waited for an SFD until the bench aborted it, and the next frame was received
 | SFD soft rule at the top level | `check_sfd` compares the ports of `nvu_sfd` with the tracker model of `nvu_model.sfd`, run on the traced correlator stream under both rules (section 1). The soft value y and the decision d of a symbol are not on the unit's ports, so they are checked only through the projections, which the port carries as P >> 8, and through the events that follow from them. A difference in the low 8 bits of a projection shows only when it changes a decision, the commit or the verdict. The correlator stream is taken as the design gives it, and acquisition is compared with the model by `check_e2e`. The traced frames use 127-chip codes at 30 and 40 dB PNR, and 31-chip codes at the bench's default noise only, so none reaches the inverted commit of the first row, which `sfd_inverted_commit` reproduces in the model. The bound checker `nvu_sfd_chk` recomputes the soft test from the unit's own values in every cycle |
 | STS result before the preamble pair | `nvu_fp` forms the STS agreement from the preamble first path held when the STS refinement ends. An STS result that finished before the preamble pair of its frame would be compared with the previous frame's first path and give a wrong STS_VALID and ATTACK, and one ready before the preamble search starts would be dropped with no `fp_done`, after which a sequencer with FTO = 0 would wait in RX_END. The order cannot arise in the block, because the despread ends within 1,100 cycles of `sfd_confirm` and the last STS window ends more than 4,000 cycles after the RMARKER. The NVU-1 First-Path Unit Specification, section 6, requires `sts_done` after the later `cir_dsp_done` of its frame, and `a_fp_sts_after_pair` of `nvu_fp_chk` asserts it in every test. No test produces the early order, since no bench drives `nvu_fp` alone. Proposed fix, not made: form the agreement at the commit from the held preamble index and keep an STS result across the search start |
 | Synthesis of the latest changes | `make synth` ran in full on `13ecfea`, and its synthesis step on `4a5bc8f`. The coarse sum of K DIFF projections, the fit load, the STS trust rule and the DIFF tap mask of the current design have not been through synthesis or timing. The fit load adds a 24-bit subtract into the loop integral and the trust test a six-stage compare at 36 bits |
-| Layout incomplete | `nvu_seq` and `nvu_tx` are routed and meet timing. `nvu_host` and `nvu_rfe` reached global route only. `nvu_acq`, `nvu_cir`, `nvu_sts` and `nvu_dem` now take their code length, spreading factor, STS CIR taps and rake fingers as parameters, and `config.mk` passes reduced sizes for layout, which have not been laid out yet. `nvu_cfo`, `nvu_fp` and `nvu_sfd` have no reduced size and no layout (`syn/README.rst`, section 7) |
+| Layout incomplete | `nvu_seq` and `nvu_host` are routed and meet timing on `7825f27`, and `nvu_tx` on `774f5c8`. `nvu_rfe` passes global routing with wider macro halos, but its detailed routing and that of the reduced `nvu_acq` did not finish within a session. The reduced `nvu_cir`, `nvu_sts` and `nvu_dem` have not been laid out, and `nvu_cfo`, `nvu_fp` and `nvu_sfd` have no reduced size and no layout (`syn/README.rst`, section 7). No layout has run on the current design, whose changes touch `nvu_cfo`, `nvu_fp`, `nvu_sfd`, `nvu_dem` and the register file of `nvu_host` |
 | X-start of `nvu_sts` and of the whole top | the unit synthesis of `nvu_sts` was stopped in ABC after 40 minutes before it wrote a netlist, so `nvu_sts` has never been started from X. The whole `nvu_top` netlist would need about 12 GB to compile in Icarus by a scale from two units, and was not tried (`syn/README.rst`, section 8) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
 | `nvu_fp_refine` past the split size | the file holds 691 lines of logic, against the split at about 600 lines that the requirements set. The PDoA, weight and referral part behind `PDOA_EN` would make a module of its own |
