@@ -174,7 +174,7 @@ below.
 | First-path bias | at most 20 ps | +0.6 ps over all frames, -6.3 to +7.8 ps in the 10-ppm bins | -0.5 ps, -8.3 to +7.1 ps in the bins | +1.1 ps, -14.4 to +8.5 ps in the bins |
 | Frames within 2 LSB of the float model | at least 99 % | 100 %, and FP_INDEX and PDOA bit-exact with the model on both chains in every frame | 100 %, bit-exact in every frame | 100 %, bit-exact in 99.7 % |
 | PDoA RMS error | at most 3 degrees | 2.24 degrees | 2.22 degrees | 2.12 degrees |
-| Offset error of slot-edge frames in the model | `cfo_sts_slot_edge` replays the worst frame of the target run on `7065cfc` (CFO_PPM 1.24 ppm off) and runs model frames with its path 3.96 samples into the coarse slot of the STS partial sums, which carry almost no signal there yet steer the loop and enter the fit at full weight. It still fails as listed. The target run on `fd416c5` meets 0.1 ppm (0.080 ppm) with no frame past 1 ppm, and the model case has not been rerun against the fit load. Proposed fixes, not made: pool the two fit sources by the inverse of their residual variance (NVU-1 Offset Tracker Specification, section 6.4), or partial-sum taps that follow the path, which change `nvu_sts` |
+| Clock-offset RMS error | at most 0.1 ppm | 0.080 ppm | 0.121 ppm, missed | 0.099 ppm over the 384 received frames |
 | TS_READY after the last STS pulse | at most 2,496 cycles | 313 cycles in the worst frame | 313 cycles | 312 cycles |
 
 The 4,096-symbol slip-pair frames of `make target` (`e2e_slip_pairs_n508_*`) pass on `4a5bc8f`.
@@ -235,7 +235,7 @@ it waited for an SFD until the bench aborted it, and the next frame was received
 | Issue | Reason |
 |---|---|
 | Timestamps three symbols off with 31-chip codes | on the earlier offset tracker the coarse word was never taken with 31-chip codes at the target PNR, because the sum of four DIFF projections stayed below the floor of 128, and the loop could settle half a turn off the template. The soft SFD rule then committed on the sidelobe of the inverted SFD sequence three symbols early or late and confirmed on the sign of an element-0 symbol (NVU-1 SFD Unit Specification, sections 7.1 and 7.2), and such frames were reported with RX_DONE (3 of 20 in `e2e_figures_n124` on `7825f27`, each with ATTACK). The current coarse rule takes the word in every detection of those runs, and no such frame was seen on `fd416c5`. A frame whose coarse error lies beyond the pull-in range can still settle half a turn off, and `sfd_inverted_commit` keeps the commit in the model. Proposed fix, not made: accept a last SFD element of +1 or -1 only when its soft value times the element reaches END x E / 256 (NVU-1 SFD Unit Specification, section 7.2) |
-| Clock-offset RMS error | 0.121 ppm against 0.1 ppm in the 400-frame run on `7065cfc`. The 38 frames whose strongest path lies more than half a sample outside the four slot taps that the STS partial sums add (NVU-1 STS Unit Specification, section 4.5) give 0.354 ppm RMS and 81 % of the squared error, and the other 362 give 0.056 ppm. In those frames the partial sums carry almost no signal, yet they steer the loop at full gain and count at full weight in the fit. The worst frame ends with CFO_PPM 1.24 ppm off (-14.19 against -15.42 ppm), and `cfo_sts_slot_edge` reproduces it in the model. A replay of the recorded loop words through the fit model gives the RTL's CFO_PPM within 0.0003 ppm in all 400 frames. The run on `4a5bc8f` gave 0.099 ppm over its 384 received frames, which is not a 400-frame figure. Proposed fix, not made: pool the two fit sources by the inverse of their residual variance (NVU-1 Offset Tracker Specification, section 6.4), which gives 0.052 ppm over the 400 frames in the replay and brings the worst frame to 0.19 ppm. Partial-sum taps that follow the path would also remove the cause, but change `nvu_sts` |
+| Offset error of slot-edge frames in the model | `cfo_sts_slot_edge` replays the worst frame of the target run on `7065cfc` (CFO_PPM 1.24 ppm off) and runs model frames with its path 3.96 samples into the coarse slot of the STS partial sums, which carry almost no signal there yet steer the loop and enter the fit at full weight. It still fails as listed. The target run on `fd416c5` meets 0.1 ppm (0.080 ppm) with no frame past 1 ppm, and the model case has not been rerun against the fit load. Proposed fixes, not made: pool the two fit sources by the inverse of their residual variance (NVU-1 Offset Tracker Specification, section 6.4), or partial-sum taps that follow the path, which change `nvu_sts` |
 | Frames lost with 31-chip codes | on `fd416c5` `e2e_figures_n124` loses target17 (-5.7 ppm) by SFD_FAIL and `e2e_payload_n124` loses 3 of 20 frames by PHR_ERR, each with a failed set, the receiver idle and the next frame armed, so those runs stop before their figures. The causes have not been traced. Every detection took the coarse word of the rule. At N = 62 all 40 frames of the figure and payload runs were received |
 | Frames and payloads at N = 254 at the target PNR | in `e2e_figures_n254` one frame of 20 (target18, -27.4 ppm) is lost by SFDTO after repeated false preamble ends, on `fd416c5` as before, so the run stops before its figures. In `e2e_payload_n254` on `7825f27` every SFD was found at the right RMARKER, but 7 of 20 frames ended with PHR_ERR and 9 of the 13 received reported a payload error. `data_stages_n254_target` finds every stage of the data receiver equal to the bit-exact model at this PNR (about 3.6 dB per information bit), so those errors come from the channel and the specified receiver, whose fixed rake fingers lose up to about 2.5 dB as the path drifts between slips |
 | RMARKER against the coarse slot | in 4 of the 400 target frames on `fd416c5` (6 on `7065cfc`) the RMARKER lies 136 to 158 units after the strongest path, against the bench bound of 128, while RX_TS is within a few units of the truth. The specifications place the RMARKER exactly on the coarse slot plus whole symbols and slips, which `check_e2e` confirms where the ADC samples are dumped. They bound neither the coarse slot against the true path nor the residual at the RMARKER against the drift since the detection, so the bench bound stays as it is (NVU-1 Test Plan, section 7.2) |
