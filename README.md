@@ -206,7 +206,7 @@ The synthesis, layout and netlist figures are listed below.
 | Worst setup slack at 62.4 MHz, fast corner | +10.69 ns, no failing path (zero wire load, before placement) | `make synth`, commit `13ecfea` |
 | Layout of `nvu_seq` and `nvu_tx` | every net routed, no router DRC violation, supplies connected. Setup and hold slack, slow and fast corner: `nvu_seq` +5.46, +0.40, +7.36, +0.16 ns, `nvu_tx` +7.14, +0.45, +9.98, +0.15 ns | `make pnr`, commit `774f5c8` (same RTL as `dd8718a`, `syn/README.rst`, section 7) |
 | Layout of `nvu_host` and `nvu_seq` on `7825f27` | every net routed (`nvu_seq` 7,782 of 7,782, `nvu_host` 15,367 of 15,367), no router DRC violation. Setup and hold slack, slow and fast corner: `nvu_seq` +5.80, +0.34, +7.25, +0.17 ns (7,502 cells, 0.106 mm2), `nvu_host` +4.53, +0.18, +6.92, +0.12 ns (14,808 cells and 2 macros, 0.392 mm2). The flow's reports of those runs were not kept, and the STS_CFG reset of the current design changes `nvu_host` | `make pnr-nvu_seq`, `make pnr-nvu_host` with `syn/pnr_report.py`, commit `7825f27` |
-| Layout of `nvu_rfe` and the reduced `nvu_acq` | `nvu_rfe` failed global routing with 1,874 overflowed tracks in the channels between its six delay-line macros, whose pins lie along one long edge, on `bdacd46` with 40 um halos. With 80 um halos for `nvu_rfe` (`syn/config.mk`) global routing passed, and detailed routing of that run and of the reduced `nvu_acq` (Lc = 31) did not finish within the session | `make pnr-nvu_rfe`, `make pnr-nvu_acq`, commits `bdacd46` and `1943453` |
+| Layout of `nvu_rfe` and the reduced `nvu_acq` | `nvu_rfe` failed global routing with 1,874 overflowed tracks in the channels between its six delay-line macros, whose pins lie along one long edge, on `bdacd46` with 40 um halos. With 80 um halos for `nvu_rfe` (`syn/config.mk`) global routing passed, and detailed routing of that run and of the reduced `nvu_acq` (Lc = 31) was stopped before it finished | `make pnr-nvu_rfe`, `make pnr-nvu_acq`, commits `bdacd46` and `1943453` |
 | Netlists of `nvu_host`, `nvu_seq` and `nvu_tx` inside the RTL top | `top_reg_access`, `top_reg_shadow`, `top_tx_full` and `top_tx_data` pass on `c014d3b`, and `top_reg_access` and `top_tx_full` again on `5c1d086` with the bench sources taken from `rtl/nvu_top.f` | `make netlist` (`syn/README.rst`, section 8) |
 | Unit netlists started from X in Icarus | every control output known after reset in `nvu_host`, `nvu_seq`, `nvu_tx`, `nvu_dem`, `nvu_acq`, `nvu_rfe`, `nvu_cir`, `nvu_cfo`, `nvu_fp` and `nvu_sfd`, and unknown outputs reported when reset is never asserted. `nvu_sts` and the whole top not checked (known issues) | `make netlist`: `nvu_cfo`, `nvu_fp` and `nvu_sfd` on `450747e`, `nvu_rfe` and `nvu_cir` on `5c1d086`, the others on `c014d3b` to `2a65e38` (`syn/README.rst`, section 8.3) |
 
@@ -246,7 +246,7 @@ it waited for an SFD until the bench aborted it, and the next frame was received
 | SFD soft rule at the top level | `check_sfd` compares the ports of `nvu_sfd` with the tracker model of `nvu_model.sfd`, run on the traced correlator stream under both rules (section 1). The soft value y and the decision d of a symbol are not on the unit's ports, so they are checked only through the projections, which the port carries as P >> 8, and through the events that follow from them. A difference in the low 8 bits of a projection shows only when it changes a decision, the commit or the verdict. The correlator stream is taken as the design gives it, and acquisition is compared with the model by `check_e2e`. The traced frames use 127-chip codes at 30 and 40 dB PNR, and 31-chip codes at the bench's default noise only, so none reaches the inverted commit of the first row, which `sfd_inverted_commit` reproduces in the model. The bound checker `nvu_sfd_chk` recomputes the soft test from the unit's own values in every cycle |
 | STS result before the preamble pair | `nvu_fp` forms the STS agreement from the preamble first path held when the STS refinement ends. An STS result that finished before the preamble pair of its frame would be compared with the previous frame's first path and give a wrong STS_VALID and ATTACK, and one ready before the preamble search starts would be dropped with no `fp_done`, after which a sequencer with FTO = 0 would wait in RX_END. The order cannot arise in the block, because the despread ends within 1,100 cycles of `sfd_confirm` and the last STS window ends more than 4,000 cycles after the RMARKER. The NVU-1 First-Path Unit Specification, section 6, requires `sts_done` after the later `cir_dsp_done` of its frame, and `a_fp_sts_after_pair` of `nvu_fp_chk` asserts it in every test. No test produces the early order, since no bench drives `nvu_fp` alone. Proposed fix, not made: form the agreement at the commit from the held preamble index and keep an STS result across the search start |
 | Synthesis of the latest changes | `make synth` ran in full on `13ecfea`, and its synthesis step on `4a5bc8f`. The coarse sum of K DIFF projections, the fit load, the STS trust rule and the DIFF tap mask of the current design have not been through synthesis or timing. The fit load adds a 24-bit subtract into the loop integral and the trust test a six-stage compare at 36 bits |
-| Layout incomplete | `nvu_seq` and `nvu_host` are routed and meet timing on `7825f27`, and `nvu_tx` on `774f5c8`. `nvu_rfe` passes global routing with wider macro halos, but its detailed routing and that of the reduced `nvu_acq` did not finish within a session. The reduced `nvu_cir`, `nvu_sts` and `nvu_dem` have not been laid out, and `nvu_cfo`, `nvu_fp` and `nvu_sfd` have no reduced size and no layout (`syn/README.rst`, section 7). No layout has run on the current design, whose changes touch `nvu_cfo`, `nvu_fp`, `nvu_sfd`, `nvu_dem` and the register file of `nvu_host` |
+| Layout incomplete | `nvu_seq` and `nvu_host` are routed and meet timing on `7825f27`, and `nvu_tx` on `774f5c8`. `nvu_rfe` passes global routing with wider macro halos, but its detailed routing and that of the reduced `nvu_acq` was stopped before it finished. The reduced `nvu_cir`, `nvu_sts` and `nvu_dem` have not been laid out, and `nvu_cfo`, `nvu_fp` and `nvu_sfd` have no reduced size and no layout (`syn/README.rst`, section 7). No layout has run on the current design, whose changes touch `nvu_cfo`, `nvu_fp`, `nvu_sfd`, `nvu_dem` and the register file of `nvu_host` |
 | X-start of `nvu_sts` and of the whole top | the unit synthesis of `nvu_sts` was stopped in ABC after 40 minutes before it wrote a netlist, so `nvu_sts` has never been started from X. The whole `nvu_top` netlist would need about 12 GB to compile in Icarus by a scale from two units, and was not tried (`syn/README.rst`, section 8) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
 | `nvu_fp_refine` past the split size | the file holds 691 lines of logic, against the split at about 600 lines that the requirements set. The PDoA, weight and referral part behind `PDOA_EN` would make a module of its own |
