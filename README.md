@@ -198,7 +198,7 @@ The synthesis, layout and netlist figures are listed below.
 | Figure | Result | Measured by |
 |---|---|---|
 | Cells as synthesized, full design | 1,527,387 cells, 72,015 flops, 22.43 mm2 with macros | `make synth`, commit `13ecfea` (`syn/README.rst`) |
-| Cells as synthesized, design of `bdacd46` | 1,730,949 cells, 79,178 flops and 61 macros, 24.76 mm2 of cells and macros: `u_sts` 371,597, `u_fp` 233,820, `u_sfd` 217,563, `u_dem` 198,175, each `u_cir` about 165,600, `u_acq` 162,465, `u_cfo` 95,834, each `u_rfe` 49,133, others below 10,000. The timing step was stopped in its fanout repair and gives no slack. The current design differs in `nvu_cfo`, `nvu_fp`, `nvu_sfd`, `nvu_dem` and the STS_CFG reset | synthesis step of `make synth`, commit `bdacd46` (`syn/README.rst`, section 6) |
+| Cells as synthesized, design of `bdacd46` | 1,730,949 cells, 79,178 flops and 61 macros, 24.76 mm2 of cells and macros: `u_sts` 371,597, `u_fp` 233,820, `u_sfd` 217,563, `u_dem` 198,175, each `u_cir` about 165,600, `u_acq` 162,465, `u_cfo` 95,834, each `u_rfe` 49,133, others below 10,000. Worst setup slack at zero wire load +3.66 ns at the slow corner (`u_dem`) and +10.64 ns at the fast corner (`u_host`), no failing endpoint, every unit's slack in `syn/README.rst`, section 6. The current design differs in `nvu_cfo`, `nvu_fp`, `nvu_sfd`, `nvu_dem` and the STS_CFG reset | `make synth`, commit `bdacd46` |
 | Cells as synthesized, design before the merged accuracy work | 1,587,608 cells and 61 macros, 23.08 mm2 of cells and macros: `u_sts` 368,506, `u_sfd` 198,322, `u_dem` 196,931, each `u_cir` about 166,000, `u_acq` 162,041, `u_fp` 138,055, `u_cfo` 72,321, each `u_rfe` 49,219, others below 10,000. The timing step of this run had not finished at the time of writing | synthesis step of `make synth`, commit `4a5bc8f` |
 | SRAM macros | 61, 5.12 mm2, all provided by the PDK, no RAM built from flops | `make synth`, commit `13ecfea` |
 | Cells per unit | `u_sts` 350,796, `u_sfd` 200,195, `u_dem` 197,741, each `u_cir` about 165,000, `u_acq` 159,772, `u_fp` 133,992, each `u_rfe` 49,168, `u_cfo` 34,309, others below 10,000 | `make synth`, commit `13ecfea` |
@@ -245,7 +245,7 @@ it waited for an SFD until the bench aborted it, and the next frame was received
 | Referral to antenna 0 on one carrier | `nvu_fp` refers the first path to antenna 0 with the carrier of 13 sample rates, while the offset tracker's carrier scale is programmable. On another carrier the referral is off by the ratio of the two carriers, about 7 ps at the largest PDoA with equal chains on a carrier of 16 sample rates. The STS first path stays on the MODE.CHAIN chain, is not referred and is checked through the agreement flag only |
 | SFD soft rule at the top level | `check_sfd` compares the ports of `nvu_sfd` with the tracker model of `nvu_model.sfd`, run on the traced correlator stream under both rules (section 1). The soft value y and the decision d of a symbol are not on the unit's ports, so they are checked only through the projections, which the port carries as P >> 8, and through the events that follow from them. A difference in the low 8 bits of a projection shows only when it changes a decision, the commit or the verdict. The correlator stream is taken as the design gives it, and acquisition is compared with the model by `check_e2e`. The traced frames use 127-chip codes at 30 and 40 dB PNR, and 31-chip codes at the bench's default noise only, so none reaches the inverted commit of the first row, which `sfd_inverted_commit` reproduces in the model. The bound checker `nvu_sfd_chk` recomputes the soft test from the unit's own values in every cycle |
 | STS result before the preamble pair | `nvu_fp` forms the STS agreement from the preamble first path held when the STS refinement ends. An STS result that finished before the preamble pair of its frame would be compared with the previous frame's first path and give a wrong STS_VALID and ATTACK, and one ready before the preamble search starts would be dropped with no `fp_done`, after which a sequencer with FTO = 0 would wait in RX_END. The order cannot arise in the block, because the despread ends within 1,100 cycles of `sfd_confirm` and the last STS window ends more than 4,000 cycles after the RMARKER. The NVU-1 First-Path Unit Specification, section 6, requires `sts_done` after the later `cir_dsp_done` of its frame, and `a_fp_sts_after_pair` of `nvu_fp_chk` asserts it in every test. No test produces the early order, since no bench drives `nvu_fp` alone. Proposed fix, not made: form the agreement at the commit from the held preamble index and keep an STS result across the search start |
-| Synthesis of the latest changes | `make synth` ran in full on `13ecfea`, and its synthesis step on `4a5bc8f`. The coarse sum of K DIFF projections, the fit load, the STS trust rule and the DIFF tap mask of the current design have not been through synthesis or timing. The fit load adds a 24-bit subtract into the loop integral and the trust test a six-stage compare at 36 bits |
+| Synthesis of the latest changes | `make synth` ran in full on `bdacd46` with no failing endpoint. The coarse sum of K DIFF projections, the fit load, the STS trust rule and the DIFF tap mask of the current design have not been through synthesis or timing. The fit load adds a 24-bit subtract into the loop integral and the trust test a six-stage compare at 36 bits |
 | Layout incomplete | `nvu_seq` and `nvu_host` are routed and meet timing on `7825f27`, and `nvu_tx` on `774f5c8`. `nvu_rfe` passes global routing with wider macro halos, but its detailed routing and that of the reduced `nvu_acq` was stopped before it finished. The reduced `nvu_cir`, `nvu_sts` and `nvu_dem` have not been laid out, and `nvu_cfo`, `nvu_fp` and `nvu_sfd` have no reduced size and no layout (`syn/README.rst`, section 7). No layout has run on the current design, whose changes touch `nvu_cfo`, `nvu_fp`, `nvu_sfd`, `nvu_dem` and the register file of `nvu_host` |
 | X-start of `nvu_sts` and of the whole top | the unit synthesis of `nvu_sts` was stopped in ABC after 40 minutes before it wrote a netlist, so `nvu_sts` has never been started from X. The whole `nvu_top` netlist would need about 12 GB to compile in Icarus by a scale from two units, and was not tried (`syn/README.rst`, section 8) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
