@@ -148,10 +148,10 @@ gives the requirement where one applies.
 | Timestamps readable after the last STS pulse | at most 2,496 cycles | at most 312 cycles in 1, 2 and 4 segments at both PRFs, 313 cycles in the worst frame of the target run | `make test` (`sts_s*`) on commit `913a9f7`, `make target` on commit `7065cfc` |
 | Accuracy-review cases | no requirement | SFD at half and at a whole sample of drift at +40 and -40 ppm received, CFO_PPM within 0.1 ppm with the STS path at 0.45, -0.45 and 0.5 turn, RX_TS within 40 ps with the path half a sample past a tap, two-way ranging within 20 ps per timestamp at angles up to 60 degrees with the truth at antenna 0 | `make test` (`e2e_sfd_slip_edge_*`, `e2e_sts_phase_n508`, `e2e_half_sample_n508`, `e2e_twr_angle_n508`), commit `c1d7f76`, and passing on `913a9f7` |
 | CI slice of the target conditions, 32 frames | no requirement | at the soft SFD setting of the target run, 32 received and bit-exact with the model on both chains, every one with STS_VALID and no ATTACK, first-path RMS error 28.1 ps, bias +3.2 ps, PDoA RMS 2.14 degrees, clock-offset RMS 0.089 ppm, TS_READY at most 312 cycles after the last STS pulse. Not a measurement of the 400-frame targets. The same frames under ERRS = 2 (`e2e_target_slice`) lose one frame by SFD_FAIL (section 6) | `make test` (`e2e_target_slice_soft`, `e2e_target_slice`) in `bash .ci/run`, commit `b871f9d` |
-| Line and branch coverage of `rtl/` | 90 % of lines and branches, every test-plan cover point | 99.3 % of line points (1,865 of 1,879) and 98.6 % of branch points (1,944 of 1,972), every test-plan cover point hit, data from 183 of 188 tests (the other five stop as listed known issues). Two checker cover points outside the plan were not hit (`c_fwd_done` of `nvu_cir_bank_chk`, `c_queue_two` of `nvu_dem_soft_chk`) | `make coverage` after `make test` in `bash .ci/run`, commit `b871f9d`, and again on the same data with the known-issues list of the landing commit (below) |
-| Tests in CI | no requirement | 188 listed. On `b871f9d` 180 passed, 7 failed as listed known issues, and `e2e_target_slice` failed because a merge had dropped its known-issue entry, which the next commit restores with its reason (section 6). No test that passed before fails | `make test` in `bash .ci/run`, commit `b871f9d` |
-| Deliberate one-line faults | 30 drawn, each caught or proved equivalent, at most 2 waived | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30) | `make mutants` in `bash .ci/run`, commit `b871f9d` |
-| CI run | about half an hour | 222 checks passed and 2 failed (the unlisted `e2e_target_slice` and, through its missing coverage data, `make coverage`), 108.1 CPU-minutes (user plus system) and 47.6 minutes on eight cores, with an empty home folder and `PATH` holding only the system folders, on a machine that also ran a 400-frame target run, a synthesis timing step and two layout flows. With the restored entry the coverage check passes on the same data. Restricted to two cores (`taskset -c 0,1`), 205 checks passed in 61.9 minutes and 113.4 CPU-minutes on `4a5bc8f` | `/usr/bin/time -v bash .ci/run` on a clean clone of `b871f9d` (`env -i HOME=<empty folder> PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin`); two cores on `4a5bc8f` |
+| Line and branch coverage of `rtl/` | 90 % of lines and branches, every test-plan cover point | 99.3 % of line points (1,865 of 1,879) and 98.6 % of branch points (1,944 of 1,972), every test-plan cover point hit, data from 183 of 188 tests (the other five stop as listed known issues). Two checker cover points outside the plan were not hit (`c_fwd_done` of `nvu_cir_bank_chk`, `c_queue_two` of `nvu_dem_soft_chk`) | `make coverage` after `make test` in `bash .ci/run`, commits `b871f9d` and `191e411` |
+| Tests in CI | no requirement | 188 listed, 180 pass and 8 fail as listed known issues (`e2e_target_slice`, `e2e_pullin_n62_neg40`, `cfo_pull_in_model`, `cfo_sts_slot_edge`, `sfd_inverted_commit` and the three offset sweeps `e2e_sweep_n508_*`) | `make test` in `bash .ci/run`, commit `191e411` |
+| Deliberate one-line faults | 30 drawn, each caught or proved equivalent, at most 2 waived | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30) | `make mutants` in `bash .ci/run`, commits `b871f9d` and `191e411` |
+| CI run | about half an hour | 223 checks passed, 121.1 CPU-minutes (user plus system) and 28.3 minutes on eight cores, with an empty home folder and `PATH` holding only the system folders. Restricted to two cores (`taskset -c 0,1`), 205 checks passed in 61.9 minutes and 113.4 CPU-minutes on `4a5bc8f` | `/usr/bin/time -v bash .ci/run` on a clean clone of `191e411` (`env -i HOME=<empty folder> PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin`); two cores on `4a5bc8f` |
 | Two-device bench build | no requirement | Verilator peak memory 0.64 GB and 64 s, against 10.07 GB and 211 s before the test library moved into a class | the build step of `make test`, timed by hand with `/usr/bin/time -v` and coverage on, commits `ee7b91f` and `dd8718a` (`doc/test_plan.rst`, section 11) |
 
 The accuracy targets were measured by the tests `e2e_target_0` to `e2e_target_15` and
