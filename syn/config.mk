@@ -87,6 +87,11 @@ export PDN_TCL              = $(NVU_ROOT)/syn/pdn.tcl
 NVU_HALO_nvu_rfe            = 80 80
 export MACRO_PLACE_HALO     = $(or $(NVU_HALO_$(NVU_TOP)),40 40)
 export PLACE_DENSITY        = 0.60
+# One site of padding each side of every cell at detailed placement leaves room for the Metal2
+# pin-access vias of neighbouring cells, and global routing reserves Metal2 tracks for them.
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+export FASTROUTE_TCL        = $(NVU_ROOT)/syn/fastroute.tcl
 export TNS_END_PERCENT      = 100
 export HOLD_SLACK_MARGIN    = 0.2
 # ABC leaves buffer chains on wide nets, about half the cells of nvu_rfe.
