@@ -6,8 +6,8 @@ path. The host sees it through an APB4 slave, one interrupt line and a C registe
 (`sw/nvu_regs.h`). Release 1.0 has every feature and every unit that the requirements list, and
 the current design meets every accuracy target in the 400-frame run, with no genuine frame flagged
 as an attack (section 4). Section 6 lists what stands against the release, first of all the offset
-pull-in at N = 62, lost frames in the 31-chip figure runs at N = 124 and the parts of synthesis and
-layout that have not run on the current design.
+pull-in at N = 62, the frames lost in the figure and payload runs at N = 124 and N = 254 and the
+parts of synthesis and layout that have not run on the current design.
 
 ```
              APB4, irq
@@ -47,45 +47,51 @@ layout that have not run on the current design.
 
 The table lists the features of release 1.0 with the tests that show them working. A feature is
 claimed only as far as those tests go, and a limit that they leave is given with it. Every test
-named here passed in `make ci` on commit `913a9f7`, unless the row says otherwise. Rows that name
-the current design passed in `bash .ci/run` on the commit of section 4.
+of `make test` named here passed in `bash .ci/run` on commit `191e411`, whose RTL is the release
+RTL, except those that the row names as known issues (section 6). The runs of `make target` are
+given with their commits in section 4.
 
 | Feature | Shown by |
 |---|---|
 | Run-time modes: mean PRF of 62.4 or 124.8 MHz, codes of 31 or 127, 32 to 4,096 preamble symbols, SFD of 8 or 16 symbols, STS in 0, 1, 2 or 4 segments, payload at 6.8 or 27.2 Mb/s or none | TX pulses equal to the model in every mode (`top_tx_pulse_*`, `top_tx_full`, `top_tx_data`), frames received end to end in every symbol length with both SFD lengths, 32 to 4,096 symbols (`e2e_mode_*`), payloads at both rates with every STS length (`data_mode_*`, `sts_s*`) |
-| `nvu_seq`: 40-bit system time, immediate and delayed TX and RX, late rule, preamble, SFD and frame timeouts, abort, auto re-arm, frame state machine | `top_phase_edges`, `top_late`, `top_abort`, `top_rx_timeout`, `e2e_sfdto_edge_n124` (timeout on the SFD's last symbol), `e2e_rearm_n124`, `top_commit_rearm`, the unbounded abort proof `seq_abort` |
+| `nvu_seq`: 40-bit system time, immediate and delayed TX and RX, late rule, preamble, SFD and frame timeouts, TX and RX antenna delay registers, abort, auto re-arm after a failed frame, frame state machine for every mode | `top_phase_edges`, `top_late`, `top_abort`, `top_rx_timeout`, `e2e_sfdto_edge_n124` (timeout on the SFD's last symbol), `e2e_rearm_n124`, `top_commit_rearm`, the unbounded abort proof `seq_abort` |
+| `nvu_tx`: preamble, SFD, STS and payload pulses on the 8-lane pulse interface (`tx_pulse`), CRC-16, RS(63,55) and K = 7 rate-1/2 encoders, RMARKER at exactly the scheduled sample | `top_tx_pulse_*`, `top_tx_full`, `top_tx_data` (every sample against the model, each delayed frame placed from DX_TIME, so an RMARKER one sample off fails) |
 | TX timestamp equal to the scheduled time plus the TX antenna delay, exactly | `top_tx_ts`, `top_tx_pulse_*`, `e2e_wrap_n124` (40-bit wrap inside the frame) |
 | RX and STS timestamps corrected by the RX antenna delay and by the drift term from the fitted clock offset, RX timestamp referred to antenna 0 | `e2e_slip_*`, `e2e_long_*`, `e2e_twr_angle_n508`, `e2e_wrap_n124`, the 400-frame target run (section 4). The referral holds for a carrier of 13 times the sample rate only |
 | `nvu_rfe` per chain: DC removal, digital AGC with the gain-step word, 24-bit NCO and 8-lane rotator, clip counters | `rx_agc_noise_*`, `rx_agc_preamble_*`, `rx_clip_p0`, `e2e_cir_exact_*` (front end bit-exact with the model) |
 | `nvu_acq`: matched correlator on the selected chain, noncoherent combining over 4 to 16 symbols, CFAR detection, coarse timing, rescaled noise after an AGC step | `rx_acq_*`, `rx_agc_preamble_*` (AGC step during acquisition) |
-| `nvu_cir` per chain: 512-tap coherent accumulation in eight two-port SRAM banks, slips, despreading, double-buffered result RAM, CIR readout window | `cir_*` (bit-exact with the model), `e2e_cir_exact_*`, `e2e_cir_hold_n124`, `e2e_cir_live_n124`, the bounded proof `cir_banks` |
-| `nvu_sfd`: tracking window, template, DIFF projections over the eight taps around the coarse peak, preamble end, SFD detection by mismatch count or by soft correlation, commit ahead of the RMARKER | `e2e_sfd_fail_*`, `e2e_sfd_slip_edge_*`, `e2e_sfd_clean_n508`, `e2e_sfd_burst_n508`, `data_dr7_no_sts`, `e2e_target_slice_soft`, and the SFD port check `check_sfd` in `e2e_sfd_last_n124`, `e2e_sfd_last_n62_s16`, `e2e_sfd_last_slip_n124` (+40 ppm, slips), `e2e_sfd_last_pnr30_n508` (30 dB PNR), `e2e_sfd_clean_trace_n508` and `e2e_sfd_burst_trace_n508`. The check runs the tracker model on the traced correlator stream and requires every projection (P >> 8, 24 bits), the CIR start, every freeze and resume, the commit cycle and its RMARKER, the confirm or cancel and the final RMARKER to equal the ports of `nvu_sfd`. A wrong last SFD symbol, of the wrong polarity or sent where the table holds 0, raises SFD_FAIL without RX_DONE under the soft and the mismatch rule, with one failed result set and no CIR published. These tests were added after the CI run on `913a9f7`. With the DIFF tap mask they pass on the current design, and `a_diff_taps` of `nvu_sfd_chk` recomputes every DIFF projection. The soft value and decision of each symbol are not compared (section 6). With 31-chip codes at the target PNR the soft rule can commit three symbols off the SFD (`sfd_inverted_commit`, section 6) |
+| `nvu_cir` per chain: 512-tap coherent accumulation in eight two-port SRAM banks at 24 bits per I and Q with eight read-modify-writes per cycle, whole-sample slips on command, despreading, double-buffered result RAM, CIR readout window | `cir_*` (bit-exact with the model), `e2e_cir_exact_*`, `e2e_cir_hold_n124`, `e2e_cir_live_n124`, the bounded proof `cir_banks` |
+| `nvu_sfd`: tracking window, template, DIFF projections over the eight taps around the coarse peak, preamble end, SFD detection by mismatch count or by soft correlation, commit ahead of the RMARKER | `e2e_sfd_fail_*`, `e2e_sfd_slip_edge_*`, `e2e_sfd_clean_n508`, `e2e_sfd_burst_n508`, `data_dr7_no_sts`, `e2e_target_slice_soft`, and the SFD port check `check_sfd` in `e2e_sfd_last_n124`, `e2e_sfd_last_n62_s16`, `e2e_sfd_last_slip_n124` (+40 ppm, slips), `e2e_sfd_last_pnr30_n508` (30 dB PNR), `e2e_sfd_clean_trace_n508` and `e2e_sfd_burst_trace_n508`. The check runs the tracker model on the traced correlator stream and requires every projection (P >> 8, 24 bits), the CIR start, every freeze and resume, the commit cycle and its RMARKER, the confirm or cancel and the final RMARKER to equal the ports of `nvu_sfd`. A wrong last SFD symbol, of the wrong polarity or sent where the table holds 0, raises SFD_FAIL without RX_DONE under the soft and the mismatch rule, with one failed result set and no CIR published. `a_diff_taps` of `nvu_sfd_chk` recomputes every DIFF projection. The soft value and decision of each symbol are not compared (section 6). With 31-chip codes at the target PNR the soft rule can commit three symbols off the SFD (`sfd_inverted_commit`, section 6) |
 | `nvu_cfo`: coarse estimate from 12, 6 or 4 DIFF projections by symbol length (4 below 64 preamble symbols), second-order loop on both NCOs through preamble, SFD, STS and payload with wide first updates in the 31-chip modes, least-squares clock offset (CFO_PPM) whose word is loaded into the loop after the preamble and at the close, centred slips with hysteresis, residual reports and drift terms | `cfo_unit_*` (bit-exact with the model, every NCO load of `cfo_unit_fit` and `cfo_unit_drift` against the loop model), `e2e_pullin_n124_pos40` and `_neg40` (loop word at the SFD within 1 ppm at +-40 ppm and 12 dB per symbol, current design), `e2e_mode_n62_s8_p32` (32-symbol preamble), `e2e_range_n508_pos50` and `_neg50` (ends of the +-50 ppm range at N = 508), `e2e_sts_phase_n508`, `data_dr4_*`, the coarse word after every detection against the rule of the NVU-1 Offset Tracker Specification, section 5.2 (`check_e2e --coarse`). The pull-in at N = 62 misses its figure (`cfo_pull_in_model`, `e2e_pullin_n62_neg40`, section 6) |
 | `nvu_fp`: noise floor, leading edge from the combined magnitude of both chains, refinement to 1/128 sample, quality figures (FP_AMP, PEAK_AMP, NOISE, ACC_COUNT), first path never past the peak, STS trust from the peak against five STS noise floors and against the five smaller sidelobe taps above that floor | FP_INDEX bit-exact with the model in every frame of the `e2e_*` tests of `make ci`, `e2e_weak_first_*` (first path 20 dB below the strongest), `e2e_half_sample_n508`, STS first path, trust and agreement bit-exact with the model in every frame of `e2e_target_slice_soft` (current design), the assertions of `nvu_fp_chk` |
-| PDoA at the refined first path | PDOA bit-exact with the model in every frame of the `e2e_*` tests of `make ci`, 2.22 degrees RMS in the target run |
+| PDoA at the refined first path | PDOA bit-exact with the model in every frame of the `e2e_*` tests of `make ci`, 2.24 degrees RMS in the 400-frame target run on `fd416c5` |
 | `nvu_sts`: AES-128 counter-mode keystream, write-only key and IV, frame counter STS_FRAME, STS transmission, STS CIR per chain, STS first path, agreement check and ATTACK flag | `sts_unit_*` (bit-exact with the model, keystream from the cryptography package), `sts_*`, `sts_slip_40ppm` (slips inside an STS segment at +40 ppm), `sts_forged`, `sts_forged_p124`, `sts_early_preamble` (STS first path that disagrees), `sts_frame_counter` |
-| PHR and payload: CRC-16, RS(63,55) and K = 7 rate-1/2 encoders, rake demodulator, soft BPM-BPSK metrics, Viterbi and RS decoders, RX buffer, RS correction count | `data_*` (every RX buffer octet against the model), `data_stages_r68_s17` (soft values, Viterbi, RS, CRC verdicts and RS_CORR against the bit-exact model stage by stage at sigma 17, current design), `dec_*` (against independent reference coding in the bench), `top_tx_data`, `data_dr4_*` (1,023 octets at +-40 ppm) |
-| `nvu_host`: APB4 slave, shadow, committed and active sets, 1 KiB TX and RX buffers, CIR window, numbered result set with results hold, per-frame statistics, 18 interrupt events, sticky error flags | `top_reg_*`, `top_busy`, `top_irq`, `host_*`, `data_irq_all` (every event at the top level), `data_rx_buffer` |
+| `nvu_dem`: rake combining over the strongest CIR taps, soft BPM-BPSK demodulation, K = 7 rate-1/2 Viterbi decoder (generators 133 and 171), RS(63,55) decoder over GF(2^6) with x^6 + x + 1, CRC-16 on PHR and payload, RX buffer, RS correction count | `data_*` (every RX buffer octet against the model), `data_stages_r68_s17` (soft values, Viterbi, RS, CRC verdicts and RS_CORR against the bit-exact model stage by stage at sigma 17, current design), `dec_*` (against independent reference coding in the bench), `data_dr4_*` (1,023 octets at +-40 ppm) |
+| `nvu_host`: APB4 slave, shadow, committed and active register sets (the active set loaded at every start and re-arm), 1 KiB TX and RX buffers, CIR window, numbered result set with results hold, per-frame offset, AGC and CIR statistics, 18 interrupt events, sticky error flags | `top_reg_*`, `top_busy`, `top_irq`, `host_*`, `data_irq_all` (every event at the top level), `data_rx_buffer`, `rx_*` (CLIP_CNT, AGC_STAT and ACQ_NOISE against the model) |
 | Two-way ranging between two devices | `data_twr`, `e2e_twr_n124`, `e2e_twr_n508_s16`, `e2e_twr_angle_n508` |
 | One reset domain, reset in mid-traffic and an access in the first cycle after reset | `top_reset_traffic`, `top_reg_reset`, `e2e_reset_mid_n124`, `cir_reset_n508`, `sts_reset_mid` |
 
 ## 2 Repository
 
-The repository holds the folders below.
+The repository holds the `Makefile` and the folders below.
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL by unit, `nvu_top.f` (simulation build) and `nvu_top_ihp.f` (IHP SG13G2 build) |
+| `rtl/` | RTL in one folder per unit with its `.f` list, the top `nvu_top.v`, `nvu_top.f` (simulation build) and `nvu_top_ihp.f` (IHP SG13G2 build) |
+| `rtl/include/` | localparam include files, the register map and the generated constant tables |
 | `rtl/lib/` | RAM and reset-synchronizer wrappers, behavioral (`sim/`) and IHP macro mapping (`ihp/`) |
-| `dv/` | testbenches, bound checkers, formal proofs, the NumPy reference model, test lists |
+| `dv/` | testbenches (`tb/`, file lists in `benches/`), bound checkers, formal proofs, mutants, the NumPy reference model and its self-tests (`model/`), the CI and coverage scripts |
+| `dv/tests/` | test lists, `known_issues.list` and the test inputs that the project writes (`cases/`) |
 | `doc/` | specifications in reStructuredText, starting with `interface.rst` |
-| `syn/` | elaboration script and OpenROAD flow set-up |
+| `syn/` | elaboration script, OpenROAD flow set-up, netlist checks |
 | `sw/` | register header and its generator |
+| `.ci/` | CI entry script `run` |
 
 ## 3 Running
 
-The test command is `make ci`. It runs `lint`, `elab`, `formal`, the model self-tests of
-`dv/model/tests`, `test`, `coverage` and `mutants`, and ends with a `N passed, N failed` line.
+The test command is `make ci`. It runs `lint`, `elab`, `formal`, the model self-tests
+(`dv/model/tests/test_*.py`), `test`, `coverage` and `mutants`, and ends with a `N passed, N failed`
+line.
 `bash .ci/run` installs `make`, `git` and `python3-venv` from Debian where `apt-get` exists, installs
 NumPy, SciPy, cryptography, galois and reedsolo into a virtual environment in `build/venv`, puts it
 first on `PATH` for every Python step, and runs `make ci`. It needs no home folder and no Python
@@ -94,15 +100,15 @@ package outside that environment. The make targets are listed below.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, register header check |
-| `make test` | every test in `dv/tests/*.list` except `target.list`, with assertions on and random initial state. The entries `cfo_sts_slot_edge` and `sfd_inverted_commit` of `accuracy.list` send no frame and run a model script on stored cases as their post-check. The SFD tests `e2e_sfd_last_*` of `e2e.list` and `e2e_sfd_clean_trace_n508`, `e2e_sfd_burst_trace_n508` and `e2e_sfd_last_pnr30_n508` of `accuracy.list` trace the ports of `nvu_sfd` and add the post-check `check_sfd` |
-| `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points, merged from the data of the last `make test` (`doc/test_plan.rst`, section 10) |
+| `make test` | every test in `dv/tests/*.list` except `target.list`, with assertions on and random initial state. The entries `cfo_sts_slot_edge`, `sfd_inverted_commit` and `cfo_pull_in_model` of `accuracy.list` send no frame and run a model script as their post-check, the first two on stored cases in `dv/tests/cases/`. The SFD tests `e2e_sfd_last_*` of `e2e.list` and `e2e_sfd_clean_trace_n508`, `e2e_sfd_burst_trace_n508` and `e2e_sfd_last_pnr30_n508` of `accuracy.list` trace the ports of `nvu_sfd` and add the post-check `check_sfd` |
+| `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points, merged from the data of the last `make test` (NVU-1 Test Plan, section 10) |
 | `make elab` | Yosys `read_slang` of the whole design, latch, loop and driver checks |
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests, and the equivalence proofs of `dv/mutants/equiv/`. Each copy is verilated again but compiles only the C++ files that its fault changed, reusing the objects of the last `make test` |
-| `make target` | `dv/tests/target.list`, outside CI: the 400-frame target run in sixteen shards of 25 frames (`e2e_target_0` to `e2e_target_15`), its summary `e2e_target_summary`, the figure runs `e2e_figures_n62`, `e2e_figures_n124` and `e2e_figures_n254` and the same conditions with a 20-octet payload (`e2e_payload_n62`, `_n124`, `_n254`), which class every frame and check the coarse word after every detection (`check_e2e --coarse`), the 4,096-symbol slip-pair frames `e2e_slip_pairs_n508_zero`, `_pos03` and `_neg03`, and `e2e_sfd_burst_hard_n508` |
-| `make synth` | full-size synthesis and setup timing before placement, outside CI (`syn/README.rst`) |
-| `make pnr` | layout of the units in `PNR_UNITS` through the stock OpenROAD flow, one unit at a time, and the table of their figures, outside CI (`syn/README.rst`, section 7) |
-| `make netlist` | the top-level register and TX tests with the netlists of `nvu_host`, `nvu_seq` and `nvu_tx`, and each unit netlist started from X in Icarus, outside CI (`syn/README.rst`, section 8) |
+| `make target` | `dv/tests/target.list`, outside CI: the 400-frame target run in sixteen shards of 25 frames (`e2e_target_0` to `e2e_target_15`), its summary `e2e_target_summary`, the figure runs `e2e_figures_n62`, `e2e_figures_n124` and `e2e_figures_n254` and the same conditions with a 20-octet payload (`e2e_payload_n62`, `_n124`, `_n254`), which class every frame and check the coarse word after every detection (`check_e2e --coarse`), the stage-by-stage data receiver check at the target PNR `data_stages_n254_target`, the 4,096-symbol slip-pair frames `e2e_slip_pairs_n508_zero`, `_pos03` and `_neg03`, and `e2e_sfd_burst_hard_n508` |
+| `make synth` | full-size synthesis and setup timing before placement, outside CI (NVU-1 Synthesis and Layout Set-up, sections 4 and 6) |
+| `make pnr` | layout of the units in `PNR_UNITS` through the stock OpenROAD flow, one unit at a time, and the table of their figures, outside CI (NVU-1 Synthesis and Layout Set-up, section 7) |
+| `make netlist` | the top-level register and TX tests with the netlists of `nvu_host`, `nvu_seq` and `nvu_tx`, and each unit netlist started from X in Icarus, outside CI (NVU-1 Synthesis and Layout Set-up, section 8) |
 
 CI runs one fixed-seed slice of the target conditions instead of the target run. The tests
 `e2e_target_slice` and `e2e_target_slice_soft` (`dv/tests/slice.list`) send the same 32 frames,
@@ -111,19 +117,23 @@ check every frame received and bit-exact with the model, and print the figures i
 `post.log` without judging them. Work that changes an accuracy figure runs `make target` and
 updates section 4.
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Python 3.11 with
-numpy, scipy, cryptography, galois and reedsolo, all installed by their own names.
+The tools of `make ci` are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Python
+3.11 with numpy, scipy, cryptography, galois and reedsolo, all installed by their own names.
+`bash .ci/run` also requires Verible (`verible-verilog-format`), the formatter of the RTL, on `PATH`.
+`make synth`, `make pnr` and `make netlist` need OpenROAD-flow-scripts (`FLOW_HOME`) and the IHP
+SG13G2 PDK (`PDK_ROOT`), and `make netlist` also needs Icarus Verilog.
 
 ## 4 Measured results
 
 The figures below come from the make targets and commits named with them. The target column
-gives the requirement where one applies.
+gives the requirement where one applies. Every test of `make test` named in the table also passed in
+`bash .ci/run` on `191e411`, whose RTL is the release RTL, except the known issues of section 6.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
 | Lint, both builds | clean, every waiver with a reason | clean | `make lint`, commit `913a9f7` |
-| Elaboration, latches, loops, drivers | none unintended | clean | `make elab`, commit `913a9f7` |
-| Abort to idle | a bound, proved | within 8 cycles, unbounded proof | `make formal` (`seq_abort`), commit `913a9f7` |
+| Elaboration, latches, loops, drivers | no unintended latch, combinational loop, undriven or multiply driven net | clean | `make elab`, commit `913a9f7` |
+| Abort to idle | idle within a bound after an abort, proved | within 8 cycles, unbounded proof | `make formal` (`seq_abort`), commit `913a9f7` |
 | CIR bank arbitration loses no sample | proved | proved, bounded at 11 steps, small size | `make formal` (`cir_banks`), commit `913a9f7` |
 | Despreading, largest mode | no requirement | within the 1,100-cycle budget of the specification | `make test` (`cir_mixed_n508`), commit `913a9f7` |
 | TX timestamp | scheduled time plus TX antenna delay, exactly | DX_TIME plus TX antenna delay, exact | `make test` (`top_tx_ts`), commit `913a9f7` |
@@ -132,27 +142,27 @@ gives the requirement where one applies.
 | RX timestamp, weak first path 20 dB below the peak | no requirement | within 32 units of the true first path | `make test` (`e2e_weak_first_*`), commit `913a9f7` |
 | First path, PDoA | no requirement | equal to the bit-exact model on the published CIRs | `make test` (`e2e_*` post-checks), commit `913a9f7` |
 | Published CIR of both chains | no requirement | equal to the bit-exact model of front end, accumulation and despreading on the dumped ADC samples, every symbol length, with SKIP and REPEAT slips inside the accumulation, with the offset loop held or closed | `make test` (`e2e_cir_exact_*`), commit `913a9f7` |
-| 40-bit time wrap in a frame | timestamps monotonic and consistent with the schedule | RX and TX timestamps correct across the wrap | `make test` (`e2e_wrap_n124`), commit `913a9f7` |
+| 40-bit time wrap in a frame | every timestamp monotonic within a frame and consistent with the schedule and the antenna delays | RX and TX timestamps correct across the wrap | `make test` (`e2e_wrap_n124`), commit `913a9f7` |
 | STS CIR | no requirement | equal to the bit-exact model, 1, 2 and 4 segments, both PRFs, with slips | `make test` (`sts_unit_*`), commit `913a9f7` |
 | STS agreement | no requirement | every forged STS (both PRFs) and every STS shifted by 6 samples raises ATTACK with STS_VALID clear, an aligned STS is trusted, and no genuine frame of the two CI slices raises ATTACK. In the model, no genuine STS failed at the target PNR in 2,000 frames per segment count (1, 2, 4) over both PRFs with and without echoes, and at most 2 of 150 forged frames passed in any case | `make test` (`sts_forged`, `sts_forged_p124`, `sts_early_preamble`, `e2e_target_slice_soft`), `make ci` (model test `test_sts_trust`, NVU-1 First-Path Unit Specification, section 5.2), current design |
 | Slips, offset and residual reports of `nvu_cfo` | no requirement | every slip in the cycle and direction of the slip-rule model, open loop and with a dithering loop word, no slip pair inside the hysteresis margin, CFO_PPM and NCO word equal to the formulas, slip count saturating at -32,768, mean residual by CIR weight equal to the bench's 35 cycles after the confirm | `make test` (`cfo_unit_hold_ppm`, `cfo_unit_slip_sat`, `cfo_unit_data_slips`, `cfo_unit_weights`, `cfo_unit_hysteresis`), commit `913a9f7` |
 | Least-squares clock offset of `nvu_cfo` | no requirement | equal to the bit-exact model in six closed-loop frames, with and without STS partial sums far from the template's phase, clean frames within 0.02 ppm | `make test` (`cfo_unit_fit`), commit `d6c2091` |
 | Timestamp drift terms of `nvu_cfo` from the fitted slope | no requirement | equal to the bit-exact model in three closed-loop frames (two preloaded near +-300 ppm, slips inside the CIR and the STS) and, as the fallback to the residuals, in three open-loop frames | `make test` (`cfo_unit_drift`), commit `25055d7` |
-| Ends of the offset range, +50 and -50 ppm at N = 508, NCO_INIT = 0 | +-40 ppm | frames received, CFO_PPM within 0.003 ppm of the offset | `make test` (`e2e_range_n508_pos50`, `e2e_range_n508_neg50`), commit `d6c2091` |
-| Clock offset of the float model, 64 symbols at 12 dB per symbol, +-40 ppm | F within 1 ppm at the end of the preamble in every frame, CFO_PPM at most 0.25 ppm RMS, in every mode | met at N = 124, 254 and 508 with and without one STS segment (CFO_PPM 0.037 to 0.213 ppm RMS, F after the preamble fit load at most 0.76 ppm off). Missed at N = 62: 0.828 ppm RMS and 89 of 400 frames with F more than 1 ppm off without STS (worst 2.52 ppm), 0.041 ppm and 83 of 400 (worst 2.30 ppm) with one segment | `make ci` (model tests `test_fit`, `cfo_pull_in_model`), commit `911491b` (NVU-1 Offset Tracker Specification, section 7.1) |
+| Ends of the offset range, +50 and -50 ppm at N = 508, NCO_INIT = 0 | offsets up to +-40 ppm | frames received, CFO_PPM within 0.003 ppm of the offset | `make test` (`e2e_range_n508_pos50`, `e2e_range_n508_neg50`), commit `d6c2091` |
+| Clock offset of the float model, 64 symbols at 12 dB per symbol, +-40 ppm | no requirement. The specification's limit is F within 1 ppm at the end of the preamble in every frame and CFO_PPM at most 0.25 ppm RMS, in every mode | met at N = 124, 254 and 508 with and without one STS segment (CFO_PPM 0.037 to 0.213 ppm RMS, F after the preamble fit load at most 0.76 ppm off). Missed at N = 62: 0.828 ppm RMS and 89 of 400 frames with F more than 1 ppm off without STS (worst 2.52 ppm), 0.041 ppm and 83 of 400 (worst 2.30 ppm) with one segment | `make ci` (model tests `test_fit`, `cfo_pull_in_model`), commit `911491b` (NVU-1 Offset Tracker Specification, section 7.1) |
 | Keystream | no requirement | equal to AES-128 counter mode of the cryptography package | `make ci` (model self-test), `make test` (`sts_unit_ks_*`), commit `913a9f7` |
 | Payload decoding | no requirement | 1,023 octets at both rates, RS corrections and failures, PHR CRC error, equal to the model | `make test` (`data_*`), commit `913a9f7` |
 | Payload of 1,023 octets at +40 and -40 ppm, NCO_INIT = 0 | no requirement | decoded without error at 9.0 dB per-sample SNR at 6.8 Mb/s, where the float model decodes it without error, and at 27.2 Mb/s at +40 ppm | `make test` (`data_dr4_p40`, `data_dr4_m40`, `data_dr4_r272_p40`), commit `913a9f7` |
 | Two-way ranging with a payload and one STS segment | no requirement | poll and reply decoded, round trip within its bound | `make test` (`data_twr`), commit `913a9f7` |
 | Every event of the interrupt table | no requirement | raised by its source at the top level, including SFDTO, PAY_ERR and ATTACK | `make test` (`data_irq_all`, `top_irq`), commit `913a9f7` |
 | Timestamps readable after the last STS pulse | at most 2,496 cycles | at most 312 cycles in 1, 2 and 4 segments at both PRFs, 313 cycles in the worst frame of the target run | `make test` (`sts_s*`) on commit `913a9f7`, `make target` on commit `7065cfc` |
-| Accuracy-review cases | no requirement | SFD at half and at a whole sample of drift at +40 and -40 ppm received, CFO_PPM within 0.1 ppm with the STS path at 0.45, -0.45 and 0.5 turn, RX_TS within 40 ps with the path half a sample past a tap, two-way ranging within 20 ps per timestamp at angles up to 60 degrees with the truth at antenna 0 | `make test` (`e2e_sfd_slip_edge_*`, `e2e_sts_phase_n508`, `e2e_half_sample_n508`, `e2e_twr_angle_n508`), commit `c1d7f76`, and passing on `913a9f7` |
+| Accuracy-review cases | no requirement | SFD at half and at a whole sample of drift at +40 and -40 ppm received, CFO_PPM within 0.1 ppm with the STS path at 0.45, -0.45 and 0.5 turn, RX_TS within 40 ps with the path half a sample past a tap, two-way ranging within 20 ps per timestamp at angles up to 60 degrees with the truth at antenna 0 | `make test` (`e2e_sfd_slip_edge_*`, `e2e_sts_phase_n508`, `e2e_half_sample_n508`, `e2e_twr_angle_n508`), commit `c1d7f76`, and passing on `913a9f7` and `191e411` |
 | CI slice of the target conditions, 32 frames | no requirement | at the soft SFD setting of the target run, 32 received and bit-exact with the model on both chains, every one with STS_VALID and no ATTACK, first-path RMS error 28.1 ps, bias +3.2 ps, PDoA RMS 2.14 degrees, clock-offset RMS 0.089 ppm, TS_READY at most 312 cycles after the last STS pulse. Not a measurement of the 400-frame targets. The same frames under ERRS = 2 (`e2e_target_slice`) lose one frame by SFD_FAIL (section 6) | `make test` (`e2e_target_slice_soft`, `e2e_target_slice`) in `bash .ci/run`, commit `b871f9d` |
-| Line and branch coverage of `rtl/` | 90 % of lines and branches, every test-plan cover point | 99.3 % of line points (1,865 of 1,879) and 98.6 % of branch points (1,944 of 1,972), every test-plan cover point hit, data from 183 of 188 tests (the other five stop as listed known issues). Two checker cover points outside the plan were not hit (`c_fwd_done` of `nvu_cir_bank_chk`, `c_queue_two` of `nvu_dem_soft_chk`) | `make coverage` after `make test` in `bash .ci/run`, commits `b871f9d` and `191e411` |
+| Line and branch coverage of `rtl/` | 90 % of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | 99.3 % of line points (1,865 of 1,879) and 98.6 % of branch points (1,944 of 1,972), every test-plan cover point hit, data from 183 of 188 tests (the other five stop as listed known issues). Two checker cover points outside the plan were not hit (`c_fwd_done` of `nvu_cir_bank_chk`, `c_queue_two` of `nvu_dem_soft_chk`) | `make coverage` after `make test` in `bash .ci/run`, commits `b871f9d` and `191e411` |
 | Tests in CI | no requirement | 188 listed, 180 pass and 8 fail as listed known issues (`e2e_target_slice`, `e2e_pullin_n62_neg40`, `cfo_pull_in_model`, `cfo_sts_slot_edge`, `sfd_inverted_commit` and the three offset sweeps `e2e_sweep_n508_*`) | `make test` in `bash .ci/run`, commit `191e411` |
-| Deliberate one-line faults | 30 drawn, each caught or proved equivalent, at most 2 waived | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30) | `make mutants` in `bash .ci/run`, commits `b871f9d` and `191e411` |
-| CI run | about half an hour | 223 checks passed, 121.1 CPU-minutes (user plus system) and 28.3 minutes on eight cores, with an empty home folder and `PATH` holding only the system folders. Restricted to two cores (`taskset -c 0,1`), 205 checks passed in 61.9 minutes and 113.4 CPU-minutes on `4a5bc8f` | `/usr/bin/time -v bash .ci/run` on a clean clone of `191e411` (`env -i HOME=<empty folder> PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin`); two cores on `4a5bc8f` |
-| Two-device bench build | no requirement | Verilator peak memory 0.64 GB and 64 s, against 10.07 GB and 211 s before the test library moved into a class | the build step of `make test`, timed by hand with `/usr/bin/time -v` and coverage on, commits `ee7b91f` and `dd8718a` (`doc/test_plan.rst`, section 11) |
+| Deliberate one-line faults | 30 drawn, each caught by its test or proved equivalent, at most 2 waived, each with a reason | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30) | `make mutants` in `bash .ci/run`, commits `b871f9d` and `191e411` |
+| CI run | aims at half an hour | 223 checks passed, 121.1 CPU-minutes (user plus system) and 28.3 minutes on eight cores, with an empty home folder and `PATH` holding only the system folders. Restricted to two cores (`taskset -c 0,1`), 205 checks passed in 61.9 minutes and 113.4 CPU-minutes on `4a5bc8f` | `/usr/bin/time -v bash .ci/run` on a clean clone of `191e411` (`env -i HOME=<empty folder> PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin`); two cores on `4a5bc8f` |
+| Two-device bench build | no requirement | Verilator peak memory 0.64 GB and 64 s, against 10.07 GB and 211 s before the test library moved into a class | the build step of `make test`, timed by hand with `/usr/bin/time -v` and coverage on, commits `ee7b91f` and `dd8718a` (NVU-1 Test Plan, section 11) |
 
 The accuracy targets were measured by the tests `e2e_target_0` to `e2e_target_15` and
 `e2e_target_summary` of `make target` (list `dv/tests/target.list`, run through `dv/run_tests.py`
@@ -169,9 +179,9 @@ below.
 
 | Figure | Target | Measured, `fd416c5` | Measured, `7065cfc` | Measured, `4a5bc8f` |
 |---|---|---|---|---|
-| Frames received | 400 of 400 | 400, every frame detected, none with ATTACK | 400, every frame detected | 384, 16 lost at the SFD |
+| Frames received | no requirement | 400, every frame detected, none with ATTACK | 400, every frame detected | 384, 16 lost at the SFD |
 | First-path RMS error against the true delay | at most 40 ps | 26.9 ps | 27.4 ps | 35.3 ps |
-| First-path bias | at most 20 ps | +0.6 ps over all frames, -6.3 to +7.8 ps in the 10-ppm bins | -0.5 ps, -8.3 to +7.1 ps in the bins | +1.1 ps, -14.4 to +8.5 ps in the bins |
+| First-path bias | absolute bias at most 20 ps | +0.6 ps over all frames, -6.3 to +7.8 ps in the 10-ppm bins | -0.5 ps, -8.3 to +7.1 ps in the bins | +1.1 ps, -14.4 to +8.5 ps in the bins |
 | Frames within 2 LSB of the float model | at least 99 % | 100 %, and FP_INDEX and PDOA bit-exact with the model on both chains in every frame | 100 %, bit-exact in every frame | 100 %, bit-exact in 99.7 % |
 | PDoA RMS error | at most 3 degrees | 2.24 degrees | 2.22 degrees | 2.12 degrees |
 | Clock-offset RMS error | at most 0.1 ppm | 0.080 ppm | 0.121 ppm, missed | 0.099 ppm over the 384 received frames |
