@@ -16,11 +16,10 @@ finding below was fixed in the architecture or the specification, and the fix co
 design as built. The table gives each failing case, its severity, the fix and the test or run
 that covers it. Every finding has its test. The tests run in CI (``make ci``), apart from the
 target run, the figure and payload runs and the slip-pair frames of ``make target`` (NVU-1 Test
-Plan, sections 7.6 and 7.7). The outcomes are those of ``make ci`` on commit ``913a9f7``, whose RTL
-is the release RTL, of ``make target`` on commit ``7065cfc``, whose RTL differs from it only in one
-function of ``nvu_fp_refine`` rewritten in Verilog-2005 with the same logic, and of the figure and
-payload runs on the release RTL of ``7825f27``. A test that fails is listed in
-``dv/tests/known_issues.list``, and its row says so.
+Plan, sections 7.6 and 7.7). The outcomes are those of ``bash .ci/run`` on commit ``191e411``, whose
+RTL is the release RTL, and of ``make target`` on commit ``fd416c5``, whose RTL is the same, unless
+the row names another commit. A test that fails is listed in ``dv/tests/known_issues.list``, and
+its row says so.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -42,18 +41,17 @@ payload runs on the release RTL of ``7825f27``. A test that fails is listed in
        (AR-4), so a slip inside the window leaves a sawtooth of one sample, never a split pulse.
      - ``e2e_slip_*`` (+40 and -40 ppm in every symbol length, slips inside the accumulation,
        RX_TS against the truth) pass. ``e2e_target_summary`` (bias and RMS over uniform +/-40
-       ppm, 400 frames) gives -0.5 ps bias and 27.4 ps RMS, both met. The summary and 4 of the 16
-       shards ``e2e_target_*`` fail on other figures and bench bounds and are known issues
-       (clock offset, loop word, RMARKER bound). The RMARKER bound is the bench's own, because the
-       specifications bound neither the coarse slot against the path nor the residual at the
-       RMARKER (NVU-1 Test Plan, section 7.2).
+       ppm, 400 frames) gives +0.6 ps bias and 26.9 ps RMS, both met. 3 of the 16 shards
+       ``e2e_target_*`` fail on the bench's RMARKER bound and are known issues. The bound is the
+       bench's own, because the specifications bound neither the coarse slot against the path nor
+       the residual at the RMARKER (NVU-1 Test Plan, section 7.2).
    * - DR-2
      - high
      - The drift smears the accumulated pulse by up to 0.85 sample at 40 ppm, moving a
        threshold-crossing estimate by up to 232 ps.
      - The first path is refined against the pulse smeared by the reported span.
-     - ``e2e_target_summary`` (bias per 10-ppm bin from -40 to +40 ppm against 20 ps): -8.3 to
-       +7.1 ps, met. The noise-free sweeps of AR-2 hold the remaining deviation over the offset.
+     - ``e2e_target_summary`` (bias per 10-ppm bin from -40 to +40 ppm against 20 ps): -6.3 to
+       +7.8 ps, met. The noise-free sweeps of AR-2 hold the remaining deviation over the offset.
    * - DR-3
      - high
      - Slips reached only the CIR and STS units, so a long preamble at 40 ppm left the SFD
@@ -67,9 +65,10 @@ payload runs on the release RTL of ``7825f27``. A test that fails is listed in
      - Slips move the rake fingers and the carrier loop stays closed for the whole frame.
      - ``data_dr4_p40``, ``data_dr4_m40`` (1,023 octets at 6.8 Mb/s, +40 and -40 ppm, NCO_INIT = 0,
        9.0 dB per-sample SNR at which the float reference decodes without error),
-       ``data_dr4_r272_p40`` (27.2 Mb/s at +40 ppm), ``cfo_unit_data_slips``. All pass. Slips
-       keep the residual within half a sample of the middle of the template's range for the
-       whole frame, so the fingers stay within about half a sample of the signal.
+       ``data_dr4_r272_p40`` (27.2 Mb/s at +40 ppm), ``cfo_unit_data_slips``. All pass. No test
+       sends 1,023 octets at 27.2 Mb/s and -40 ppm. Slips keep the residual within half a sample
+       of the middle of the template's range for the whole frame, so the fingers stay within
+       about half a sample of the signal.
    * - DR-5
      - high
      - The despreader could read the banks while a resumed or restarted accumulation wrote them.
@@ -95,19 +94,21 @@ payload runs on the release RTL of ``7825f27``. A test that fails is listed in
      - Frame timing is committed from the first S-1 SFD symbols and confirmed by the last.
      - ``e2e_sfd_fail_n124``, ``e2e_sfd_fail_n62_s16`` (a wrong last SFD symbol cancels the
        frame), ``data_dr7_no_sts`` (a frame without STS with payload in each of the eight
-       preamble modes, and a cancelled frame that decodes no PHR). All pass. These tests run
-       under the mismatch rule (SFD_CFG.SOFT = 0). A wrong last symbol under the soft rule is
-       cancelled in the model test ``test_sfd`` only, not yet at the top level. With projections
-       inverted against the template, as in the 31-chip modes at 30 dB, the soft rule commits
-       three symbols off the SFD and confirms on the sign of an element-0 symbol
-       (``sfd_inverted_commit``, ``e2e_figures_n124``), which fail and are known issues. The
-       frame is then reported good with RX_TS three symbols off, flagged only by ATTACK when it
-       carries an STS.
+       preamble modes, and a cancelled frame that decodes no PHR), ``e2e_sfd_last_*`` (a last
+       SFD symbol of the wrong polarity or sent where the table holds 0 raises SFD_FAIL without
+       RX_DONE under the soft and the mismatch rule, with the ports of ``nvu_sfd`` checked by
+       ``check_sfd``). All pass. With projections inverted against the template the soft rule
+       commits three symbols off the SFD and confirms on the sign of an element-0 symbol, and the
+       frame is reported good with RX_TS three symbols off, flagged only by ATTACK when it carries
+       an STS. The earlier offset tracker gave such frames with 31-chip codes at 30 dB
+       (``e2e_figures_n124`` on ``7825f27``). None was seen in the 31-chip figure and payload runs
+       on ``fd416c5``, and ``sfd_inverted_commit`` keeps the commit in the model, where it fails
+       (known issue).
    * - DR-8
      - high
      - PDoA at the leading-edge tap gave about 5.3 degrees RMS.
      - PDoA uses both chains' complex amplitudes at the refined first path.
-     - ``e2e_target_summary`` (PDoA RMS against 3 degrees): 2.22 degrees, met. PDOA is
+     - ``e2e_target_summary`` (PDoA RMS against 3 degrees): 2.24 degrees, met. PDOA is
        bit-exact with the model on both chains in every frame of the run.
    * - DR-9
      - medium
@@ -120,17 +121,18 @@ payload runs on the release RTL of ``7825f27``. A test that fails is listed in
        squared error, because their partial sums carry almost no signal yet steer the loop and
        enter the fit at full weight. ``cfo_sts_slot_edge`` reproduces that worst frame in the model
        and fails (known issue).
-       ``e2e_figures_n62``, ``e2e_figures_n124``, ``e2e_figures_n254`` (figures of the other
-       symbol lengths) and ``e2e_payload_n62``, ``_n124``, ``_n254`` fail on lost frames (known
-       issues). Those runs were made on the earlier coarse rule, under which the DIFF sum of the
-       31-chip modes stayed below ``NVU_CFO_COARSE_MIN`` and the coarse word was never taken. The
-       coarse sum now takes 12 or 6 DIFF projections over the eight taps around the coarse peak
-       with a floor per projection, the first loop updates are wider in those modes and the fit
-       loads its word after the preamble (NVU-1 Offset Tracker Specification, sections 5.2 and
-       6.5). ``cfo_pull_in_model`` checks the pull-in requirement in the float model and misses it
-       at N = 62 only, and ``e2e_pullin_n62_*`` and ``e2e_pullin_n124_*`` check the loop word at
-       the SFD at +-40 ppm in the RTL (known issues at N = 62). The figure and payload runs have not
-       been repeated.
+       The coarse sum takes 12 or 6 DIFF projections over the eight taps around the coarse peak
+       with a floor per projection, the first loop updates are wider in the 31-chip modes and the
+       fit loads its word after the preamble (NVU-1 Offset Tracker Specification, sections 5.2 and
+       6.5). The figures of the other symbol lengths come from ``e2e_figures_n62``,
+       ``e2e_figures_n124`` and ``e2e_figures_n254``. On ``fd416c5`` ``e2e_figures_n62`` receives
+       all 20 frames with a clock-offset RMS of 0.012 ppm, and the runs at N = 124 and 254 each
+       lose one frame and stop before their figures (known issues). The model figures of every
+       mode are given in the NVU-1 Offset Tracker Specification, section 7.1, and
+       ``cfo_pull_in_model`` checks the pull-in limit of that section in the float model, which is
+       missed at N = 62 only (known issue). ``e2e_pullin_n62_pos40``, ``e2e_pullin_n124_pos40`` and
+       ``e2e_pullin_n124_neg40`` hold the loop word at the SFD within 1 ppm at +-40 ppm in the
+       RTL, and ``e2e_pullin_n62_neg40`` ends 1.49 ppm off (known issue).
    * - DR-10
      - medium
      - A short frame published a new CIR while the host was still reading the previous one.
@@ -183,12 +185,13 @@ payload runs on the release RTL of ``7825f27``. A test that fails is listed in
        STS_VALID stays clear, so the STS timestamp is not used. The earlier rule on all seven
        sidelobe taps failed a weak genuine STS on thermal noise (slice frame ``target26``).
      - ``sts_forged`` (six frames with a wrong key), ``sts_forged_p124`` (four at 124.8 MHz),
-       ``sts_early_preamble`` (an attacker's
-       preamble six samples early and six samples late). Both pass: every forged and shifted
-       frame raises ATTACK with STS_VALID clear, and the aligned frame is trusted. The model test
+       ``sts_early_preamble`` (an attacker's preamble six samples early and six samples late).
+       All three pass: every forged and shifted frame raises ATTACK with STS_VALID clear, and the
+       aligned frame is trusted. The model test
        ``test_sts_trust`` gives the genuine and forged rates per segment count and PRF (NVU-1
        First-Path Unit Specification, section 5.2), and ``e2e_target_slice`` and
        ``e2e_target_slice_soft`` fail any genuine frame with ATTACK (``check_e2e --no-attack``).
+       No frame of the 400-frame target run raised ATTACK.
    * - SR-3
      - high
      - The STS and preamble CIRs cover different parts of the drift ramp, so an honest frame at
@@ -231,10 +234,10 @@ payload runs on the release RTL of ``7825f27``. A test that fails is listed in
        within 0.1 ppm in each frame), ``cfo_unit_fit`` (STS partial sums 0.45 and 0.3 turn from
        the template's phase, fit equal to the bit-exact model), model test ``test_fit`` (one
        intercept against one per source) pass. ``e2e_target_summary`` (clock-offset RMS with one
-       STS segment) gives 0.121 ppm against 0.1 ppm, a known issue. The STS source of the frames
-       whose path lies outside the slot taps carries noise only but enters the fit at the weight
-       of a clean block (``cfo_sts_slot_edge``, NVU-1 Offset Tracker Specification, section
-       7.1).
+       STS segment) gives 0.080 ppm against 0.1 ppm, met, after 0.121 ppm on ``7065cfc`` before
+       the fit load. The STS source of the frames whose path lies outside the slot taps carries
+       noise only but enters the fit at the weight of a clean block, which ``cfo_sts_slot_edge``
+       reproduces in the model (known issue, NVU-1 Offset Tracker Specification, section 7.1).
    * - AR-2
      - high
      - The symbol that ends the preamble is an SFD symbol of weight 0 or -1. Counted at +1 in the
@@ -278,7 +281,7 @@ payload runs on the release RTL of ``7825f27``. A test that fails is listed in
        pass. The slip-pair frames passed on ``4a5bc8f``. On ``7065cfc`` their simulations passed
        and their post-checks failed in the end-to-end drift-term check, which then counted slips
        inside accumulations longer than the template. That check was restricted in ``51999b4``,
-       and the same post-checks pass on the same outputs. They have not been run again since.
+       and the same post-checks pass on the same outputs. They have not run on the release RTL.
    * - AR-5
      - medium
      - Receive timestamps at the midpoint of the antennas and transmit timestamps at antenna 0:
