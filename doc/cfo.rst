@@ -523,11 +523,11 @@ N      STS          RMS       90 % within   Median     F at SFD,     Frames with
 62     1 segment    0.041     0.071         0.026      2.30          83             7.71
 =====  ===========  ========  ============  =========  ============  =============  ==========
 
-All figures are in ppm. The requirement for every mode is F within 1 ppm of the true word at the
-end of the preamble in every frame and ``cfo_ppm`` within 0.25 ppm RMS. The requirement of
-0.1 ppm RMS applies to N = 508 and is measured by the target run of the end-to-end bench. The
-requirement holds at N = 124 to 508. At N = 62 it does not hold, and the model test
-``cfo_pull_in`` checks it in every mode.
+All figures are in ppm. This specification requires, in every mode, F within 1 ppm of the true
+word at the end of the preamble in every frame and ``cfo_ppm`` within 0.25 ppm RMS. The accuracy
+target of 0.1 ppm RMS applies to N = 508 and is measured by the target run of the end-to-end
+bench. The limit of this section holds at N = 124 to 508. At N = 62 it does not hold, and the
+model test ``cfo_pull_in_model`` checks it in every mode.
 
 At N = 62 the error is set by the number of preamble symbols that the template sees, not by the
 loop. Detection at the tenth symbol, 12 DIFF projections and the settling time of 80 cycles (10
@@ -535,7 +535,7 @@ symbols at N = 62) leave about 28 template symbols before the SFD, and the fit o
 reaches about 0.8 ppm RMS. With the true offset in place of the coarse word and the template
 started at the detection, which no rule of this unit can do, 400 frames of the same conditions
 give 0.29 ppm RMS and a worst F at the SFD of 1.02 ppm (``test_fit``, same commit). With one STS
-segment the fit meets the requirement, and F is within 0.13 ppm of the true word at the frame end,
+segment the fit meets the RMS limit, and F is within 0.13 ppm of the true word at the frame end,
 but not at the SFD.
 
 Before the changes of sections 5.2, 6.3 and 6.5 the same run gave 8.7 ppm RMS at N = 62 without STS
@@ -591,9 +591,9 @@ and the four frames whose F ends more than 1 ppm off after moving during the STS
 of the recorded loop words through the fit model gives CFO_PPM within 0.0003 ppm of the design's in
 all 400 frames, so the error lies in the method of this section, not in its arithmetic. The test
 ``cfo_sts_slot_edge`` replays the worst frame and runs model frames with its offset and path
-position. With the fit load of section 6.5 the target run gives 0.080 ppm RMS and no frame beyond 1 ppm
-(``make target``, commit ``fd416c5``), so the partial sums at the slot edge no longer break the
-requirement there.
+position. With the fit load of section 6.5 the target run gives 0.080 ppm RMS and no frame beyond
+1 ppm (``make target``, commit ``fd416c5``), so the partial sums at the slot edge no longer break
+the accuracy target there.
 
 Three changes have been studied on the model, outside the test lists, and none of them is in the
 design:

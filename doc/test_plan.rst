@@ -613,8 +613,9 @@ six runs the post-check ``check_e2e --coarse`` compares the coarse word loaded a
 detection in RX_HUNT with the rule of the NVU-1 Offset Tracker Specification, section 5.2, from the
 traced DIFF projections and the word loaded before the detection.
 
-On the release RTL of ``7825f27``, with the bench that classes every frame (``e286552``) and the
-test runner, the six runs gave the results below. The coarse word equalled the rule in all 152
+On ``7825f27``, the design before the coarse sum of K DIFF projections and the fit load, with the
+bench that classes every frame (``e286552``) and the test runner, the six runs gave the results
+below. The coarse word equalled the rule in all 152
 detections. In the 80 detections with 31-chip codes the CORDIC magnitude of D was 52 to 119, so
 the word was never taken, and in the 72 with 127-chip codes it was 202 to 1,937. No frame was left
 busy, and no payload reported good differed from the one sent. Every run fails and is a known issue.
@@ -641,6 +642,14 @@ The cause of the short-code results is given in the NVU-1 Offset Tracker Specifi
 7.1, and the NVU-1 SFD Unit Specification, section 7.1. The payload errors at N = 254 have not
 been compared with the data-path model at this noise level (about 27 LSB of noise per component
 against a path amplitude of 16).
+
+On ``fd416c5``, the release RTL, every run but ``e2e_payload_n254`` was repeated. The coarse word
+equalled the rule after every detection, and no frame was received with RX_TS more than 128 units
+from the truth. ``e2e_figures_n62`` and ``e2e_payload_n62`` receive all 20 frames and pass, the
+payload run with the payload that was sent. ``e2e_figures_n124`` loses target17 by SFD_FAIL,
+``e2e_payload_n124`` loses 3 frames by PHR_ERR and ``e2e_figures_n254`` loses target18 by SFDTO as
+before, each with a failed result set and the receiver idle, so these three fail and are known
+issues.
 
 7.7 Accuracy tests
 ------------------
@@ -728,12 +737,16 @@ of section 11 with the design before the offset fit and the centred slips, with 
 ``c1d7f76``, which holds both and ran every test here except the slip-pair frames, which moved to
 ``make target`` and have not run on that design. The sweeps stand in the known issues.
 
-``make target`` ran on ``4a5bc8f`` (the offset fit and the centred slips, ERRS = 2) and on
-``7065cfc`` (the two-chain first path, the soft SFD setting and the drift terms). On ``4a5bc8f``
-the slip-pair frames pass and 384 of 400 target frames are received. On ``7065cfc`` all 400 are
-received and the summary misses only the clock-offset RMS error (0.121 ppm). The post-checks of
-the slip-pair frames on ``7065cfc`` failed on the drift-term check for slips inside the window,
-and pass on the same outputs with the check of ``51999b4``. The README gives the figures.
+``make target`` ran on ``4a5bc8f`` (the offset fit and the centred slips, ERRS = 2), on
+``7065cfc`` (the two-chain first path, the soft SFD setting and the drift terms) and on
+``fd416c5`` (the coarse sum of K DIFF projections, the fit load and the STS trust rule, the
+release RTL). On ``4a5bc8f`` the slip-pair frames pass and 384 of 400 target frames are received.
+On ``7065cfc`` all 400 are received and the summary misses only the clock-offset RMS error
+(0.121 ppm). The post-checks of the slip-pair frames on ``7065cfc`` failed on the drift-term check
+for slips inside the window, and pass on the same outputs with the check of ``51999b4``. On
+``fd416c5`` all 400 are received, the summary meets every target and 3 of the 16 shards fail on
+the RMARKER bound of section 7.2. The slip-pair frames did not run there. The figures of these
+runs are listed in NVU-1 ranging baseband, release 1.0, section 4.
 
 ==========================  ==========  ==================================  ===========================
 Test                        Seed name   ``ee7b91f``                         ``c1d7f76``
@@ -825,9 +838,11 @@ commit.
 7.8 Results
 -----------
 
-On the release RTL, ``bash .ci/run`` on commit ``913a9f7`` ran 174 tests, of which 170 passed and 4
-failed as listed known issues (``e2e_target_slice`` and the three sweeps). ``e2e_sfd_fail_n62_s16``
-passes there. The rest of this section records the earlier full run.
+On the release RTL, ``bash .ci/run`` on commit ``191e411`` ran 188 tests, of which 180 passed and
+8 failed as listed known issues (``e2e_target_slice``, ``e2e_pullin_n62_neg40``,
+``cfo_pull_in_model``, ``cfo_sts_slot_edge``, ``sfd_inverted_commit`` and the three sweeps).
+``e2e_sfd_fail_n62_s16``, ``e2e_pullin_n62_pos40`` and ``e2e_mode_n62_s8_p32`` pass there. The
+rest of this section records earlier runs.
 
 Every list was run by ``bash .ci/run`` on a clean clone of commit ``9b079ed``, which holds every
 unit. Of the 174 tests, 150 passed and 23 failed as listed in ``dv/tests/known_issues.list``. The
@@ -1263,7 +1278,7 @@ annotated with their counts (``annotated/``), where every point that was not hit
 ------------
 
 The check requires the rules below. A figure below its target fails the check and is listed in
-the known issues of the README, and the target is not changed.
+the known issues (NVU-1 ranging baseband, release 1.0, section 6), and the target is not changed.
 
 ==============================  ============================================================
 Figure                          Target
@@ -1294,9 +1309,9 @@ Verilator's ``verilated_std``   The simulator's own ``std`` package (process, se
 10.4 Results
 ------------
 
-On the release RTL, ``make coverage`` in ``bash .ci/run`` on commit ``913a9f7`` gives 99.3 % of
-the line points of ``rtl`` (1,860 of 1,874) and 98.6 % of the branch points (1,916 of 1,944),
-with every test-plan cover point hit. The per-unit figures below are of an earlier run.
+On the release RTL, ``make coverage`` in ``bash .ci/run`` on commits ``b871f9d`` and ``191e411``
+gives 99.3 % of the line points of ``rtl`` (1,865 of 1,879) and 98.6 % of the branch points (1,944
+of 1,972), with every test-plan cover point hit. The per-unit figures below are of an earlier run.
 
 The figures below come from ``dv/coverage.py`` on the design of commit ``f1a1503`` (the RTL
 before the last merge of the offset-tracker and SFD changes), with every list run except
