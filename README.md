@@ -131,10 +131,10 @@ gives the requirement where one applies. Every test of `make test` named in the 
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Lint, both builds | clean, every waiver with a reason | clean | `make lint`, commit `913a9f7` |
-| Elaboration, latches, loops, drivers | no unintended latch, combinational loop, undriven or multiply driven net | clean | `make elab`, commit `913a9f7` |
-| Abort to idle | idle within a bound after an abort, proved | within 8 cycles, unbounded proof | `make formal` (`seq_abort`), commit `913a9f7` |
-| CIR bank arbitration loses no sample | proved | proved, bounded at 11 steps, small size | `make formal` (`cir_banks`), commit `913a9f7` |
+| Lint, both builds | clean, every waiver with a reason | clean | `make lint` in `bash .ci/run`, commits `913a9f7` and `191e411` |
+| Elaboration, latches, loops, drivers | no unintended latch, combinational loop, undriven or multiply driven net | clean | `make elab` in `bash .ci/run`, commits `913a9f7` and `191e411` |
+| Abort to idle | idle within a bound after an abort, proved | within 8 cycles, unbounded proof | `make formal` (`seq_abort`) in `bash .ci/run`, commits `913a9f7` and `191e411` |
+| CIR bank arbitration loses no sample | proved | proved, bounded at 11 steps, small size | `make formal` (`cir_banks`) in `bash .ci/run`, commits `913a9f7` and `191e411` |
 | Despreading, largest mode | no requirement | within the 1,100-cycle budget of the specification | `make test` (`cir_mixed_n508`), commit `913a9f7` |
 | TX timestamp | scheduled time plus TX antenna delay, exactly | DX_TIME plus TX antenna delay, exact | `make test` (`top_tx_ts`), commit `913a9f7` |
 | TX pulses with STS, PHR and payload | no requirement | equal to the model in every PRF, rate and STS mode tested | `make test` (`top_tx_full`, `top_tx_data`, `sts_s*`), commit `913a9f7` |
@@ -144,7 +144,7 @@ gives the requirement where one applies. Every test of `make test` named in the 
 | Published CIR of both chains | no requirement | equal to the bit-exact model of front end, accumulation and despreading on the dumped ADC samples, every symbol length, with SKIP and REPEAT slips inside the accumulation, with the offset loop held or closed | `make test` (`e2e_cir_exact_*`), commit `913a9f7` |
 | 40-bit time wrap in a frame | every timestamp monotonic within a frame and consistent with the schedule and the antenna delays | RX and TX timestamps correct across the wrap | `make test` (`e2e_wrap_n124`), commit `913a9f7` |
 | STS CIR | no requirement | equal to the bit-exact model, 1, 2 and 4 segments, both PRFs, with slips | `make test` (`sts_unit_*`), commit `913a9f7` |
-| STS agreement | no requirement | every forged STS (both PRFs) and every STS shifted by 6 samples raises ATTACK with STS_VALID clear, an aligned STS is trusted, and no genuine frame of the two CI slices raises ATTACK. In the model, no genuine STS failed at the target PNR in 2,000 frames per segment count (1, 2, 4) over both PRFs with and without echoes, and at most 2 of 150 forged frames passed in any case | `make test` (`sts_forged`, `sts_forged_p124`, `sts_early_preamble`, `e2e_target_slice_soft`), `make ci` (model test `test_sts_trust`, NVU-1 First-Path Unit Specification, section 5.2), current design |
+| STS agreement | no requirement | every forged STS (both PRFs) and every STS shifted by 6 samples raises ATTACK with STS_VALID clear, an aligned STS is trusted, and no genuine frame of the two CI slices or of the 400-frame target run on `fd416c5` raises ATTACK. In the model, no genuine STS failed at the target PNR in 2,000 frames per segment count (1, 2, 4) over both PRFs with and without echoes, and at most 2 of 150 forged frames passed in any case | `make test` (`sts_forged`, `sts_forged_p124`, `sts_early_preamble`, `e2e_target_slice_soft`), `make ci` (model test `test_sts_trust`, NVU-1 First-Path Unit Specification, section 5.2), current design |
 | Slips, offset and residual reports of `nvu_cfo` | no requirement | every slip in the cycle and direction of the slip-rule model, open loop and with a dithering loop word, no slip pair inside the hysteresis margin, CFO_PPM and NCO word equal to the formulas, slip count saturating at -32,768, mean residual by CIR weight equal to the bench's 35 cycles after the confirm | `make test` (`cfo_unit_hold_ppm`, `cfo_unit_slip_sat`, `cfo_unit_data_slips`, `cfo_unit_weights`, `cfo_unit_hysteresis`), commit `913a9f7` |
 | Least-squares clock offset of `nvu_cfo` | no requirement | equal to the bit-exact model in six closed-loop frames, with and without STS partial sums far from the template's phase, clean frames within 0.02 ppm | `make test` (`cfo_unit_fit`), commit `d6c2091` |
 | Timestamp drift terms of `nvu_cfo` from the fitted slope | no requirement | equal to the bit-exact model in three closed-loop frames (two preloaded near +-300 ppm, slips inside the CIR and the STS) and, as the fallback to the residuals, in three open-loop frames | `make test` (`cfo_unit_drift`), commit `25055d7` |
@@ -155,7 +155,7 @@ gives the requirement where one applies. Every test of `make test` named in the 
 | Payload of 1,023 octets at +40 and -40 ppm, NCO_INIT = 0 | no requirement | decoded without error at 9.0 dB per-sample SNR at 6.8 Mb/s, where the float model decodes it without error, and at 27.2 Mb/s at +40 ppm | `make test` (`data_dr4_p40`, `data_dr4_m40`, `data_dr4_r272_p40`), commit `913a9f7` |
 | Two-way ranging with a payload and one STS segment | no requirement | poll and reply decoded, round trip within its bound | `make test` (`data_twr`), commit `913a9f7` |
 | Every event of the interrupt table | no requirement | raised by its source at the top level, including SFDTO, PAY_ERR and ATTACK | `make test` (`data_irq_all`, `top_irq`), commit `913a9f7` |
-| Timestamps readable after the last STS pulse | at most 2,496 cycles | at most 312 cycles in 1, 2 and 4 segments at both PRFs, 313 cycles in the worst frame of the target run | `make test` (`sts_s*`) on commit `913a9f7`, `make target` on commit `7065cfc` |
+| Timestamps readable after the last STS pulse | at most 2,496 cycles | at most 312 cycles in 1, 2 and 4 segments at both PRFs, 313 cycles in the worst frame of the target run | `make test` (`sts_s*`) on commit `913a9f7`, `make target` on commits `7065cfc` and `fd416c5` |
 | Accuracy-review cases | no requirement | SFD at half and at a whole sample of drift at +40 and -40 ppm received, CFO_PPM within 0.1 ppm with the STS path at 0.45, -0.45 and 0.5 turn, RX_TS within 40 ps with the path half a sample past a tap, two-way ranging within 20 ps per timestamp at angles up to 60 degrees with the truth at antenna 0 | `make test` (`e2e_sfd_slip_edge_*`, `e2e_sts_phase_n508`, `e2e_half_sample_n508`, `e2e_twr_angle_n508`), commit `c1d7f76`, and passing on `913a9f7` and `191e411` |
 | CI slice of the target conditions, 32 frames | no requirement | at the soft SFD setting of the target run, 32 received and bit-exact with the model on both chains, every one with STS_VALID and no ATTACK, first-path RMS error 28.1 ps, bias +3.2 ps, PDoA RMS 2.14 degrees, clock-offset RMS 0.089 ppm, TS_READY at most 312 cycles after the last STS pulse. Not a measurement of the 400-frame targets. The same frames under ERRS = 2 (`e2e_target_slice`) lose one frame by SFD_FAIL (section 6) | `make test` (`e2e_target_slice_soft`, `e2e_target_slice`) in `bash .ci/run`, commit `b871f9d` |
 | Line and branch coverage of `rtl/` | 90 % of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | 99.3 % of line points (1,865 of 1,879) and 98.6 % of branch points (1,944 of 1,972), every test-plan cover point hit, data from 183 of 188 tests (the other five stop as listed known issues). Two checker cover points outside the plan were not hit (`c_fwd_done` of `nvu_cir_bank_chk`, `c_queue_two` of `nvu_dem_soft_chk`) | `make coverage` after `make test` in `bash .ci/run`, commits `b871f9d` and `191e411` |
