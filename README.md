@@ -240,9 +240,9 @@ frames of the figure and payload runs on `7825f27`, every lost frame ended by SF
 PHR_ERR in the cycle of its rule, with a failed result set of its own and the receiver idle, and the
 next frame was armed normally. On `fd416c5` the five frames lost in those runs also ended by
 SFDTO, SFD_FAIL or PHR_ERR with a failed result set and the receiver idle. One frame of the
-mismatch-rule comparison run
-(`e2e_sfd_burst_hard_n508`, burst6, on `7065cfc`) ran with the SFD timeout disabled (SFDTO = 0), so
-it waited for an SFD until the bench aborted it, and the next frame was received.
+mismatch-rule comparison run (`e2e_sfd_burst_hard_n508`, burst6, on `7065cfc`) ran with the SFD
+timeout disabled (SFDTO = 0), so it waited for an SFD until the bench aborted it, and the next
+frame was received.
 
 | Issue | Reason |
 |---|---|
