@@ -47,9 +47,9 @@ parts of synthesis and layout that have not run on the current design.
 
 The table lists the features of release 1.0 with the tests that show them working. A feature is
 claimed only as far as those tests go, and a limit that they leave is given with it. Every test
-of `make test` named here passed in `bash .ci/run` on commit `191e411`, whose RTL is the release
-RTL, except those that the row names as known issues (section 6). The runs of `make target` are
-given with their commits in section 4.
+and proof of `make ci` named here passed in `bash .ci/run` on commit `191e411`, whose RTL is the
+release RTL, except those that the row names as known issues (section 6). The runs of `make target`
+are given with their commits in section 4.
 
 | Feature | Shown by |
 |---|---|
