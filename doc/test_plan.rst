@@ -615,10 +615,10 @@ traced DIFF projections and the word loaded before the detection.
 
 On ``7825f27``, the design before the coarse sum of K DIFF projections and the fit load, with the
 bench that classes every frame (``e286552``) and the test runner, the six runs gave the results
-below. The coarse word equalled the rule in all 152
-detections. In the 80 detections with 31-chip codes the CORDIC magnitude of D was 52 to 119, so
-the word was never taken, and in the 72 with 127-chip codes it was 202 to 1,937. No frame was left
-busy, and no payload reported good differed from the one sent. Every run fails and is a known issue.
+below. The coarse word equalled the rule in all 152 detections. In the 80 detections with 31-chip
+codes the CORDIC magnitude of D was 52 to 119, so the word was never taken, and in the 72 with
+127-chip codes it was 202 to 1,937. No frame was left busy, and no payload reported good differed
+from the one sent. Every run failed there.
 
 =================  ===========================================================================
 Test               Frames
