@@ -187,11 +187,10 @@ below.
 | Clock-offset RMS error | at most 0.1 ppm | 0.080 ppm | 0.121 ppm, missed | 0.099 ppm over the 384 received frames |
 | TS_READY after the last STS pulse | at most 2,496 cycles | 313 cycles in the worst frame | 313 cycles | 312 cycles |
 
-The 4,096-symbol slip-pair frames of `make target` (`e2e_slip_pairs_n508_*`) pass on `4a5bc8f`.
-On `7065cfc` their simulations pass and their post-checks failed on the end-to-end drift-term
-check, which wrongly counted slips inside long accumulations. That check was restricted to
-accumulations of the template's length in `51999b4`, and the same post-checks then pass on the
-same outputs, and they were not run on `fd416c5`. On `fd416c5` the figure and payload runs of
+The 4,096-symbol slip-pair frames of `make target` (`e2e_slip_pairs_n508_zero`, `_pos03` and
+`_neg03`) pass on `1d55f23`, whose RTL is that of `fd416c5`, with 0 slips, 1 SKIP and 1 REPEAT, no
+slip pair, CFO_PPM within 0.0002 ppm of the offset and RX_TS errors of +0.5, -3.4 and +4.5 units.
+On `fd416c5` the figure and payload runs of
 the 31-chip modes ran with the same list. At N = 62 all 20 frames of `e2e_figures_n62` are received
 with first-path RMS error 23.8 ps, bias +5.6 ps, PDoA RMS 1.99 degrees and clock-offset RMS
 0.012 ppm, and all 20 of `e2e_payload_n62` with the payload that was sent. At N = 124 one of 20
@@ -199,7 +198,8 @@ frames is lost by SFD_FAIL and 3 of 20 payload frames by PHR_ERR, and `e2e_figur
 frame by SFDTO as before, so those runs stop before their figures (section 6). No frame of these
 runs was received with RX_TS more than 128 units from the truth, and the coarse word equalled the
 rule of the NVU-1 Offset Tracker Specification in every detection (`check_e2e --coarse`).
-`e2e_payload_n254` was not run on `fd416c5`.
+`e2e_payload_n254` on `1d55f23` receives 13 of 20 frames (section 6), which give first-path RMS
+error 32.7 ps, bias +8.5 ps, PDoA RMS 2.71 degrees and clock-offset RMS 0.044 ppm.
 
 ## 5 Synthesis and layout
 
@@ -240,19 +240,19 @@ frames of the figure and payload runs on `7825f27`, every lost frame ended by SF
 PHR_ERR in the cycle of its rule, with a failed result set of its own and the receiver idle, and the
 next frame was armed normally. On `fd416c5` the five frames lost in those runs also ended by
 SFDTO, SFD_FAIL or PHR_ERR with a failed result set and the receiver idle. One frame of the
-mismatch-rule comparison run (`e2e_sfd_burst_hard_n508`, burst6, on `7065cfc`) ran with the SFD
-timeout disabled (SFDTO = 0), so it waited for an SFD until the bench aborted it, and the next
-frame was received.
+mismatch-rule comparison run (`e2e_sfd_burst_hard_n508`, burst6, on `1d55f23` as on `7065cfc`) ran
+with the SFD timeout disabled (SFDTO = 0), so it waited for an SFD until the bench aborted it, and
+the next frame was received.
 
 | Issue | Reason |
 |---|---|
 | Timestamps three symbols off with 31-chip codes | on the earlier offset tracker the coarse word was never taken with 31-chip codes at the target PNR, because the sum of four DIFF projections stayed below the floor of 128, and the loop could settle half a turn off the template. The soft SFD rule then committed on the sidelobe of the inverted SFD sequence three symbols early or late and confirmed on the sign of an element-0 symbol (NVU-1 SFD Unit Specification, sections 7.1 and 7.2), and such frames were reported with RX_DONE (3 of 20 in `e2e_figures_n124` on `7825f27`, each with ATTACK). The current coarse rule takes the word in every detection of those runs, and no such frame was seen on `fd416c5`. A frame whose coarse error lies beyond the pull-in range can still settle half a turn off, and `sfd_inverted_commit` keeps the commit in the model. Proposed fix, not made: accept a last SFD element of +1 or -1 only when its soft value times the element reaches END x E / 256 (NVU-1 SFD Unit Specification, section 7.2) |
 | Frames lost with 31-chip codes | on `fd416c5` `e2e_figures_n124` loses target17 (-5.7 ppm) by SFD_FAIL and `e2e_payload_n124` loses 3 of 20 frames by PHR_ERR, each with a failed set, the receiver idle and the next frame armed, so those runs stop before their figures. The causes have not been traced. Every detection took the coarse word of the rule. At N = 62 all 40 frames of the figure and payload runs were received |
-| Frames and payloads at N = 254 at the target PNR | in `e2e_figures_n254` one frame of 20 (target18, -27.4 ppm) is lost by SFDTO after repeated false preamble ends, on `fd416c5` as before, so the run stops before its figures. In `e2e_payload_n254` on `7825f27` every SFD was found at the right RMARKER, but 7 of 20 frames ended with PHR_ERR and 9 of the 13 received reported a payload error. `data_stages_n254_target` finds every stage of the data receiver equal to the bit-exact model at this PNR (about 3.6 dB per information bit), so those errors come from the channel and the specified receiver, whose fixed rake fingers lose up to about 2.5 dB as the path drifts between slips |
+| Frames and payloads at N = 254 at the target PNR | in `e2e_figures_n254` one frame of 20 (target18, -27.4 ppm) is lost by SFDTO after repeated false preamble ends, on `fd416c5` as before, so the run stops before its figures. In `e2e_payload_n254` on `1d55f23` every frame was detected with the coarse word of the rule and its SFD found, but 7 of 20 frames ended with PHR_ERR, each with a failed set and the receiver idle, and 10 of the 13 received reported a payload error. The same run with the data-receiver trace finds the soft values, Viterbi, RS and CRC results of every frame equal to the bit-exact model (`check_data --stages`), as `data_stages_n254_target` does at this PNR (about 3.6 dB per information bit). A float receiver on the same channel fails about 12.5 % of headers and 15 % of payloads, against 35 % and 77 % here, so those errors come from the channel and the specified receiver, whose fixed rake fingers lose up to about 2.5 dB as the path drifts between slips |
 | Offset pull-in at N = 62 | the float model misses the specification's limit of F within 1 ppm at the end of the preamble in every frame at N = 62 (`cfo_pull_in_model`, 89 of 400 frames without STS, worst 2.52 ppm, CFO_PPM 0.83 ppm RMS against 0.25), because after the detection, 12 DIFF projections and the settling time the template sees only about 28 preamble symbols. Even the true word as coarse word gives a worst F of 1.02 ppm there. `e2e_pullin_n62_neg40` ends 1.49 ppm off at -40 ppm. The receive-chain model gives the coarse word 8.5 ppm RMS error at N = 62 with the DIFF tap mask, and 5 of 200 frames beyond the pull-in range of about 20 ppm, which are expected to be lost (NVU-1 Offset Tracker Specification, section 7.1). Eight runs by hand at N = 62 before the mask gave coarse words near -15 ppm whatever the offset, with a negative DIFF sum in Q in every detection, and the cause of that bias has not been found |
 | Offset error of slot-edge frames in the model | `cfo_sts_slot_edge` replays the worst frame of the target run on `7065cfc` (CFO_PPM 1.24 ppm off) and runs model frames with its path 3.96 samples into the coarse slot of the STS partial sums, which carry almost no signal there yet steer the loop and enter the fit at full weight. It still fails as listed. The target run on `fd416c5` meets 0.1 ppm (0.080 ppm) with no frame past 1 ppm, and the model case has not been rerun against the fit load. Proposed fixes, not made: pool the two fit sources by the inverse of their residual variance (NVU-1 Offset Tracker Specification, section 6.4), or partial-sum taps that follow the path, which change `nvu_sts` |
 | RMARKER against the coarse slot | in 4 of the 400 target frames on `fd416c5` (6 on `7065cfc`), in the shards `e2e_target_7`, `e2e_target_12` and `e2e_target_14`, which fail, the RMARKER lies 136 to 158 units after the strongest path, against the bench bound of 128, while RX_TS is within a few units of the truth. The specifications place the RMARKER exactly on the coarse slot plus whole symbols and slips, which `check_e2e` confirms where the ADC samples are dumped. They bound neither the coarse slot against the true path nor the residual at the RMARKER against the drift since the detection, so the bench bound stays as it is (NVU-1 Test Plan, section 7.2). All sixteen shards, `e2e_target_0` to `e2e_target_15`, are listed as known issues, because any of them can hold such a frame |
-| SFD mismatch rule at the target PNR | under the mismatch rule with ERRS = 2, `e2e_target_slice` on `191e411` loses one of its 32 frames (target26, +20.2 ppm) by SFD_FAIL 4,095 cycles after detection, with a failed set and the receiver idle, and `e2e_sfd_burst_hard_n508` on `7065cfc` receives 6 of its 8 noise-burst frames (burst2 and burst6 lost). The soft rule, which the NVU-1 SFD Unit Specification recommends at this PNR, receives all 32 slice frames (`e2e_target_slice_soft`) and all 8 burst frames of `e2e_sfd_burst_n508`. A change in the timing of an earlier frame shifts the bench's random draws, so a lost frame is not the same frame in every run |
+| SFD mismatch rule at the target PNR | under the mismatch rule with ERRS = 2, `e2e_target_slice` on `191e411` loses one of its 32 frames (target26, +20.2 ppm) by SFD_FAIL 4,095 cycles after detection, with a failed set and the receiver idle, and `e2e_sfd_burst_hard_n508` on `1d55f23` receives 4 of its 8 noise-burst frames (burst2, burst4 and burst5 end by SFD_FAIL, and burst6 waits without an SFD timeout until the bench aborts it). The ports of `nvu_sfd` agree with the tracker model in all 8 frames of that run (`check_sfd` on the traced run). The soft rule, which the NVU-1 SFD Unit Specification recommends at this PNR, receives all 32 slice frames (`e2e_target_slice_soft`) and all 8 burst frames of `e2e_sfd_burst_n508`. A change in the timing of an earlier frame shifts the bench's random draws, so a lost frame is not the same frame in every run |
 | STS trust rates from the model only | the reset PNR and MARGIN come from `test_sts_trust`, whose STS CIR has no slip, drift or loss of coherence and whose preamble CIR has no code sidelobes. It saw no genuine failure in 2,000 frames per segment count at the target PNR, which bounds the rate below about 0.15 % at 95 % confidence, not below the 0.1 % asked. At 6 dB below the target 5 of 150 genuine frames at 62.4 MHz with one segment and echoes failed. Every frame of the 400-frame target run on `fd416c5`, under the current rule, had STS_VALID set and ATTACK clear. In the traced frames of the earlier target run the weakest peak was 6.9 STS noise floors against the floor of 5 |
 | First-path bias over the offset | the noise-free sweeps `e2e_sweep_n508_*` hold the RX_TS error within 0.0 to 15.7 ps of its value at 0 ppm, against 5 ps. The deviation is rounding that repeats in every frame of a sweep point: the drift term and the first-path fraction are each rounded to 1/128 sample (up to 4.5 ps), and the fraction table uses span bins 16/128 sample wide with a floored ratio and interpolation (up to about 11 ps). A single rounding of the timestamp sum, which needs an unrounded fraction from `nvu_fp`, and interpolation between span bins are not made. The bias target of 20 ps is met in every bin of the target run |
 | Referral to antenna 0 on one carrier | `nvu_fp` refers the first path to antenna 0 with the carrier of 13 sample rates, while the offset tracker's carrier scale is programmable. On another carrier the referral is off by the ratio of the two carriers, about 7 ps at the largest PDoA with equal chains on a carrier of 16 sample rates. The STS first path stays on the MODE.CHAIN chain, is not referred and is checked through the agreement flag only |
