@@ -248,7 +248,7 @@ the next frame was received.
 |---|---|
 | Timestamps three symbols off with 31-chip codes | on the earlier offset tracker the coarse word was never taken with 31-chip codes at the target PNR, because the sum of four DIFF projections stayed below the floor of 128, and the loop could settle half a turn off the template. The soft SFD rule then committed on the sidelobe of the inverted SFD sequence three symbols early or late and confirmed on the sign of an element-0 symbol (NVU-1 SFD Unit Specification, sections 7.1 and 7.2), and such frames were reported with RX_DONE (3 of 20 in `e2e_figures_n124` on `7825f27`, each with ATTACK). The current coarse rule takes the word in every detection of those runs, and no such frame was seen on `fd416c5`. A frame whose coarse error lies beyond the pull-in range can still settle half a turn off, and `sfd_inverted_commit` keeps the commit in the model. Proposed fix, not made: accept a last SFD element of +1 or -1 only when its soft value times the element reaches END x E / 256 (NVU-1 SFD Unit Specification, section 7.2) |
 | Frames lost with 31-chip codes | on `fd416c5` `e2e_figures_n124` loses target17 (-5.7 ppm) by SFD_FAIL and `e2e_payload_n124` loses 3 of 20 frames by PHR_ERR, each with a failed set, the receiver idle and the next frame armed, so those runs stop before their figures. The causes have not been traced. Every detection took the coarse word of the rule. At N = 62 all 40 frames of the figure and payload runs were received |
-| Frames and payloads at N = 254 at the target PNR | in `e2e_figures_n254` one frame of 20 (target18, -27.4 ppm) is lost by SFDTO after repeated false preamble ends, on `fd416c5` as before, so the run stops before its figures. In `e2e_payload_n254` on `1d55f23` every frame was detected with the coarse word of the rule and its SFD found, but 7 of 20 frames ended with PHR_ERR, each with a failed set and the receiver idle, and 10 of the 13 received reported a payload error. The same run with the data-receiver trace finds the soft values, Viterbi, RS and CRC results of every frame equal to the bit-exact model (`check_data --stages`), as `data_stages_n254_target` does at this PNR (about 3.6 dB per information bit)., so those errors come from the channel and the specified receiver, whose fixed rake fingers lose up to about 2.5 dB as the path drifts between slips |
+| Frames and payloads at N = 254 at the target PNR | in `e2e_figures_n254` one frame of 20 (target18, -27.4 ppm) is lost by SFDTO after repeated false preamble ends, on `fd416c5` as before, so the run stops before its figures. In `e2e_payload_n254` on `1d55f23` every frame was detected with the coarse word of the rule and its SFD found, but 7 of 20 frames ended with PHR_ERR, each with a failed set and the receiver idle, and 10 of the 13 received reported a payload error. The same run with the data-receiver trace finds the soft values, Viterbi, RS and CRC results of every frame equal to the bit-exact model (`check_data --stages`), as `data_stages_n254_target` does at this PNR (about 3.6 dB per information bit), so those errors come from the channel and the specified receiver, whose fixed rake fingers lose up to about 2.5 dB as the path drifts between slips |
 | Offset pull-in at N = 62 | the float model misses the specification's limit of F within 1 ppm at the end of the preamble in every frame at N = 62 (`cfo_pull_in_model`, 89 of 400 frames without STS, worst 2.52 ppm, CFO_PPM 0.83 ppm RMS against 0.25), because after the detection, 12 DIFF projections and the settling time the template sees only about 28 preamble symbols. Even the true word as coarse word gives a worst F of 1.02 ppm there. `e2e_pullin_n62_neg40` ends 1.49 ppm off at -40 ppm. The receive-chain model gives the coarse word 8.5 ppm RMS error at N = 62 with the DIFF tap mask, and 5 of 200 frames beyond the pull-in range of about 20 ppm, which are expected to be lost (NVU-1 Offset Tracker Specification, section 7.1). Eight runs by hand at N = 62 before the mask gave coarse words near -15 ppm whatever the offset, with a negative DIFF sum in Q in every detection, and the cause of that bias has not been found |
 | Offset error of slot-edge frames in the model | `cfo_sts_slot_edge` replays the worst frame of the target run on `7065cfc` (CFO_PPM 1.24 ppm off) and runs model frames with its path 3.96 samples into the coarse slot of the STS partial sums, which carry almost no signal there yet steer the loop and enter the fit at full weight. It still fails as listed. The target run on `fd416c5` meets 0.1 ppm (0.080 ppm) with no frame past 1 ppm, and the model case has not been rerun against the fit load. Proposed fixes, not made: pool the two fit sources by the inverse of their residual variance (NVU-1 Offset Tracker Specification, section 6.4), or partial-sum taps that follow the path, which change `nvu_sts` |
 | RMARKER against the coarse slot | in 4 of the 400 target frames on `fd416c5` (6 on `7065cfc`), in the shards `e2e_target_7`, `e2e_target_12` and `e2e_target_14`, which fail, the RMARKER lies 136 to 158 units after the strongest path, against the bench bound of 128, while RX_TS is within a few units of the truth. The specifications place the RMARKER exactly on the coarse slot plus whole symbols and slips, which `check_e2e` confirms where the ADC samples are dumped. They bound neither the coarse slot against the true path nor the residual at the RMARKER against the drift since the detection, so the bench bound stays as it is (NVU-1 Test Plan, section 7.2). All sixteen shards, `e2e_target_0` to `e2e_target_15`, are listed as known issues, because any of them can hold such a frame |
