@@ -415,12 +415,14 @@ task automatic test_target();
   int         after_lost [2];
   int         off_count;
   int         payload_errors;
+  int         adc_frame;
 
   if (!$value$plusargs("frames=%d", frames)) frames = 10;
   if (!$value$plusargs("sfdcfg=%h", sfd_cfg)) sfd_cfg = TARGET_SFD_ERRS << NVU_SFD_ERRS_LSB;
   if (!$value$plusargs("acc=%d", first_guess)) first_guess = TARGET_ACC;
   if (!$value$plusargs("sts=%d", sts_segs)) sts_segs = 1;
   if (!$value$plusargs("len=%d", length)) length = -1;
+  if (!$value$plusargs("adcframe=%d", adc_frame)) adc_frame = -1;
   if (length >= 0) draw_payload(length);
   mode_name    = data_mode();
   noise_first  = noise_first_tap();
@@ -465,6 +467,9 @@ task automatic test_target();
     wr(TAG, NVU_REG_SFD_CFG, 32'(sfd_cfg));
     trace_channel(label);
 
+    // ADC samples of one frame only, for tracing a lost frame against the model
+    adc_lines[TAG] = (k == adc_frame);
+    if (k == adc_frame) trace($sformatf("#adcframe %s", label));
     first_cycle = sys_cycle[TAG];
     start_rx(TAG);
     send_frame(ANCHOR, data_lead(), rmarker);

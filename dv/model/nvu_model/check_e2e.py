@@ -79,6 +79,8 @@ def load(folder):
                 words = line.split()
                 fields = parse_fields(" ".join(words[2:]))
                 trace["cir_reads"][words[1]] = (int(fields["first"]), int(fields["taps"]))
+            elif line.startswith("#adcframe "):
+                trace["adc_label"] = line.split()[1]
             elif line.startswith("#irq "):
                 words = line.split()
                 trace["irq"][int(words[1])] = int(words[2])
@@ -1176,11 +1178,14 @@ def main(folder, exact=False, pairs=False, coarse=False, sfd_word=False, attack=
     sts_checked = check_sts_first_path(trace, report)
     if sts_checked:
         print(f"STS first path and agreement of {sts_checked} frames against the bit-exact model")
-    if trace["adc"] and trace["rx"][0].get("done") == "1":
-        check_adc(trace, trace["rx"][0], report, symbol, spread, length, combine)
+    # the ADC samples belong to the first frame unless the trace names another
+    sampled = next((record for record in trace["rx"]
+                    if record["label"] == trace.get("adc_label")), trace["rx"][0])
+    if trace["adc"] and sampled.get("done") == "1":
+        check_adc(trace, sampled, report, symbol, spread, length, combine)
         held = bool(int(trace["config"].get("hold", 0)))
         if held or exact:
-            check_cir_exact(trace, trace["rx"][0], report, symbol, spread, length, held)
+            check_cir_exact(trace, sampled, report, symbol, spread, length, held)
 
     if pairs:
         check_slip_pairs(trace, folder, report)
