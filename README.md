@@ -105,7 +105,7 @@ package outside that environment. The make targets are listed below.
 | `make elab` | Yosys `read_slang` of the whole design, latch, loop and driver checks |
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests, and the equivalence proofs of `dv/mutants/equiv/`. Each copy is verilated again but compiles only the C++ files that its fault changed, reusing the objects of the last `make test` |
-| `make target` | `dv/tests/target.list`, outside CI: the 400-frame target run in sixteen shards of 25 frames (`e2e_target_0` to `e2e_target_15`), its summary `e2e_target_summary`, the figure runs `e2e_figures_n62`, `e2e_figures_n124` and `e2e_figures_n254` and the same conditions with a 20-octet payload (`e2e_payload_n62`, `_n124`, `_n254`), which class every frame and check the coarse word after every detection (`check_e2e --coarse`), the stage-by-stage data receiver check at the target PNR `data_stages_n254_target`, the 4,096-symbol slip-pair frames `e2e_slip_pairs_n508_zero`, `_pos03` and `_neg03`, and `e2e_sfd_burst_hard_n508` |
+| `make target` | `dv/tests/target.list`, outside CI: the 400-frame target run in sixteen shards of 25 frames (`e2e_target_0` to `e2e_target_15`), its summary `e2e_target_summary`, the figure runs `e2e_figures_n62`, `e2e_figures_n124` and `e2e_figures_n254` and the same conditions with a 20-octet payload (`e2e_payload_n62`, `_n124`, `_n254`), which class every frame and check the coarse word after every detection (`check_e2e --coarse`), the stage-by-stage data receiver check at the target PNR `data_stages_n254_target`, the traced runs of the lost frames of those runs (`e2e_lost_n124_target17`, `e2e_lost_n254_target18`, `e2e_lost_payload_n124`, with `check_lost`), the 4,096-symbol slip-pair frames `e2e_slip_pairs_n508_zero`, `_pos03` and `_neg03`, and `e2e_sfd_burst_hard_n508` |
 | `make synth` | full-size synthesis and setup timing before placement, outside CI (NVU-1 Synthesis and Layout Set-up, sections 4 and 6) |
 | `make pnr` | layout of the units in `PNR_UNITS` through the stock OpenROAD flow, one unit at a time, and the table of their figures, outside CI (NVU-1 Synthesis and Layout Set-up, section 7) |
 | `make netlist` | the top-level register and TX tests with the netlists of `nvu_host`, `nvu_seq` and `nvu_tx`, and each unit netlist started from X in Icarus, outside CI (NVU-1 Synthesis and Layout Set-up, section 8) |
@@ -247,8 +247,8 @@ the next frame was received.
 | Issue | Reason |
 |---|---|
 | Timestamps three symbols off with 31-chip codes | on the earlier offset tracker the coarse word was never taken with 31-chip codes at the target PNR, because the sum of four DIFF projections stayed below the floor of 128, and the loop could settle half a turn off the template. The soft SFD rule then committed on the sidelobe of the inverted SFD sequence three symbols early or late and confirmed on the sign of an element-0 symbol (NVU-1 SFD Unit Specification, sections 7.1 and 7.2), and such frames were reported with RX_DONE (3 of 20 in `e2e_figures_n124` on `7825f27`, each with ATTACK). The current coarse rule takes the word in every detection of those runs, and no such frame was seen on `fd416c5`. A frame whose coarse error lies beyond the pull-in range can still settle half a turn off, and `sfd_inverted_commit` keeps the commit in the model. Proposed fix, not made: accept a last SFD element of +1 or -1 only when its soft value times the element reaches END x E / 256 (NVU-1 SFD Unit Specification, section 7.2) |
-| Frames lost with 31-chip codes | on `fd416c5` `e2e_figures_n124` loses target17 (-5.7 ppm) by SFD_FAIL and `e2e_payload_n124` loses 3 of 20 frames by PHR_ERR, each with a failed set, the receiver idle and the next frame armed, so those runs stop before their figures. The causes have not been traced. Every detection took the coarse word of the rule. At N = 62 all 40 frames of the figure and payload runs were received |
-| Frames and payloads at N = 254 at the target PNR | in `e2e_figures_n254` one frame of 20 (target18, -27.4 ppm) is lost by SFDTO after repeated false preamble ends, on `fd416c5` as before, so the run stops before its figures. In `e2e_payload_n254` on `1d55f23` every frame was detected with the coarse word of the rule and its SFD found, but 7 of 20 frames ended with PHR_ERR, each with a failed set and the receiver idle, and 10 of the 13 received reported a payload error. The same run with the data-receiver trace finds the soft values, Viterbi, RS and CRC results of every frame equal to the bit-exact model (`check_data --stages`), as `data_stages_n254_target` does at this PNR (about 3.6 dB per information bit), so those errors come from the channel and the specified receiver, whose fixed rake fingers lose up to about 2.5 dB as the path drifts between slips |
+| Frames lost with 31-chip codes | on `fd416c5` `e2e_figures_n124` loses target17 (-5.7 ppm) by SFD_FAIL, and `e2e_payload_n124` loses target4, target8 and target9 by PHR_ERR, each with a failed set, the receiver idle and the next frame armed, so those runs stop before their figures. The runs cut after the lost frames with the correlator stream, the ADC samples and the data receiver traced (`e2e_lost_n124_target17`, `e2e_lost_payload_n124`, `make target`, commit `92781a9`) lose the same frames, and `check_lost` finds every stage of each, from the detection to the SFD verdict and every PHR soft value and Viterbi bit, equal to the bit-exact model. Both losses are limits of the specified receiver. In target17 the path lies across window taps 19 and 20, outside the DIFF taps 12 to 19 for half its power, so the coarse word comes out 25.6 ppm off, beyond the pull-in range, and the last SFD symbol arrives 107 degrees from the template. A model count over 1,499 frames (`dv/model/tests/cfo_diff_taps.py`, by hand) does not show that other DIFF taps would help. In the three payload frames the slips hold the path only within about half a sample of the middle of its range, so in the PHR the fixed rake fingers collect 4.7, 1.2 and 3.2 dB less than fingers matched to the PHR. Proposed fix, not made: finger weights that follow the residual between slips |
+| Frames and payloads at N = 254 at the target PNR | in `e2e_figures_n254` one frame of 20 (target18, -27.4 ppm) is lost by SFDTO on `fd416c5`, so the run stops before its figures. Two acquisition rounds of noise ahead of its preamble pass the bench's CFAR factor of 1.625 (1.713 and 1.635), so the frame is detected 22 slots from its path, the coarse word is 124.5 ppm off and the receiver tracks noise through eight false preamble ends. `e2e_lost_n254_target18` (`make target`, commit `92781a9`) loses the same frame, the acquisition model on its ADC samples gives the same detection, and `check_lost` finds every later stage equal to the model. With 127-chip codes at 124.8 MHz, 19 of 2,000 pairs of successive noise rounds pass 1.625, against 2 at 1.75 and none at 1.875 (`dv/model/tests/acq_noise_rounds.py`, by hand). A higher CFAR factor in ACQ_CFG for the 124.8 MHz modes, a setting of the firmware, is proposed and not tried. In `e2e_payload_n254` on `1d55f23` every frame was detected with the coarse word of the rule and its SFD found, but 7 of 20 frames ended with PHR_ERR, each with a failed set and the receiver idle, and 10 of the 13 received reported a payload error. The same run with the data-receiver trace finds the soft values, Viterbi, RS and CRC results of every frame equal to the bit-exact model (`check_data --stages`), as `data_stages_n254_target` does at this PNR (about 3.6 dB per information bit), so those errors come from the channel and the specified receiver, whose fixed rake fingers lose up to about 2.5 dB as the path drifts between slips |
 | Offset pull-in at N = 62 | the float model misses the specification's limit of F within 1 ppm at the end of the preamble in every frame at N = 62 (`cfo_pull_in_model`, 89 of 400 frames without STS, worst 2.52 ppm, CFO_PPM 0.83 ppm RMS against 0.25), because after the detection, 12 DIFF projections and the settling time the template sees only about 28 preamble symbols. Even the true word as coarse word gives a worst F of 1.02 ppm there. `e2e_pullin_n62_neg40` ends 1.49 ppm off at -40 ppm. The receive-chain model gives the coarse word 8.5 ppm RMS error at N = 62 with the DIFF tap mask, and 5 of 200 frames beyond the pull-in range of about 20 ppm, which are expected to be lost (NVU-1 Offset Tracker Specification, section 7.1). Eight runs by hand at N = 62 before the mask gave coarse words near -15 ppm whatever the offset, with a negative DIFF sum in Q in every detection, and the cause of that bias has not been found |
 | Offset error of slot-edge frames in the model | `cfo_sts_slot_edge` replays the worst frame of the target run on `7065cfc` (CFO_PPM 1.24 ppm off) and runs model frames with its path 3.96 samples into the coarse slot of the STS partial sums, which carry almost no signal there yet steer the loop and enter the fit at full weight. It still fails as listed. The target run on `fd416c5` meets 0.1 ppm (0.080 ppm) with no frame past 1 ppm, and the model case has not been rerun against the fit load. Proposed fixes, not made: pool the two fit sources by the inverse of their residual variance (NVU-1 Offset Tracker Specification, section 6.4), or partial-sum taps that follow the path, which change `nvu_sts` |
 | RMARKER against the coarse slot | in 4 of the 400 target frames on `fd416c5` (6 on `7065cfc`), in the shards `e2e_target_7`, `e2e_target_12` and `e2e_target_14`, which fail, the RMARKER lies 136 to 158 units after the strongest path, against the bench bound of 128, while RX_TS is within a few units of the truth. The specifications place the RMARKER exactly on the coarse slot plus whole symbols and slips, which `check_e2e` confirms where the ADC samples are dumped. They bound neither the coarse slot against the true path nor the residual at the RMARKER against the drift since the detection, so the bench bound stays as it is (NVU-1 Test Plan, section 7.2). All sixteen shards, `e2e_target_0` to `e2e_target_15`, are listed as known issues, because any of them can hold such a frame |
