@@ -127,7 +127,10 @@ its row says so.
        6.5). The figures of the other symbol lengths come from ``e2e_figures_n62``,
        ``e2e_figures_n124`` and ``e2e_figures_n254``. On ``fd416c5`` ``e2e_figures_n62`` receives
        all 20 frames with a clock-offset RMS of 0.012 ppm, and the runs at N = 124 and 254 each
-       lose one frame and stop before their figures (known issues). The model figures of every
+       lose one frame and stop before their figures (known issues). ``e2e_lost_n124_target17`` and
+       ``e2e_lost_n254_target18`` trace those frames and find every stage equal to the bit-exact
+       model: a coarse word 25.6 ppm off, because the path lies half outside the DIFF taps, and a
+       detection on noise 22 slots from the path. The model figures of every
        mode are given in the NVU-1 Offset Tracker Specification, section 7.1, and
        ``cfo_pull_in_model`` checks the pull-in limit of that section in the float model, which is
        missed at N = 62 only (known issue). ``e2e_pullin_n62_pos40``, ``e2e_pullin_n124_pos40`` and
@@ -281,7 +284,8 @@ its row says so.
        pass. The slip-pair frames passed on ``4a5bc8f``. On ``7065cfc`` their simulations passed
        and their post-checks failed in the end-to-end drift-term check, which then counted slips
        inside accumulations longer than the template. That check was restricted in ``51999b4``,
-       and the same post-checks pass on the same outputs. They have not run on the release RTL.
+       and the same post-checks pass on the same outputs. On ``1d55f23``, whose RTL is the
+       release RTL, all three pass with 0 slips, 1 SKIP and 1 REPEAT and no slip pair.
    * - AR-5
      - medium
      - Receive timestamps at the midpoint of the antennas and transmit timestamps at antenna 0:
