@@ -105,10 +105,12 @@ pnr-%:
 # ----------------------------------------------------------------------------
 # Unit netlists in a top-level test and from X, outside CI
 # ----------------------------------------------------------------------------
-NET_DIR ?= $(if $(filter /%,$(BUILD)),$(BUILD)/netlist,/tmp/nvu_netlist)
+NET_DIR      ?= $(if $(filter /%,$(BUILD)),$(BUILD)/netlist,/tmp/nvu_netlist)
+NVU_NET_FROM ?=
 
+# With NVU_NET_FROM set to the netlist of make synth, the units are taken from it
 netlist:
-	sh syn/netlist.sh $(NET_DIR)
+	NVU_NET_FROM='$(NVU_NET_FROM)' sh syn/netlist.sh $(NET_DIR)
 
 clean:
 	rm -rf $(BUILD)

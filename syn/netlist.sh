@@ -9,7 +9,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 build=$1
 cells=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 srams=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
-top_units="nvu_host nvu_seq nvu_tx"
+top_units=${NVU_NET_TOP_UNITS:-"nvu_host nvu_seq nvu_tx"}
 xstart_units=${NVU_XSTART_UNITS:-"nvu_host nvu_seq nvu_tx nvu_rfe nvu_acq nvu_cir nvu_dem nvu_sts nvu_cfo nvu_fp nvu_sfd"}
 top_tests=${NVU_NET_TESTS:-'^top_(reg_access|reg_shadow|tx_full|tx_data)$'}
 steps=${NVU_NET_STEPS:-"top xstart"}
@@ -22,6 +22,11 @@ cd "$root" || exit 1
 note() {
   summary="$summary$(printf '%-22s %s' "$1" "$2")
 "
+}
+
+# Run time and peak memory of one process per line of a time file
+timed_figures() {
+  awk '{ printf "%s%d s %d MB", (NR > 1 ? ", " : ""), $1, $2 / 1024 }' "$1"
 }
 
 want() {
@@ -56,9 +61,28 @@ synthesize() {
 units=""
 if want top; then units="$top_units"; fi
 if want xstart; then units="$units $xstart_units"; fi
-for unit in $(printf '%s\n' $units | awk '!seen[$0]++'); do
-  synthesize "$unit"
-done
+units=$(printf '%s\n' $units | awk '!seen[$0]++')
+
+# Units taken from a full hierarchical netlist instead, chain 0 of the
+# two-chain units. Both chain instances of nvu_top take the same parameters.
+if [ -n "${NVU_NET_FROM:-}" ]; then
+  for unit in $units; do
+    rm -f "$build/$unit.v"
+  done
+  python3 syn/split_netlist.py "$NVU_NET_FROM" "$build" $units > "$build/split.log" 2>&1
+  for unit in $units; do
+    if line=$(grep "^$unit " "$build/split.log") && [ -f "$build/$unit.v" ]; then
+      note "$unit netlist" "$(echo $line | cut -d " " -f 2-)"
+    else
+      note "$unit netlist" "FAILED, see $build/split.log"
+      failed=1
+    fi
+  done
+else
+  for unit in $units; do
+    synthesize "$unit"
+  done
+fi
 
 # ----------------------------------------------------------------------------
 # Top-level tests with unit netlists
@@ -113,10 +137,11 @@ if want top; then
     failed=1
   # top_tx_data needs about 20 minutes with the netlists, past the runner's
   # default time-out of 10 minutes
-  elif NVU_NET_DIR=$build python3 dv/run_tests.py --build "$build/test" --jobs 2 \
+  elif NVU_NET_DIR=$build /usr/bin/time -o "$build/test.time" -f "%e\t%M" \
+         python3 dv/run_tests.py --build "$build/test" --jobs 2 \
          --no-coverage --timeout 3600 --list dv/tests/top_tx.list --only "$top_tests" \
          --flist nvu_tb_top=dv/benches/nvu_tb_top_net.f > "$build/test.log" 2>&1; then
-    note "top tests" "$(tail -n 1 "$build/test.log")"
+    note "top tests" "$(tail -n 1 "$build/test.log"), $(timed_figures "$build/test.time")"
   else
     note "top tests" "FAILED, see $build/test.log"
     failed=1
@@ -145,17 +170,19 @@ if want xstart; then
       echo "no netlist of $unit" > "$log"
       return 1
     fi
-    iverilog -g2012 -gno-specify -DFUNCTIONAL -DNVU_XSTART_$(echo "$name" | tr a-z A-Z) \
+    : > "${log%.log}.time"
+    $timed iverilog -g2012 -gno-specify -DFUNCTIONAL -DNVU_XSTART_$(echo "$name" | tr a-z A-Z) \
       -Irtl/include -s nvu_xstart_tb -o "$build/xstart_$name.vvp" dv/tb/nvu_xstart_tb.sv \
       "$build/$unit.v" "$cells/sg13g2_udp.v" "$cells/sg13g2_stdcell.v" $macro_models \
       > "$log" 2>&1 || return 1
-    vvp -n "$build/xstart_$name.vvp" "$@" >> "$log" 2>&1
+    $timed vvp -n "$build/xstart_$name.vvp" "$@" >> "$log" 2>&1
   }
 
   for unit in $xstart_units; do
     log=$build/xstart_${unit#nvu_}.log
+    timed="/usr/bin/time -a -o ${log%.log}.time -f %e\t%M"
     if xstart "$unit" "$log" && grep -q "^TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
-      note "$unit X-start" "passed"
+      note "$unit X-start" "passed, $(timed_figures "${log%.log}.time")"
     else
       note "$unit X-start" "FAILED, see $log"
       failed=1
@@ -165,6 +192,7 @@ if want xstart; then
   # With reset never asserted, the check must report unknown outputs.
   unit=$(echo $xstart_units | cut -d " " -f 1)
   log=$build/xstart_no_reset.log
+  timed=""
   xstart "$unit" "$log" +no_reset
   if grep -q "^TEST FAILED: $unit: .* unknown" "$log"; then
     note "X-start, no reset" "unknown outputs found, as expected"
