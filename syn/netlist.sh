@@ -13,6 +13,7 @@ top_units=${NVU_NET_TOP_UNITS:-"nvu_host nvu_seq nvu_tx"}
 xstart_units=${NVU_XSTART_UNITS:-"nvu_host nvu_seq nvu_tx nvu_rfe nvu_acq nvu_cir nvu_dem nvu_sts nvu_cfo nvu_fp nvu_sfd"}
 top_tests=${NVU_NET_TESTS:-'^top_(reg_access|reg_shadow|tx_full|tx_data)$'}
 steps=${NVU_NET_STEPS:-"top xstart"}
+top_memory=${NVU_NET_TOP_MEMORY:-12000000000}
 failed=0
 summary=""
 
@@ -26,7 +27,7 @@ note() {
 
 # Run time and peak memory of one process per line of a time file
 timed_figures() {
-  awk '{ printf "%s%d s %d MB", (NR > 1 ? ", " : ""), $1, $2 / 1024 }' "$1"
+  awk '$1 ~ /^[0-9.]+$/ { printf "%s%d s %d MB", (count++ ? ", " : ""), $1, $2 / 1024 }' "$1"
 }
 
 want() {
@@ -65,7 +66,7 @@ units=$(printf '%s\n' $units | awk '!seen[$0]++')
 
 # Units taken from a full hierarchical netlist instead, chain 0 of the
 # two-chain units. Both chain instances of nvu_top take the same parameters.
-if [ -n "${NVU_NET_FROM:-}" ]; then
+if [ -n "${NVU_NET_FROM:-}" ] && [ -n "$units" ]; then
   for unit in $units; do
     rm -f "$build/$unit.v"
   done
@@ -149,39 +150,44 @@ if want top; then
 fi
 
 # ----------------------------------------------------------------------------
-# X-start check per unit
+# X-start checks
 # ----------------------------------------------------------------------------
+macros="1P_256x16 1P_256x32 1P_512x16 1P_512x32 1P_1024x16 1P_1024x32
+        2P_256x16 2P_256x32 2P_512x16 2P_512x32 2P_1024x16 2P_1024x32"
+macro_models="$srams/RM_IHPSG13_1P_core_behavioral_bm_bist.v
+              $srams/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v"
+for macro in $macros; do
+  macro_models="$macro_models $srams/RM_IHPSG13_${macro}_c2_bm_bist.v"
+done
+
+# xstart MODULE NETLIST LOG [PLUSARGS]
+xstart() {
+  name=${1#nvu_}
+  netlist=$2
+  log=$3
+  shift 3
+  if [ ! -f "$netlist" ]; then
+    echo "no netlist $netlist" > "$log"
+    return 1
+  fi
+  : > "${log%.log}.time"
+  $timed iverilog $compile_flags -g2012 -gno-specify -DFUNCTIONAL \
+    -DNVU_XSTART_$(echo "$name" | tr a-z A-Z) -Irtl/include -s nvu_xstart_tb \
+    -o "$build/xstart_$name.vvp" dv/tb/nvu_xstart_tb.sv "$netlist" "$cells/sg13g2_udp.v" \
+    "$cells/sg13g2_stdcell.v" $macro_models > "$log" 2>&1 || return 1
+  $timed vvp -n "$build/xstart_$name.vvp" "$@" >> "$log" 2>&1
+}
+
+passed() {
+  grep -q "^TEST PASSED" "$1" && ! grep -q "TEST FAILED" "$1"
+}
+
+compile_flags=""
 if want xstart; then
-  macros="1P_256x16 1P_256x32 1P_512x16 1P_512x32 1P_1024x16 1P_1024x32
-          2P_256x16 2P_256x32 2P_512x16 2P_512x32 2P_1024x16 2P_1024x32"
-  macro_models="$srams/RM_IHPSG13_1P_core_behavioral_bm_bist.v
-                $srams/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v"
-  for macro in $macros; do
-    macro_models="$macro_models $srams/RM_IHPSG13_${macro}_c2_bm_bist.v"
-  done
-
-  # xstart UNIT LOG [PLUSARGS]
-  xstart() {
-    unit=$1
-    log=$2
-    shift 2
-    name=${unit#nvu_}
-    if [ ! -f "$build/$unit.v" ]; then
-      echo "no netlist of $unit" > "$log"
-      return 1
-    fi
-    : > "${log%.log}.time"
-    $timed iverilog -g2012 -gno-specify -DFUNCTIONAL -DNVU_XSTART_$(echo "$name" | tr a-z A-Z) \
-      -Irtl/include -s nvu_xstart_tb -o "$build/xstart_$name.vvp" dv/tb/nvu_xstart_tb.sv \
-      "$build/$unit.v" "$cells/sg13g2_udp.v" "$cells/sg13g2_stdcell.v" $macro_models \
-      > "$log" 2>&1 || return 1
-    $timed vvp -n "$build/xstart_$name.vvp" "$@" >> "$log" 2>&1
-  }
-
   for unit in $xstart_units; do
     log=$build/xstart_${unit#nvu_}.log
     timed="/usr/bin/time -a -o ${log%.log}.time -f %e\t%M"
-    if xstart "$unit" "$log" && grep -q "^TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
+    if xstart "$unit" "$build/$unit.v" "$log" && passed "$log"; then
       note "$unit X-start" "passed, $(timed_figures "${log%.log}.time")"
     else
       note "$unit X-start" "FAILED, see $log"
@@ -193,11 +199,32 @@ if want xstart; then
   unit=$(echo $xstart_units | cut -d " " -f 1)
   log=$build/xstart_no_reset.log
   timed=""
-  xstart "$unit" "$log" +no_reset
+  xstart "$unit" "$build/$unit.v" "$log" +no_reset
   if grep -q "^TEST FAILED: $unit: .* unknown" "$log"; then
     note "X-start, no reset" "unknown outputs found, as expected"
   else
     note "X-start, no reset" "FAILED, no unknown output reported, see $log"
+    failed=1
+  fi
+fi
+
+# The whole netlist runs under an address-space limit, so a compile that
+# outgrows the shared machine stops with an allocation failure instead.
+if want xstart_top; then
+  log=$build/xstart_top.log
+  timed="/usr/bin/time -a -o ${log%.log}.time -f %e\t%M prlimit --as=$top_memory"
+  compile_flags="-v"
+  if [ -z "${NVU_NET_FROM:-}" ]; then
+    note "nvu_top X-start" "FAILED, needs NVU_NET_FROM"
+    failed=1
+  elif xstart nvu_top "$NVU_NET_FROM" "$log" && passed "$log"; then
+    note "nvu_top X-start" "passed, $(timed_figures "${log%.log}.time")"
+  elif grep -q "bad_alloc" "$log"; then
+    note "nvu_top X-start" "FAILED, out of memory at $top_memory bytes after \
+$(timed_figures "${log%.log}.time"), see $log"
+    failed=1
+  else
+    note "nvu_top X-start" "FAILED, see $log"
     failed=1
   fi
 fi

@@ -1033,6 +1033,51 @@ module nvu_xstart_tb;
     data("sfd_proj_q", sfd_proj_q);
   endtask
 
+`elsif NVU_XSTART_TOP
+  localparam string Unit = "nvu_top";
+
+  wire [           NVU_APB_DW-1:0] prdata;
+  wire                             pready;
+  wire                             pslverr;
+  wire                             irq;
+  wire [NVU_CHAINS*NVU_GAIN_W-1:0] afe_gain;
+  wire                             afe_rx_en;
+  wire                             afe_tx_en;
+  wire [NVU_LANES*NVU_PULSE_W-1:0] tx_pulse;
+
+  nvu_top dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .paddr    ('0),
+      .psel     ('0),
+      .penable  ('0),
+      .pwrite   ('0),
+      .pwdata   ('0),
+      .pstrb    ('0),
+      .pprot    ('0),
+      .prdata   (prdata),
+      .pready   (pready),
+      .pslverr  (pslverr),
+      .irq      (irq),
+      .adc_i    ('0),
+      .adc_q    ('0),
+      .afe_gain (afe_gain),
+      .afe_rx_en(afe_rx_en),
+      .afe_tx_en(afe_tx_en),
+      .tx_pulse (tx_pulse)
+  );
+
+  task automatic sample_ports();
+    control("pready", pready);
+    control("pslverr", pslverr);
+    control("irq", irq);
+    control("afe_gain", afe_gain);
+    control("afe_rx_en", afe_rx_en);
+    control("afe_tx_en", afe_tx_en);
+    control("tx_pulse", tx_pulse);
+    data("prdata", prdata);
+  endtask
+
 `else
   localparam string Unit = "none";
 
