@@ -139,7 +139,7 @@ if want top; then
   # top_tx_data needs about 20 minutes with the netlists, past the runner's
   # default time-out of 10 minutes
   elif NVU_NET_DIR=$build /usr/bin/time -o "$build/test.time" -f "%e\t%M" \
-         python3 dv/run_tests.py --build "$build/test" --jobs 2 \
+         python3 dv/run_tests.py --build "$build/test" --jobs 3 \
          --no-coverage --timeout 3600 --list dv/tests/top_tx.list --only "$top_tests" \
          --flist nvu_tb_top=dv/benches/nvu_tb_top_net.f > "$build/test.log" 2>&1; then
     note "top tests" "$(tail -n 1 "$build/test.log"), $(timed_figures "$build/test.time")"
