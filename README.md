@@ -7,7 +7,7 @@ path. The host sees it through an APB4 slave, one interrupt line and a C registe
 the current design meets every accuracy target in the 400-frame run, with no genuine frame flagged
 as an attack (section 4). Section 6 lists what stands against the release, first of all the offset
 pull-in at N = 62, the frames lost in the figure and payload runs at N = 124 and N = 254 and the
-parts of synthesis and layout that have not run on the current design.
+units whose layout has not completed on the release RTL.
 
 ```
              APB4, irq
@@ -108,7 +108,7 @@ package outside that environment. The make targets are listed below.
 | `make target` | `dv/tests/target.list`, outside CI: the 400-frame target run in sixteen shards of 25 frames (`e2e_target_0` to `e2e_target_15`), its summary `e2e_target_summary`, the figure runs `e2e_figures_n62`, `e2e_figures_n124` and `e2e_figures_n254` and the same conditions with a 20-octet payload (`e2e_payload_n62`, `_n124`, `_n254`), which class every frame and check the coarse word after every detection (`check_e2e --coarse`), the stage-by-stage data receiver check at the target PNR `data_stages_n254_target`, the traced runs of the lost frames of those runs (`e2e_lost_n124_target17`, `e2e_lost_n254_target18`, `e2e_lost_payload_n124`, with `check_lost`), the 4,096-symbol slip-pair frames `e2e_slip_pairs_n508_zero`, `_pos03` and `_neg03`, and `e2e_sfd_burst_hard_n508` |
 | `make synth` | full-size synthesis and setup timing before placement, outside CI (NVU-1 Synthesis and Layout Set-up, sections 4 and 6) |
 | `make pnr` | layout of the units in `PNR_UNITS` through the stock OpenROAD flow, one unit at a time, and the table of their figures, outside CI (NVU-1 Synthesis and Layout Set-up, section 7) |
-| `make netlist` | the top-level register and TX tests with the netlists of `nvu_host`, `nvu_seq` and `nvu_tx`, and each unit netlist started from X in Icarus, outside CI (NVU-1 Synthesis and Layout Set-up, section 8) |
+| `make netlist` | the top-level register and TX tests with the netlists of `nvu_host`, `nvu_seq` and `nvu_tx`, and each unit netlist started from X in Icarus, outside CI. With `NVU_NET_FROM` set to the netlist of `make synth` the units are taken from it, otherwise each is synthesized alone (NVU-1 Synthesis and Layout Set-up, section 8) |
 
 CI runs one fixed-seed slice of the target conditions instead of the target run. The tests
 `e2e_target_slice` and `e2e_target_slice_soft` (`dv/tests/slice.list`) send the same 32 frames,
@@ -203,22 +203,55 @@ error 32.7 ps, bias +8.5 ps, PDoA RMS 2.71 degrees and clock-offset RMS 0.044 pp
 
 ## 5 Synthesis and layout
 
-The synthesis, layout and netlist figures are listed below.
+The release RTL was synthesized whole on commit `1d55f23` by `make synth`, with the unit
+hierarchy kept, and timed before placement at 62.4 MHz. The figures are given below, and the
+figures per unit are in the NVU-1 Synthesis and Layout Set-up, section 6.
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Cells as synthesized, full design | 1,527,387 cells, 72,015 flops, 22.43 mm2 with macros | `make synth`, commit `13ecfea` (`syn/README.rst`) |
-| Cells as synthesized, design of `bdacd46` | 1,730,949 cells, 79,178 flops and 61 macros, 24.76 mm2 of cells and macros: `u_sts` 371,597, `u_fp` 233,820, `u_sfd` 217,563, `u_dem` 198,175, each `u_cir` about 165,600, `u_acq` 162,465, `u_cfo` 95,834, each `u_rfe` 49,133, others below 10,000. Worst setup slack at zero wire load +3.66 ns at the slow corner (`u_dem`) and +10.64 ns at the fast corner (`u_host`), no failing endpoint, every unit's slack in `syn/README.rst`, section 6. The current design differs in `nvu_cfo`, `nvu_fp`, `nvu_sfd`, `nvu_dem` and the STS_CFG reset | `make synth`, commit `bdacd46` |
-| Cells as synthesized, design before the merged accuracy work | 1,587,608 cells and 61 macros, 23.08 mm2 of cells and macros: `u_sts` 368,506, `u_sfd` 198,322, `u_dem` 196,931, each `u_cir` about 166,000, `u_acq` 162,041, `u_fp` 138,055, `u_cfo` 72,321, each `u_rfe` 49,219, others below 10,000. The timing step of this run had not finished at the time of writing | synthesis step of `make synth`, commit `4a5bc8f` |
-| SRAM macros | 61, 5.12 mm2, all provided by the PDK, no RAM built from flops | `make synth`, commit `13ecfea` |
-| Cells per unit | `u_sts` 350,796, `u_sfd` 200,195, `u_dem` 197,741, each `u_cir` about 165,000, `u_acq` 159,772, `u_fp` 133,992, each `u_rfe` 49,168, `u_cfo` 34,309, others below 10,000 | `make synth`, commit `13ecfea` |
-| Worst setup slack at 62.4 MHz, slow corner | +3.55 ns, no failing path (zero wire load, before placement) | `make synth`, commit `13ecfea` |
-| Worst setup slack at 62.4 MHz, fast corner | +10.69 ns, no failing path (zero wire load, before placement) | `make synth`, commit `13ecfea` |
-| Layout of `nvu_seq` and `nvu_tx` | every net routed, no router DRC violation, supplies connected. Setup and hold slack, slow and fast corner: `nvu_seq` +5.46, +0.40, +7.36, +0.16 ns, `nvu_tx` +7.14, +0.45, +9.98, +0.15 ns | `make pnr`, commit `774f5c8` (same RTL as `dd8718a`, `syn/README.rst`, section 7) |
-| Layout of `nvu_host` and `nvu_seq` on `7825f27` | every net routed (`nvu_seq` 7,782 of 7,782, `nvu_host` 15,367 of 15,367), no router DRC violation. Setup and hold slack, slow and fast corner: `nvu_seq` +5.80, +0.34, +7.25, +0.17 ns (7,502 cells, 0.106 mm2), `nvu_host` +4.53, +0.18, +6.92, +0.12 ns (14,808 cells and 2 macros, 0.392 mm2). The flow's reports of those runs were not kept, and the STS_CFG reset of the current design changes `nvu_host` | `make pnr-nvu_seq`, `make pnr-nvu_host` with `syn/pnr_report.py`, commit `7825f27` |
-| Layout of `nvu_rfe` and the reduced `nvu_acq` | `nvu_rfe` failed global routing with 1,874 overflowed tracks in the channels between its six delay-line macros, whose pins lie along one long edge, on `bdacd46` with 40 um halos. With 80 um halos for `nvu_rfe` (`syn/config.mk`) global routing passed, and detailed routing of that run and of the reduced `nvu_acq` (Lc = 31) was stopped before it finished | `make pnr-nvu_rfe`, `make pnr-nvu_acq`, commits `bdacd46` and `1943453` |
-| Netlists of `nvu_host`, `nvu_seq` and `nvu_tx` inside the RTL top | `top_reg_access`, `top_reg_shadow`, `top_tx_full` and `top_tx_data` pass on `c014d3b`, and `top_reg_access` and `top_tx_full` again on `5c1d086` with the bench sources taken from `rtl/nvu_top.f` | `make netlist` (`syn/README.rst`, section 8) |
-| Unit netlists started from X in Icarus | every control output known after reset in `nvu_host`, `nvu_seq`, `nvu_tx`, `nvu_dem`, `nvu_acq`, `nvu_rfe`, `nvu_cir`, `nvu_cfo`, `nvu_fp` and `nvu_sfd`, and unknown outputs reported when reset is never asserted. `nvu_sts` and the whole top not checked (known issues) | `make netlist`: `nvu_cfo`, `nvu_fp` and `nvu_sfd` on `450747e`, `nvu_rfe` and `nvu_cir` on `5c1d086`, the others on `c014d3b` to `2a65e38` (`syn/README.rst`, section 8.3) |
+| Cells as synthesized | 1,735,331 cells, 80,041 flops and 61 SRAM macros, 24.85 mm2 of cells and macros: `u_sts` 371,447, `u_fp` 237,082, `u_sfd` 217,676, `u_dem` 198,172, each `u_cir` about 165,800, `u_acq` 163,125, `u_cfo` 96,297, each `u_rfe` 49,088, others below 10,000 | `make synth`, commit `1d55f23` |
+| SRAM macros | 61, every one provided by the PDK, no RAM built from flops | `make synth`, commit `1d55f23` |
+| Worst setup slack, slow corner | +3.62 ns at zero wire load, no failing endpoint. The worst path runs in the rake finger selection of `nvu_dem` (`sel_q_q` to `part_max_q`) | `make synth`, commit `1d55f23` |
+| Worst setup slack, fast corner | +10.68 ns at zero wire load, no failing endpoint, worst path from `pwdata` into the RX buffer of `nvu_host` | `make synth`, commit `1d55f23` |
+
+The design is far past the 40,000 cells that one layout run takes, so `make pnr` lays it out unit
+by unit from one `syn/config.mk` and one `syn/constraints.sdc`, whose ports all carry separate
+minimum and maximum delays and which holds no timing exception. Units past about 60,000 cells run
+at a reduced size set by their own parameters, never by cutting the eight lanes. The table below
+gives every unit that completed the flow on the release RTL, with every signal net routed, no
+router DRC violation, both supplies connected and positive setup and hold slack at the slow and
+fast corners with extracted parasitics, as read from the flow's reports by `syn/pnr_report.py`.
+
+| Unit | Size | Cells | Macros | Die, um | Nets routed | DRC | Setup slow, ns | Hold slow, ns | Setup fast, ns | Hold fast, ns | Measured by |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `nvu_seq` | whole | 7,473 | 0 | 500 | 7,752 of 7,752 | 0 | +5.51 | +0.37 | +7.21 | +0.14 | `make pnr-nvu_seq`, `1d55f23` |
+| `nvu_tx` | whole | 6,547 | 0 | 500 | 6,874 of 6,874 | 0 | +7.39 | +0.43 | +10.03 | +0.15 | `make pnr-nvu_tx`, `1d55f23` |
+| `nvu_host` | whole | 15,925 | 2 | 1000 | 16,429 of 16,429 | 0 | +5.06 | +0.18 | +6.87 | +0.12 | `make pnr-nvu_host`, `1d55f23` |
+| `nvu_acq` | `LONG_CODE_LEN=31`, the 31-element code of the air format and the smallest setting that is still a mode of the unit | 48,583 | 0 | 1200 | 48,692 of 48,692 | 0 | +3.68 | +0.40 | +8.64 | +0.08 | `make pnr-nvu_acq`, `1d55f23` |
+
+The other units have no completed layout on the release RTL. Their state is given below. The cell
+counts of the reduced sizes come from the flow's synthesis step on the older RTL of `5734a35`
+(NVU-1 Synthesis and Layout Set-up, section 7.2), and the full-size counts from `make synth` on
+`1d55f23`.
+
+| Unit | Size | State |
+|---|---|---|
+| `nvu_rfe` | whole, 49,088 cells and 6 macros, about 40,000 after buffer removal | third run stopped in detailed routing. With 40 um macro halos global routing failed (1,874 overflowed tracks between the six delay-line macros, `bdacd46`). With 80 um halos and the platform's routing set-up global routing passed, but detailed routing began with 27,272 violations and was stopped in its second iteration (`1943453`). On `1d55f23`, with the Metal2 reserve, global routing left no overflow and detailed routing went from 19,480 through 5,971 to 5,484 violations in three iterations, and the run was stopped in the fourth, about two hours after its start, because it could not end within the session |
+| `nvu_sts` | `STS_TAPS=4`, 79,610 cells, 38,033 after buffer removal | first run stopped in detailed routing on `1d55f23`. Global routing left no overflow, and detailed routing began with 24,618 violations and was stopped in its second iteration because it could not end within the session |
+| `nvu_cir` | `LONG_CODE_LEN=31`, `MAX_SPREAD=2`, 107,414 cells and 18 macros, 51,441 after buffer removal | not laid out. The lane map, the bank routing and the read-modify-write of the eight banks depend on neither parameter |
+| `nvu_dem` | `FINGERS=1`, 124,109 cells and 10 macros, 59,533 after buffer removal | not laid out. The Viterbi and RS decoders do not depend on the finger count |
+| `nvu_cfo` | no size parameter, 96,297 cells and 1 macro | not laid out |
+| `nvu_fp` | no size parameter, 237,082 cells | not laid out |
+| `nvu_sfd` | no size parameter, 217,676 cells | not laid out |
+
+The netlist checks ran on the netlist of `make synth` on `1d55f23`, each unit taken from it by
+`make netlist NVU_NET_FROM=...` (NVU-1 Synthesis and Layout Set-up, section 8).
+
+| Check | Result | Measured by |
+|---|---|---|
+| Top-level test with the `nvu_host`, `nvu_seq` and `nvu_tx` netlists inside the RTL top, with the PDK cell and SRAM models in Icarus | `top_reg_access` (2,232 checks), `top_reg_shadow` (712 checks, 4 frames), `top_tx_full` (7,706 checks, 4 frames) and `top_tx_data` (17,661 checks, 14 frames) pass | `make netlist NVU_NET_STEPS=top`, netlist of `1d55f23` |
+| Every unit netlist started from X in Icarus | all eleven units (`nvu_host`, `nvu_seq`, `nvu_tx`, `nvu_rfe`, `nvu_acq`, `nvu_cir`, `nvu_dem`, `nvu_sts`, `nvu_cfo`, `nvu_fp`, `nvu_sfd`) leave reset with every control output known, and `nvu_host` with reset never asserted reports unknown outputs, as it must | `make netlist NVU_NET_STEPS=xstart`, netlist of `1d55f23` |
+| Whole `nvu_top` netlist in Icarus | not built. The compile of the netlist of `bdacd46` ran out of memory in code generation at the 12 GB limit set beside the other runs of the machine (11,432 MB peak after 162 s), so the top-level test holds unit netlists inside the RTL top | `make netlist NVU_NET_STEPS=xstart_top`, netlist of `bdacd46` |
 
 ## 6 Known issues
 
@@ -226,8 +259,8 @@ Failing tests are listed with their reasons in `dv/tests/known_issues.list`. The
 every known issue, and each test of that list is named in its row.
 
 The offset pull-in at N = 62, the frames lost with 31-chip codes at N = 124, the frames and
-payload errors at N = 254 at the target PNR and the parts of synthesis, layout and the netlist
-checks that have not run stand against the release. A frame reported good with a timestamp three
+payload errors at N = 254 at the target PNR, the units without a completed layout and the whole
+netlist that was not simulated stand against the release. A frame reported good with a timestamp three
 symbols off, which the earlier offset tracker gave with 31-chip codes, was not seen in the 80
 frames of the 31-chip figure and payload runs on `fd416c5`, but the guard that would exclude it is
 not made (first row).
@@ -258,9 +291,8 @@ the next frame was received.
 | Referral to antenna 0 on one carrier | `nvu_fp` refers the first path to antenna 0 with the carrier of 13 sample rates, while the offset tracker's carrier scale is programmable. On another carrier the referral is off by the ratio of the two carriers, about 7 ps at the largest PDoA with equal chains on a carrier of 16 sample rates. The STS first path stays on the MODE.CHAIN chain, is not referred and is checked through the agreement flag only |
 | SFD soft rule at the top level | `check_sfd` compares the ports of `nvu_sfd` with the tracker model of `nvu_model.sfd`, run on the traced correlator stream under both rules (section 1). The soft value y and the decision d of a symbol are not on the unit's ports, so they are checked only through the projections, which the port carries as P >> 8, and through the events that follow from them. A difference in the low 8 bits of a projection shows only when it changes a decision, the commit or the verdict. The correlator stream is taken as the design gives it, and acquisition is compared with the model by `check_e2e`. The traced frames use 127-chip codes at 30 and 40 dB PNR, and 31-chip codes at the bench's default noise only, so none reaches the inverted commit of the first row, which `sfd_inverted_commit` reproduces in the model. The bound checker `nvu_sfd_chk` recomputes the soft test from the unit's own values in every cycle |
 | STS result before the preamble pair | `nvu_fp` forms the STS agreement from the preamble first path held when the STS refinement ends. An STS result that finished before the preamble pair of its frame would be compared with the previous frame's first path and give a wrong STS_VALID and ATTACK, and one ready before the preamble search starts would be dropped with no `fp_done`, after which a sequencer with FTO = 0 would wait in RX_END. The order cannot arise in the block, because the despread ends within 1,100 cycles of `sfd_confirm` and the last STS window ends more than 4,000 cycles after the RMARKER. The NVU-1 First-Path Unit Specification, section 6, requires `sts_done` after the later `cir_dsp_done` of its frame, and `a_fp_sts_after_pair` of `nvu_fp_chk` asserts it in every test. No test produces the early order, since no bench drives `nvu_fp` alone. Proposed fix, not made: form the agreement at the commit from the held preamble index and keep an STS result across the search start |
-| Synthesis of the latest changes | `make synth` ran in full on `bdacd46` with no failing endpoint. The coarse sum of K DIFF projections, the fit load, the STS trust rule and the DIFF tap mask of the current design have not been through synthesis or timing. The fit load adds a 24-bit subtract into the loop integral and the trust test a six-stage compare at 36 bits |
-| Layout incomplete | `nvu_seq` and `nvu_host` are routed and meet timing on `7825f27`, and `nvu_tx` on `774f5c8`. `nvu_rfe` passes global routing with wider macro halos, but its detailed routing and that of the reduced `nvu_acq` was stopped before it finished. The reduced `nvu_cir`, `nvu_sts` and `nvu_dem` have not been laid out, and `nvu_cfo`, `nvu_fp` and `nvu_sfd` have no reduced size and no layout (`syn/README.rst`, section 7). No layout has run on the current design, whose changes touch `nvu_cfo`, `nvu_fp`, `nvu_sfd`, `nvu_dem` and the register file of `nvu_host` |
-| X-start of `nvu_sts` and of the whole top | the unit synthesis of `nvu_sts` was stopped in ABC after 40 minutes before it wrote a netlist, so `nvu_sts` has never been started from X. The whole `nvu_top` netlist would need about 12 GB to compile in Icarus by a scale from two units, and was not tried (`syn/README.rst`, section 8) |
+| Layout incomplete | on the release RTL `nvu_seq`, `nvu_tx`, `nvu_host` and the reduced `nvu_acq` are routed and meet timing at both corners (section 5). The runs of `nvu_rfe` (third attempt) and the reduced `nvu_sts` passed global routing and were stopped in detailed routing at the end of the session, the best figure of `nvu_rfe` being 5,484 violations after three iterations against 27,272 after one with the earlier set-up. The reduced `nvu_cir` and `nvu_dem` have not been laid out, and `nvu_cfo`, `nvu_fp` and `nvu_sfd` have no reduced size and no layout. With the Metal2 tracks that global routing now leaves for pin access, the reduced `nvu_acq` routed in two hours on four threads, where it had not converged before, so a run of each of the remaining units is expected to take two to three hours. `nvu_fp` and `nvu_sfd` (about 220,000 cells each) need size parameters first |
+| Whole netlist not simulated | the compile of the whole `nvu_top` netlist in Icarus ran out of memory at the 12 GB limit set beside the other runs of the machine, so it was not tried at the 24 GB of the requirement. The top-level test holds the `nvu_host`, `nvu_seq` and `nvu_tx` netlists inside the RTL top, and each of the eleven unit netlists is started from X on its own (section 5) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
 | `nvu_fp_refine` past the split size | the file holds 691 lines of logic, against the split at about 600 lines that the requirements set. The PDoA, weight and referral part behind `PDOA_EN` would make a module of its own |
 | Two chains fixed in `nvu_fp_refine` | the port widths and `PAIR_W` use `NVU_CHAINS`, but the packing of the head taps, the combined magnitudes, the larger of the two lobe magnitudes, the twelve scaled taps `v_q`, the chain sums of the projections and the CORDIC operands are written out for two chains |
