@@ -161,7 +161,7 @@ gives the requirement where one applies. Every test of `make test` named in the 
 | Line and branch coverage of `rtl/` | 90 % of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | 99.3 % of line points (1,865 of 1,879) and 98.6 % of branch points (1,944 of 1,972), every test-plan cover point hit, data from 183 of 188 tests (the other five stop as listed known issues). Two checker cover points outside the plan were not hit (`c_fwd_done` of `nvu_cir_bank_chk`, `c_queue_two` of `nvu_dem_soft_chk`) | `make coverage` after `make test` in `bash .ci/run`, commits `b871f9d` and `191e411` |
 | Tests in CI | no requirement | 188 listed, 180 pass and 8 fail as listed known issues (`e2e_target_slice`, `e2e_pullin_n62_neg40`, `cfo_pull_in_model`, `cfo_sts_slot_edge`, `sfd_inverted_commit` and the three offset sweeps `e2e_sweep_n508_*`) | `make test` in `bash .ci/run`, commit `191e411` |
 | Deliberate one-line faults | 30 drawn, each caught by its test or proved equivalent, at most 2 waived, each with a reason | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30) | `make mutants` in `bash .ci/run`, commits `b871f9d` and `191e411` |
-| CI run | aims at half an hour | 223 checks passed, 121.1 CPU-minutes (user plus system) and 28.3 minutes on eight cores, with an empty home folder and `PATH` holding only the system folders. Restricted to two cores (`taskset -c 0,1`), 205 checks passed in 61.9 minutes and 113.4 CPU-minutes on `4a5bc8f` | `/usr/bin/time -v bash .ci/run` on a clean clone of `191e411` (`env -i HOME=<empty folder> PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin`); two cores on `4a5bc8f` |
+| CI run | aims at half an hour | 223 checks passed, 121.1 CPU-minutes (user plus system) and 28.3 minutes on eight cores, with an empty home folder and `PATH` holding only the system folders. Restricted to two cores (`taskset -c 0,1`), 205 checks passed in 61.9 minutes and 113.4 CPU-minutes on `4a5bc8f`. On `fb32680`, beside a synthesis and two layout runs, 223 checks passed in 54.7 minutes and 133.1 CPU-minutes | `/usr/bin/time -v bash .ci/run` on clean clones of `191e411` and `fb32680` (`env -i HOME=<empty folder> PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin`); two cores on `4a5bc8f` |
 | Two-device bench build | no requirement | Verilator peak memory 0.64 GB and 64 s, against 10.07 GB and 211 s before the test library moved into a class | the build step of `make test`, timed by hand with `/usr/bin/time -v` and coverage on, commits `ee7b91f` and `dd8718a` (NVU-1 Test Plan, section 11) |
 
 The accuracy targets were measured by the tests `e2e_target_0` to `e2e_target_15` and
