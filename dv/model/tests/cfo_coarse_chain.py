@@ -29,8 +29,8 @@ PULL_IN_PPM = {62: 20.0, 124: 20.0}
 COUNTS = (4, 8, 12, 16, 24)
 
 
-def diff_products(prf_high, ppm, delay, phase, seed, count):
-    """The first count DIFF products after the detection, over 32 taps and over taps 12 to 19."""
+def windows_after_detection(prf_high, ppm, delay, phase, seed, count):
+    """The first count + 1 tracking windows after the detection, or None without one."""
     spread = 2 if prf_high else 4
     symbol = 31 * spread
     code = rx.code_elements(chain.CODE_WORDS, 31)
@@ -46,8 +46,15 @@ def diff_products(prf_high, ppm, delay, phase, seed, count):
     while (detection["peak_sample"] - 16 + k * symbol) // 8 < detect - rx.ACQ_CORR_LAT + 2 + k:
         k += 1
     first = detection["peak_sample"] - 16 + k * symbol
-    windows = [chain.window_at(samples_i, samples_q, first + u * symbol, code, spread)
-               for u in range(count + 1)]
+    return [chain.window_at(samples_i, samples_q, first + u * symbol, code, spread)
+            for u in range(count + 1)]
+
+
+def diff_products(prf_high, ppm, delay, phase, seed, count):
+    """The first count DIFF products after the detection, over 32 taps and over taps 12 to 19."""
+    windows = windows_after_detection(prf_high, ppm, delay, phase, seed, count)
+    if windows is None:
+        return None
     whole = [sfd.projection(windows[u - 1], windows[u]) for u in range(1, count + 1)]
     peak = [sfd.projection(windows[u - 1], windows[u], diff=True) for u in range(1, count + 1)]
     return whole, peak

@@ -22,32 +22,10 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 import cfo_coarse_chain as coarse_chain  # noqa: E402
 import gen_sfd_inverted as chain  # noqa: E402
-from nvu_model import cfo, rx, sfd  # noqa: E402
+from nvu_model import cfo  # noqa: E402
 
 RANGES = ((12, 19), (14, 21), (15, 22), (16, 23))
 PULL_IN_PPM = 20.0
-
-
-def windows_after_detection(prf_high, ppm, delay, phase, seed, count):
-    """The first count + 1 tracking windows after the detection, or None without one."""
-    spread = 2 if prf_high else 4
-    symbol = 31 * spread
-    code = rx.code_elements(chain.CODE_WORDS, 31)
-    elements = sfd.table_elements(sfd.EXAMPLE_SFD8, 8)
-    adc_i, adc_q, _ = chain.adc_samples(prf_high, ppm, delay, phase, coarse_chain.SIGMA, seed,
-                                        elements)
-    samples_i, samples_q = chain.front_end(adc_i, adc_q, {})
-    detection, _, _ = rx.Acquisition(code, spread, chain.ACQ_M, chain.ACQ_CFAR).run(samples_i,
-                                                                                  samples_q)
-    if detection is None:
-        return None
-    detect = detection["last_cycle"] + rx.ACQ_DET_LAT
-    k = 1
-    while (detection["peak_sample"] - 16 + k * symbol) // 8 < detect - rx.ACQ_CORR_LAT + 2 + k:
-        k += 1
-    first = detection["peak_sample"] - 16 + k * symbol
-    return [chain.window_at(samples_i, samples_q, first + u * symbol, code, spread)
-            for u in range(count + 1)]
 
 
 def main():
@@ -64,7 +42,8 @@ def main():
             ppm = generator.uniform(-40.0, 40.0)
             delay = generator.uniform(5.0, 30.0)
             phase = generator.uniform(0.0, 2 * math.pi)
-            windows = windows_after_detection(prf_high, ppm, delay, phase, 5000 + index, count)
+            windows = coarse_chain.windows_after_detection(prf_high, ppm, delay, phase,
+                                                           5000 + index, count)
             if windows is None:
                 continue
             for low, high in RANGES:
