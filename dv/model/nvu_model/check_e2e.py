@@ -140,6 +140,13 @@ class Report:
                                f"within {tolerance}, seen {seen:.2f}")
 
 
+def frame_mode(head):
+    """Spread, code length, symbol length and preamble length of the traced mode."""
+    spread = 2 if int(head.get("prf", 0)) else 4
+    length = 127 if int(head.get("code", 0)) else 31
+    return spread, length, spread * length, int(head.get("psr", cfo.COARSE_PSR_MIN))
+
+
 def link_for(trace, record):
     """The channel of the link, with the time maps in force for this frame."""
     src = int(record["src"])
@@ -1150,10 +1157,7 @@ def main(folder, exact=False, pairs=False, coarse=False, sfd_word=False, attack=
         return 1
 
     head = trace["head"]
-    spread = 2 if int(head.get("prf", 0)) else 4
-    length = 127 if int(head.get("code", 0)) else 31
-    symbol = spread * length
-    psr = int(head.get("psr", cfo.COARSE_PSR_MIN))
+    spread, length, symbol, psr = frame_mode(head)
     if trace["config"] is None:
         print(f"TEST FAILED: {report.prefix}, no configuration record")
         return 1

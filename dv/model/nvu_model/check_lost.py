@@ -249,11 +249,7 @@ def main(folder, label):
     except (OSError, ValueError, KeyError, IndexError) as error:
         print(f"TEST FAILED: trace unreadable in {folder}: {error}")
         return 1
-    head = trace["head"]
-    spread = 2 if int(head.get("prf", 0)) else 4
-    length = 127 if int(head.get("code", 0)) else 31
-    symbol = spread * length
-    psr = int(head.get("psr", cfo.COARSE_PSR_MIN))
+    spread, length, symbol, psr = check_e2e.frame_mode(trace["head"])
     ppm = truth_ppm(folder, label)
     stages = Stages(label)
     if ppm is None or TAG not in devices:
