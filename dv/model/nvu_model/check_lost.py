@@ -41,7 +41,10 @@ def acquisition(trace, devices, stages, run, length, spread):
     """Model detection on the traced ADC samples against the design's detection."""
     rows = trace["adc"].get(TAG)
     if not rows or not rows[0][0] <= run["detect"] <= rows[-1][0]:
-        print("acquisition: no ADC samples of the frame in the trace (run with +adcframe)")
+        if trace.get("adc_label") == run["label"]:
+            stages.failures.append(f"{run['label']}: ADC samples of the frame not traced")
+        else:
+            print("acquisition: no ADC samples of the frame in the trace (run with +adcframe)")
         return
     config = trace["config"]
     code = rx.code_elements(trace["code"], length)
