@@ -71,10 +71,10 @@ export ADDITIONAL_GDS       = $(foreach m,$(NVU_MACROS),$(NVU_SRAM)/gds/$(m).gds
 NVU_DIE_nvu_seq             = 500
 NVU_DIE_nvu_tx              = 500
 NVU_DIE_nvu_host            = 1000
-NVU_DIE_nvu_rfe             = 1700
+NVU_DIE_nvu_rfe             = 2100
 NVU_DIE_nvu_acq             = 1200
-NVU_DIE_nvu_sts             = 1200
-NVU_DIE_nvu_cir             = 1900
+NVU_DIE_nvu_sts             = 1500
+NVU_DIE_nvu_cir             = 2100
 NVU_DIE_nvu_dem             = 1900
 
 # The core sits 20 um inside the die to leave room for the power ring.
@@ -86,7 +86,12 @@ export PDN_TCL              = $(NVU_ROOT)/syn/pdn.tcl
 # overflow in every channel). Wider halos give those channels twice the tracks.
 NVU_HALO_nvu_rfe            = 80 80
 export MACRO_PLACE_HALO     = $(or $(NVU_HALO_$(NVU_TOP)),40 40)
-export PLACE_DENSITY        = 0.60
+# Units whose detailed routing did not converge at 0.60 (nvu_rfe stopped at 5,484 violations after
+# three iterations, reduced nvu_sts began at 24,618) place at a lower density on a larger die.
+NVU_DENSITY_nvu_rfe         = 0.45
+NVU_DENSITY_nvu_sts         = 0.50
+NVU_DENSITY_nvu_cir         = 0.50
+export PLACE_DENSITY        = $(or $(NVU_DENSITY_$(NVU_TOP)),0.60)
 # One site of padding each side of every cell at detailed placement leaves room for the Metal2
 # pin-access vias of neighbouring cells, and global routing reserves Metal2 tracks for them.
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
