@@ -54,6 +54,7 @@
 #define NVU_REG_TX_LEN           0x80u
 #define NVU_REG_CFO_CFG          0x84u
 #define NVU_REG_SFD_CFG          0x88u
+#define NVU_REG_DET_CFG          0x8Cu
 #define NVU_MODE_PRF             0u
 #define NVU_MODE_CODE_LEN        1u
 #define NVU_MODE_SFD_LEN         2u
@@ -97,6 +98,10 @@
 #define NVU_SFD_ARM_W            4u
 #define NVU_SFD_SOFT_LSB         24u
 #define NVU_SFD_SOFT_W           8u
+#define NVU_DET_FACTOR_LSB       0u
+#define NVU_DET_FACTOR_W         8u
+#define NVU_DET_SYMS_LSB         8u
+#define NVU_DET_SYMS_W           8u
 #define NVU_TX_LEN_W             10u
 #define NVU_REG_STS_KEY0         0xC0u
 #define NVU_REG_STS_IV0          0xD0u

@@ -77,6 +77,11 @@ localparam integer NVU_RES_AW       = 10;
 localparam integer NVU_ACCCNT_W     = 13;
 localparam integer NVU_STS_TAPS     = 64;
 localparam integer NVU_FRAC_W       = 7;
+// First-path indices and drift terms carry three bits below the time unit, so the timestamp
+// sum is rounded once
+localparam integer NVU_TS_XFRAC     = 3;
+localparam integer NVU_TS_IDX_W     = 16 + NVU_TS_XFRAC;
+localparam integer NVU_TS_DRIFT_W   = 16 + NVU_TS_XFRAC;
 localparam integer NVU_SLIP_MIN_CYC = 256;
 localparam integer NVU_COUNT_W      = 16;
 

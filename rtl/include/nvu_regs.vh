@@ -66,6 +66,7 @@ localparam [15:0]  NVU_REG_STS_FRAME    = 16'h007C;
 localparam [15:0]  NVU_REG_TX_LEN       = 16'h0080;
 localparam [15:0]  NVU_REG_CFO_CFG      = 16'h0084;
 localparam [15:0]  NVU_REG_SFD_CFG      = 16'h0088;
+localparam [15:0]  NVU_REG_DET_CFG      = 16'h008C;
 
 // MODE fields
 localparam integer NVU_MODE_PRF         = 0;
@@ -128,6 +129,12 @@ localparam integer NVU_SFD_ARM_LSB      = 20;
 localparam integer NVU_SFD_ARM_W        = 4;
 localparam integer NVU_SFD_SOFT_LSB     = 24;
 localparam integer NVU_SFD_SOFT_W       = 8;
+
+// DET_CFG fields, a zero FACTOR or SYMS selects the default
+localparam integer NVU_DET_FACTOR_LSB   = 0;
+localparam integer NVU_DET_FACTOR_W     = 8;
+localparam integer NVU_DET_SYMS_LSB     = 8;
+localparam integer NVU_DET_SYMS_W       = 8;
 
 // TX_LEN fields
 localparam integer NVU_TX_LEN_W         = 10;
