@@ -4,6 +4,7 @@
 # ============================================================================
 import argparse
 import re
+import subprocess
 import sys
 from pathlib import Path
 
@@ -11,8 +12,51 @@ FLOW_PATH = "ihp-sg13g2/nvu/base"
 CORNERS = ("slow", "fast")
 
 
+ROOT = Path(__file__).resolve().parent.parent
+LIB_MODULES = ("nvu_ram_1p", "nvu_ram_2p", "nvu_rst_sync")
+
+
 class ReportError(Exception):
     pass
+
+
+def git(*args):
+    done = subprocess.run(["git", "-C", str(ROOT), *args], capture_output=True, text=True)
+    if done.returncode not in (0, 1):
+        raise ReportError(f"git {' '.join(args)}: {done.stderr.strip()}")
+    return done
+
+
+# ----------------------------------------------------------------------------
+# RTL of a unit at a commit
+# ----------------------------------------------------------------------------
+def unit_sources(unit, commit):
+    """Files of the unit's folder, the include files they read and the wrappers they use."""
+    folder = "rtl/" + unit.split("_")[1]
+    listing = git("ls-tree", "-r", "--name-only", commit, folder).stdout.split()
+    sources = {name for name in listing if name.endswith((".v", ".vh"))}
+    if not sources:
+        raise ReportError(f"no RTL under {folder} at {commit}")
+
+    pending = sorted(sources)
+    while pending:
+        text = git("show", f"{commit}:{pending.pop()}").stdout
+        found = {f"rtl/include/{name}" for name in re.findall(r'`include\s+"([^"]+)"', text)}
+        found |= {f"rtl/lib/ihp/{name}.v" for name in LIB_MODULES if re.search(rf"\b{name}\b", text)}
+        for name in found - sources:
+            sources.add(name)
+            pending.append(name)
+    return sorted(sources)
+
+
+def stale_files(unit, run_commit, release):
+    if run_commit.endswith("-dirty"):
+        return ["the run's work tree was dirty"]
+    names = unit_sources(unit, release)
+    done = git("diff", "--name-only", run_commit, release, "--", *names)
+    if done.returncode:
+        raise ReportError(f"git diff {run_commit} {release}: {done.stderr.strip()}")
+    return done.stdout.split()
 
 
 def read(path):
@@ -87,6 +131,8 @@ def unit_figures(run):
 
 def misses(figures):
     failed = []
+    if figures["stale"]:
+        failed.append("stale, RTL changed since the run: " + ", ".join(figures["stale"]))
     if figures["unrouted"]:
         failed.append(f"{figures['unrouted']} unrouted nets")
     if figures["grid"] != ["connected", "connected"]:
@@ -105,6 +151,7 @@ def misses(figures):
 COLUMNS = (
     ("Unit", lambda f: f"``{f['unit']}``"),
     ("Commit", lambda f: f"``{f['commit']}``"),
+    ("RTL", lambda f: "stale" if f["stale"] else "current"),
     ("Size", lambda f: f["size"]),
     ("Cells", lambda f: f"{f['cells']:,}"),
     ("Macros", lambda f: str(f["macros"])),
@@ -136,6 +183,7 @@ def table(rows):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", type=Path)
+    parser.add_argument("--release", default="HEAD", help="commit whose RTL the runs must match")
     parser.add_argument("runs", type=Path, nargs="+")
     args = parser.parse_args()
 
@@ -144,6 +192,7 @@ def main():
     for run in args.runs:
         try:
             figures = unit_figures(run)
+            figures["stale"] = stale_files(figures["unit"], figures["commit"], args.release)
         except (ReportError, ValueError) as error:
             failed.append(f"{run.name}: {error}")
             continue
