@@ -10,13 +10,14 @@ NVU-1 First-Path Unit Specification
 ========
 
 ``nvu_fp`` finds the first path of a received frame in the preamble CIRs of both chains, refines
-it to 1/128 sample, measures the phase difference of the two chains there and refers the result to
-antenna 0. In a frame with STS it also searches and refines the STS CIR of one chain and checks
-that the two first paths agree. It watches
+it to 1/1024 sample, measures the phase difference of the two chains there and refers the result to
+antenna 0 on the carrier that CFO_CFG.SCALE programs. In a frame with STS it searches and refines
+the STS CIRs of both chains in the same way, with the STS smear, and reports whether the STS first
+path can be trusted. The comparison of the two first paths belongs to ``nvu_seq``. It watches
 the despread tap streams of both ``nvu_cir`` instances as they are written into the working
 buffers and never reads the result RAM. While the taps pass, each chain's stream gives its peak,
 its noise floor and a 32-tap window of magnitudes and complex values around the programmed peak
-tap, all held in flops. The STS CIR of ``nvu_sts`` is read once through its read port after
+tap, all held in flops. The STS CIRs of ``nvu_sts`` are read once through the read port after
 ``sts_done`` and handled the same way. Every step takes a fixed number of cycles.
 
 The unit is built from the modules listed below. The internal widths and constants are in
@@ -25,11 +26,12 @@ The unit is built from the modules listed below. The internal widths and constan
 ======================  ==============================================================
 Module                  Contents
 ======================  ==============================================================
-``nvu_fp``              Window and noise bounds, job control, STS reads, sidelobes, agreement
+``nvu_fp``              Window and noise bounds, job control, STS reads, sidelobes, trust
 ``nvu_fp_chain``        Magnitude, peak, noise sum and window capture of one stream
 ``nvu_fp_mag``          Three-stage magnitude pipeline
 ``nvu_fp_search``       Combined peak, thresholds and leading-edge search
-``nvu_fp_refine``       Lobe tap, fraction, PDoA and referral to antenna 0
+``nvu_fp_refine``       Lobe tap, ratio and fraction
+``nvu_fp_refer``        Chain weight, PDoA, referral to antenna 0 and the wide index
 ``nvu_fp_div``          Ten-step restoring divider for the ratio and weight
 ``nvu_fp_cordic``       Pipelined CORDIC for the phase of each chain
 ``nvu_fp_tpl_rom``      Smeared-pulse fraction table, generated
@@ -64,36 +66,35 @@ Port                    Dir  Width  Description
 ``sts_cir_i``           in   48     STS tap I, per chain, one cycle after ``fp_sts_addr``
 ``sts_cir_q``           in   48     STS tap Q, same layout
 ``cfo_res_span``        in   8      Residual span of the preamble CIR, 1/128 sample
-``cfo_res_mean``        in   16     Mean residual of the preamble CIR, signed, 1/128 sample
-``cfo_res_sts``         in   16     Mean residual of the STS CIR, signed, 1/128 sample
-``cfg_chain``           in   1      Chain reported and searched in the STS CIR
+``cfo_span_sts``        in   8      Residual span of the STS CIR, 1/128 sample
+``cfg_chain``           in   1      Chain whose amplitude, peak and noise are reported
+``cfg_cfo_scale``       in   16     CFO_CFG.SCALE, 0 selects 19,231
 ``cfg_cir_peak``        in   9      CIR_CFG.PEAK_TAP
 ``cfg_fp_noise``        in   8      FP_CFG.NOISE, unsigned Q4.4
 ``cfg_fp_peak``         in   8      FP_CFG.PEAK, unsigned Q0.8
 ``cfg_sts_segs``        in   2      MODE.STS, nonzero for a frame with STS
 ``cfg_sts_offset``      in   8      STS_CFG.OFFSET, signed taps
-``cfg_sts_margin``      in   8      STS_CFG.MARGIN, 1/16 sample
 ``cfg_sts_pnr``         in   8      STS_CFG.PNR, unsigned Q5.3
 ``fp_sts_rd``           out  1      STS CIR read strobe
 ``fp_sts_addr``         out  6      STS CIR tap address
 ``fp_done``             out  1      Results valid and the working buffers released, one cycle
-``fp_index``            out  16     Preamble first path, tap x 128 + fraction
+``fp_index``            out  19     Preamble first path, tap x 1024 + fraction
 ``fp_amp``              out  24     Magnitude at the lobe tap of the first path
 ``fp_peak``             out  24     Peak magnitude
 ``fp_noise``            out  24     Noise floor
 ``fp_acc_count``        out  13     ``sfd_acc_count`` taken for the quality metrics
 ``fp_pdoa``             out  16     Phase of chain 1 less phase of chain 0, 2^16 per turn
-``fp_sts_index``        out  16     STS first path, tap x 128 + fraction, preamble tap numbering
-``fp_sts_valid``        out  1      STS first path trusted and within the margin
-``fp_attack``           out  1      STS first path untrusted or beyond the margin
+``fp_sts_index``        out  19     STS first path, tap x 1024 + fraction, preamble tap numbering
+``fp_sts_trust``        out  1      STS first path found and trusted (section 5.2)
 ======================  ===  =====  ===========================================================
 
 The ``cfg_*`` inputs must hold their values from two cycles before the first tap of a despread
 to its ``fp_done``, because the window and noise bounds are registered from ``cfg_cir_peak``. The
-active set satisfies this because it changes only at an operation start or a re-arm. The three
-``cfo_res_*`` inputs must hold their final values from 40 cycles after ``sfd_confirm`` to
-``fp_done``. The span is read 63 cycles after the later ``cir_dsp_done`` and 125 cycles after
-``sts_done``, and the residual means 131 cycles after ``sts_done``.
+active set satisfies this because it changes only at an operation start or a re-arm.
+``cfo_res_span`` must hold its final value from 40 cycles after ``sfd_confirm`` to ``fp_done``, and
+``cfo_span_sts`` from 100 cycles after ``sts_done`` to ``fp_done``. The unit reads
+``cfo_res_span`` 63 cycles after the later ``cir_dsp_done`` and ``cfo_span_sts`` 125 cycles
+after ``sts_done``.
 
 3 Preamble first path
 =====================
@@ -222,17 +223,26 @@ All of these are exact integers. The ratio is quantized to 10 fraction bits with
     q = 1024                            when den <= 0 or abs(num) >= den
     q = floor(1024 abs(num) / den)      otherwise
 
-so q lies in 0 to 1,024. The fraction table (section 3.8) maps q to a fraction u in 1/1024 sample
-for the span bin B = floor(cfo_res_span / 16), 0 to 15. With j = floor(q / 32) and r = q mod 32::
+so q lies in 0 to 1,024. The fraction table (section 3.8) maps q to a fraction u in 1/1024 sample,
+interpolated linearly between its ratio points and between its span points. With s the span
+(``cfo_res_span`` for the preamble), the indices are::
 
-    u = TPL(B, j) + floor((TPL(B, j + 1) - TPL(B, j)) x r / 32)    for j < 32
-    u = TPL(B, 32)                                                    for j = 32
+    B   = floor(s / 16),   r_s = s mod 16      (B from 0 to 15)
+    j   = floor(q / 32),   r   = q mod 32      (j from 0 to 32)
 
-The signed fraction of the combined estimate is u_s = -u when num < 0, else u. The phase difference
-(section 4.1) interpolates at the fraction in 1/128 sample::
+and the fraction is::
+
+    x_B = (32 - r) TPL(B, j)     + r TPL(B, j + 1)
+    x_H = (32 - r) TPL(B + 1, j) + r TPL(B + 1, j + 1)
+    u   = floor(((16 - r_s) x_B + r_s x_H + 256) / 512)
+
+When j = 32, r is zero and the terms of point j + 1 drop out. Every term is an exact unsigned
+integer, so u lies in 0 to 512 and is rounded only once. The signed fraction of the combined
+estimate is u_s = -u when num < 0, else u. The phase difference (section 4.1) interpolates at the
+fraction in 1/128 sample::
 
     g = floor((u + 4) / 8)              0 to 64
-    f = -g when num < 0, else min(g, 63)
+    f = -g when num < 0, else g
 
 The first path refers to antenna 0 and is given in section 4.2.
 
@@ -241,13 +251,13 @@ The first path refers to antenna 0 and is given in section 4.2.
 
 When there is an edge, ``fp_index`` is given by section 4.2 and ``fp_amp`` is the magnitude
 m_c(l) of the chain that ``cfg_chain`` selects. When there is none, ``fp_index`` is
-128 (W + p), limited to 0 to 65,535, ``fp_amp`` is the peak of the selected chain and ``fp_pdoa``
-is zero. The mapping to the result registers is given below.
+1024 (W + p), limited to 0 to 524,287, ``fp_amp`` is the peak of the selected chain and
+``fp_pdoa`` is zero. The mapping to the result registers is given below.
 
 ================  ==============  ================================================================
 Output            Register        Value
 ================  ==============  ================================================================
-``fp_index``      FP_INDEX        First path at antenna 0, tap x 128 + fraction
+``fp_index``      FP_INDEX        First path at antenna 0, tap x 1024 + fraction
 ``fp_amp``        FP_AMP          m of the selected chain at the lobe slot
 ``fp_peak``       PEAK_AMP        Peak of the selected chain (section 3.2)
 ``fp_noise``      NOISE           Noise floor of the selected chain (section 3.2)
@@ -255,35 +265,41 @@ Output            Register        Value
 ``fp_pdoa``       PDOA            Section 4.1
 ================  ==============  ================================================================
 
-The peak-to-noise ratio of a frame is PEAK_AMP / NOISE. It is not a register and is formed by
-software. The outputs are registered together and change only in the cycle of ``fp_done``. They
-hold their values until the next ``fp_done`` and are zero after reset.
+The host register FP_INDEX keeps its 16-bit format of tap x 128 + fraction and is formed by the
+sequencer from the wide index (NVU-1 Frame Sequencer Specification). The peak-to-noise ratio of a
+frame is PEAK_AMP / NOISE. It is not a register and is formed by software. The outputs are
+registered together and change only in the cycle of ``fp_done``. They hold their values until the
+next ``fp_done`` and are zero after reset.
 
-The sequencer forms RX_TS from ``fp_index`` with the RMARKER, the drift term and the antenna delay.
-A first path on PEAK_TAP therefore adds no offset to the RMARKER time.
+The sequencer adds the drift term to ``fp_index`` at 1/1024 sample and rounds the sum once to the
+time unit, so the fraction reaches the timestamp without a rounding of its own. A first path on
+PEAK_TAP adds no offset to the RMARKER time.
 
 3.8 Fraction table
 ------------------
 
-The table holds, for every span bin B from 0 to 15 and every point j from 0 to 32, the fraction
-at which the noise-free ratio of the smeared pulse equals j / 32::
+The table holds, for every span point B from 0 to 16 and every ratio point j from 0 to 32, the
+fraction at which the noise-free ratio of the smeared pulse equals j / 32::
 
     TPL(B, j) = floor(1024 x phi + 1/2),  phi in [0, 1/2] with R_B(phi) = j / 32
 
 The smeared pulse is the pulse p(t) of the NVU-1 Air Format Specification (section 7) averaged over
-a box of width s_B = (16 B + 8) / 128 sample centred on zero::
+a box of width s_B = 16 B / 128 sample centred on zero::
 
     p_B(t) = (1 / s_B) x integral of p(t - x) dx over -s_B / 2 <= x <= s_B / 2
 
-and the ratio of a lobe whose centre lies phi after its tap is::
+with p_0 = p, and the ratio of a lobe whose centre lies phi after its tap is::
 
     R_B(phi) = (p_B(1 - phi) - p_B(-1 - phi)) / (2 p_B(-phi) - p_B(-1 - phi) - p_B(1 - phi))
 
-R_B rises from 0 at phi = 0 to 1 at phi = 1/2 for every bin, so TPL(B, 0) = 0 and TPL(B, 32) = 512.
-The generator checks the rise, evaluates the box by the midpoint rule over 4,096 points and solves
-for phi by 60 bisection steps. Table entry {B, j} is ROM address 64 B + j. A lobe with a negative
-ratio is the mirror image, because p_B is even, so the table needs no negative half. The sums over
-two chains keep this mapping, because both chains see the same pulse shape.
+R_B rises from 0 at phi = 0 to 1 at phi = 1/2 for every span point, so TPL(B, 0) = 0 and
+TPL(B, 32) = 512. The span points lie on the span values 0, 16, ... 256, so the interpolation of
+section 3.6 covers every 8-bit span without a floored bin. The generator checks the rise,
+evaluates the box by the midpoint rule over 4,096 points and solves for phi by 60 bisection steps.
+Table entry {B, j} is ROM address 64 B + j, and the ROM returns TPL(B, j) and TPL(B, j + 1)
+together, with TPL(B, 32) in both halves for j = 32. A lobe with a negative ratio is the mirror
+image, because p_B is even, so the table needs no negative half. The sums over two chains keep this
+mapping, because both chains see the same pulse shape.
 
 The box is centred, so the refined first path refers to the middle of the smeared lobe. Over a
 sawtooth of residuals this is the mean time of the accumulated samples, from which the drift term
@@ -349,9 +365,9 @@ common shift of section 3.6, which changes neither angle.
 
 Transmit timestamps refer to antenna 0, which transmits, but the combined fraction lies between
 the antennas. A path that reaches antenna 1 later than antenna 0 by D samples turns chain 1 by
--2 pi f_c D, so for a carrier f_c of 13 times the sample rate (channel 5)::
+-2 pi C D, where C is the carrier in sample rates, so::
 
-    PDOA = -13 x 2^16 x D
+    PDOA = -C x 2^16 x D
 
 and the two-chain estimate lies about w D / 1024 samples after the path at antenna 0, where w is
 the weight of chain 1 in the sums of section 3.6. The weight is taken from the lobe slot::
@@ -359,27 +375,30 @@ the weight of chain 1 in the sums of section 3.6. The weight is taken from the l
     w = 1024                            when b_0 = 0
     w = floor(1024 b_1 / (b_0 + b_1))   otherwise
 
-so w lies in 0 to 1,024. With P the value of ``fp_pdoa`` read as signed (-32,768 to 32,767), the
-referral in 1/1024 sample is::
+so w lies in 0 to 1,024. The carrier is the one that CFO_CFG.SCALE programs for the offset
+tracker, C = 250,000 / SCALE, and there is no other carrier setting. With SCALE the value of
+``cfg_cfo_scale``, or 19,231 when it is zero, the carrier factor is::
 
-    R = floor((w x P x 5041 + 2^31) / 2^32)
+    G = floor((4096 SCALE + 7812) / 15625)
 
-where 5041 / 2^32 stands for 1 / (13 x 2^16), and R lies in -39 to 39. The first path is::
+which is SCALE x 2^16 / 250,000 rounded to the nearest integer, so G / 2^32 stands for
+1 / (C x 2^16). G is 5,041 for SCALE = 19,231 (C = 13) and 4,096 for SCALE = 15,625 (C = 16), and
+lies in 0 to 17,180 over the field. With P the value of ``fp_pdoa`` read as signed (-32,768 to
+32,767), the referral in 1/1024 sample is::
 
-    t        = floor((u_s + R + 4) / 8)
-    t        = min(t, 63)
-    fp_index = max(0, min(65535, 128 (W + l) + t))
+    R = floor((w x P x G + 2^31) / 2^32)
 
-The limit at 63 keeps floor(fp_index / 128) at or below W + l, and so at or below the combined peak
-slot. The referral is at most 39/1024 sample (about 77 ps), so the result moves by at most five
-units.
+and R lies in -135 to 134 over every field value, in -39 to 39 at C = 13. The first path is::
+
+    fp_index = max(0, min(524287, 1024 (W + l) + u_s + R))
+
+The sum u_s + R lies in -647 to 646, so floor(``fp_index`` / 1024) is at or below W + l, and so at
+or below the combined peak slot. No rounding takes place in the unit beyond that of u and R.
 
 The referral is exact while the PDoA does not wrap. The bench and the intended antennas keep the
 angle of arrival within +-60 degrees, where abs(PDOA) is at most 0.433 turn. Near +-90 degrees noise
-can wrap the PDoA across half a turn, and the first path then moves by up to w / (1024 x 13)
-sample (77 ps at w = 1,024). The constant 5041 holds for channel 5 only. Another carrier of C
-times the sample rate needs round(2^32 / (C x 2^16)) instead, 4096 for C = 16, which this design
-does not offer.
+can wrap the PDoA across half a turn, and the first path then moves by up to w / (1024 C) sample
+(77 ps at w = 1,024 and C = 13).
 
 5 STS first path
 ================
@@ -387,42 +406,38 @@ does not offer.
 5.1 Reads and window
 --------------------
 
-In a frame with STS (``cfg_sts_segs`` nonzero) the unit reads STS taps 0 to 63 of the selected
-chain through the read port in the 64 cycles that follow ``sts_done``, one per cycle in increasing
-order. STS tap j corresponds to preamble tap PEAK_TAP + OFFSET + j, with OFFSET the signed
-STS_CFG.OFFSET. Both chains are read in each cycle, but the STS first path uses the selected chain
-alone. It is neither combined nor referred, and the STS refinement computes no phase difference.
-The STS taps run through the steps of section 3 with the figures listed below.
+In a frame with STS (``cfg_sts_segs`` nonzero) the unit reads STS taps 0 to 63 of both chains
+through the read port in the 64 cycles that follow ``sts_done``, one per cycle in increasing order.
+STS tap j corresponds to preamble tap PEAK_TAP + OFFSET + j, with OFFSET the signed
+STS_CFG.OFFSET. The STS taps of both chains run through the steps of sections 3 and 4 with the
+figures listed below, so the STS first path is combined from both chains and referred to antenna 0
+by the same rule as the preamble's.
 
 =========================  ==================================================================
 Figure                     STS value
 =========================  ==================================================================
-Slot magnitude M(s)        m of the selected chain only
-Peak and peak tap P_s      Largest m over STS taps 0 to 63, earliest on a tie
-Noise floor                floor(sum of m over STS taps 0 to 7 / 8)
+Combined magnitude M(j)    m_0(j) + m_1(j) of STS tap j
+Peak and peak tap P_s      Largest M over STS taps 0 to 63, earliest on a tie, value peak_s
+Noise floor N_s            floor(sum of M over STS taps 0 to 7 / 8)
 Window                     STS taps 8 to 39 in slots 0 to 31
-Thresholds                 Section 3.4 with the STS noise and peak, same NOISE and PEAK
+Thresholds                 Section 3.4 with N_s and peak_s, same NOISE and PEAK
 Qualifying slots           Section 3.4 with the slot limit P_s - 8 in place of p
 Lobe slot l_s              Section 3.5 on the STS window
-Fraction                   Section 3.6 with one chain: k from m(l_s), num = c - a,
-                           den = 2 b - a - c
-Span bin                   Section 3.6 with the same ``cfo_res_span``
+Fraction u_s               Section 3.6 on the STS window, span s = ``cfo_span_sts``
+PDoA and weight            Sections 4.1 and 4.2 on the STS window, not reported
+Referral R_s               Section 4.2 with the same carrier factor G
 =========================  ==================================================================
 
 With the reset OFFSET of -16 the STS window covers preamble taps PEAK_TAP - 8 to PEAK_TAP + 23.
-The STS fraction is rounded like section 4.2 with no referral::
+The STS first path is::
 
-    t_s          = min(floor((u_s + 4) / 8), 63)
-    fp_sts_index = max(0, min(65535, 128 (PEAK_TAP + OFFSET + 8 + l_s) + t_s))
+    fp_sts_index = max(0, min(524287, 1024 (PEAK_TAP + OFFSET + 8 + l_s) + u_s + R_s))
 
-where u_s is the signed fraction of the STS search. When the STS search has no edge,
-``fp_sts_index`` is 128 (PEAK_TAP + OFFSET + P_s), limited the same way.
+When the STS search has no edge, ``fp_sts_index`` is 1024 (PEAK_TAP + OFFSET + P_s), limited the
+same way.
 
-The STS first path therefore refers to the antenna of the selected chain. With MODE.CHAIN = 1 it
-lies up to 1/26 sample (five units) from antenna 0, which is small against the agreement margin.
-
-5.2 Trust and agreement
------------------------
+5.2 Trust
+---------
 
 The STS first path is trusted when the STS search found an edge and the STS peak stands clear of
 the noise floor and of the sidelobe taps. The sidelobe taps are the seven STS taps whose distance
@@ -433,15 +448,14 @@ copies of the same order as the peak. A genuine STS leaves correlation sidelobes
 peak and thermal noise on them, and a real echo can lie a multiple of eight taps after another
 path.
 
-With the m of the seven sidelobe taps in increasing order m_1 to m_7, the sidelobe sum is taken
-over the five smallest::
+With the combined magnitudes M of the seven sidelobe taps in increasing order M_1 to M_7, the
+sidelobe sum is taken over the five smallest::
 
-    S_side = m_1 + m_2 + m_3 + m_4 + m_5
+    S_side = M_1 + M_2 + M_3 + M_4 + M_5
 
 The two largest are left out, so up to two echoes on the sidelobe taps cost no trust. Equal values
-may be ordered either way, because the sum does not change. With N_s the STS noise floor of section
-5.1 and PNR the unsigned STS_CFG.PNR field, the STS first path is trusted when all of the following
-hold:
+may be ordered either way, because the sum does not change. With PNR the unsigned STS_CFG.PNR
+field, ``fp_sts_trust`` is set when all of the following hold:
 
 * the STS search found an edge,
 * peak_s >= 5 x N_s, and
@@ -449,88 +463,37 @@ hold:
 
 The last condition reads peak_s >= (PNR / 8) x (S_side / 5 - N_s). PNR is therefore unsigned Q5.3,
 the least ratio of the peak to the mean level of the five sidelobe taps above the noise floor.
-Every term is an exact unsigned integer, and each side of the compare is below 2^34. The noise
+Every term is an exact unsigned integer, and each side of the compare is below 2^37. The noise
 floor is subtracted because a genuine STS whose peak drops towards the thermal noise, for example
 after a loss of coherence during the accumulation, would otherwise fail on noise alone. The floor
-condition keeps a weak forged STS untrusted, whose sidelobe taps then hold mostly noise. Its
-factor of five lies below the ratio peak_s / N_s of 6.9 that the weakest of 432 traced genuine
-frames at the target conditions reached with the present offset loop. These are the 400 frames of
-the target run (``make target``) and the 32 of ``e2e_target_slice``, traced with commit
-``000f0a7``, and every one of them is trusted and agrees under the rule above.
+condition keeps a weak forged STS untrusted, whose sidelobe taps then hold mostly noise. All three
+figures are sums over both chains, so the ratios of the rule keep their meaning.
 
-S_side equals the sum of m over the eight STS taps whose index is congruent to P_s modulo 8, less
-the three largest m among them, the largest being peak_s. It can be formed while the taps are read
-by keeping the sum and the three largest m of each of the eight classes.
+S_side equals the sum of M over the eight STS taps whose index is congruent to P_s modulo 8, less
+the three largest M among them, the largest being peak_s. It is formed while the taps are read by
+keeping the sum and the three largest M of each of the eight classes.
 
-Both first paths are referred to the RMARKER with their own mean residuals, as the NVU-1 Ranging
-Results Specification states (section 3)::
+The comparison of ``fp_sts_index`` with ``fp_index``, each corrected by its own drift term, and the
+STS_VALID and ATTACK results are formed by ``nvu_seq`` (NVU-1 Frame Sequencer Specification).
+In a frame without STS, ``fp_sts_index`` is zero and ``fp_sts_trust`` is clear.
 
-    d = (fp_sts_index - cfo_res_sts) - (fp_index - cfo_res_mean)
-
-in 19-bit two's complement. The STS first path agrees when it is trusted and abs(d) is not above
-8 x MARGIN. ``fp_sts_valid`` is set when it agrees, and ``fp_attack`` is set when it does not, so
-a frame with STS always reports exactly one of the two. In a frame without STS, ``fp_sts_index``
-is zero and ``fp_sts_valid`` and ``fp_attack`` are clear.
-
-The reset values PNR = 160 (20.0) and MARGIN = 32 (two samples) were set with the model test
-``test_sts_trust`` (``python3 dv/model/tests/test_sts_trust.py``, run by ``make ci``, commit
-``e917e6a``). It forms the STS CIR of the selected chain from the keystream correlations at every
-lag, with the pulse of the NVU-1 Air Format Specification (section 7), and the preamble CIRs of
-both chains, and runs both bit-exact searches of this unit with the reset values of FP_CFG and
-STS_CFG. The noise per sample is the one that gives the preamble CIR a PNR of 30 dB at ACC_COUNT 48
-with the 127-chip code (the target), or 6 dB more (24 dB). The first path lies in the coarse slot
-(0 to 3 samples after PEAK_TAP at 62.4 MHz, 0 to 1 at 124.8 MHz), at PEAK_TAP = 48. With echoes,
-each of two paths 8 and 16 taps after the first is present with probability 0.7 at a gain uniform
-in 0 to 1 of the first path's and a random phase. The frames of a genuine STS that ended with
-``fp_sts_valid`` clear are given below, as a count of the frames of the case.
-
-=======  ========  ==========  ==========  ==========  ==========
-PRF      Segments  30 dB LOS   30 dB echo  24 dB LOS   24 dB echo
-=======  ========  ==========  ==========  ==========  ==========
-62.4     1         0 / 500     0 / 500     0 / 150     5 / 150
-124.8    1         0 / 500     0 / 500     0 / 150     0 / 150
-62.4     2         0 / 500     0 / 500     0 / 150     0 / 150
-124.8    2         0 / 500     0 / 500     0 / 150     0 / 150
-62.4     4         0 / 500     0 / 500     0 / 150     0 / 150
-124.8    4         0 / 500     0 / 500     0 / 150     0 / 150
-=======  ========  ==========  ==========  ==========  ==========
-
-No genuine frame at the target failed, 0 of 2,000 for each segment count, and abs(d) stayed at or
-below 11 units there and 22 units at 24 dB. Four of the five failures at 24 dB were untrusted and
-one was beyond the margin. A forged STS was drawn with a sender keystream independent of the
-receiver's, over the channel with echoes, at the noise of the target, 18 dB less noise (48 dB) and
-almost none (0.5 LSB per sample). The frames that ended with ``fp_sts_valid`` set are given below.
-
-=======  ========  ==========  ==========  ==========
-PRF      Segments  30 dB       48 dB       No noise
-=======  ========  ==========  ==========  ==========
-62.4     1         0 / 150     1 / 150     0 / 150
-124.8    1         0 / 150     1 / 150     2 / 150
-62.4     2         0 / 150     0 / 150     1 / 150
-124.8    2         0 / 150     0 / 150     1 / 150
-62.4     4         0 / 150     0 / 150     0 / 150
-124.8    4         0 / 150     1 / 150     1 / 150
-=======  ========  ==========  ==========  ==========
-
-A genuine STS shifted by -6 and +6 samples against the preamble, the shifts of the bench test
-``sts_early_preamble``, was never valid (0 of 40 for each shift, PRF and segment count), because
-abs(d) then lies near 768 units. The test fails when a segment count exceeds 0.1 % genuine failures
-at the target, when a forged case exceeds 2 % valid frames or when a shifted frame is valid.
-
-A forged STS passes mainly where its largest copy happens to stand far above the others and the
-first copy above the thresholds lies on the preamble first path. A larger PNR lowers that chance
-and raises the genuine failures at low signal levels. MARGIN must stay well below the shift of a
-copy, P samples, and above the largest abs(d) of a genuine STS, and two samples lies between
-them.
+The reset values PNR = 160 (20.0) and the floor factor of five were set with the model test
+``test_sts_trust`` (``python3 dv/model/tests/test_sts_trust.py``, run by ``make ci``) on the
+single-chain STS search of the previous design, commit ``e917e6a``, and checked against 432 traced
+genuine frames at the target conditions (``make target`` and ``e2e_target_slice``, commit
+``000f0a7``). There, no genuine frame at the target failed, 0 of 2,000 for each segment count, the
+weakest genuine frame reached peak_s / N_s = 6.9, and a forged STS, drawn with a sender keystream
+independent of the receiver's, was trusted and agreed in at most 2 of 150 frames per case. These
+figures have not yet been repeated with the two-chain rule above.
 
 5.3 Results and publishing
 --------------------------
 
 In a frame without STS, ``fp_done`` follows the preamble search. In a frame with STS, the preamble
 results are held inside the unit and every output changes in the single ``fp_done`` that follows
-the STS search, because the sequencer samples both first paths and the attack flag in that cycle.
-The outputs ``fp_index``, ``fp_amp``, ``fp_peak``, ``fp_noise``, ``fp_acc_count`` and ``fp_pdoa``
-always describe the preamble CIR.
+the STS search, because the sequencer samples both first paths and the trust in that cycle. The
+outputs ``fp_index``, ``fp_amp``, ``fp_peak``, ``fp_noise``, ``fp_acc_count`` and ``fp_pdoa``
+always describe the preamble CIRs.
 
 6 Despread pair and publishing
 ==============================
@@ -551,14 +514,13 @@ accumulation takes hundreds of cycles. In a frame with STS the rule ends when th
 is due (section 9), because a frame can fail in its STS without ``sts_done``. A despread that starts
 after that point drops the waiting results, and no ``fp_done`` follows for the failed frame.
 
-``sts_done`` must come after the later ``cir_dsp_done`` of its frame. The agreement test of
-section 5.2 reads the preamble first path when the STS refinement ends, so an earlier STS result
-would be compared with the previous frame's first path, and an STS result that is ready before the
-preamble search starts is dropped, after which no ``fp_done`` follows. The order holds in the block
-by a wide margin, because the despread ends at most 1,100 cycles after ``sfd_confirm`` (NVU-1 CIR
-Unit Specification, section 9), while the last STS window ends more than 32,000 samples (4,000
-cycles) after the RMARKER (NVU-1 STS Unit Specification, section 4.4). The bound checker
-asserts the order (``a_fp_sts_after_pair``).
+``sts_done`` must come after the later ``cir_dsp_done`` of its frame. A finished despread pair
+starts a new job and drops any STS result that is waiting, so an STS result that is ready before
+the preamble search starts is lost and no ``fp_done`` follows. The order holds in the block by a
+wide margin, because the despread ends at most 1,100 cycles after ``sfd_confirm`` (NVU-1 CIR Unit
+Specification, section 9), while the last STS window ends more than 32,000 samples (4,000 cycles)
+after the RMARKER (NVU-1 STS Unit Specification, section 4.4). The bound checker asserts the order
+(``a_fp_sts_after_pair``).
 
 7 Configuration
 ===============
@@ -568,13 +530,13 @@ The register fields used by the unit are given below.
 ====================  ===================  ======  ================================================
 Field                 Bus                  Reset   Use
 ====================  ===================  ======  ================================================
-MODE.CHAIN            ``cfg_chain``        0       Chain reported, STS chain (also acquisition)
+MODE.CHAIN            ``cfg_chain``        0       Chain of FP_AMP, PEAK_AMP and NOISE
 MODE.STS              ``cfg_sts_segs``     0       Frame with STS when nonzero
 CIR_CFG.PEAK_TAP      ``cfg_cir_peak``     32      Window and noise taps
+CFO_CFG.SCALE         ``cfg_cfo_scale``    0       Carrier of the referral, 0 selects 19,231
 FP_CFG.NOISE          ``cfg_fp_noise``     48      Noise factor, unsigned Q4.4 (3.0)
 FP_CFG.PEAK           ``cfg_fp_peak``      64      Peak fraction, unsigned Q0.8 (0.25)
 STS_CFG.OFFSET        ``cfg_sts_offset``   -16     STS tap 0 relative to PEAK_TAP
-STS_CFG.MARGIN        ``cfg_sts_margin``   32      Agreement margin, 1/16 sample (2 samples)
 STS_CFG.PNR           ``cfg_sts_pnr``      160     STS peak to sidelobe excess, Q5.3 (20.0)
 ====================  ===================  ======  ================================================
 
@@ -586,14 +548,15 @@ about 4 x 10^-6 per tap.
 =================
 
 ``seq_abort`` clears every stream stage, the finished state of both chains, the STS reads, the
-search and the refinement. The unit is idle from the cycle after ``seq_abort``, well inside the
-bound of 7 cycles. Taps, ``cir_dsp_done`` and ``sts_done`` in the cycle of ``seq_abort`` are
-ignored, and no ``fp_done`` follows for a job interrupted by an abort. A ``fp_done`` already due in
-the cycle of ``seq_abort`` is still asserted in that cycle. The result outputs keep their values.
+searches, the refinements and the referrals. The unit is idle from the cycle after ``seq_abort``,
+well inside the bound of 7 cycles. Taps, ``cir_dsp_done`` and ``sts_done`` in the cycle of
+``seq_abort`` are ignored, and no ``fp_done`` follows for a job interrupted by an abort. A
+``fp_done`` already due in the cycle of ``seq_abort`` is still asserted in that cycle. The result
+outputs keep their values.
 
 ``rst_n`` low clears every register, including the result outputs. The window and noise bounds
-are registered from ``cfg_cir_peak`` again from the first cycle after reset, so the two-cycle rule
-of section 2 also applies after reset.
+and the carrier factor are registered from ``cfg_cir_peak`` and ``cfg_cfo_scale`` again from the
+first cycle after reset, so the two-cycle rule of section 2 also applies after reset.
 
 9 Latencies
 ===========
@@ -605,37 +568,39 @@ on the data.
 ============================================================  ========
 Item                                                          Value
 ============================================================  ========
-Later ``cir_dsp_done`` to ``fp_done``, frame without STS      92
-``sts_done`` to ``fp_done``, preamble result already due      134
+Later ``cir_dsp_done`` to ``fp_done``, frame without STS      93
+``sts_done`` to ``fp_done``, preamble result already due      158
 ``sts_done`` to the first ``fp_sts_rd``                       1
 ``seq_abort`` to idle                                         1
 ============================================================  ========
 
-In a frame with STS, ``fp_done`` comes 134 cycles after ``sts_done`` or 92 cycles after the later
-``cir_dsp_done``, whichever is later. The preamble first path is therefore ready 92 cycles after
-the despreaders finish, well inside the 1,800-cycle budget after the RMARKER, and the results of an
-STS frame are complete 134 cycles after ``sts_done``. The combined peak adds three cycles to the
-preamble search and the referral three more to the refinement. In a frame with STS the despreads
-finish during the STS, long before ``sts_done``, so these cycles do not change the time from the
-last STS pulse to ``fp_done``, which the STS path sets.
+In a frame with STS, ``fp_done`` comes 158 cycles after ``sts_done`` or 93 cycles after the
+later ``cir_dsp_done``, whichever is later. The preamble first path is therefore ready well inside
+the 1,800-cycle budget after the RMARKER, and the results of an STS frame are complete 158
+cycles after ``sts_done``, against the 2,496 cycles after the last STS pulse in which timestamps
+must be readable. In a frame with STS the despreads finish during the STS, long before
+``sts_done``, so the preamble figure does not change the time from the last STS pulse to
+``fp_done``, which the STS path sets.
 
 10 Checker
 ==========
 
 ``dv/checkers/nvu_fp_chk.sv`` is bound to every ``nvu_fp`` and asserts the rules below.
 
-* Whenever ``fp_done`` is high, floor(``fp_index`` / 128) is not above the tap W + p of the
+* Whenever ``fp_done`` is high, floor(``fp_index`` / 1024) is not above the tap W + p of the
   combined peak slot (section 3.4), which the checker finds from the tap streams of both chains
   on its own. ``fp_peak`` equals the peak of the selected chain, found the same way, and
   ``fp_amp`` is not above it.
+* In a frame with STS, floor(``fp_sts_index`` / 1024) is not above the STS peak tap
+  PEAK_TAP + OFFSET + P_s that the checker finds from the STS reads of both chains.
 * ``fp_done`` is high exactly at the times of section 9 and in no other cycle.
 * No chain delivers a tap between its ``cir_dsp_done`` and the next ``fp_done`` or abort (in a
-  frame with STS, until the preamble result is due), nor while its window rotates. The STS window rotates only after the STS reads.
+  frame with STS, until the preamble result is due), nor while its window rotates. The STS windows
+  rotate only after the STS reads.
 * Each ``cir_dsp_buf`` holds its value from the chain's ``cir_dsp_done`` to ``fp_done``.
 * STS reads start at address 0 in the cycle after ``sts_done`` of a frame with STS and step by one.
-* A frame without STS reports no STS first path and no attack, and a frame with STS reports
-  either a valid STS first path or an attack.
+* A frame without STS reports no STS first path and no trust.
 * In a frame with STS the unit's outcome of the floor and sidelobe conditions of section 5.2
-  equals the one that the checker forms from the STS taps it reads on its own, and a valid STS
+  equals the one that the checker forms from the STS taps it reads on its own, and a trusted STS
   first path passes them.
 * The unit is idle in the cycle after ``seq_abort``.
