@@ -26,13 +26,14 @@ The unit is built from the modules listed below. The internal widths and constan
 ======================  ==============================================================
 Module                  Contents
 ======================  ==============================================================
-``nvu_fp``              Window and noise bounds, job control, STS reads, sidelobes, trust
+``nvu_fp``              Window and noise bounds, carrier factor, job control, STS reads
 ``nvu_fp_chain``        Magnitude, peak, noise sum and window capture of one stream
 ``nvu_fp_mag``          Three-stage magnitude pipeline
 ``nvu_fp_search``       Combined peak, thresholds and leading-edge search
 ``nvu_fp_refine``       Lobe tap, ratio and fraction
 ``nvu_fp_refer``        Chain weight, PDoA, referral to antenna 0 and the wide index
 ``nvu_fp_div``          Ten-step restoring divider for the ratio and weight
+``nvu_fp_trust``        STS combined peak, sidelobe sum and trust level
 ``nvu_fp_cordic``       Pipelined CORDIC for the phase of each chain
 ``nvu_fp_tpl_rom``      Smeared-pulse fraction table, generated
 ======================  ==============================================================
@@ -569,14 +570,14 @@ on the data.
 Item                                                          Value
 ============================================================  ========
 Later ``cir_dsp_done`` to ``fp_done``, frame without STS      93
-``sts_done`` to ``fp_done``, preamble result already due      158
+``sts_done`` to ``fp_done``, preamble result already due      155
 ``sts_done`` to the first ``fp_sts_rd``                       1
 ``seq_abort`` to idle                                         1
 ============================================================  ========
 
-In a frame with STS, ``fp_done`` comes 158 cycles after ``sts_done`` or 93 cycles after the
+In a frame with STS, ``fp_done`` comes 155 cycles after ``sts_done`` or 93 cycles after the
 later ``cir_dsp_done``, whichever is later. The preamble first path is therefore ready well inside
-the 1,800-cycle budget after the RMARKER, and the results of an STS frame are complete 158
+the 1,800-cycle budget after the RMARKER, and the results of an STS frame are complete 155
 cycles after ``sts_done``, against the 2,496 cycles after the last STS pulse in which timestamps
 must be readable. In a frame with STS the despreads finish during the STS, long before
 ``sts_done``, so the preamble figure does not change the time from the last STS pulse to

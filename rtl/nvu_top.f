@@ -63,6 +63,8 @@ rtl/fp/nvu_fp_tpl_rom.v
 rtl/fp/nvu_fp_div.v
 rtl/fp/nvu_fp_cordic.v
 rtl/fp/nvu_fp_refine.v
+rtl/fp/nvu_fp_refer.v
+rtl/fp/nvu_fp_trust.v
 rtl/fp/nvu_fp.v
 rtl/dem/nvu_dem_finger.v
 rtl/dem/nvu_dem_sched.v

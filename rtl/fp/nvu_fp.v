@@ -1,5 +1,5 @@
 // ============================================================================
-// nvu_fp.v : first path, PDoA and STS agreement
+// nvu_fp.v : first paths, PDoA and STS trust
 // ============================================================================
 module nvu_fp (
     clk,
@@ -17,15 +17,14 @@ module nvu_fp (
     sts_cir_i,
     sts_cir_q,
     cfo_res_span,
-    cfo_res_mean,
-    cfo_res_sts,
+    cfo_span_sts,
     cfg_chain,
     cfg_cir_peak,
+    cfg_cfo_scale,
     cfg_fp_noise,
     cfg_fp_peak,
     cfg_sts_segs,
     cfg_sts_offset,
-    cfg_sts_margin,
     cfg_sts_pnr,
     fp_sts_rd,
     fp_sts_addr,
@@ -37,12 +36,12 @@ module nvu_fp (
     fp_acc_count,
     fp_pdoa,
     fp_sts_index,
-    fp_sts_valid,
-    fp_attack
+    fp_sts_trust
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "nvu_params.vh"
+  `include "nvu_cfo_defs.vh"
   `include "nvu_fp_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -67,15 +66,14 @@ module nvu_fp (
   input wire [NVU_CHAINS*NVU_CIR_W-1:0] sts_cir_i;
   input wire [NVU_CHAINS*NVU_CIR_W-1:0] sts_cir_q;
   input wire [NVU_FP_SPAN_W-1:0] cfo_res_span;
-  input wire [NVU_FP_INDEX_W-1:0] cfo_res_mean;
-  input wire [NVU_FP_INDEX_W-1:0] cfo_res_sts;
+  input wire [NVU_FP_SPAN_W-1:0] cfo_span_sts;
   input wire cfg_chain;
   input wire [NVU_TAP_W-1:0] cfg_cir_peak;
+  input wire [NVU_CFO_SCALE_W-1:0] cfg_cfo_scale;
   input wire [NVU_FP_CFG_W-1:0] cfg_fp_noise;
   input wire [NVU_FP_CFG_W-1:0] cfg_fp_peak;
   input wire [NVU_STSSEG_W-1:0] cfg_sts_segs;
   input wire [NVU_FP_CFG_W-1:0] cfg_sts_offset;
-  input wire [NVU_FP_CFG_W-1:0] cfg_sts_margin;
   input wire [NVU_FP_CFG_W-1:0] cfg_sts_pnr;
   output reg fp_sts_rd;
   output reg [NVU_FP_STS_AW-1:0] fp_sts_addr;
@@ -87,8 +85,7 @@ module nvu_fp (
   output reg [NVU_ACCCNT_W-1:0] fp_acc_count;
   output reg [NVU_FP_ANGLE_W-1:0] fp_pdoa;
   output reg [NVU_FP_INDEX_W-1:0] fp_sts_index;
-  output reg fp_sts_valid;
-  output reg fp_attack;
+  output reg fp_sts_trust;
 
   // ==========================================================================
   // Window and noise taps
@@ -142,6 +139,35 @@ module nvu_fp (
       end else begin
         noise_start_q <= win_start_q - ({{(NVU_FP_POS_W - 1) {1'b0}}, 1'b1} << noise_log2);
       end
+    end
+  end
+
+  // ==========================================================================
+  // Carrier factor
+  // ==========================================================================
+  localparam integer CARRIER_PROD_W = NVU_CFO_SCALE_W + NVU_FP_CARRIER_MUL_W;
+  localparam [CARRIER_PROD_W-1:0] CARRIER_HALF = 1 << (NVU_FP_CARRIER_SHIFT - 1);
+
+  wire [NVU_CFO_SCALE_W-1:0] scale;
+  // The factor stays below 2^15 for every scale
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ CARRIER_PROD_W-1:0] carrier_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign scale = (cfg_cfo_scale == {NVU_CFO_SCALE_W{1'b0}}) ? NVU_CFO_SCALE_DEF : cfg_cfo_scale;
+
+  reg [  CARRIER_PROD_W-1:0] carrier_prod_q;
+  reg [NVU_FP_CARRIER_W-1:0] carrier_q;
+
+  assign carrier_sum = carrier_prod_q + CARRIER_HALF;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carrier_prod_q <= {CARRIER_PROD_W{1'b0}};
+      carrier_q      <= {NVU_FP_CARRIER_W{1'b0}};
+    end else begin
+      carrier_prod_q <= scale * NVU_FP_CARRIER_MUL;
+      carrier_q <= carrier_sum[NVU_FP_CARRIER_SHIFT+:NVU_FP_CARRIER_W];
     end
   end
 
@@ -231,7 +257,7 @@ module nvu_fp (
   /* verilator lint_on UNUSEDSIGNAL */
 
   nvu_fp_search #(
-      .COMBINE(1)
+      .WIN_PEAK(1)
   ) u_search (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -247,6 +273,8 @@ module nvu_fp (
       .chain_peak_tap (chain_peak_tap),
       .chain_noise_sum(chain_noise_sum),
       .chain_win      (chain_win),
+      .comb_peak      ({NVU_FP_CMAG_W{1'b0}}),
+      .comb_peak_tap  ({NVU_TAP_W{1'b0}}),
       .srch_done      (pre_srch_done),
       .srch_found     (pre_srch_found),
       .srch_slot      (pre_srch_slot),
@@ -263,33 +291,66 @@ module nvu_fp (
       {{(NVU_FP_POS_W - NVU_FP_SLOT_W) {1'b0}}, pre_srch_peak_slot}
   );
 
+  wire                      pre_energy_valid;
+  wire [NVU_FP_RATIO_W-1:0] pre_energy_1;
+  wire [NVU_FP_RATIO_W-1:0] pre_energy_sum;
+  wire                      pre_frac_valid;
+  wire                      pre_frac_neg;
+  wire [  NVU_FP_TPL_W-1:0] pre_frac_u;
+  wire                      pre_path_found;
+  wire [  NVU_FP_POS_W-1:0] pre_path_pos;
+  wire [ NVU_FP_TAPS_W-1:0] pre_lobe_taps;
+  wire [  NVU_FP_MAG_W-1:0] pre_amp;
+
+  nvu_fp_refine u_refine (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (seq_abort),
+      .start       (pre_srch_done),
+      .sel_chain   (cfg_chain),
+      .found       (pre_srch_found),
+      .edge_slot   (pre_srch_slot),
+      .tap_base    (win_start_q),
+      .peak_pos    (pre_peak_pos),
+      .peak_mag    (pre_srch_peak),
+      .span        (cfo_res_span),
+      .rotate      (pre_rotate),
+      .head_mag    (pre_head_mag),
+      .head_i      (pre_head_i),
+      .head_q      (pre_head_q),
+      .energy_valid(pre_energy_valid),
+      .energy_1    (pre_energy_1),
+      .energy_sum  (pre_energy_sum),
+      .frac_valid  (pre_frac_valid),
+      .frac_neg    (pre_frac_neg),
+      .frac_u      (pre_frac_u),
+      .path_found  (pre_path_found),
+      .path_pos    (pre_path_pos),
+      .lobe_taps   (pre_lobe_taps),
+      .amp         (pre_amp)
+  );
+
   wire                      pre_done;
   wire [NVU_FP_INDEX_W-1:0] pre_index;
-  wire [  NVU_FP_MAG_W-1:0] pre_amp;
   wire [NVU_FP_ANGLE_W-1:0] pre_pdoa;
 
-  nvu_fp_refine #(
-      .PDOA_EN(1)
-  ) u_refine (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (seq_abort),
-      .start    (pre_srch_done),
-      .sel_chain(cfg_chain),
-      .found    (pre_srch_found),
-      .edge_slot(pre_srch_slot),
-      .tap_base (win_start_q),
-      .peak_pos (pre_peak_pos),
-      .peak_mag (pre_srch_peak),
-      .span     (cfo_res_span),
-      .rotate   (pre_rotate),
-      .head_mag (pre_head_mag),
-      .head_i   (pre_head_i),
-      .head_q   (pre_head_q),
-      .done     (pre_done),
-      .index    (pre_index),
-      .amp      (pre_amp),
-      .pdoa     (pre_pdoa)
+  nvu_fp_refer u_refer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (seq_abort),
+      .carrier     (carrier_q),
+      .energy_valid(pre_energy_valid),
+      .energy_1    (pre_energy_1),
+      .energy_sum  (pre_energy_sum),
+      .frac_valid  (pre_frac_valid),
+      .frac_neg    (pre_frac_neg),
+      .frac_u      (pre_frac_u),
+      .path_found  (pre_path_found),
+      .path_pos    (pre_path_pos),
+      .lobe_taps   (pre_lobe_taps),
+      .done        (pre_done),
+      .index       (pre_index),
+      .pdoa        (pre_pdoa)
   );
 
   // ==========================================================================
@@ -302,7 +363,6 @@ module nvu_fp (
   reg                     sts_tap_valid_q;
   reg [NVU_FP_STS_AW-1:0] sts_tap_q;
   reg                     sts_tap_last_q;
-  reg                     sts_sel_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -311,7 +371,6 @@ module nvu_fp (
       sts_tap_valid_q <= 1'b0;
       sts_tap_q       <= {NVU_FP_STS_AW{1'b0}};
       sts_tap_last_q  <= 1'b0;
-      sts_sel_q       <= 1'b0;
     end else if (seq_abort) begin
       fp_sts_rd       <= 1'b0;
       fp_sts_addr     <= {NVU_FP_STS_AW{1'b0}};
@@ -324,7 +383,6 @@ module nvu_fp (
       if (sts_done && sts_frame && !fp_sts_rd) begin
         fp_sts_rd   <= 1'b1;
         fp_sts_addr <= {NVU_FP_STS_AW{1'b0}};
-        sts_sel_q   <= cfg_chain;
       end else if (fp_sts_rd) begin
         fp_sts_rd   <= ~&fp_sts_addr;
         fp_sts_addr <= fp_sts_addr + 1'b1;
@@ -333,79 +391,123 @@ module nvu_fp (
   end
 
   // ==========================================================================
-  // STS stream, search and refinement
+  // STS chain streams
   // ==========================================================================
   localparam signed [NVU_FP_POS_W-1:0] STS_WIN = NVU_FP_STS_WIN;
 
-  wire                        sts_chain_done;
-  wire [    NVU_FP_MAG_W-1:0] sts_chain_peak;
-  wire [       NVU_TAP_W-1:0] sts_chain_peak_tap;
-  wire [   NVU_FP_NSUM_W-1:0] sts_chain_noise_sum;
-  wire [NVU_FP_WIN_MAG_W-1:0] sts_chain_win;
-  wire                        sts_rotate;
-  wire [    NVU_FP_MAG_W-1:0] sts_head_mag;
-  wire [       NVU_CIR_W-1:0] sts_head_i;
-  wire [       NVU_CIR_W-1:0] sts_head_q;
-  wire                        sts_mag_valid;
-  wire [       NVU_TAP_W-1:0] sts_mag_index;
-  wire [    NVU_FP_MAG_W-1:0] sts_mag;
+  // Chain 1 is read in step with chain 0, which paces both
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                 NVU_CHAINS-1:0] sts_chain_done;
+  wire [                 NVU_CHAINS-1:0] sts_mag_valid;
+  wire [       NVU_CHAINS*NVU_TAP_W-1:0] sts_mag_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [    NVU_CHAINS*NVU_FP_MAG_W-1:0] sts_chain_peak;
+  wire [       NVU_CHAINS*NVU_TAP_W-1:0] sts_chain_peak_tap;
+  wire [   NVU_CHAINS*NVU_FP_NSUM_W-1:0] sts_chain_noise_sum;
+  wire [NVU_CHAINS*NVU_FP_WIN_MAG_W-1:0] sts_chain_win;
+  wire                                   sts_rotate;
+  wire [    NVU_CHAINS*NVU_FP_MAG_W-1:0] sts_head_mag;
+  wire [       NVU_CHAINS*NVU_CIR_W-1:0] sts_head_i;
+  wire [       NVU_CHAINS*NVU_CIR_W-1:0] sts_head_q;
+  wire [    NVU_CHAINS*NVU_FP_MAG_W-1:0] sts_mag;
 
-  nvu_fp_chain u_sts_chain (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .flush          (seq_abort),
-      .dsp_valid      (sts_tap_valid_q),
-      .dsp_tap        ({{(NVU_TAP_W - NVU_FP_STS_AW) {1'b0}}, sts_tap_q}),
-      .dsp_i          (sts_cir_i[sts_sel_q*NVU_CIR_W+:NVU_CIR_W]),
-      .dsp_q          (sts_cir_q[sts_sel_q*NVU_CIR_W+:NVU_CIR_W]),
-      .dsp_done       (sts_tap_last_q),
-      .win_start      (STS_WIN),
-      .noise_start    ({NVU_FP_POS_W{1'b0}}),
-      .chain_done     (sts_chain_done),
-      .chain_peak     (sts_chain_peak),
-      .chain_peak_tap (sts_chain_peak_tap),
-      .chain_noise_sum(sts_chain_noise_sum),
-      .chain_win      (sts_chain_win),
-      .rotate         (sts_rotate),
-      .head_mag       (sts_head_mag),
-      .head_i         (sts_head_i),
-      .head_q         (sts_head_q),
-      .tap_mag_valid  (sts_mag_valid),
-      .tap_mag_index  (sts_mag_index),
-      .tap_mag        (sts_mag)
+  generate
+    for (chain = 0; chain < NVU_CHAINS; chain = chain + 1) begin : g_sts_chain
+      nvu_fp_chain u_sts_chain (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .flush          (seq_abort),
+          .dsp_valid      (sts_tap_valid_q),
+          .dsp_tap        ({{(NVU_TAP_W - NVU_FP_STS_AW) {1'b0}}, sts_tap_q}),
+          .dsp_i          (sts_cir_i[chain*NVU_CIR_W+:NVU_CIR_W]),
+          .dsp_q          (sts_cir_q[chain*NVU_CIR_W+:NVU_CIR_W]),
+          .dsp_done       (sts_tap_last_q),
+          .win_start      (STS_WIN),
+          .noise_start    ({NVU_FP_POS_W{1'b0}}),
+          .chain_done     (sts_chain_done[chain]),
+          .chain_peak     (sts_chain_peak[chain*NVU_FP_MAG_W+:NVU_FP_MAG_W]),
+          .chain_peak_tap (sts_chain_peak_tap[chain*NVU_TAP_W+:NVU_TAP_W]),
+          .chain_noise_sum(sts_chain_noise_sum[chain*NVU_FP_NSUM_W+:NVU_FP_NSUM_W]),
+          .chain_win      (sts_chain_win[chain*NVU_FP_WIN_MAG_W+:NVU_FP_WIN_MAG_W]),
+          .rotate         (sts_rotate),
+          .head_mag       (sts_head_mag[chain*NVU_FP_MAG_W+:NVU_FP_MAG_W]),
+          .head_i         (sts_head_i[chain*NVU_CIR_W+:NVU_CIR_W]),
+          .head_q         (sts_head_q[chain*NVU_CIR_W+:NVU_CIR_W]),
+          .tap_mag_valid  (sts_mag_valid[chain]),
+          .tap_mag_index  (sts_mag_index[chain*NVU_TAP_W+:NVU_TAP_W]),
+          .tap_mag        (sts_mag[chain*NVU_FP_MAG_W+:NVU_FP_MAG_W])
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
+  // STS combined stream, peak and trust level
+  // ==========================================================================
+  wire                     comb_valid;
+  wire [    NVU_TAP_W-1:0] comb_index;
+  wire [NVU_FP_CMAG_W-1:0] comb_mag;
+
+  assign comb_valid = sts_mag_valid[0];
+  assign comb_index = sts_mag_index[0+:NVU_TAP_W];
+  assign comb_mag = {1'b0, sts_mag[0+:NVU_FP_MAG_W]} + {1'b0, sts_mag[NVU_FP_MAG_W+:NVU_FP_MAG_W]};
+
+  wire [NVU_FP_CMAG_W-1:0] sts_peak_q;
+  wire [    NVU_TAP_W-1:0] sts_peak_tap_q;
+  wire                     sts_level_q;
+  wire [  NVU_FP_NSUM_W:0] sts_noise_sum;
+
+  assign sts_noise_sum = {1'b0, sts_chain_noise_sum[0+:NVU_FP_NSUM_W]} +
+      {1'b0, sts_chain_noise_sum[NVU_FP_NSUM_W+:NVU_FP_NSUM_W]};
+
+  nvu_fp_trust u_trust (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tap_valid  (comb_valid),
+      .tap_index  (comb_index),
+      .tap_mag    (comb_mag),
+      .reads_done (sts_chain_done[0]),
+      .noise_sum  (sts_noise_sum),
+      .cfg_sts_pnr(cfg_sts_pnr),
+      .peak       (sts_peak_q),
+      .peak_tap   (sts_peak_tap_q),
+      .level      (sts_level_q)
   );
 
+  // ==========================================================================
+  // STS search and refinement
+  // ==========================================================================
   wire                     sts_srch_done;
   wire                     sts_srch_found;
   wire [NVU_FP_SLOT_W-1:0] sts_srch_slot;
   wire [ NVU_FP_MAG_W-1:0] sts_srch_peak;
-  wire [    NVU_TAP_W-1:0] sts_srch_peak_tap;
-  // The STS search reports no accumulation count, and the trust test forms
-  // its own noise floor from the chain sum
+  // The trust test and the refinement take the combined figures, so the
+  // per-chain figures of the STS search are not used
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [    NVU_TAP_W-1:0] sts_srch_peak_tap;
   wire [ NVU_FP_MAG_W-1:0] sts_srch_noise;
   wire [ NVU_ACCCNT_W-1:0] sts_srch_acc;
   wire [NVU_FP_SLOT_W-1:0] sts_srch_peak_slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Both chain inputs carry the selected STS chain
   nvu_fp_search #(
-      .COMBINE(0)
+      .WIN_PEAK(0)
   ) u_sts_search (
       .clk            (clk),
       .rst_n          (rst_n),
       .flush          (seq_abort),
-      .start          (sts_chain_done & ~seq_abort),
+      .start          (sts_chain_done[0] & ~seq_abort),
       .cfg_chain      (1'b0),
       .cfg_fp_noise   (cfg_fp_noise),
       .cfg_fp_peak    (cfg_fp_peak),
       .win_start      (STS_WIN),
       .noise_log2     (NVU_FP_STS_NLOG),
       .acc_count      ({NVU_ACCCNT_W{1'b0}}),
-      .chain_peak     ({NVU_CHAINS{sts_chain_peak}}),
-      .chain_peak_tap ({NVU_CHAINS{sts_chain_peak_tap}}),
-      .chain_noise_sum({NVU_CHAINS{sts_chain_noise_sum}}),
-      .chain_win      ({NVU_CHAINS{sts_chain_win}}),
+      .chain_peak     (sts_chain_peak),
+      .chain_peak_tap (sts_chain_peak_tap),
+      .chain_noise_sum(sts_chain_noise_sum),
+      .chain_win      (sts_chain_win),
+      .comb_peak      (sts_peak_q),
+      .comb_peak_tap  (sts_peak_tap_q),
       .srch_done      (sts_srch_done),
       .srch_found     (sts_srch_found),
       .srch_slot      (sts_srch_slot),
@@ -424,257 +526,87 @@ module nvu_fp (
   assign sts_origin = peak_pos + {{(NVU_FP_POS_W - NVU_FP_CFG_W) {cfg_sts_offset[NVU_FP_CFG_W-1]}},
                                   cfg_sts_offset};
   assign sts_base = sts_origin + STS_WIN;
-  assign sts_peak_pos = sts_origin + {{(NVU_FP_POS_W - NVU_TAP_W) {1'b0}}, sts_srch_peak_tap};
+  assign sts_peak_pos = sts_origin + {{(NVU_FP_POS_W - NVU_TAP_W) {1'b0}}, sts_peak_tap_q};
+
+  wire                      sts_energy_valid;
+  wire [NVU_FP_RATIO_W-1:0] sts_energy_1;
+  wire [NVU_FP_RATIO_W-1:0] sts_energy_sum;
+  wire                      sts_frac_valid;
+  wire                      sts_frac_neg;
+  wire [  NVU_FP_TPL_W-1:0] sts_frac_u;
+  wire                      sts_path_found;
+  wire [  NVU_FP_POS_W-1:0] sts_path_pos;
+  wire [ NVU_FP_TAPS_W-1:0] sts_lobe_taps;
+  // No STS amplitude is reported
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  NVU_FP_MAG_W-1:0] sts_amp;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  nvu_fp_refine u_sts_refine (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (seq_abort),
+      .start       (sts_srch_done),
+      .sel_chain   (1'b0),
+      .found       (sts_srch_found),
+      .edge_slot   (sts_srch_slot),
+      .tap_base    (sts_base),
+      .peak_pos    (sts_peak_pos),
+      .peak_mag    (sts_srch_peak),
+      .span        (cfo_span_sts),
+      .rotate      (sts_rotate),
+      .head_mag    (sts_head_mag),
+      .head_i      (sts_head_i),
+      .head_q      (sts_head_q),
+      .energy_valid(sts_energy_valid),
+      .energy_1    (sts_energy_1),
+      .energy_sum  (sts_energy_sum),
+      .frac_valid  (sts_frac_valid),
+      .frac_neg    (sts_frac_neg),
+      .frac_u      (sts_frac_u),
+      .path_found  (sts_path_found),
+      .path_pos    (sts_path_pos),
+      .lobe_taps   (sts_lobe_taps),
+      .amp         (sts_amp)
+  );
 
   wire                      sts_ref_done;
   wire [NVU_FP_INDEX_W-1:0] sts_ref_index;
-  // The STS refinement measures no phase difference, and its amplitude is
-  // not reported
+  // The STS phase difference only serves its own referral
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [  NVU_FP_MAG_W-1:0] sts_ref_amp;
   wire [NVU_FP_ANGLE_W-1:0] sts_ref_pdoa;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  nvu_fp_refine #(
-      .PDOA_EN(0)
-  ) u_sts_refine (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (seq_abort),
-      .start    (sts_srch_done),
-      .sel_chain(1'b0),
-      .found    (sts_srch_found),
-      .edge_slot(sts_srch_slot),
-      .tap_base (sts_base),
-      .peak_pos (sts_peak_pos),
-      .peak_mag (sts_srch_peak),
-      .span     (cfo_res_span),
-      .rotate   (sts_rotate),
-      .head_mag ({NVU_CHAINS{sts_head_mag}}),
-      .head_i   ({NVU_CHAINS{sts_head_i}}),
-      .head_q   ({NVU_CHAINS{sts_head_q}}),
-      .done     (sts_ref_done),
-      .index    (sts_ref_index),
-      .amp      (sts_ref_amp),
-      .pdoa     (sts_ref_pdoa)
+  nvu_fp_refer u_sts_refer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (seq_abort),
+      .carrier     (carrier_q),
+      .energy_valid(sts_energy_valid),
+      .energy_1    (sts_energy_1),
+      .energy_sum  (sts_energy_sum),
+      .frac_valid  (sts_frac_valid),
+      .frac_neg    (sts_frac_neg),
+      .frac_u      (sts_frac_u),
+      .path_found  (sts_path_found),
+      .path_pos    (sts_path_pos),
+      .lobe_taps   (sts_lobe_taps),
+      .done        (sts_ref_done),
+      .index       (sts_ref_index),
+      .pdoa        (sts_ref_pdoa)
   );
-
-  // ==========================================================================
-  // STS sidelobe level
-  // ==========================================================================
-  // A forged STS still carries a pulse every P samples, so its CIR repeats the
-  // channel every P taps with random gains. The taps a multiple of eight away
-  // from the peak hold these copies. Each class of taps congruent modulo eight
-  // keeps its three largest m and the sum of the others, so the sum over the
-  // five smaller sidelobe taps of the peak's class is ready at the last read.
-  reg     [      NVU_FP_MAG_W-1:0] class_first_q [0:NVU_FP_STS_CLASSES-1];
-  reg     [      NVU_FP_MAG_W-1:0] class_second_q[0:NVU_FP_STS_CLASSES-1];
-  reg     [      NVU_FP_MAG_W-1:0] class_third_q [0:NVU_FP_STS_CLASSES-1];
-  reg     [     NVU_FP_SIDE_W-1:0] class_rest_q  [0:NVU_FP_STS_CLASSES-1];
-  integer                          class_index;
-
-  wire    [NVU_FP_STS_CLASS_W-1:0] sts_mag_class;
-  wire                             sts_mag_first;
-  wire    [      NVU_FP_MAG_W-1:0] class_first;
-  wire    [      NVU_FP_MAG_W-1:0] class_second;
-  wire    [      NVU_FP_MAG_W-1:0] class_third;
-  wire    [     NVU_FP_SIDE_W-1:0] class_rest;
-  wire                             above_first;
-  wire                             above_second;
-  wire                             above_third;
-  wire    [      NVU_FP_MAG_W-1:0] new_first;
-  wire    [      NVU_FP_MAG_W-1:0] new_second;
-  wire    [      NVU_FP_MAG_W-1:0] new_third;
-  wire    [     NVU_FP_SIDE_W-1:0] new_rest;
-
-  assign sts_mag_class = sts_mag_index[NVU_FP_STS_CLASS_W-1:0];
-  assign sts_mag_first = ~|sts_mag_index[NVU_TAP_W-1:NVU_FP_STS_CLASS_W];
-  assign class_first = class_first_q[sts_mag_class];
-  assign class_second = class_second_q[sts_mag_class];
-  assign class_third = class_third_q[sts_mag_class];
-  assign class_rest = class_rest_q[sts_mag_class];
-  assign above_first = sts_mag > class_first;
-  assign above_second = sts_mag > class_second;
-  assign above_third = sts_mag > class_third;
-
-  // The tap that leaves the three largest joins the rest
-  assign new_first = above_first ? sts_mag : class_first;
-  assign new_second = above_first ? class_first : (above_second ? sts_mag : class_second);
-  assign new_third = above_second ? class_second : (above_third ? sts_mag : class_third);
-  assign new_rest = class_rest + {{(NVU_FP_SIDE_W - NVU_FP_MAG_W) {1'b0}},
-                                  (above_third ? class_third : sts_mag)};
-
-  // The first eight STS taps reload their classes
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (class_index = 0; class_index < NVU_FP_STS_CLASSES; class_index = class_index + 1) begin
-        class_first_q[class_index]  <= {NVU_FP_MAG_W{1'b0}};
-        class_second_q[class_index] <= {NVU_FP_MAG_W{1'b0}};
-        class_third_q[class_index]  <= {NVU_FP_MAG_W{1'b0}};
-        class_rest_q[class_index]   <= {NVU_FP_SIDE_W{1'b0}};
-      end
-    end else if (sts_mag_valid) begin
-      for (class_index = 0; class_index < NVU_FP_STS_CLASSES; class_index = class_index + 1) begin
-        if (sts_mag_class == class_index[NVU_FP_STS_CLASS_W-1:0]) begin
-          if (sts_mag_first) begin
-            class_first_q[class_index]  <= sts_mag;
-            class_second_q[class_index] <= {NVU_FP_MAG_W{1'b0}};
-            class_third_q[class_index]  <= {NVU_FP_MAG_W{1'b0}};
-            class_rest_q[class_index]   <= {NVU_FP_SIDE_W{1'b0}};
-          end else begin
-            class_first_q[class_index]  <= new_first;
-            class_second_q[class_index] <= new_second;
-            class_third_q[class_index]  <= new_third;
-            class_rest_q[class_index]   <= new_rest;
-          end
-        end
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Trust level
-  // ==========================================================================
-  // Trust needs peak >= 5 x floor and 40 x peak + 5 x PNR x floor >= PNR x
-  // side sum. The stages run freely from the figures taken at sts_chain_done
-  // and settle within six cycles, long before sts_ref_done samples them.
-  localparam integer PNR_HALF_W = NVU_FP_SIDE_W + 4;
-
-  reg  [ NVU_FP_SIDE_W-1:0] side_sum_q;
-  reg  [  NVU_FP_MAG_W-1:0] floor_q;
-  reg  [  NVU_FP_MAG_W-1:0] trust_peak_q;
-  reg  [ NVU_FP_SIDE_W-1:0] floor_side_q;
-  reg  [ NVU_FP_SIDE_W-1:0] floor_limit_q;
-  reg  [NVU_FP_TRUST_W-1:0] peak_forty_q;
-  reg  [    PNR_HALF_W-1:0] side_lo_q;
-  reg  [    PNR_HALF_W-1:0] side_hi_q;
-  reg  [    PNR_HALF_W-1:0] floor_lo_q;
-  reg  [    PNR_HALF_W-1:0] floor_hi_q;
-  reg                       above_floor_q;
-  reg  [NVU_FP_TRUST_W-1:0] side_prod_q;
-  reg  [NVU_FP_TRUST_W-1:0] floor_prod_q;
-  reg  [NVU_FP_TRUST_W-1:0] peak_side_q;
-  reg                       level_ok_q;
-
-  // Only the mean of the eight noise taps is kept
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ NVU_FP_NSUM_W-1:0] sts_noise_mean;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ NVU_FP_SIDE_W-1:0] floor_ext;
-  wire [ NVU_FP_SIDE_W-1:0] trust_peak_ext;
-
-  assign sts_noise_mean = sts_chain_noise_sum >> NVU_FP_STS_NLOG;
-  assign floor_ext = {{(NVU_FP_SIDE_W - NVU_FP_MAG_W) {1'b0}}, floor_q};
-  assign trust_peak_ext = {{(NVU_FP_SIDE_W - NVU_FP_MAG_W) {1'b0}}, trust_peak_q};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      side_sum_q    <= {NVU_FP_SIDE_W{1'b0}};
-      floor_q       <= {NVU_FP_MAG_W{1'b0}};
-      trust_peak_q  <= {NVU_FP_MAG_W{1'b0}};
-      floor_side_q  <= {NVU_FP_SIDE_W{1'b0}};
-      floor_limit_q <= {NVU_FP_SIDE_W{1'b0}};
-      peak_forty_q  <= {NVU_FP_TRUST_W{1'b0}};
-      side_lo_q     <= {PNR_HALF_W{1'b0}};
-      side_hi_q     <= {PNR_HALF_W{1'b0}};
-      floor_lo_q    <= {PNR_HALF_W{1'b0}};
-      floor_hi_q    <= {PNR_HALF_W{1'b0}};
-      above_floor_q <= 1'b0;
-      side_prod_q   <= {NVU_FP_TRUST_W{1'b0}};
-      floor_prod_q  <= {NVU_FP_TRUST_W{1'b0}};
-      peak_side_q   <= {NVU_FP_TRUST_W{1'b0}};
-      level_ok_q    <= 1'b0;
-    end else begin
-      if (sts_chain_done) begin
-        side_sum_q   <= class_rest_q[sts_chain_peak_tap[NVU_FP_STS_CLASS_W-1:0]];
-        floor_q      <= sts_noise_mean[NVU_FP_MAG_W-1:0];
-        trust_peak_q <= sts_chain_peak;
-      end
-
-      // Constant multiples
-      floor_side_q <= floor_ext * NVU_FP_SIDE_KEPT;
-      floor_limit_q <= floor_ext * NVU_FP_STS_FLOOR;
-      peak_forty_q <= {{(NVU_FP_TRUST_W - NVU_FP_MAG_W) {1'b0}}, trust_peak_q} * NVU_FP_PEAK_SCALE;
-
-      // PNR products
-      side_lo_q <= cfg_sts_pnr[3:0] * side_sum_q;
-      side_hi_q <= cfg_sts_pnr[7:4] * side_sum_q;
-      floor_lo_q <= cfg_sts_pnr[3:0] * floor_side_q;
-      floor_hi_q <= cfg_sts_pnr[7:4] * floor_side_q;
-
-      // Both sides of the compare
-      above_floor_q <= trust_peak_ext >= floor_limit_q;
-      side_prod_q <= {side_hi_q, 4'd0} + {5'd0, side_lo_q};
-      floor_prod_q <= {floor_hi_q, 4'd0} + {5'd0, floor_lo_q};
-      peak_side_q <= peak_forty_q + floor_prod_q;
-      level_ok_q <= above_floor_q && (peak_side_q >= side_prod_q);
-    end
-  end
-
-  // ==========================================================================
-  // Agreement
-  // ==========================================================================
-  reg                              agr_valid_q;
-  reg                              agr_found_q;
-  reg                              agr_level_q;
-  reg signed  [ NVU_FP_DIFF_W-1:0] diff_q;
-  reg         [NVU_FP_INDEX_W-1:0] sts_index_q;
-
-  wire signed [ NVU_FP_DIFF_W-1:0] sts_ref;
-  wire signed [ NVU_FP_DIFF_W-1:0] pre_ref;
-
-  assign sts_ref = $signed(
-      {3'b000, sts_ref_index}
-  ) - $signed(
-      {{(NVU_FP_DIFF_W - NVU_FP_INDEX_W) {cfo_res_sts[NVU_FP_INDEX_W-1]}}, cfo_res_sts}
-  );
-  assign pre_ref = $signed(
-      {3'b000, pre_index}
-  ) - $signed(
-      {{(NVU_FP_DIFF_W - NVU_FP_INDEX_W) {cfo_res_mean[NVU_FP_INDEX_W-1]}}, cfo_res_mean}
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      agr_valid_q <= 1'b0;
-      agr_found_q <= 1'b0;
-      agr_level_q <= 1'b0;
-      diff_q      <= {NVU_FP_DIFF_W{1'b0}};
-      sts_index_q <= {NVU_FP_INDEX_W{1'b0}};
-    end else begin
-      agr_valid_q <= sts_ref_done & ~seq_abort;
-      if (sts_ref_done) begin
-        agr_found_q <= sts_srch_found;
-        agr_level_q <= level_ok_q;
-        diff_q      <= sts_ref - pre_ref;
-        sts_index_q <= sts_ref_index;
-      end
-    end
-  end
-
-  wire [NVU_FP_DIFF_W-1:0] diff_abs;
-  wire [NVU_FP_DIFF_W-1:0] margin_units;
-  wire                     sts_trusted;
-  wire                     sts_agrees;
-
-  assign diff_abs     = diff_q[NVU_FP_DIFF_W-1] ? -diff_q : diff_q;
-  assign margin_units = {{(NVU_FP_DIFF_W - NVU_FP_CFG_W - 3) {1'b0}}, cfg_sts_margin, 3'd0};
-  assign sts_trusted  = agr_found_q && agr_level_q;
-  assign sts_agrees   = sts_trusted && (diff_abs <= margin_units);
-
-  reg                       sts_ready_q;
-  reg                       sts_valid_q;
-  reg                       sts_attack_q;
-  reg  [NVU_FP_INDEX_W-1:0] sts_result_q;
 
   // ==========================================================================
   // Results
   // ==========================================================================
-  // In a frame with STS the preamble results wait for the STS agreement, so
+  // In a frame with STS the preamble results wait for the STS result, so
   // every output changes in one fp_done.
   // The STS mode is taken with the despread pair, because the active set may
   // change before a frame whose STS failed is followed by the next despread.
   reg                       pre_ready_q;
+  reg                       sts_ready_q;
+  reg                       sts_trust_q;
+  reg  [NVU_FP_INDEX_W-1:0] sts_result_q;
   reg                       job_sts_q;
   wire                      commit;
 
@@ -692,8 +624,7 @@ module nvu_fp (
     if (!rst_n) begin
       pre_ready_q  <= 1'b0;
       sts_ready_q  <= 1'b0;
-      sts_valid_q  <= 1'b0;
-      sts_attack_q <= 1'b0;
+      sts_trust_q  <= 1'b0;
       sts_result_q <= {NVU_FP_INDEX_W{1'b0}};
     end else if (seq_abort || commit || search_start) begin
       pre_ready_q <= 1'b0;
@@ -702,11 +633,10 @@ module nvu_fp (
       if (pre_done) begin
         pre_ready_q <= 1'b1;
       end
-      if (agr_valid_q) begin
+      if (sts_ref_done) begin
         sts_ready_q  <= 1'b1;
-        sts_valid_q  <= sts_agrees;
-        sts_attack_q <= ~sts_agrees;
-        sts_result_q <= sts_index_q;
+        sts_trust_q  <= sts_srch_found && sts_level_q;
+        sts_result_q <= sts_ref_index;
       end
     end
   end
@@ -721,8 +651,7 @@ module nvu_fp (
       fp_acc_count <= {NVU_ACCCNT_W{1'b0}};
       fp_pdoa      <= {NVU_FP_ANGLE_W{1'b0}};
       fp_sts_index <= {NVU_FP_INDEX_W{1'b0}};
-      fp_sts_valid <= 1'b0;
-      fp_attack    <= 1'b0;
+      fp_sts_trust <= 1'b0;
     end else begin
       fp_done <= commit;
       if (commit) begin
@@ -733,8 +662,7 @@ module nvu_fp (
         fp_acc_count <= pre_srch_acc;
         fp_pdoa      <= pre_pdoa;
         fp_sts_index <= job_sts_q ? sts_result_q : {NVU_FP_INDEX_W{1'b0}};
-        fp_sts_valid <= job_sts_q && sts_valid_q;
-        fp_attack    <= job_sts_q && sts_attack_q;
+        fp_sts_trust <= job_sts_q && sts_trust_q;
       end
     end
   end

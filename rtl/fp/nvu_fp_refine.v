@@ -1,9 +1,7 @@
 // ============================================================================
-// nvu_fp_refine.v : lobe tap, fraction and phase difference
+// nvu_fp_refine.v : lobe tap, ratio and fraction
 // ============================================================================
-module nvu_fp_refine #(
-    parameter integer PDOA_EN = 1
-) (
+module nvu_fp_refine (
     clk,
     rst_n,
     flush,
@@ -19,10 +17,16 @@ module nvu_fp_refine #(
     head_mag,
     head_i,
     head_q,
-    done,
-    index,
-    amp,
-    pdoa
+    energy_valid,
+    energy_1,
+    energy_sum,
+    frac_valid,
+    frac_neg,
+    frac_u,
+    path_found,
+    path_pos,
+    lobe_taps,
+    amp
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -40,18 +44,21 @@ module nvu_fp_refine #(
   input signed [NVU_FP_POS_W-1:0] tap_base;
   input signed [NVU_FP_POS_W-1:0] peak_pos;
   input wire [NVU_FP_MAG_W-1:0] peak_mag;
-  // The span bin takes the top four bits
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [NVU_FP_SPAN_W-1:0] span;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire rotate;
   input wire [NVU_CHAINS*NVU_FP_MAG_W-1:0] head_mag;
   input wire [NVU_CHAINS*NVU_CIR_W-1:0] head_i;
   input wire [NVU_CHAINS*NVU_CIR_W-1:0] head_q;
-  output reg done;
-  output reg [NVU_FP_INDEX_W-1:0] index;
+  output wire energy_valid;
+  output wire [NVU_FP_RATIO_W-1:0] energy_1;
+  output wire [NVU_FP_RATIO_W-1:0] energy_sum;
+  output reg frac_valid;
+  output reg frac_neg;
+  output reg [NVU_FP_TPL_W-1:0] frac_u;
+  output reg path_found;
+  output reg signed [NVU_FP_POS_W-1:0] path_pos;
+  output wire [NVU_FP_TAPS_W-1:0] lobe_taps;
   output reg [NVU_FP_MAG_W-1:0] amp;
-  output reg [NVU_FP_ANGLE_W-1:0] pdoa;
 
   localparam integer CPLX_W = 2 * NVU_CIR_W;
   localparam integer PAIR_W = NVU_CHAINS * CPLX_W;
@@ -264,7 +271,7 @@ module nvu_fp_refine #(
   // ==========================================================================
   // v_q[chain][tap][part], tap 0, 1, 2 for slots l - 1, l, l + 1, part 0 I
   reg                         vs_valid_q;
-  reg signed [NVU_FP_V_W-1:0] v_q        [0:11];
+  reg signed [NVU_FP_V_W-1:0] v_q        [0:NVU_FP_LOBE_PARTS-1];
   integer                     v_chain;
   integer                     v_tap;
 
@@ -288,7 +295,7 @@ module nvu_fp_refine #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vs_valid_q <= 1'b0;
-      for (v_chain = 0; v_chain < 12; v_chain = v_chain + 1) begin
+      for (v_chain = 0; v_chain < NVU_FP_LOBE_PARTS; v_chain = v_chain + 1) begin
         v_q[v_chain] <= {NVU_FP_V_W{1'b0}};
       end
     end else begin
@@ -411,11 +418,8 @@ module nvu_fp_refine #(
   reg                              num_neg_q;
   reg         [NVU_FP_RATIO_W-1:0] num_abs_q;
   reg signed  [NVU_FP_RATIO_W-1:0] den_q;
-  // Chain energies feed the referral, absent without PDoA
-  /* verilator lint_off UNUSEDSIGNAL */
   reg         [NVU_FP_RATIO_W-1:0] energy_1_q;
   reg signed  [NVU_FP_RATIO_W-1:0] energy_sum_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wire signed [NVU_FP_RATIO_W-1:0] sum_a;
   wire signed [NVU_FP_RATIO_W-1:0] sum_b;
@@ -464,26 +468,41 @@ module nvu_fp_refine #(
       .quotient(div_quotient)
   );
 
+  assign energy_valid = term_valid_q;
+  assign energy_1     = energy_1_q;
+  assign energy_sum   = energy_sum_q;
+
   // ==========================================================================
   // Fraction table
   // ==========================================================================
-  // One table port serves both points, the lower one first. The span is
-  // taken here, as late as possible, to give the offset tracker time.
-  reg  [              3:0] span_bin_q;
-  reg                      tpl_first_q;
-  reg                      tpl_second_q;
-  reg                      tpl_ready_q;
-  reg  [              5:0] tpl_point_q;
-  reg  [              4:0] tpl_rest_q;
-  reg  [ NVU_FP_TPL_W-1:0] tpl_low_q;
-  reg  [ NVU_FP_TPL_W-1:0] tpl_high_q;
+  // One table port serves both span points, the lower one first. Each read
+  // returns ratio points j and j + 1. The span is taken here, as late as
+  // possible, to give the offset tracker time.
+  localparam integer BIN_W = NVU_FP_SPAN_BIN_W;
+  localparam integer SREST_W = NVU_FP_SPAN_REST_W;
+  localparam integer POINT_W = NVU_FP_POINT_W;
+  localparam integer QREST_W = NVU_FP_POINT_REST_W;
+  localparam integer TPL_W = NVU_FP_TPL_W;
+  localparam integer MIX_W = NVU_FP_MIX_W;
+  localparam integer BLEND_W = NVU_FP_BLEND_W;
+  localparam [QREST_W:0] POINT_STEP = 1 << QREST_W;
+  localparam [SREST_W:0] SPAN_STEP = 1 << SREST_W;
+  localparam [BLEND_W-1:0] BLEND_HALF = 1 << (NVU_FP_BLEND_SHIFT - 1);
 
-  wire [              5:0] tpl_next;
-  wire [NVU_FP_TPL_AW-1:0] rom_index;
-  wire [ NVU_FP_TPL_W-1:0] rom_value;
+  reg                          tpl_first_q;
+  reg                          tpl_second_q;
+  reg                          tpl_ready_q;
+  reg  [            BIN_W-1:0] span_bin_q;
+  reg  [          SREST_W-1:0] span_rest_q;
+  reg  [          POINT_W-1:0] tpl_point_q;
+  reg  [          QREST_W-1:0] tpl_rest_q;
+  reg  [NVU_FP_TPL_PAIR_W-1:0] tpl_low_q;
+  reg  [NVU_FP_TPL_PAIR_W-1:0] tpl_high_q;
 
-  assign tpl_next  = tpl_point_q[5] ? tpl_point_q : tpl_point_q + 6'd1;
-  assign rom_index = {span_bin_q, tpl_second_q ? tpl_next : tpl_point_q};
+  wire [    NVU_FP_TPL_AW-1:0] rom_index;
+  wire [NVU_FP_TPL_PAIR_W-1:0] rom_value;
+
+  assign rom_index = {{1'b0, span_bin_q} + {{BIN_W{1'b0}}, tpl_second_q}, tpl_point_q};
 
   nvu_fp_tpl_rom u_tpl_rom (
       .rom_index(rom_index),
@@ -495,19 +514,19 @@ module nvu_fp_refine #(
       tpl_first_q  <= 1'b0;
       tpl_second_q <= 1'b0;
       tpl_ready_q  <= 1'b0;
-      span_bin_q   <= 4'd0;
-      tpl_point_q  <= 6'd0;
-      tpl_rest_q   <= 5'd0;
-      tpl_low_q    <= {NVU_FP_TPL_W{1'b0}};
-      tpl_high_q   <= {NVU_FP_TPL_W{1'b0}};
+      span_bin_q   <= {BIN_W{1'b0}};
+      span_rest_q  <= {SREST_W{1'b0}};
+      tpl_point_q  <= {POINT_W{1'b0}};
+      tpl_rest_q   <= {QREST_W{1'b0}};
+      tpl_low_q    <= {NVU_FP_TPL_PAIR_W{1'b0}};
+      tpl_high_q   <= {NVU_FP_TPL_PAIR_W{1'b0}};
     end else begin
       tpl_first_q  <= div_done & ~flush;
       tpl_second_q <= tpl_first_q & ~flush;
       tpl_ready_q  <= tpl_second_q & ~flush;
       if (div_done) begin
-        span_bin_q  <= span[NVU_FP_SPAN_W-1:NVU_FP_SPAN_W-4];
-        tpl_point_q <= div_quotient[NVU_FP_Q_W-1:5];
-        tpl_rest_q  <= div_quotient[4:0];
+        {span_bin_q, span_rest_q} <= span;
+        {tpl_point_q, tpl_rest_q} <= div_quotient;
       end
       if (tpl_first_q) begin
         tpl_low_q <= rom_value;
@@ -521,319 +540,86 @@ module nvu_fp_refine #(
   // ==========================================================================
   // Interpolated fraction
   // ==========================================================================
-  wire [NVU_FP_TPL_W-1:0] tpl_step;
-  // The low bits of the step product are dropped by the floor
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [NVU_FP_TPL_W+4:0] tpl_scaled;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign tpl_step   = tpl_high_q - tpl_low_q;
-  assign tpl_scaled = tpl_step * tpl_rest_q;
-
-  reg                    frac_valid_q;
-  // Bits [1:0] fall below the rounding to 1/128 sample
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [NVU_FP_TPL_W-1:0] frac_u_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frac_valid_q <= 1'b0;
-      frac_u_q     <= {NVU_FP_TPL_W{1'b0}};
-    end else begin
-      frac_valid_q <= tpl_ready_q & ~flush;
-      if (tpl_ready_q) begin
-        frac_u_q <= tpl_low_q + tpl_scaled[NVU_FP_TPL_W+4:5];
-      end
-    end
-  end
-
-  // ==========================================================================
-  // First path
-  // ==========================================================================
-  localparam integer SUM_W = NVU_FP_POS_W + NVU_FRAC_W + 1;
-  localparam [7:0] FRAC_MAX = NVU_FP_FRAC_MAX[7:0];
-  localparam signed [NVU_FP_FINE_W-1:0] FINE_MAX = NVU_FP_FRAC_MAX[NVU_FP_FINE_W-1:0];
-  localparam signed [NVU_FP_FINE_W-1:0] FINE_HALF = 4;
-
-  wire        [              7:0] frac_g;
-  wire        [              6:0] frac_mag;
-  wire signed [NVU_FP_FINE_W-1:0] frac_fine;
-  wire signed [ NVU_FP_POS_W-1:0] lobe_pos;
-  wire signed [ NVU_FP_POS_W-1:0] result_pos;
-  wire signed [NVU_FP_FINE_W-1:0] result_fine;
-
-  assign frac_g = ({1'b0, frac_u_q[NVU_FP_TPL_W-1:3]} + {7'd0, frac_u_q[2]});
-  assign frac_mag = (num_neg_q || (frac_g <= FRAC_MAX)) ? frac_g[6:0] : FRAC_MAX[6:0];
-  assign frac_fine = num_neg_q ? -$signed({2'b00, frac_u_q}) : $signed({2'b00, frac_u_q});
-  assign lobe_pos = base_q + $signed({{(NVU_FP_POS_W - NVU_FP_SLOT_W) {1'b0}}, lobe_slot_q});
-  assign result_pos = found_q ? lobe_pos : peak_pos_q;
-  assign result_fine = found_q ? frac_fine : {NVU_FP_FINE_W{1'b0}};
-
-  // Tap and fraction in 1/1024 sample to the index, rounded once
-  function automatic [NVU_FP_INDEX_W-1:0] path_index;
-    input signed [NVU_FP_POS_W-1:0] pos;
-    input signed [NVU_FP_FINE_W-1:0] fine;
-    reg signed [NVU_FP_FINE_W-1:0] rounded;
-    reg signed [SUM_W-1:0] total;
+  // Between ratio points first, one span point per cycle, then between the
+  // two span points with a single rounding
+  function automatic [MIX_W-1:0] mix_points;
+    input [NVU_FP_TPL_PAIR_W-1:0] pair;
+    input [QREST_W-1:0] rest;
+    reg [MIX_W-1:0] upper_weight;
+    reg [MIX_W-1:0] lower_weight;
     begin
-      rounded = (fine + FINE_HALF) >>> 3;
-      if (rounded > FINE_MAX) begin
-        rounded = FINE_MAX;
-      end
-      total = $signed({pos, {NVU_FRAC_W{1'b0}}}) +
-          $signed({{(SUM_W - NVU_FP_FINE_W) {rounded[NVU_FP_FINE_W-1]}}, rounded});
-      if (total < 0) begin
-        path_index = {NVU_FP_INDEX_W{1'b0}};
-      end else if (total > 65535) begin
-        path_index = {NVU_FP_INDEX_W{1'b1}};
-      end else begin
-        path_index = total[NVU_FP_INDEX_W-1:0];
-      end
+      upper_weight = {{(MIX_W - QREST_W) {1'b0}}, rest};
+      lower_weight = {{(MIX_W - QREST_W - 1) {1'b0}}, POINT_STEP} - upper_weight;
+      mix_points = lower_weight * {{(MIX_W - TPL_W) {1'b0}}, pair[TPL_W-1:0]} +
+          upper_weight * {{(MIX_W - TPL_W) {1'b0}}, pair[NVU_FP_TPL_PAIR_W-1:TPL_W]};
     end
   endfunction
 
-  // Weight and direction feed the interpolation, absent without PDoA
+  reg                mix_valid_q;
+  reg  [  MIX_W-1:0] mix_low_q;
+  reg  [  MIX_W-1:0] mix_high_q;
+
+  wire [BLEND_W-1:0] span_upper;
+  wire [BLEND_W-1:0] span_lower;
+  // The low bits fall below 1/1024 sample
   /* verilator lint_off UNUSEDSIGNAL */
-  reg       path_valid_q;
-  reg [6:0] weight_q;
-  reg       toward_plus_q;
+  wire [BLEND_W-1:0] blend;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign span_upper = {{(BLEND_W - SREST_W) {1'b0}}, span_rest_q};
+  assign span_lower = {{(BLEND_W - SREST_W - 1) {1'b0}}, SPAN_STEP} - span_upper;
+  assign blend = span_lower * {{(BLEND_W - MIX_W) {1'b0}}, mix_low_q} +
+      span_upper * {{(BLEND_W - MIX_W) {1'b0}}, mix_high_q} + BLEND_HALF;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      path_valid_q  <= 1'b0;
-      weight_q      <= 7'd0;
-      toward_plus_q <= 1'b0;
-      amp           <= {NVU_FP_MAG_W{1'b0}};
+      mix_valid_q <= 1'b0;
+      mix_low_q   <= {MIX_W{1'b0}};
+      mix_high_q  <= {MIX_W{1'b0}};
     end else begin
-      path_valid_q <= frac_valid_q & ~flush;
-      if (frac_valid_q) begin
-        weight_q      <= frac_mag;
-        toward_plus_q <= ~num_neg_q;
-        amp           <= found_q ? lobe_mag_q[sel_q*NVU_FP_MAG_W+:NVU_FP_MAG_W] : peak_mag_q;
+      mix_valid_q <= tpl_ready_q & ~flush;
+      if (tpl_second_q) begin
+        mix_low_q <= mix_points(tpl_low_q, tpl_rest_q);
+      end
+      if (tpl_ready_q) begin
+        mix_high_q <= mix_points(tpl_high_q, tpl_rest_q);
       end
     end
   end
 
   // ==========================================================================
-  // Phase difference
+  // Results
   // ==========================================================================
+  wire signed [NVU_FP_POS_W-1:0] lobe_pos;
+
+  assign lobe_pos = base_q + $signed({{(NVU_FP_POS_W - NVU_FP_SLOT_W) {1'b0}}, lobe_slot_q});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frac_valid <= 1'b0;
+      frac_neg   <= 1'b0;
+      frac_u     <= {TPL_W{1'b0}};
+      path_found <= 1'b0;
+      path_pos   <= {NVU_FP_POS_W{1'b0}};
+      amp        <= {NVU_FP_MAG_W{1'b0}};
+    end else begin
+      frac_valid <= mix_valid_q & ~flush;
+      if (mix_valid_q) begin
+        frac_neg   <= num_neg_q;
+        frac_u     <= blend[BLEND_W-1:NVU_FP_BLEND_SHIFT];
+        path_found <= found_q;
+        path_pos   <= found_q ? lobe_pos : peak_pos_q;
+        amp        <= found_q ? lobe_mag_q[sel_q*NVU_FP_MAG_W+:NVU_FP_MAG_W] : peak_mag_q;
+      end
+    end
+  end
+
+  // Scaled lobe taps for the phase difference, chain-major as in v_q
+  genvar tap_index;
+
   generate
-    if (PDOA_EN != 0) begin : g_pdoa
-      // Interpolation products, per chain I and Q of the lobe tap and neighbour
-      reg                             ip_valid_q;
-      reg signed  [   NVU_FP_Z_W-1:0] ip_near_q   [0:3];
-      reg signed  [   NVU_FP_Z_W-1:0] ip_far_q    [0:3];
-      wire signed [NVU_FP_WEIGHT_W:0] near_weight;
-      wire signed [NVU_FP_WEIGHT_W:0] far_weight;
-      integer                         part_no;
-
-      assign near_weight = $signed(9'd128) - $signed({2'b00, weight_q});
-      assign far_weight  = $signed({2'b00, weight_q});
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          ip_valid_q <= 1'b0;
-          for (part_no = 0; part_no < 4; part_no = part_no + 1) begin
-            ip_near_q[part_no] <= {NVU_FP_Z_W{1'b0}};
-            ip_far_q[part_no]  <= {NVU_FP_Z_W{1'b0}};
-          end
-        end else begin
-          ip_valid_q <= path_valid_q & ~flush;
-          if (path_valid_q) begin
-            for (part_no = 0; part_no < 4; part_no = part_no + 1) begin
-              ip_near_q[part_no] <= v_q[(part_no/2)*6+2+(part_no%2)] * near_weight;
-              ip_far_q[part_no] <= v_q[(part_no/2)*6+(toward_plus_q ? 4 : 0)+(part_no%2)]
-                  * far_weight;
-            end
-          end
-        end
-      end
-
-      // CORDIC operands, chain 1 follows chain 0 by one cycle
-      reg                               op_valid_q;
-      reg                               op_second_q;
-      reg signed  [NVU_FP_CORDIC_W-1:0] op_x_q      [0:1];
-      reg signed  [NVU_FP_CORDIC_W-1:0] op_y_q      [0:1];
-      wire signed [     NVU_FP_Z_W-1:0] z_sum       [0:3];
-      genvar z_index;
-
-      // The sums stay below 2^23, so the scaled value fits the CORDIC width
-      wire signed [NVU_FP_CORDIC_W-1:0] z_scaled[0:3];
-
-      for (z_index = 0; z_index < 4; z_index = z_index + 1) begin : g_z
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire signed [NVU_FP_Z_W-1:0] z_shifted;
-        /* verilator lint_on UNUSEDSIGNAL */
-
-        assign z_sum[z_index]    = ip_near_q[z_index] + ip_far_q[z_index];
-        assign z_shifted         = z_sum[z_index] >>> NVU_FP_Z_SHIFT;
-        assign z_scaled[z_index] = z_shifted[NVU_FP_CORDIC_W-1:0];
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          op_valid_q  <= 1'b0;
-          op_second_q <= 1'b0;
-          op_x_q[0]   <= {NVU_FP_CORDIC_W{1'b0}};
-          op_y_q[0]   <= {NVU_FP_CORDIC_W{1'b0}};
-          op_x_q[1]   <= {NVU_FP_CORDIC_W{1'b0}};
-          op_y_q[1]   <= {NVU_FP_CORDIC_W{1'b0}};
-        end else begin
-          op_valid_q  <= ip_valid_q & ~flush;
-          op_second_q <= op_valid_q & ~flush;
-          if (ip_valid_q) begin
-            op_x_q[0] <= z_scaled[0];
-            op_y_q[0] <= z_scaled[1];
-            op_x_q[1] <= z_scaled[2];
-            op_y_q[1] <= z_scaled[3];
-          end
-        end
-      end
-
-      wire                      angle_valid;
-      wire [NVU_FP_ANGLE_W-1:0] angle;
-
-      nvu_fp_cordic u_cordic (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .flush    (flush),
-          .in_valid (op_valid_q | op_second_q),
-          .in_x     (op_second_q ? op_x_q[1] : op_x_q[0]),
-          .in_y     (op_second_q ? op_y_q[1] : op_y_q[0]),
-          .out_valid(angle_valid),
-          .out_angle(angle)
-      );
-
-      // Chain 0 angle leaves first
-      reg                      angle_second_q;
-      reg [NVU_FP_ANGLE_W-1:0] angle_first_q;
-      reg                      pdoa_valid_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          angle_second_q <= 1'b0;
-          angle_first_q  <= {NVU_FP_ANGLE_W{1'b0}};
-          pdoa_valid_q   <= 1'b0;
-          pdoa           <= {NVU_FP_ANGLE_W{1'b0}};
-        end else begin
-          pdoa_valid_q <= 1'b0;
-          if (flush) begin
-            angle_second_q <= 1'b0;
-          end else if (angle_valid) begin
-            angle_second_q <= ~angle_second_q;
-            if (angle_second_q) begin
-              pdoa_valid_q <= 1'b1;
-              pdoa         <= found_q ? (angle - angle_first_q) : {NVU_FP_ANGLE_W{1'b0}};
-            end else begin
-              angle_first_q <= angle;
-            end
-          end
-        end
-      end
-
-      // Weight of chain 1 in the sums, from the lobe slot energies. It runs
-      // beside the ratio and ends in the same cycle.
-      reg  [NVU_FP_Q_W-1:0] chain_weight_q;
-      wire                  weight_done;
-      wire [NVU_FP_Q_W-1:0] weight_quotient;
-
-      nvu_fp_div u_weight_div (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .flush   (flush),
-          .start   (term_valid_q),
-          .num_abs (energy_1_q),
-          .den     (energy_sum_q),
-          .done    (weight_done),
-          .quotient(weight_quotient)
-      );
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          chain_weight_q <= {NVU_FP_Q_W{1'b0}};
-        end else if (weight_done) begin
-          chain_weight_q <= weight_quotient;
-        end
-      end
-
-      // Path held for the referral
-      reg signed [ NVU_FP_POS_W-1:0] path_pos_q;
-      reg signed [NVU_FP_FINE_W-1:0] path_fine_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          path_pos_q  <= {NVU_FP_POS_W{1'b0}};
-          path_fine_q <= {NVU_FP_FINE_W{1'b0}};
-        end else if (frac_valid_q) begin
-          path_pos_q  <= result_pos;
-          path_fine_q <= result_fine;
-        end
-      end
-
-      // Referral to antenna 0, w x PDOA / (13 x 2^16) in 1/1024 sample
-      localparam integer SCALED_W = NVU_FP_REF_PROD_W + NVU_FP_REF_SCALE_W + 1;
-      localparam signed [SCALED_W-1:0] REF_HALF = {
-        {(SCALED_W - NVU_FP_REF_SHIFT) {1'b0}}, 1'b1, {(NVU_FP_REF_SHIFT - 1) {1'b0}}
-      };
-
-      reg                                 ref_prod_valid_q;
-      reg signed  [NVU_FP_REF_PROD_W-1:0] ref_prod_q;
-      reg                                 ref_valid_q;
-      reg signed  [     NVU_FP_REF_W-1:0] ref_q;
-
-      wire signed [         SCALED_W-1:0] ref_scaled;
-      wire signed [         SCALED_W-1:0] ref_rounded;
-      // Only the low bits of the shifted value can be set, R lies in -39 to 39
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [         SCALED_W-1:0] ref_shifted;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire signed [    NVU_FP_FINE_W-1:0] ref_fine;
-
-      assign ref_scaled = ref_prod_q * $signed({1'b0, NVU_FP_REF_SCALE});
-      assign ref_rounded = ref_scaled + REF_HALF;
-      assign ref_shifted = ref_rounded >>> NVU_FP_REF_SHIFT;
-      assign ref_fine = path_fine_q + $signed(
-          {{(NVU_FP_FINE_W - NVU_FP_REF_W) {ref_q[NVU_FP_REF_W-1]}}, ref_q}
-      );
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          ref_prod_valid_q <= 1'b0;
-          ref_prod_q       <= {NVU_FP_REF_PROD_W{1'b0}};
-          ref_valid_q      <= 1'b0;
-          ref_q            <= {NVU_FP_REF_W{1'b0}};
-          done             <= 1'b0;
-          index            <= {NVU_FP_INDEX_W{1'b0}};
-        end else begin
-          ref_prod_valid_q <= pdoa_valid_q & ~flush;
-          ref_valid_q      <= ref_prod_valid_q & ~flush;
-          done             <= ref_valid_q & ~flush;
-          if (pdoa_valid_q) begin
-            ref_prod_q <= $signed({1'b0, chain_weight_q}) * $signed(pdoa);
-          end
-          if (ref_prod_valid_q) begin
-            ref_q <= ref_shifted[NVU_FP_REF_W-1:0];
-          end
-          if (ref_valid_q) begin
-            index <= path_index(path_pos_q, ref_fine);
-          end
-        end
-      end
-    end else begin : g_no_pdoa
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          done  <= 1'b0;
-          pdoa  <= {NVU_FP_ANGLE_W{1'b0}};
-          index <= {NVU_FP_INDEX_W{1'b0}};
-        end else begin
-          done <= path_valid_q & ~flush;
-          if (frac_valid_q) begin
-            index <= path_index(result_pos, result_fine);
-          end
-        end
-      end
+    for (tap_index = 0; tap_index < NVU_FP_LOBE_PARTS; tap_index = tap_index + 1) begin : g_taps
+      assign lobe_taps[tap_index*NVU_FP_V_W+:NVU_FP_V_W] = v_q[tap_index];
     end
   endgenerate
 

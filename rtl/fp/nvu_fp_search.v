@@ -2,7 +2,7 @@
 // nvu_fp_search.v : thresholds and fixed-time leading-edge search
 // ============================================================================
 module nvu_fp_search #(
-    parameter integer COMBINE = 1
+    parameter integer WIN_PEAK = 1
 ) (
     clk,
     rst_n,
@@ -18,6 +18,8 @@ module nvu_fp_search #(
     chain_peak_tap,
     chain_noise_sum,
     chain_win,
+    comb_peak,
+    comb_peak_tap,
     srch_done,
     srch_found,
     srch_slot,
@@ -47,6 +49,11 @@ module nvu_fp_search #(
   input wire [NVU_CHAINS*NVU_TAP_W-1:0] chain_peak_tap;
   input wire [NVU_CHAINS*NVU_FP_NSUM_W-1:0] chain_noise_sum;
   input wire [NVU_CHAINS*NVU_FP_WIN_MAG_W-1:0] chain_win;
+  // The window tree replaces the combined peak of the whole stream
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NVU_FP_CMAG_W-1:0] comb_peak;
+  input wire [NVU_TAP_W-1:0] comb_peak_tap;
+  /* verilator lint_on UNUSEDSIGNAL */
   output reg srch_done;
   output reg srch_found;
   output reg [NVU_FP_SLOT_W-1:0] srch_slot;
@@ -102,7 +109,7 @@ module nvu_fp_search #(
   end
 
   generate
-    if (COMBINE != 0) begin : g_tree
+    if (WIN_PEAK != 0) begin : g_tree
       // 32 to 8 entries, 8 to 2, then 2 to 1, one stage each
       reg     [ENTRY_W-1:0] level_a_q [                0:7];
       reg     [ENTRY_W-1:0] level_b_q [                0:1];
@@ -178,23 +185,20 @@ module nvu_fp_search #(
   wire [  NVU_FP_NSUM_W:0] noise_pair_mean;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign sel_go = (COMBINE != 0) ? tree_valid : start;
-  assign sel_chain = (COMBINE != 0) ? job_chain_q : cfg_chain;
-  assign sel_acc = (COMBINE != 0) ? job_acc_q : acc_count;
+  assign sel_go = (WIN_PEAK != 0) ? tree_valid : start;
+  assign sel_chain = (WIN_PEAK != 0) ? job_chain_q : cfg_chain;
+  assign sel_acc = (WIN_PEAK != 0) ? job_acc_q : acc_count;
   assign noise_sum = chain_noise_sum[sel_chain*NVU_FP_NSUM_W+:NVU_FP_NSUM_W];
   assign noise_mean = noise_sum >> noise_log2;
   assign noise_pair      = {1'b0, chain_noise_sum[0+:NVU_FP_NSUM_W]} +
       {1'b0, chain_noise_sum[NVU_FP_NSUM_W+:NVU_FP_NSUM_W]};
   assign noise_pair_mean = noise_pair >> noise_log2;
 
-  wire signed [NVU_FP_POS_W-1:0] rep_peak_pos;
+  wire signed [NVU_FP_POS_W-1:0] comb_peak_pos;
 
-  assign rep_peak_pos = {
-    {(NVU_FP_POS_W - NVU_TAP_W) {1'b0}}, chain_peak_tap[sel_chain*NVU_TAP_W+:NVU_TAP_W]
-  };
+  assign comb_peak_pos = {{(NVU_FP_POS_W - NVU_TAP_W) {1'b0}}, comb_peak_tap};
 
   reg                            sel_valid_q;
-  reg                            sel_chain_q;
   reg        [       CMAG_W-1:0] sel_peak_q;
   reg        [       CMAG_W-1:0] sel_noise_q;
   reg signed [ NVU_FP_POS_W-1:0] sel_limit_q;
@@ -207,7 +211,6 @@ module nvu_fp_search #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sel_valid_q     <= 1'b0;
-      sel_chain_q     <= 1'b0;
       sel_peak_q      <= {CMAG_W{1'b0}};
       sel_noise_q     <= {CMAG_W{1'b0}};
       sel_limit_q     <= {NVU_FP_POS_W{1'b0}};
@@ -219,20 +222,19 @@ module nvu_fp_search #(
     end else begin
       sel_valid_q <= sel_go & ~flush;
       if (sel_go) begin
-        sel_chain_q    <= sel_chain;
         rep_peak_q     <= chain_peak[sel_chain*NVU_FP_MAG_W+:NVU_FP_MAG_W];
         rep_peak_tap_q <= chain_peak_tap[sel_chain*NVU_TAP_W+:NVU_TAP_W];
         rep_noise_q    <= noise_mean[NVU_FP_MAG_W-1:0];
         sel_acc_q      <= sel_acc;
-        if (COMBINE != 0) begin
+        if (WIN_PEAK != 0) begin
           sel_peak_q      <= tree_peak;
           sel_noise_q     <= noise_pair_mean[CMAG_W-1:0];
           sel_limit_q     <= {{(NVU_FP_POS_W - NVU_FP_SLOT_W) {1'b0}}, tree_slot};
           sel_peak_slot_q <= tree_slot;
         end else begin
-          sel_peak_q      <= {1'b0, chain_peak[sel_chain*NVU_FP_MAG_W+:NVU_FP_MAG_W]};
-          sel_noise_q     <= {1'b0, noise_mean[NVU_FP_MAG_W-1:0]};
-          sel_limit_q     <= rep_peak_pos - win_start;
+          sel_peak_q      <= comb_peak;
+          sel_noise_q     <= noise_pair_mean[CMAG_W-1:0];
+          sel_limit_q     <= comb_peak_pos - win_start;
           sel_peak_slot_q <= {NVU_FP_SLOT_W{1'b0}};
         end
       end
@@ -339,20 +341,14 @@ module nvu_fp_search #(
   // ==========================================================================
   // Stage 4, per-slot compare
   // ==========================================================================
-  wire [NVU_FP_WIN_MAG_W-1:0] sel_win;
-  wire [ NVU_FP_WIN_TAPS-1:0] over_thr;
-
-  assign sel_win = chain_win[sel_chain_q*NVU_FP_WIN_MAG_W+:NVU_FP_WIN_MAG_W];
+  wire [NVU_FP_WIN_TAPS-1:0] over_thr;
 
   genvar over_slot;
 
   generate
     for (over_slot = 0; over_slot < NVU_FP_WIN_TAPS; over_slot = over_slot + 1) begin : g_over
-      wire [CMAG_W-1:0] slot_mag;
-
-      assign slot_mag = (COMBINE != 0) ? comb_mag[over_slot] :
-          {1'b0, sel_win[over_slot*NVU_FP_MAG_W+:NVU_FP_MAG_W]};
-      assign over_thr[over_slot] = ({{(NVU_FP_THR_W - CMAG_W) {1'b0}}, slot_mag} > thr_q);
+      assign over_thr[over_slot] =
+          ({{(NVU_FP_THR_W - CMAG_W) {1'b0}}, comb_mag[over_slot]} > thr_q);
     end
   endgenerate
 
