@@ -20,18 +20,17 @@ module nvu_fp_chk (
     input logic [ 7:0] cfg_sts_pnr,
     input logic        sts_frame,
     input logic        job_sts_q,
-    input logic        agr_level_q,
+    input logic        sts_level_q,
     input logic        fp_sts_rd,
     input logic [ 5:0] fp_sts_addr,
     input logic        pre_rotate,
     input logic        sts_rotate,
     input logic        fp_done,
-    input logic [15:0] fp_index,
+    input logic [18:0] fp_index,
     input logic [23:0] fp_amp,
     input logic [23:0] fp_peak,
-    input logic [15:0] fp_sts_index,
-    input logic        fp_sts_valid,
-    input logic        fp_attack,
+    input logic [18:0] fp_sts_index,
+    input logic        fp_sts_trust,
     input logic [ 1:0] chain_fin
 );
 
@@ -127,13 +126,13 @@ module nvu_fp_chk (
   end
 
   // ==========================================================================
-  // Peak seen in the STS reads
+  // Combined peak seen in the STS reads
   // ==========================================================================
   logic        sts_read_q;
   logic [ 5:0] sts_addr_q;
-  logic [23:0] sts_peak_mag;
+  logic [24:0] sts_peak_mag;
   logic [ 5:0] sts_peak_tap;
-  logic [23:0] sts_mag[64];
+  logic [24:0] sts_mag[64];
   logic signed [11:0] sts_peak_pos;
 
   assign sts_peak_pos = $signed({3'b000, cfg_cir_peak}) + $signed({{4{cfg_sts_offset[7]}}, cfg_sts_offset})
@@ -150,8 +149,9 @@ module nvu_fp_chk (
       sts_read_q <= fp_sts_rd && !seq_abort;
       sts_addr_q <= fp_sts_addr;
       if (sts_read_q) begin
-        logic [23:0] m;
-        m = modulus(sts_cir_i[cfg_chain*24+:24], sts_cir_q[cfg_chain*24+:24]);
+        logic [24:0] m;
+        m = 25'(modulus(sts_cir_i[23:0], sts_cir_q[23:0]))
+            + 25'(modulus(sts_cir_i[47:24], sts_cir_q[47:24]));
         sts_mag[sts_addr_q] <= m;
         if (sts_addr_q == 6'd0 || m > sts_peak_mag) begin
           sts_peak_mag <= m;
@@ -162,18 +162,18 @@ module nvu_fp_chk (
   end
 
   // Trust level of the read taps, without the edge condition
-  function automatic logic trust_level(input logic [23:0] mags[64], input logic [5:0] peak_at,
-                                       input logic [23:0] peak_level, input logic [7:0] pnr_field);
-    logic [23:0] side[7];
-    logic [23:0] swap;
-    logic [35:0] noise;
-    logic [35:0] side_sum;
-    logic [35:0] peak;
-    logic [35:0] pnr;
+  function automatic logic trust_level(input logic [24:0] mags[64], input logic [5:0] peak_at,
+                                       input logic [24:0] peak_level, input logic [7:0] pnr_field);
+    logic [24:0] side[7];
+    logic [24:0] swap;
+    logic [39:0] noise;
+    logic [39:0] side_sum;
+    logic [39:0] peak;
+    logic [39:0] pnr;
     int          k;
 
     noise = '0;
-    for (int t = 0; t < 8; t++) noise += 36'(mags[t]);
+    for (int t = 0; t < 8; t++) noise += 40'(mags[t]);
     noise = noise >> 3;
 
     side = '{default: '0};
@@ -194,10 +194,10 @@ module nvu_fp_chk (
       end
     end
     side_sum = '0;
-    for (int a = 0; a < 5; a++) side_sum += 36'(side[a]);
+    for (int a = 0; a < 5; a++) side_sum += 40'(side[a]);
 
-    peak = 36'(peak_level);
-    pnr  = 36'(pnr_field);
+    peak = 40'(peak_level);
+    pnr  = 40'(pnr_field);
     return peak >= 5 * noise && 40 * peak + 5 * pnr * noise >= pnr * side_sum;
   endfunction
 
@@ -266,19 +266,18 @@ module nvu_fp_chk (
   // ==========================================================================
   a_fp_before_peak :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fp_done |-> $signed({3'b000, fp_index[15:7]}) <= comb_peak_pos || fp_index == 16'd0);
+      fp_done |-> $signed({3'b000, fp_index[18:10]}) <= comb_peak_pos || fp_index == 19'd0);
 
   a_sts_fp_before_peak :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fp_done && job_sts_q |-> $signed({3'b000, fp_sts_index[15:7]}) <= sts_peak_pos
-                               || fp_sts_index == 16'd0);
+      fp_done && job_sts_q |-> $signed({3'b000, fp_sts_index[18:10]}) <= sts_peak_pos
+                               || fp_sts_index == 19'd0);
 
   a_fp_peak_value :
   assert property (@(posedge clk) disable iff (!rst_n)
       fp_done |-> fp_peak == peak_mag[cfg_chain] && fp_amp <= fp_peak);
 
-  // An STS result that finished before its preamble pair would be checked
-  // against the previous frame's first path, so the order is required.
+  // A finished pair drops a waiting STS result, so the order is required
   logic pair_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -321,15 +320,11 @@ module nvu_fp_chk (
 
   a_no_sts_results :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fp_done && !job_sts_q |-> !fp_attack && !fp_sts_valid && fp_sts_index == 16'd0);
+      fp_done && !job_sts_q |-> !fp_sts_trust && fp_sts_index == 19'd0);
 
   a_sts_trust_level :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fp_done && job_sts_q |-> agr_level_q == sts_level_ok && (sts_level_ok || !fp_sts_valid));
-
-  a_valid_or_attack :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fp_done && job_sts_q |-> fp_sts_valid != fp_attack);
+      fp_done && job_sts_q |-> sts_level_q == sts_level_ok && (sts_level_ok || !fp_sts_trust));
 
   a_abort_idle :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -7,23 +7,21 @@ module nvu_tb_fp_trace (
     input logic [47:0] sts_cir_i,
     input logic [47:0] sts_cir_q,
     input logic [ 7:0] cfo_res_span,
-    input logic [15:0] cfo_res_mean,
-    input logic [15:0] cfo_res_sts,
+    input logic [ 7:0] cfo_span_sts,
     input logic        cfg_chain,
     input logic [ 8:0] cfg_cir_peak,
+    input logic [15:0] cfg_cfo_scale,
     input logic [ 7:0] cfg_fp_noise,
     input logic [ 7:0] cfg_fp_peak,
     input logic [ 1:0] cfg_sts_segs,
     input logic [ 7:0] cfg_sts_offset,
-    input logic [ 7:0] cfg_sts_margin,
     input logic [ 7:0] cfg_sts_pnr,
     input logic        fp_sts_rd,
     input logic [ 5:0] fp_sts_addr,
     input logic        fp_done,
-    input logic [15:0] fp_index,
-    input logic [15:0] fp_sts_index,
-    input logic        fp_sts_valid,
-    input logic        fp_attack
+    input logic [18:0] fp_index,
+    input logic [18:0] fp_sts_index,
+    input logic        fp_sts_trust
 );
 
   // Device index from the instance path, because one bind serves both devices
@@ -38,8 +36,7 @@ module nvu_tb_fp_trace (
     forced = $test$plusargs("fptrace");
   end
 
-  // A tap arrives one cycle after its read. Both chains are written, the
-  // selected one is taken by the post-check.
+  // A tap arrives one cycle after its read, both chains on one line
   always @(negedge clk)
     if (device_index >= 0 && (forced || nvu_tb_e2e.dump_adc[device_index])) begin
       if (read_q)
@@ -48,12 +45,11 @@ module nvu_tb_fp_trace (
                                    $signed(sts_cir_i[47:24]), $signed(sts_cir_q[47:24])));
       if (fp_done)
         nvu_tb_e2e.trace($sformatf(
-                         "SF %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+                         "SF %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
                          device_index, nvu_tb_e2e.sys_cycle[device_index], fp_index,
-                         fp_sts_index, fp_sts_valid, fp_attack, cfo_res_span,
-                         $signed(cfo_res_mean), $signed(cfo_res_sts), cfg_chain, cfg_cir_peak,
-                         cfg_fp_noise, cfg_fp_peak, cfg_sts_segs, $signed(cfg_sts_offset),
-                         cfg_sts_margin, cfg_sts_pnr));
+                         fp_sts_index, fp_sts_trust, cfo_res_span, cfo_span_sts, cfg_chain,
+                         cfg_cir_peak, cfg_fp_noise, cfg_fp_peak, cfg_sts_segs,
+                         $signed(cfg_sts_offset), cfg_sts_pnr, cfg_cfo_scale));
     end
 
   always @(posedge clk) begin
