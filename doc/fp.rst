@@ -13,8 +13,8 @@ NVU-1 First-Path Unit Specification
 it to 1/1024 sample, measures the phase difference of the two chains there and refers the result to
 antenna 0 on the carrier that CFO_CFG.SCALE programs. In a frame with STS it searches and refines
 the STS CIRs of both chains in the same way, with the STS smear, and reports whether the STS first
-path can be trusted. The comparison of the two first paths belongs to ``nvu_seq``. It watches
-the despread tap streams of both ``nvu_cir`` instances as they are written into the working
+path can be trusted. The comparison of the two first paths belongs to ``nvu_seq``. The unit
+watches the despread tap streams of both ``nvu_cir`` instances as they are written into the working
 buffers and never reads the result RAM. While the taps pass, each chain's stream gives its peak,
 its noise floor and a 32-tap window of magnitudes and complex values around the programmed peak
 tap, all held in flops. The STS CIRs of ``nvu_sts`` are read once through the read port after
@@ -69,8 +69,8 @@ Port                    Dir  Width  Description
 ``cfo_res_span``        in   8      Residual span of the preamble CIR, 1/128 sample
 ``cfo_span_sts``        in   8      Residual span of the STS CIR, 1/128 sample
 ``cfg_chain``           in   1      Chain whose amplitude, peak and noise are reported
-``cfg_cfo_scale``       in   16     CFO_CFG.SCALE, 0 selects 19,231
 ``cfg_cir_peak``        in   9      CIR_CFG.PEAK_TAP
+``cfg_cfo_scale``       in   16     CFO_CFG.SCALE, 0 selects 19,231
 ``cfg_fp_noise``        in   8      FP_CFG.NOISE, unsigned Q4.4
 ``cfg_fp_peak``         in   8      FP_CFG.PEAK, unsigned Q0.8
 ``cfg_sts_segs``        in   2      MODE.STS, nonzero for a frame with STS
