@@ -26,11 +26,11 @@ The unit is built from the modules listed below. The internal widths and constan
 ======================  ==============================================================
 Module                  Contents
 ======================  ==============================================================
-``nvu_fp``              Window and noise bounds, carrier factor, job control, STS reads
+``nvu_fp``              Window and noise bounds, carrier factor, STS reads, job control
 ``nvu_fp_chain``        Magnitude, peak, noise sum and window capture of one stream
 ``nvu_fp_mag``          Three-stage magnitude pipeline
 ``nvu_fp_search``       Combined peak, thresholds and leading-edge search
-``nvu_fp_refine``       Lobe tap, ratio and fraction
+``nvu_fp_refine``       Lobe tap, ratio and fraction, shared by both searches
 ``nvu_fp_refer``        Chain weight, PDoA, referral to antenna 0 and the wide index
 ``nvu_fp_div``          Ten-step restoring divider for the ratio and weight
 ``nvu_fp_trust``        STS combined peak, sidelobe sum and trust level
@@ -515,13 +515,14 @@ accumulation takes hundreds of cycles. In a frame with STS the rule ends when th
 is due (section 9), because a frame can fail in its STS without ``sts_done``. A despread that starts
 after that point drops the waiting results, and no ``fp_done`` follows for the failed frame.
 
-``sts_done`` must come after the later ``cir_dsp_done`` of its frame. A finished despread pair
-starts a new job and drops any STS result that is waiting, so an STS result that is ready before
-the preamble search starts is lost and no ``fp_done`` follows. The order holds in the block by a
-wide margin, because the despread ends at most 1,100 cycles after ``sfd_confirm`` (NVU-1 CIR Unit
-Specification, section 9), while the last STS window ends more than 32,000 samples (4,000 cycles)
-after the RMARKER (NVU-1 STS Unit Specification, section 4.4). The bound checker asserts the order
-(``a_fp_sts_after_pair``).
+One refinement and referral serve the preamble and the STS search in turn. ``sts_done`` must
+therefore not come before the preamble result is due (section 9), and no ``cir_dsp_done`` may
+come between ``sts_done`` of a frame with STS and the following ``fp_done`` or abort. The order
+holds in the block by a wide margin, because the despread ends at most 1,100 cycles after
+``sfd_confirm`` (NVU-1 CIR Unit Specification, section 9), while the last STS window ends more
+than 32,000 samples (4,000 cycles) after the RMARKER (NVU-1 STS Unit Specification, section 4.4),
+and a new despread needs a new preamble. The bound checker asserts both rules
+(``a_fp_sts_after_pair`` and ``a_no_pair_in_sts_job``).
 
 7 Configuration
 ===============
@@ -598,6 +599,8 @@ must be readable. In a frame with STS the despreads finish during the STS, long 
 * No chain delivers a tap between its ``cir_dsp_done`` and the next ``fp_done`` or abort (in a
   frame with STS, until the preamble result is due), nor while its window rotates. The STS windows
   rotate only after the STS reads.
+* ``sts_done`` of a frame with STS comes no earlier than the preamble result is due, and no
+  ``cir_dsp_done`` follows it before the next ``fp_done`` or abort (section 6).
 * Each ``cir_dsp_buf`` holds its value from the chain's ``cir_dsp_done`` to ``fp_done``.
 * STS reads start at address 0 in the cycle after ``sts_done`` of a frame with STS and step by one.
 * A frame without STS reports no STS first path and no trust.

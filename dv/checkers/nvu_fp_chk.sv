@@ -277,22 +277,26 @@ module nvu_fp_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       fp_done |-> fp_peak == peak_mag[cfg_chain] && fp_amp <= fp_peak);
 
-  // A finished pair drops a waiting STS result, so the order is required
-  logic pair_done;
+  // The preamble and STS jobs share one refinement, so the STS job starts
+  // only once the preamble result is due and no pair finishes during it.
+  logic sts_job;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pair_done <= 1'b0;
-    end else if (seq_abort || expect_done) begin
-      pair_done <= 1'b0;
-    end else if (pair_now) begin
-      pair_done <= 1'b1;
+      sts_job <= 1'b0;
+    end else if (seq_abort || fp_done) begin
+      sts_job <= 1'b0;
+    end else if (sts_done && sts_frame) begin
+      sts_job <= 1'b1;
     end
   end
 
   a_fp_sts_after_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sts_done && sts_frame && !seq_abort |-> pair_done || pair_now);
+      sts_done && sts_frame && !seq_abort |-> pre_due || pre_fire);
+
+  a_no_pair_in_sts_job :
+  assert property (@(posedge clk) disable iff (!rst_n) sts_job |-> cir_dsp_done == 2'b00);
 
   a_fp_done_once_fixed :
   assert property (@(posedge clk) disable iff (!rst_n) fp_done == expect_done);

@@ -242,7 +242,7 @@ module nvu_fp (
   end
 
   // ==========================================================================
-  // Preamble search and refinement
+  // Preamble search
   // ==========================================================================
   wire                     pre_srch_done;
   wire                     pre_srch_found;
@@ -289,68 +289,6 @@ module nvu_fp (
 
   assign pre_peak_pos = win_start_q + $signed(
       {{(NVU_FP_POS_W - NVU_FP_SLOT_W) {1'b0}}, pre_srch_peak_slot}
-  );
-
-  wire                      pre_energy_valid;
-  wire [NVU_FP_RATIO_W-1:0] pre_energy_1;
-  wire [NVU_FP_RATIO_W-1:0] pre_energy_sum;
-  wire                      pre_frac_valid;
-  wire                      pre_frac_neg;
-  wire [  NVU_FP_TPL_W-1:0] pre_frac_u;
-  wire                      pre_path_found;
-  wire [  NVU_FP_POS_W-1:0] pre_path_pos;
-  wire [ NVU_FP_TAPS_W-1:0] pre_lobe_taps;
-  wire [  NVU_FP_MAG_W-1:0] pre_amp;
-
-  nvu_fp_refine u_refine (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flush       (seq_abort),
-      .start       (pre_srch_done),
-      .sel_chain   (cfg_chain),
-      .found       (pre_srch_found),
-      .edge_slot   (pre_srch_slot),
-      .tap_base    (win_start_q),
-      .peak_pos    (pre_peak_pos),
-      .peak_mag    (pre_srch_peak),
-      .span        (cfo_res_span),
-      .rotate      (pre_rotate),
-      .head_mag    (pre_head_mag),
-      .head_i      (pre_head_i),
-      .head_q      (pre_head_q),
-      .energy_valid(pre_energy_valid),
-      .energy_1    (pre_energy_1),
-      .energy_sum  (pre_energy_sum),
-      .frac_valid  (pre_frac_valid),
-      .frac_neg    (pre_frac_neg),
-      .frac_u      (pre_frac_u),
-      .path_found  (pre_path_found),
-      .path_pos    (pre_path_pos),
-      .lobe_taps   (pre_lobe_taps),
-      .amp         (pre_amp)
-  );
-
-  wire                      pre_done;
-  wire [NVU_FP_INDEX_W-1:0] pre_index;
-  wire [NVU_FP_ANGLE_W-1:0] pre_pdoa;
-
-  nvu_fp_refer u_refer (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flush       (seq_abort),
-      .carrier     (carrier_q),
-      .energy_valid(pre_energy_valid),
-      .energy_1    (pre_energy_1),
-      .energy_sum  (pre_energy_sum),
-      .frac_valid  (pre_frac_valid),
-      .frac_neg    (pre_frac_neg),
-      .frac_u      (pre_frac_u),
-      .path_found  (pre_path_found),
-      .path_pos    (pre_path_pos),
-      .lobe_taps   (pre_lobe_taps),
-      .done        (pre_done),
-      .index       (pre_index),
-      .pdoa        (pre_pdoa)
   );
 
   // ==========================================================================
@@ -474,7 +412,7 @@ module nvu_fp (
   );
 
   // ==========================================================================
-  // STS search and refinement
+  // STS search
   // ==========================================================================
   wire                     sts_srch_done;
   wire                     sts_srch_found;
@@ -528,73 +466,131 @@ module nvu_fp (
   assign sts_base = sts_origin + STS_WIN;
   assign sts_peak_pos = sts_origin + {{(NVU_FP_POS_W - NVU_TAP_W) {1'b0}}, sts_peak_tap_q};
 
-  wire                      sts_energy_valid;
-  wire [NVU_FP_RATIO_W-1:0] sts_energy_1;
-  wire [NVU_FP_RATIO_W-1:0] sts_energy_sum;
-  wire                      sts_frac_valid;
-  wire                      sts_frac_neg;
-  wire [  NVU_FP_TPL_W-1:0] sts_frac_u;
-  wire                      sts_path_found;
-  wire [  NVU_FP_POS_W-1:0] sts_path_pos;
-  wire [ NVU_FP_TAPS_W-1:0] sts_lobe_taps;
-  // No STS amplitude is reported
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [  NVU_FP_MAG_W-1:0] sts_amp;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // ==========================================================================
+  // Shared refinement
+  // ==========================================================================
+  // One refinement serves both searches. The STS search ends more than a
+  // hundred cycles after the preamble result is due, and no despread pair
+  // finishes while the STS job runs, so the two jobs never overlap.
+  reg eng_sts_q;
 
-  nvu_fp_refine u_sts_refine (
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_sts_q <= 1'b0;
+    end else if (pre_srch_done || sts_srch_done) begin
+      eng_sts_q <= sts_srch_done;
+    end
+  end
+
+  wire                                      eng_start;
+  wire                                      eng_found;
+  wire        [          NVU_FP_SLOT_W-1:0] eng_edge;
+  wire signed [           NVU_FP_POS_W-1:0] eng_base;
+  wire signed [           NVU_FP_POS_W-1:0] eng_peak_pos;
+  wire        [           NVU_FP_MAG_W-1:0] eng_peak_mag;
+  wire        [          NVU_FP_SPAN_W-1:0] eng_span;
+  wire                                      eng_rotate;
+  wire        [NVU_CHAINS*NVU_FP_MAG_W-1:0] eng_head_mag;
+  wire        [   NVU_CHAINS*NVU_CIR_W-1:0] eng_head_i;
+  wire        [   NVU_CHAINS*NVU_CIR_W-1:0] eng_head_q;
+
+  assign eng_start    = pre_srch_done | sts_srch_done;
+  assign eng_found    = sts_srch_done ? sts_srch_found : pre_srch_found;
+  assign eng_edge     = sts_srch_done ? sts_srch_slot : pre_srch_slot;
+  assign eng_base     = sts_srch_done ? sts_base : win_start_q;
+  assign eng_peak_pos = sts_srch_done ? sts_peak_pos : pre_peak_pos;
+  assign eng_peak_mag = sts_srch_done ? sts_srch_peak : pre_srch_peak;
+  assign eng_span     = eng_sts_q ? cfo_span_sts : cfo_res_span;
+  assign pre_rotate   = eng_rotate & ~eng_sts_q;
+  assign sts_rotate   = eng_rotate & eng_sts_q;
+  assign eng_head_mag = eng_sts_q ? sts_head_mag : pre_head_mag;
+  assign eng_head_i   = eng_sts_q ? sts_head_i : pre_head_i;
+  assign eng_head_q   = eng_sts_q ? sts_head_q : pre_head_q;
+
+  wire                      eng_energy_valid;
+  wire [NVU_FP_RATIO_W-1:0] eng_energy_1;
+  wire [NVU_FP_RATIO_W-1:0] eng_energy_sum;
+  wire                      eng_frac_valid;
+  wire                      eng_frac_neg;
+  wire [  NVU_FP_TPL_W-1:0] eng_frac_u;
+  wire                      eng_path_found;
+  wire [  NVU_FP_POS_W-1:0] eng_path_pos;
+  wire [ NVU_FP_TAPS_W-1:0] eng_lobe_taps;
+  wire [  NVU_FP_MAG_W-1:0] eng_amp;
+
+  nvu_fp_refine u_refine (
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (seq_abort),
-      .start       (sts_srch_done),
-      .sel_chain   (1'b0),
-      .found       (sts_srch_found),
-      .edge_slot   (sts_srch_slot),
-      .tap_base    (sts_base),
-      .peak_pos    (sts_peak_pos),
-      .peak_mag    (sts_srch_peak),
-      .span        (cfo_span_sts),
-      .rotate      (sts_rotate),
-      .head_mag    (sts_head_mag),
-      .head_i      (sts_head_i),
-      .head_q      (sts_head_q),
-      .energy_valid(sts_energy_valid),
-      .energy_1    (sts_energy_1),
-      .energy_sum  (sts_energy_sum),
-      .frac_valid  (sts_frac_valid),
-      .frac_neg    (sts_frac_neg),
-      .frac_u      (sts_frac_u),
-      .path_found  (sts_path_found),
-      .path_pos    (sts_path_pos),
-      .lobe_taps   (sts_lobe_taps),
-      .amp         (sts_amp)
+      .start       (eng_start),
+      .sel_chain   (cfg_chain),
+      .found       (eng_found),
+      .edge_slot   (eng_edge),
+      .tap_base    (eng_base),
+      .peak_pos    (eng_peak_pos),
+      .peak_mag    (eng_peak_mag),
+      .span        (eng_span),
+      .rotate      (eng_rotate),
+      .head_mag    (eng_head_mag),
+      .head_i      (eng_head_i),
+      .head_q      (eng_head_q),
+      .energy_valid(eng_energy_valid),
+      .energy_1    (eng_energy_1),
+      .energy_sum  (eng_energy_sum),
+      .frac_valid  (eng_frac_valid),
+      .frac_neg    (eng_frac_neg),
+      .frac_u      (eng_frac_u),
+      .path_found  (eng_path_found),
+      .path_pos    (eng_path_pos),
+      .lobe_taps   (eng_lobe_taps),
+      .amp         (eng_amp)
   );
 
-  wire                      sts_ref_done;
-  wire [NVU_FP_INDEX_W-1:0] sts_ref_index;
-  // The STS phase difference only serves its own referral
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [NVU_FP_ANGLE_W-1:0] sts_ref_pdoa;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                      eng_done;
+  wire [NVU_FP_INDEX_W-1:0] eng_index;
+  wire [NVU_FP_ANGLE_W-1:0] eng_pdoa;
 
-  nvu_fp_refer u_sts_refer (
+  nvu_fp_refer u_refer (
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (seq_abort),
       .carrier     (carrier_q),
-      .energy_valid(sts_energy_valid),
-      .energy_1    (sts_energy_1),
-      .energy_sum  (sts_energy_sum),
-      .frac_valid  (sts_frac_valid),
-      .frac_neg    (sts_frac_neg),
-      .frac_u      (sts_frac_u),
-      .path_found  (sts_path_found),
-      .path_pos    (sts_path_pos),
-      .lobe_taps   (sts_lobe_taps),
-      .done        (sts_ref_done),
-      .index       (sts_ref_index),
-      .pdoa        (sts_ref_pdoa)
+      .energy_valid(eng_energy_valid),
+      .energy_1    (eng_energy_1),
+      .energy_sum  (eng_energy_sum),
+      .frac_valid  (eng_frac_valid),
+      .frac_neg    (eng_frac_neg),
+      .frac_u      (eng_frac_u),
+      .path_found  (eng_path_found),
+      .path_pos    (eng_path_pos),
+      .lobe_taps   (eng_lobe_taps),
+      .done        (eng_done),
+      .index       (eng_index),
+      .pdoa        (eng_pdoa)
   );
+
+  // The STS job overwrites the engine outputs, so the preamble result is
+  // kept here until fp_done
+  wire                      pre_done;
+  wire                      sts_ref_done;
+  reg  [NVU_FP_INDEX_W-1:0] pre_index_q;
+  reg  [  NVU_FP_MAG_W-1:0] pre_amp_q;
+  reg  [NVU_FP_ANGLE_W-1:0] pre_pdoa_q;
+
+  assign pre_done     = eng_done & ~eng_sts_q;
+  assign sts_ref_done = eng_done & eng_sts_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_index_q <= {NVU_FP_INDEX_W{1'b0}};
+      pre_amp_q   <= {NVU_FP_MAG_W{1'b0}};
+      pre_pdoa_q  <= {NVU_FP_ANGLE_W{1'b0}};
+    end else if (pre_done) begin
+      pre_index_q <= eng_index;
+      pre_amp_q   <= eng_amp;
+      pre_pdoa_q  <= eng_pdoa;
+    end
+  end
 
   // ==========================================================================
   // Results
@@ -636,7 +632,7 @@ module nvu_fp (
       if (sts_ref_done) begin
         sts_ready_q  <= 1'b1;
         sts_trust_q  <= sts_srch_found && sts_level_q;
-        sts_result_q <= sts_ref_index;
+        sts_result_q <= eng_index;
       end
     end
   end
@@ -655,12 +651,12 @@ module nvu_fp (
     end else begin
       fp_done <= commit;
       if (commit) begin
-        fp_index     <= pre_index;
-        fp_amp       <= pre_amp;
+        fp_index     <= pre_index_q;
+        fp_amp       <= pre_amp_q;
         fp_peak      <= pre_srch_peak;
         fp_noise     <= pre_srch_noise;
         fp_acc_count <= pre_srch_acc;
-        fp_pdoa      <= pre_pdoa;
+        fp_pdoa      <= pre_pdoa_q;
         fp_sts_index <= job_sts_q ? sts_result_q : {NVU_FP_INDEX_W{1'b0}};
         fp_sts_trust <= job_sts_q && sts_trust_q;
       end
