@@ -550,7 +550,7 @@ about 4 x 10^-6 per tap.
 =================
 
 ``seq_abort`` clears every stream stage, the finished state of both chains, the STS reads, the
-searches, the refinements and the referrals. The unit is idle from the cycle after ``seq_abort``,
+searches, the refinement and the referral. The unit is idle from the cycle after ``seq_abort``,
 well inside the bound of 7 cycles. Taps, ``cir_dsp_done`` and ``sts_done`` in the cycle of
 ``seq_abort`` are ignored, and no ``fp_done`` follows for a job interrupted by an abort. A
 ``fp_done`` already due in the cycle of ``seq_abort`` is still asserted in that cycle. The result
