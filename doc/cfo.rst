@@ -30,9 +30,12 @@ frame's carrier phase against time (section 6.4). The drift is integrated into a
 the symbols that the SFD template holds, with a hysteresis margin against slip pairs, and R is
 corrected by every slip. The CIR, the SFD template and its projections, the STS CIR and the rake
 fingers of ``nvu_dem`` therefore all see the signal within about half a sample of one point. A copy
-of R delayed by ``NVU_RFE_DLY_CYC`` = 96 cycles follows the delayed sample stream, from which the
-unit forms the mean and span of R over the samples accumulated into the CIR, the mean over the STS
-samples, and R at the RMARKER.
+of R delayed by ``NVU_RFE_DLY_CYC`` = 96 cycles follows the delayed sample stream. For each of the
+two accumulations, the preamble CIR and the STS CIR over all its segments, the unit forms from it
+the mean of R over the accumulated samples, each weighted as it entered the CIR, and the smear span
+of R over them. It also forms the mean over the symbols of the SFD template and R at the RMARKER,
+and it gives ``nvu_dem`` the delayed copy itself as the live residual of the samples that its rake
+fingers see.
 
 R follows F, so the loop's noise reaches it. The drift terms that the timestamps need, from the
 accumulated samples to the RMARKER, are therefore formed again once the fit has finished, as the
@@ -40,9 +43,11 @@ fitted slope times the time between them plus the whole slips issued between the
 The loop, the NCO word, the slips and the span keep running on F.
 
 Angles come from one pipelined CORDIC in vectoring mode (``nvu_cfo_cordic``). The unit contains no
-divide operator. The mean residual is formed by a shift-and-subtract engine once per accumulation,
-the slope of the fit by a second one once or twice per frame, and the two drift terms by a third
-one.
+divide operator. The mean residuals come from two shift-and-subtract engines, the slope of the fit
+from a third one once or twice per frame, and the two drift terms from a fourth one.
+
+When the detection check of ``nvu_sfd`` re-centres the frame (``sfd_restart``), the unit keeps its
+NCO word and loop and starts the accumulation state afresh (section 9.2).
 
 Signal names and the cycle-tag convention are those of the NVU-1 Interface Specification, section 5.
 The NCO and the delayed stream are specified in the NVU-1 Receive Front-End Specification, sections
@@ -85,6 +90,7 @@ Port                    Dir  Width  Description
 ``sfd_commit``          in   1      Frame timing committed
 ``sfd_confirm``         in   1      SFD confirmed
 ``sfd_cancel``          in   1      Frame cancelled
+``sfd_restart``         in   1      Detection check re-centres the frame, one cycle, section 9.2
 ``sfd_rmarker``         in   40     RMARKER time
 ``sts_part_valid``      in   1      STS partial sum valid
 ``sts_part_i``          in   48     STS partial sum, real part, chain 0 in [23:0]
@@ -103,9 +109,12 @@ Port                    Dir  Width  Description
 ``cfo_res_mean``        out  16     Mean R over the preamble CIR, by CIR weight, 1/128 sample, signed
 ``cfo_res_span``        out  8      Span of R over the preamble CIR samples, 1/128 sample
 ``cfo_res_sts``         out  16     Mean R over the STS CIR samples, 1/128 sample, signed
-``cfo_res_valid``       out  1      ``cfo_res_mean`` and ``cfo_res_span`` valid, level
-``cfo_drift_rx``        out  16     Drift term of the RX timestamp, 1/128 sample, signed
-``cfo_drift_sts``       out  16     Drift term of the STS timestamp, 1/128 sample, signed
+``cfo_span_sts``        out  8      Span of R over the STS CIR samples, 1/128 sample
+``cfo_res_tpl``         out  16     Mean R over the SFD template, by CIR weight, 1/128 sample, signed
+``cfo_res_valid``       out  1      ``cfo_res_mean``, ``cfo_res_span`` and ``cfo_res_tpl`` valid, level
+``cfo_res_live``        out  16     R of the delayed samples of this cycle, 1/128 sample, signed
+``cfo_drift_rx``        out  19     Drift term of the RX timestamp, 1/1024 sample, signed
+``cfo_drift_sts``       out  19     Drift term of the STS timestamp, 1/1024 sample, signed
 ``cfo_drift_valid``     out  1      ``cfo_drift_rx`` and ``cfo_drift_sts`` valid, level
 ======================  ===  =====  ==============================================================
 
@@ -684,7 +693,23 @@ circular buffer every cycle and reads it back so that the delayed residual is::
    R_d(t) = V(t - 96)
 
 which belongs to the delayed samples of cycle t, tagged ``rfe_dly_cyc(t)``. The buffer is
-``nvu_ram_2p``. R_d is valid from the 97th cycle after ``acq_detect``.
+``nvu_ram_2p``. Port B reads the word written 94 cycles earlier, and R_d(t) is that word registered
+once, so R_d is a register in the cycle of its samples. R_d is valid from the 97th cycle after
+``acq_detect``.
+
+The live residual for the rake fingers of ``nvu_dem`` is R_d rounded to 1/128 sample::
+
+   cfo_res_live(t) = (R_d(t) + 8) >>> 4
+
+It is registered from the same word, so in cycle t it belongs to the delayed samples that
+``nvu_rfe`` presents in cycle t (``rfe_dly_i``, ``rfe_dly_q``, tag ``rfe_dly_cyc(t)``). A slip that
+``rfe_dly_slip`` carries in cycle t is already contained in ``cfo_res_live`` of cycle t, which then
+steps by 128 against its drift (down for REPEAT, up for SKIP). The output follows R_d while the unit
+is active and holds its value while it is idle, and it is 0 after reset.
+
+R counts from ``acq_detect`` and is not moved by the reference capture or by a restart, so only a
+difference against a mean of the same frame has a meaning. ``nvu_dem`` interpolates its template by
+``cfo_res_live - cfo_res_tpl``, which is the movement of its samples since the template was built.
 
 8.2 Accumulation statistics
 ---------------------------
@@ -708,24 +733,31 @@ The preamble set keeps S_T and S_K, the sums of T(t-1) and K_d(t-1) over the sam
 
 lo and hi of section 7.3 are kept apart from these. The cycle after an ``sfd_acc_sym`` that is
 accumulated starts a new symbol, and only the cycles of the first 64 such symbols update lo and
-hi.
+hi. The same cycles form the template set, with the sum S_p and the count n_p of R_d (36 and 20
+bits). They are the cycles of the symbols that the SFD template holds, because template and CIR
+start, freeze and resume on the same symbols and the template keeps the first 64 (NVU-1 SFD Unit
+Specification, section 5.1).
 
 The mean weights every cycle with the weight that its symbol entered the CIR with, because an SFD
 symbol of element 0 or -1 that entered at +1 would move the mean by about 2r/n samples (20 to 40 ps
 at 40 ppm). ``sfd_acc_sym`` marks the delayed cycle in which a CIR symbol starts, whether it enters
 or not, and the cycle after it starts a new symbol sum. The unit keeps the sum and count of R_d of
-the last 16 started symbols, entry 0 holding the latest, and stops moving them at ``sfd_confirm``.
-Each entry also holds the sums S_T,i and S_K,i of T and K_d over the same cycles (27 and 23 bits).
-Two cycles after ``sfd_confirm``, ``sfd_acc_wt`` delivers the history masks ``sfd_acc_neg`` and
-``sfd_acc_zero`` of ``nvu_sfd`` (NVU-1 SFD Unit Specification, section 8.3), where bit i stands
-for entry i. The unit then takes, one entry per cycle over 16 cycles::
+the last 16 started symbols in one ring, entry 0 holding the latest, and stops moving them at
+``sfd_confirm``. Each entry i holds, over the cycles of its symbol, the sum S_i (23 bits) and count
+n_i (7 bits) of R_d, the sums S_T,i and S_K,i of T and K_d (27 and 23 bits), and a bit b_i that is
+set when the symbol belongs to the template set. A symbol that starts without entering the CIR
+gets an entry of zeros. Two cycles after ``sfd_confirm``, ``sfd_acc_wt`` delivers the history masks
+``sfd_acc_neg`` and ``sfd_acc_zero`` of ``nvu_sfd`` (NVU-1 SFD Unit Specification, section 8.3),
+where bit i stands for entry i. The unit then takes, one entry per cycle over 16 cycles::
 
-   S_w  = S   - sum over i of k_i S_i        n_w = n - sum over i of k_i n_i
-   S_Tw = S_T - sum over i of k_i S_T,i      S_Kw = S_K - sum over i of k_i S_K,i
+   S_w  = S   - sum over i of k_i S_i            n_w  = n   - sum over i of k_i n_i
+   S_Tw = S_T - sum over i of k_i S_T,i          S_Kw = S_K - sum over i of k_i S_K,i
+   S_pw = S_p - sum over i of k_i b_i S_i        n_pw = n_p - sum over i of k_i b_i n_i
 
 with k_i = 2 for a bit of ``sfd_acc_neg``, 1 for a bit of ``sfd_acc_zero`` and 0 otherwise. The
-span is taken over every accumulated cycle. A symbol of weight 0 or -1 at the end of the
-accumulation widens it by at most one symbol of drift, about 3/128 sample at 50 ppm.
+template holds an SFD symbol with the same weight as the CIR, since it adds the raw window of that
+symbol. The span is taken over every accumulated cycle. A symbol of weight 0 or -1 at the end of
+the accumulation widens it by at most one symbol of drift, about 3/128 sample at 50 ppm.
 
 The STS set is found from the RMARKER, without help from ``nvu_sts``. With t_m the cycle of the
 RMARKER capture below and d = t - t_m, the set holds R_d(t) of every cycle with
@@ -733,7 +765,8 @@ RMARKER capture below and d = t - t_m, the set holds R_d(t) of every cycle with
 are the 32,768 samples of each segment after its 512-sample gap, in whole cycles. The slips that
 fall inside the STS move the segments by at most seven samples at 50 ppm and are ignored by the
 set, but K_d counts them. The STS set also keeps S_Ts and S_Ks, the sums of T(t) and K_d(t) over
-its cycles, and its count n_s. The STS set is cleared at ``sfd_confirm``.
+its cycles, its count n_s, and the smallest and largest R_d(t) for its span. The STS set is cleared
+at ``sfd_confirm``.
 
 The residual at the RMARKER is taken after ``sfd_commit``, in the first cycle t in which
 ``rfe_dly_cyc`` equals ``sfd_rmarker[39:10]``, together with T_m = T(t) and K_m = K_d(t)::
@@ -745,18 +778,28 @@ The statistics of the preamble CIR are closed two cycles after ``sfd_confirm``. 
    cfo_res_span = min(255, (max - min + 8) >>> 4)
    cfo_res_mean = sign(S_w) x min(32767, floor((|S_w| + 8 n_w) / (16 n_w)))   (0 when n_w <= 0)
 
-and ``cfo_res_valid`` rises with the mean. ``cfo_res_sts`` is formed by the same rule from the STS
-set, with S and n of that set, starting two cycles after its last cycle. Both quotients come from
-one shift-and-subtract engine of 15 steps, which starts with the dividend bits above the 15
-quotient bits in its remainder and saturates when they reach the divisor. ``cfo_res_mean`` and
-``cfo_res_valid`` are valid 35 cycles after ``sfd_confirm`` and ``cfo_res_sts`` 18 cycles after the
-last cycle of the STS set. Note that the RMARKER passes the delayed stream up to about 80 cycles
-after ``sfd_confirm``, so r_m can be taken after ``cfo_res_valid`` rises.
+and ``cfo_res_valid`` rises with the mean. ``cfo_res_tpl`` is formed by the same rule from S_pw and
+n_pw, and ``cfo_res_sts`` from S and n of the STS set, starting two cycles after its last cycle.
+The span of the STS CIR is::
+
+   cfo_span_sts = min(255, (max_s - min_s + 8) >>> 4)      (0 when the STS set is empty)
+
+Each quotient comes from a shift-and-subtract engine of 15 steps, which starts with the dividend
+bits above the 15 quotient bits in its remainder and saturates when they reach the divisor. One
+engine forms ``cfo_res_mean`` and later ``cfo_res_sts``, and a second one forms ``cfo_res_tpl`` in
+the same cycles as ``cfo_res_mean``. ``cfo_res_mean``, ``cfo_res_tpl`` and ``cfo_res_valid`` are
+valid 35 cycles after ``sfd_confirm``. ``cfo_span_sts`` is valid 2 cycles and ``cfo_res_sts`` 18
+cycles after the last cycle of the STS set. Note that the RMARKER passes the delayed stream up to
+about 80 cycles after ``sfd_confirm``, so r_m can be taken after ``cfo_res_valid`` rises.
 
 A CIR symbol start in the middle of a cycle counts the whole cycle to the new symbol, which moves
 the mean by less than 0.05 LSB in every mode.
 
-``acq_detect`` clears r_m, the three reports and ``cfo_res_valid``, and they hold their values
+When the accumulation holds 64 symbols or fewer, the template set is the whole preamble set and
+``cfo_res_tpl`` equals ``cfo_res_mean``. With a longer accumulation the template set covers its
+first 64 symbols, and the two means differ by the drift between the two sets.
+
+``acq_detect`` clears r_m, the five reports and ``cfo_res_valid``, and they hold their values
 after the frame. With ``sfd_cancel`` no mean is formed.
 
 8.3 Drift terms
@@ -782,29 +825,34 @@ for ``cfo_drift_sts``::
    A    = n T_m - S_T                             (44 bits, signed)
    B    = n K_m - S_K                             (40 bits, signed)
    X    = rate_f A - 2^27 B                       (72 bits, signed)
-   term = sign(X) x min(32767, floor((|X| + 2^19 n) / (2^20 n)))
+   term = floor(X / (2^17 n)), limited to -262143 and 262143
 
 The term is 0 when n <= 0, so ``cfo_drift_sts`` is 0 in a frame without STS. A/n is the time from
 the mean of the set to the RMARKER in cycles and B/n the mean count of slips in between, so X/n is
-the change of a residual that runs at the fitted rate over that time, in 2^-20 of 1/128 sample.
-The quotient rounds half away from zero.
+the change of a residual that runs at the fitted rate over that time, in 2^-20 of 1/128 sample,
+which is 2^-17 of the 1/1024 sample of the term. The quotient is floored (rounded towards minus
+infinity) and never rounded to 1/128 sample here. ``nvu_seq`` adds the term to the first path at
+1/1024 sample and rounds the sum once to the time unit, and a floored term leaves that rounding
+exactly as if it had been applied to X/n itself. The limit is 256 samples either way.
 
 When the fit has finished without a slope (a HOLD frame, or fewer than two updates in every
-source), the terms fall back to the residuals of F::
+source), the terms fall back to the residuals of F, scaled to 1/1024 sample::
 
-   cfo_drift_rx  = sat16(r_m - cfo_res_mean)
-   cfo_drift_sts = sat16(r_m - cfo_res_sts)
+   cfo_drift_rx  = sat(8 (r_m - cfo_res_mean))
+   cfo_drift_sts = sat(8 (r_m - cfo_res_sts))
 
-where sat16 limits to -32768 and 32767. In a HOLD frame F is the constant NCO_INIT, so the
-fallback and the fit form agree to within the rounding.
+where sat limits to -262143 and 262143. In a HOLD frame F is the constant NCO_INIT, so the
+fallback and the fit form agree to within the rounding of r_m and the means to 1/128 sample.
 
-The products share one multiplier of 28 by 44 bits, signed, with registered operands and product,
-and the quotients come from a shift-and-subtract engine of 15 steps that starts with the bits of
-floor((abs(X) + 2^19 n) / 2^20) above the 15 quotient bits in its remainder and saturates when they
-reach n. ``cfo_drift_valid`` rises 42 cycles after the start cycle when the fit has a slope and
-in the cycle after it otherwise, and both terms are valid with it. ``acq_detect`` clears both terms and ``cfo_drift_valid``, and they hold their values after
-the frame. A computation still running when the unit goes idle is dropped, and
-``cfo_drift_valid`` stays low.
+The products share one multiplier of 28 by 44 bits, signed, with registered operands and product.
+The quotients come from a shift-and-subtract engine of 18 steps on the magnitude. It divides
+floor((|X| + c) / 2^17) by n, with c = 2^17 n - 1 for a negative X and 0 otherwise, starts with the
+bits above the 18 quotient bits in its remainder, and saturates when they reach n. The sign is
+applied to the quotient afterwards. ``cfo_drift_valid`` rises 48 cycles after the start cycle when
+the fit has a slope and in the cycle after it otherwise, and both terms are valid with it.
+``acq_detect`` clears both terms and ``cfo_drift_valid``, and they hold their values after the
+frame. A computation still running when the unit goes idle is dropped, and ``cfo_drift_valid``
+stays low.
 
 The fit closes when the accumulations are over (section 6.4), so the slope covers every update
 that came before the timestamps can be formed. In a frame with STS the fit covers the preamble, SFD
@@ -819,11 +867,12 @@ latest plus the engine, long before ``nvu_fp`` has despread the CIR.
 8.4 Use of the reports
 ----------------------
 
-``nvu_seq`` adds ``cfo_drift_rx`` to the RX timestamp and ``cfo_drift_sts`` to the STS timestamp,
-and waits for ``cfo_drift_valid`` when it comes after ``fp_done`` (NVU-1 Frame Sequencer Specification, section
-6). The whole slips up to the RMARKER are contained in ``sfd_rmarker``. ``nvu_fp`` selects its
-smeared pulse template by ``cfo_res_span`` and compares the first paths with ``cfo_res_mean`` and
-``cfo_res_sts``.
+``nvu_seq`` adds ``cfo_drift_rx`` to the RX timestamp and ``cfo_drift_sts`` to the STS timestamp
+at 1/1024 sample, and waits for ``cfo_drift_valid`` when it comes after ``fp_done`` (NVU-1 Frame
+Sequencer Specification, section 6). The whole slips up to the RMARKER are contained in
+``sfd_rmarker``. ``nvu_fp`` selects the smeared pulse template of the preamble lobe by
+``cfo_res_span`` and that of the STS lobe by ``cfo_span_sts``. ``nvu_dem`` follows the path between
+slips with ``cfo_res_live - cfo_res_tpl`` (section 8.1).
 
 The residual of a cycle belongs to the delayed samples that carry its tag, and a slip reaches R and
 K_d in the same cycle tag in which it reaches the CIR, so R_d, T, K_d, the CIR, ``sfd_rmarker`` and
@@ -832,6 +881,9 @@ difference, which depends only on the drift between the accumulated samples and 
 
 9 Frame control, abort and reset
 ================================
+
+9.1 Start and end
+-----------------
 
 The unit is idle after reset. ``acq_detect`` with ``seq_phase`` RX_HUNT starts a frame in any state.
 The conditions below end it, and the unit is idle in the next cycle.
@@ -851,6 +903,50 @@ that has not finished. The reports,
 ``cfo_slip_cnt``, ``cfo_ppm`` and ``cfo_nco_end`` keep their values while the unit is idle, so the
 host statistics taken four cycles after ``seq_frame_end`` see the frame's values also when an auto
 re-arm loads NCO_INIT in between. W and F keep their values until the next ``seq_rx_start``.
+
+9.2 Restart
+-----------
+
+``sfd_restart`` is taken in a cycle in which the unit is active and neither a condition of the table
+above nor a frame start occurs. The detection check of ``nvu_sfd`` has then found the path away
+from the window centre and re-centres the frame, so the carrier estimate stays good while every
+accumulation starts again from the next ``sfd_acc_start``. The table lists what the restart keeps
+and what it drops, all in the cycle after the restart cycle.
+
+==================================  ==============================================================
+State                               At the restart
+==================================  ==============================================================
+W, F, I, Wc, update count k         Kept, ``cfo_coarse_done`` stays high
+Lagged word W_d and its queue       Kept
+R, K and the slip hold-off          Kept running
+``cfo_ppm``, ``cfo_nco_end``        Kept
+Angles in the CORDIC                Discarded, also one that leaves it in the restart cycle
+Block sum, block count              Cleared, a partial block is dropped
+Block magnitude mean A              Cleared, so the next accepted block sets it
+Template projection count, r_s      Cleared, the next template projection has n = 1
+Offset fit                          Sums, counts, first update, phase Q, template correction A,
+                                    close, finishes and result cleared
+Slips                               None from the restart cycle on until two cycles after the next
+                                    reference capture, ``cfo_slip_cnt`` = 0, lo = hi = 0
+Reference and RMARKER captures      Disarmed
+Preamble, template and STS sets     Cleared with the ring, the walk and both mean engines
+r_m, T_m, K_m                       Cleared
+Reports                             ``cfo_res_mean``, ``cfo_res_span``, ``cfo_res_tpl``,
+                                    ``cfo_res_sts``, ``cfo_span_sts``, ``cfo_res_valid``, both
+                                    drift terms and ``cfo_drift_valid`` cleared
+==================================  ==============================================================
+
+An ``sfd_acc_start`` in the restart cycle is taken after the restart, so it arms the reference
+capture of the new accumulation. The update of an angle that left the CORDIC before the restart
+cycle still reaches W, because it belongs to the loop, but its fit point is cleared with the fit.
+The block magnitude mean is cleared because a template that starts again gives projections about
+n times smaller than those of a template of n windows, and the old mean would drop every block.
+
+R is not cleared. R_d lags R by 96 cycles, and a capture less than 96 cycles after the restart
+would otherwise take lo and hi from a value of R from before the clear while the slip rule ran on
+the cleared R. Because R counts on, the next capture centres the slips on the new accumulation in
+the same way as the first capture of a frame does. T restarts at that capture as usual, and K_d
+differences do not depend on the count at the restart.
 
 10 Assertions
 =============
@@ -884,6 +980,8 @@ The divider is never started while busy                            ``a_div_busy`
 In a frame with slips the span is at most 146                      ``a_span_bound``
 The weighted count is at most the cycle count and at least that    ``a_weight_count``
 count less twice the cycles of 16 symbols
+No slip from a restart until two cycles after the next reference  ``a_restart_quiet``
+capture
 A frame that leaves RX_END after its SFD confirm with fit updates  ``a_fit_at_end``
 ends after the fit has finished
 Every fit update arrives while the fit is open and idle            ``a_fit_spacing``
@@ -898,7 +996,7 @@ slope, at most twice in a frame with STS and once without
 The fit result is set only by the finishing steps                  ``a_fit_valid``
 ``cfo_drift_valid`` rises only after the fit result is ready and   ``a_drift_order``
 r_m has been taken
-``cfo_drift_valid`` rises 42 cycles after that, or 1 in the        ``a_drift_latency``
+``cfo_drift_valid`` rises 48 cycles after that, or 1 in the        ``a_drift_latency``
 fallback
 The drift terms change only while ``cfo_drift_valid`` is low       ``a_drift_stable``
 The drift divider is never loaded while busy                       ``a_drift_busy``
