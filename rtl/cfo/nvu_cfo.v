@@ -262,17 +262,14 @@ module nvu_cfo (
   wire [NVU_CFO_REP_W-1:0] res_rmarker;
   wire res_ref_take;
   wire res_mark_take;
-  wire res_pre_clear;
-  wire res_pre_take;
-  wire res_ring_push;
   wire res_sts_clear;
   wire res_sts_take;
-  wire res_wt_load;
-  wire res_wt_step;
-  wire [3:0] res_wt_index;
-  wire [1:0] res_wt_loss;
   wire [NVU_CFO_CNT_W:0] res_pre_count;
+  wire [NVU_CFO_DRIFT_ST_W:0] res_pre_time;
+  wire [NVU_CFO_DRIFT_SK_W:0] res_pre_slips;
   wire [NVU_CFO_CNT_W-1:0] res_sts_count;
+  wire [NVU_CFO_CNT_W-1:0] time_last;
+  wire [NVU_CFO_SLIP_CNT_W-1:0] slips_last;
   wire [NVU_CFO_PPM_W-1:0] loop_ppm;
   wire fit_take;
   wire fit_source;
@@ -357,6 +354,8 @@ module nvu_cfo (
       .sfd_confirm    (sfd_confirm),
       .sfd_rmarker    (sfd_rmarker),
       .cfg_sts_segs   (cfg_sts_segs),
+      .time_last      (time_last),
+      .slips_last     (slips_last),
       .res_ref_load   (res_ref_load),
       .res_ref_low    (res_ref_low),
       .res_ref_high   (res_ref_high),
@@ -368,21 +367,14 @@ module nvu_cfo (
       .res_acc_over   (res_acc_over),
       .res_ref_take   (res_ref_take),
       .res_mark_take  (res_mark_take),
-      .res_pre_clear  (res_pre_clear),
-      .res_pre_take   (res_pre_take),
-      .res_ring_push  (res_ring_push),
       .res_sts_clear  (res_sts_clear),
       .res_sts_take   (res_sts_take),
-      .res_wt_load    (res_wt_load),
-      .res_wt_step    (res_wt_step),
-      .res_wt_index   (res_wt_index),
-      .res_wt_loss    (res_wt_loss),
       .res_pre_count  (res_pre_count),
+      .res_pre_time   (res_pre_time),
+      .res_pre_slips  (res_pre_slips),
       .res_sts_count  (res_sts_count)
   );
 
-  wire [NVU_CFO_DRIFT_ST_W:0] time_pre_sum;
-  wire [NVU_CFO_DRIFT_SK_W:0] time_pre_slips;
   wire [NVU_CFO_DRIFT_ST_W-1:0] time_sts_sum;
   wire [NVU_CFO_DRIFT_SK_W-1:0] time_sts_slips;
   wire [NVU_CFO_CNT_W-1:0] time_mark;
@@ -397,17 +389,10 @@ module nvu_cfo (
       .cfo_slip_dir   (cfo_slip_dir),
       .res_ref_take   (res_ref_take),
       .res_mark_take  (res_mark_take),
-      .res_pre_clear  (res_pre_clear),
-      .res_pre_take   (res_pre_take),
-      .res_ring_push  (res_ring_push),
       .res_sts_clear  (res_sts_clear),
       .res_sts_take   (res_sts_take),
-      .res_wt_load    (res_wt_load),
-      .res_wt_step    (res_wt_step),
-      .res_wt_index   (res_wt_index),
-      .res_wt_loss    (res_wt_loss),
-      .time_pre_sum   (time_pre_sum),
-      .time_pre_slips (time_pre_slips),
+      .time_last      (time_last),
+      .slips_last     (slips_last),
       .time_sts_sum   (time_sts_sum),
       .time_sts_slips (time_sts_slips),
       .time_mark      (time_mark),
@@ -473,8 +458,8 @@ module nvu_cfo (
       .res_sts        (cfo_res_sts),
       .res_pre_count  (res_pre_count),
       .res_sts_count  (res_sts_count),
-      .time_pre_sum   (time_pre_sum),
-      .time_pre_slips (time_pre_slips),
+      .time_pre_sum   (res_pre_time),
+      .time_pre_slips (res_pre_slips),
       .time_sts_sum   (time_sts_sum),
       .time_sts_slips (time_sts_slips),
       .time_mark      (time_mark),

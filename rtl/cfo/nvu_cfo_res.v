@@ -19,6 +19,8 @@ module nvu_cfo_res (
     sfd_confirm,
     sfd_rmarker,
     cfg_sts_segs,
+    time_last,
+    slips_last,
     res_ref_load,
     res_ref_low,
     res_ref_high,
@@ -30,16 +32,11 @@ module nvu_cfo_res (
     res_acc_over,
     res_ref_take,
     res_mark_take,
-    res_pre_clear,
-    res_pre_take,
-    res_ring_push,
     res_sts_clear,
     res_sts_take,
-    res_wt_load,
-    res_wt_step,
-    res_wt_index,
-    res_wt_loss,
     res_pre_count,
+    res_pre_time,
+    res_pre_slips,
     res_sts_count
 );
 
@@ -58,6 +55,12 @@ module nvu_cfo_res (
   localparam [NVU_CFO_DIV_STEP_W-1:0] LAST_STEP = STEP_BACK[NVU_CFO_DIV_STEP_W-1:0];
   localparam integer SYM_SUM_W = NVU_CFO_VAL_W + NVU_CFO_SYM_CNT_W;
   localparam integer SYM_IDX_W = 4;
+  localparam integer T_W = NVU_CFO_CNT_W;
+  localparam integer K_W = NVU_CFO_SLIP_CNT_W;
+  localparam integer ST_W = NVU_CFO_DRIFT_ST_W;
+  localparam integer SK_W = NVU_CFO_DRIFT_SK_W;
+  localparam integer SYM_ST_W = T_W + NVU_CFO_SYM_CNT_W;
+  localparam integer SYM_SK_W = K_W + NVU_CFO_SYM_CNT_W;
 
   input wire clk;
   input wire rst_n;
@@ -79,6 +82,8 @@ module nvu_cfo_res (
   input wire [NVU_TIME_W-1:0] sfd_rmarker;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [NVU_STSSEG_W-1:0] cfg_sts_segs;
+  input wire [T_W-1:0] time_last;
+  input wire [K_W-1:0] slips_last;
   output reg res_ref_load;
   output wire [NVU_CFO_VAL_W-1:0] res_ref_low;
   output wire [NVU_CFO_VAL_W-1:0] res_ref_high;
@@ -90,16 +95,11 @@ module nvu_cfo_res (
   output wire res_acc_over;
   output wire res_ref_take;
   output wire res_mark_take;
-  output wire res_pre_clear;
-  output wire res_pre_take;
-  output wire res_ring_push;
   output wire res_sts_clear;
   output wire res_sts_take;
-  output wire res_wt_load;
-  output wire res_wt_step;
-  output wire [3:0] res_wt_index;
-  output wire [1:0] res_wt_loss;
   output wire [NVU_CFO_CNT_W:0] res_pre_count;
+  output reg [ST_W:0] res_pre_time;
+  output reg [SK_W:0] res_pre_slips;
   output wire [NVU_CFO_CNT_W-1:0] res_sts_count;
 
   integer i;
@@ -263,6 +263,26 @@ module nvu_cfo_res (
     end
   end
 
+  // Time and slip sums beside the residual
+  reg [ST_W-1:0] pre_time_q;
+  reg signed [SK_W-1:0] pre_slips_q;
+
+  wire [ST_W-1:0] time_last_ext = {{(ST_W - T_W) {1'b0}}, time_last};
+  wire signed [SK_W-1:0] slips_last_ext = {{(SK_W - K_W) {slips_last[K_W-1]}}, slips_last};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_time_q  <= {ST_W{1'b0}};
+      pre_slips_q <= {SK_W{1'b0}};
+    end else if (res_begin || sfd_acc_start) begin
+      pre_time_q  <= {ST_W{1'b0}};
+      pre_slips_q <= {SK_W{1'b0}};
+    end else if (pre_take) begin
+      pre_time_q  <= pre_time_q + time_last_ext;
+      pre_slips_q <= pre_slips_q + slips_last_ext;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sts_sum_q <= {NVU_CFO_SUM_W{1'b0}};
@@ -285,10 +305,14 @@ module nvu_cfo_res (
   reg ring_run_q;
   reg signed [SYM_SUM_W-1:0] ring_sum[0:NVU_SFD_MAX-1];
   reg [NVU_CFO_SYM_CNT_W-1:0] ring_cnt[0:NVU_SFD_MAX-1];
+  reg [SYM_ST_W-1:0] ring_time[0:NVU_SFD_MAX-1];
+  reg signed [SYM_SK_W-1:0] ring_slips[0:NVU_SFD_MAX-1];
 
   wire signed [SYM_SUM_W-1:0] dly_sym_ext = {
     {(SYM_SUM_W - NVU_CFO_VAL_W) {dly_res_q[NVU_CFO_VAL_W-1]}}, dly_res_q
   };
+  wire [SYM_ST_W-1:0] time_sym_ext = {{(SYM_ST_W - T_W) {1'b0}}, time_last};
+  wire signed [SYM_SK_W-1:0] slips_sym_ext = {{(SYM_SK_W - K_W) {slips_last[K_W-1]}}, slips_last};
   wire ring_push = sym_q & ring_run_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -308,24 +332,34 @@ module nvu_cfo_res (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < NVU_SFD_MAX; i = i + 1) begin
-        ring_sum[i] <= {SYM_SUM_W{1'b0}};
-        ring_cnt[i] <= {NVU_CFO_SYM_CNT_W{1'b0}};
+        ring_sum[i]   <= {SYM_SUM_W{1'b0}};
+        ring_cnt[i]   <= {NVU_CFO_SYM_CNT_W{1'b0}};
+        ring_time[i]  <= {SYM_ST_W{1'b0}};
+        ring_slips[i] <= {SYM_SK_W{1'b0}};
       end
     end else if (res_begin || sfd_acc_start) begin
       for (i = 0; i < NVU_SFD_MAX; i = i + 1) begin
-        ring_sum[i] <= {SYM_SUM_W{1'b0}};
-        ring_cnt[i] <= {NVU_CFO_SYM_CNT_W{1'b0}};
+        ring_sum[i]   <= {SYM_SUM_W{1'b0}};
+        ring_cnt[i]   <= {NVU_CFO_SYM_CNT_W{1'b0}};
+        ring_time[i]  <= {SYM_ST_W{1'b0}};
+        ring_slips[i] <= {SYM_SK_W{1'b0}};
       end
     end else if (ring_push) begin
       for (i = 1; i < NVU_SFD_MAX; i = i + 1) begin
-        ring_sum[i] <= ring_sum[i-1];
-        ring_cnt[i] <= ring_cnt[i-1];
+        ring_sum[i]   <= ring_sum[i-1];
+        ring_cnt[i]   <= ring_cnt[i-1];
+        ring_time[i]  <= ring_time[i-1];
+        ring_slips[i] <= ring_slips[i-1];
       end
-      ring_sum[0] <= pre_take ? dly_sym_ext : {SYM_SUM_W{1'b0}};
-      ring_cnt[0] <= {{(NVU_CFO_SYM_CNT_W - 1) {1'b0}}, pre_take};
+      ring_sum[0]   <= pre_take ? dly_sym_ext : {SYM_SUM_W{1'b0}};
+      ring_cnt[0]   <= {{(NVU_CFO_SYM_CNT_W - 1) {1'b0}}, pre_take};
+      ring_time[0]  <= pre_take ? time_sym_ext : {SYM_ST_W{1'b0}};
+      ring_slips[0] <= pre_take ? slips_sym_ext : {SYM_SK_W{1'b0}};
     end else if (pre_take) begin
-      ring_sum[0] <= ring_sum[0] + dly_sym_ext;
-      ring_cnt[0] <= ring_cnt[0] + 1'b1;
+      ring_sum[0]   <= ring_sum[0] + dly_sym_ext;
+      ring_cnt[0]   <= ring_cnt[0] + 1'b1;
+      ring_time[0]  <= ring_time[0] + time_sym_ext;
+      ring_slips[0] <= ring_slips[0] + slips_sym_ext;
     end
   end
 
@@ -387,6 +421,12 @@ module nvu_cfo_res (
   wire wt_neg = wt_neg_q[wt_idx_q];
   wire wt_zero = wt_zero_q[wt_idx_q];
   wire wt_last = wt_busy_q & (wt_idx_q == {SYM_IDX_W{1'b1}});
+  wire [SYM_ST_W-1:0] wt_entry_time = ring_time[wt_idx_q];
+  wire signed [SYM_SK_W-1:0] wt_entry_slips = ring_slips[wt_idx_q];
+  wire signed [ST_W:0] wt_time_ext = {{(ST_W + 1 - SYM_ST_W) {1'b0}}, wt_entry_time};
+  wire signed [SK_W:0] wt_slips_ext = {
+    {(SK_W + 1 - SYM_SK_W) {wt_entry_slips[SYM_SK_W-1]}}, wt_entry_slips
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -419,6 +459,27 @@ module nvu_cfo_res (
           wt_sum_q <= wt_sum_q - wt_entry_ext;
           wt_cnt_q <= wt_cnt_q - wt_entry_cnt_ext;
         end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_pre_time  <= {(ST_W + 1) {1'b0}};
+      res_pre_slips <= {(SK_W + 1) {1'b0}};
+    end else if (res_begin) begin
+      res_pre_time  <= {(ST_W + 1) {1'b0}};
+      res_pre_slips <= {(SK_W + 1) {1'b0}};
+    end else if (res_active && sfd_acc_wt) begin
+      res_pre_time  <= {1'b0, pre_time_q};
+      res_pre_slips <= {pre_slips_q[SK_W-1], pre_slips_q};
+    end else if (res_active && wt_busy_q) begin
+      if (wt_neg) begin
+        res_pre_time  <= $signed(res_pre_time) - (wt_time_ext <<< 1);
+        res_pre_slips <= $signed(res_pre_slips) - (wt_slips_ext <<< 1);
+      end else if (wt_zero) begin
+        res_pre_time  <= $signed(res_pre_time) - wt_time_ext;
+        res_pre_slips <= $signed(res_pre_slips) - wt_slips_ext;
       end
     end
   end
@@ -586,15 +647,8 @@ module nvu_cfo_res (
 
   assign res_ref_take  = run & ref_hit;
   assign res_mark_take = run & ~sfd_commit & mark_hit;
-  assign res_pre_clear = res_begin | sfd_acc_start;
-  assign res_pre_take  = pre_take;
-  assign res_ring_push = ring_push;
   assign res_sts_clear = res_begin | sfd_confirm;
   assign res_sts_take  = sts_take;
-  assign res_wt_load   = run & sfd_acc_wt;
-  assign res_wt_step   = run & ~sfd_acc_wt & wt_busy_q;
-  assign res_wt_index  = wt_idx_q;
-  assign res_wt_loss   = wt_neg ? 2'd2 : wt_zero ? 2'd1 : 2'd0;
   assign res_pre_count = wt_cnt_q;
   assign res_sts_count = sts_cnt_q;
 
