@@ -982,6 +982,7 @@ The weighted count is at most the cycle count and at least that    ``a_weight_co
 count less twice the cycles of 16 symbols
 No slip from a restart until two cycles after the next reference  ``a_restart_quiet``
 capture
+A restart clears ``cfo_slip_cnt``                                  ``a_restart_count``
 A frame that leaves RX_END after its SFD confirm with fit updates  ``a_fit_at_end``
 ends after the fit has finished
 Every fit update arrives while the fit is open and idle            ``a_fit_spacing``

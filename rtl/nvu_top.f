@@ -51,6 +51,7 @@ rtl/sfd/nvu_sfd.v
 rtl/cfo/nvu_cfo_cordic.v
 rtl/cfo/nvu_cfo_loop.v
 rtl/cfo/nvu_cfo_drift.v
+rtl/cfo/nvu_cfo_mean.v
 rtl/cfo/nvu_cfo_res.v
 rtl/cfo/nvu_cfo_fit.v
 rtl/cfo/nvu_cfo_time.v

@@ -10,6 +10,8 @@ module nvu_cfo_chk (
     input wire        hold,
     input wire        frame_go,
     input wire        go_idle,
+    input wire        restart,
+    input wire        res_ref_load,
     input wire        active,
     input wire        slip_en,
     input wire        ref_seen_q,
@@ -53,6 +55,7 @@ module nvu_cfo_chk (
   bit last_late;
   bit back_inside;
   bit slipped;
+  bit restart_wait;
 
   // R - C doubled, so the band edge is one sample and the margin 1/8 sample
   localparam longint BAND = 64'sd1 << 27;
@@ -69,7 +72,10 @@ module nvu_cfo_chk (
       slipped      <= 1'b0;
       back_inside  <= 1'b0;
       last_late    <= 1'b0;
+      restart_wait <= 1'b0;
     end else begin
+      if (frame_go || go_idle || res_ref_load) restart_wait <= 1'b0;
+      else if (restart) restart_wait <= 1'b1;
       if (cfo_slip) slip_gap <= 1;
       else if (slip_gap < NVU_SLIP_MIN_CYC) slip_gap <= slip_gap + 1;
       if (frame_go || go_idle) begin
@@ -124,7 +130,7 @@ module nvu_cfo_chk (
 
   a_slip_count :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      frame_go
+      frame_go || restart
   ) |-> (cfo_slip ? (cfo_slip_cnt == $past(
       cfo_slip_cnt
   ) + ((cfo_slip_dir == NVU_SLIP_SKIP) ? 16'hFFFF : 16'h0001) || cfo_slip_cnt == 16'h7FFF ||
@@ -132,6 +138,15 @@ module nvu_cfo_chk (
       cfo_slip_cnt
   )))
   else $error("cfo: slip count does not follow the slips");
+
+  // A restart clears the count and holds slips off until the next capture
+  a_restart_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) cfo_slip |-> !$past(restart || restart_wait))
+  else $error("cfo: slip after a restart before the next capture");
+
+  a_restart_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(restart) |-> cfo_slip_cnt == 16'd0)
+  else $error("cfo: slip count not cleared by a restart");
 
   a_slip_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -213,7 +228,7 @@ bind nvu_cfo nvu_cfo_chk u_cfo_chk (
     .res_lead (u_drift.res_lead),
     .slip_hold(u_drift.hold_q),
     .div_go   (u_res.div_go),
-    .div_busy (u_res.div_busy_q),
+    .div_busy (u_res.mean_busy),
     .wt_done  (u_res.wt_done_q),
     .wt_cnt   (u_res.wt_cnt_q),
     .pre_cnt  (u_res.pre_cnt_q)
@@ -338,11 +353,11 @@ module nvu_cfo_term_chk (
     input wire        fit_done,
     input wire        time_mark_seen,
     input wire        start,
-    input wire [15:0] cfo_drift_rx,
-    input wire [15:0] cfo_drift_sts,
+    input wire [18:0] cfo_drift_rx,
+    input wire [18:0] cfo_drift_sts,
     input wire        cfo_drift_valid,
     input wire [ 2:0] state_q,
-    input wire [ 3:0] step_q,
+    input wire [ 4:0] step_q,
     input wire        div_none_q,
     input wire [20:0] div_n_q,
     input wire [20:0] div_rem_q
@@ -356,7 +371,7 @@ module nvu_cfo_term_chk (
   localparam [2:0] ST_MUL = 3'd1;
   localparam [2:0] ST_LOAD = 3'd2;
   localparam [2:0] ST_DIV = 3'd3;
-  localparam [3:0] DIV_LAST = 4'(NVU_CFO_DIV_STEPS - 1);
+  localparam [4:0] DIV_LAST = 5'(NVU_CFO_DRIFT_STEPS - 1);
 
   bit ready_seen;
   int term_age;
@@ -379,7 +394,7 @@ module nvu_cfo_term_chk (
 
   a_drift_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (term_age <= NVU_CFO_DRIFT_LAT) && (!$rose(cfo_drift_valid) || term_age == 42 || term_age == 1))
+    (term_age <= NVU_CFO_DRIFT_LAT) && (!$rose(cfo_drift_valid) || term_age == 48 || term_age == 1))
   else $error("cfo term: drift terms %0d cycles after the start", term_age);
 
   a_drift_stable :

@@ -24,6 +24,8 @@ module nvu_cfo_tb;
   localparam integer MEAN_CYC    = 35;
   localparam integer DLY_BACK    = 98;
   localparam integer RING        = 16;
+  localparam integer TPL_SYMS    = 64;
+  localparam longint TERM_MAX    = 262143;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -56,6 +58,7 @@ module nvu_cfo_tb;
   logic                   sfd_acc_wt = 1'b0;
   logic                   sfd_confirm = 1'b0;
   logic                   sfd_commit = 1'b0;
+  logic                   sfd_restart = 1'b0;
   logic [NVU_TIME_W-1:0]  sfd_rmarker = '0;
   logic                   sts_part_valid = 1'b0;
   logic [47:0]            sts_part_i = '0;
@@ -73,9 +76,12 @@ module nvu_cfo_tb;
   logic [15:0]            cfo_res_mean;
   logic [7:0]             cfo_res_span;
   logic [15:0]            cfo_res_sts;
+  logic [7:0]             cfo_span_sts;
+  logic [15:0]            cfo_res_tpl;
   logic                   cfo_res_valid;
-  logic [15:0]            cfo_drift_rx;
-  logic [15:0]            cfo_drift_sts;
+  logic [15:0]            cfo_res_live;
+  logic [18:0]            cfo_drift_rx;
+  logic [18:0]            cfo_drift_sts;
   logic                   cfo_drift_valid;
 
   always #(CLK_NS / 2.0) clk = ~clk;
@@ -111,6 +117,7 @@ module nvu_cfo_tb;
       .sfd_commit     (sfd_commit),
       .sfd_confirm    (sfd_confirm),
       .sfd_cancel     (1'b0),
+      .sfd_restart    (sfd_restart),
       .sfd_rmarker    (sfd_rmarker),
       .sts_part_valid (sts_part_valid),
       .sts_part_i     (sts_part_i),
@@ -129,7 +136,10 @@ module nvu_cfo_tb;
       .cfo_res_mean   (cfo_res_mean),
       .cfo_res_span   (cfo_res_span),
       .cfo_res_sts    (cfo_res_sts),
+      .cfo_span_sts   (cfo_span_sts),
+      .cfo_res_tpl    (cfo_res_tpl),
       .cfo_res_valid  (cfo_res_valid),
+      .cfo_res_live   (cfo_res_live),
       .cfo_drift_rx   (cfo_drift_rx),
       .cfo_drift_sts  (cfo_drift_sts),
       .cfo_drift_valid(cfo_drift_valid)
@@ -219,6 +229,11 @@ module nvu_cfo_tb;
   longint sym_counts[$];
   bit     sym_first = 1'b0;
   bit     ring_on = 1'b0;
+  bit     sym_tpl[$];
+  longint tpl_sum = 0;
+  longint tpl_count = 0;
+  longint live_checks = 0;
+  int     restarts_seen = 0;
   bit     sym_slips[$];
   int     slipped_last = 0;
   longint last_taken = 0;
@@ -246,6 +261,8 @@ module nvu_cfo_tb;
   longint sts_tsum = 0;
   longint sts_ksum = 0;
   longint sts_rsum = 0;
+  longint sts_lo = 0;
+  longint sts_hi = 0;
 
   function automatic longint sext32(longint value);
     return longint'($signed(value[31:0]));
@@ -300,18 +317,26 @@ module nvu_cfo_tb;
       lead = 2 * m_res - ((m_lo + m_hi) <<< 16);
       late = m_arm_late ? (lead >= SAMPLE) : (lead >= SAMPLE + MARGIN2);
       early = m_arm_early ? (lead <= -SAMPLE) : (lead <= -SAMPLE - MARGIN2);
-      slip_now = m_enabled && m_hold == 0 && (late || early);
+      slip_now = m_enabled && !sfd_restart && m_hold == 0 && (late || early);
       if (m_enabled && m_hold == 0 && !slip_now &&
           ((!m_arm_late && lead >= SAMPLE) || (!m_arm_early && lead <= -SAMPLE)))
         margin_saves++;
       m_values.push_back(m_res >>> 16);
       if (m_values.size() > 4 * DLY_BACK) void'(m_values.pop_front());
+
+      // Live residual of the delayed samples of this cycle
+      if (m_values.size() >= DLY_BACK - 1) begin
+        live_checks++;
+        if (longint'($signed(cfo_res_live)) != (value_at(DLY_BACK - 1) + 8) >>> 4)
+          fail("live residual", $sformatf("%0d", (value_at(DLY_BACK - 1) + 8) >>> 4),
+               $sformatf("%0d", $signed(cfo_res_live)));
+      end
       k_values.push_back(m_k);
       if (k_values.size() > 4 * DLY_BACK) void'(k_values.pop_front());
       if (slip_now) m_k += late ? 1 : -1;
 
       // T of this cycle, restarted by the capture
-      if (m_ref_armed && !sfd_acc_start && longint'(rfe_dly_cyc) == m_ref_tag) begin
+      if (m_ref_armed && !sfd_acc_start && !sfd_restart && longint'(rfe_dly_cyc) == m_ref_tag) begin
         t_now = 0;
         t_run = 1'b1;
       end else if (t_run) begin
@@ -346,9 +371,13 @@ module nvu_cfo_tb;
       end else if (sfd_acc_on) begin
         // the reference range covers the first 64 entered symbols, the span all of them
         if (sym_first) m_tpl_syms++;
-        if (m_tpl_syms <= 64) begin
+        if (m_tpl_syms <= TPL_SYMS) begin
           m_lo = (m_tpl_syms == 1 && sym_first) || taken < m_lo ? taken : m_lo;
           m_hi = (m_tpl_syms == 1 && sym_first) || taken > m_hi ? taken : m_hi;
+        end
+        if (m_tpl_syms >= 1 && m_tpl_syms <= TPL_SYMS) begin
+          tpl_sum += taken;
+          tpl_count++;
         end
         span_lo = (!m_range || taken < span_lo) ? taken : span_lo;
         span_hi = (!m_range || taken > span_hi) ? taken : span_hi;
@@ -360,6 +389,7 @@ module nvu_cfo_tb;
         if (ring_on && sym_first) begin
           sym_sums.push_front(taken);
           sym_counts.push_front(1);
+          sym_tpl.push_front(m_tpl_syms <= TPL_SYMS);
           sym_slips.push_front(1'b0);
           sym_tsums.push_front(t_prev);
           sym_ksums.push_front(k_taken);
@@ -377,6 +407,7 @@ module nvu_cfo_tb;
       end else if (ring_on && sym_first) begin
         sym_sums.push_front(0);
         sym_counts.push_front(0);
+        sym_tpl.push_front(1'b0);
         sym_slips.push_front(1'b0);
         sym_tsums.push_front(0);
         sym_ksums.push_front(0);
@@ -400,6 +431,8 @@ module nvu_cfo_tb;
           sts_n++;
           sts_tsum += t_now;
           sts_ksum += slips_at(DLY_BACK - 1);
+          sts_lo = (sts_n == 1 || value_at(DLY_BACK - 1) < sts_lo) ? value_at(DLY_BACK - 1) : sts_lo;
+          sts_hi = (sts_n == 1 || value_at(DLY_BACK - 1) > sts_hi) ? value_at(DLY_BACK - 1) : sts_hi;
           sts_rsum += value_at(DLY_BACK - 1);
         end
       end
@@ -415,34 +448,63 @@ module nvu_cfo_tb;
         mark_k = slips_at(DLY_BACK - 1);
         mark_r = (value_at(DLY_BACK - 1) + 8) >>> 4;
       end
-      if (fit_watch && m_ref_armed && !sfd_acc_start && longint'(rfe_dly_cyc) == m_ref_tag)
+      if (fit_watch && m_ref_armed && !sfd_acc_start && !sfd_restart &&
+          longint'(rfe_dly_cyc) == m_ref_tag)
         $fdisplay(trace_file, "capture %0d", cycle);
       t_prev = t_now;
 
       // Reference capture, the re-arm a cycle later and the slip enable a cycle after that
       if (m_ref_age >= 0 && m_ref_age < 2) m_ref_age++;
       if (m_ref_age == 1) m_enabled = 1'b1;
+
+      // A restart drops the accumulation and its slip reference, R runs on
+      if (sfd_restart) begin
+        restarts_seen++;
+        m_enabled   = 1'b0;
+        m_ref_age   = -1;
+        m_ref_armed = 1'b0;
+        m_lo        = 0;
+        m_hi        = 0;
+        m_tpl_syms  = 0;
+        m_range     = 1'b0;
+        model_count = 0;
+        ring_on     = 1'b0;
+        mark_armed  = 1'b0;
+        mark_seen   = 1'b0;
+        sts_n       = 0;
+        sts_tsum    = 0;
+        sts_ksum    = 0;
+        sts_rsum    = 0;
+        clear_accumulation();
+      end
       if (sfd_acc_start) begin
         m_ref_tag   = longint'(sfd_acc_time[NVU_SMPT_W-1:3]);
         m_ref_armed = 1'b1;
         ring_on     = 1'b1;
-        sym_sums.delete();
-        sym_counts.delete();
-        sym_slips.delete();
-        sym_tsums.delete();
-        sym_ksums.delete();
-        sym_firsts.delete();
-        sym_lasts.delete();
-        acc_sum   = 0;
-        acc_count = 0;
-        acc_tsum  = 0;
-        acc_ksum  = 0;
+        clear_accumulation();
       end else if (m_ref_armed && longint'(rfe_dly_cyc) == m_ref_tag) begin
         m_ref_armed = 1'b0;
         m_ref_age   = 0;
       end
     end
   end
+
+  function automatic void clear_accumulation();
+    sym_sums.delete();
+    sym_counts.delete();
+    sym_tpl.delete();
+    sym_slips.delete();
+    sym_tsums.delete();
+    sym_ksums.delete();
+    sym_firsts.delete();
+    sym_lasts.delete();
+    acc_sum   = 0;
+    acc_count = 0;
+    acc_tsum  = 0;
+    acc_ksum  = 0;
+    tpl_sum   = 0;
+    tpl_count = 0;
+  endfunction
 
   // Model frame start at acq_detect: R is zero from the next cycle
   function automatic void model_begin();
@@ -506,6 +568,25 @@ module nvu_cfo_tb;
     return mean_of(total, count);
   endfunction
 
+  // The template holds the first 64 symbols, each at its CIR weight
+  function automatic longint weighted_tpl_mean(logic [15:0] neg, logic [15:0] zero);
+    longint total;
+    longint count;
+    total = tpl_sum;
+    count = tpl_count;
+    for (int i = 0; i < RING && i < sym_sums.size(); i++) begin
+      if (!sym_tpl[i]) continue;
+      if (neg[i]) begin
+        total -= 2 * sym_sums[i];
+        count -= 2 * sym_counts[i];
+      end else if (zero[i]) begin
+        total -= sym_sums[i];
+        count -= sym_counts[i];
+      end
+    end
+    return mean_of(total, count);
+  endfunction
+
   // ==========================================================================
   // Drift term model
   // ==========================================================================
@@ -520,13 +601,14 @@ module nvu_cfo_tb;
     b = n * mark_k - slip_sum;
     x = rate * a - (b <<< 27);
     magnitude = x < 0 ? -x : x;
-    quotient = (magnitude + (n <<< 19)) / (n <<< 20);
-    if (quotient > 32767) quotient = 32767;
+    // Floored at 1/1024 sample, so a negative term rounds its magnitude up
+    quotient = x < 0 ? (magnitude + (n <<< 17) - 1) / (n <<< 17) : magnitude / (n <<< 17);
+    if (quotient > TERM_MAX) quotient = TERM_MAX;
     return x < 0 ? -quotient : quotient;
   endfunction
 
-  function automatic longint sat16(longint value);
-    return value > 32767 ? 32767 : value < -32768 ? -32768 : value;
+  function automatic longint sat_term(longint value);
+    return value > TERM_MAX ? TERM_MAX : value < -TERM_MAX ? -TERM_MAX : value;
   endfunction
 
   // With the fit the rate comes from CFO_PPM, which holds P_f after the frame. Without it the
@@ -553,13 +635,14 @@ module nvu_cfo_tb;
       exp_rx  = term_of(count, time_sum, slip_sum, rate);
       exp_sts = term_of(sts_n, sts_tsum, sts_ksum, rate);
     end else begin
-      exp_rx  = sat16(mark_r - mean_of(total, count));
-      exp_sts = sat16(mark_r - mean_of(sts_rsum, sts_n));
+      exp_rx  = sat_term(8 * (mark_r - mean_of(total, count)));
+      exp_sts = sat_term(8 * (mark_r - mean_of(sts_rsum, sts_n)));
       rate    = -((ppm_of(open_word) * 17180) >>> 20);
       alt_rx  = term_of(count, time_sum, slip_sum, rate);
       alt_sts = term_of(sts_n, sts_tsum, sts_ksum, rate);
-      if (alt_rx - exp_rx > 2 || exp_rx - alt_rx > 2 || (sts_n > 0 &&
-          (alt_sts - exp_sts > 2 || exp_sts - alt_sts > 2)))
+      // r_m and the means are rounded to 1/128 sample, the rate form is floored at 1/1024
+      if (alt_rx - exp_rx > 17 || exp_rx - alt_rx > 17 || (sts_n > 0 &&
+          (alt_sts - exp_sts > 17 || exp_sts - alt_sts > 17)))
         fail("open-loop drift terms against the rate of the word",
              $sformatf("%0d %0d", exp_rx, exp_sts), $sformatf("%0d %0d", alt_rx, alt_sts));
     end
@@ -573,12 +656,26 @@ module nvu_cfo_tb;
     $fdisplay(trace_file, "drift %0d %0d %0d", cfo_drift_valid, $signed(cfo_drift_rx),
               $signed(cfo_drift_sts));
     if (cfo_drift_valid !== 1'b1) fail("drift terms valid", "1", $sformatf("%b", cfo_drift_valid));
+    check_sts_set();
     if (longint'($signed(cfo_drift_rx)) != exp_rx)
       fail("RX drift term", $sformatf("%0d", exp_rx), $sformatf("%0d", $signed(cfo_drift_rx)));
     if (longint'($signed(cfo_drift_sts)) != exp_sts)
       fail("STS drift term", $sformatf("%0d", exp_sts), $sformatf("%0d", $signed(cfo_drift_sts)));
     $display("drift terms %0d and %0d (fit %0d), %0d weighted cycles, %0d STS cycles, slips %0d",
              $signed(cfo_drift_rx), $signed(cfo_drift_sts), fitted, count, sts_n, mark_k);
+  endtask
+
+  // Mean and span of the STS set, held after the frame
+  task automatic check_sts_set();
+    longint expected_span;
+    expected_span = sts_n > 0 ? (sts_hi - sts_lo + 8) >>> 4 : 0;
+    if (expected_span > 255) expected_span = 255;
+    if (longint'(cfo_span_sts) != expected_span)
+      fail("STS span", $sformatf("%0d", expected_span), $sformatf("%0d", cfo_span_sts));
+    if (longint'($signed(cfo_res_sts)) != mean_of(sts_rsum, sts_n))
+      fail("STS mean residual", $sformatf("%0d", mean_of(sts_rsum, sts_n)),
+           $sformatf("%0d", $signed(cfo_res_sts)));
+    $display("STS set: %0d cycles, mean %0d, span %0d", sts_n, $signed(cfo_res_sts), cfo_span_sts);
   endtask
 
   // ==========================================================================
@@ -629,6 +726,7 @@ module nvu_cfo_tb;
 
   task automatic confirm(logic [15:0] neg, logic [15:0] zero);
     longint expected_mean;
+    longint expected_tpl;
     longint expected_span;
     longint waited;
     sfd_confirm <= 1'b1;
@@ -641,6 +739,7 @@ module nvu_cfo_tb;
     @(posedge clk);
     sfd_acc_wt <= 1'b0;
     expected_mean = weighted_mean(neg, zero);
+    expected_tpl = weighted_tpl_mean(neg, zero);
     expected_span = (span_hi - span_lo + 8) >>> 4;
     if (expected_span > 255) expected_span = 255;
     waited = 3;
@@ -657,8 +756,12 @@ module nvu_cfo_tb;
            $sformatf("%0d", $signed(cfo_res_mean)));
     if (longint'(cfo_res_span) != expected_span)
       fail("span", $sformatf("%0d", expected_span), $sformatf("%0d", cfo_res_span));
-    $display("mean %0d (unweighted %0d), span %0d, %0d symbols", $signed(cfo_res_mean),
-             mean_of(acc_sum, acc_count), cfo_res_span, sym_sums.size());
+    if (longint'($signed(cfo_res_tpl)) != expected_tpl)
+      fail("template mean residual", $sformatf("%0d", expected_tpl),
+           $sformatf("%0d", $signed(cfo_res_tpl)));
+    $display("mean %0d (unweighted %0d), template %0d, span %0d, %0d symbols",
+             $signed(cfo_res_mean), mean_of(acc_sum, acc_count), $signed(cfo_res_tpl), cfo_res_span,
+             sym_sums.size());
   endtask
 
   task automatic close_frame(bit hold);
@@ -816,10 +919,12 @@ module nvu_cfo_tb;
   endtask
 
   task automatic fit_frame(real ppm, real sigma, int symbols, real sts_channel = -1.0,
-                           real init_ppm = 0.0, bit cir = 1'b0, logic [15:0] neg = '0);
+                           real init_ppm = 0.0, bit cir = 1'b0, logic [15:0] neg = '0,
+                           int restart_after = 0);
     real prev_i, prev_q, win_i, win_q, tpl_i, tpl_q;
     int  symbol;
     int  count;
+    int  projected;
     real seen;
     cfg_prf <= 1'b0;
     cfg_code_len <= 1'b0;
@@ -858,6 +963,7 @@ module nvu_cfo_tb;
     @(posedge clk);
     sfd_acc_start <= 1'b0;
     count = 1;
+    projected = 0;
     fork
       begin
         repeat (symbols) begin
@@ -868,6 +974,22 @@ module nvu_cfo_tb;
             tpl_i += win_i;
             tpl_q += win_q;
             count++;
+          end
+
+          // Re-centre: the template and the accumulation start again from the next window
+          projected++;
+          if (projected == restart_after) begin
+            sfd_restart <= 1'b1;
+            sfd_acc_start <= 1'b1;
+            sfd_acc_time <= {rfe_dly_cyc + NVU_CYC_W'(CAPTURE_LAG), 3'b000};
+            @(posedge clk);
+            sfd_restart <= 1'b0;
+            sfd_acc_start <= 1'b0;
+            #1;
+            if (cfo_coarse_done !== 1'b1) fail("coarse done after a restart", "1", "0");
+            if (cfo_slip_cnt !== 16'd0) fail("slip count after a restart", "0", "not 0");
+            next_symbol(symbol, sigma, tpl_i, tpl_q);
+            count = 1;
           end
         end
       end
@@ -918,6 +1040,9 @@ module nvu_cfo_tb;
     if (dut.fit_used_q !== 1'b1) fail("fit result at frame end", "valid", "not valid");
     if (sigma == 0.0 && (seen - ppm > 0.02 || ppm - seen > 0.02))
       fail("CFO_PPM of a clean frame", $sformatf("%.4f", ppm), $sformatf("%.4f", seen));
+    // Points from before a restart sit on another template phase and pull a clean fit off
+    if (restart_after > 0 && sigma == 0.0 && (seen - ppm > 0.005 || ppm - seen > 0.005))
+      fail("CFO_PPM of a clean re-centred frame", $sformatf("%.4f", ppm), $sformatf("%.4f", seen));
     if (cir) check_drift(longint'($signed(cfo_ppm)), 1'b1, neg, '0);
     repeat (HOLD_CYC) @(posedge clk);
   endtask
@@ -939,6 +1064,60 @@ module nvu_cfo_tb;
     fit_watch = 1'b0;
     $fdisplay(trace_file, "result %0d %0d %0d %0d", dut.fit_used_q, $signed(dut.fit_ppm_end_q),
               $signed(cfo_ppm), $signed(dut.loop_ppm));
+    check_drift(ppm_of(word), 1'b0, neg, zero, word);
+    cfg_sts_segs <= 2'd0;
+  endtask
+
+  // Open-loop frame re-centred after some symbols. The restart comes gap cycles before the new
+  // start or in its cycle (gap 0). With armed set, a first restart and start come together and
+  // a second restart follows while that start's capture is still armed.
+  task automatic restart_frame(longint word, int gap, bit armed, logic [15:0] neg,
+                               logic [15:0] zero);
+    logic [NVU_NCO_W-1:0] word_before;
+    cfg_sts_segs <= 2'd1;
+    fit_watch = 1'b1;
+    open_frame(word, 1'b1);
+    start_accumulation();
+    accumulate(12);
+    repeat (40) @(posedge clk);
+    if (armed) begin
+      sfd_restart <= 1'b1;
+      sfd_acc_start <= 1'b1;
+      sfd_acc_time <= {rfe_dly_cyc + NVU_CYC_W'(CAPTURE_LAG), 3'b000};
+      @(posedge clk);
+      sfd_restart <= 1'b0;
+      sfd_acc_start <= 1'b0;
+      repeat (30) @(posedge clk);
+    end
+    word_before = cfo_nco_word;
+    sfd_restart <= 1'b1;
+    if (gap == 0) begin
+      sfd_acc_start <= 1'b1;
+      sfd_acc_time <= {rfe_dly_cyc + NVU_CYC_W'(CAPTURE_LAG), 3'b000};
+    end
+    @(posedge clk);
+    sfd_restart <= 1'b0;
+    sfd_acc_start <= 1'b0;
+    #1;
+    if (cfo_res_valid !== 1'b0 || cfo_drift_valid !== 1'b0)
+      fail("reports after a restart", "cleared", "valid");
+    if (cfo_coarse_done !== 1'b1 || cfo_nco_word !== word_before)
+      fail("NCO word after a restart", $sformatf("%0d", word_before), $sformatf("%0d", cfo_nco_word));
+    if (gap == 0) begin
+      repeat (CAPTURE_LAG - 2) @(posedge clk);
+    end else begin
+      repeat (gap - 1) @(posedge clk);
+      start_accumulation();
+    end
+    accumulate(ACC_SYMS);
+    confirm(neg, zero);
+    sfd_commit <= 1'b1;
+    sfd_rmarker <= {rfe_dly_cyc + NVU_CYC_W'(40), 10'd0};
+    @(posedge clk);
+    sfd_commit <= 1'b0;
+    repeat (4600) @(posedge clk);
+    close_frame(1'b1);
+    fit_watch = 1'b0;
     check_drift(ppm_of(word), 1'b0, neg, zero, word);
     cfg_sts_segs <= 2'd0;
   endtask
@@ -1024,6 +1203,27 @@ module nvu_cfo_tb;
         fit_frame(-297.4, 250.0, 56, 0.45, -300.0, 1'b1, 16'h0000);
         fit_frame(21.3, 250.0, 56, -1.0, 0.0, 1'b1, 16'h0002);
       end
+      "long_tpl": begin
+        // The template ends with symbol 64: marks on symbol 64 count in it, marks after it only
+        // in the CIR mean
+        hold_frame(17448, 64, 100, 16'h0002, 16'h0000);
+        hold_frame(-17448, 64, 100, 16'h0000, 16'h0002);
+        hold_frame(34896, 65, 100, 16'h0004, 16'h0002);
+        hold_frame(-34896, 66, 100, 16'h0002, 16'h0008);
+        hold_frame(104690, 90, 100, 16'h0006, 16'h0000);
+      end
+      "restart": begin
+        restart_frame(104690, 37, 1'b0, 16'h0002, 16'h0000);
+        restart_frame(-104690, 0, 1'b0, 16'h0000, 16'h0002);
+        restart_frame(-52345, 150, 1'b1, 16'h0000, 16'h0000);
+        restart_frame(8724, 5, 1'b0, 16'h0002, 16'h0000);
+
+        // Closed loop: the word and loop stay, the fit starts again with the new template
+        fit_frame(18.6, 0.0, 56, -1.0, 0.0, 1'b0, '0, 9);
+        fit_frame(-26.1, 0.0, 56, 0.35, 0.0, 1'b0, '0, 20);
+        if (restarts_seen != 7) fail("restarts seen", "7", $sformatf("%0d", restarts_seen));
+        $display("restart: %0d live residual checks", live_checks);
+      end
       "weights": begin
         // Bit 0 is the start after the last entered symbol, which never entered. The last
         // entered symbol of element -1 and 0, two marked symbols, and no marks.
@@ -1078,7 +1278,8 @@ module nvu_cfo_tb;
                  margin_saves, slips_seen, pairs);
       end
       default:
-        fail("test name", "hold_ppm, slip_sat, data_slips, fit, drift, weights or hysteresis",
+        fail("test name",
+             "hold_ppm, slip_sat, data_slips, fit, drift, weights, hysteresis, restart or long_tpl",
              test_name);
     endcase
   endtask

@@ -30,6 +30,7 @@ module nvu_cfo (
     sfd_commit,
     sfd_confirm,
     sfd_cancel,
+    sfd_restart,
     sfd_rmarker,
     sts_part_valid,
     sts_part_i,
@@ -48,7 +49,10 @@ module nvu_cfo (
     cfo_res_mean,
     cfo_res_span,
     cfo_res_sts,
+    cfo_span_sts,
+    cfo_res_tpl,
     cfo_res_valid,
+    cfo_res_live,
     cfo_drift_rx,
     cfo_drift_sts,
     cfo_drift_valid
@@ -103,6 +107,7 @@ module nvu_cfo (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire sfd_cancel;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire sfd_restart;
   input wire [NVU_TIME_W-1:0] sfd_rmarker;
 
   // STS and data phase detectors
@@ -125,9 +130,12 @@ module nvu_cfo (
   output wire [NVU_CFO_REP_W-1:0] cfo_res_mean;
   output wire [NVU_CFO_SPAN_W-1:0] cfo_res_span;
   output wire [NVU_CFO_REP_W-1:0] cfo_res_sts;
+  output wire [NVU_CFO_SPAN_W-1:0] cfo_span_sts;
+  output wire [NVU_CFO_REP_W-1:0] cfo_res_tpl;
   output wire cfo_res_valid;
-  output wire [NVU_CFO_REP_W-1:0] cfo_drift_rx;
-  output wire [NVU_CFO_REP_W-1:0] cfo_drift_sts;
+  output wire [NVU_CFO_REP_W-1:0] cfo_res_live;
+  output wire [NVU_TS_DRIFT_W-1:0] cfo_drift_rx;
+  output wire [NVU_TS_DRIFT_W-1:0] cfo_drift_sts;
   output wire cfo_drift_valid;
 
   // ==========================================================================
@@ -199,6 +207,7 @@ module nvu_cfo (
   wire active = (state_q != NVU_CFO_IDLE);
   wire go_idle = seq_abort | seq_rx_start | seq_frame_end | (active & ~rx_phase);
   wire frame_go = acq_detect & (seq_phase == NVU_PH_RX_HUNT) & ~go_idle;
+  wire restart = sfd_restart & active & ~go_idle & ~frame_go;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,7 +221,8 @@ module nvu_cfo (
       state_q    <= hold ? NVU_CFO_TRACK : NVU_CFO_COARSE;
       ref_seen_q <= 1'b0;
     end else begin
-      if (res_ref_load) ref_seen_q <= 1'b1;
+      if (restart) ref_seen_q <= 1'b0;
+      else if (res_ref_load) ref_seen_q <= 1'b1;
       case (state_q)
         NVU_CFO_COARSE: begin
           if (loop_coarse_load) begin
@@ -286,6 +296,7 @@ module nvu_cfo (
       .cfg_nco_init    (cfg_nco_init),
       .loop_flush      (go_idle | ~active),
       .loop_begin      (frame_go),
+      .loop_restart    (restart),
       .loop_coarse     (state_q == NVU_CFO_COARSE),
       .loop_track      (loop_track),
       .loop_rs         (recip_sym),
@@ -323,6 +334,7 @@ module nvu_cfo (
       .seq_frame_end (seq_frame_end),
       .drift_begin   (frame_go),
       .drift_active  (active & ~go_idle),
+      .drift_restart (restart),
       .drift_slip_en (slip_en),
       .drift_scale   (scale),
       .drift_ref_load(res_ref_load),
@@ -341,6 +353,7 @@ module nvu_cfo (
       .rst_n          (rst_n),
       .res_begin      (frame_go),
       .res_active     (active & ~go_idle),
+      .res_restart    (restart),
       .drift_res      (drift_res),
       .rfe_dly_cyc    (rfe_dly_cyc),
       .sfd_acc_start  (sfd_acc_start),
@@ -363,7 +376,10 @@ module nvu_cfo (
       .cfo_res_mean   (cfo_res_mean),
       .cfo_res_span   (cfo_res_span),
       .cfo_res_sts    (cfo_res_sts),
+      .cfo_span_sts   (cfo_span_sts),
+      .cfo_res_tpl    (cfo_res_tpl),
       .cfo_res_valid  (cfo_res_valid),
+      .cfo_res_live   (cfo_res_live),
       .res_acc_over   (res_acc_over),
       .res_ref_take   (res_ref_take),
       .res_mark_take  (res_mark_take),
@@ -385,6 +401,7 @@ module nvu_cfo (
       .clk            (clk),
       .rst_n          (rst_n),
       .time_begin     (frame_go),
+      .time_restart   (restart),
       .cfo_slip       (cfo_slip),
       .cfo_slip_dir   (cfo_slip_dir),
       .res_ref_take   (res_ref_take),
@@ -413,7 +430,7 @@ module nvu_cfo (
       .clk          (clk),
       .rst_n        (rst_n),
       .fit_begin    (frame_go),
-      .fit_flush    (go_idle | ~active),
+      .fit_flush    (go_idle | ~active | restart),
       .fit_close    (res_acc_over),
       .fit_wait     (cfg_sts_segs != {NVU_STSSEG_W{1'b0}}),
       .cfo_res_valid(cfo_res_valid),
@@ -448,7 +465,7 @@ module nvu_cfo (
   nvu_cfo_term u_term (
       .clk            (clk),
       .rst_n          (rst_n),
-      .term_begin     (frame_go),
+      .term_begin     (frame_go | restart),
       .term_flush     (go_idle | ~active),
       .fit_done       (fit_done),
       .fit_valid      (fit_valid),

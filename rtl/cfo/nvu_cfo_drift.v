@@ -7,6 +7,7 @@ module nvu_cfo_drift (
     seq_frame_end,
     drift_begin,
     drift_active,
+    drift_restart,
     drift_slip_en,
     drift_scale,
     drift_ref_load,
@@ -49,6 +50,7 @@ module nvu_cfo_drift (
   input wire seq_frame_end;
   input wire drift_begin;
   input wire drift_active;
+  input wire drift_restart;
   input wire drift_slip_en;
   input wire [NVU_CFO_SCALE_W-1:0] drift_scale;
   input wire drift_ref_load;
@@ -120,7 +122,8 @@ module nvu_cfo_drift (
 
   wire late = arm_late_q ? (res_lead >= BAND) : (res_lead >= BAND + MARGIN);
   wire early = arm_early_q ? (res_lead <= -BAND) : (res_lead <= -BAND - MARGIN);
-  wire slip_now = drift_active & drift_slip_en & (hold_q == {NVU_CFO_HOLD_W{1'b0}}) & (late | early);
+  wire slip_now = drift_active & drift_slip_en & ~drift_restart & (hold_q == {NVU_CFO_HOLD_W{1'b0}}) &
+                  (late | early);
   wire signed [NVU_CFO_RES_W-1:0] rate_ext = {
     {(NVU_CFO_RES_W - NVU_CFO_RATE_W) {rate_q[NVU_CFO_RATE_W-1]}}, rate_q
   };
@@ -153,6 +156,7 @@ module nvu_cfo_drift (
       end else if (hold_q != {NVU_CFO_HOLD_W{1'b0}}) begin
         hold_q <= hold_q - 1'b1;
       end
+      if (drift_restart) cfo_slip_cnt <= {NVU_CFO_SLIP_CNT_W{1'b0}};
       if (drift_active) res_q <= res_q + rate_ext + slip_step;
 
       // A slip moves the opposite threshold out by the margin until R is back inside the band

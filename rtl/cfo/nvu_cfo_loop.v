@@ -8,6 +8,7 @@ module nvu_cfo_loop (
     cfg_nco_init,
     loop_flush,
     loop_begin,
+    loop_restart,
     loop_coarse,
     loop_track,
     loop_rs,
@@ -65,6 +66,7 @@ module nvu_cfo_loop (
   // Unit control
   input wire loop_flush;
   input wire loop_begin;
+  input wire loop_restart;
   input wire loop_coarse;
   input wire loop_track;
   input wire [NVU_CFO_RECIP_W-1:0] loop_rs;
@@ -169,7 +171,7 @@ module nvu_cfo_loop (
       blk_q_q   <= {NVU_CFO_IN_W{1'b0}};
       blk_cnt_q <= {NVU_CFO_BLK_W{1'b0}};
       blk_go_q  <= 1'b0;
-    end else if (loop_begin || loop_flush) begin
+    end else if (loop_begin || loop_flush || loop_restart) begin
       blk_i_q   <= {NVU_CFO_IN_W{1'b0}};
       blk_q_q   <= {NVU_CFO_IN_W{1'b0}};
       blk_cnt_q <= {NVU_CFO_BLK_W{1'b0}};
@@ -218,7 +220,7 @@ module nvu_cfo_loop (
       wsum_g_q     <= {WSUM_W{1'b0}};
       fit_weight_h <= {NVU_CFO_FIT_WT_W{1'b0}};
       fit_weight_g <= {NVU_CFO_FIT_WT_W{1'b0}};
-    end else if (loop_begin || loop_flush) begin
+    end else if (loop_begin || loop_flush || loop_restart) begin
       tpl_cnt_q <= {NVU_CFO_FIT_TPL_W{1'b0}};
       wsum_h_q  <= {WSUM_W{1'b0}};
       wsum_g_q  <= {WSUM_W{1'b0}};
@@ -280,7 +282,7 @@ module nvu_cfo_loop (
   wire [TAG_W-1:0] cordic_tag = diff_go_q ? TAG_COARSE : blk_go_q ? TAG_BLOCK : TAG_STS;
   wire [NVU_CFO_IN_W-1:0] cordic_x = diff_go_q ? diff_i_q : blk_go_q ? blk_i_q : sts_i_q;
   wire [NVU_CFO_IN_W-1:0] cordic_y = diff_go_q ? diff_q_q : blk_go_q ? blk_q_q : sts_q_q;
-  wire angle_valid;
+  wire cordic_out_valid;
   wire [TAG_W-1:0] angle_tag;
   wire [NVU_CFO_ANG_W-1:0] angle;
   wire [NVU_CFO_MAG_W-1:0] magnitude;
@@ -288,16 +290,19 @@ module nvu_cfo_loop (
   nvu_cfo_cordic u_cordic (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (loop_flush),
+      .flush    (loop_flush | loop_restart),
       .in_valid (cordic_valid),
       .in_tag   (cordic_tag),
       .in_x     (cordic_x),
       .in_y     (cordic_y),
-      .out_valid(angle_valid),
+      .out_valid(cordic_out_valid),
       .out_tag  (angle_tag),
       .out_angle(angle),
       .out_mag  (magnitude)
   );
+
+  // An angle that leaves in the cycle of a restart was measured before it
+  wire angle_valid = cordic_out_valid & ~loop_restart;
 
   // ==========================================================================
   // Block magnitude gate
@@ -318,7 +323,7 @@ module nvu_cfo_loop (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mag_avg_q <= {NVU_CFO_MAG_W{1'b0}};
-    end else if (loop_begin) begin
+    end else if (loop_begin || loop_restart) begin
       mag_avg_q <= {NVU_CFO_MAG_W{1'b0}};
     end else if (block_out && !block_weak) begin
       if (mag_avg_q == {NVU_CFO_MAG_W{1'b0}}) begin
@@ -345,7 +350,7 @@ module nvu_cfo_loop (
     if (!rst_n) begin
       sts_ref_seen_q <= 1'b0;
       sts_ref_q      <= {NVU_CFO_ANG_W{1'b0}};
-    end else if (loop_begin) begin
+    end else if (loop_begin || loop_restart) begin
       sts_ref_seen_q <= 1'b0;
     end else if (sts_first) begin
       sts_ref_seen_q <= 1'b1;

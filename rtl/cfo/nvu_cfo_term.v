@@ -41,14 +41,17 @@ module nvu_cfo_term (
   localparam integer B_W = NVU_CFO_DRIFT_B_W;
   localparam integer X_W = NVU_CFO_DRIFT_X_W;
   localparam integer REP_W = NVU_CFO_REP_W;
-  localparam integer QUO_W = NVU_CFO_DIV_STEPS;
+  localparam integer DRIFT_W = NVU_TS_DRIFT_W;
+  localparam integer QUO_W = NVU_CFO_DRIFT_STEPS;
+  localparam integer FINE = NVU_CFO_DRIFT_FINE;
   localparam integer SUM_W = X_W + 1;
-  localparam integer HEAD_W = SUM_W - NVU_CFO_DRIFT_SHIFT - QUO_W;
-  localparam integer STEP_W = 4;
-  localparam [STEP_W-1:0] MUL_LAST = 4'd8;
+  localparam integer HEAD_W = SUM_W - FINE - QUO_W;
+  localparam integer WIDE_W = REP_W + NVU_TS_XFRAC + 1;
+  localparam integer STEP_W = 5;
+  localparam [STEP_W-1:0] MUL_LAST = 5'd8;
   localparam [STEP_W-1:0] DIV_LAST = QUO_W[STEP_W-1:0] - 1'b1;
-  localparam signed [REP_W:0] REP_MAX = {2'b00, {(REP_W - 1) {1'b1}}};
-  localparam signed [REP_W:0] REP_MIN = {2'b11, {(REP_W - 1) {1'b0}}};
+  localparam signed [WIDE_W-1:0] TERM_MAX = {{(WIDE_W - QUO_W) {1'b0}}, {QUO_W{1'b1}}};
+  localparam signed [WIDE_W-1:0] TERM_MIN = -TERM_MAX;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_MUL = 3'd1;
@@ -75,8 +78,8 @@ module nvu_cfo_term (
   input wire [T_W-1:0] time_mark;
   input wire [K_W-1:0] time_mark_slips;
   input wire time_mark_seen;
-  output reg [REP_W-1:0] cfo_drift_rx;
-  output reg [REP_W-1:0] cfo_drift_sts;
+  output reg [DRIFT_W-1:0] cfo_drift_rx;
+  output reg [DRIFT_W-1:0] cfo_drift_sts;
   output reg cfo_drift_valid;
 
   reg [2:0] state_q;
@@ -88,15 +91,16 @@ module nvu_cfo_term (
   // ==========================================================================
   // Fallback to the residuals of the loop word
   // ==========================================================================
-  function automatic [REP_W-1:0] sat_diff;
+  function automatic [DRIFT_W-1:0] sat_diff;
     input [REP_W-1:0] minuend;
     input [REP_W-1:0] subtrahend;
-    reg signed [REP_W:0] diff;
+    reg signed [WIDE_W-1:0] diff;
     begin
-      diff = $signed({minuend[REP_W-1], minuend}) - $signed({subtrahend[REP_W-1], subtrahend});
-      if (diff > REP_MAX) sat_diff = REP_MAX[REP_W-1:0];
-      else if (diff < REP_MIN) sat_diff = REP_MIN[REP_W-1:0];
-      else sat_diff = diff[REP_W-1:0];
+      diff = ($signed({{(WIDE_W - REP_W) {minuend[REP_W-1]}}, minuend}) -
+              $signed({{(WIDE_W - REP_W) {subtrahend[REP_W-1]}}, subtrahend})) <<< NVU_TS_XFRAC;
+      if (diff > TERM_MAX) sat_diff = TERM_MAX[DRIFT_W-1:0];
+      else if (diff < TERM_MIN) sat_diff = TERM_MIN[DRIFT_W-1:0];
+      else sat_diff = diff[DRIFT_W-1:0];
     end
   endfunction
 
@@ -151,31 +155,31 @@ module nvu_cfo_term (
 
       // Operands, one product per step
       case (step_q)
-        4'd0: begin
+        5'd0: begin
           mul_a_q <= drift_k;
           mul_b_q <= ppm_ext;
         end
-        4'd1: begin
+        5'd1: begin
           mul_a_q <= pre_n_ext;
           mul_b_q <= mark_ext;
         end
-        4'd2: begin
+        5'd2: begin
           mul_a_q <= pre_n_ext;
           mul_b_q <= mark_slips_ext;
         end
-        4'd3: begin
+        5'd3: begin
           mul_a_q <= sts_n_ext;
           mul_b_q <= mark_ext;
         end
-        4'd4: begin
+        5'd4: begin
           mul_a_q <= sts_n_ext;
           mul_b_q <= mark_slips_ext;
         end
-        4'd5: begin
+        5'd5: begin
           mul_a_q <= rate_q;
           mul_b_q <= pre_a_q;
         end
-        4'd6: begin
+        5'd6: begin
           mul_a_q <= rate_q;
           mul_b_q <= sts_a_q;
         end
@@ -184,13 +188,13 @@ module nvu_cfo_term (
 
       // Products of two steps earlier
       case (step_q)
-        4'd2: rate_q <= -rate_wide[RATE_W-1:0];
-        4'd3: pre_a_q <= time_diff[A_W-1:0];
-        4'd4: pre_b_q <= slip_diff[B_W-1:0];
-        4'd5: sts_a_q <= sts_time_diff[A_W-1:0];
-        4'd6: sts_b_q <= sts_slip_diff[B_W-1:0];
-        4'd7: pre_x_q <= prod_q - pre_slip_step;
-        4'd8: sts_x_q <= prod_q - sts_slip_step;
+        5'd2: rate_q <= -rate_wide[RATE_W-1:0];
+        5'd3: pre_a_q <= time_diff[A_W-1:0];
+        5'd4: pre_b_q <= slip_diff[B_W-1:0];
+        5'd5: sts_a_q <= sts_time_diff[A_W-1:0];
+        5'd6: sts_b_q <= sts_slip_diff[B_W-1:0];
+        5'd7: pre_x_q <= prod_q - pre_slip_step;
+        5'd8: sts_x_q <= prod_q - sts_slip_step;
         default: ;
       endcase
     end
@@ -212,12 +216,14 @@ module nvu_cfo_term (
                            (res_pre_count[N_W-1] | (res_pre_count == {N_W{1'b0}}));
   wire load_neg = load_x[X_W-1];
   wire [X_W-1:0] load_mag = load_neg ? -load_x : load_x;
-  // The 20 bits below the quotient only carry into it
+  // A negative term is floored, so its magnitude is rounded up
+  wire [SUM_W-1:0] load_up = ({{(SUM_W - N_W) {1'b0}}, load_n} << FINE) - 1'b1;
+  // The 17 bits below the quotient only carry into it
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SUM_W-1:0] load_sum = {1'b0, load_mag} + ({{(SUM_W - N_W) {1'b0}}, load_n} << NVU_CFO_DRIFT_ROUND);
+  wire [SUM_W-1:0] load_sum = {1'b0, load_mag} + (load_neg ? load_up : {SUM_W{1'b0}});
   /* verilator lint_on UNUSEDSIGNAL */
   wire [HEAD_W-1:0] load_head = load_sum[SUM_W-1-:HEAD_W];
-  wire [QUO_W-1:0] load_bits = load_sum[NVU_CFO_DRIFT_SHIFT+:QUO_W];
+  wire [QUO_W-1:0] load_bits = load_sum[FINE+:QUO_W];
   wire load_sat = (load_head >= {{(HEAD_W - N_W) {1'b0}}, load_n});
 
   wire [N_W:0] rem_shift = {div_rem_q, div_bits_q[QUO_W-1]};
@@ -227,8 +233,8 @@ module nvu_cfo_term (
   wire [N_W:0] rem_diff = rem_shift - {1'b0, div_n_q};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [QUO_W-1:0] bits_next = {div_bits_q[QUO_W-2:0], rem_ge};
-  wire [REP_W-1:0] quot_cut = div_sat_q ? {1'b0, {(REP_W - 1) {1'b1}}} : {1'b0, bits_next};
-  wire [REP_W-1:0] quot_term = div_none_q ? {REP_W{1'b0}} : div_neg_q ? -quot_cut : quot_cut;
+  wire [DRIFT_W-1:0] quot_cut = div_sat_q ? {1'b0, {QUO_W{1'b1}}} : {1'b0, bits_next};
+  wire [DRIFT_W-1:0] quot_term = div_none_q ? {DRIFT_W{1'b0}} : div_neg_q ? -quot_cut : quot_cut;
   wire div_last = (state_q == ST_DIV) & (step_q == DIV_LAST);
 
   always @(posedge clk or negedge rst_n) begin
@@ -260,13 +266,13 @@ module nvu_cfo_term (
       state_q         <= ST_IDLE;
       step_q          <= {STEP_W{1'b0}};
       sel_q           <= 1'b0;
-      cfo_drift_rx    <= {REP_W{1'b0}};
-      cfo_drift_sts   <= {REP_W{1'b0}};
+      cfo_drift_rx    <= {DRIFT_W{1'b0}};
+      cfo_drift_sts   <= {DRIFT_W{1'b0}};
       cfo_drift_valid <= 1'b0;
     end else if (term_begin) begin
       state_q         <= ST_IDLE;
-      cfo_drift_rx    <= {REP_W{1'b0}};
-      cfo_drift_sts   <= {REP_W{1'b0}};
+      cfo_drift_rx    <= {DRIFT_W{1'b0}};
+      cfo_drift_sts   <= {DRIFT_W{1'b0}};
       cfo_drift_valid <= 1'b0;
     end else if (term_flush) begin
       state_q <= ST_IDLE;

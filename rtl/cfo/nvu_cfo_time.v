@@ -5,6 +5,7 @@ module nvu_cfo_time (
     clk,
     rst_n,
     time_begin,
+    time_restart,
     cfo_slip,
     cfo_slip_dir,
     res_ref_take,
@@ -39,6 +40,7 @@ module nvu_cfo_time (
   input wire clk;
   input wire rst_n;
   input wire time_begin;
+  input wire time_restart;
   input wire cfo_slip;
   input wire cfo_slip_dir;
   input wire res_ref_take;
@@ -140,7 +142,7 @@ module nvu_cfo_time (
       time_mark       <= {T_W{1'b0}};
       time_mark_slips <= {K_W{1'b0}};
       time_mark_seen  <= 1'b0;
-    end else if (time_begin) begin
+    end else if (time_begin || time_restart) begin
       time_mark       <= {T_W{1'b0}};
       time_mark_slips <= {K_W{1'b0}};
       time_mark_seen  <= 1'b0;
