@@ -662,7 +662,8 @@ accumulation reference until the unit goes idle. At ``sfd_acc_start`` the unit t
 a = ``sfd_acc_time[32:3]`` of the first CIR sample, and in the cycle t in which ``rfe_dly_cyc``
 equals a it captures the reference. The delayed residual of that cycle is then the first value of
 lo and hi, and slips are enabled from cycle t+2 on. Slips are disabled in between, so no slip can
-fall between the first CIR sample and the capture.
+fall between the first CIR sample and the capture. A restart disables them again until the capture
+of the next accumulation (section 9.2).
 
 While the template fills, the range widens with the drift until R lies half a sample beyond its
 middle, which is about a whole sample from its first value, and a slip then sends R half a sample
@@ -918,7 +919,7 @@ State                               At the restart
 ==================================  ==============================================================
 W, F, I, Wc, update count k         Kept, ``cfo_coarse_done`` stays high
 Lagged word W_d and its queue       Kept
-R, K and the slip hold-off          Kept running
+R, K, slip hold-off, arming         Kept running, the next capture arms both thresholds
 ``cfo_ppm``, ``cfo_nco_end``        Kept
 Angles in the CORDIC                Discarded, also one that leaves it in the restart cycle
 Block sum, block count              Cleared, a partial block is dropped
@@ -926,7 +927,7 @@ Block magnitude mean A              Cleared, so the next accepted block sets it
 Template projection count, r_s      Cleared, the next template projection has n = 1
 Offset fit                          Sums, counts, first update, phase Q, template correction A,
                                     close, finishes and result cleared
-Slips                               None from the restart cycle on until two cycles after the next
+Slips                               None after the restart cycle until two cycles after the next
                                     reference capture, ``cfo_slip_cnt`` = 0, lo = hi = 0
 Reference and RMARKER captures      Disarmed
 Preamble, template and STS sets     Cleared with the ring, the walk and both mean engines
