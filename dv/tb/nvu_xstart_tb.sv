@@ -796,9 +796,12 @@ module nvu_xstart_tb;
   wire [     NVU_CFO_REP_W-1:0] cfo_res_mean;
   wire [    NVU_CFO_SPAN_W-1:0] cfo_res_span;
   wire [     NVU_CFO_REP_W-1:0] cfo_res_sts;
+  wire [    NVU_CFO_SPAN_W-1:0] cfo_span_sts;
+  wire [     NVU_CFO_REP_W-1:0] cfo_res_tpl;
   wire                          cfo_res_valid;
-  wire [     NVU_CFO_REP_W-1:0] cfo_drift_rx;
-  wire [     NVU_CFO_REP_W-1:0] cfo_drift_sts;
+  wire [     NVU_CFO_REP_W-1:0] cfo_res_live;
+  wire [    NVU_TS_DRIFT_W-1:0] cfo_drift_rx;
+  wire [    NVU_TS_DRIFT_W-1:0] cfo_drift_sts;
   wire                          cfo_drift_valid;
 
   nvu_cfo dut (
@@ -830,6 +833,7 @@ module nvu_xstart_tb;
       .sfd_commit     ('0),
       .sfd_confirm    ('0),
       .sfd_cancel     ('0),
+      .sfd_restart    ('0),
       .sfd_rmarker    ('0),
       .sts_part_valid ('0),
       .sts_part_i     ('0),
@@ -848,7 +852,10 @@ module nvu_xstart_tb;
       .cfo_res_mean   (cfo_res_mean),
       .cfo_res_span   (cfo_res_span),
       .cfo_res_sts    (cfo_res_sts),
+      .cfo_span_sts   (cfo_span_sts),
+      .cfo_res_tpl    (cfo_res_tpl),
       .cfo_res_valid  (cfo_res_valid),
+      .cfo_res_live   (cfo_res_live),
       .cfo_drift_rx   (cfo_drift_rx),
       .cfo_drift_sts  (cfo_drift_sts),
       .cfo_drift_valid(cfo_drift_valid)
@@ -869,6 +876,9 @@ module nvu_xstart_tb;
     data("cfo_res_mean", cfo_res_mean);
     data("cfo_res_span", cfo_res_span);
     data("cfo_res_sts", cfo_res_sts);
+    data("cfo_span_sts", cfo_span_sts);
+    data("cfo_res_tpl", cfo_res_tpl);
+    data("cfo_res_live", cfo_res_live);
     data("cfo_drift_rx", cfo_drift_rx);
     data("cfo_drift_sts", cfo_drift_sts);
   endtask
