@@ -921,7 +921,7 @@ W, F, I, Wc, update count k         Kept, ``cfo_coarse_done`` stays high
 Lagged word W_d and its queue       Kept
 R, K, slip hold-off, arming         Kept running, the next capture arms both thresholds
 ``cfo_ppm``, ``cfo_nco_end``        Kept
-Angles in the CORDIC                Discarded, also one that leaves it in the restart cycle
+Angles in the CORDIC                Discarded
 Block sum, block count              Cleared, a partial block is dropped
 Block magnitude mean A              Cleared, so the next accepted block sets it
 Template projection count, r_s      Cleared, the next template projection has n = 1
@@ -938,8 +938,9 @@ Reports                             ``cfo_res_mean``, ``cfo_res_span``, ``cfo_re
 ==================================  ==============================================================
 
 An ``sfd_acc_start`` in the restart cycle is taken after the restart, so it arms the reference
-capture of the new accumulation. The update of an angle that left the CORDIC before the restart
-cycle still reaches W, because it belongs to the loop, but its fit point is cleared with the fit.
+capture of the new accumulation. An angle that leaves the CORDIC in the restart cycle or earlier
+still updates the loop, because the loop is kept, but gives no fit point, because the fit is
+cleared in that cycle.
 The block magnitude mean is cleared because a template that starts again gives projections about
 n times smaller than those of a template of n windows, and the old mean would drop every block.
 

@@ -282,7 +282,7 @@ module nvu_cfo_loop (
   wire [TAG_W-1:0] cordic_tag = diff_go_q ? TAG_COARSE : blk_go_q ? TAG_BLOCK : TAG_STS;
   wire [NVU_CFO_IN_W-1:0] cordic_x = diff_go_q ? diff_i_q : blk_go_q ? blk_i_q : sts_i_q;
   wire [NVU_CFO_IN_W-1:0] cordic_y = diff_go_q ? diff_q_q : blk_go_q ? blk_q_q : sts_q_q;
-  wire cordic_out_valid;
+  wire angle_valid;
   wire [TAG_W-1:0] angle_tag;
   wire [NVU_CFO_ANG_W-1:0] angle;
   wire [NVU_CFO_MAG_W-1:0] magnitude;
@@ -295,14 +295,11 @@ module nvu_cfo_loop (
       .in_tag   (cordic_tag),
       .in_x     (cordic_x),
       .in_y     (cordic_y),
-      .out_valid(cordic_out_valid),
+      .out_valid(angle_valid),
       .out_tag  (angle_tag),
       .out_angle(angle),
       .out_mag  (magnitude)
   );
-
-  // An angle that leaves in the cycle of a restart was measured before it
-  wire angle_valid = cordic_out_valid & ~loop_restart;
 
   // ==========================================================================
   // Block magnitude gate
