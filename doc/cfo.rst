@@ -833,8 +833,9 @@ the mean of the set to the RMARKER in cycles and B/n the mean count of slips in 
 the change of a residual that runs at the fitted rate over that time, in 2^-20 of 1/128 sample,
 which is 2^-17 of the 1/1024 sample of the term. The quotient is floored (rounded towards minus
 infinity) and never rounded to 1/128 sample here. ``nvu_seq`` adds the term to the first path at
-1/1024 sample and rounds the sum once to the time unit, and a floored term leaves that rounding
-exactly as if it had been applied to X/n itself. The limit is 256 samples either way.
+1/1024 sample and rounds the sum once to the time unit. The other terms of that sum are whole
+units of 1/1024 sample, so the rounded sum with the floored term equals the rounded sum with the
+exact quotient in its place. The limit is 256 samples either way.
 
 When the fit has finished without a slope (a HOLD frame, or fewer than two updates in every
 source), the terms fall back to the residuals of F, scaled to 1/1024 sample::
@@ -941,6 +942,7 @@ An ``sfd_acc_start`` in the restart cycle is taken after the restart, so it arms
 capture of the new accumulation. An angle that leaves the CORDIC in the restart cycle or earlier
 still updates the loop, because the loop is kept, but gives no fit point, because the fit is
 cleared in that cycle.
+
 The block magnitude mean is cleared because a template that starts again gives projections about
 n times smaller than those of a template of n windows, and the old mean would drop every block.
 
