@@ -14,8 +14,11 @@ buffer. It works on the delayed sample stream of the acquisition chain (``cfg_ch
 carries the frame timing of ``nvu_sfd`` ahead of the samples it refers to. At ``sfd_commit`` the
 unit reads the 32 taps of the SFD template, keeps the four strongest as rake fingers, and schedules
 every data burst from ``sfd_rmarker``. Each finger despreads both candidate bursts of a symbol with
-the scrambler chip polarities, the fingers are combined with the conjugate template taps as
-weights, and the combined values give the soft position and polarity bits of the symbol. A soft
+the scrambler chip polarities, and the fingers are combined with conjugate weights taken from the
+template. Between slips the path drifts against the fingers by up to about half a sample, so the
+weights are renewed from the template interpolated to the path position that the residual of
+``nvu_cfo`` gives, every time that position has moved by 1/8 sample. The combined values give the
+soft position and polarity bits of the symbol. A soft
 Viterbi decoder turns them into the PHR bits and, after the PHR has been checked, into the payload
 bits, which pass through the RS decoder and the payload CRC on their way into the RX buffer. Once
 per 512 samples the unit gives ``nvu_cfo`` a decision-directed phase error, so the carrier loop
@@ -53,6 +56,8 @@ Port                     Dir  Width  Description
 ``sfd_confirm``          in   1      SFD confirmed
 ``sfd_cancel``           in   1      Frame cancelled
 ``sfd_rmarker``          in   40     RMARKER time
+``cfo_res_live``         in   16     Residual of the delayed samples, 1/128 sample, signed
+``cfo_res_tpl``          in   16     Mean residual of the SFD template, 1/128 sample, signed
 ``dem_tpl_addr``         out  5      Template read tap
 ``sfd_tpl_data``         in   48     Template tap, one cycle after the address
 ``dem_phr_valid``        out  1      PHR decoded with a good CRC, level
@@ -89,13 +94,15 @@ the SFD has been confirmed.
 3.2 Replay buffer
 -----------------
 
-From the start, every word of the delayed stream of chain ``cfg_chain`` (samples, valid bit and
-slip command) is written into a circular buffer of 256 words in ``nvu_ram_2p``. The unit reads the
-buffer ``NVU_DEM_LAG_PHR`` = 24 cycles behind the write for the PHR, so that the finger scan
-(36 cycles after the commit) ends before the first PHR sample is read even at N = 62, where the
-commit leads the RMARKER in the delayed stream by only 30 cycles. Once the PHR has been decoded
-with a good CRC the read falls back to ``NVU_DEM_LAG_PAY`` = 240 cycles. The cycle tag of every
-word read is the tag of the delayed stream in the cycle of the read minus the lag, so a jump back
+From the start, every word of the delayed stream of chain ``cfg_chain`` is written into a circular
+buffer of 256 words in ``nvu_ram_2p``. A word holds the samples, the valid bit and the slip command
+of its cycle, the value of ``cfo_res_live`` presented in the same cycle, and the slip count q of
+section 4.3. The unit reads the buffer ``NVU_DEM_LAG_PHR`` = 24 cycles behind the write for the
+PHR, so that the finger scan (36 cycles after the commit) ends before the first PHR sample is read
+even at N = 62, where the commit leads the RMARKER in the delayed stream by only 30 cycles. Once
+the PHR has been decoded with a good CRC the read falls back to ``NVU_DEM_LAG_PAY`` = 240 cycles,
+from the cycle after ``start_pay`` on. The word read in cycle x is the word written in cycle
+x - 1 - lag, with the lag in force in cycle x - 1, and it keeps its own cycle tag, so a jump back
 only replays words. The payload must therefore be ready to start within 216 cycles of the moment
 at which the read of the PHR reaches the payload start. With the decoder latencies of section 11
 it is ready after about 100 cycles.
@@ -114,6 +121,9 @@ offsets from the burst, and a burst that has started when a slip arrives keeps i
 4 Rake fingers
 ==============
 
+4.1 Finger selection
+--------------------
+
 At the start the unit reads template taps 0 to 31, one per cycle. Each tap T = I + jQ (18 bits per
 part) is ranked by abs(I) + abs(Q). The four largest are kept in order, and a tap replaces an entry
 only when it is strictly larger, so of two equal taps the lower tap index ranks first. The weights
@@ -122,18 +132,123 @@ satisfies abs(part) < 2^(7+s)::
 
    w_f = (I_f >>> s) + j (Q_f >>> s)          (8 bits per part, two's complement)
 
-Finger f has the offset d_f = t_f - 16 samples. The fingers, weights and shift are fixed for the
-whole frame. The finger count is the parameter ``FINGERS`` of ``nvu_dem``, which defaults to
-``NVU_DEM_FINGERS`` = 4. Every simulation and the full-size synthesis use the default, and a single
-finger serves only the reduced-size layout of the unit (NVU-1 Synthesis and Layout Set-up, section
-7.2). The table gives the latencies.
+Finger f sits on template tap t_f and has the offset d_f = t_f - 16 samples. The taps t_f and the
+shift s are fixed for the whole frame. The weights above form the scan set, which combines the
+symbols until the first renewed set is in force (section 4.2). The finger count is the parameter
+``FINGERS`` of ``nvu_dem``, which defaults to ``NVU_DEM_FINGERS`` = 4. Every simulation and the
+full-size synthesis use the default, and a single finger serves only the reduced-size layout of the
+unit (NVU-1 Synthesis and Layout Set-up, section 7.2).
 
-==========================================  ======
+4.2 Weight renewal
+------------------
+
+The path lies later than it did in the template by the displacement::
+
+   D = cfo_res_live - cfo_res_tpl             (1/128 sample, limited to -256 to 255)
+
+where ``cfo_res_live`` is the residual stored with the word that is read from the replay buffer
+(section 3.2) and ``cfo_res_tpl`` is the input in the cycle of that read. The residual of
+``nvu_cfo`` belongs to the delayed samples presented with it (NVU-1 Offset Tracker Specification,
+section 8.1), so D follows the samples that the rake is summing, also while the payload replays
+older words. The weights interpolate the template at a resolution of 1/16 sample::
+
+   E = (D + 4) >>> 3                          (1/16 sample, -32 to 32)
+   k = E >>> 4,  p = E - 16 k                 (p from 0 to 15)
+
+A renewal forms three weight sets, one for each slip count that can hold while they are in use.
+The table gives them.
+
+=====  ==========  =============  =========================
+Set    Slip count  Displacement   Centre tap u of finger f
+=====  ==========  =============  =========================
+W_-1   q - 1       D + 128        t_f - k - 1
+W_0    q           D              t_f - k
+W_+1   q + 1       D - 128        t_f - k + 1
+=====  ==========  =============  =========================
+
+q is the slip count of the word on which the renewal starts (section 4.3). A REPEAT slip lowers the
+residual by 128 and moves every later burst one sample later, so the set for q + 1 is formed at
+the displacement D - 128. Each part P (I or Q) of the weight of finger f is the template
+interpolated at u - p/16 from the four taps u - 2 to u + 1 and scaled by the shift s of the
+scan::
+
+   v = c_p,0 T_P[u-2] + c_p,1 T_P[u-1] + c_p,2 T_P[u] + c_p,3 T_P[u+1]      (27 bits, signed)
+   w = max(-128, min(127, v >>> (8 + s)))
+
+Template taps outside 0 to 31 count as zero. With p = 0 the weights are the template taps, so W_0
+equals the scan set for E = 0. A weight saturates only when the interpolation reaches taps that are
+not fingers. The pulse is wider than one sample, so four taps follow it more closely than linear
+interpolation between two. The coefficients c_p,i in the table below, in 1/256, are the
+least-squares fit of the interpolated template to the template of a path moved by p/16 sample,
+over every fractional position of the path, for the pulse of the NVU-1 Air Format Specification,
+section 7, rounded to integers.
+
+==  ======  ======  ======  ======
+p   c_p,0   c_p,1   c_p,2   c_p,3
+==  ======  ======  ======  ======
+0   0       0       256     0
+1   -6      16      254     -13
+2   -12     33      248     -23
+3   -18     53      240     -32
+4   -24     73      228     -38
+5   -30     94      214     -42
+6   -35     116     197     -44
+7   -39     137     179     -44
+8   -42     158     158     -42
+9   -44     179     137     -39
+10  -44     197     116     -35
+11  -42     214     94      -30
+12  -38     228     73      -24
+13  -32     240     53      -18
+14  -23     248     33      -12
+15  -13     254     16      -6
+==  ======  ======  ======  ======
+
+A renewal starts in a cycle x in which all of the following hold:
+
+* the unit is in the PHR, decode or payload state, that is from the cycle after ``start_phr`` on;
+* no renewal is running;
+* the word read in cycle x is valid;
+* no renewal has started since the PHR start, or abs(D - D_last) >= 16, where D_last is the
+  displacement of the last renewal started.
+
+D and q are those of cycle x. For every finger in turn, and within a finger for W_-1, W_0 and W_+1
+in turn, the unit reads the four taps u - 2 to u + 1, one tap per cycle in cycles x + 1 to
+x + 12F, and sums their products with one multiplier per part. The three new sets replace the
+previous ones at once, together with their slip count, and are in force from cycle x + 12F + 5
+(x + 53 with four fingers). The next renewal can start in that cycle. A slip moves D by 128, so it
+starts a renewal as soon as the running one has finished.
+
+4.3 Slip count and choice of set
+--------------------------------
+
+The slip count q of a buffer word counts the slips of the delayed stream of chain ``cfg_chain``
+from the start of the unit up to and including that word, +1 for a REPEAT and -1 for a SKIP,
+modulo 4. Only differences of q are used.
+
+A symbol has the slip count of the word in which its bin-1 burst starts, the word of tag b >> 3
+for the first sample b of that burst as scheduled. It closes in the cycle in which the word of tag
+(e >> 3) + 5 is read, e being the last sample of its bin-1 burst, and both of its bins are
+combined with one of the sets in force in that cycle. With j = (q_symbol - q_set) mod 4, it takes
+W_0 for j = 0, W_+1 for j = 1 and W_-1 for j = 3. A symbol that closes before the first renewed
+sets are in force takes the scan set.
+
+A set is therefore applied only while the slip count that it was computed for holds. When a slip
+lands while a renewal runs, or between the word of a renewal and a symbol that the renewal serves,
+the symbol differs from the sets by one count and takes the neighbouring set, whose weights belong
+to the path after that slip. The renewal that the slip starts then brings sets centred on the new
+count. Slips are at least 256 cycles apart and a renewal takes 53 cycles, so j = 2 cannot occur
+(it would take W_0).
+
+The table gives the latencies.
+
+==========================================  ==============
 Step                                        Cycles
-==========================================  ======
+==========================================  ==============
 ``sfd_commit`` to the first template read   1
-``sfd_commit`` to fingers and weights       36
-==========================================  ======
+``sfd_commit`` to fingers and scan set      36
+Start of a renewal to its sets in force     12F + 5 (53)
+==========================================  ==============
 
 5 Bursts
 ========
@@ -235,9 +350,9 @@ vectoring iterations i = 0 to 14 follow on 18-bit x and y: when y is negative, x
 y = y + (x >>> i) and z = z - a_i, otherwise x = x + (y >>> i), y = y - (x >>> i) and z = z + a_i,
 with a_i = round(2^16 atan(2^-i) / 2 pi), that is 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20,
 10, 5, 3, 1 and 1. The final z leaves on ``dem_phase_err`` (2^16 per turn) with ``dem_phase_valid``.
-Because the weights are the conjugate template, the angle is the carrier phase against the template,
-which the loop of ``nvu_cfo`` drives to zero. Note that payload values lag the delayed stream by
-``NVU_DEM_LAG_PAY`` cycles more than those of the PHR.
+Because the weights are the conjugate of the template interpolated to the path, the angle is the
+carrier phase against the template, which the loop of ``nvu_cfo`` drives to zero. Note that payload
+values lag the delayed stream by ``NVU_DEM_LAG_PAY`` cycles more than those of the PHR.
 
 9 Results and errors
 ====================
@@ -259,7 +374,8 @@ or payload CRC error       written as decoded                             comple
 =========================  =============================================  ======================
 
 The unit returns to idle in the cycle after ``seq_abort``, ``seq_rx_start``, ``sfd_cancel`` or a
-``seq_phase`` outside RX_TRACK to RX_END, and after its own PHR error or payload end. A frame
+``seq_phase`` outside RX_TRACK to RX_END, and after its own PHR error or payload end. A running
+weight renewal is dropped, and the next frame starts again from its own scan set. A frame
 without payload never starts it. ``rst_n`` clears every control register and the results.
 
 10 Latencies
