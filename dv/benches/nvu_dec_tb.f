@@ -4,6 +4,7 @@
 +incdir+rtl/include
 rtl/lib/sim/nvu_ram_2p.v
 rtl/dem/nvu_dem_crc.v
+rtl/dem/nvu_dem_finger.v
 rtl/dem/nvu_dem_vit.v
 rtl/dem/nvu_dem_rs_solve.v
 rtl/dem/nvu_dem_rs.v

@@ -1,5 +1,5 @@
 // ============================================================================
-// nvu_dec_tb.sv : unit bench for the Viterbi, RS and CRC decoders
+// nvu_dec_tb.sv : unit bench for the decoders and rake weights
 // ============================================================================
 
 `timescale 1ns / 1ps
@@ -8,6 +8,8 @@ module nvu_dec_tb;
 
   `include "nvu_params.vh"
   `include "nvu_code_defs.vh"
+  `include "nvu_sfd_defs.vh"
+  `include "nvu_dem_defs.vh"
 
   localparam real    CLK_NS       = 16.0256;
   localparam integer WATCHDOG_CYC = 4000000;
@@ -19,6 +21,9 @@ module nvu_dec_tb;
   localparam integer VIT_SHORT_LAT = 12;
   localparam integer VIT_LONG_LAT  = 300;
   localparam integer RS_LAT        = 200;
+  localparam integer FINGERS       = NVU_DEM_FINGERS;
+  localparam integer TAPS          = NVU_DEM_TPL_TAPS;
+  localparam integer RENEW_LAT     = 12 * FINGERS + 5;
 
   // ==========================================================================
   // Clock, reset and units
@@ -53,6 +58,29 @@ module nvu_dec_tb;
   logic [7:0] crc_octet = '0;
   logic [15:0] crc_value;
   logic       crc_zero;
+
+  logic        wgt_start = 1'b0;
+  logic        wgt_flush = 1'b0;
+  logic        wgt_enable = 1'b0;
+  logic        word_valid = 1'b0;
+  logic [15:0] word_res = '0;
+  logic [ 1:0] word_slips = '0;
+  logic [15:0] res_tpl = '0;
+  logic [ 4:0] tpl_addr;
+  logic [47:0] tpl_data = '0;
+  logic        finger_done;
+  logic [FINGERS*5-1:0] finger_tap;
+  logic [FINGERS*8-1:0] finger_wi;
+  logic [FINGERS*8-1:0] finger_wq;
+  logic [ 3:0] finger_shift;
+  logic        renew_busy;
+  logic        renew_start;
+  logic [ 8:0] renew_disp;
+  logic        renew_commit;
+  logic        set_valid;
+  logic [ 1:0] set_slips;
+  logic [3*FINGERS*8-1:0] set_wi;
+  logic [3*FINGERS*8-1:0] set_wq;
 
   always #(CLK_NS / 2.0) clk = ~clk;
 
@@ -98,6 +126,33 @@ module nvu_dec_tb;
       .crc_octet(crc_octet),
       .crc_value(crc_value),
       .crc_zero (crc_zero)
+  );
+
+  nvu_dem_finger u_finger (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (wgt_flush),
+      .start       (wgt_start),
+      .dem_tpl_addr(tpl_addr),
+      .sfd_tpl_data(tpl_data),
+      .done        (finger_done),
+      .finger_tap  (finger_tap),
+      .finger_wi   (finger_wi),
+      .finger_wq   (finger_wq),
+      .finger_shift(finger_shift),
+      .enable      (wgt_enable),
+      .word_valid  (word_valid),
+      .word_res    (word_res),
+      .word_slips  (word_slips),
+      .cfo_res_tpl (res_tpl),
+      .renew_busy  (renew_busy),
+      .renew_start (renew_start),
+      .renew_disp  (renew_disp),
+      .renew_commit(renew_commit),
+      .set_valid   (set_valid),
+      .set_slips   (set_slips),
+      .set_wi      (set_wi),
+      .set_wq      (set_wq)
   );
 
   // ==========================================================================
@@ -619,6 +674,246 @@ module nvu_dec_tb;
   endtask
 
   // ==========================================================================
+  // Rake weights, written from the demodulator specification
+  // ==========================================================================
+  localparam int COEF[16][4] = '{
+      '{0, 0, 256, 0},
+      '{-6, 16, 254, -13},
+      '{-12, 33, 248, -23},
+      '{-18, 53, 240, -32},
+      '{-24, 73, 228, -38},
+      '{-30, 94, 214, -42},
+      '{-35, 116, 197, -44},
+      '{-39, 137, 179, -44},
+      '{-42, 158, 158, -42},
+      '{-44, 179, 137, -39},
+      '{-44, 197, 116, -35},
+      '{-42, 214, 94, -30},
+      '{-38, 228, 73, -24},
+      '{-32, 240, 53, -18},
+      '{-23, 248, 33, -12},
+      '{-13, 254, 16, -6}
+  };
+
+  typedef struct {
+    longint due;
+    bit [1:0] slips;
+    int wi[3*FINGERS];
+    int wq[3*FINGERS];
+  } wgt_set_t;
+
+  int tpl_i[TAPS];
+  int tpl_q[TAPS];
+  int scan_tap[FINGERS];
+  int scan_shift;
+
+  bit wgt_check = 1'b0;
+  bit ref_have = 1'b0;
+  int ref_disp = 0;
+  bit [1:0] ref_slips = '0;
+  longint ref_free = 0;
+  bit ref_valid = 1'b0;
+  wgt_set_t ref_now;
+  wgt_set_t ref_pending[$];
+  int renewals = 0;
+  int count_only = 0;
+  int saturated = 0;
+
+  // Template port, one cycle after the address
+  always @(posedge clk) tpl_data <= {24'(tpl_q[tpl_addr]), 24'(tpl_i[tpl_addr])};
+
+  function automatic int tap_ref(int t, bit part_q);
+    if (t < 0 || t >= TAPS) return 0;
+    return part_q ? tpl_q[t] : tpl_i[t];
+  endfunction
+
+  // Four strongest taps by |I| + |Q|, the lower tap first on a tie, and one shift
+  function automatic void scan_ref();
+    bit used[TAPS];
+    int largest = 0;
+    foreach (used[t]) used[t] = 1'b0;
+    for (int f = 0; f < FINGERS; f++) begin
+      int best = -1;
+      for (int t = 0; t < TAPS; t++) begin
+        int mag = (tpl_i[t] < 0 ? -tpl_i[t] : tpl_i[t]) + (tpl_q[t] < 0 ? -tpl_q[t] : tpl_q[t]);
+        int best_mag;
+        if (best >= 0)
+          best_mag = (tpl_i[best] < 0 ? -tpl_i[best] : tpl_i[best]) +
+              (tpl_q[best] < 0 ? -tpl_q[best] : tpl_q[best]);
+        if (!used[t] && (best < 0 || mag > best_mag)) best = t;
+      end
+      used[best] = 1'b1;
+      scan_tap[f] = best;
+      if ((tpl_i[best] < 0 ? -tpl_i[best] : tpl_i[best]) > largest)
+        largest = tpl_i[best] < 0 ? -tpl_i[best] : tpl_i[best];
+      if ((tpl_q[best] < 0 ? -tpl_q[best] : tpl_q[best]) > largest)
+        largest = tpl_q[best] < 0 ? -tpl_q[best] : tpl_q[best];
+    end
+    scan_shift = 0;
+    while (largest >= (1 << (7 + scan_shift))) scan_shift++;
+  endfunction
+
+  function automatic int weight_ref(int tap, int k, int j, int phase, bit part_q);
+    longint v = 0;
+    int u = tap - k + j;
+    for (int i = 0; i < 4; i++) v += longint'(COEF[phase][i]) * tap_ref(u - 2 + i, part_q);
+    v = v >>> (8 + scan_shift);
+    if (v > 127 || v < -128) saturated++;
+    return v > 127 ? 127 : v < -128 ? -128 : int'(v);
+  endfunction
+
+  function automatic int disp_ref();
+    int d = int'($signed(word_res)) - int'($signed(res_tpl));
+    return d > 255 ? 255 : d < -256 ? -256 : d;
+  endfunction
+
+  // Renewal timing, sets in force and their weights, cycle by cycle
+  always @(posedge clk) begin
+    if (wgt_check && rst_n) begin
+      while (ref_pending.size() != 0 && ref_pending[0].due <= cycle) begin
+        ref_now   = ref_pending.pop_front();
+        ref_valid = 1'b1;
+      end
+      check_eq("sets valid", ref_valid, set_valid);
+      if (ref_valid && set_valid) begin
+        check_eq("slip count of the sets", ref_now.slips, set_slips);
+        for (int slot = 0; slot < 3 * FINGERS; slot++) begin
+          check_eq($sformatf("weight I, slot %0d", slot), ref_now.wi[slot],
+                   int'($signed(set_wi[8*slot+:8])));
+          check_eq($sformatf("weight Q, slot %0d", slot), ref_now.wq[slot],
+                   int'($signed(set_wq[8*slot+:8])));
+        end
+      end
+
+      if (wgt_flush || wgt_start) begin
+        ref_pending.delete();
+        ref_valid = 1'b0;
+        ref_have  = 1'b0;
+        ref_free  = 0;
+      end else begin
+        int  disp;
+        bit  go;
+        disp = disp_ref();
+        go = wgt_enable && cycle >= ref_free && word_valid &&
+            (!ref_have || disp - ref_disp >= 16 || disp - ref_disp <= -16 || word_slips != ref_slips);
+        check_eq("renewal start", go, renew_start);
+        if (go) begin
+          wgt_set_t next;
+          int sixteenths;
+          int k;
+          int phase;
+          if (ref_have && word_slips != ref_slips && disp - ref_disp < 16 && disp - ref_disp > -16)
+            count_only++;
+          sixteenths = (disp + 4) >>> 3;
+          k = sixteenths >>> 4;
+          phase = sixteenths & 15;
+          next.due = cycle + RENEW_LAT;
+          next.slips = word_slips;
+          for (int j = 0; j < 3; j++)
+            for (int f = 0; f < FINGERS; f++) begin
+              next.wi[j*FINGERS+f] = weight_ref(scan_tap[f], k, j - 1, phase, 1'b0);
+              next.wq[j*FINGERS+f] = weight_ref(scan_tap[f], k, j - 1, phase, 1'b1);
+            end
+          ref_pending.push_back(next);
+          ref_free  = next.due;
+          ref_have  = 1'b1;
+          ref_disp  = disp;
+          ref_slips = word_slips;
+          renewals++;
+        end
+      end
+    end
+  end
+
+  task automatic make_template(int round);
+    int top = $urandom_range(17, 6);
+    int centre = $urandom_range(TAPS - 1, 0);
+    foreach (tpl_i[t]) begin
+      int reach = (t > centre ? t - centre : centre - t) < 3 ? top : top - 4;
+      tpl_i[t] = $urandom_range((1 << reach) - 1, 0) - (1 << (reach - 1));
+      tpl_q[t] = $urandom_range((1 << reach) - 1, 0) - (1 << (reach - 1));
+      if ($urandom_range(7, 0) == 0) tpl_i[t] = 0;
+    end
+    // Ties and the largest parts of the range
+    if (round % 4 == 1) begin
+      tpl_i[centre] = (1 << (top - 1)) - 1;
+      tpl_q[centre] = -(1 << (top - 1));
+      tpl_i[(centre + 5) % TAPS] = tpl_q[centre];
+      tpl_q[(centre + 5) % TAPS] = tpl_i[centre];
+    end
+  endtask
+
+  task automatic t_renew();
+    int res;
+    int drift;
+    int since_slip;
+    bit [1:0] slips;
+    for (int round = 0; round < 48; round++) begin
+      make_template(round);
+      scan_ref();
+      wgt_check  = 1'b1;
+      wgt_start <= 1'b1;
+      @(posedge clk);
+      wgt_start <= 1'b0;
+      while (!finger_done) @(posedge clk);
+      for (int f = 0; f < FINGERS; f++) begin
+        check_eq($sformatf("finger %0d tap", f), scan_tap[f], finger_tap[5*f+:5]);
+        check_eq($sformatf("finger %0d scan weight I", f), tpl_i[scan_tap[f]] >>> scan_shift,
+                 int'($signed(finger_wi[8*f+:8])));
+        check_eq($sformatf("finger %0d scan weight Q", f), tpl_q[scan_tap[f]] >>> scan_shift,
+                 int'($signed(finger_wq[8*f+:8])));
+      end
+      check_eq("scan shift", scan_shift, finger_shift);
+
+      // Residual that drifts, slips at half a sample from the template, and steps
+      res_tpl <= 16'($urandom_range(400, 0) - 200);
+      repeat ($urandom_range(5, 1)) @(posedge clk);
+      res = int'($signed(res_tpl)) + $urandom_range(120, 0) - 60;
+      drift = $urandom_range(6, 0) - 3;
+      slips = 2'($urandom_range(3, 0));
+      since_slip = 0;
+      wgt_enable <= 1'b1;
+      for (int n = 0; n < 4000; n++) begin
+        if ($urandom_range(3, 0) == 0) res += drift + $urandom_range(2, 0) - 1;
+        since_slip++;
+        if (since_slip >= 256 && res - int'($signed(res_tpl)) > 72) begin
+          res -= 128;
+          slips += 2'd1;
+          since_slip = 0;
+        end else if (since_slip >= 256 && res - int'($signed(res_tpl)) < -72) begin
+          res += 128;
+          slips -= 2'd1;
+          since_slip = 0;
+        end
+        // A slip count that moves without its residual step, and words beyond the limit
+        if (round % 6 == 5 && n % 700 == 350) slips += 2'd1;
+        if (round % 6 == 3 && n % 900 == 450) res += 400;
+        if (round % 6 == 3 && n % 900 == 460) res -= 400;
+        word_valid <= ($urandom_range(19, 0) != 0);
+        word_res   <= 16'(res);
+        word_slips <= slips;
+        if (round % 3 == 2 && n == 1500 + round * 7) break;
+        @(posedge clk);
+      end
+
+      // End of the frame, in mid-renewal on some rounds
+      wgt_enable <= 1'b0;
+      wgt_flush  <= 1'b1;
+      @(posedge clk);
+      wgt_flush <= 1'b0;
+      repeat ($urandom_range(3, 1)) @(posedge clk);
+      checks++;
+      if (set_valid || renew_busy) fail("sets or renewal left after the flush");
+    end
+    wgt_check = 1'b0;
+    if (renewals < 500) fail($sformatf("only %0d renewals", renewals));
+    if (count_only == 0) fail("no renewal on a slip count alone");
+    if (saturated == 0) fail("no saturated weight");
+    $display("Rake weights: %0d renewals, %0d on a slip count alone, %0d saturated weights, %0d checks",
+             renewals, count_only, saturated, checks);
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   initial begin
@@ -640,6 +935,7 @@ module nvu_dec_tb;
       "rs_beyond": t_rs(8);
       "crc":       t_crc();
       "clear":     t_clear();
+      "renew":     t_renew();
       default:     fail("unknown test name");
     endcase
 

@@ -38,16 +38,39 @@ module nvu_tb_dem_trace (
     input logic [ 10:0] dem_rs_fixed,
     input logic         dem_buf_we,
     input logic [  7:0] dem_buf_addr,
-    input logic [ 31:0] dem_buf_wdata
+    input logic [ 31:0] dem_buf_wdata,
+    input logic [ 15:0] cfo_res_live,
+    input logic [ 15:0] cfo_res_tpl,
+    input logic         active,
+    input logic [  2:0] state_q,
+    input logic [  1:0] wr_slips,
+    input logic [ 29:0] rd_cyc_q,
+    input logic         str_valid,
+    input logic [ 15:0] str_res,
+    input logic [  1:0] str_slips,
+    input logic         renew_start,
+    input logic         renew_commit,
+    input logic         set_valid,
+    input logic [  1:0] set_slips,
+    input logic [ 95:0] set_wi,
+    input logic [ 95:0] set_wq
 );
 
   localparam int SmpW = 10;
   localparam int StsSegment = 33280;
   localparam int StsGap = 512;
 
+  localparam int Sets = 3;
+  localparam int Fingers = 4;
+
   int     device_index = -1;
   bit     enabled = 1'b0;
-  bit     active = 1'b0;
+  bit     tracing = 1'b0;
+  bit     first_word = 1'b0;
+  bit     first_read = 1'b0;
+  bit     commit_seen = 1'b0;
+  logic [17:0] word_last;
+  logic [29:0] read_last;
   int     scan_age = 0;
   logic [4:0] last_addr;
   longint phr_start;
@@ -79,7 +102,9 @@ module nvu_tb_dem_trace (
                                    cycle, sfd_commit, sfd_confirm, sfd_cancel, sfd_rmarker,
                                    cfg_chain, cfg_prf, cfg_payload, cfg_sts_segs));
       if (sfd_commit && cfg_payload) begin
-        active    = 1'b1;
+        tracing    = 1'b1;
+        first_word = 1'b1;
+        first_read = 1'b1;
         scan_age  = 0;
         phr_start = longint'(sfd_rmarker[39:7]) + sts_samples(cfg_sts_segs);
       end
@@ -87,15 +112,15 @@ module nvu_tb_dem_trace (
       // Template taps, one cycle after their address
       tap_i = sfd_tpl_data[23:0];
       tap_q = sfd_tpl_data[47:24];
-      if (active && scan_age >= 1 && scan_age <= 40)
+      if (tracing && scan_age >= 1 && scan_age <= 40)
         nvu_tb_e2e.trace($sformatf("DT %0d %0d %0d %0d %0d", device_index, cycle, last_addr,
                                    int'(tap_i), int'(tap_q)));
       last_addr = dem_tpl_addr;
-      if (active) scan_age++;
+      if (tracing) scan_age++;
 
       // Delayed stream of the demodulated chain from a little before the PHR,
       // and every slip of the frame
-      if (active) begin
+      if (tracing) begin
         int     c;
         longint tag;
         c   = int'(cfg_chain);
@@ -116,6 +141,40 @@ module nvu_tb_dem_trace (
         end
       end
 
+      // Residual and slip count of the buffer words, whenever either changes
+      if (tracing && active && (first_word || {cfo_res_live, wr_slips} != word_last)) begin
+        int c;
+        c = int'(cfg_chain);
+        nvu_tb_e2e.trace($sformatf("DD %0d %0d %0d %0d %0d %0d", device_index, cycle,
+                                   rfe_dly_cyc[30*c+:30], int'($signed(cfo_res_live)),
+                                   int'($signed(cfo_res_tpl)), wr_slips));
+        word_last  = {cfo_res_live, wr_slips};
+        first_word = 1'b0;
+      end
+
+      // Read position at the PHR start and after every jump of the replay
+      if (tracing && (state_q >= 3'd2) && (state_q <= 3'd4)) begin
+        if (first_read || rd_cyc_q != read_last + 30'd1)
+          nvu_tb_e2e.trace($sformatf("DP %0d %0d %0d", device_index, cycle, rd_cyc_q));
+        first_read = 1'b0;
+        read_last  = rd_cyc_q;
+      end
+
+      // Weight renewals: the word they start on, and the sets they bring
+      if (tracing && renew_start)
+        nvu_tb_e2e.trace($sformatf("DK %0d %0d %0d %0d %0d %0d %0d", device_index, cycle,
+                                   rd_cyc_q, str_valid, int'($signed(str_res)),
+                                   int'($signed(cfo_res_tpl)), str_slips));
+      if (tracing && commit_seen && set_valid) begin
+        string line;
+        line = $sformatf("DN %0d %0d %0d", device_index, cycle, set_slips);
+        for (int slot = 0; slot < Sets * Fingers; slot++)
+          line = {line, $sformatf(" %0d %0d", int'($signed(set_wi[8*slot+:8])),
+                                  int'($signed(set_wq[8*slot+:8])))};
+        nvu_tb_e2e.trace(line);
+      end
+      commit_seen = renew_commit;
+
       // Results, whenever one of the level outputs or the RS count changes
       if ({dem_phr_valid, dem_phr_err, dem_done, dem_pay_err, dem_rs_fixed} != results_q)
         nvu_tb_e2e.trace($sformatf("DE %0d %0d %0d %0d %0d %0d %0d %0d %0d", device_index,
@@ -126,7 +185,7 @@ module nvu_tb_dem_trace (
         nvu_tb_e2e.trace($sformatf("DB %0d %0d %0d %08h", device_index, cycle, dem_buf_addr,
                                    dem_buf_wdata));
 
-      if (dem_phr_err || dem_done || sfd_cancel || seq_abort || seq_rx_start) active = 1'b0;
+      if (dem_phr_err || dem_done || sfd_cancel || seq_abort || seq_rx_start) tracing = 1'b0;
     end
   end
 

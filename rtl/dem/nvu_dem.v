@@ -23,6 +23,8 @@ module nvu_dem (
     sfd_confirm,
     sfd_cancel,
     sfd_rmarker,
+    cfo_res_live,
+    cfo_res_tpl,
     dem_tpl_addr,
     sfd_tpl_data,
     dem_phr_valid,
@@ -50,7 +52,9 @@ module nvu_dem (
 
   localparam integer F = FINGERS;
   localparam integer ChainSmpW = NVU_LANES * NVU_SMP_W;
-  localparam integer WordW = 2 * ChainSmpW + 3 + NVU_LANE_W;
+  localparam integer ResW = NVU_DEM_RES_W;
+  localparam integer SlipsW = NVU_DEM_SLIPS_W;
+  localparam integer WordW = 2 * ChainSmpW + 3 + NVU_LANE_W + ResW + SlipsW;
   localparam integer SeedW = 14;
 
   input wire clk;
@@ -80,6 +84,8 @@ module nvu_dem (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [NVU_TIME_W-1:0] sfd_rmarker;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [ResW-1:0] cfo_res_live;
+  input wire [ResW-1:0] cfo_res_tpl;
   output wire [NVU_SFD_TAP_AW-1:0] dem_tpl_addr;
   input wire [2*NVU_CIR_W-1:0] sfd_tpl_data;
   output reg dem_phr_valid;
@@ -235,7 +241,21 @@ module nvu_dem (
   wire [ChainSmpW-1:0] in_q = rfe_dly_q[cfg_chain*ChainSmpW+:ChainSmpW];
   wire [NVU_CYC_W-1:0] in_cyc = rfe_dly_cyc[cfg_chain*NVU_CYC_W+:NVU_CYC_W];
   wire [NVU_LANE_W-1:0] in_lane = rfe_dly_slip_lane[cfg_chain*NVU_LANE_W+:NVU_LANE_W];
+
+  // Slip count of the stream, the word's own slip included
+  reg [SlipsW-1:0] wr_count_q;
+  wire [SlipsW-1:0] wr_slips = !rfe_dly_slip[cfg_chain] ? wr_count_q :
+      (rfe_dly_slip_dir[cfg_chain] == NVU_SLIP_SKIP) ? wr_count_q - 1'b1 : wr_count_q + 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wr_count_q <= {SlipsW{1'b0}};
+    else if (go) wr_count_q <= {SlipsW{1'b0}};
+    else if (active) wr_count_q <= wr_slips;
+  end
+
   wire [WordW-1:0] wr_word = {
+    wr_slips,
+    cfo_res_live,
     in_lane,
     rfe_dly_slip_dir[cfg_chain],
     rfe_dly_slip[cfg_chain],
@@ -283,19 +303,35 @@ module nvu_dem (
 
   // The buffer is written only while a frame runs, so words from before the start are
   // never read as valid: the schedule lies after the RMARKER.
-  wire                        str_valid = rd_live_q & rd_word[2*ChainSmpW];
-  wire                        str_slip = rd_live_q & rd_word[2*ChainSmpW+1];
-  wire                        str_slip_dir = rd_word[2*ChainSmpW+2];
-  wire [      NVU_LANE_W-1:0] str_slip_lane = rd_word[2*ChainSmpW+3+:NVU_LANE_W];
-  wire [       ChainSmpW-1:0] str_i = rd_word[0+:ChainSmpW];
-  wire [       ChainSmpW-1:0] str_q = rd_word[ChainSmpW+:ChainSmpW];
+  wire str_valid = rd_live_q & rd_word[2*ChainSmpW];
+  wire str_slip = rd_live_q & rd_word[2*ChainSmpW+1];
+  wire str_slip_dir = rd_word[2*ChainSmpW+2];
+  wire [NVU_LANE_W-1:0] str_slip_lane = rd_word[2*ChainSmpW+3+:NVU_LANE_W];
+  wire [ChainSmpW-1:0] str_i = rd_word[0+:ChainSmpW];
+  wire [ChainSmpW-1:0] str_q = rd_word[ChainSmpW+:ChainSmpW];
+  wire [ResW-1:0] str_res = rd_word[2*ChainSmpW+3+NVU_LANE_W+:ResW];
+  wire [SlipsW-1:0] str_slips = rd_word[2*ChainSmpW+3+NVU_LANE_W+ResW+:SlipsW];
 
   // ==========================================================================
   // Fingers, schedule, rake and metrics
   // ==========================================================================
   wire [F*NVU_SFD_TAP_AW-1:0] finger_tap;
-  wire [ F*NVU_DEM_WGT_W-1:0] finger_wi;
-  wire [ F*NVU_DEM_WGT_W-1:0] finger_wq;
+  wire [F*NVU_DEM_WGT_W-1:0] finger_wi;
+  wire [F*NVU_DEM_WGT_W-1:0] finger_wq;
+  // Read by the trace
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NVU_DEM_SHIFT_W-1:0] finger_shift;
+  wire renew_busy;
+  wire renew_start;
+  wire [NVU_DEM_DISP_W-1:0] renew_disp;
+  wire renew_commit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire set_valid;
+  wire [SlipsW-1:0] set_slips;
+  wire [NVU_DEM_SETS*F*NVU_DEM_WGT_W-1:0] set_wi;
+  wire [NVU_DEM_SETS*F*NVU_DEM_WGT_W-1:0] set_wq;
+  wire demodulating = (state_q == NVU_DEM_ST_PHR) || (state_q == NVU_DEM_ST_DECODE) ||
+      (state_q == NVU_DEM_ST_PAY);
 
   nvu_dem_finger #(
       .FINGERS(F)
@@ -309,7 +345,21 @@ module nvu_dem (
       .done        (finger_done),
       .finger_tap  (finger_tap),
       .finger_wi   (finger_wi),
-      .finger_wq   (finger_wq)
+      .finger_wq   (finger_wq),
+      .finger_shift(finger_shift),
+      .enable      (demodulating & ~flush),
+      .word_valid  (str_valid),
+      .word_res    (str_res),
+      .word_slips  (str_slips),
+      .cfo_res_tpl (cfo_res_tpl),
+      .renew_busy  (renew_busy),
+      .renew_start (renew_start),
+      .renew_disp  (renew_disp),
+      .renew_commit(renew_commit),
+      .set_valid   (set_valid),
+      .set_slips   (set_slips),
+      .set_wi      (set_wi),
+      .set_wq      (set_wq)
   );
 
   wire [NVU_LANES-1:0] lane_act;
@@ -365,9 +415,14 @@ module nvu_dem (
       .str_valid (str_valid),
       .str_i     (str_i),
       .str_q     (str_q),
+      .str_slips (str_slips),
       .finger_tap(finger_tap),
       .finger_wi (finger_wi),
       .finger_wq (finger_wq),
+      .set_valid (set_valid),
+      .set_slips (set_slips),
+      .set_wi    (set_wi),
+      .set_wq    (set_wq),
       .lane_act  (lane_act),
       .lane_neg  (lane_neg),
       .lane_bin  (lane_bin),

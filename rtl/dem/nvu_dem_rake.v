@@ -8,9 +8,14 @@ module nvu_dem_rake (
     str_valid,
     str_i,
     str_q,
+    str_slips,
     finger_tap,
     finger_wi,
     finger_wq,
+    set_valid,
+    set_slips,
+    set_wi,
+    set_wq,
     lane_act,
     lane_neg,
     lane_bin,
@@ -40,6 +45,8 @@ module nvu_dem_rake (
   localparam integer PartW = NVU_DEM_PART_W;
   localparam integer ProdW = NVU_DEM_PROD_W;
   localparam integer YW = NVU_DEM_Y_W;
+  localparam integer SlipsW = NVU_DEM_SLIPS_W;
+  localparam integer WgtW = NVU_DEM_WGT_W;
 
   input wire clk;
   input wire rst_n;
@@ -47,9 +54,14 @@ module nvu_dem_rake (
   input wire str_valid;
   input wire [NVU_LANES*SmpW-1:0] str_i;
   input wire [NVU_LANES*SmpW-1:0] str_q;
+  input wire [SlipsW-1:0] str_slips;
   input wire [F*NVU_SFD_TAP_AW-1:0] finger_tap;
   input wire [F*NVU_DEM_WGT_W-1:0] finger_wi;
   input wire [F*NVU_DEM_WGT_W-1:0] finger_wq;
+  input wire set_valid;
+  input wire [SlipsW-1:0] set_slips;
+  input wire [NVU_DEM_SETS*F*WgtW-1:0] set_wi;
+  input wire [NVU_DEM_SETS*F*WgtW-1:0] set_wq;
   input wire [NVU_LANES-1:0] lane_act;
   input wire [NVU_LANES-1:0] lane_neg;
   input wire [NVU_LANES-1:0] lane_bin;
@@ -83,6 +95,14 @@ module nvu_dem_rake (
     win_q[NVU_DEM_HIST_CYC-1] <= str_valid ? str_q : {NVU_LANES * SmpW{1'b0}};
   end
 
+  // Slip counts of the three newest words, [0] the oldest, which is the reference word
+  reg [SlipsW-1:0] slips_win[0:2];
+  always @(posedge clk) begin
+    slips_win[0] <= slips_win[1];
+    slips_win[1] <= slips_win[2];
+    slips_win[2] <= str_slips;
+  end
+
   wire [WinSmp*SmpW-1:0] flat_i = {win_i[4], win_i[3], win_i[2], win_i[1], win_i[0]};
   wire [WinSmp*SmpW-1:0] flat_q = {win_q[4], win_q[3], win_q[2], win_q[1], win_q[0]};
 
@@ -97,6 +117,7 @@ module nvu_dem_rake (
   reg [1:0] start1_q;
   reg [1:0] end1_q;
   reg last1_q;
+  reg [SlipsW-1:0] slips1_q;
   genvar g;
   generate
     for (g = 0; g < F; g = g + 1) begin : g_slice
@@ -116,6 +137,7 @@ module nvu_dem_rake (
       start1_q <= 2'b00;
       end1_q   <= 2'b00;
       last1_q  <= 1'b0;
+      slips1_q <= {SlipsW{1'b0}};
     end else if (flush) begin
       act1_q   <= {NVU_LANES{1'b0}};
       start1_q <= 2'b00;
@@ -128,6 +150,7 @@ module nvu_dem_rake (
       start1_q <= bin_start;
       end1_q   <= bin_end;
       last1_q  <= sym_last;
+      slips1_q <= slips_win[0];
     end
   end
 
@@ -139,6 +162,7 @@ module nvu_dem_rake (
   reg [1:0] start2_q;
   reg [1:0] end2_q;
   reg last2_q;
+  reg [SlipsW-1:0] slips2_q;
 
   generate
     for (g = 0; g < 2 * F; g = g + 1) begin : g_part
@@ -168,6 +192,7 @@ module nvu_dem_rake (
       start2_q <= 2'b00;
       end2_q   <= 2'b00;
       last2_q  <= 1'b0;
+      slips2_q <= {SlipsW{1'b0}};
     end else if (flush) begin
       start2_q <= 2'b00;
       end2_q   <= 2'b00;
@@ -176,6 +201,7 @@ module nvu_dem_rake (
       start2_q <= start1_q;
       end2_q   <= end1_q;
       last2_q  <= last1_q;
+      slips2_q <= slips1_q;
     end
   end
 
@@ -196,6 +222,45 @@ module nvu_dem_rake (
   reg signed [PartW-1:0] burst_q[0:2*F-1];
   reg sym3_q;
   reg last3_q;
+
+  // Weight set of the symbol, chosen as it closes by its slip count against that of the sets
+  reg [SlipsW-1:0] pend_slips_q;
+  reg [WgtW-1:0] wsel_i_q[0:F-1];
+  reg [WgtW-1:0] wsel_q_q[0:F-1];
+  wire [SlipsW-1:0] sym_slips = start2_q[1] ? slips2_q : pend_slips_q;
+  wire [SlipsW-1:0] slips_ahead = sym_slips - set_slips;
+  wire [1:0] set_pick = !set_valid ? 2'd3 : (slips_ahead == 2'd1) ? 2'd2 :
+      (slips_ahead == 2'd3) ? 2'd0 : 2'd1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pend_slips_q <= {SlipsW{1'b0}};
+    else if (start2_q[1]) pend_slips_q <= slips2_q;
+  end
+
+  always @(posedge clk) begin
+    if (end2_q[1]) begin
+      for (f = 0; f < F; f = f + 1) begin
+        case (set_pick)
+          2'd0: begin
+            wsel_i_q[f] <= set_wi[f*WgtW+:WgtW];
+            wsel_q_q[f] <= set_wq[f*WgtW+:WgtW];
+          end
+          2'd1: begin
+            wsel_i_q[f] <= set_wi[(F+f)*WgtW+:WgtW];
+            wsel_q_q[f] <= set_wq[(F+f)*WgtW+:WgtW];
+          end
+          2'd2: begin
+            wsel_i_q[f] <= set_wi[(2*F+f)*WgtW+:WgtW];
+            wsel_q_q[f] <= set_wq[(2*F+f)*WgtW+:WgtW];
+          end
+          default: begin
+            wsel_i_q[f] <= finger_wi[f*WgtW+:WgtW];
+            wsel_q_q[f] <= finger_wq[f*WgtW+:WgtW];
+          end
+        endcase
+      end
+    end
+  end
 
   always @(*) begin
     for (f = 0; f < F; f = f + 1) begin
@@ -239,7 +304,7 @@ module nvu_dem_rake (
   end
 
   // ==========================================================================
-  // Stage 4, weighting by the conjugate template
+  // Stage 4, weighting by the conjugate weights of the symbol
   // ==========================================================================
   reg signed [ProdW-1:0] re0_q[0:2*F-1];
   reg signed [ProdW-1:0] im0_q[0:2*F-1];
@@ -250,8 +315,8 @@ module nvu_dem_rake (
 
   generate
     for (g = 0; g < F; g = g + 1) begin : g_weight
-      wire signed [NVU_DEM_WGT_W-1:0] wi = finger_wi[g*NVU_DEM_WGT_W+:NVU_DEM_WGT_W];
-      wire signed [NVU_DEM_WGT_W-1:0] wq = finger_wq[g*NVU_DEM_WGT_W+:NVU_DEM_WGT_W];
+      wire signed [WgtW-1:0] wi = wsel_i_q[g];
+      wire signed [WgtW-1:0] wq = wsel_q_q[g];
       always @(posedge clk) begin
         re0_q[2*g]   <= s0_i_q[g] * wi;
         re0_q[2*g+1] <= s0_q_q[g] * wq;

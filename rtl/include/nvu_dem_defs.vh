@@ -24,6 +24,23 @@ localparam integer NVU_DEM_SHIFT_W     = 4;
 localparam [3:0]   NVU_DEM_WGT_TOP     = 4'd6;
 
 // ----------------------------------------------------------------------------
+// Weight renewal
+// ----------------------------------------------------------------------------
+localparam integer NVU_DEM_RES_W       = 16;
+localparam integer NVU_DEM_SLIPS_W     = 2;
+localparam integer NVU_DEM_DISP_W      = 9;
+localparam integer NVU_DEM_DISP_MAX    = 255;
+localparam integer NVU_DEM_DISP_MIN    = -256;
+localparam integer NVU_DEM_RENEW_STEP  = 16;
+localparam integer NVU_DEM_SETS        = 3;
+localparam integer NVU_DEM_ITAPS       = 4;
+localparam integer NVU_DEM_PHASE16_W   = 4;
+localparam integer NVU_DEM_COEF_W      = 10;
+localparam integer NVU_DEM_COEF_SHIFT  = 8;
+localparam integer NVU_DEM_IPROD_W     = NVU_DEM_TPL_W + NVU_DEM_COEF_W;
+localparam integer NVU_DEM_IACC_W      = 27;
+
+// ----------------------------------------------------------------------------
 // Despreading and combining
 // ----------------------------------------------------------------------------
 localparam integer NVU_DEM_PART_W      = 15;
