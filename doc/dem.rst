@@ -58,6 +58,7 @@ Port                     Dir  Width  Description
 ``sfd_rmarker``          in   40     RMARKER time
 ``cfo_res_live``         in   16     Residual of the delayed samples, 1/128 sample, signed
 ``cfo_res_tpl``          in   16     Mean residual of the SFD template, 1/128 sample, signed
+``cfo_res_valid``        in   1      ``cfo_res_tpl`` valid, level
 ``dem_tpl_addr``         out  5      Template read tap
 ``sfd_tpl_data``         in   48     Template tap, one cycle after the address
 ``dem_phr_valid``        out  1      PHR decoded with a good CRC, level
@@ -150,7 +151,8 @@ where ``cfo_res_live`` is the residual stored with the word that is read from th
 (section 3.2) and ``cfo_res_tpl`` is the input in the cycle of that read. The residual of
 ``nvu_cfo`` belongs to the delayed samples presented with it (NVU-1 Offset Tracker Specification,
 section 8.1), so D follows the samples that the rake is summing, also while the payload replays
-older words. The weights interpolate the template at a resolution of 1/16 sample::
+older words. The template mean is formed 35 cycles after ``sfd_confirm``, which can be later than
+the PHR start, so renewals wait for ``cfo_res_valid``. The weights interpolate the template at a resolution of 1/16 sample::
 
    E = (D + 4) >>> 3                          (1/16 sample, -32 to 32)
    k = E >>> 4,  p = E - 16 k                 (p from 0 to 15)
@@ -207,6 +209,7 @@ p   c_p,0   c_p,1   c_p,2   c_p,3
 A renewal starts in a cycle x in which all of the following hold:
 
 * the unit is in the PHR, decode or payload state, that is from the cycle after ``start_phr`` on;
+* ``cfo_res_valid`` is high;
 * no renewal is running;
 * the word read in cycle x is valid;
 * no renewal has started since the PHR start, or abs(D - D_last) >= 16, where D_last is the

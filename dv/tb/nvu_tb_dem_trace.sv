@@ -41,6 +41,7 @@ module nvu_tb_dem_trace (
     input logic [ 31:0] dem_buf_wdata,
     input logic [ 15:0] cfo_res_live,
     input logic [ 15:0] cfo_res_tpl,
+    input logic         cfo_res_valid,
     input logic         active,
     input logic [  2:0] state_q,
     input logic [  1:0] wr_slips,
@@ -67,9 +68,11 @@ module nvu_tb_dem_trace (
   bit     enabled = 1'b0;
   bit     tracing = 1'b0;
   bit     first_word = 1'b0;
+  bit     first_mean = 1'b0;
   bit     first_read = 1'b0;
   bit     commit_seen = 1'b0;
   logic [17:0] word_last;
+  logic [16:0] mean_last;
   logic [29:0] read_last;
   int     scan_age = 0;
   logic [4:0] last_addr;
@@ -104,6 +107,7 @@ module nvu_tb_dem_trace (
       if (sfd_commit && cfg_payload) begin
         tracing    = 1'b1;
         first_word = 1'b1;
+        first_mean = 1'b1;
         first_read = 1'b1;
         scan_age  = 0;
         phr_start = longint'(sfd_rmarker[39:7]) + sts_samples(cfg_sts_segs);
@@ -145,12 +149,19 @@ module nvu_tb_dem_trace (
       if (tracing && active && (first_word || {cfo_res_live, wr_slips} != word_last)) begin
         int c;
         c = int'(cfg_chain);
-        nvu_tb_e2e.trace($sformatf("DD %0d %0d %0d %0d %0d %0d", device_index, cycle,
-                                   rfe_dly_cyc[30*c+:30], int'($signed(cfo_res_live)),
-                                   int'($signed(cfo_res_tpl)), wr_slips));
+        nvu_tb_e2e.trace($sformatf("DD %0d %0d %0d %0d %0d", device_index, cycle,
+                                   rfe_dly_cyc[30*c+:30], int'($signed(cfo_res_live)), wr_slips));
         word_last  = {cfo_res_live, wr_slips};
         first_word = 1'b0;
       end
+
+      // Template mean and its valid level, whenever either changes
+      if (tracing && (first_mean || {cfo_res_valid, cfo_res_tpl} != mean_last)) begin
+        nvu_tb_e2e.trace($sformatf("DM %0d %0d %0d %0d", device_index, cycle, cfo_res_valid,
+                                   int'($signed(cfo_res_tpl))));
+        first_mean = 1'b0;
+      end
+      mean_last = {cfo_res_valid, cfo_res_tpl};
 
       // Read position at the PHR start and after every jump of the replay
       if (tracing && (state_q >= 3'd2) && (state_q <= 3'd4)) begin

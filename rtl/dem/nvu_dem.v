@@ -25,6 +25,7 @@ module nvu_dem (
     sfd_rmarker,
     cfo_res_live,
     cfo_res_tpl,
+    cfo_res_valid,
     dem_tpl_addr,
     sfd_tpl_data,
     dem_phr_valid,
@@ -86,6 +87,7 @@ module nvu_dem (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [ResW-1:0] cfo_res_live;
   input wire [ResW-1:0] cfo_res_tpl;
+  input wire cfo_res_valid;
   output wire [NVU_SFD_TAP_AW-1:0] dem_tpl_addr;
   input wire [2*NVU_CIR_W-1:0] sfd_tpl_data;
   output reg dem_phr_valid;
@@ -347,7 +349,7 @@ module nvu_dem (
       .finger_wi   (finger_wi),
       .finger_wq   (finger_wq),
       .finger_shift(finger_shift),
-      .enable      (demodulating & ~flush),
+      .enable      (demodulating & cfo_res_valid & ~flush),
       .word_valid  (str_valid),
       .word_res    (str_res),
       .word_slips  (str_slips),
