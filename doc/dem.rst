@@ -18,11 +18,10 @@ the scrambler chip polarities, and the fingers are combined with conjugate weigh
 template. Between slips the path drifts against the fingers by up to about half a sample, so the
 weights are renewed from the template interpolated to the path position that the residual of
 ``nvu_cfo`` gives, every time that position has moved by 1/8 sample. The combined values give the
-soft position and polarity bits of the symbol. A soft
-Viterbi decoder turns them into the PHR bits and, after the PHR has been checked, into the payload
-bits, which pass through the RS decoder and the payload CRC on their way into the RX buffer. Once
-per 512 samples the unit gives ``nvu_cfo`` a decision-directed phase error, so the carrier loop
-stays closed through PHR and payload.
+soft position and polarity bits of the symbol. A soft Viterbi decoder turns them into the PHR bits
+and, after the PHR has been checked, into the payload bits, which pass through the RS decoder and
+the payload CRC on their way into the RX buffer. Once per 512 samples the unit gives ``nvu_cfo`` a
+decision-directed phase error, so the carrier loop stays closed through PHR and payload.
 
 The air format (burst positions, scrambler, code, PHR fields, RS blocks and CRC) is the one of the
 NVU-1 Air Format Specification, section 6. The unit runs from ``clk`` and ``rst_n``, never stalls
@@ -152,7 +151,8 @@ where ``cfo_res_live`` is the residual stored with the word that is read from th
 ``nvu_cfo`` belongs to the delayed samples presented with it (NVU-1 Offset Tracker Specification,
 section 8.1), so D follows the samples that the rake is summing, also while the payload replays
 older words. The template mean is formed 35 cycles after ``sfd_confirm``, which can be later than
-the PHR start, so renewals wait for ``cfo_res_valid``. The weights interpolate the template at a resolution of 1/16 sample::
+the PHR start, so renewals wait for ``cfo_res_valid``. The weights interpolate the template at a
+resolution of 1/16 sample::
 
    E = (D + 4) >>> 3                          (1/16 sample, -32 to 32)
    k = E >>> 4,  p = E - 16 k                 (p from 0 to 15)

@@ -320,7 +320,7 @@ module nvu_dem (
   wire [F*NVU_SFD_TAP_AW-1:0] finger_tap;
   wire [F*NVU_DEM_WGT_W-1:0] finger_wi;
   wire [F*NVU_DEM_WGT_W-1:0] finger_wq;
-  // Read by the trace
+  // Observation points of the trace and the unit bench
   /* verilator lint_off UNUSEDSIGNAL */
   wire [NVU_DEM_SHIFT_W-1:0] finger_shift;
   wire renew_busy;
