@@ -212,15 +212,17 @@ A renewal starts in a cycle x in which all of the following hold:
 * ``cfo_res_valid`` is high;
 * no renewal is running;
 * the word read in cycle x is valid;
-* no renewal has started since the PHR start, or abs(D - D_last) >= 16, where D_last is the
-  displacement of the last renewal started.
+* no renewal has started since the PHR start, or abs(D - D_last) >= 16, or q differs from q_last,
+  where D_last and q_last are the displacement and slip count of the last renewal started.
 
 D and q are those of cycle x. For every finger in turn, and within a finger for W_-1, W_0 and W_+1
 in turn, the unit reads the four taps u - 2 to u + 1, one tap per cycle in cycles x + 1 to
 x + 12F, and sums their products with one multiplier per part. The three new sets replace the
 previous ones at once, together with their slip count, and are in force from cycle x + 12F + 5
-(x + 53 with four fingers). The next renewal can start in that cycle. A slip moves D by 128, so it
-starts a renewal as soon as the running one has finished.
+(x + 53 with four fingers). The next renewal can start in that cycle. A slip moves D by 128 and q
+by one, so it starts a renewal as soon as the running one has finished. The slip count alone also
+starts one, so that sets of the current count follow even when the residual does not step in the
+same word.
 
 4.3 Slip count and choice of set
 --------------------------------
