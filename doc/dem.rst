@@ -234,7 +234,9 @@ modulo 4. Only differences of q are used.
 A symbol has the slip count of the word in which its bin-1 burst starts, the word of tag b >> 3
 for the first sample b of that burst as scheduled. It closes in the cycle in which the word of tag
 (e >> 3) + 5 is read, e being the last sample of its bin-1 burst, and both of its bins are
-combined with one of the sets in force in that cycle. With j = (q_symbol - q_set) mod 4, it takes
+combined with one of the sets in force in that cycle. A word can be read twice, so the read meant
+is the one that demodulates the block of the symbol: the PHR read at ``NVU_DEM_LAG_PHR`` for a PHR
+symbol and the replay from the cycle after ``start_pay`` for a payload symbol. With j = (q_symbol - q_set) mod 4, it takes
 W_0 for j = 0, W_+1 for j = 1 and W_-1 for j = 3. A symbol that closes before the first renewed
 sets are in force takes the scan set.
 
