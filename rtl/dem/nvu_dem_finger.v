@@ -45,6 +45,7 @@ module nvu_dem_finger (
   localparam integer CoefW = NVU_DEM_COEF_W;
   localparam integer ProdW = NVU_DEM_IPROD_W;
   localparam integer IdxW = NVU_SFD_TAP_AW + 3;
+  localparam integer SlotW = $clog2(NVU_DEM_SETS * F);
   localparam integer WgtW = NVU_DEM_WGT_W;
 
   localparam integer StepDownI = -NVU_DEM_RENEW_STEP;
@@ -500,7 +501,11 @@ module nvu_dem_finger (
   reg [WgtW-1:0] wi_q[0:NVU_DEM_SETS*F-1];
   reg [WgtW-1:0] wq_q[0:NVU_DEM_SETS*F-1];
 
-  wire [FingerW+1:0] acc_slot = acc_finger_q * 2'd3 + {{FingerW{1'b0}}, acc_set_q};
+  // With a single finger the slot needs one bit less than the product
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FingerW+1:0] acc_slot_full = acc_finger_q * 2'd3 + {{FingerW{1'b0}}, acc_set_q};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SlotW-1:0] acc_slot = acc_slot_full[SlotW-1:0];
 
   always @(posedge clk) begin
     if (acc_done_q) begin
