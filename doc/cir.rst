@@ -59,6 +59,7 @@ Port                    Dir  Width  Description
 ``sfd_acc_resume``      in   1      Resume from the next symbol boundary
 ``sfd_confirm``         in   1      SFD confirmed, end the accumulation and despread
 ``sfd_cancel``          in   1      SFD failed, discard the accumulation
+``sfd_restart``         in   1      Re-centre, discard the accumulation and wait for a new start
 ``cfo_slip``            in   1      Slip command
 ``cfo_slip_dir``        in   1      0: REPEAT, 1: SKIP
 ``cfo_slip_lane``       in   3      First affected lane
@@ -316,6 +317,8 @@ Event               Acts in         Effect
 ``sfd_cancel``      accumulation    ``cir_idle`` high two cycles later. The banks and pending
                                     register are discarded. Counts and ``cir_sat`` hold. No
                                     despreading.
+``sfd_restart``     accumulation    As ``sfd_cancel``. The next ``sfd_acc_start`` begins a new
+                                    accumulation.
 ``seq_abort``       every state     ``cir_idle`` high in the next cycle. Commands in the abort
                                     cycle are ignored. A despread in progress stops without
                                     ``cir_dsp_done``, and the taps it wrote stay in the working
@@ -325,8 +328,13 @@ Event               Acts in         Effect
 ==================  ==============  ===========================================================
 
 ``sfd_cancel`` in the input cycle of ``sfd_confirm`` wins over it, and a later ``sfd_cancel`` is
-ignored. In every case the published buffer and host reads are unaffected, except that reset
-unpublishes. A start accepted in the cycle in which ``cir_idle`` rises is served normally.
+ignored. The accumulation states are those from an accepted ``sfd_acc_start`` until the confirmation
+stops the accumulation, whether the unit waits for the first sample, accumulates or is frozen.
+``sfd_restart`` is taken in any of them, including the cycle of ``sfd_acc_start`` itself, whose
+start it then drops, and is ignored in every other state. ``nvu_sfd`` issues it only before a
+commit, and its next ``sfd_acc_start`` follows at least 8 cycles later. In every case the published
+buffer and host reads are unaffected, except that reset unpublishes. A start accepted in the cycle
+in which ``cir_idle`` rises is served normally.
 
 9 Latencies and bounds
 ======================
@@ -348,6 +356,7 @@ Last ``cir_dsp_valid`` to ``cir_dsp_done``             1
 ``host_cir_rd`` to ``cir_host_ready``                  exactly 3
 ``seq_abort`` to ``cir_idle`` high                     1 (bound 8)
 ``sfd_cancel`` to ``cir_idle`` high                    2
+``sfd_restart`` to ``cir_idle`` high                   2
 =====================================================  ========================
 
 10 Verification

@@ -19,6 +19,13 @@ from the next symbol on. The following symbols are matched against the SFD table
 counting wrong ternary decisions or by a soft correlation of their projections. The frame timing
 is committed after S-1 SFD symbols and confirmed or cancelled by the last one.
 
+A detection can come from noise, so the unit checks it on the template a few symbols after the
+template starts. A template whose strongest tap stands well above the other taps and lies near
+the window centre passes. A strong tap elsewhere in the window re-centres the unit on that tap,
+and the template and the CIR start again. A template without a strong tap makes the unit ask
+``nvu_seq`` to abandon the frame. The preamble end and the SFD are sought only after the check
+has passed.
+
 The unit works on the correlator stream only, so every time it reports is derived from
 ``acq_corr_cyc`` and the window position. It runs from ``clk`` and ``rst_n``, never stalls the
 stream and contains no RAM. The template is held in flops and is read by ``nvu_dem`` for its rake
@@ -62,6 +69,7 @@ Port                    Dir  Width  Description
 ``cfg_sfd_len``         in   1      0: S = 8, 1: S = 16
 ``cfg_cir_peak``        in   9      CIR tap of the coarse peak
 ``cfg_sfd``             in   32     SFD_CFG, section 3
+``cfg_det``             in   32     DET_CFG, section 3
 ``host_sfd_tbl``        in   32     SFD table, element j in bits [2j+1:2j]
 ``dem_tpl_addr``        in   5      Template read tap
 ``sfd_tpl_data``        out  48     Template tap, I in [23:0], Q in [47:24]
@@ -84,6 +92,10 @@ Port                    Dir  Width  Description
 ``sfd_acc_neg``         out  16     History of entered symbols with SFD element -1, section 8.3
 ``sfd_acc_zero``        out  16     History of entered symbols with SFD element 0, section 8.3
 ``sfd_acc_wt``          out  1      ``sfd_acc_neg`` and ``sfd_acc_zero`` valid, one cycle
+``sfd_check_pend``      out  1      Detection check pending, level (section 5.4)
+``sfd_check_pass``      out  1      Detection check passed, one cycle
+``sfd_restart``         out  1      Re-centre, one cycle (section 5.5)
+``sfd_abandon``         out  1      Abandon request to ``nvu_seq``, one cycle (section 5.6)
 ======================  ===  =====  ==============================================================
 
 ``cfg_*`` and ``host_sfd_tbl`` are sampled at ``acq_detect`` and must not change until the unit is
@@ -121,6 +133,23 @@ accumulated-CIR PNR with 64 preamble symbols, about 12 dB per symbol) the recomm
 SOFT = 96 (0.375) and END = 64 (0.25), with TERN, ERRS and ARM left at 0, that is SFD_CFG =
 0x6000_0040. The lower END keeps noisy preamble symbols from opening false preamble ends, each of
 which freezes the template for S-1 symbols.
+
+Register DET_CFG (0x08C) sets the detection check of section 5.4. A zero field selects the value in
+the Default column.
+
+=======  =======  ========  ==================================================================
+Bits     Field    Default   Meaning
+=======  =======  ========  ==================================================================
+[7:0]    FACTOR   64        Strongest template tap against the mean power of the other taps,
+                            unsigned Q5.3 (64 is 8.0)
+[15:8]   SYMS     8         Template symbols at the check, values above 64 act as 64
+[31:16]  --       0         Reserved
+=======  =======  ========  ==================================================================
+
+The defaults are ``NVU_SFD_DET_FACTOR_DEF`` and ``NVU_SFD_DET_SYMS_DEF``. They are provisional
+until the model's distribution of template peaks for genuine detections at the target PNR of the
+accuracy runs and for noise detections fixes them. SYMS must leave room for the check before the
+SFD. A frame whose SFD starts before the check window has been decided is lost to the SFD timeout.
 
 4 Tracking window
 =================
@@ -243,12 +272,87 @@ The soft rule of section 7 works on the soft value y_u = n Re(P_u), a signed 43-
 z_u = 256 y_u. Every comparison in this section and in section 7 is made on exact integers,
 without rounding or saturation.
 
+5.4 Detection check
+-------------------
+
+Every accepted detection is checked once on the template, and again after each re-centre. The
+check window is the window whose update brings the template count n to D, where D is DET_CFG.SYMS
+after default substitution and limited to 64. With T and E taken after the update by the check
+window, the unit forms::
+
+   M    = max over t of ( Re(T[t])^2 + Im(T[t])^2 )            (36 bits)
+   t_p  = the lowest t for which Re(T[t])^2 + Im(T[t])^2 = M
+
+and finds a path when::
+
+   248 M >= F (E - M)
+
+where F is DET_CFG.FACTOR after default substitution. Because E is the exact sum of the tap powers,
+the test compares the strongest tap with F/8 times the mean power of the other 31 taps. The verdict
+follows from the table below, where L is the spreading factor and R counts the re-centres since
+the detection.
+
+==========================================  ===============  ==================================
+Template                                    Verdict          Output
+==========================================  ===============  ==================================
+Path found, t_p within 16 - L to 16 + L     Pass             ``sfd_check_pass``
+Path found elsewhere, R below               Re-centre        ``sfd_restart``
+``NVU_SFD_RECENTRE_MAX``
+Path found elsewhere, R at the limit        Abandon          ``sfd_abandon``
+No path                                     Abandon          ``sfd_abandon``
+==========================================  ===============  ==================================
+
+The output is set for one cycle, 16 cycles after the window end cycle of the check window. With
+``NVU_SFD_RECENTRE_MAX`` = 1 a second off-centre peak abandons the frame, because a genuine path
+lands within one sample of tap 16 after a re-centre.
+
+``sfd_check_pend`` is high from the cycle after an accepted ``acq_detect`` up to and including the
+cycle of ``sfd_check_pass`` or ``sfd_abandon``, and low whenever the unit is idle. A re-centre
+leaves it high. While the check has not passed, the preamble-end test of section 6 and the commit
+test of section 7.1 are not run. A decision is tested only when its cycle, 8 cycles after the
+window end cycle, comes after the cycle of ``sfd_check_pass``.
+
+5.5 Re-centre
+-------------
+
+A re-centre moves the window grid so that the template peak becomes tap 16, and starts the
+template, the CIR and the symbol histories again. In the cycle R of ``sfd_restart`` the unit does
+the following.
+
+* It drops every window whose capture has started by cycle R. Such a window gives no projection,
+  no decision and no template update.
+* It moves the grid. The candidate is w + t_p - 16, where w is the start of the next window as the
+  tracker holds it after cycle R, with the slips applied to it up to cycle R. From cycle R+2 on the
+  candidate is tested once per cycle as in the first-window search of section 4.1: it is taken when
+  its bits [32:3] are at least ``acq_corr_cyc`` + 2, otherwise N is added. A held slip stays held
+  and moves the windows of the new grid by the rule of section 4.2.
+* It clears the template state, so the first window of the new grid takes the FIRST update (DIFF
+  while ``cfo_coarse_done`` is low) and a new CIR start search follows it (section 8.1).
+* It ends the CIR accumulation of the frame without ``sfd_cancel``. The command queue and the
+  accumulation replay of section 8.3 are emptied, no CIR command is issued from cycle R until the
+  new ``sfd_acc_start``, and ``nvu_cir`` drops its accumulation on ``sfd_restart``.
+* It clears the decision and soft value histories, so the tests of sections 6 and 7 count their
+  symbols from the new grid on.
+
+The symbol index keeps counting across a re-centre. The slips received before it keep their place
+in the CIR start rules of section 8.1, because they are part of the sample stream. ``nvu_cfo``
+keeps its NCO word and restarts its slips, residuals and fit on ``sfd_restart``.
+
+5.6 Abandon
+-----------
+
+In the cycle after ``sfd_abandon`` the unit stops tracking and issues no further command, projection
+or event. It then waits for ``nvu_seq``: ``seq_abort`` returns it to idle, and a phase exit returns
+it to idle with ``sfd_cancel`` when an accumulation is open (section 9). A new detection is accepted
+only from idle. ``nvu_seq`` decides whether the abandon is taken, and a taken abandon begins with
+``seq_abort`` (NVU-1 Sequencer Specification, section 4.5).
+
 6 Preamble end
 ==============
 
-The preamble-end test runs on every window u for which all of the following hold: the template has
-started, it is not frozen, n is at least ARM, and ``sfd_acc_start`` has been issued. Symbol u is
-the preamble end when z_u < A.
+The preamble-end test runs on every window u for which all of the following hold: the detection
+check has passed (section 5.4), the template has started, it is not frozen, n is at least ARM, and
+``sfd_acc_start`` has been issued. Symbol u is the preamble end when z_u < A.
 
 At the preamble end the unit freezes the template from symbol u+1 on, issues ``sfd_acc_freeze``,
 and takes u as SFD symbol j0, the index of the first element of the SFD table that is not +1. The
@@ -262,9 +366,10 @@ NVU-1 Air Format Specification j0 = 0.
 7.1 Commit
 ----------
 
-The table is matched on every symbol c once the CIR accumulation has started, whether or not a
-preamble end is open. The test needs at least S-1 decisions since the first window (c at least
-S-2), and a table whose first S-1 elements are all +1 never passes. Table elements 2'b10 are taken
+The table is matched on every symbol c once the detection check has passed and the CIR
+accumulation has started, whether or not a preamble end is open. The test needs at least S-1
+decisions since the first window of the grid, that of the detection or of the latest re-centre,
+and a table whose first S-1 elements are all +1 never passes. Table elements 2'b10 are taken
 as 0 throughout. Symbol c - S + 2 + j is compared with element s_j for j = 0 to S-2 by one of the
 two rules below.
 
@@ -284,10 +389,11 @@ The test passes when::
    256 Y_c >= SOFT x K x E
 
 where K is the number of elements among s_0 to s_{S-2} that are not 0, and E is the template
-energy that the decision of symbol c uses (section 5.3). The soft test also needs all S-1 symbols
-to have been projected onto the template (``sfd_proj_tpl`` set), so that no window of the coarse
-estimate enters the sum. Those windows come before the FIRST update, and their values do not scale
-with E.
+energy that the decision of symbol c uses (section 5.3). Y_c is formed on every decision, and the
+confirm test of section 7.2 uses the sums of the decisions on either side of the commit. The soft
+test also needs S symbols, the S-1 of the sum and the one before them, to have been projected onto
+the template (``sfd_proj_tpl`` set) since the latest FIRST update, so that neither Y_c nor Y_(c-1)
+holds a window of the coarse estimate. Those windows do not scale with E.
 
 A zero element subtracts the magnitude of its projection, because a window that is shifted
 against the SFD puts a preamble or SFD symbol where the table holds 0. With equal terms and the
@@ -295,20 +401,16 @@ example tables, every window that holds preamble symbols then scores at most 0 a
 clean preamble scores -3 (S = 8) or -5 (S = 16). Note that each term keeps the n and E of its own
 symbol. After the preamble end these no longer change, so the sum is then in the scale of E.
 
-That bound holds only while the projections keep the polarity of the template. When they are
-inverted against it, every term changes sign. This happens in the 31-chip modes at the 30 dB ratio
-of the accuracy targets, where the coarse offset estimate is not taken and the offset loop can
-settle half a turn off the template (NVU-1 Offset Tracker Specification, section 7.1). With the
-example table of 8 symbols the window three symbols before the SFD, which holds three preamble
-symbols and SFD symbols 0 to 3, then scores +4 against K = 5, and the window three symbols after it
-scores +2, while the true window scores -5. Both pass at the recommended SOFT = 96, whose threshold
-is 1.875. The confirm symbol of either window carries SFD element 0 or no signal, so the sign test
-of section 7.2 passes on its noise about half the time. The frame is then confirmed with an RMARKER
-three symbols early or late. The mismatch rule loses such frames instead. A guard that confirms a
-last element of +1 or -1 only when s_{S-1} y >= END x E / 256 has been proposed and is not part of
-the design. The test ``sfd_inverted_commit`` runs the tracker model on the correlator windows of
-two such frames, generated by the model of the receive chain with the loop closed, and on a
-noise-free inverted stream.
+That bound holds only while the projections keep the polarity of the template. In the 31-chip
+modes at the 30 dB ratio of the accuracy targets the coarse offset estimate is not taken and the
+offset loop can settle half a turn off the template (NVU-1 Offset Tracker Specification, section
+7.1). Every term then changes sign. With the example table of 8 symbols the window three symbols
+before the SFD scores +4 against K = 5 and the window three symbols after it scores +2, while the
+true window scores -5, so both pass the commit test at SOFT = 96. The confirm test of section 7.2
+cancels such a commit, because its confirm symbol carries SFD element 0 or no signal. The test
+``sfd_inverted_commit`` runs the tracker model on the correlator windows of two such frames,
+generated by the model of the receive chain with the loop closed, and on a noise-free inverted
+stream.
 
 If the test passes, symbol c is taken as SFD symbol S-2, so u_s = c - S + 2, and the frame timing
 is committed: ``sfd_commit`` is set for one cycle and ``sfd_rmarker`` takes the RMARKER time in
@@ -330,13 +432,37 @@ symbols so far, and the accumulation count accounts for them (section 8.3).
 7.2 Confirm
 -----------
 
-After a commit the last symbol u_s + S - 1 is checked against s_{S-1}. With SOFT = 0 it matches
-when d = s_{S-1}. With SOFT other than 0 it matches when y > 0 for s_{S-1} = +1, when y < 0 for
-s_{S-1} = -1, and when d = 0 for s_{S-1} = 0. The sign test lets a weak last symbol through but
-still cancels a frame whose last symbol has the wrong polarity. On a match ``sfd_confirm`` is set
-for one cycle and the unit stops tracking. Otherwise ``sfd_cancel`` is set for one cycle and the
-unit returns to idle. Each frame therefore gives at most one of
-``sfd_confirm`` and ``sfd_cancel``, and never without a ``sfd_commit`` before it.
+The verdict on a commit at symbol c = u_s + S - 2 is given on the decision of the last symbol
+u_s + S - 1, so the latencies of section 10 hold for every table. It rests on the last nonzero
+element of the table, s_h, where h is the highest j with s_j other than 0, and never on an element
+0. Symbol u_s + h is the confirm symbol. When the table ends in 0 it lies among the commit symbols.
+
+With SOFT = 0 the frame is confirmed when the decision of the confirm symbol equals s_h.
+
+With SOFT other than 0 the frame is confirmed when all three tests below hold::
+
+   256 s_h y_h          >= NVU_SFD_CONF_FRAC x E_c
+   256 (Y_c - Y_(c-1))  >= NVU_SFD_ALIGN_GAP x E_c
+   256 (Y_c - Y_(c+1))  >= NVU_SFD_ALIGN_GAP x E_c
+
+Here y_h is the soft value of the confirm symbol (section 5.3), E_c is the energy that the decision
+of symbol c used, and Y_(c-1), Y_c and Y_(c+1) are the sums of section 7.1 formed on the decisions
+of symbols c-1, c and c+1. Y_(c-1) and Y_(c+1) match the table one symbol early and one symbol late
+over the same elements s_0 to s_{S-2}, and both use only symbols decided by the verdict. The
+constants are ``NVU_SFD_CONF_FRAC`` = 128 (0.5) and ``NVU_SFD_ALIGN_GAP`` = 512 (2.0), both
+unsigned Q.8.
+
+The soft value carries the template count n, so a clean symbol gives s_h y_h close to E at every
+template length, and the first test asks for half of that. At the accuracy targets the soft value
+of a clean symbol has a spread of about 0.16 E, so a genuine frame fails the first test with a
+probability of about 1e-3, and a confirm symbol without signal passes it about as rarely. The
+second and third tests reject a commit one symbol early or late, which the first test alone passes
+when the table ends in two equal elements. A clean stream with the example tables is 8 or more
+symbol energies ahead of both neighbours (section 7.4), so the gap of 2 leaves a wide noise margin.
+
+On a confirmation ``sfd_confirm`` is set for one cycle and the unit stops tracking. Otherwise
+``sfd_cancel`` is set for one cycle and the unit returns to idle. Each frame therefore gives at most
+one of ``sfd_confirm`` and ``sfd_cancel``, and never without a ``sfd_commit`` before it.
 
 7.3 RMARKER
 -----------
@@ -352,6 +478,28 @@ w(u_s + S) is the window start that the tracker would use for that symbol, inclu
 held or arriving up to the commit. A slip that arrives between commit and confirm with s at or
 before the RMARKER sample moves ``sfd_rmarker`` by one sample two cycles after its arrival.
 ``sfd_rmarker`` holds its value until the next commit.
+
+7.4 SFD table rules
+-------------------
+
+The host must load an SFD table that meets the rules below. The clean stream gives every preamble
+symbol the soft value E, SFD symbol j the value s_j E and every later symbol 0, and Yc(d) is the sum
+of section 7.1 over this stream in units of E, for the alignment d symbols late (d = 0 is the true
+one).
+
+* At least one of s_0 to s_{S-2} is not +1, and s_0 should not be +1, so that the preamble end
+  falls on the first SFD symbol (section 6).
+* The table holds at least one element other than 0.
+* Under the soft rule, Yc(0) - Yc(-1) and Yc(0) - Yc(+1) are both at least 4, twice
+  ``NVU_SFD_ALIGN_GAP``.
+* Under the soft rule, no inverted alignment confirms: for every d other than 0 at which the
+  negated clean stream reaches the commit threshold SOFT x K / 256, the negated clean value of
+  symbol d + h, multiplied by s_h, is not positive.
+
+The example tables meet every rule. With S = 8, Yc(0) = 5, Yc(-1) = -5 and Yc(+1) = -3. With S = 16,
+Yc(0) = 11 and Yc(-1) = Yc(+1) = -5. Inverted, the S = 8 table reaches the threshold of SOFT = 96 at
+d = -3 and d = +3, whose confirm symbols carry element 0 and no signal, and the S = 16 table reaches
+it nowhere. A table that ends in 0 or in two equal elements is legal when it meets the rules.
 
 8 CIR commands
 ==============
@@ -377,7 +525,8 @@ search starts or arrives during it, up to the cycle before the candidate is take
 CIR sample. A slip in the cycle of the decision is dropped when the candidate lies ahead of the
 undelayed stream. Otherwise it lies after the first CIR sample and is tracked like any later slip.
 ``sfd_acc_time`` holds its value until the next start. The search ends within 24 cycles of the
-FIRST update.
+FIRST update. After a re-centre the search runs again from the FIRST update of the new grid, and
+the slips of the frame before the re-centre still count as earlier slips.
 
 8.2 Freeze, resume and stop
 ---------------------------
@@ -390,7 +539,8 @@ issues it in the second cycle after the cycle in which the delayed stream carrie
 of the decided CIR symbol, or in the cycle after the decision when that symbol has already started.
 The queue holds ``NVU_SFD_CMD_DEPTH`` = 4 commands. Commands leave it in order, so freeze and
 resume still alternate, and the unit never issues both in one cycle. ``sfd_confirm`` stops the
-accumulation and ``sfd_cancel`` discards it. Either one, a new start or an abort empties the queue.
+accumulation and ``sfd_cancel`` discards it. Either one, a new start, a re-centre or an abort
+empties the queue.
 
 With the delay of section 1, the decision always comes before the next CIR symbol starts in the
 delayed stream. The closest case is ``cfg_cir_peak`` = N - 1, where the command leads that start
@@ -409,33 +559,33 @@ because it is no longer in RX_TRACK or RX_SFD.
 8.3 Accumulation count
 ----------------------
 
-To report the coherent count, the unit replays the CIR symbol grid in delayed time. Every CIR
-symbol start is found from ``sfd_acc_time``, N and the slips, each slip taken
-``NVU_RFE_DLY_CYC`` + 1 cycles after its arrival. A start enters when the target state after the
-commands of its cycle is accumulate and no ``sfd_confirm`` or ``sfd_cancel`` is present. The
-replay keeps the number of entered symbols and which of the last 16 starts entered. At
-``sfd_confirm``::
+To report the coherent count, the unit replays the CIR symbol grid in delayed time. Every CIR symbol
+start is found from ``sfd_acc_time``, N and the slips, each slip taken ``NVU_RFE_DLY_CYC`` + 1
+cycles after its arrival. A start enters when the target state after the commands of its cycle is
+accumulate and no ``sfd_confirm`` or ``sfd_cancel`` is present. The replay keeps the number of
+entered symbols and which of the last 16 starts entered. At ``sfd_confirm``::
 
    sfd_acc_count = a + sum over j = 0 .. S-1 of (s_j - 1) e_j
 
 where a counts every entered symbol, e_j is 1 when SFD symbol j entered, and s_j is the table
-element with 2'b10 taken as 0. A symbol that has not started by ``sfd_confirm`` never enters. With an
-open preamble end, only the preamble-end symbol can enter with an element other than +1, so the
+element with 2'b10 taken as 0. A symbol that has not started by ``sfd_confirm`` never enters. With
+an open preamble end, only the preamble-end symbol can enter with an element other than +1, so the
 count is the number of accumulated preamble symbols plus the polarity of that symbol when it
-entered. The count saturates to 0 to 8,191. It is valid from the third cycle after ``sfd_confirm``, is zero from the second cycle after
-the next ``acq_detect``, and holds its value in between. ``nvu_cir`` reports the skipped symbols
-itself on ``cir_skip_count``.
+entered. The count saturates to 0 to 8,191. It is valid from the third cycle after ``sfd_confirm``,
+is zero from the second cycle after the next ``acq_detect`` or ``sfd_restart``, and holds its value
+in between. A re-centre empties the replay, which starts again with the next ``sfd_acc_start``.
+``nvu_cir`` reports the skipped symbols itself on ``cir_skip_count``.
 
 ``nvu_cfo`` weights its mean residual by the same elements, and the replay gives it what it needs.
 ``sfd_acc_sym`` is set in every cycle of the replay in which a CIR symbol starts, whether it enters
 or not. ``sfd_acc_on`` states in cycle t whether the delayed samples of cycle t-1 belong to an
 entered symbol. It takes the verdict of a start in the cycle after that start, so the cycle in which
 a symbol starts counts to the new symbol, and it clears in the cycle after ``sfd_confirm``,
-``sfd_cancel``, an abort or a new detection. Two cycles after ``sfd_confirm``, ``sfd_acc_wt`` is set
-for one cycle, and bit i of ``sfd_acc_neg`` (``sfd_acc_zero``) is set when the i-th latest symbol
-started before ``sfd_confirm`` (bit 0 the latest) is an SFD symbol that entered and whose element is
--1 (0). Each marked symbol takes two (one) from the count above, so the masks and ``sfd_acc_count``
-always agree. The masks hold their values until the next confirmation.
+``sfd_cancel``, ``sfd_restart``, an abort or a new detection. Two cycles after ``sfd_confirm``,
+``sfd_acc_wt`` is set for one cycle, and bit i of ``sfd_acc_neg`` (``sfd_acc_zero``) is set when the
+i-th latest symbol started before ``sfd_confirm`` (bit 0 the latest) is an SFD symbol that entered
+and whose element is -1 (0). Each marked symbol takes two (one) from the count above, so the masks
+and ``sfd_acc_count`` always agree. The masks hold their values until the next confirmation.
 
 9 Abort, phase exit and reset
 =============================
@@ -454,6 +604,8 @@ Stream gap              ``acq_corr_valid`` low while tracking before ``sfd_confi
                         returns the unit to idle in the next cycle, with ``sfd_cancel``
                         when an accumulation is open. The sequencer then fails the
                         frame with SFD_FAIL.
+Abandon                 The unit waits for the sequencer from the cycle after
+                        ``sfd_abandon`` (section 5.6).
 ``rst_n`` low           Every register clears, including the template.
 ======================  ================================================================
 
@@ -478,6 +630,9 @@ or ``sfd_cancel``
 ``sfd_confirm`` to a valid ``sfd_acc_count``                        3
 ``acq_detect`` to the end of the first-window search               at most 12
 FIRST update to ``sfd_acc_start``                                  at most 24
+Window end cycle of the check window to ``sfd_check_pass``,        16
+``sfd_restart`` or ``sfd_abandon``
+``sfd_restart`` to the first test of the new window grid           2
 ``seq_abort`` to idle                                              1
 ``dem_tpl_addr`` to ``sfd_tpl_data``                               1
 =================================================================  ========================
@@ -523,7 +678,8 @@ The unit relies on the following properties of its neighbours.
   correlator, and the true peak lies within the L samples after it. The coarse peak position is
   therefore tap 16 and the slot spans taps 16 to 15 + L.
 * ``nvu_cir`` is idle when ``sfd_acc_start`` is issued. The sequencer re-arms only when
-  ``cir_idle`` is high, and the unit issues one start per frame.
+  ``cir_idle`` is high, and the unit issues one start per detection or re-centre. A re-centre
+  drops the accumulation of ``nvu_cir`` at least 8 cycles before the next start.
 * ``nvu_cir`` ignores slips at or before the first accumulated sample and applies freeze and resume
   from its next symbol start, as the NVU-1 CIR Unit Specification states.
 
@@ -538,8 +694,8 @@ Rule                                                               Property
 ``sfd_confirm`` only after a ``sfd_commit`` of the same frame      ``a_confirm_after_commit``
 At most one of ``sfd_confirm`` and ``sfd_cancel`` per frame,       ``a_one_verdict``
 never both in one cycle
-At most one ``sfd_commit`` and one ``sfd_acc_start`` per frame     ``a_one_commit``,
-                                                                   ``a_one_start``
+At most one ``sfd_commit`` per frame, and one ``sfd_acc_start``    ``a_one_commit``,
+per detection or re-centre                                         ``a_one_start``
 Freeze and resume alternate, the first one being a freeze, and     ``a_freeze_order``,
 neither comes before ``sfd_acc_start``                             ``a_resume_order``
 Window chunks run 0 to 3 in consecutive cycles                     ``a_chunk_seq``
@@ -549,7 +705,7 @@ The first window has tap 16 within one sample of the coarse peak   ``a_window_dr
 plus whole symbols
 No output pulse and idle within ``NVU_ABORT_BOUND`` cycles after   ``a_abort_idle``
 ``seq_abort``
-No CIR symbol after the preamble end enters the CIR until a         ``a_one_sfd_symbol``
+No CIR symbol after the preamble end enters the CIR until a        ``a_one_sfd_symbol``
 resume reopens it
 The CIR command queue never overflows                              ``a_command_room``
 Weight marks sit on entered symbols, at most one per symbol        ``a_weight_marks``
@@ -559,6 +715,13 @@ decision uses it
 The soft test of every decision equals the sum of section 7.1      ``a_soft_sum``
 recomputed from the soft values, the table and SOFT
 A soft commit follows at least S-1 template projections            ``a_soft_window``
-Every DIFF projection equals sat24(P >>> 8) over taps 12 to 19    ``a_diff_taps``
+Every DIFF projection equals sat24(P >>> 8) over taps 12 to 19     ``a_diff_taps``
 of the previous and the current window
+One check verdict per check window, none while no check is         ``a_check_verdict``
+pending, and ``sfd_check_pend`` high from detection to verdict
+No preamble end, commit or confirm while the check is pending      ``a_check_first``
+At most ``NVU_SFD_RECENTRE_MAX`` re-centres per detection          ``a_recentre_limit``
+No CIR command between ``sfd_restart`` and the next start          ``a_restart_quiet``
+A confirmation passes the three tests of section 7.2, recomputed   ``a_confirm_guard``
+from the soft values and sums
 =================================================================  ================================
