@@ -67,6 +67,26 @@ localparam [1:0]   NVU_SFD_MODE_FIRST = 2'd1;
 localparam [1:0]   NVU_SFD_MODE_ADD   = 2'd2;
 localparam [1:0]   NVU_SFD_MODE_HOLD  = 2'd3;
 
+// Confirm guard, unsigned Q.8 of the template energy
+localparam integer NVU_SFD_CONF_FRAC  = 128;
+localparam integer NVU_SFD_ALIGN_GAP  = 512;
+localparam integer NVU_SFD_GAP_W      = 10;
+
+// ----------------------------------------------------------------------------
+// Detection check
+// ----------------------------------------------------------------------------
+// FACTOR and SYMS defaults are provisional until the model study of template
+// peaks at the target PNR sets them.
+localparam [7:0]   NVU_SFD_DET_FACTOR_DEF = 8'd64;
+localparam [7:0]   NVU_SFD_DET_SYMS_DEF   = 8'd8;
+localparam integer NVU_SFD_RECENTRE_MAX   = 1;
+localparam integer NVU_SFD_DET_OTHERS     = 31;
+localparam integer NVU_SFD_DET_LANES      = 4;
+localparam integer NVU_SFD_DET_STEPS      = 8;
+localparam integer NVU_SFD_DET_STEP_AW    = 3;
+localparam integer NVU_SFD_DET_POW_W      = 36;
+localparam integer NVU_SFD_DET_CMP_W      = 50;
+
 // ----------------------------------------------------------------------------
 // SFD_CFG defaults, used where the field is zero
 // ----------------------------------------------------------------------------
@@ -83,6 +103,7 @@ localparam [2:0]   NVU_SFD_ST_TRACK   = 3'd1;
 localparam [2:0]   NVU_SFD_ST_SFD     = 3'd2;
 localparam [2:0]   NVU_SFD_ST_COMMIT  = 3'd3;
 localparam [2:0]   NVU_SFD_ST_LOCK    = 3'd4;
+localparam [2:0]   NVU_SFD_ST_WAIT    = 3'd5;
 
 // ----------------------------------------------------------------------------
 // CIR command queue
