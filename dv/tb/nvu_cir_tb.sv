@@ -36,6 +36,7 @@ module nvu_cir_tb;
   logic                                sfd_acc_resume = 1'b0;
   logic                                sfd_confirm = 1'b0;
   logic                                sfd_cancel = 1'b0;
+  logic                                sfd_restart = 1'b0;
   logic                                cfo_slip = 1'b0;
   logic                                cfo_slip_dir = 1'b0;
   logic [NVU_LANE_W-1:0]               cfo_slip_lane = '0;
@@ -81,6 +82,7 @@ module nvu_cir_tb;
       .sfd_acc_resume(sfd_acc_resume),
       .sfd_confirm   (sfd_confirm),
       .sfd_cancel    (sfd_cancel),
+      .sfd_restart   (sfd_restart),
       .cfo_slip      (cfo_slip),
       .cfo_slip_dir  (cfo_slip_dir),
       .cfo_slip_lane (cfo_slip_lane),
@@ -152,6 +154,7 @@ module nvu_cir_tb;
     logic       resume;
     logic       confirm;
     logic       cancel;
+    logic       restart;
     logic       slip;
     logic       slip_dir;
     logic [2:0] slip_lane;
@@ -209,6 +212,7 @@ module nvu_cir_tb;
     logic signed [NVU_CIR_W-1:0]   read_i;
     logic signed [NVU_CIR_W-1:0]   read_q;
 
+    // A re-centre acts on the unit as a cancel does, so the model reads it as one
     if (fd != 0) begin
       $fwrite(fd, "%0d %0d %0d %0d", cycle, rst_n, rfe_valid, rfe_cyc);
       for (int k = 0; k < NVU_LANES; k++) begin
@@ -221,7 +225,7 @@ module nvu_cir_tb;
       end
       $fwrite(fd, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
               sfd_acc_start, sfd_acc_time, sfd_acc_freeze, sfd_acc_resume, sfd_confirm,
-              sfd_cancel, cfo_slip, cfo_slip_dir, cfo_slip_lane, seq_abort, fp_done,
+              sfd_cancel | sfd_restart, cfo_slip, cfo_slip_dir, cfo_slip_lane, seq_abort, fp_done,
               host_pub_en, host_cir_rd, host_cir_addr, cfg_prf, cfg_code_len, cfg_cir_shift);
       tap_i  = cir_dsp_i;
       tap_q  = cir_dsp_q;
@@ -255,6 +259,7 @@ module nvu_cir_tb;
     sfd_acc_resume <= next.resume;
     sfd_confirm    <= next.confirm;
     sfd_cancel     <= next.cancel;
+    sfd_restart    <= next.restart;
     cfo_slip       <= next.slip;
     cfo_slip_dir   <= next.slip_dir;
     cfo_slip_lane  <= next.slip_lane;
@@ -347,6 +352,7 @@ module nvu_cir_tb;
       "resume":  c.resume = 1'b1;
       "confirm": c.confirm = 1'b1;
       "cancel":  c.cancel = 1'b1;
+      "restart": c.restart = 1'b1;
       "abort":   c.abort_cmd = 1'b1;
       "fp_done": c.fp_done = 1'b1;
       "publish": begin
@@ -660,6 +666,64 @@ module nvu_cir_tb;
     confirm_and_despread(first + 200, 0, "publish");
   endtask
 
+  // Re-centre in every accumulation state, each followed by a new start,
+  // and a re-centre during the despread, which is ignored
+  task automatic test_restart();
+    longint first;
+    longint tag;
+    require = "cancel publish";
+    cfg_cir_shift = 4'(plan_symbol > 200 ? 6 : 4);
+    read_rate = 10;
+    source = 1;
+    valid_on = 1'b1;
+
+    // in the cycle of the start, which is dropped
+    tag = now_tag() + 3;
+    start_at(tag, 8 * (tag + 2) + $urandom_range(7));
+    pulse_at(tag, "restart");
+    wait_tag(tag + 3);
+
+    // while waiting for the first sample
+    tag = now_tag() + 3;
+    start_at(tag, 8 * (tag + 40) + $urandom_range(7));
+    pulse_at(tag + 10, "restart");
+    wait_tag(tag + 14);
+
+    // just after a skipping slip, with a sample parked
+    begin_frame(first);
+    tag = first + 60 + $urandom_range(10);
+    slip_at_lane(tag, $urandom_range(7), NVU_SLIP_SKIP);
+    pulse_at(tag + 1, "restart");
+    wait_tag(tag + 3);
+
+    // while frozen, then a new start eight cycles on
+    begin_frame(first);
+    slip_at_lane(first + 30, $urandom_range(7), NVU_SLIP_REPEAT);
+    tag = symbol_tag(position_at(first + 40) / plan_symbol + 2);
+    pulse_at(tag - 2, "freeze");
+    pulse_at(tag + 5 + $urandom_range(4), "restart");
+    wait_tag(tag + 12);
+    start_at(now_tag() + 8, 8 * (now_tag() + 10) + $urandom_range(7));
+    first = now_tag() + 10;
+    slip_at_lane(first + 20, $urandom_range(7), 1'($urandom_range(1)));
+    tag = first + 20 + SLIP_GAP + 40;
+
+    // the clean frame, with a re-centre in the middle of its despread
+    pulse_at(tag, "confirm");
+    wait_tag(tag);
+    while (!(cir_dsp_valid && int'(cir_dsp_tap) > 10)) begin
+      @(posedge clk);
+      if (cycle > WATCHDOG_CYC) return;
+    end
+    pulse_at(now_tag() + 2, "restart");
+    begin
+      longint done_cycle;
+      despread_with_busy_starts(0, done_cycle);
+    end
+    finish_frame("publish");
+    wait_cycles(30);
+  endtask
+
   // Reset in the middle of a despread, read in the first cycle after it
   task automatic test_reset();
     longint first;
@@ -731,6 +795,7 @@ module nvu_cir_tb;
       "cir_abort":  test_abort();
       "cir_reset":  test_reset();
       "cir_late":   test_late();
+      "cir_restart": test_restart();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   endtask

@@ -20,6 +20,7 @@ module nvu_cir (
     sfd_acc_resume,
     sfd_confirm,
     sfd_cancel,
+    sfd_restart,
     cfo_slip,
     cfo_slip_dir,
     cfo_slip_lane,
@@ -87,6 +88,7 @@ module nvu_cir (
   input wire sfd_acc_resume;
   input wire sfd_confirm;
   input wire sfd_cancel;
+  input wire sfd_restart;
   input wire cfo_slip;
   input wire cfo_slip_dir;
   input wire [NVU_LANE_W-1:0] cfo_slip_lane;
@@ -137,6 +139,9 @@ module nvu_cir (
   wire wr_sat;
 
   wire drained = ~route_busy & ~(|bank_busy) & ~pend_v;
+
+  // A re-centre drops the accumulation exactly as a cancel does
+  wire acc_drop = sfd_cancel | sfd_restart;
   wire sat_evt = (|bank_sat) | (wr_v & wr_take & wr_sat);
 
   nvu_cir_ctrl #(
@@ -203,7 +208,7 @@ module nvu_cir (
       .sfd_acc_freeze(sfd_acc_freeze),
       .sfd_acc_resume(sfd_acc_resume),
       .sfd_confirm   (sfd_confirm),
-      .sfd_cancel    (sfd_cancel),
+      .sfd_cancel    (acc_drop),
       .cfo_slip      (cfo_slip),
       .cfo_slip_dir  (cfo_slip_dir),
       .cfo_slip_lane (cfo_slip_lane),
