@@ -378,6 +378,11 @@ passes when the round before it, in the order above, also passed, and all of the
 
 At most one detection is made per operation. E keeps updating after it.
 
+When ``nvu_sfd`` abandons a detection, the sequencer aborts the units and restarts the hunt with
+``seq_rx_start`` (NVU-1 Sequencer Specification, section 4.5). The unit takes that restart as an
+operation start, so it builds a fresh E from the first clean round of the new run and may detect
+again. No other input is needed for it.
+
 A single passing round is not enough, because the correlator looks N samples ahead. A round that
 ends less than N samples before the preamble starts holds only the partial correlations of the
 first preamble symbol, and their sidelobes can pass in the wrong slot when E is close to zero, as
