@@ -142,14 +142,16 @@ Bits     Field    Default   Meaning
 =======  =======  ========  ==================================================================
 [7:0]    FACTOR   64        Strongest template tap against the mean power of the other taps,
                             unsigned Q5.3 (64 is 8.0)
-[15:8]   SYMS     8         Template symbols at the check, values above 64 act as 64
+[15:8]   SYMS     6         Template symbols at the check, values above 64 act as 64
 [31:16]  --       0         Reserved
 =======  =======  ========  ==================================================================
 
 The defaults are ``NVU_SFD_DET_FACTOR_DEF`` and ``NVU_SFD_DET_SYMS_DEF``. They are provisional
 until the model's distribution of template peaks for genuine detections at the target PNR of the
-accuracy runs and for noise detections fixes them. SYMS must leave room for the check before the
-SFD. A frame whose SFD starts before the check window has been decided is lost to the SFD timeout.
+accuracy runs and for noise detections fixes them. With SYMS at 7 or less the check passes before
+the preamble-end test arms at the default ARM of 8, even at N = 62, so a 32-symbol preamble keeps
+the template symbols it had before the check was added. A frame whose SFD starts before the check
+has passed is lost to the SFD timeout.
 
 4 Tracking window
 =================
@@ -435,7 +437,9 @@ symbols so far, and the accumulation count accounts for them (section 8.3).
 The verdict on a commit at symbol c = u_s + S - 2 is given on the decision of the last symbol
 u_s + S - 1, so the latencies of section 10 hold for every table. It rests on the last nonzero
 element of the table, s_h, where h is the highest j with s_j other than 0, and never on an element
-0. Symbol u_s + h is the confirm symbol. When the table ends in 0 it lies among the commit symbols.
+0. Symbol u_s + h is the confirm symbol. When the table ends in 0 it lies among the commit symbols,
+and the last symbol must then also have the decision d = 0 under either rule. That symbol cannot
+confirm a frame, but a pulse where the table holds 0 cancels it.
 
 With SOFT = 0 the frame is confirmed when the decision of the confirm symbol equals s_h.
 

@@ -78,7 +78,7 @@ localparam integer NVU_SFD_GAP_W      = 10;
 // FACTOR and SYMS defaults are provisional until the model study of template
 // peaks at the target PNR sets them.
 localparam [7:0]   NVU_SFD_DET_FACTOR_DEF = 8'd64;
-localparam [7:0]   NVU_SFD_DET_SYMS_DEF   = 8'd8;
+localparam [7:0]   NVU_SFD_DET_SYMS_DEF   = 8'd6;
 localparam integer NVU_SFD_RECENTRE_MAX   = 1;
 localparam integer NVU_SFD_DET_OTHERS     = 31;
 localparam integer NVU_SFD_DET_LANES      = 4;
