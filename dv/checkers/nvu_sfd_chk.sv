@@ -50,7 +50,12 @@ module nvu_sfd_chk (
     input wire        dec_soft,
     input wire        soft_busy,
     input wire [40:0] last_energy,
-    input wire [ 7:0] soft_field
+    input wire [ 7:0] soft_field,
+    input wire [ 7:0] tern_field,
+    input wire        sfd_check_pend,
+    input wire        sfd_check_pass,
+    input wire        sfd_restart,
+    input wire        sfd_abandon
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -66,6 +71,10 @@ module nvu_sfd_chk (
   reg verdict;
   reg frozen;
   reg first_win;
+  reg recentred;
+  reg checked;
+  reg quiet;
+  integer recentres;
   reg [32:0] expect_start;
   integer slips_seen;
   longint deviation;
@@ -78,6 +87,10 @@ module nvu_sfd_chk (
       verdict      <= 1'b0;
       frozen       <= 1'b0;
       first_win    <= 1'b1;
+      recentred    <= 1'b0;
+      checked      <= 1'b0;
+      quiet        <= 1'b0;
+      recentres    <= 0;
       expect_start <= 33'd0;
       slips_seen   <= 0;
     end else if (seek_go || seq_abort) begin
@@ -86,8 +99,23 @@ module nvu_sfd_chk (
       verdict    <= 1'b0;
       frozen     <= 1'b0;
       first_win  <= 1'b1;
+      recentred  <= 1'b0;
+      checked    <= 1'b0;
+      quiet      <= 1'b0;
+      recentres  <= 0;
+      slips_seen <= 0;
+    end else if (sfd_restart) begin
+      // The grid moves by the template peak, so the window checks start over
+      started    <= 1'b0;
+      frozen     <= 1'b0;
+      first_win  <= 1'b1;
+      recentred  <= 1'b1;
+      quiet      <= 1'b1;
+      recentres  <= recentres + 1;
       slips_seen <= 0;
     end else begin
+      if (sfd_check_pass) checked <= 1'b1;
+      if (sfd_acc_start) quiet <= 1'b0;
       if (sfd_acc_start) started <= 1'b1;
       if (sfd_commit) committed <= 1'b1;
       if (sfd_confirm || sfd_cancel) verdict <= 1'b1;
@@ -123,7 +151,34 @@ module nvu_sfd_chk (
 
   a_one_start :
   assert property (@(posedge clk) disable iff (!rst_n) sfd_acc_start |-> !started)
-  else $error("sfd: second accumulation start in one frame");
+  else $error("sfd: second accumulation start on one window grid");
+
+  // ==========================================================================
+  // Detection check
+  // ==========================================================================
+  a_check_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sfd_check_pass || sfd_restart || sfd_abandon) |->
+      sfd_check_pend && $onehot({sfd_check_pass, sfd_restart, sfd_abandon}))
+  else $error("sfd: check verdict without a pending check or more than one");
+
+  a_check_pend :
+  assert property (@(posedge clk) disable iff (!rst_n) sfd_check_pend |-> sfd_active)
+  else $error("sfd: check pending while idle");
+
+  a_check_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sfd_acc_freeze || sfd_commit || sfd_confirm) |-> checked)
+  else $error("sfd: preamble end or SFD before the detection check passed");
+
+  a_recentre_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) sfd_restart |-> recentres < NVU_SFD_RECENTRE_MAX)
+  else $error("sfd: re-centre past the limit");
+
+  a_restart_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (quiet || sfd_restart) |-> !sfd_acc_freeze && !sfd_acc_resume && !sfd_commit)
+  else $error("sfd: CIR command between a re-centre and the next start");
 
   // ==========================================================================
   // CIR commands
@@ -153,7 +208,7 @@ module nvu_sfd_chk (
 
   a_window_drift :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (win_step && first_win) |-> ((next_start + NVU_SFD_PRE - seek_peak) % {24'd0, sym_len} <= 33'd1) ||
+    (win_step && first_win && !recentred) |-> ((next_start + NVU_SFD_PRE - seek_peak) % {24'd0, sym_len} <= 33'd1) ||
                                 ((next_start + NVU_SFD_PRE - seek_peak) % {24'd0, sym_len} == {24'd0, sym_len} - 33'd1))
   else $error("sfd: first window not at the coarse peak");
 
@@ -251,7 +306,7 @@ module nvu_sfd_chk (
       barred.delete();
       bar_open <= 1'b0;
       bar_from <= 0;
-    end else if (seek_go || seq_abort) begin
+    end else if (seek_go || seq_abort || sfd_restart) begin
       barred.delete();
       bar_open <= 1'b0;
     end else if (cmd_freeze) begin
@@ -318,7 +373,11 @@ module nvu_sfd_chk (
   // The soft test is recomputed from the soft values with wide integers, in
   // table order rather than through the history registers of the design.
   longint soft_hist[$];
+  longint energy_hist[$];
+  logic [40:0] energy_prev;
   int tpl_decisions;
+
+  always @(posedge clk) energy_prev <= last_energy;
   longint soft_expect_sum;
   int soft_len;
   int soft_nonzero;
@@ -342,10 +401,13 @@ module nvu_sfd_chk (
       tpl_decisions <= 0;
     end else if (hist_clear) begin
       soft_hist.delete();
+      energy_hist.delete();
       tpl_decisions <= 0;
     end else if (hist_shift) begin
       soft_hist.push_front(longint'($signed(dec_y)));
-      if (soft_hist.size() > NVU_SFD_MAX) void'(soft_hist.pop_back());
+      energy_hist.push_front(longint'(energy_prev));
+      if (soft_hist.size() > NVU_SFD_MAX + 1) void'(soft_hist.pop_back());
+      if (energy_hist.size() > NVU_SFD_MAX + 1) void'(energy_hist.pop_back());
       if (dec_tpl) tpl_decisions <= tpl_decisions + 1;
     end
   end
@@ -373,9 +435,46 @@ module nvu_sfd_chk (
                                longint'(soft_field) * soft_nonzero * longint'($past(last_energy))))
   else $error("sfd: soft test %0d against the sum %0d", dec_soft, soft_expect_sum);
 
+  // Confirm guard, taken in the cycle after the verdict decision, when the
+  // history holds the verdict symbol in entry 0 and the commit symbol in 1
+  longint guard_sum[3];
+  longint guard_y;
+  longint guard_e;
+  int guard_h;
+  bit guard_ok;
+
+  function automatic longint value_at(int back);
+    return (back < soft_hist.size()) ? soft_hist[back] : 0;
+  endfunction
+
+  always @(*) begin
+    guard_h = 0;
+    for (int j = 0; j < soft_len; j++) if (table_element(j) != 0) guard_h = j;
+    for (int a = 0; a < 3; a++) begin
+      guard_sum[a] = 0;
+      for (int j = 0; j < soft_len - 1; j++)
+        guard_sum[a] += soft_term(table_element(j), value_at(soft_len - 2 - j + a));
+    end
+    guard_y  = table_element(guard_h) * value_at(soft_len - 1 - guard_h);
+    guard_e  = (energy_hist.size() > 1) ? energy_hist[1] : 0;
+    guard_ok = (guard_h == soft_len - 1 ||
+                (256 * value_at(0) <= longint'(tern_field) * energy_hist[0] &&
+                 256 * value_at(0) >= -longint'(tern_field) * energy_hist[0])) &&
+               (256 * guard_y >= NVU_SFD_CONF_FRAC * guard_e) &&
+               (256 * (guard_sum[1] - guard_sum[2]) >= NVU_SFD_ALIGN_GAP * guard_e) &&
+               (256 * (guard_sum[1] - guard_sum[0]) >= NVU_SFD_ALIGN_GAP * guard_e);
+  end
+
+  a_confirm_guard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (committed && !verdict && soft_field != 8'd0 && $past(dec_valid) && !$past(seq_abort)
+     && $past(sfd_active)) |-> sfd_confirm == guard_ok)
+  else $error("sfd: confirm %0d against the guard, sums %0d %0d %0d, confirm value %0d", sfd_confirm,
+              guard_sum[2], guard_sum[1], guard_sum[0], guard_y);
+
   a_soft_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (sfd_commit && soft_field != 8'd0) |-> tpl_decisions >= soft_len - 1)
+    (sfd_commit && soft_field != 8'd0) |-> tpl_decisions >= soft_len)
   else $error("sfd: soft commit after %0d template decisions", tpl_decisions);
 
 endmodule
@@ -384,5 +483,6 @@ bind nvu_sfd nvu_sfd_chk u_sfd_chk (
     .*,
     .snap_hist (u_rec.snap_hist_q),
     .snap_cnt  (u_rec.snap_cnt_q),
-    .soft_field(u_ctrl.soft_q)
+    .soft_field(u_ctrl.soft_q),
+    .tern_field(u_ctrl.thr_tern)
 );

@@ -21,6 +21,7 @@ module nvu_tb_sfd_trace (
     input logic        cfg_sfd_len,
     input logic [ 8:0] cfg_cir_peak,
     input logic [31:0] cfg_sfd,
+    input logic [31:0] cfg_det,
     input logic [31:0] host_sfd_tbl,
     input logic        sfd_acc_start,
     input logic [32:0] sfd_acc_time,
@@ -33,7 +34,10 @@ module nvu_tb_sfd_trace (
     input logic        sfd_proj_valid,
     input logic [23:0] sfd_proj_i,
     input logic [23:0] sfd_proj_q,
-    input logic        sfd_proj_tpl
+    input logic        sfd_proj_tpl,
+    input logic        sfd_check_pass,
+    input logic        sfd_restart,
+    input logic        sfd_abandon
 );
 
   `include "nvu_params.vh"
@@ -83,6 +87,10 @@ module nvu_tb_sfd_trace (
         nvu_tb_e2e.trace($sformatf("%s %0d %0d %08h %08h %0d %0d %0d %0d", event_head("detect"),
                                    seq_phase, acq_peak_time, cfg_sfd, host_sfd_tbl, cfg_sfd_len,
                                    cfg_prf, cfg_code_len, cfg_cir_peak));
+      if (acq_detect) nvu_tb_e2e.trace($sformatf("%s %0d", event_head("detcfg"), cfg_det));
+      if (sfd_check_pass) nvu_tb_e2e.trace(event_head("pass"));
+      if (sfd_restart) nvu_tb_e2e.trace(event_head("restart"));
+      if (sfd_abandon) nvu_tb_e2e.trace(event_head("abandon"));
       if (cfo_coarse_done != coarse_prev)
         nvu_tb_e2e.trace($sformatf("%s %0d", event_head("coarse"), cfo_coarse_done));
       if (cfo_slip)

@@ -22,6 +22,7 @@ module nvu_sfd (
     cfg_sfd_len,
     cfg_cir_peak,
     cfg_sfd,
+    cfg_det,
     host_sfd_tbl,
     dem_tpl_addr,
     sfd_tpl_data,
@@ -42,7 +43,11 @@ module nvu_sfd (
     sfd_acc_sym,
     sfd_acc_neg,
     sfd_acc_zero,
-    sfd_acc_wt
+    sfd_acc_wt,
+    sfd_check_pend,
+    sfd_check_pass,
+    sfd_restart,
+    sfd_abandon
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -88,6 +93,7 @@ module nvu_sfd (
   input wire cfg_sfd_len;
   input wire [NVU_TAP_W-1:0] cfg_cir_peak;
   input wire [NVU_APB_DW-1:0] cfg_sfd;
+  input wire [NVU_APB_DW-1:0] cfg_det;
   input wire [NVU_SFD_TBL_W-1:0] host_sfd_tbl;
 
   // Template read port
@@ -115,6 +121,12 @@ module nvu_sfd (
   output wire [NVU_SFD_MAX-1:0] sfd_acc_neg;
   output wire [NVU_SFD_MAX-1:0] sfd_acc_zero;
   output wire sfd_acc_wt;
+
+  // Detection check
+  output wire sfd_check_pend;
+  output wire sfd_check_pass;
+  output wire sfd_restart;
+  output wire sfd_abandon;
 
   // ==========================================================================
   // Internal nets
@@ -177,7 +189,6 @@ module nvu_sfd (
   wire [NVU_SFD_E_W-1:0] last_energy;
   wire signed [NVU_SFD_NP_W-1:0] dec_y;
   wire dec_soft;
-  wire [NVU_PULSE_W-1:0] dec_sign;
 
   wire chunk_valid;
   wire [NVU_SFD_CHUNK_AW-1:0] chunk_idx;
@@ -194,6 +205,27 @@ module nvu_sfd (
   wire dec_depart;
   wire [NVU_PULSE_W-1:0] dec_tern;
 
+  wire signed [NVU_SFD_YSUM_W-1:0] soft_total;
+  wire signed [NVU_SFD_YSUM_W-1:0] dec_ysum;
+  wire [NVU_SFD_E_W-1:0] dec_energy;
+  wire [3:0] pick_idx;
+  wire signed [NVU_SFD_NP_W-1:0] pick_y;
+
+  wire det_begin;
+  wire det_clear;
+  wire [NVU_SFD_CNT_W-1:0] det_syms;
+  wire [7:0] det_factor;
+  wire det_spread_l2;
+  wire tpl_wr_first;
+  wire [NVU_SFD_CNT_W-1:0] tpl_wr_count;
+  wire [NVU_SFD_E_W-1:0] tpl_energy;
+  wire [NVU_SFD_DET_STEP_AW-1:0] det_step;
+  wire [NVU_SFD_TPL_W*NVU_SFD_DET_LANES-1:0] det_tpl_i;
+  wire [NVU_SFD_TPL_W*NVU_SFD_DET_LANES-1:0] det_tpl_q;
+  wire signed [NVU_SFD_TAP_AW:0] det_shift;
+  wire shift_go;
+  wire rec_begin;
+
 
   // ==========================================================================
   // Window tracker
@@ -208,6 +240,9 @@ module nvu_sfd (
       .acc_ok        (acc_void),
       .seek_go       (seek_go),
       .seek_peak     (seek_peak),
+      .win_halt      (sfd_restart),
+      .shift_go      (shift_go),
+      .shift_by      (det_shift),
       .sym_len       (sym_len),
       .acq_corr_i    (acq_corr_i),
       .acq_corr_q    (acq_corr_q),
@@ -271,7 +306,39 @@ module nvu_sfd (
       .last_energy    (last_energy),
       .dec_y          (dec_y),
       .dec_soft       (dec_soft),
-      .dec_sign       (dec_sign)
+      .soft_total     (soft_total),
+      .dec_ysum       (dec_ysum),
+      .dec_energy     (dec_energy),
+      .tpl_wr_first   (tpl_wr_first),
+      .tpl_wr_count   (tpl_wr_count),
+      .tpl_energy     (tpl_energy),
+      .det_step       (det_step),
+      .det_tpl_i      (det_tpl_i),
+      .det_tpl_q      (det_tpl_q)
+  );
+
+  // ==========================================================================
+  // Detection check
+  // ==========================================================================
+  nvu_sfd_det u_det (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .det_clear     (det_clear),
+      .det_begin     (det_begin),
+      .det_syms      (det_syms),
+      .det_factor    (det_factor),
+      .det_spread_l2 (det_spread_l2),
+      .tpl_wr_first  (tpl_wr_first),
+      .tpl_wr_count  (tpl_wr_count),
+      .tpl_energy    (tpl_energy),
+      .det_step      (det_step),
+      .det_tpl_i     (det_tpl_i),
+      .det_tpl_q     (det_tpl_q),
+      .det_shift     (det_shift),
+      .sfd_check_pend(sfd_check_pend),
+      .sfd_check_pass(sfd_check_pass),
+      .sfd_restart   (sfd_restart),
+      .sfd_abandon   (sfd_abandon)
   );
 
   // ==========================================================================
@@ -289,7 +356,10 @@ module nvu_sfd (
       .last_y     (last_y),
       .last_energy(last_energy),
       .soft_pass  (soft_pass),
-      .soft_busy  (soft_busy)
+      .soft_busy  (soft_busy),
+      .soft_total (soft_total),
+      .pick_idx   (pick_idx),
+      .pick_y     (pick_y)
   );
 
   // ==========================================================================
@@ -307,6 +377,7 @@ module nvu_sfd (
       .cfg_sfd_len   (cfg_sfd_len),
       .cfg_cir_peak  (cfg_cir_peak),
       .cfg_sfd       (cfg_sfd),
+      .cfg_det       (cfg_det),
       .host_sfd_tbl  (host_sfd_tbl),
       .rfe_cyc       (rfe_cyc),
       .rfe_dly_cyc   (rfe_dly_cyc),
@@ -329,7 +400,21 @@ module nvu_sfd (
       .dec_depart    (dec_depart),
       .dec_tern      (dec_tern),
       .dec_soft      (dec_soft),
-      .dec_sign      (dec_sign),
+      .dec_y         (dec_y),
+      .dec_ysum      (dec_ysum),
+      .dec_energy    (dec_energy),
+      .pick_y        (pick_y),
+      .pick_idx      (pick_idx),
+      .check_pass    (sfd_check_pass),
+      .check_restart (sfd_restart),
+      .check_abandon (sfd_abandon),
+      .det_begin     (det_begin),
+      .det_clear     (det_clear),
+      .det_syms      (det_syms),
+      .det_factor    (det_factor),
+      .det_spread_l2 (det_spread_l2),
+      .shift_go      (shift_go),
+      .rec_begin     (rec_begin),
       .win_clear     (win_clear),
       .proj_clear    (proj_clear),
       .seek_go       (seek_go),
@@ -369,7 +454,7 @@ module nvu_sfd (
       .clk           (clk),
       .rst_n         (rst_n),
       .rec_clear     (proj_clear),
-      .rec_start     (seek_go),
+      .rec_start     (rec_begin),
       .rfe_dly_cyc   (rfe_dly_cyc),
       .sym_len       (sym_len),
       .sfd_long      (sfd_long),

@@ -13,6 +13,7 @@ module nvu_sfd_ctrl (
     cfg_sfd_len,
     cfg_cir_peak,
     cfg_sfd,
+    cfg_det,
     host_sfd_tbl,
     rfe_cyc,
     rfe_dly_cyc,
@@ -35,7 +36,21 @@ module nvu_sfd_ctrl (
     dec_depart,
     dec_tern,
     dec_soft,
-    dec_sign,
+    dec_y,
+    dec_ysum,
+    dec_energy,
+    pick_y,
+    pick_idx,
+    check_pass,
+    check_restart,
+    check_abandon,
+    det_begin,
+    det_clear,
+    det_syms,
+    det_factor,
+    det_spread_l2,
+    shift_go,
+    rec_begin,
     win_clear,
     proj_clear,
     seek_go,
@@ -98,6 +113,7 @@ module nvu_sfd_ctrl (
   input wire cfg_sfd_len;
   input wire [NVU_TAP_W-1:0] cfg_cir_peak;
   input wire [NVU_APB_DW-1:0] cfg_sfd;
+  input wire [NVU_APB_DW-1:0] cfg_det;
   input wire [NVU_SFD_TBL_W-1:0] host_sfd_tbl;
   input wire [NVU_CYC_W-1:0] rfe_cyc;
   input wire [NVU_CYC_W-1:0] rfe_dly_cyc;
@@ -122,7 +138,26 @@ module nvu_sfd_ctrl (
   input wire dec_depart;
   input wire [NVU_PULSE_W-1:0] dec_tern;
   input wire dec_soft;
-  input wire [NVU_PULSE_W-1:0] dec_sign;
+  input signed [NVU_SFD_NP_W-1:0] dec_y;
+  wire signed [NVU_SFD_NP_W-1:0] dec_y;
+  input signed [NVU_SFD_YSUM_W-1:0] dec_ysum;
+  wire signed [NVU_SFD_YSUM_W-1:0] dec_ysum;
+  input wire [NVU_SFD_E_W-1:0] dec_energy;
+  input signed [NVU_SFD_NP_W-1:0] pick_y;
+  wire signed [NVU_SFD_NP_W-1:0] pick_y;
+  output reg [3:0] pick_idx;
+
+  // Detection check
+  input wire check_pass;
+  input wire check_restart;
+  input wire check_abandon;
+  output wire det_begin;
+  output wire det_clear;
+  output reg [NVU_SFD_CNT_W-1:0] det_syms;
+  output reg [7:0] det_factor;
+  output reg det_spread_l2;
+  output reg shift_go;
+  output wire rec_begin;
 
   output wire win_clear;
   output wire proj_clear;
@@ -185,6 +220,7 @@ module nvu_sfd_ctrl (
   wire st_sfd = (st_q == NVU_SFD_ST_SFD);
   wire st_commit = (st_q == NVU_SFD_ST_COMMIT);
   wire st_follow = st_track | st_sfd | st_commit;
+  wire leave = check_restart | check_abandon;
 
   wire rx_phase = (seq_phase >= NVU_PH_RX_HUNT) && (seq_phase <= NVU_PH_RX_END);
   wire start = st_idle & acq_detect & (seq_phase == NVU_PH_RX_HUNT) & ~seq_abort;
@@ -195,6 +231,8 @@ module nvu_sfd_ctrl (
   assign sfd_active = ~st_idle;
   assign sfd_follow = st_follow;
   assign acc_live   = acc_started_q;
+  assign det_begin  = start;
+  assign det_clear  = drop | seq_abort;
 
   // ==========================================================================
   // Configuration taken at detection
@@ -211,6 +249,15 @@ module nvu_sfd_ctrl (
   reg [3:0] arm_q;
   reg [NVU_TAP_W-1:0] peak_tap_q;
 
+  wire [7:0] syms_field = cfg_det[NVU_DET_SYMS_LSB+:NVU_DET_SYMS_W];
+  wire [7:0] factor_field = cfg_det[NVU_DET_FACTOR_LSB+:NVU_DET_FACTOR_W];
+  wire [7:0] syms_eff = (syms_field == 8'd0) ? NVU_SFD_DET_SYMS_DEF : syms_field;
+  localparam [7:0] SYMS_CAP = NVU_SFD_TPL_MAX[7:0];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NVU_APB_DW-1:0] cfg_det_unused = cfg_det;
+  wire [7:0] syms_cut = (syms_eff > SYMS_CAP) ? SYMS_CAP : syms_eff;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sym_len    <= NVU_SFD_N_L4_SHORT;
@@ -222,6 +269,9 @@ module nvu_sfd_ctrl (
       soft_q     <= 8'd0;
       arm_q      <= NVU_SFD_ARM_DEF;
       peak_tap_q <= {NVU_TAP_W{1'b0}};
+      det_syms   <= NVU_SFD_DET_SYMS_DEF[NVU_SFD_CNT_W-1:0];
+      det_factor <= NVU_SFD_DET_FACTOR_DEF;
+      det_spread_l2 <= 1'b0;
     end else if (start) begin
       case ({
         cfg_prf, cfg_code_len
@@ -239,6 +289,9 @@ module nvu_sfd_ctrl (
       soft_q     <= cfg_sfd[NVU_SFD_SOFT_LSB+:NVU_SFD_SOFT_W];
       arm_q      <= (arm_field == 4'd0) ? NVU_SFD_ARM_DEF : arm_field;
       peak_tap_q <= cfg_cir_peak;
+      det_syms   <= syms_cut[NVU_SFD_CNT_W-1:0];
+      det_factor <= (factor_field == 8'd0) ? NVU_SFD_DET_FACTOR_DEF : factor_field;
+      det_spread_l2 <= cfg_prf;
     end
   end
 
@@ -264,8 +317,10 @@ module nvu_sfd_ctrl (
   reg [HIST-1:0] expect_mask;
   reg [3:0] first_neg;
   reg first_found;
+  reg [3:0] conf_j;
+  reg conf_found;
   wire [3:0] commit_j = sfd_long ? 4'd14 : 4'd6;
-  wire [NVU_PULSE_W-1:0] last_elem = sfd_long ? elem[15] : elem[7];
+  wire [3:0] last_j = sfd_long ? 4'd15 : 4'd7;
 
   always @(*) begin
     for (k = 0; k < NVU_SFD_MAX; k = k + 1) begin
@@ -281,6 +336,14 @@ module nvu_sfd_ctrl (
       if ((k <= commit_j) && (elem[k] != NVU_TERN_POS)) begin
         first_neg   = k[3:0];
         first_found = 1'b1;
+      end
+    end
+    conf_j     = 4'd0;
+    conf_found = 1'b0;
+    for (k = 0; k < NVU_SFD_MAX; k = k + 1) begin
+      if ((k <= last_j) && (elem[k] != NVU_TERN_ZERO)) begin
+        conf_j     = k[3:0];
+        conf_found = 1'b1;
       end
     end
   end
@@ -357,27 +420,118 @@ module nvu_sfd_ctrl (
     end
   end
 
-  wire armed = dec_tpl & (dec_cnt >= {3'd0, arm_q}) & acc_started_q & ~tpl_frozen;
+  reg chk_ok_q;
+  reg [4:0] decs_q;
+  reg c4_q;
+  reg c5_q;
+
+  wire armed = chk_ok_q & dec_tpl & (dec_cnt >= {3'd0, arm_q}) & acc_started_q & ~tpl_frozen;
   wire depart_evt = dec_valid & st_track & armed & dec_depart & first_found;
   wire in_sfd = dec_valid & (st_sfd | depart_evt);
   wire [3:0] j_cur = depart_evt ? first_neg : j_q;
-  wire hist_full = (dec_sym >= {{(NVU_SFD_IDX_W - 4) {1'b0}}, commit_j});
+  wire hist_full = (decs_q >= {1'b0, commit_j});
 
   // The table is matched against the newest decisions on every symbol, not
   // only S-2 symbols after a preamble end, so a false preamble end that is
   // still open when the SFD arrives does not hide it.
-  // The soft sum holds coarse-estimate windows until S-1 template projections
-  // have been decided. Their values do not scale with E, so they are kept out.
+  // The soft sums hold coarse-estimate windows until S template projections
+  // have been decided, S-1 for the commit and one for the early alignment.
+  // Their values do not scale with E, so they are kept out.
   reg [4:0] tpl_decs_q;
   wire [4:0] tpl_decs = tpl_decs_q + {4'd0, dec_tpl};
-  wire soft_ready = (tpl_decs > {1'b0, commit_j});
+  wire soft_ready = (tpl_decs > {1'b0, commit_j} + 5'd1);
   wire match = soft_on ? (dec_soft & soft_ready) : (mismatches <= {1'b0, errs_q});
-  wire commit_pass = dec_valid & (st_track | st_sfd) & acc_started_q & first_found & hist_full &
-                     match;
+  wire commit_pass = dec_valid & (st_track | st_sfd) & chk_ok_q & acc_started_q & first_found &
+                     hist_full & match;
   wire commit_fail = in_sfd & (j_cur == commit_j) & ~commit_pass;
   wire verdict = dec_valid & st_commit;
-  wire last_soft = soft_on & (last_elem != NVU_TERN_ZERO);
-  wire verdict_ok = verdict & (last_soft ? (dec_sign == last_elem) : (dec_tern == last_elem));
+
+  // ==========================================================================
+  // Confirm guard
+  // ==========================================================================
+  // The confirm symbol carries the last nonzero element. When the table ends
+  // in 0 it is one of the commit symbols, back distance from the commit
+  // symbol conf_back, and its soft value and decision are kept at the commit.
+  localparam integer GUARD_W = NVU_SFD_YSUM_W + 10;
+  localparam integer CONF_W = NVU_SFD_NP_W + 10;
+  localparam [NVU_SFD_GAP_W-1:0] ALIGN_GAP = NVU_SFD_ALIGN_GAP[NVU_SFD_GAP_W-1:0];
+  localparam [7:0] CONF_FRAC = NVU_SFD_CONF_FRAC[7:0];
+
+  wire conf_last = (conf_j == last_j);
+  wire [3:0] conf_back = commit_j - conf_j;
+  wire [NVU_PULSE_W-1:0] conf_elem = elem[conf_j];
+  wire [3:0] conf_pos = conf_last ? 4'd0 : conf_back;
+
+  reg signed [NVU_SFD_YSUM_W-1:0] ysum_prev_q;
+  reg signed [NVU_SFD_YSUM_W-1:0] ysum_early_q;
+  reg signed [NVU_SFD_YSUM_W-1:0] ysum_commit_q;
+  reg [NVU_SFD_E_W-1:0] energy_commit_q;
+  reg signed [NVU_SFD_NP_W-1:0] conf_y_q;
+  reg [NVU_PULSE_W-1:0] conf_dec_q;
+  reg early_ok_q;
+  reg signed [GUARD_W-1:0] late_thr_q;
+  reg signed [CONF_W-1:0] conf_thr_q;
+  reg signed [CONF_W-1:0] conf_neg_thr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_idx <= 4'd0;
+    end else begin
+      pick_idx <= conf_back - 4'd1;
+    end
+  end
+
+  localparam integer SC_PAD = GUARD_W - NVU_SFD_YSUM_W - 8;
+  localparam integer GAP_PAD = GUARD_W - NVU_SFD_E_W - NVU_SFD_GAP_W;
+
+  wire [GUARD_W-1:0] gap_prod = ALIGN_GAP * {{GAP_PAD{1'b0}}, energy_commit_q};
+  wire signed [GUARD_W-1:0] gap_e = $signed(gap_prod);
+  wire signed [GUARD_W-1:0] commit_sc = {{SC_PAD{ysum_commit_q[NVU_SFD_YSUM_W-1]}}, ysum_commit_q, 8'd0};
+  wire signed [GUARD_W-1:0] early_sc = {{SC_PAD{ysum_early_q[NVU_SFD_YSUM_W-1]}}, ysum_early_q, 8'd0};
+  wire signed [GUARD_W-1:0] late_sc = {{SC_PAD{dec_ysum[NVU_SFD_YSUM_W-1]}}, dec_ysum, 8'd0};
+
+  wire signed [CONF_W-1:0] conf_prod = $signed({1'b0, CONF_FRAC * {{(CONF_W - NVU_SFD_E_W - 1) {1'b0}}, energy_commit_q}});
+  wire signed [NVU_SFD_NP_W-1:0] conf_y = conf_last ? dec_y : conf_y_q;
+  wire signed [CONF_W-1:0] conf_y_ext = {{(CONF_W - NVU_SFD_NP_W - 8) {conf_y[NVU_SFD_NP_W-1]}}, conf_y, 8'd0};
+  wire conf_strong = (conf_elem == NVU_TERN_NEG) ? (conf_y_ext <= conf_neg_thr_q) :
+                                                   (conf_y_ext >= conf_thr_q);
+  wire late_ok = (late_sc <= late_thr_q);
+  wire [NVU_PULSE_W-1:0] conf_dec = conf_last ? dec_tern : conf_dec_q;
+  wire guard_ok = soft_on ? (conf_strong & early_ok_q & late_ok) : (conf_dec == conf_elem);
+  wire last_quiet = conf_last | (dec_tern == NVU_TERN_ZERO);
+  wire verdict_ok = verdict & conf_found & guard_ok & last_quiet;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ysum_prev_q     <= {NVU_SFD_YSUM_W{1'b0}};
+      ysum_early_q    <= {NVU_SFD_YSUM_W{1'b0}};
+      ysum_commit_q   <= {NVU_SFD_YSUM_W{1'b0}};
+      energy_commit_q <= {NVU_SFD_E_W{1'b0}};
+      conf_y_q        <= {NVU_SFD_NP_W{1'b0}};
+      conf_dec_q      <= NVU_TERN_ZERO;
+      early_ok_q      <= 1'b0;
+      late_thr_q      <= {GUARD_W{1'b0}};
+      conf_thr_q      <= {CONF_W{1'b0}};
+      conf_neg_thr_q  <= {CONF_W{1'b0}};
+    end else begin
+      if (dec_valid) ysum_prev_q <= dec_ysum;
+      if (commit_pass) begin
+        ysum_early_q    <= ysum_prev_q;
+        ysum_commit_q   <= dec_ysum;
+        energy_commit_q <= dec_energy;
+        conf_y_q        <= (conf_back == 4'd0) ? dec_y : pick_y;
+        conf_dec_q      <= hist_next[NVU_PULSE_W*conf_pos+:NVU_PULSE_W];
+      end
+
+      // Thresholds, in the cycle after the commit
+      if (c4_q) begin
+        early_ok_q <= (commit_sc - early_sc >= gap_e);
+        late_thr_q <= commit_sc - gap_e;
+        conf_thr_q <= conf_prod;
+        conf_neg_thr_q <= -conf_prod;
+      end
+    end
+  end
 
   // ==========================================================================
   // CIR start search
@@ -408,7 +562,7 @@ module nvu_sfd_ctrl (
   wire signed [2:0] slip_step = ~slip_evt ? 3'sd0 : (slip_dir == NVU_SLIP_SKIP) ? -3'sd1 : 3'sd1;
   wire signed [2:0] hold_step = ~hold_valid ? 3'sd0 : (hold_dir == NVU_SLIP_SKIP) ? -3'sd1 : 3'sd1;
   wire [NVU_SMPT_W-1:0] srch_adj_ext = {{(NVU_SMPT_W - 3) {srch_adj_q[2]}}, srch_adj_q};
-  wire srch_go = first_evt & st_follow & ~acc_started_q & ~srch_q & ~drop & ~seq_abort;
+  wire srch_go = first_evt & st_follow & ~acc_started_q & ~srch_q & ~drop & ~seq_abort & ~leave;
 
   // Latest slip of the frame, with the search guard added
   always @(posedge clk or negedge rst_n) begin
@@ -426,8 +580,6 @@ module nvu_sfd_ctrl (
   // ==========================================================================
   // RMARKER
   // ==========================================================================
-  reg c4_q;
-  reg c5_q;
   reg [NVU_SMPT_W-1:0] rm_base_q;
   reg pend_v_q;
   reg [NVU_SMPT_W-1:0] pend_t_q;
@@ -465,10 +617,29 @@ module nvu_sfd_ctrl (
   // ==========================================================================
   // Sequencing
   // ==========================================================================
-  assign win_clear  = drop | seq_abort | verdict | start;
-  assign proj_clear = start | drop | seq_abort;
-  assign hist_clear = start;
-  assign hist_shift = dec_valid & st_follow & ~seq_abort & ~start & ~drop;
+  assign win_clear  = drop | seq_abort | verdict | start | check_abandon;
+  assign proj_clear = start | drop | seq_abort | leave;
+  assign hist_clear = start | check_restart;
+  assign hist_shift = dec_valid & st_follow & ~seq_abort & ~start & ~drop & ~leave;
+  assign rec_begin  = seek_go | shift_go;
+
+  // Check state and decision count of the current window grid
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_ok_q <= 1'b0;
+      decs_q   <= 5'd0;
+      shift_go <= 1'b0;
+    end else begin
+      shift_go <= check_restart & ~seq_abort & ~drop;
+      if (seq_abort || start || drop || check_restart) begin
+        chk_ok_q <= 1'b0;
+        decs_q   <= 5'd0;
+      end else begin
+        if (check_pass) chk_ok_q <= 1'b1;
+        if (dec_valid && st_follow && decs_q != 5'd16) decs_q <= decs_q + 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -529,6 +700,22 @@ module nvu_sfd_ctrl (
         st_q          <= NVU_SFD_ST_IDLE;
         sfd_cancel    <= acc_open_q;
         acc_open_q    <= 1'b0;
+        acc_started_q <= 1'b0;
+        tpl_frozen    <= 1'b0;
+        srch_q        <= 1'b0;
+      end else if (check_restart) begin
+        // nvu_cir drops the accumulation itself, so no cancel
+        st_q          <= NVU_SFD_ST_TRACK;
+        acc_open_q    <= 1'b0;
+        acc_started_q <= 1'b0;
+        tpl_frozen    <= 1'b0;
+        srch_q        <= 1'b0;
+        j_q           <= 4'd0;
+        hist_q        <= {(NVU_PULSE_W * HIST) {1'b0}};
+        tpl_decs_q    <= 5'd0;
+      end else if (check_abandon) begin
+        // The open accumulation is kept for the cancel of a phase exit
+        st_q          <= NVU_SFD_ST_WAIT;
         acc_started_q <= 1'b0;
         tpl_frozen    <= 1'b0;
         srch_q        <= 1'b0;

@@ -32,7 +32,15 @@ module nvu_sfd_proj (
     last_energy,
     dec_y,
     dec_soft,
-    dec_sign
+    soft_total,
+    dec_ysum,
+    dec_energy,
+    tpl_wr_first,
+    tpl_wr_count,
+    tpl_energy,
+    det_step,
+    det_tpl_i,
+    det_tpl_q
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -86,7 +94,20 @@ module nvu_sfd_proj (
   output wire [NVU_SFD_E_W-1:0] last_energy;
   output reg signed [NVU_SFD_NP_W-1:0] dec_y;
   output reg dec_soft;
-  output reg [NVU_PULSE_W-1:0] dec_sign;
+
+  // Confirm guard
+  input signed [NVU_SFD_YSUM_W-1:0] soft_total;
+  wire signed [NVU_SFD_YSUM_W-1:0] soft_total;
+  output reg signed [NVU_SFD_YSUM_W-1:0] dec_ysum;
+  output reg [NVU_SFD_E_W-1:0] dec_energy;
+
+  // Detection check
+  output wire tpl_wr_first;
+  output wire [NVU_SFD_CNT_W-1:0] tpl_wr_count;
+  output wire [NVU_SFD_E_W-1:0] tpl_energy;
+  input wire [NVU_SFD_DET_STEP_AW-1:0] det_step;
+  output reg [NVU_SFD_TPL_W*NVU_SFD_DET_LANES-1:0] det_tpl_i;
+  output reg [NVU_SFD_TPL_W*NVU_SFD_DET_LANES-1:0] det_tpl_q;
 
   integer k;
 
@@ -359,6 +380,12 @@ module nvu_sfd_proj (
 
   wire [NVU_SFD_MODE_W-1:0] mode_cur = upd_first ? mode_now : mode_q;
 
+  // Count after the update that starts now, for the detection check
+  assign tpl_wr_first = upd_first & ~proj_clear &
+                        ((mode_now == NVU_SFD_MODE_FIRST) | (mode_now == NVU_SFD_MODE_ADD));
+  assign tpl_wr_count = (mode_now == NVU_SFD_MODE_FIRST) ? {{(NVU_SFD_CNT_W - 1) {1'b0}}, 1'b1} :
+                        cnt_q + 1'b1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upd_v_q   <= {STAGES{1'b0}};
@@ -512,7 +539,8 @@ module nvu_sfd_proj (
       dec_tern   <= NVU_TERN_ZERO;
       dec_y      <= {NVU_SFD_NP_W{1'b0}};
       dec_soft   <= 1'b0;
-      dec_sign   <= NVU_TERN_ZERO;
+      dec_ysum   <= {NVU_SFD_YSUM_W{1'b0}};
+      dec_energy <= {NVU_SFD_E_W{1'b0}};
       tpl_on_q   <= 1'b0;
       cnt_q      <= {NVU_SFD_CNT_W{1'b0}};
       energy_q   <= {NVU_SFD_E_W{1'b0}};
@@ -533,7 +561,8 @@ module nvu_sfd_proj (
         // Soft rule
         dec_y <= np_q;
         dec_soft <= soft_pass;
-        dec_sign <= np_q[NVU_SFD_NP_W-1] ? NVU_TERN_NEG : (np_q != 0) ? NVU_TERN_POS : NVU_TERN_ZERO;
+        dec_ysum <= soft_total;
+        dec_energy <= energy_q;
 
         case (mode_q)
           NVU_SFD_MODE_DIFF: begin
@@ -558,8 +587,17 @@ module nvu_sfd_proj (
   end
 
   // ==========================================================================
-  // Template read port
+  // Template read ports
   // ==========================================================================
+  assign tpl_energy = energy_q;
+
+  always @(*) begin
+    for (k = 0; k < NVU_SFD_DET_LANES; k = k + 1) begin
+      det_tpl_i[k*NVU_SFD_TPL_W+:NVU_SFD_TPL_W] = tpl_i[{det_step, k[1:0]}];
+      det_tpl_q[k*NVU_SFD_TPL_W+:NVU_SFD_TPL_W] = tpl_q[{det_step, k[1:0]}];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sfd_tpl_data <= {(2 * NVU_CIR_W) {1'b0}};

@@ -13,7 +13,10 @@ module nvu_sfd_soft (
     last_y,
     last_energy,
     soft_pass,
-    soft_busy
+    soft_busy,
+    soft_total,
+    pick_idx,
+    pick_y
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -42,6 +45,11 @@ module nvu_sfd_soft (
   input wire [NVU_SFD_E_W-1:0] last_energy;
   output wire soft_pass;
   output wire soft_busy;
+  output signed [NVU_SFD_YSUM_W-1:0] soft_total;
+  wire signed [NVU_SFD_YSUM_W-1:0] soft_total;
+  input wire [3:0] pick_idx;
+  output signed [NVU_SFD_NP_W-1:0] pick_y;
+  wire signed [NVU_SFD_NP_W-1:0] pick_y;
 
   integer k;
 
@@ -143,7 +151,14 @@ module nvu_sfd_soft (
   };
   wire signed [NVU_SFD_SCMP_W-1:0] thr_ext = {{(NVU_SFD_SCMP_W - NVU_SFD_STHR_W) {1'b0}}, thr_q};
 
-  assign soft_pass = (total_scaled >= thr_ext);
+  assign soft_pass  = (total_scaled >= thr_ext);
+  assign soft_total = total;
+
+  // Older soft value for the confirm guard
+  localparam integer HIST_TOP_I = HIST - 1;
+  localparam [3:0] HIST_TOP = HIST_TOP_I[3:0];
+
+  assign pick_y = (pick_idx <= HIST_TOP) ? hist_y[pick_idx] : {NVU_SFD_NP_W{1'b0}};
 
   // Settling after a history change
   always @(posedge clk or negedge rst_n) begin

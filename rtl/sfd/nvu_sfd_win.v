@@ -11,6 +11,9 @@ module nvu_sfd_win (
     acc_ok,
     seek_go,
     seek_peak,
+    win_halt,
+    shift_go,
+    shift_by,
     sym_len,
     acq_corr_i,
     acq_corr_q,
@@ -60,6 +63,10 @@ module nvu_sfd_win (
   input wire acc_ok;
   input wire seek_go;
   input wire [NVU_SMPT_W-1:0] seek_peak;
+  input wire win_halt;
+  input wire shift_go;
+  input signed [NVU_SFD_TAP_AW:0] shift_by;
+  wire signed [NVU_SFD_TAP_AW:0] shift_by;
   input wire [NVU_SFD_N_W-1:0] sym_len;
 
   input wire [LANE_BUS_W-1:0] acq_corr_i;
@@ -119,24 +126,38 @@ module nvu_sfd_win (
   // First-window search
   // ==========================================================================
   reg seek_q;
+  reg reseek_q;
   reg [NVU_SMPT_W-1:0] cand_q;
+
+  wire [NVU_SMPT_W-1:0] shift_ext = {{(NVU_SMPT_W - NVU_SFD_TAP_AW - 1) {shift_by[NVU_SFD_TAP_AW]}},
+                                     shift_by};
 
   wire [NVU_SMPT_W-1:0] sym_len_ext = {{(NVU_SMPT_W - NVU_SFD_N_W) {1'b0}}, sym_len};
   wire [NVU_CYC_W-1:0] cand_lead = cand_q[NVU_SMPT_W-1:NVU_LANE_W] - acq_corr_cyc;
   wire cand_ok = ~cand_lead[NVU_CYC_W-1] && (cand_lead >= SEEK_LEAD);
   wire seek_done = seek_q & acq_corr_valid & cand_ok;
 
+  // A re-centre searches from the next window of the old grid moved by the
+  // template peak offset, and keeps the symbol index running.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seek_q <= 1'b0;
-      cand_q <= {NVU_SMPT_W{1'b0}};
+      seek_q   <= 1'b0;
+      reseek_q <= 1'b0;
+      cand_q   <= {NVU_SMPT_W{1'b0}};
     end else if (win_clear) begin
-      seek_q <= 1'b0;
+      seek_q   <= 1'b0;
+      reseek_q <= 1'b0;
     end else if (seek_go) begin
-      seek_q <= 1'b1;
-      cand_q <= seek_peak - NVU_SFD_PRE + sym_len_ext;
+      seek_q   <= 1'b1;
+      reseek_q <= 1'b0;
+      cand_q   <= seek_peak - NVU_SFD_PRE + sym_len_ext;
+    end else if (shift_go) begin
+      seek_q   <= 1'b1;
+      reseek_q <= 1'b1;
+      cand_q   <= next_start + shift_ext;
     end else if (seek_done) begin
-      seek_q <= 1'b0;
+      seek_q   <= 1'b0;
+      reseek_q <= 1'b0;
     end else if (seek_q) begin
       cand_q <= cand_q + sym_len_ext;
     end
@@ -206,7 +227,7 @@ module nvu_sfd_win (
       if (seek_done) begin
         win_track  <= 1'b1;
         next_start <= cand_q;
-        next_idx   <= {NVU_SFD_IDX_W{1'b0}};
+        if (!reseek_q) next_idx <= {NVU_SFD_IDX_W{1'b0}};
       end else if (start0) begin
         next_start <= next_start + sym_len_ext;
         next_idx   <= next_idx + 1'b1;
@@ -224,14 +245,17 @@ module nvu_sfd_win (
       end
 
       // Chunk sequence
-      if (start0) begin
+      if (start0 && !win_halt) begin
         busy_q <= 1'b1;
         cidx_q <= 2'd1;
         ofs_q  <= next_start[NVU_LANE_W-1:0];
       end else if (busy_q) begin
         cidx_q <= cidx_q + 1'b1;
-        if (cidx_q == 2'd3 || !acq_corr_valid) busy_q <= 1'b0;
+        if (cidx_q == 2'd3 || !acq_corr_valid || win_halt) busy_q <= 1'b0;
       end
+
+      // Re-centre, the window in capture is dropped
+      if (win_halt) win_track <= 1'b0;
     end
   end
 
@@ -262,7 +286,7 @@ module nvu_sfd_win (
       chunk_q     <= {LANE_BUS_W{1'b0}};
       chunk_sym   <= {NVU_SFD_IDX_W{1'b0}};
     end else begin
-      chunk_valid <= take & ~win_clear;
+      chunk_valid <= take & ~win_clear & ~win_halt;
       if (take) begin
         chunk_idx <= start0 ? 2'd0 : cidx_q;
         chunk_i   <= align_i;

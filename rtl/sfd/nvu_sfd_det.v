@@ -1,0 +1,250 @@
+// ============================================================================
+// nvu_sfd_det.v : SFD detection check on the template
+// ============================================================================
+module nvu_sfd_det (
+    clk,
+    rst_n,
+    det_clear,
+    det_begin,
+    det_syms,
+    det_factor,
+    det_spread_l2,
+    tpl_wr_first,
+    tpl_wr_count,
+    tpl_energy,
+    det_step,
+    det_tpl_i,
+    det_tpl_q,
+    det_shift,
+    sfd_check_pend,
+    sfd_check_pass,
+    sfd_restart,
+    sfd_abandon
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "nvu_params.vh"
+  `include "nvu_sfd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer LANES = NVU_SFD_DET_LANES;
+  localparam integer POW_W = NVU_SFD_DET_POW_W;
+  localparam integer CMP_W = NVU_SFD_DET_CMP_W;
+  localparam integer STEP_AW = NVU_SFD_DET_STEP_AW;
+  localparam integer STEP_LAST_I = NVU_SFD_DET_STEPS - 1;
+  localparam integer OTHERS_X8_I = 8 * NVU_SFD_DET_OTHERS;
+  localparam [STEP_AW-1:0] STEP_LAST = STEP_LAST_I[STEP_AW-1:0];
+  localparam [STEP_AW-1:0] STEP_ENERGY = 4;
+  localparam [8:0] OTHERS_X8 = OTHERS_X8_I[8:0];
+  localparam [NVU_SFD_TAP_AW-1:0] CENTRE = NVU_SFD_PRE[NVU_SFD_TAP_AW-1:0];
+  localparam [1:0] RECENTRE_MAX = NVU_SFD_RECENTRE_MAX[1:0];
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  input wire clk;
+  input wire rst_n;
+  input wire det_clear;
+  input wire det_begin;
+  input wire [NVU_SFD_CNT_W-1:0] det_syms;
+  input wire [7:0] det_factor;
+  input wire det_spread_l2;
+
+  input wire tpl_wr_first;
+  input wire [NVU_SFD_CNT_W-1:0] tpl_wr_count;
+  input wire [NVU_SFD_E_W-1:0] tpl_energy;
+  output reg [STEP_AW-1:0] det_step;
+  input wire [NVU_SFD_TPL_W*LANES-1:0] det_tpl_i;
+  input wire [NVU_SFD_TPL_W*LANES-1:0] det_tpl_q;
+
+  output reg signed [NVU_SFD_TAP_AW:0] det_shift;
+  output reg sfd_check_pend;
+  output reg sfd_check_pass;
+  output reg sfd_restart;
+  output reg sfd_abandon;
+
+  integer k;
+
+  // ==========================================================================
+  // Trigger on the update that brings the count to SYMS
+  // ==========================================================================
+  reg armed_q;
+  reg [1:0] recentres_q;
+  reg scan_q;
+
+  wire trigger = sfd_check_pend & armed_q & tpl_wr_first & (tpl_wr_count == det_syms) &
+                 ~det_clear;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfd_check_pend <= 1'b0;
+      armed_q        <= 1'b0;
+      recentres_q    <= 2'd0;
+    end else if (det_begin) begin
+      sfd_check_pend <= 1'b1;
+      armed_q        <= 1'b1;
+      recentres_q    <= 2'd0;
+    end else if (det_clear || sfd_check_pass || sfd_abandon) begin
+      sfd_check_pend <= 1'b0;
+      armed_q        <= 1'b0;
+    end else if (sfd_restart) begin
+      armed_q     <= 1'b1;
+      recentres_q <= recentres_q + 1'b1;
+    end else if (trigger) begin
+      armed_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Template scan, four taps per cycle
+  // ==========================================================================
+  // The scan starts the cycle after the first chunk is written and keeps
+  // ahead of the next window, which rewrites chunk c at the earliest seven
+  // cycles after this one.
+  reg [NVU_SFD_E_W-1:0] energy_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_q   <= 1'b0;
+      det_step <= {STEP_AW{1'b0}};
+      energy_q <= {NVU_SFD_E_W{1'b0}};
+    end else if (det_clear) begin
+      scan_q   <= 1'b0;
+      det_step <= {STEP_AW{1'b0}};
+    end else if (trigger) begin
+      scan_q   <= 1'b1;
+      det_step <= {STEP_AW{1'b0}};
+    end else if (scan_q) begin
+      det_step <= det_step + 1'b1;
+      if (det_step == STEP_LAST) scan_q <= 1'b0;
+      // The decision of the check window has updated the energy by now
+      if (det_step == STEP_ENERGY) energy_q <= tpl_energy;
+    end
+  end
+
+  // Stage A, taps
+  reg a_v_q;
+  reg [STEP_AW-1:0] a_step_q;
+  reg signed [NVU_SFD_TPL_W-1:0] a_i_q[0:LANES-1];
+  reg signed [NVU_SFD_TPL_W-1:0] a_q_q[0:LANES-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_v_q    <= 1'b0;
+      a_step_q <= {STEP_AW{1'b0}};
+      for (k = 0; k < LANES; k = k + 1) begin
+        a_i_q[k] <= {NVU_SFD_TPL_W{1'b0}};
+        a_q_q[k] <= {NVU_SFD_TPL_W{1'b0}};
+      end
+    end else begin
+      a_v_q    <= scan_q & ~det_clear;
+      a_step_q <= det_step;
+      for (k = 0; k < LANES; k = k + 1) begin
+        a_i_q[k] <= det_tpl_i[k*NVU_SFD_TPL_W+:NVU_SFD_TPL_W];
+        a_q_q[k] <= det_tpl_q[k*NVU_SFD_TPL_W+:NVU_SFD_TPL_W];
+      end
+    end
+  end
+
+  // Stage B, tap powers
+  reg b_v_q;
+  reg [STEP_AW-1:0] b_step_q;
+  reg [POW_W-1:0] b_pow_q[0:LANES-1];
+  reg signed [2*NVU_SFD_TPL_W-1:0] sq_i[0:LANES-1];
+  reg signed [2*NVU_SFD_TPL_W-1:0] sq_q[0:LANES-1];
+
+  always @(*) begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      sq_i[k] = a_i_q[k] * a_i_q[k];
+      sq_q[k] = a_q_q[k] * a_q_q[k];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_v_q    <= 1'b0;
+      b_step_q <= {STEP_AW{1'b0}};
+      for (k = 0; k < LANES; k = k + 1) b_pow_q[k] <= {POW_W{1'b0}};
+    end else begin
+      b_v_q    <= a_v_q & ~det_clear;
+      b_step_q <= a_step_q;
+      for (k = 0; k < LANES; k = k + 1) begin
+        b_pow_q[k] <= $unsigned(sq_i[k]) + $unsigned(sq_q[k]);
+      end
+    end
+  end
+
+  // Stage C, running maximum, the lowest tap wins a tie
+  wire lo_pick = (b_pow_q[0] >= b_pow_q[1]);
+  wire hi_pick = (b_pow_q[2] >= b_pow_q[3]);
+  wire [POW_W-1:0] lo_max = lo_pick ? b_pow_q[0] : b_pow_q[1];
+  wire [POW_W-1:0] hi_max = hi_pick ? b_pow_q[2] : b_pow_q[3];
+  wire pair_pick = (lo_max >= hi_max);
+  wire [POW_W-1:0] step_max = pair_pick ? lo_max : hi_max;
+  wire [1:0] step_lane = pair_pick ? {1'b0, ~lo_pick} : {1'b1, ~hi_pick};
+
+  reg c_done_q;
+  reg [POW_W-1:0] peak_q;
+  reg [NVU_SFD_TAP_AW-1:0] peak_tap_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_done_q   <= 1'b0;
+      peak_q     <= {POW_W{1'b0}};
+      peak_tap_q <= {NVU_SFD_TAP_AW{1'b0}};
+    end else begin
+      c_done_q <= b_v_q & (b_step_q == STEP_LAST) & ~det_clear;
+      if (b_v_q && (b_step_q == {STEP_AW{1'b0}} || step_max > peak_q)) begin
+        peak_q     <= step_max;
+        peak_tap_q <= {b_step_q, step_lane};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Noise and position tests
+  // ==========================================================================
+  // 248 M >= F (E - M) is taken as (248 + F) M >= F E, so no subtraction
+  // precedes the products.
+  reg d_v_q;
+  reg [CMP_W-1:0] lhs_q;
+  reg [CMP_W-1:0] rhs_q;
+  reg [NVU_SFD_TAP_AW-1:0] d_tap_q;
+
+  wire [8:0] factor_sum = OTHERS_X8 + {1'b0, det_factor};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d_v_q   <= 1'b0;
+      lhs_q   <= {CMP_W{1'b0}};
+      rhs_q   <= {CMP_W{1'b0}};
+      d_tap_q <= {NVU_SFD_TAP_AW{1'b0}};
+    end else begin
+      d_v_q   <= c_done_q & ~det_clear;
+      lhs_q   <= factor_sum * peak_q;
+      rhs_q   <= det_factor * energy_q;
+      d_tap_q <= peak_tap_q;
+    end
+  end
+
+  wire found = (lhs_q >= rhs_q);
+  wire [NVU_SFD_TAP_AW-1:0] spread = det_spread_l2 ? 5'd2 : 5'd4;
+  wire centred = (d_tap_q >= CENTRE - spread) & (d_tap_q <= CENTRE + spread);
+  wire may_move = (recentres_q < RECENTRE_MAX);
+  wire verdict = d_v_q & ~det_clear;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfd_check_pass <= 1'b0;
+      sfd_restart    <= 1'b0;
+      sfd_abandon    <= 1'b0;
+      det_shift      <= {(NVU_SFD_TAP_AW + 1) {1'b0}};
+    end else begin
+      sfd_check_pass <= verdict & found & centred;
+      sfd_restart    <= verdict & found & ~centred & may_move;
+      sfd_abandon    <= verdict & ~(found & (centred | may_move));
+      if (verdict) det_shift <= $signed({1'b0, d_tap_q}) - $signed({1'b0, CENTRE});
+    end
+  end
+
+endmodule
