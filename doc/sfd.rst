@@ -718,14 +718,14 @@ The soft sum of the older symbols has settled before the next      ``a_soft_read
 decision uses it
 The soft test of every decision equals the sum of section 7.1      ``a_soft_sum``
 recomputed from the soft values, the table and SOFT
-A soft commit follows at least S-1 template projections            ``a_soft_window``
+A soft commit follows at least S template projections              ``a_soft_window``
 Every DIFF projection equals sat24(P >>> 8) over taps 12 to 19     ``a_diff_taps``
 of the previous and the current window
-One check verdict per check window, none while no check is         ``a_check_verdict``
-pending, and ``sfd_check_pend`` high from detection to verdict
+One check verdict at a time, only while a check is pending         ``a_check_verdict``
+``sfd_check_pend`` only while the unit is active                   ``a_check_pend``
 No preamble end, commit or confirm while the check is pending      ``a_check_first``
 At most ``NVU_SFD_RECENTRE_MAX`` re-centres per detection          ``a_recentre_limit``
 No CIR command between ``sfd_restart`` and the next start          ``a_restart_quiet``
-A confirmation passes the three tests of section 7.2, recomputed   ``a_confirm_guard``
-from the soft values and sums
+Under the soft rule the verdict equals the tests of section 7.2,   ``a_confirm_guard``
+recomputed from the soft values
 =================================================================  ================================
