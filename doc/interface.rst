@@ -156,8 +156,8 @@ Offset      Name         Access  Reset         Fields
 0x040       MODE         RW      0             [0] PRF (0: 62.4 MHz, 1: 124.8 MHz), [1] CODE_LEN (0: 31,
                                                1: 127), [2] SFD_LEN (0: 8, 1: 16), [4:3] STS (0, 1, 2 or 4
                                                segments), [5] RATE (0: 6.8, 1: 27.2 Mb/s), [6] PAYLOAD,
-                                               [7] AUTO_REARM, [8] CHAIN (acquisition, first-path figures
-                                               and STS first path)
+                                               [7] AUTO_REARM, [8] CHAIN (acquisition and first-path
+                                               figures)
 0x044       PSR          RW      64            [12:0] preamble symbols, 32 to 4,096
 0x048       DX_TIME_LO   RW      0             [31:7] delayed time [31:7], [6:0] read-only zero
 0x04C       DX_TIME_HI   RW      0             [7:0] delayed time [39:32]
@@ -181,6 +181,9 @@ Offset      Name         Access  Reset         Fields
 0x088       SFD_CFG      RW      0             [7:0] END, [15:8] TERN (unsigned Q0.8, 0 selects 0.5),
                                                [19:16] ERRS, [23:20] ARM (0 selects 8), [31:24] SOFT
                                                (unsigned Q0.8, 0 selects the mismatch count)
+0x08C       DET_CFG      RW      0             [7:0] FACTOR (detection check threshold against the
+                                               noise), [15:8] SYMS (symbols from the template start to
+                                               the check), 0 in either field selects its default
 ==========  ===========  ======  ============  ===========================================================
 
 3.3 Idle-only tables
@@ -212,7 +215,7 @@ Offset      Name            Fields
 0x154       RMARKER_LO/HI   Raw RMARKER time, same layout
 0x15C       STS_TS_LO/HI    STS timestamp, same layout
 0x164       FP_INDEX        [15:0] preamble first path at antenna 0, tap x 128 + fraction
-0x168       STS_FP_INDEX    [15:0] STS first path, same format
+0x168       STS_FP_INDEX    [15:0] STS first path at antenna 0, same format
 0x16C       FP_AMP          [23:0] first-path amplitude of the MODE.CHAIN chain
 0x170       PEAK_AMP        [23:0] peak amplitude of the MODE.CHAIN chain
 0x174       NOISE           [23:0] noise floor of the MODE.CHAIN chain
@@ -232,11 +235,21 @@ Offset      Name            Fields
                             uncorrectable or the payload CRC failed)
 0x1A4       ACQ_NOISE       Acquisition noise estimate at detection
 0x1A8       RS_CORR         [10:0] RS symbols corrected in the payload
+0x1AC       DET_STAT        [7:0] re-centres, [15:8] abandons, each saturating at 255
 ==========  ==============  =================================================================
 
 The coherent symbol count in ACC_COUNT is the accumulated symbol count with the SFD polarities
 applied (SFD Unit Specification, section 8.3). The CIR amplitudes scale with it, not with the raw
 number of accumulated symbols.
+
+``nvu_fp`` delivers both first paths at 1/1024 sample. FP_INDEX and STS_FP_INDEX hold them rounded
+half up to 1/128 sample, (index + 4) >> 3, and limited to 65,535. The timestamps are formed from the
+unrounded values (NVU-1 Ranging Results Specification, section 4).
+
+DET_STAT counts the events of the detection check over the operation, from its start or its latest
+auto re-arm to its end. A re-centre is a pulse of ``sfd_restart``, and an abandon is a restart of
+the hunt that the sequencer has taken (``seq_abandon``). An abandon that meets a timeout is a
+failure and is not counted.
 
 3.5 Windows
 -----------
@@ -297,11 +310,19 @@ delayed RX with DX_TIME less than ``NVU_RX_SETUP_CYC`` = 4 cycles after the CTRL
 is late, as for TX. ``afe_rx_en`` is high from the first hunting cycle to the end of the frame.
 
 The timeouts count cycles. PTO runs from the first hunting cycle and fails the reception when no
-preamble is detected within it. SFDTO runs from detection and fails it when no SFD is confirmed within
-it. An SFD confirmed in the same cycle as the SFDTO expiry wins. FTO runs from the first hunting cycle
+preamble is detected within it, or when a detection made within it is later abandoned. SFDTO runs
+from detection and fails it when no SFD is confirmed within it. An SFD confirmed in the same cycle as the SFDTO expiry wins. FTO runs from the first hunting cycle
 to the end of the frame. A failure raises its event (PTO, SFDTO, FTO or SFD_FAIL), latches the
 statistics with RES_FRAME.FAILED, and ends the reception, or, with MODE.AUTO_REARM set in the
 active set, re-arms it.
+
+Every detection is checked by ``nvu_sfd`` within DET_CFG.SYMS symbols of the start of its template.
+A path away from the window centre re-centres the receiver, and no path at all abandons the
+detection. After an abandon the receiver hunts again without software action, under the same
+active set, with the NCO at NCO_INIT and the AGC hunting, and PTO and FTO keep running from the first
+hunting cycle. A detection check that passes ends the hold of PTO over the reception. An abandon
+raises no event and ends no operation. The NVU-1 Frame Sequencer Specification, section 4.5, gives
+the cycles, and the NVU-1 SFD Unit Specification the check.
 
 4.4 Auto re-arm and abort
 -------------------------
@@ -331,15 +352,16 @@ Flag          Set when                                Registers written with it
 TS_VALID      a TX set opens                          TX_TS
 TS_VALID      the RX timestamps are formed            RX_TS, RMARKER, STS_TS
 FP_VALID      the preamble first path is finished     FP_INDEX, FP_AMP, PEAK_AMP, NOISE, PDOA
-STS_VALID     the STS first path is trusted and       STS_FP_INDEX
-              agrees with the preamble's
+STS_VALID     the RX timestamps are formed, and the   STS_FP_INDEX
+              STS first path is trusted and agrees
+              with the preamble's
 STATS_VALID   the operation ends                      ACC_COUNT, CFO_PPM, CFO_NCO, SLIPS, AGC_STAT,
                                                       CLIP_CNT, CIR_STAT, RX_INFO, ACQ_NOISE,
-                                                      RS_CORR
+                                                      RS_CORR, DET_STAT
 ============  ======================================  ===============================================
 
-In a frame with STS, ATTACK is set with FP_VALID when STS_VALID is not, as the NVU-1 Ranging
-Results Specification states (section 3). STS_TS is then still written but must not be used.
+In a frame with STS, ATTACK is set with TS_VALID when STS_VALID is not, as the NVU-1 Ranging
+Results Specification states (section 5). STS_TS is then still written but must not be used.
 FAILED is also set when the operation ends in failure. The set number, FRAME_CNT and DROP_CNT wrap around.
 The statistics and STATS_VALID are taken ``NVU_HOST_STAT_DLY`` = 4 cycles after the operation
 ends, so that the clip counts include the port cycles still inside the front end. The end events
@@ -375,7 +397,7 @@ Bit   Event        Raised when
 8     LATE         A delayed operation is late
 9     PHR_ERR      The PHR CRC fails
 10    PAY_ERR      A payload RS block is uncorrectable or the payload CRC fails
-11    ATTACK       The STS and preamble first paths disagree beyond the margin
+11    ATTACK       The STS first path is untrusted or disagrees beyond the margin
 12    BUSY_WR      A write to a table, the key, the IV or the TX buffer was refused
 13    ABORTED      An abort has completed
 14    TS_READY     Timestamps, first path and PDoA of the current set are readable
@@ -428,7 +450,9 @@ cycles apart. Every unit that holds sample timing delays the command with its ow
 TX_SHR, TX_STS, TX_DATA, TX_END, RX_WAIT, RX_HUNT, RX_TRACK, RX_SFD, RX_STS, RX_PHR, RX_DATA, RX_END,
 ABORT and REARM. ``seq_abort`` is a one-cycle pulse in the cycle after the CTRL write completes,
 and every unit that receives it returns to idle within ``NVU_ABORT_BOUND`` - 1 = 7 cycles of it, so
-the whole block is idle within ``NVU_ABORT_BOUND`` cycles of the write.
+the whole block is idle within ``NVU_ABORT_BOUND`` cycles of the write. The sequencer also asserts
+``seq_abort`` when it takes an abandon, with ``seq_abandon`` in the same cycle and the phase REARM,
+and the units treat it as any other abort. Only ``nvu_host`` tells the two apart.
 
 5.3 Signals
 -----------
@@ -441,7 +465,7 @@ Signal                      Width                       Destination   Meaning
 ==========================  ==========================  ============  =========================================
 ``seq_time``                TIME_W                      all           System time, bits [9:0] zero
 ``seq_phase``               PHASE_W                     all           Sequencer phase
-``seq_abort``               1                           all           Abort pulse
+``seq_abort``               1                           all           Abort pulse, host abort or abandon
 ``seq_cfg_load``            1                           host          Re-arm: copy committed set to active set
 ``seq_tx_start``            1                           tx, sts       Start the frame, see below
 ``seq_tx_lane``             LANE_W                      tx            Lane of the first preamble sample
@@ -460,6 +484,9 @@ Signal                      Width                       Destination   Meaning
 ``seq_rmarker``             TIME_W                      host          Raw RMARKER time
 ``seq_sts_ts``              TIME_W                      host          STS timestamp
 ``seq_ts_valid``            1                           host          RX, RMARKER and STS times valid
+``seq_sts_valid``           1                           host          STS first path trusted and agreeing
+``seq_attack``              1                           host          Frame with STS not ``seq_sts_valid``
+``seq_abandon``             1                           host          Abandon taken, hunt restarts
 ``seq_busy``                1                           host          Not idle
 ``tx_pulse``                LANES x PULSE_W             port          Pulse lanes
 ``tx_busy``                 1                           seq           Frame in progress
@@ -520,6 +547,11 @@ Signal                      Width                       Destination   Meaning
                                                         cfo
 ``sfd_cancel``              1                           cir, seq,     Last SFD symbol failed
                                                         dem, cfo
+``sfd_check_pend``          1                           seq           Detection check pending, level
+``sfd_check_pass``          1                           seq           Detection check passed, pulse
+``sfd_restart``             1                           cir, cfo,     Re-centre, pulse: template, CIR, slip
+                                                        host          and residual state dropped
+``sfd_abandon``             1                           seq           No path, pulse: abandon request
 ``sfd_rmarker``             TIME_W                      seq, dem,     RMARKER sample time
                                                         sts, cfo
 ``sfd_proj_valid``          1                           cfo           Per-symbol projection valid
@@ -541,10 +573,16 @@ Signal                      Width                       Destination   Meaning
 ``cfo_ppm``                 32                          host          Clock offset, 2^-16 ppm
 ``cfo_res_mean``            16                          fp            Mean residual of the preamble CIR
 ``cfo_res_sts``             16                          fp            Mean residual of the STS CIR
-``cfo_res_span``            8                           fp            Residual span after slips, 1/128 sample
+``cfo_res_span``            CFO_SPAN_W                  fp            Residual span after slips, 1/128 sample
+``cfo_span_sts``            CFO_SPAN_W                  fp            Residual span of the STS CIR, valid with
+                                                                      ``cfo_res_sts``
 ``cfo_res_valid``           1                           checker       Mean and span valid
-``cfo_drift_rx``            16                          seq           Drift term of RX_TS, 1/128 sample
-``cfo_drift_sts``           16                          seq           Drift term of STS_TS, 1/128 sample
+``cfo_res_live``            CFO_REP_W                   dem           Residual since the slip reference now,
+                                                                      signed, 1/128 sample
+``cfo_res_tpl``             CFO_REP_W                   dem           Weighted mean residual of the SFD
+                                                                      template, signed, 1/128 sample
+``cfo_drift_rx``            TS_DRIFT_W                  seq           Drift term of RX_TS, 1/1024 sample
+``cfo_drift_sts``           TS_DRIFT_W                  seq           Drift term of STS_TS, 1/1024 sample
 ``cfo_drift_valid``         1                           seq           Both drift terms valid
 ``sfd_acc_on``              1                           cfo           Previous delayed cycle enters the CIR
 ``sfd_acc_sym``             1                           cfo           A CIR symbol starts in the delayed cycle
@@ -565,10 +603,10 @@ Signal                      Width                       Destination   Meaning
 ``sts_underrun``            1                           host          Keystream underrun (ERR.STS_UNDERRUN)
 ``fp_done``                 1                           cir, seq,     First path finished on the working buffer
                                                         host
-``fp_index``                16                          seq, host     First path at antenna 0, tap x 128 + fraction
-``fp_sts_index``            16                          seq, host     STS first path
-``fp_sts_valid``            1                           seq, host     STS first path trusted and agreeing
-``fp_attack``               1                           seq, host     STS first path untrusted or disagreeing
+``fp_index``                TS_IDX_W                    seq, host     First path at antenna 0, tap x 1024 +
+                                                                      fraction
+``fp_sts_index``            TS_IDX_W                    seq, host     STS first path at antenna 0, same format
+``fp_sts_trust``            1                           seq           STS first path trusted, with ``fp_done``
 ``fp_amp``, ``fp_peak``     24                          host          Amplitudes
 ``fp_noise``                24                          host          Noise floor
 ``fp_acc_count``            ACCCNT_W                    host          Accumulation count taken with the results
@@ -620,7 +658,7 @@ Bus                 Width   Field               Bus                 Width   Fiel
 ``cfg_rearm``       1       MODE.AUTO_REARM     ``cfg_fp_noise``    8       FP_CFG.NOISE
 ``cfg_chain``       1       MODE.CHAIN          ``cfg_fp_peak``     8       FP_CFG.PEAK
 ``cfg_psr``         13      PSR                 ``cfg_sts_offset``  8       STS_CFG.OFFSET
-``cfg_dx_time``     40      DX_TIME             ``cfg_sts_margin``  8       STS_CFG.MARGIN
+``cfg_dx_time``     40      DX_TIME             ``cfg_sts_margin``  8       STS_CFG.MARGIN (seq)
 ``cfg_tx_ant_dly``  16      ANT_DLY.TX          ``cfg_sts_pnr``     8       STS_CFG.PNR
 ``cfg_rx_ant_dly``  16      ANT_DLY.RX          ``cfg_sts_frame``   32      STS_FRAME
 ``cfg_pto``         32      PTO                 ``cfg_tx_len``      10      TX_LEN
@@ -630,10 +668,12 @@ Bus                 Width   Field               Bus                 Width   Fiel
 ``cfg_agc_en``      1       AGC_CFG.EN          ``host_sfd_tbl``    32      SFD_TABLE
 ``cfg_agc_init``    5       AGC_CFG.INIT        ``host_sts_key``    128     STS_KEY0..3
 ``cfg_agc_high``    7       AGC_CFG.HIGH        ``host_sts_iv``     128     STS_IV0..3
+``cfg_det``         32      DET_CFG (sfd)       ``cfg_cfo_scale``   16      CFO_CFG.SCALE (fp)
 ==================  ======  ==================  ==================  ======  ==================
 
-``nvu_cfo`` loads the active NCO_INIT at every operation start and steers the word from the coarse
-estimate on. The phase-detector inputs from ``nvu_sts`` and ``nvu_dem`` are defined in the NVU-1
+``nvu_cfo`` loads the active NCO_INIT at every operation start and at the restart after an abandon,
+and steers the word from the coarse estimate on. ``cfg_cfo_scale`` is SCALE as programmed, and
+``nvu_fp`` selects the default for 0 exactly as ``nvu_cfo`` does. The phase-detector inputs from ``nvu_sts`` and ``nvu_dem`` are defined in the NVU-1
 Offset Tracker Specification, section 2, which also gives the timing of every ``cfo_`` signal.
 
 5.5 STS CIR read port

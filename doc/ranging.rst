@@ -6,14 +6,15 @@
 NVU-1 Ranging Results Specification
 ===================================
 
-1 Scope
-=======
+1 Design
+========
 
-This document fixes how the offset tracker (``nvu_cfo``), the STS unit (``nvu_sts``) and the
-first-path unit (``nvu_fp``) turn their measurements into the RX and STS timestamps and the attack
-flag. The rules below bind those units and the reference model alike, and the unit specifications
-give the arithmetic. The sequencer assembles the timestamps as the NVU-1 Frame Sequencer
-Specification states.
+The RX and STS timestamps and the attack flag are built from the results of three units. The offset
+tracker (``nvu_cfo``) gives the drift of each accumulation, the first-path unit (``nvu_fp``) gives
+each first path referred to antenna 0, and the sequencer (``nvu_seq``) adds them to the RMARKER
+time, rounds the sum once and decides the agreement of the two first paths. The rules below bind
+those units and the reference model alike. The unit specifications give the arithmetic, and the
+sequencer's part is in the NVU-1 Frame Sequencer Specification, section 6.
 
 2 Drift residuals
 =================
@@ -26,58 +27,90 @@ slips issued before it. It is positive when the signal lies later than the recei
 and it stays within half a sample and a small margin of that middle for the whole frame. The NVU-1
 Offset Tracker Specification gives the arithmetic.
 
-``nvu_cfo`` reports three figures per frame, each in 1/128 sample.
+``nvu_cfo`` reports the figures below for every accumulation, each in 1/128 sample.
 
 ================  ==============================================================================
 Signal            Definition
 ================  ==============================================================================
 cfo_res_mean      mean of r over the preamble CIR samples, each weighted as it entered the CIR
-cfo_res_sts       mean of r over the samples accumulated into the STS CIR
+cfo_res_sts       mean of r over the samples accumulated into the STS CIR, over all segments
 cfo_res_span      largest minus smallest r over the samples accumulated into the preamble CIR
+cfo_span_sts      largest minus smallest r over the samples accumulated into the STS CIR
 ================  ==============================================================================
 
-The STS accumulation has its own mean because it covers a different stretch of the drift ramp than
-the preamble. At 40 ppm the two means differ by up to half a sample, so they are never mixed.
+The STS accumulation has its own mean and span because it covers a later stretch of the drift ramp
+than the preamble. At +10 ppm with N = 254 and one segment the two means lie 0.25 sample apart, and
+at 40 ppm up to half a sample, so they are never mixed. Each span selects the smeared pulse
+template with which ``nvu_fp`` refines the first path of its own CIR.
 
 The timestamps do not take the difference between r at the RMARKER and these means, because r
 follows the loop's frequency word and carries its noise. They take the drift terms
 ``cfo_drift_rx`` and ``cfo_drift_sts`` instead, which move each first path from the mean time of
 its samples to the RMARKER at the least-squares clock offset of the frame, with the whole slips in
-between counted exactly. The NVU-1 Offset Tracker Specification (section 8.3) gives the arithmetic.
+between counted exactly. Both are signed in 1/1024 sample and are not rounded to the time unit
+(NVU-1 Offset Tracker Specification, section 8.3).
 
 The span is taken after slips, so it never exceeds 128 plus twice the margin of 8 and the drift of
-one cycle. It is the span that the first-path refinement uses to select its smeared pulse
-template. A span computed as drift rate times accumulation length is wrong for every accumulation
+one cycle. A span computed as drift rate times accumulation length is wrong for every accumulation
 that contains a slip and must not be used.
 
-3 First-path agreement
+3 Referral to antenna 0
+=======================
+
+The two-chain first path lies between the antennas, at a point set by the combining weights, while
+the transmit timestamps refer to antenna 0. ``nvu_fp`` therefore refers both first paths to
+antenna 0 through the PDoA measured at the first path. The path difference in samples is
+PDoA / (2 pi C), where C is the carrier in sample rates. The carrier is taken from the programmed
+CFO_CFG.SCALE field, which is proportional to 1/C:
+
+   1/C = SCALE / 250,000
+
+A SCALE of 0 selects ``NVU_CFO_SCALE_DEF`` = 19,231, a carrier of 13 sample rates, exactly as
+``nvu_cfo`` does. SCALE = 15,625 gives C = 16. There is no other carrier setting, so the offset
+tracker and the referral can never disagree. The NVU-1 First-Path Unit Specification gives the
+arithmetic and its rounding.
+
+4 Single rounding
+=================
+
+The first paths ``fp_index`` and ``fp_sts_index`` are unsigned tap x 1024 + fraction, and the
+fraction is carried unrounded to that resolution. With the drift terms at the same resolution,
+every term of a timestamp below the time unit reaches the sequencer's sum, which is rounded once,
+half up, to the time unit. The rounding error is then independent of the offset and of the
+fractional delay. The NVU-1 Frame Sequencer Specification (section 6.1) gives the sum.
+
+The host registers FP_INDEX and STS_FP_INDEX keep their 16-bit format of tap x 128 + fraction. Each
+is the wide index rounded half up, (index + 4) >> 3, and limited to 65,535.
+
+5 First-path agreement
 ======================
 
-Both first paths are referred to the RMARKER with their own residuals before they are compared.
-With ``fp_index`` and ``fp_sts_index`` in 1/128 sample of their CIR's tap numbering, the
+The STS first path is compared with the preamble's as two drift-corrected arrival times, both
+referred to antenna 0 and to the RMARKER, never as tap positions. In 1/1024 sample the
 disagreement is::
 
-   d = (fp_sts_index - cfo_res_sts) - (fp_index - cfo_res_mean)
+   D = (fp_sts_index + cfo_drift_sts) - (fp_index + cfo_drift_rx)
 
-The STS first path is trusted only when all conditions below hold:
+D is the difference of STS_TS and RX_TS before rounding. ``nvu_fp`` reports in ``fp_sts_trust``
+whether the STS first path can be used at all: the leading-edge search in the STS CIR found a tap
+above its thresholds, and the STS peak passed its noise and sidelobe tests against STS_CFG.PNR
+(NVU-1 First-Path Unit Specification, section 5.2).
 
-* the leading-edge search in the STS CIR found a tap above its thresholds,
-* the STS CIR peak is at least five times the STS noise floor, and
-* the STS CIR peak exceeds the mean magnitude of the five smaller of its seven sidelobe taps (the
-  STS taps a nonzero multiple of eight taps away from it), less the noise floor, by at least
-  STS_CFG.PNR (unsigned Q5.3 amplitude ratio).
+The STS first path agrees with the preamble's when it is trusted and ``|D|`` does not exceed
+64 x STS_CFG.MARGIN, MARGIN being in 1/16 sample. A frame with STS that agrees sets STS_VALID and
+no ATTACK. A frame with STS that does not agree, because its STS first path is untrusted or lies
+outside the margin, raises the ATTACK event and sets RES_FRAME.ATTACK, and its STS_VALID stays
+clear. STS_FP_INDEX then keeps its earlier value and STS_TS must not be used. The preamble
+timestamps are reported in every case. A frame without STS sets neither flag.
 
-The STS first path agrees with the preamble's when it is trusted and ``|d|`` does not exceed
-8 x STS_CFG.MARGIN. A frame whose STS first path does not agree sets ``fp_attack``, raises the
-ATTACK event and sets RES_FRAME.ATTACK. Its ``fp_sts_valid`` stays clear, so RES_FRAME.STS_VALID
-stays clear, STS_FP_INDEX keeps its earlier value and STS_TS must not be used. A frame that agrees
-sets STS_VALID and no ATTACK. The preamble timestamps are reported in every case. The NVU-1
-First-Path Unit Specification (section 5.2) gives the arithmetic and the reason for the sidelobe
-taps.
+The smallest supported MARGIN is 8 (half a sample, about 30 cm). Genuine frames at every offset and
+angle of arrival of the requirements, on every carrier that SCALE sets, agree within it. A smaller
+MARGIN is accepted by the register but gives no such guarantee.
 
-4 Frame counter
+6 Frame counter
 ===============
 
 The STS frame counter is the committed field STS_FRAME, loaded at every operation start and every
 auto re-arm and never advanced by the hardware, as the NVU-1 Air Format Specification states. A
-missed frame therefore costs only that frame.
+missed frame therefore costs only that frame. The restart of the hunt after an abandon loads the
+same value again, because the active set is not reloaded.
