@@ -232,7 +232,8 @@ The PTO expiry is latched in every phase of the reception and acts only in two p
 the latched expiry fails the reception with PTO in the expiry cycle or in any later hunting cycle,
 unless ``acq_detect`` is asserted in that cycle. An ``sfd_abandon`` that arrives while the expiry is
 latched, or in the expiry cycle, fails the reception with PTO instead of restarting the hunt.
-``sfd_check_pass`` clears the latch. The latch has no other effect, so an expiry while a detection
+``sfd_check_pass`` in RX_TRACK or RX_SFD clears the latch, and in any other phase it is ignored.
+The latch has no other effect, so an expiry while a detection
 check is pending (``sfd_check_pend`` high) never fails the reception, and a genuine detection close
 to the expiry is kept once its check passes. A reception therefore never hunts after H0 + PTO.
 
@@ -271,8 +272,8 @@ no path (NVU-1 SFD Unit Specification). The sequencer alone returns the units to
 host abort, a timeout and an abandon have one owner. An ``sfd_abandon`` in cycle A is taken when all
 the conditions below hold, and is ignored otherwise.
 
-* The phase is RX_TRACK or RX_SFD.
-* No ``sfd_check_pass`` has been seen since the detection.
+* The phase is RX_TRACK or RX_SFD, and ``sfd_confirm`` is low.
+* No ``sfd_check_pass`` has been seen since the detection, cycle A included.
 * No abort and no failure is taken in cycle A. A latched or expiring PTO is such a failure.
 
 A taken abandon has the effects listed in the table below.

@@ -115,6 +115,9 @@ module nvu_top (
   wire [               NVU_TX_LEN_W-1:0] cfg_tx_len;
   wire [                 NVU_APB_DW-1:0] cfg_cfo;
   wire [                 NVU_APB_DW-1:0] cfg_sfd;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                 NVU_APB_DW-1:0] cfg_det;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [                 NVU_CODE_W-1:0] host_code;
   wire [              NVU_SFD_TBL_W-1:0] host_sfd_tbl;
   wire [             NVU_HOST_KEY_W-1:0] host_sts_key;
@@ -144,6 +147,9 @@ module nvu_top (
   wire [                 NVU_TIME_W-1:0] seq_rmarker;
   wire [                 NVU_TIME_W-1:0] seq_sts_ts;
   wire                                   seq_ts_valid;
+  wire                                   seq_sts_valid;
+  wire                                   seq_attack;
+  wire                                   seq_abandon;
 
   // Transmitter
   wire                                   tx_busy;
@@ -221,6 +227,10 @@ module nvu_top (
   wire [             NVU_SFD_PROJ_W-1:0] sfd_proj_i;
   wire [             NVU_SFD_PROJ_W-1:0] sfd_proj_q;
   wire                                   sfd_proj_tpl;
+  wire                                   sfd_check_pend;
+  wire                                   sfd_check_pass;
+  wire                                   sfd_restart;
+  wire                                   sfd_abandon;
 
   // Offset tracker
   wire [                  NVU_NCO_W-1:0] cfo_nco_word;
@@ -232,8 +242,10 @@ module nvu_top (
   wire [                 NVU_LANE_W-1:0] cfo_slip_lane;
   wire [            NVU_HOST_SLIP_W-1:0] cfo_slip_cnt;
   wire [             NVU_HOST_PPM_W-1:0] cfo_ppm;
-  wire [              NVU_CFO_REP_W-1:0] cfo_drift_rx;
-  wire [              NVU_CFO_REP_W-1:0] cfo_drift_sts;
+  wire [              NVU_CFO_REP_W-1:0] cfo_drift_rx_unit;
+  wire [              NVU_CFO_REP_W-1:0] cfo_drift_sts_unit;
+  wire [             NVU_TS_DRIFT_W-1:0] cfo_drift_rx;
+  wire [             NVU_TS_DRIFT_W-1:0] cfo_drift_sts;
   wire                                   cfo_drift_valid;
   wire [              NVU_CFO_REP_W-1:0] cfo_res_mean;
   wire [              NVU_CFO_REP_W-1:0] cfo_res_sts;
@@ -245,15 +257,21 @@ module nvu_top (
 
   // First path
   wire                                   fp_done;
-  wire [           NVU_HOST_INDEX_W-1:0] fp_index;
+  wire [           NVU_HOST_INDEX_W-1:0] fp_index_unit;
+  wire [               NVU_TS_IDX_W-1:0] fp_index;
   wire [             NVU_HOST_AMP_W-1:0] fp_amp;
   wire [             NVU_HOST_AMP_W-1:0] fp_peak;
   wire [             NVU_HOST_AMP_W-1:0] fp_noise;
   wire [               NVU_ACCCNT_W-1:0] fp_acc_count;
   wire [            NVU_HOST_PDOA_W-1:0] fp_pdoa;
-  wire [           NVU_HOST_INDEX_W-1:0] fp_sts_index;
+  wire [           NVU_HOST_INDEX_W-1:0] fp_sts_index_unit;
+  wire [               NVU_TS_IDX_W-1:0] fp_sts_index;
+  wire                                   fp_sts_trust;
   wire                                   fp_sts_valid;
+  // The sequencer decides the attack flag itself
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                                   fp_attack;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                                   fp_sts_rd;
   wire [              NVU_FP_STS_AW-1:0] fp_sts_addr;
 
@@ -351,6 +369,7 @@ module nvu_top (
       .cfg_tx_len       (cfg_tx_len),
       .cfg_cfo          (cfg_cfo),
       .cfg_sfd          (cfg_sfd),
+      .cfg_det          (cfg_det),
       .host_code        (host_code),
       .host_sfd_tbl     (host_sfd_tbl),
       .host_sts_key     (host_sts_key),
@@ -368,7 +387,11 @@ module nvu_top (
       .seq_rmarker      (seq_rmarker),
       .seq_sts_ts       (seq_sts_ts),
       .seq_ts_valid     (seq_ts_valid),
+      .seq_sts_valid    (seq_sts_valid),
+      .seq_attack       (seq_attack),
+      .seq_abandon      (seq_abandon),
       .seq_frame_end    (seq_frame_end),
+      .sfd_restart      (sfd_restart),
       .rfe_clip_cnt     (rfe_clip_cnt),
       .rfe_gain         (afe_gain),
       .rfe_gain_step    (rfe_gain_step),
@@ -382,8 +405,6 @@ module nvu_top (
       .fp_done          (fp_done),
       .fp_index         (fp_index),
       .fp_sts_index     (fp_sts_index),
-      .fp_sts_valid     (fp_sts_valid),
-      .fp_attack        (fp_attack),
       .fp_amp           (fp_amp),
       .fp_peak          (fp_peak),
       .fp_noise         (fp_noise),
@@ -437,6 +458,7 @@ module nvu_top (
       .cfg_sfdto       (cfg_sfdto),
       .cfg_fto         (cfg_fto),
       .cfg_cir_peak    (cfg_cir_peak),
+      .cfg_sts_margin  (cfg_sts_margin),
       .tx_busy         (tx_busy),
       .tx_done         (tx_done),
       .acq_detect      (acq_detect),
@@ -444,14 +466,16 @@ module nvu_top (
       .sfd_commit      (sfd_commit),
       .sfd_confirm     (sfd_confirm),
       .sfd_cancel      (sfd_cancel),
+      .sfd_check_pend  (sfd_check_pend),
+      .sfd_check_pass  (sfd_check_pass),
+      .sfd_abandon     (sfd_abandon),
       .sfd_rmarker     (sfd_rmarker),
       .cir_idle        (&cir_idle),
       .cir_dsp_done    (&cir_dsp_done),
       .fp_done         (fp_done),
       .fp_index        (fp_index),
       .fp_sts_index    (fp_sts_index),
-      .fp_sts_valid    (fp_sts_valid),
-      .fp_attack       (fp_attack),
+      .fp_sts_trust    (fp_sts_trust),
       .sts_done        (sts_done),
       .dem_phr_valid   (dem_phr_valid),
       .dem_phr_err     (dem_phr_err),
@@ -466,6 +490,7 @@ module nvu_top (
       .seq_time        (seq_time),
       .seq_phase       (seq_phase),
       .seq_abort       (seq_abort),
+      .seq_abandon     (seq_abandon),
       .seq_cfg_load    (seq_cfg_load),
       .seq_tx_start    (seq_tx_start),
       .seq_tx_lane     (seq_tx_lane),
@@ -481,6 +506,8 @@ module nvu_top (
       .seq_rmarker     (seq_rmarker),
       .seq_sts_ts      (seq_sts_ts),
       .seq_ts_valid    (seq_ts_valid),
+      .seq_sts_valid   (seq_sts_valid),
+      .seq_attack      (seq_attack),
       .seq_busy        (seq_busy),
       .afe_tx_en       (afe_tx_en),
       .afe_rx_en       (afe_rx_en)
@@ -701,6 +728,13 @@ module nvu_top (
       .sfd_acc_wt     (sfd_acc_wt)
   );
 
+  // The detection check is not built into nvu_sfd yet, so no check is pending, passes,
+  // re-centres or abandons, and DET_CFG has no reader
+  assign sfd_check_pend = 1'b0;
+  assign sfd_check_pass = 1'b0;
+  assign sfd_restart = 1'b0;
+  assign sfd_abandon = 1'b0;
+
   // ==========================================================================
   // Offset tracker
   // ==========================================================================
@@ -752,10 +786,22 @@ module nvu_top (
       .cfo_res_span   (cfo_res_span),
       .cfo_res_sts    (cfo_res_sts),
       .cfo_res_valid  (cfo_res_valid),
-      .cfo_drift_rx   (cfo_drift_rx),
-      .cfo_drift_sts  (cfo_drift_sts),
+      .cfo_drift_rx   (cfo_drift_rx_unit),
+      .cfo_drift_sts  (cfo_drift_sts_unit),
       .cfo_drift_valid(cfo_drift_valid)
   );
+
+  // Drift terms at 1/128 sample, extended to 1/1024 sample
+  assign cfo_drift_rx = {
+    {(NVU_TS_DRIFT_W - NVU_CFO_REP_W - NVU_TS_XFRAC) {cfo_drift_rx_unit[NVU_CFO_REP_W-1]}},
+    cfo_drift_rx_unit,
+    {NVU_TS_XFRAC{1'b0}}
+  };
+  assign cfo_drift_sts = {
+    {(NVU_TS_DRIFT_W - NVU_CFO_REP_W - NVU_TS_XFRAC) {cfo_drift_sts_unit[NVU_CFO_REP_W-1]}},
+    cfo_drift_sts_unit,
+    {NVU_TS_XFRAC{1'b0}}
+  };
 
   // ==========================================================================
   // First path
@@ -789,16 +835,22 @@ module nvu_top (
       .fp_sts_rd     (fp_sts_rd),
       .fp_sts_addr   (fp_sts_addr),
       .fp_done       (fp_done),
-      .fp_index      (fp_index),
+      .fp_index      (fp_index_unit),
       .fp_amp        (fp_amp),
       .fp_peak       (fp_peak),
       .fp_noise      (fp_noise),
       .fp_acc_count  (fp_acc_count),
       .fp_pdoa       (fp_pdoa),
-      .fp_sts_index  (fp_sts_index),
+      .fp_sts_index  (fp_sts_index_unit),
       .fp_sts_valid  (fp_sts_valid),
       .fp_attack     (fp_attack)
   );
+
+  // Indices at 1/128 sample, extended to 1/1024 sample. The STS path counts as trusted only
+  // where nvu_fp also found it in agreement.
+  assign fp_index = {fp_index_unit, {NVU_TS_XFRAC{1'b0}}};
+  assign fp_sts_index = {fp_sts_index_unit, {NVU_TS_XFRAC{1'b0}}};
+  assign fp_sts_trust = fp_sts_valid;
 
   // ==========================================================================
   // Acquisition

@@ -135,6 +135,7 @@
 #define NVU_REG_RX_INFO          0x1A0u
 #define NVU_REG_ACQ_NOISE        0x1A4u
 #define NVU_REG_RS_CORR          0x1A8u
+#define NVU_REG_DET_STAT         0x1ACu
 #define NVU_RES_NUM_LSB          0u
 #define NVU_RES_NUM_W            16u
 #define NVU_RES_IS_TX            16u
@@ -154,6 +155,9 @@
 #define NVU_RX_INFO_PHR          17u
 #define NVU_RX_INFO_PHR_ERR      18u
 #define NVU_RX_INFO_PAY_ERR      19u
+#define NVU_DET_RECENTRE_LSB     0u
+#define NVU_DET_ABANDON_LSB      8u
+#define NVU_DET_COUNT_W          8u
 #define NVU_WIN_TX_BUF           0x1000u
 #define NVU_WIN_RX_BUF           0x1400u
 #define NVU_WIN_CIR0             0x2000u

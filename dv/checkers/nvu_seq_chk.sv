@@ -15,17 +15,23 @@ module nvu_seq_chk (
     input logic [39:0] cfg_dx_time,
     input logic [15:0] cfg_tx_ant_dly,
     input logic [15:0] cfg_rx_ant_dly,
+    input logic [ 1:0] cfg_sts_segs,
+    input logic [31:0] cfg_pto,
     input logic [ 8:0] cfg_cir_peak,
+    input logic [ 7:0] cfg_sts_margin,
     input logic        tx_busy,
     input logic        fp_done,
-    input logic [15:0] fp_index,
-    input logic [15:0] fp_sts_index,
-    input logic [15:0] cfo_drift_rx,
-    input logic [15:0] cfo_drift_sts,
+    input logic [18:0] fp_index,
+    input logic [18:0] fp_sts_index,
+    input logic        fp_sts_trust,
+    input logic [18:0] cfo_drift_rx,
+    input logic [18:0] cfo_drift_sts,
     input logic        cfo_drift_valid,
     input logic [39:0] seq_time,
     input logic [ 3:0] seq_phase,
     input logic        seq_abort,
+    input logic        seq_abandon,
+    input logic        seq_cfg_load,
     input logic        seq_tx_start,
     input logic [ 2:0] seq_tx_lane,
     input logic        seq_rx_start,
@@ -36,6 +42,8 @@ module nvu_seq_chk (
     input logic [39:0] seq_rmarker,
     input logic [39:0] seq_sts_ts,
     input logic        seq_ts_valid,
+    input logic        seq_sts_valid,
+    input logic        seq_attack,
     input logic        seq_busy,
     input logic        afe_tx_en,
     input logic        afe_rx_en
@@ -57,12 +65,19 @@ module nvu_seq_chk (
   logic        abort_pending;
   int          abort_age;
   logic [39:0] cap_rmarker;
-  logic [39:0] cap_rx_ofs;
-  logic [39:0] cap_sts_ofs;
-  logic [39:0] cap_rx_drift;
-  logic [39:0] cap_sts_drift;
+  longint      cap_rx_fp;
+  longint      cap_sts_fp;
+  longint      cap_ant;
+  logic        cap_trust;
+  logic        cap_sts_on;
+  longint      cap_rx_drift;
+  longint      cap_sts_drift;
   logic        fp_pending;
   logic        drift_taken;
+  logic        restart_seen;
+  logic        hunt_armed;
+  longint      hunt_age;
+  longint      hunt_pto;
 
   function automatic logic [39:0] shr_span(input logic prf, input logic code_len,
                                            input logic sfd_len, input logic [12:0] psr);
@@ -73,8 +88,20 @@ module nvu_seq_chk (
     return 40'd128 * count * symbol;
   endfunction
 
-  function automatic logic [39:0] sext16(input logic [15:0] value);
-    return {{24{value[15]}}, value};
+  function automatic longint drift_value(input logic [18:0] value);
+    return longint'($signed(value));
+  endfunction
+
+  // Offset at 1/1024 sample, rounded half up to the time unit
+  function automatic logic [39:0] stamp(input logic [39:0] rmarker, input longint offset,
+                                        input longint ant);
+    longint units;
+    units = (offset + 4) >>> 3;
+    return rmarker + 40'(units) - 40'(ant);
+  endfunction
+
+  function automatic longint magnitude(input longint value);
+    return value < 0 ? -value : value;
   endfunction
 
   assign started = (host_cmd_tx ^ host_cmd_rx) && !host_cmd_abort && !seq_busy;
@@ -89,12 +116,19 @@ module nvu_seq_chk (
       abort_pending <= 1'b0;
       abort_age     <= 0;
       cap_rmarker   <= '0;
-      cap_rx_ofs    <= '0;
-      cap_sts_ofs   <= '0;
-      cap_rx_drift  <= '0;
-      cap_sts_drift <= '0;
+      cap_rx_fp     <= 0;
+      cap_sts_fp    <= 0;
+      cap_ant       <= 0;
+      cap_trust     <= 1'b0;
+      cap_sts_on    <= 1'b0;
+      cap_rx_drift  <= 0;
+      cap_sts_drift <= 0;
       fp_pending    <= 1'b0;
       drift_taken   <= 1'b0;
+      restart_seen  <= 1'b0;
+      hunt_armed    <= 1'b0;
+      hunt_age      <= 0;
+      hunt_pto      <= 0;
     end else begin
       if (started) begin
         take_delayed <= host_cmd_delayed;
@@ -120,20 +154,39 @@ module nvu_seq_chk (
                                                        NVU_PH_RX_DATA, NVU_PH_RX_END}) begin
         fp_pending <= 1'b1;
         cap_rmarker <= seq_rmarker;
-        cap_rx_ofs <= 40'(fp_index) - 40'(128 * cfg_cir_peak) - 40'(cfg_rx_ant_dly);
-        cap_sts_ofs <= 40'(fp_sts_index) - 40'(128 * cfg_cir_peak) - 40'(cfg_rx_ant_dly);
+        cap_rx_fp <= longint'(fp_index) - 1024 * longint'(cfg_cir_peak);
+        cap_sts_fp <= longint'(fp_sts_index) - 1024 * longint'(cfg_cir_peak);
+        cap_ant <= longint'(cfg_rx_ant_dly);
+        cap_trust <= fp_sts_trust;
+        cap_sts_on <= cfg_sts_segs != 2'd0;
       end
 
       // Drift terms in the first cycle from the first path on in which they are valid
       if (cfo_drift_valid && !drift_taken && (fp_pending || (fp_done && seq_phase inside {
           NVU_PH_RX_STS, NVU_PH_RX_PHR, NVU_PH_RX_DATA, NVU_PH_RX_END}))) begin
         drift_taken   <= 1'b1;
-        cap_rx_drift  <= sext16(cfo_drift_rx);
-        cap_sts_drift <= sext16(cfo_drift_sts);
+        cap_rx_drift  <= drift_value(cfo_drift_rx);
+        cap_sts_drift <= drift_value(cfo_drift_sts);
       end
       if (seq_phase == NVU_PH_IDLE || seq_phase == NVU_PH_ABORT || seq_phase == NVU_PH_REARM) begin
         fp_pending  <= 1'b0;
         drift_taken <= 1'b0;
+      end
+
+      // Cycles since the first hunting cycle of the operation or of its latest re-arm. The
+      // restart after an abandon does not move it.
+      if (seq_abandon) restart_seen <= 1'b1;
+      if (seq_rx_start && !restart_seen) begin
+        hunt_armed <= 1'b1;
+        hunt_age   <= 0;
+        hunt_pto   <= longint'(cfg_pto);
+      end else if (hunt_armed) begin
+        hunt_age <= hunt_age + 1;
+      end
+      if (seq_rx_start) restart_seen <= 1'b0;
+      if (seq_phase == NVU_PH_IDLE || seq_phase == NVU_PH_ABORT || seq_cfg_load) begin
+        hunt_armed   <= 1'b0;
+        restart_seen <= 1'b0;
       end
     end
   end
@@ -162,8 +215,27 @@ module nvu_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       abort_seen && seq_phase != NVU_PH_ABORT |-> seq_abort);
 
+  a_abort_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_abort |-> (abort_seen && seq_phase != NVU_PH_ABORT) || seq_abandon);
+
   a_abort_single :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_abort |=> !seq_abort);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_abort && !seq_abandon |=> !seq_abort);
+
+  // ==========================================================================
+  // Abandon
+  // ==========================================================================
+  a_abandon_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_abandon |-> seq_phase == NVU_PH_REARM && afe_rx_en && seq_abort);
+
+  a_abandon_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_abandon |-> !seq_rx_start [* NVU_ABORT_BOUND]);
+
+  a_pto_hunt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_phase == NVU_PH_RX_HUNT && hunt_armed && hunt_pto != 0 |-> hunt_age <= hunt_pto);
 
   a_abort_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -226,8 +298,14 @@ module nvu_seq_chk (
   a_ts_rx :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_ts_valid |-> fp_pending && drift_taken &&
-      seq_rx_ts == cap_rmarker + cap_rx_ofs + cap_rx_drift &&
-      seq_sts_ts == cap_rmarker + cap_sts_ofs + cap_sts_drift);
+      seq_rx_ts == stamp(cap_rmarker, cap_rx_fp + cap_rx_drift, cap_ant) &&
+      seq_sts_ts == stamp(cap_rmarker, cap_sts_fp + cap_sts_drift, cap_ant));
+
+  a_ts_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_ts_valid |-> seq_sts_valid == (cap_sts_on && cap_trust && magnitude(
+      (cap_sts_fp + cap_sts_drift) - (cap_rx_fp + cap_rx_drift)) <= 64 * longint'(cfg_sts_margin)) &&
+      seq_attack == (cap_sts_on && !seq_sts_valid));
 
   a_ts_wait :
   assert property (@(posedge clk) disable iff (!rst_n)

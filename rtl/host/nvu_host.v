@@ -54,6 +54,7 @@ module nvu_host (
     cfg_tx_len,
     cfg_cfo,
     cfg_sfd,
+    cfg_det,
     host_code,
     host_sfd_tbl,
     host_sts_key,
@@ -71,7 +72,11 @@ module nvu_host (
     seq_rmarker,
     seq_sts_ts,
     seq_ts_valid,
+    seq_sts_valid,
+    seq_attack,
+    seq_abandon,
     seq_frame_end,
+    sfd_restart,
     rfe_clip_cnt,
     rfe_gain,
     rfe_gain_step,
@@ -85,8 +90,6 @@ module nvu_host (
     fp_done,
     fp_index,
     fp_sts_index,
-    fp_sts_valid,
-    fp_attack,
     fp_amp,
     fp_peak,
     fp_noise,
@@ -186,6 +189,7 @@ module nvu_host (
   output wire [NVU_TX_LEN_W-1:0] cfg_tx_len;
   output wire [NVU_APB_DW-1:0] cfg_cfo;
   output wire [NVU_APB_DW-1:0] cfg_sfd;
+  output wire [NVU_APB_DW-1:0] cfg_det;
   output wire [NVU_CODE_W-1:0] host_code;
   output wire [NVU_SFD_TBL_W-1:0] host_sfd_tbl;
   output wire [NVU_HOST_KEY_W-1:0] host_sts_key;
@@ -205,7 +209,11 @@ module nvu_host (
   input wire [NVU_TIME_W-1:0] seq_rmarker;
   input wire [NVU_TIME_W-1:0] seq_sts_ts;
   input wire seq_ts_valid;
+  input wire seq_sts_valid;
+  input wire seq_attack;
+  input wire seq_abandon;
   input wire seq_frame_end;
+  input wire sfd_restart;
 
   // Per-frame statistics
   input wire [NVU_CHAINS*NVU_COUNT_W-1:0] rfe_clip_cnt;
@@ -219,10 +227,8 @@ module nvu_host (
   input wire cir_pub_valid;
   input wire sts_cir_sat;
   input wire fp_done;
-  input wire [NVU_HOST_INDEX_W-1:0] fp_index;
-  input wire [NVU_HOST_INDEX_W-1:0] fp_sts_index;
-  input wire fp_sts_valid;
-  input wire fp_attack;
+  input wire [NVU_TS_IDX_W-1:0] fp_index;
+  input wire [NVU_TS_IDX_W-1:0] fp_sts_index;
   input wire [NVU_HOST_AMP_W-1:0] fp_amp;
   input wire [NVU_HOST_AMP_W-1:0] fp_peak;
   input wire [NVU_HOST_AMP_W-1:0] fp_noise;
@@ -365,6 +371,7 @@ module nvu_host (
       .cfg_tx_len      (cfg_tx_len),
       .cfg_cfo         (cfg_cfo),
       .cfg_sfd         (cfg_sfd),
+      .cfg_det         (cfg_det),
       .host_code       (host_code),
       .host_sfd_tbl    (host_sfd_tbl),
       .host_sts_key    (host_sts_key),
@@ -442,7 +449,11 @@ module nvu_host (
       .seq_rmarker   (seq_rmarker),
       .seq_sts_ts    (seq_sts_ts),
       .seq_ts_valid  (seq_ts_valid),
+      .seq_sts_valid (seq_sts_valid),
+      .seq_attack    (seq_attack),
+      .seq_abandon   (seq_abandon),
       .seq_frame_end (seq_frame_end),
+      .sfd_restart   (sfd_restart),
       .rfe_clip_cnt  (rfe_clip_cnt),
       .rfe_gain      (rfe_gain),
       .rfe_gain_step (rfe_gain_step),
@@ -455,8 +466,6 @@ module nvu_host (
       .fp_done       (fp_done),
       .fp_index      (fp_index),
       .fp_sts_index  (fp_sts_index),
-      .fp_sts_valid  (fp_sts_valid),
-      .fp_attack     (fp_attack),
       .fp_amp        (fp_amp),
       .fp_peak       (fp_peak),
       .fp_noise      (fp_noise),

@@ -76,7 +76,7 @@ module nvu_host_apb (
   wire in_window = in_tx_buf | in_rx_buf | in_cir;
 
   wire in_tables = word_addr >= NVU_REG_STS_KEY0 && word_addr <= NVU_REG_SFD_TABLE;
-  wire in_results = word_addr >= NVU_REG_RES_FRAME && word_addr <= NVU_REG_RS_CORR;
+  wire in_results = word_addr >= NVU_REG_RES_FRAME && word_addr <= NVU_REG_DET_STAT;
 
   wire both_starts = pwdata[NVU_CTRL_TX_START] & pwdata[NVU_CTRL_RX_START];
   wire [NVU_PSR_W-1:0] psr_value = pwdata[NVU_PSR_W-1:0];
@@ -112,7 +112,7 @@ module nvu_host_apb (
       NVU_REG_MODE, NVU_REG_DX_TIME_LO, NVU_REG_DX_TIME_HI, NVU_REG_ANT_DLY, NVU_REG_PTO,
       NVU_REG_SFDTO, NVU_REG_FTO, NVU_REG_NCO_INIT, NVU_REG_AGC_CFG, NVU_REG_DC_CFG,
       NVU_REG_CIR_CFG, NVU_REG_FP_CFG, NVU_REG_STS_CFG, NVU_REG_STS_FRAME, NVU_REG_TX_LEN,
-      NVU_REG_CFO_CFG, NVU_REG_SFD_CFG: begin
+      NVU_REG_CFO_CFG, NVU_REG_SFD_CFG, NVU_REG_DET_CFG: begin
         reg_writable = 1'b1;
       end
       default: begin

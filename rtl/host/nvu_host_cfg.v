@@ -53,6 +53,7 @@ module nvu_host_cfg (
     cfg_tx_len,
     cfg_cfo,
     cfg_sfd,
+    cfg_det,
     host_code,
     host_sfd_tbl,
     host_sts_key,
@@ -119,6 +120,7 @@ module nvu_host_cfg (
   output wire [NVU_TX_LEN_W-1:0] cfg_tx_len;
   output wire [NVU_APB_DW-1:0] cfg_cfo;
   output wire [NVU_APB_DW-1:0] cfg_sfd;
+  output wire [NVU_APB_DW-1:0] cfg_det;
   output wire [NVU_CODE_W-1:0] host_code;
   output wire [NVU_SFD_TBL_W-1:0] host_sfd_tbl;
   output wire [127:0] host_sts_key;
@@ -128,6 +130,7 @@ module nvu_host_cfg (
   localparam integer DX_LO_W = NVU_APB_DW - NVU_SUB_W;
   localparam integer DX_HI_W = NVU_TIME_W - NVU_APB_DW;
   localparam integer SFD_CFG_W = NVU_SFD_SOFT_LSB + NVU_SFD_SOFT_W;
+  localparam integer DET_CFG_W = NVU_DET_SYMS_LSB + NVU_DET_SYMS_W;
 
   // ==========================================================================
   // Packed set layout
@@ -138,7 +141,7 @@ module nvu_host_cfg (
       3 * NVU_TIMEOUT_W + NVU_NCO_W + 1 + NVU_GAIN_W + 2 * NVU_AGC_LEVEL_W + NVU_DC_SHIFT_W +
       NVU_M_W + NVU_ACQ_CFAR_W + NVU_TAP_W + NVU_CIR_SHIFT_W + 2 * NVU_FP_FIELD_W +
       NVU_STS_OFFSET_W + NVU_STS_MARGIN_W + NVU_STS_PNR_W + NVU_APB_DW + NVU_TX_LEN_W +
-      NVU_APB_DW + SFD_CFG_W;
+      NVU_APB_DW + SFD_CFG_W + DET_CFG_W;
 
   // Reset values
   localparam [NVU_PSR_W-1:0] PSR_RESET = 13'd64;
@@ -180,7 +183,8 @@ module nvu_host_cfg (
     {NVU_APB_DW{1'b0}},
     {NVU_TX_LEN_W{1'b0}},
     {NVU_APB_DW{1'b0}},
-    {SFD_CFG_W{1'b0}}
+    {SFD_CFG_W{1'b0}},
+    {DET_CFG_W{1'b0}}
   };
 
   // ==========================================================================
@@ -213,6 +217,7 @@ module nvu_host_cfg (
   reg [NVU_TX_LEN_W-1:0] tx_len_q;
   reg [NVU_APB_DW-1:0] cfo_q;
   reg [SFD_CFG_W-1:0] sfd_q;
+  reg [DET_CFG_W-1:0] det_q;
 
   wire [CFG_W-1:0] shadow_set = {
     mode_q,
@@ -241,19 +246,20 @@ module nvu_host_cfg (
     sts_frame_q,
     tx_len_q,
     cfo_q,
-    sfd_q
+    sfd_q,
+    det_q
   };
 
   wire ctrl_wr = reg_wr & (reg_wr_addr == NVU_REG_CTRL);
   wire commit = ctrl_wr & reg_wdata[NVU_CTRL_COMMIT];
-  wire shadow_wr = reg_wr & (reg_wr_addr >= NVU_REG_MODE) & (reg_wr_addr <= NVU_REG_SFD_CFG);
+  wire shadow_wr = reg_wr & (reg_wr_addr >= NVU_REG_MODE) & (reg_wr_addr <= NVU_REG_DET_CFG);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       {mode_q, psr_q, dx_hi_q, dx_lo_q, ant_dly_q, pto_q, sfdto_q, fto_q, nco_init_q, agc_en_q,
        agc_init_q, agc_high_q, agc_low_q, dc_shift_q, acq_m_q, acq_cfar_q, cir_peak_q, cir_shift_q,
        fp_noise_q, fp_peak_q, sts_offset_q, sts_margin_q, sts_pnr_q, sts_frame_q, tx_len_q, cfo_q,
-       sfd_q} <= CFG_RESET;
+       sfd_q, det_q} <= CFG_RESET;
     end else if (reg_wr) begin
       case (reg_wr_addr)
         NVU_REG_MODE:       mode_q <= reg_wdata[NVU_MODE_W-1:0];
@@ -293,6 +299,7 @@ module nvu_host_cfg (
         NVU_REG_TX_LEN:     tx_len_q <= reg_wdata[NVU_TX_LEN_W-1:0];
         NVU_REG_CFO_CFG:    cfo_q <= reg_wdata;
         NVU_REG_SFD_CFG:    sfd_q <= reg_wdata[SFD_CFG_W-1:0];
+        NVU_REG_DET_CFG:    det_q <= reg_wdata[DET_CFG_W-1:0];
         default:            ;
       endcase
     end
@@ -306,6 +313,7 @@ module nvu_host_cfg (
   reg [CFG_W-1:0] active_q;
   wire [DX_W-1:0] active_dx_time;
   wire [SFD_CFG_W-1:0] active_sfd;
+  wire [DET_CFG_W-1:0] active_det;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -329,11 +337,12 @@ module nvu_host_cfg (
           cfg_fto, cfg_nco_init, cfg_agc_en, cfg_agc_init, cfg_agc_high, cfg_agc_low, cfg_dc_shift,
           cfg_acq_m, cfg_acq_cfar, cfg_cir_peak, cfg_cir_shift, cfg_fp_noise, cfg_fp_peak,
           cfg_sts_offset, cfg_sts_margin, cfg_sts_pnr, cfg_sts_frame, cfg_tx_len, cfg_cfo,
-          active_sfd} = active_q;
+          active_sfd, active_det} = active_q;
 
   assign cfg_dx_time = {active_dx_time, {NVU_SUB_W{1'b0}}};
   // SFD_CFG fills the whole word
   assign cfg_sfd = active_sfd;
+  assign cfg_det = {{(NVU_APB_DW - DET_CFG_W) {1'b0}}, active_det};
 
   // ==========================================================================
   // Commands
@@ -467,6 +476,7 @@ module nvu_host_cfg (
       NVU_REG_TX_LEN:     rd_data[NVU_TX_LEN_W-1:0] = tx_len_q;
       NVU_REG_CFO_CFG:    rd_data = cfo_q;
       NVU_REG_SFD_CFG:    rd_data[SFD_CFG_W-1:0] = sfd_q;
+      NVU_REG_DET_CFG:    rd_data[DET_CFG_W-1:0] = det_q;
       NVU_REG_SFD_TABLE:  rd_data[NVU_SFD_TBL_W-1:0] = sfd_tbl_q;
       default: begin
         if (rd_addr[NVU_APB_AW-1:5] == NVU_REG_CODE0[NVU_APB_AW-1:5]) begin

@@ -20,7 +20,11 @@ module nvu_host_res (
     seq_rmarker,
     seq_sts_ts,
     seq_ts_valid,
+    seq_sts_valid,
+    seq_attack,
+    seq_abandon,
     seq_frame_end,
+    sfd_restart,
     rfe_clip_cnt,
     rfe_gain,
     rfe_gain_step,
@@ -33,8 +37,6 @@ module nvu_host_res (
     fp_done,
     fp_index,
     fp_sts_index,
-    fp_sts_valid,
-    fp_attack,
     fp_amp,
     fp_peak,
     fp_noise,
@@ -87,7 +89,13 @@ module nvu_host_res (
   input wire [NVU_TIME_W-1:0] seq_rmarker;
   input wire [NVU_TIME_W-1:0] seq_sts_ts;
   input wire seq_ts_valid;
+  input wire seq_sts_valid;
+  input wire seq_attack;
+  input wire seq_abandon;
   input wire seq_frame_end;
+
+  // Detection check events
+  input wire sfd_restart;
 
   // Per-frame statistics
   input wire [NVU_CHAINS*NVU_COUNT_W-1:0] rfe_clip_cnt;
@@ -100,10 +108,8 @@ module nvu_host_res (
   input wire cir_pub;
   input wire sts_cir_sat;
   input wire fp_done;
-  input wire [NVU_HOST_INDEX_W-1:0] fp_index;
-  input wire [NVU_HOST_INDEX_W-1:0] fp_sts_index;
-  input wire fp_sts_valid;
-  input wire fp_attack;
+  input wire [NVU_TS_IDX_W-1:0] fp_index;
+  input wire [NVU_TS_IDX_W-1:0] fp_sts_index;
   input wire [NVU_HOST_AMP_W-1:0] fp_amp;
   input wire [NVU_HOST_AMP_W-1:0] fp_peak;
   input wire [NVU_HOST_AMP_W-1:0] fp_noise;
@@ -148,8 +154,8 @@ module nvu_host_res (
   assign host_pub_en = owner;
   wire                         take_ts = owner & seq_ts_valid;
   wire                         take_fp = owner & fp_done;
-  // fp_sts_valid holds until the next fp_done, so only the fp_done cycle counts
-  wire                         take_sts = owner & fp_done & fp_sts_valid;
+  wire                         take_sts = take_ts & seq_sts_valid;
+  wire                         take_attack = take_ts & seq_attack;
   wire                         take_stats = owner & seq_frame_end;
 
   // The statistics are taken NVU_HOST_STAT_DLY cycles after the end, so that the clip counts
@@ -214,14 +220,14 @@ module nvu_host_res (
         res_fp_valid_q    <= take_fp;
         res_stats_valid_q <= 1'b0;
         res_sts_valid_q   <= take_sts;
-        res_attack_q      <= (take_fp | take_sts) & fp_attack;
+        res_attack_q      <= take_attack;
         res_failed_q      <= seq_res_failed;
       end else begin
         res_ts_valid_q    <= res_ts_valid_q | take_ts;
         res_fp_valid_q    <= res_fp_valid_q | take_fp;
         res_stats_valid_q <= res_stats_valid_q | take_stats_late;
         res_sts_valid_q   <= res_sts_valid_q | take_sts;
-        res_attack_q      <= res_attack_q | ((take_fp | take_sts) & fp_attack);
+        res_attack_q      <= res_attack_q | take_attack;
         res_failed_q      <= res_failed_q | (take_stats & seq_res_failed);
       end
     end
@@ -268,9 +274,27 @@ module nvu_host_res (
     end
   end
 
-  // First path
+  // First path, rounded half up to 1/128 sample and limited to the register
+  localparam integer INDEX_SUM_W = NVU_TS_IDX_W + 1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [NVU_HOST_INDEX_W-1:0] index_round;
+    input [NVU_TS_IDX_W-1:0] index;
+    reg [INDEX_SUM_W-1:0] sum;
+    begin
+      sum = {1'b0, index} + {{(INDEX_SUM_W - NVU_TS_XFRAC) {1'b0}}, 1'b1, {(NVU_TS_XFRAC - 1) {1'b0}}};
+      if (|sum[INDEX_SUM_W-1:NVU_TS_XFRAC+NVU_HOST_INDEX_W]) begin
+        index_round = {NVU_HOST_INDEX_W{1'b1}};
+      end else begin
+        index_round = sum[NVU_TS_XFRAC+:NVU_HOST_INDEX_W];
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   reg [NVU_HOST_INDEX_W-1:0] fp_index_q;
   reg [NVU_HOST_INDEX_W-1:0] sts_fp_index_q;
+  reg [NVU_HOST_INDEX_W-1:0] sts_fp_pend_q;
   reg [  NVU_HOST_AMP_W-1:0] fp_amp_q;
   reg [  NVU_HOST_AMP_W-1:0] peak_amp_q;
   reg [  NVU_HOST_AMP_W-1:0] noise_q;
@@ -280,21 +304,24 @@ module nvu_host_res (
     if (!rst_n) begin
       fp_index_q     <= {NVU_HOST_INDEX_W{1'b0}};
       sts_fp_index_q <= {NVU_HOST_INDEX_W{1'b0}};
+      sts_fp_pend_q  <= {NVU_HOST_INDEX_W{1'b0}};
       fp_amp_q       <= {NVU_HOST_AMP_W{1'b0}};
       peak_amp_q     <= {NVU_HOST_AMP_W{1'b0}};
       noise_q        <= {NVU_HOST_AMP_W{1'b0}};
       pdoa_q         <= {NVU_HOST_PDOA_W{1'b0}};
     end else begin
+      // The STS index waits for the agreement, which comes with the timestamps
       if (take_fp) begin
-        fp_index_q <= fp_index;
-        fp_amp_q   <= fp_amp;
-        peak_amp_q <= fp_peak;
-        noise_q    <= fp_noise;
-        pdoa_q     <= fp_pdoa;
+        fp_index_q    <= index_round(fp_index);
+        sts_fp_pend_q <= index_round(fp_sts_index);
+        fp_amp_q      <= fp_amp;
+        peak_amp_q    <= fp_peak;
+        noise_q       <= fp_noise;
+        pdoa_q        <= fp_pdoa;
       end
 
       if (take_sts) begin
-        sts_fp_index_q <= fp_sts_index;
+        sts_fp_index_q <= sts_fp_pend_q;
       end
     end
   end
@@ -320,6 +347,34 @@ module nvu_host_res (
     end
   endgenerate
 
+  // Re-centres and abandons of the operation, closed at its end
+  reg [NVU_DET_COUNT_W-1:0] recentre_cnt_q;
+  reg [NVU_DET_COUNT_W-1:0] abandon_cnt_q;
+  reg [NVU_DET_COUNT_W-1:0] recentre_end_q;
+  reg [NVU_DET_COUNT_W-1:0] abandon_end_q;
+
+  wire [NVU_DET_COUNT_W-1:0] recentre_now = recentre_cnt_q +
+      {{(NVU_DET_COUNT_W - 1) {1'b0}}, sfd_restart & ~&recentre_cnt_q};
+  wire [NVU_DET_COUNT_W-1:0] abandon_now = abandon_cnt_q +
+      {{(NVU_DET_COUNT_W - 1) {1'b0}}, seq_abandon & ~&abandon_cnt_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recentre_cnt_q <= {NVU_DET_COUNT_W{1'b0}};
+      abandon_cnt_q  <= {NVU_DET_COUNT_W{1'b0}};
+      recentre_end_q <= {NVU_DET_COUNT_W{1'b0}};
+      abandon_end_q  <= {NVU_DET_COUNT_W{1'b0}};
+    end else if (seq_frame_end) begin
+      recentre_cnt_q <= {NVU_DET_COUNT_W{1'b0}};
+      abandon_cnt_q  <= {NVU_DET_COUNT_W{1'b0}};
+      recentre_end_q <= recentre_now;
+      abandon_end_q  <= abandon_now;
+    end else begin
+      recentre_cnt_q <= recentre_now;
+      abandon_cnt_q  <= abandon_now;
+    end
+  end
+
   // Frame-end statistics
   reg [              NVU_ACCCNT_W-1:0] acc_count_q;
   reg [              NVU_ACCCNT_W-1:0] skip_count_q;
@@ -338,6 +393,8 @@ module nvu_host_res (
   reg                                  rx_pay_err_q;
   reg [       NVU_HOST_RS_FIXED_W-1:0] rs_fixed_q;
   reg [            NVU_HOST_AMP_W-1:0] acq_noise_q;
+  reg [           NVU_DET_COUNT_W-1:0] recentre_q;
+  reg [           NVU_DET_COUNT_W-1:0] abandon_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -358,6 +415,8 @@ module nvu_host_res (
       rx_pay_err_q <= 1'b0;
       rs_fixed_q   <= {NVU_HOST_RS_FIXED_W{1'b0}};
       acq_noise_q  <= {NVU_HOST_AMP_W{1'b0}};
+      recentre_q   <= {NVU_DET_COUNT_W{1'b0}};
+      abandon_q    <= {NVU_DET_COUNT_W{1'b0}};
     end else if (take_stats_late & ~open_taken) begin
       acc_count_q  <= fp_acc_count;
       skip_count_q <= cir_skip_count;
@@ -376,6 +435,8 @@ module nvu_host_res (
       rx_pay_err_q <= dem_pay_err;
       rs_fixed_q   <= dem_rs_fixed;
       acq_noise_q  <= acq_noise;
+      recentre_q   <= recentre_end_q;
+      abandon_q    <= abandon_end_q;
     end
   end
 
@@ -502,6 +563,10 @@ module nvu_host_res (
       end
       NVU_REG_RS_CORR:      rd_data[NVU_HOST_RS_FIXED_W-1:0] = rs_fixed_q;
       NVU_REG_ACQ_NOISE:    rd_data[NVU_HOST_AMP_W-1:0] = acq_noise_q;
+      NVU_REG_DET_STAT: begin
+        rd_data[NVU_DET_RECENTRE_LSB+:NVU_DET_COUNT_W] = recentre_q;
+        rd_data[NVU_DET_ABANDON_LSB+:NVU_DET_COUNT_W]  = abandon_q;
+      end
       default:              rd_data = {NVU_APB_DW{1'b0}};
     endcase
   end

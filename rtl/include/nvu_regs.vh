@@ -178,6 +178,7 @@ localparam [15:0]  NVU_REG_DROP_CNT     = 16'h019C;
 localparam [15:0]  NVU_REG_RX_INFO      = 16'h01A0;
 localparam [15:0]  NVU_REG_ACQ_NOISE    = 16'h01A4;
 localparam [15:0]  NVU_REG_RS_CORR      = 16'h01A8;
+localparam [15:0]  NVU_REG_DET_STAT     = 16'h01AC;
 
 // RES_FRAME fields
 localparam integer NVU_RES_NUM_LSB      = 0;
@@ -201,6 +202,9 @@ localparam integer NVU_RX_INFO_RATE     = 16;
 localparam integer NVU_RX_INFO_PHR      = 17;
 localparam integer NVU_RX_INFO_PHR_ERR  = 18;
 localparam integer NVU_RX_INFO_PAY_ERR  = 19;
+localparam integer NVU_DET_RECENTRE_LSB = 0;
+localparam integer NVU_DET_ABANDON_LSB  = 8;
+localparam integer NVU_DET_COUNT_W      = 8;
 
 // ----------------------------------------------------------------------------
 // Buffers and CIR windows

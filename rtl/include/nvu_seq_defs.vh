@@ -50,5 +50,11 @@ localparam integer NVU_SEQ_STS_SPAN1   = 1 * NVU_SEQ_STS_SEG + NVU_SEQ_STS_TAIL;
 localparam integer NVU_SEQ_STS_SPAN2   = 2 * NVU_SEQ_STS_SEG + NVU_SEQ_STS_TAIL;
 localparam integer NVU_SEQ_STS_SPAN4   = 4 * NVU_SEQ_STS_SEG + NVU_SEQ_STS_TAIL;
 
-// Timestamp offsets, signed
-localparam integer NVU_SEQ_OFS_W       = 20;
+// Restart after an abandon, held until every unit has taken the abort
+localparam integer NVU_SEQ_HOLD_W      = 3;
+localparam integer NVU_SEQ_HOLD_LAST   = NVU_ABORT_BOUND - 1;
+
+// Timestamp offsets at 1/1024 sample, signed, antenna delay included
+localparam integer NVU_SEQ_XOFS_W      = 22;
+localparam integer NVU_SEQ_DIFF_W      = NVU_SEQ_XOFS_W + 1;
+localparam integer NVU_SEQ_ROUND_W     = NVU_SEQ_XOFS_W - NVU_TS_XFRAC;

@@ -23,6 +23,7 @@ module nvu_seq (
     cfg_sfdto,
     cfg_fto,
     cfg_cir_peak,
+    cfg_sts_margin,
     tx_busy,
     tx_done,
     acq_detect,
@@ -30,14 +31,16 @@ module nvu_seq (
     sfd_commit,
     sfd_confirm,
     sfd_cancel,
+    sfd_check_pend,
+    sfd_check_pass,
+    sfd_abandon,
     sfd_rmarker,
     cir_idle,
     cir_dsp_done,
     fp_done,
     fp_index,
     fp_sts_index,
-    fp_sts_valid,
-    fp_attack,
+    fp_sts_trust,
     sts_done,
     dem_phr_valid,
     dem_phr_err,
@@ -52,6 +55,7 @@ module nvu_seq (
     seq_time,
     seq_phase,
     seq_abort,
+    seq_abandon,
     seq_cfg_load,
     seq_tx_start,
     seq_tx_lane,
@@ -67,6 +71,8 @@ module nvu_seq (
     seq_rmarker,
     seq_sts_ts,
     seq_ts_valid,
+    seq_sts_valid,
+    seq_attack,
     seq_busy,
     afe_tx_en,
     afe_rx_en
@@ -75,6 +81,7 @@ module nvu_seq (
   // Shared constants, most of them used by other units
   /* verilator lint_off UNUSEDPARAM */
   `include "nvu_params.vh"
+  `include "nvu_regs.vh"
   `include "nvu_seq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -108,6 +115,7 @@ module nvu_seq (
   input wire [NVU_TIMEOUT_W-1:0] cfg_sfdto;
   input wire [NVU_TIMEOUT_W-1:0] cfg_fto;
   input wire [NVU_TAP_W-1:0] cfg_cir_peak;
+  input wire [NVU_STS_MARGIN_W-1:0] cfg_sts_margin;
 
   // Unit status
   input wire tx_done;
@@ -115,19 +123,21 @@ module nvu_seq (
   input wire sfd_commit;
   input wire sfd_confirm;
   input wire sfd_cancel;
+  input wire sfd_check_pass;
+  input wire sfd_abandon;
   input wire [NVU_TIME_W-1:0] sfd_rmarker;
   input wire cir_idle;
   input wire fp_done;
-  input wire [15:0] fp_index;
-  input wire [15:0] fp_sts_index;
-  input wire fp_attack;
+  input wire [NVU_TS_IDX_W-1:0] fp_index;
+  input wire [NVU_TS_IDX_W-1:0] fp_sts_index;
+  input wire fp_sts_trust;
   input wire sts_done;
   input wire dem_phr_valid;
   input wire dem_phr_err;
   input wire dem_done;
   input wire dem_pay_err;
-  input wire [15:0] cfo_drift_rx;
-  input wire [15:0] cfo_drift_sts;
+  input wire [NVU_TS_DRIFT_W-1:0] cfo_drift_rx;
+  input wire [NVU_TS_DRIFT_W-1:0] cfo_drift_sts;
   input wire cfo_drift_valid;
 
   // Interface signals with no sequencer logic behind them, read by the checker
@@ -136,7 +146,7 @@ module nvu_seq (
   input wire tx_busy;
   input wire [NVU_TIME_W-1:0] acq_peak_time;
   input wire cir_dsp_done;
-  input wire fp_sts_valid;
+  input wire sfd_check_pend;
   input wire cfo_slip;
   input wire cfo_slip_dir;
   input wire [NVU_LANE_W-1:0] cfo_slip_lane;
@@ -146,6 +156,7 @@ module nvu_seq (
   output wire [NVU_TIME_W-1:0] seq_time;
   output wire [NVU_PHASE_W-1:0] seq_phase;
   output wire seq_abort;
+  output reg seq_abandon;
   output reg seq_cfg_load;
   output reg seq_tx_start;
   output reg [NVU_LANE_W-1:0] seq_tx_lane;
@@ -161,6 +172,8 @@ module nvu_seq (
   output reg [NVU_TIME_W-1:0] seq_rmarker;
   output wire [NVU_TIME_W-1:0] seq_sts_ts;
   output wire seq_ts_valid;
+  output wire seq_sts_valid;
+  output wire seq_attack;
   output wire seq_busy;
   output reg afe_tx_en;
   output reg afe_rx_en;
@@ -193,7 +206,7 @@ module nvu_seq (
   wire tx_take = start_ok & host_cmd_tx;
   wire rx_take = start_ok & host_cmd_rx;
 
-  assign seq_abort = abort_take;
+  assign seq_abort = abort_take | seq_abandon;
   assign seq_phase = phase_q;
   assign seq_busy  = ~idle;
 
@@ -256,14 +269,28 @@ module nvu_seq (
   // ==========================================================================
   // Timeouts
   // ==========================================================================
-  // wait_cnt serves PTO while hunting and SFDTO after detection.
-  reg [NVU_TIMEOUT_W-1:0] wait_cnt_q;
-  reg wait_arm_q;
+  reg [NVU_TIMEOUT_W-1:0] pto_cnt_q;
+  reg pto_arm_q;
+  reg pto_late_q;
+  reg [NVU_TIMEOUT_W-1:0] sfd_cnt_q;
+  reg sfd_arm_q;
   reg [NVU_TIMEOUT_W-1:0] frame_cnt_q;
   reg frame_arm_q;
 
-  wire wait_exp = wait_arm_q & (wait_cnt_q == {NVU_TIMEOUT_W{1'b0}});
+  wire pto_exp = pto_arm_q & (pto_cnt_q == {NVU_TIMEOUT_W{1'b0}});
+  wire pto_hit = pto_exp | pto_late_q;
+  wire sfd_exp = sfd_arm_q & (sfd_cnt_q == {NVU_TIMEOUT_W{1'b0}});
   wire frame_exp = frame_arm_q & (frame_cnt_q == {NVU_TIMEOUT_W{1'b0}});
+
+  // ==========================================================================
+  // Detection check and abandon
+  // ==========================================================================
+  reg checked_q;
+  reg restart_q;
+  reg [NVU_SEQ_HOLD_W-1:0] hold_q;
+
+  wire tracking = (phase_q == NVU_PH_RX_TRACK) | (phase_q == NVU_PH_RX_SFD);
+  wire abandon_req = tracking & sfd_abandon & ~sfd_confirm & ~checked_q & ~sfd_check_pass;
 
   // ==========================================================================
   // Frame state
@@ -295,12 +322,17 @@ module nvu_seq (
     case (phase_q)
       NVU_PH_RX_HUNT: begin
         if (frame_exp) fail_evt[NVU_EVT_FTO] = 1'b1;
-        else if (!acq_detect && wait_exp) fail_evt[NVU_EVT_PTO] = 1'b1;
+        else if (!acq_detect && pto_hit) fail_evt[NVU_EVT_PTO] = 1'b1;
       end
       NVU_PH_RX_TRACK, NVU_PH_RX_SFD: begin
         if (frame_exp) fail_evt[NVU_EVT_FTO] = 1'b1;
         else if (sfd_cancel) fail_evt[NVU_EVT_SFD_FAIL] = 1'b1;
-        else if (!sfd_confirm && wait_exp) fail_evt[NVU_EVT_SFDTO] = 1'b1;
+        else if (!sfd_confirm && sfd_exp) fail_evt[NVU_EVT_SFDTO] = 1'b1;
+        else if (abandon_req && pto_hit) fail_evt[NVU_EVT_PTO] = 1'b1;
+      end
+      NVU_PH_REARM: begin
+        if (restart_q && frame_exp) fail_evt[NVU_EVT_FTO] = 1'b1;
+        else if (restart_q && pto_hit) fail_evt[NVU_EVT_PTO] = 1'b1;
       end
       NVU_PH_RX_STS, NVU_PH_RX_DATA: begin
         if (frame_exp) fail_evt[NVU_EVT_FTO] = 1'b1;
@@ -334,14 +366,21 @@ module nvu_seq (
       mark_q         <= {NVU_CYC_W{1'b0}};
       delayed_q      <= 1'b0;
       is_tx_q        <= 1'b0;
-      wait_cnt_q     <= {NVU_TIMEOUT_W{1'b0}};
-      wait_arm_q     <= 1'b0;
+      pto_cnt_q      <= {NVU_TIMEOUT_W{1'b0}};
+      pto_arm_q      <= 1'b0;
+      pto_late_q     <= 1'b0;
+      sfd_cnt_q      <= {NVU_TIMEOUT_W{1'b0}};
+      sfd_arm_q      <= 1'b0;
       frame_cnt_q    <= {NVU_TIMEOUT_W{1'b0}};
       frame_arm_q    <= 1'b0;
+      checked_q      <= 1'b0;
+      restart_q      <= 1'b0;
+      hold_q         <= {NVU_SEQ_HOLD_W{1'b0}};
       evt_q          <= {NVU_EVT_W{1'b0}};
       set_open_q     <= 1'b0;
       fp_seen_q      <= 1'b0;
       ts_done_q      <= 1'b0;
+      seq_abandon    <= 1'b0;
       seq_cfg_load   <= 1'b0;
       seq_tx_start   <= 1'b0;
       seq_tx_lane    <= {NVU_LANE_W{1'b0}};
@@ -359,6 +398,7 @@ module nvu_seq (
 
       // Pulses
       evt_q          <= {NVU_EVT_W{1'b0}};
+      seq_abandon    <= 1'b0;
       seq_cfg_load   <= 1'b0;
       seq_tx_start   <= 1'b0;
       seq_rx_start   <= 1'b0;
@@ -367,14 +407,23 @@ module nvu_seq (
       seq_res_failed <= 1'b0;
 
       // Timeout counters
-      if (wait_cnt_q != {NVU_TIMEOUT_W{1'b0}}) wait_cnt_q <= wait_cnt_q - 1'b1;
+      if (pto_cnt_q != {NVU_TIMEOUT_W{1'b0}}) pto_cnt_q <= pto_cnt_q - 1'b1;
+      if (sfd_cnt_q != {NVU_TIMEOUT_W{1'b0}}) sfd_cnt_q <= sfd_cnt_q - 1'b1;
       if (frame_cnt_q != {NVU_TIMEOUT_W{1'b0}}) frame_cnt_q <= frame_cnt_q - 1'b1;
+      if (hold_q != {NVU_SEQ_HOLD_W{1'b0}}) hold_q <= hold_q - 1'b1;
+
+      // PTO expiry, latched until a passed check. A pass outside tracking belongs to no
+      // detection and is ignored.
+      if (pto_exp) pto_arm_q <= 1'b0;
+      if (tracking && sfd_check_pass) begin
+        pto_late_q <= 1'b0;
+        checked_q  <= 1'b1;
+      end else if (pto_exp) begin
+        pto_late_q <= 1'b1;
+      end
 
       // First path and timestamps
-      if (fp_take) begin
-        fp_seen_q <= 1'b1;
-        evt_q[NVU_EVT_ATTACK] <= fp_attack;
-      end
+      if (fp_take) fp_seen_q <= 1'b1;
       if (ts_valid_raw) ts_done_q <= 1'b1;
 
       if (abort_take) begin
@@ -383,8 +432,11 @@ module nvu_seq (
         phase_q     <= NVU_PH_ABORT;
         abort_cnt_q <= NVU_SEQ_ABORT_LAST[NVU_SEQ_ABORT_CNT_W-1:0];
         evt_q       <= {NVU_EVT_W{1'b0}};
-        wait_arm_q  <= 1'b0;
+        pto_arm_q   <= 1'b0;
+        pto_late_q  <= 1'b0;
+        sfd_arm_q   <= 1'b0;
         frame_arm_q <= 1'b0;
+        restart_q   <= 1'b0;
         fp_seen_q   <= 1'b0;
         ts_done_q   <= 1'b0;
         seq_rx_on   <= 1'b0;
@@ -399,8 +451,11 @@ module nvu_seq (
         seq_res_is_tx  <= 1'b0;
         seq_res_failed <= 1'b1;
         seq_frame_end  <= 1'b1;
-        wait_arm_q     <= 1'b0;
+        pto_arm_q      <= 1'b0;
+        pto_late_q     <= 1'b0;
+        sfd_arm_q      <= 1'b0;
         frame_arm_q    <= 1'b0;
+        restart_q      <= 1'b0;
         fp_seen_q      <= 1'b0;
         ts_done_q      <= 1'b0;
         if (cfg_rearm) begin
@@ -513,8 +568,9 @@ module nvu_seq (
               phase_q     <= NVU_PH_RX_HUNT;
               seq_rx_on   <= 1'b1;
               afe_rx_en   <= 1'b1;
-              wait_cnt_q  <= cfg_pto;
-              wait_arm_q  <= (cfg_pto != {NVU_TIMEOUT_W{1'b0}});
+              pto_cnt_q   <= cfg_pto;
+              pto_arm_q   <= (cfg_pto != {NVU_TIMEOUT_W{1'b0}});
+              pto_late_q  <= 1'b0;
               frame_cnt_q <= cfg_fto;
               frame_arm_q <= (cfg_fto != {NVU_TIMEOUT_W{1'b0}});
             end else if (mark_hit) begin
@@ -525,17 +581,22 @@ module nvu_seq (
             end
           end
 
+          // The restart after an abandon keeps PTO and FTO from the first arm
           NVU_PH_REARM: begin
             if (step_q == NVU_SEQ_STEP_FIRED) begin
-              phase_q     <= NVU_PH_RX_HUNT;
-              set_open_q  <= 1'b0;
-              wait_cnt_q  <= cfg_pto;
-              wait_arm_q  <= (cfg_pto != {NVU_TIMEOUT_W{1'b0}});
-              frame_cnt_q <= cfg_fto;
-              frame_arm_q <= (cfg_fto != {NVU_TIMEOUT_W{1'b0}});
+              phase_q    <= NVU_PH_RX_HUNT;
+              set_open_q <= 1'b0;
+              restart_q  <= 1'b0;
+              if (!restart_q) begin
+                pto_cnt_q   <= cfg_pto;
+                pto_arm_q   <= (cfg_pto != {NVU_TIMEOUT_W{1'b0}});
+                pto_late_q  <= 1'b0;
+                frame_cnt_q <= cfg_fto;
+                frame_arm_q <= (cfg_fto != {NVU_TIMEOUT_W{1'b0}});
+              end
             end else if (step_q == NVU_SEQ_STEP_LOAD) begin
               step_q <= NVU_SEQ_STEP_CIR;
-            end else if (cir_idle) begin
+            end else if (cir_idle && hold_q == {NVU_SEQ_HOLD_W{1'b0}}) begin
               seq_rx_start <= 1'b1;
               step_q       <= NVU_SEQ_STEP_FIRED;
             end
@@ -548,20 +609,28 @@ module nvu_seq (
             if (acq_detect) begin
               phase_q               <= NVU_PH_RX_TRACK;
               evt_q[NVU_EVT_DETECT] <= 1'b1;
-              wait_cnt_q            <= cfg_sfdto - 1'b1;
-              wait_arm_q            <= (cfg_sfdto != {NVU_TIMEOUT_W{1'b0}});
+              sfd_cnt_q             <= cfg_sfdto - 1'b1;
+              sfd_arm_q             <= (cfg_sfdto != {NVU_TIMEOUT_W{1'b0}});
+              checked_q             <= 1'b0;
             end
           end
 
           NVU_PH_RX_TRACK, NVU_PH_RX_SFD: begin
             if (sfd_confirm) begin
               phase_q            <= rx_after_sfd;
-              wait_arm_q         <= 1'b0;
+              sfd_arm_q          <= 1'b0;
               seq_rmarker        <= sfd_rmarker;
               seq_res_open       <= 1'b1;
               seq_res_is_tx      <= 1'b0;
               set_open_q         <= 1'b1;
               evt_q[NVU_EVT_SFD] <= 1'b1;
+            end else if (abandon_req) begin
+              phase_q     <= NVU_PH_REARM;
+              step_q      <= NVU_SEQ_STEP_CIR;
+              hold_q      <= NVU_SEQ_HOLD_LAST[NVU_SEQ_HOLD_W-1:0];
+              restart_q   <= 1'b1;
+              sfd_arm_q   <= 1'b0;
+              seq_abandon <= 1'b1;
             end else if (sfd_commit) begin
               phase_q <= NVU_PH_RX_SFD;
             end
@@ -585,6 +654,8 @@ module nvu_seq (
               phase_q                <= NVU_PH_IDLE;
               fp_seen_q              <= 1'b0;
               ts_done_q              <= 1'b0;
+              pto_arm_q              <= 1'b0;
+              pto_late_q             <= 1'b0;
               frame_arm_q            <= 1'b0;
               seq_rx_on              <= 1'b0;
               afe_rx_en              <= 1'b0;
@@ -616,25 +687,38 @@ module nvu_seq (
   // ==========================================================================
   wire ts_kill = abort_take | fail;
 
+  wire ts_sts_on = (cfg_sts_segs != NVU_STS_NONE);
+
   nvu_seq_ts u_ts (
       .clk            (clk),
       .rst_n          (rst_n),
       .ts_take        (fp_take),
       .ts_kill        (ts_kill),
       .ts_rmarker     (seq_rmarker),
+      .ts_sts_on      (ts_sts_on),
       .cfg_cir_peak   (cfg_cir_peak),
       .cfg_rx_ant_dly (cfg_rx_ant_dly),
+      .cfg_sts_margin (cfg_sts_margin),
       .fp_index       (fp_index),
       .fp_sts_index   (fp_sts_index),
+      .fp_sts_trust   (fp_sts_trust),
       .cfo_drift_rx   (cfo_drift_rx),
       .cfo_drift_sts  (cfo_drift_sts),
       .cfo_drift_valid(cfo_drift_valid),
       .ts_rx          (seq_rx_ts),
       .ts_sts         (seq_sts_ts),
+      .ts_sts_valid   (seq_sts_valid),
+      .ts_attack      (seq_attack),
       .ts_valid       (ts_valid_raw)
   );
 
   assign seq_ts_valid = ts_valid_raw;
-  assign seq_evt = evt_q | ({{(NVU_EVT_W - 1) {1'b0}}, seq_ts_valid} << NVU_EVT_TS_READY);
+
+  // TS_READY and ATTACK come straight from the assembly
+  wire [NVU_EVT_W-1:0] ts_evt;
+
+  assign ts_evt = ({{(NVU_EVT_W - 1) {1'b0}}, seq_ts_valid} << NVU_EVT_TS_READY) |
+                  ({{(NVU_EVT_W - 1) {1'b0}}, seq_ts_valid & seq_attack} << NVU_EVT_ATTACK);
+  assign seq_evt = evt_q | ts_evt;
 
 endmodule

@@ -20,6 +20,7 @@ prep -top seq_abort_fv
 
 [files]
 rtl/include/nvu_params.vh
+rtl/include/nvu_regs.vh
 rtl/include/nvu_seq_defs.vh
 rtl/seq/nvu_seq_ts.v
 rtl/seq/nvu_seq.v
