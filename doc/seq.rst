@@ -401,11 +401,14 @@ Abandon hold        ``seq_rx_start`` follows the ``seq_abort`` of an abandon by 
 Abandon phase       ``seq_abandon`` is asserted only in REARM, with ``afe_rx_en`` high
 ==================  ===============================================================================
 
-The ``pto`` task proves that the reception never hunts after H0 + PTO, over every order of
-detections, check results and abandons, with PTO limited to 6 bits to keep the proof short. The
-``cover`` task (smtbmc, depth 40) reaches aborts from ABORT itself, from TX_SHR, from REARM and from
-the restart after an abandon, and a second hunt after an abandon. With the abort phase lengthened by
-three cycles the abort bound fails, and with two cycles it still holds, so the bound is tight at W+8.
+A second proof (``dv/formal/seq_abort/seq_pto.sby``, abc pdr, unbounded) shows that the reception
+never hunts after H0 + PTO, over every order of detections, check results, abandons, failures and
+re-arms, with every other input free. PTO is limited to values below 8 to keep the proof short,
+and the counter logic does not depend on the width. The ``cover`` task of ``seq_abort`` (smtbmc,
+depth 40) reaches aborts from ABORT itself, from TX_SHR, from REARM, in the cycle of an abandon and
+4 and 8 cycles into its restart, and a second hunt after an abandon. With the abort phase lengthened
+by three cycles the abort bound fails, and with two cycles it still holds, so the bound is tight at
+W+8.
 
 8 Events
 ========

@@ -220,7 +220,7 @@ module seq_abort_fv (
   reg       hunt_armed_q;
   reg       hunt_restart_q;
   reg       hunt_on_q;
-  reg [5:0] hunt_left_q;
+  reg [2:0] hunt_left_q;
   reg       hunt_late_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -228,7 +228,7 @@ module seq_abort_fv (
       hunt_armed_q   <= 1'b0;
       hunt_restart_q <= 1'b0;
       hunt_on_q      <= 1'b0;
-      hunt_left_q    <= 6'd0;
+      hunt_left_q    <= 3'd0;
       hunt_late_q    <= 1'b0;
     end else if (seq_phase == NVU_PH_IDLE || seq_phase == NVU_PH_ABORT || seq_cfg_load) begin
       hunt_armed_q   <= 1'b0;
@@ -240,10 +240,10 @@ module seq_abort_fv (
       if (seq_rx_start) hunt_restart_q <= 1'b0;
       if (seq_rx_start && !hunt_restart_q) begin
         hunt_armed_q <= 1'b1;
-        hunt_on_q    <= cfg_pto[5:0] != 6'd0;
-        hunt_left_q  <= cfg_pto[5:0];
+        hunt_on_q    <= cfg_pto[2:0] != 3'd0;
+        hunt_left_q  <= cfg_pto[2:0];
         hunt_late_q  <= 1'b0;
-      end else if (hunt_armed_q && hunt_left_q != 6'd0) begin
+      end else if (hunt_armed_q && hunt_left_q != 3'd0) begin
         hunt_left_q <= hunt_left_q - 1'b1;
       end else if (hunt_armed_q && hunt_on_q) begin
         hunt_late_q <= 1'b1;
@@ -255,12 +255,9 @@ module seq_abort_fv (
   // Properties
   // ==========================================================================
 `ifdef SEQ_PTO_TASK
-  // Receptions only, started at once, with PTO below 8 and the other timeouts off. None of
-  // these limits touches the PTO logic, and they keep the proof within minutes.
+  // PTO below 8 keeps the proof short, and the logic is the same at every width
   always @(posedge clk) begin
-    assume (cfg_pto[31:6] == 26'd0);
-    assume (cfg_sfdto == 32'd0 && cfg_fto == 32'd0);
-    assume (!host_cmd_tx && !host_cmd_delayed);
+    assume (cfg_pto[31:3] == 29'd0);
     if (started_q && rst_n) begin
       assert (!(seq_phase == NVU_PH_RX_HUNT && hunt_late_q));
     end
