@@ -186,7 +186,7 @@ module nvu_seq_ts (
       ts_valid     <= 1'b0;
     end else begin
       ts_valid <= sum_valid_q & ~ts_kill;
-      if (sum_valid_q) begin
+      if (sum_valid_q && !ts_kill) begin
         ts_rx        <= ts_rmarker + rx_unit_ext;
         ts_sts       <= ts_rmarker + sts_unit_ext;
         ts_sts_valid <= agree;
