@@ -238,7 +238,35 @@ def residual_span(smallest, largest):
     return min(255, (largest - smallest + 8) >> 4)
 
 
+def residual_reports(delayed, cycles, weights, template, sts_cycles=()):
+    """cfo_res_mean, cfo_res_span, cfo_res_tpl, cfo_res_sts and cfo_span_sts.
+
+    delayed maps a delayed cycle to R_d, cycles and weights are the
+    accumulated cycles with their CIR weights, and template marks the cycles
+    of the symbols that the SFD template holds.
+    """
+    values = [delayed(c) for c in cycles]
+    total = sum(w * v for w, v in zip(weights, values))
+    count = sum(weights)
+    template_total = sum(w * v for w, v, t in zip(weights, values, template) if t)
+    template_count = sum(w for w, t in zip(weights, template) if t)
+    reports = {"res_mean": residual_mean(total, count),
+               "res_span": residual_span(min(values), max(values)) if values else 0,
+               "res_tpl": residual_mean(template_total, template_count),
+               "res_sts": 0, "span_sts": 0}
+    sts_values = [delayed(c) for c in sts_cycles]
+    if sts_values:
+        reports["res_sts"] = residual_mean(sum(sts_values), len(sts_values))
+        reports["span_sts"] = residual_span(min(sts_values), max(sts_values))
+    return reports
+
+
 def residual_rmarker(delayed):
+    return (delayed + 8) >> 4
+
+
+def residual_live(delayed):
+    """cfo_res_live of a cycle from its delayed residual R_d."""
     return (delayed + 8) >> 4
 
 
@@ -247,7 +275,8 @@ def residual_rmarker(delayed):
 # ----------------------------------------------------------------------------
 
 DRIFT_TIME_MAX = (1 << 20) - 1
-DRIFT_MAX = (1 << 15) - 1
+DRIFT_MAX = (1 << 18) - 1
+DRIFT_STEP = 8
 STS_CYCLES = 4160
 STS_GAP_CYCLES = 64
 
@@ -258,18 +287,23 @@ def fit_rate(ppm_fit):
 
 
 def drift_term(rate, count, time_sum, slip_sum, time_rmarker, slips_rmarker):
-    """One drift term in 1/128 sample from the count, T sum and K sum of its set."""
+    """One drift term in 1/1024 sample from the count, T sum and K sum of its set, floored."""
     if count <= 0:
         return 0
     elapsed = signed(count * time_rmarker - time_sum, 44)
     slipped = signed(count * slips_rmarker - slip_sum, 40)
     change = signed(rate * elapsed - (slipped << 27), 72)
-    quotient = min(DRIFT_MAX, (abs(change) + (count << 19)) // (count << 20))
-    return -quotient if change < 0 else quotient
+    return max(min(change // (count << 17), DRIFT_MAX), -DRIFT_MAX)
 
 
 def drift_fallback(res_rmarker, res_mean):
-    return max(min(res_rmarker - res_mean, DRIFT_MAX), -DRIFT_MAX - 1)
+    return max(min(DRIFT_STEP * (res_rmarker - res_mean), DRIFT_MAX), -DRIFT_MAX)
+
+
+def sts_set(rmarker, segments):
+    """Delayed cycles of the STS set: each segment after its gap, in whole cycles."""
+    return [rmarker + offset for segment in range(segments)
+            for offset in range(STS_GAP_CYCLES + STS_CYCLES * segment, STS_CYCLES * (segment + 1))]
 
 
 class DriftSets:
@@ -308,13 +342,10 @@ class DriftSets:
         self.slip_sum += weight * self.slips_delayed(cycle)
 
     def sts_cycles(self, rmarker, segments):
-        for segment in range(segments):
-            for offset in range(STS_GAP_CYCLES + STS_CYCLES * segment,
-                                STS_CYCLES * (segment + 1)):
-                cycle = rmarker + offset
-                self.sts_count += 1
-                self.sts_time_sum += self.time(cycle)
-                self.sts_slip_sum += self.slips_delayed(cycle)
+        for cycle in sts_set(rmarker, segments):
+            self.sts_count += 1
+            self.sts_time_sum += self.time(cycle)
+            self.sts_slip_sum += self.slips_delayed(cycle)
 
     def terms(self, ppm_fit, rmarker, res_rmarker=0, res_mean=0, res_sts=0):
         """(cfo_drift_rx, cfo_drift_sts); ppm_fit None falls back to the residuals of F."""
@@ -330,7 +361,7 @@ class DriftSets:
 
 
 def drift_float(ppm, cycles, weights, rmarker, slips=()):
-    """Float drift term in 1/128 sample at a true offset.
+    """Float drift term in 1/128 sample at a true offset (the unit's terms are in 1/1024).
 
     cycles and weights describe the accumulated delayed cycles, rmarker is
     the RMARKER cycle and slips lists (delayed cycle, +1 REPEAT or -1 SKIP).
@@ -371,6 +402,16 @@ class Drift:
     def rearm(self):
         self.armed_late = True
         self.armed_early = True
+
+    def restart(self):
+        """sfd_restart: R, K and the hold-off run on, the slip count and the reference clear.
+
+        The caller disables slips until two cycles after the next reference
+        capture, which arms both thresholds again.
+        """
+        self.low = 0
+        self.high = 0
+        self.slips = 0
 
     def lead(self):
         """Twice the distance of R from the middle of the range."""

@@ -6,7 +6,7 @@ import math
 
 import numpy as np
 
-from . import cir, pulse, rx
+from . import cfo, cir, pulse, rx
 
 # ----------------------------------------------------------------------------
 # Time base
@@ -199,3 +199,92 @@ def rmarker_from_peak(peak_time, true_rmarker, symbol, spread):
     distance = signed_difference(int(math.floor(true_rmarker)), peak_time) / UNITS_PER_SAMPLE
     count = math.floor((distance + 1) / symbol)
     return wrap(peak_time + UNITS_PER_SAMPLE * symbol * count)
+
+
+# ----------------------------------------------------------------------------
+# Noise-free timing frame at a steady offset
+# ----------------------------------------------------------------------------
+
+SFD_LENGTH = 8
+
+
+class TimingFrame:
+    """Residual, slips and accumulation of one frame at a steady offset.
+
+    The offset tracker is locked on the word of the offset, and R runs
+    from the detection at cycle 0 with slips from the reference capture
+    on, as in the unit. The preamble CIR takes symbols of N samples from
+    the capture, the last of them with the weight of its SFD element, and
+    the RMARKER lies at the end of the SFD. truth(c) is the position of
+    the path in samples against the receive timing in delayed cycle c, at
+    the true offset, with the same slips.
+    """
+
+    def __init__(self, ppm, symbols=48, last_weight=-1, symbol=508, lead=600, segments=0):
+        word_ppm = cfo.ppm_fixed(cfo.word_for_ppm(ppm))
+        rate = cfo.drift_rate(word_ppm)
+        self.ppm = ppm
+        self.ppm_fit = int(round(ppm * 65536))
+        self.capture = lead + cfo.RFE_DLY_CYCLES
+        samples = symbols * symbol
+        self.accumulated = list(range(self.capture, self.capture + (samples + 7) // 8))
+        self.weights = [1 if (c - self.capture) * 8 < (symbols - 1) * symbol else last_weight
+                        for c in self.accumulated]
+        self.rmarker = self.capture + (samples + (SFD_LENGTH - 1) * symbol) // 8
+        self.sts = [self.rmarker + d for g in range(segments)
+                    for d in range(cfo.STS_GAP_CYCLES + cfo.STS_CYCLES * g,
+                                   cfo.STS_CYCLES * (g + 1))]
+        end = (self.sts[-1] if self.sts else self.rmarker) + 200
+
+        # residual and slips, reference from the accumulated cycles so far
+        drift = cfo.Drift()
+        slips = {}
+        low = high = None
+        last = self.accumulated[-1]
+        for cycle in range(end):
+            taken = cycle - 2
+            if self.capture <= taken <= last:
+                value = drift.delayed(taken)
+                low = value if low is None else min(low, value)
+                high = value if high is None else max(high, value)
+                drift.reference(low, high)
+            slip = drift.step(rate, enabled=cycle >= self.capture + 2)
+            if slip:
+                slips[cycle + 1] = slip
+        self.drift = drift
+        self.slips = slips
+        self.sets = cfo.DriftSets(self.capture, slips)
+        total = count = 0
+        for c, w in zip(self.accumulated, self.weights):
+            self.sets.accumulate(c, w)
+            total += w * drift.delayed(c)
+            count += w
+        self.sets.sts_cycles(self.rmarker, segments)
+        values = [drift.delayed(c) for c in self.accumulated]
+        self.res_mean = cfo.residual_mean(total, count)
+        self.res_span = cfo.residual_span(min(values), max(values))
+        if self.sts:
+            values = [drift.delayed(c) for c in self.sts]
+            self.res_sts = cfo.residual_mean(sum(values), len(values))
+            self.span_sts = cfo.residual_span(min(values), max(values))
+        else:
+            self.res_sts = 0
+            self.span_sts = 0
+        self.res_rmarker = cfo.residual_rmarker(drift.delayed(self.rmarker))
+
+    def truth(self, cycle):
+        cycle = np.asarray(cycle)
+        slipped = np.array([self.sets.slips_delayed(int(c)) for c in np.ravel(cycle)])
+        elapsed = np.ravel(cycle) - cfo.RFE_DLY_CYCLES
+        return (-self.ppm * 8e-6 * elapsed - slipped).reshape(cycle.shape)
+
+    def cir(self, position, gain, taps, cycles=None, weights=None):
+        """Noise-free complex CIR of one path, the pulse averaged over the cycles with their
+        weights; position is the path's tap at zero residual."""
+        cycles = self.accumulated if cycles is None else cycles
+        weights = self.weights if weights is None else weights
+        residual = self.truth(np.array(cycles))
+        k = np.arange(taps)
+        shape = (np.asarray(weights, dtype=float)[:, None]
+                 * pulse.pulse(k[None, :] - position - residual[:, None])).sum(axis=0)
+        return gain * shape / len(cycles)

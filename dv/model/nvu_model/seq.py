@@ -154,3 +154,49 @@ def rearm_copies(hunt_cycle, commits, pto_values, count):
         active = committed
         hunt_cycle = rearm_next_hunt(copy)
     return copies
+
+
+# ----------------------------------------------------------------------------
+# Receive timestamps and STS agreement
+# ----------------------------------------------------------------------------
+
+INDEX_UNITS_PER_TAP = 1024
+INDEX_REGISTER_MAX = 65535
+OFFSET_BITS = 21
+MARGIN_STEP = 64
+
+
+def signed_bits(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def arrival_offset(index, drift, peak_tap):
+    """E: first path plus drift term less PEAK_TAP, 1/1024 sample, 21-bit two's complement."""
+    return signed_bits(index + drift - INDEX_UNITS_PER_TAP * peak_tap, OFFSET_BITS)
+
+
+def round_to_unit(offset):
+    """The single rounding, half up, from 1/1024 sample to the time unit."""
+    return (offset + 4) >> 3
+
+
+def rx_timestamp(rmarker, index, drift, peak_tap, ant_rx):
+    """RX_TS or STS_TS from the wide first path and its drift term."""
+    return wrap(rmarker + round_to_unit(arrival_offset(index, drift, peak_tap)) - ant_rx)
+
+
+def index_register(index):
+    """FP_INDEX or STS_FP_INDEX: tap x 128 + fraction, rounded half up from the wide index."""
+    return min(INDEX_REGISTER_MAX, (index + 4) >> 3)
+
+
+def sts_agreement(fp_index, drift_rx, sts_index, drift_sts, peak_tap, trusted, margin,
+                  segments=1):
+    """(seq_sts_valid, seq_attack, D) of a frame; both flags low without STS."""
+    difference = (arrival_offset(sts_index, drift_sts, peak_tap)
+                  - arrival_offset(fp_index, drift_rx, peak_tap))
+    if not segments:
+        return False, False, difference
+    valid = bool(trusted) and abs(difference) <= MARGIN_STEP * margin
+    return valid, not valid, difference

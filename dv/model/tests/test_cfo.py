@@ -327,13 +327,16 @@ for ppm in (-40.0, -27.5, -20.0, -3.1, 0.0, 0.4, 13.0, 20.0, 33.3, 40.0):
         sets, ppm_word, rmarker, res_rmarker, res_mean, exact, count = drift_frame(
             ppm, last_weight, after, symbols=60)
         rx_term, sts_term = sets.terms(ppm_word, rmarker)
-        worst_fit = max(worst_fit, abs(rx_term - exact))
+        worst_fit = max(worst_fit, abs(rx_term + 0.5 - cfo.DRIFT_STEP * exact))
         fallback, _ = sets.terms(None, rmarker, res_rmarker, res_mean)
         worst_fallback = max(worst_fallback, abs(fallback - rx_term))
         slipped += count > 0
         expect(f"no STS term without STS at {ppm} ppm", sts_term == 0, f"{sts_term}")
+# The term is floored at 1/1024 sample, so it lies up to one unit below the exact drift.
 expect("drift term from the fitted offset", worst_fit <= 0.55, f"worst {worst_fit:.3f} units")
-expect("fallback and fitted term at a steady word", worst_fallback <= 1,
+
+# The fallback holds two values rounded to 1/128 sample, eight units of the term each.
+expect("fallback and fitted term at a steady word", worst_fallback <= 12,
        f"worst {worst_fallback} units")
 expect("frames with slips in the drift test", slipped >= 6, f"{slipped}")
 
@@ -344,19 +347,20 @@ cycles = [rmarker + d for g in range(2)
 slips = [(cycle + cfo.RFE_DLY_CYCLES, sign) for cycle, sign in sets.slip_cycles]
 exact = cfo.drift_float(ppm_word / 65536, cycles, [1] * len(cycles), rmarker, slips)
 _, sts_term = sets.terms(ppm_word, rmarker)
-expect("STS drift term", abs(sts_term - exact) <= 0.55, f"{sts_term} against {exact:.3f}")
+expect("STS drift term", abs(sts_term + 0.5 - cfo.DRIFT_STEP * exact) <= 0.55,
+       f"{sts_term} against {cfo.DRIFT_STEP * exact:.3f}")
 expect("STS set size", sets.sts_count == 2 * (cfo.STS_CYCLES - cfo.STS_GAP_CYCLES),
        f"{sets.sts_count}")
 
-# Rounding, saturation and empty sets
-half = 3 << 19
-expect("term rounds half up", cfo.drift_term(half, 1, 0, 0, 1, 0) == 2,
-       f"{cfo.drift_term(half, 1, 0, 0, 1, 0)}")
-expect("negative term rounds half away", cfo.drift_term(-half, 1, 0, 0, 1, 0) == -2,
-       f"{cfo.drift_term(-half, 1, 0, 0, 1, 0)}")
-expect("just below a half", cfo.drift_term(half - 1, 1, 0, 0, 1, 0) == 1,
-       f"{cfo.drift_term(half - 1, 1, 0, 0, 1, 0)}")
-expect("one slip is one sample", cfo.drift_term(0, 4, 0, 0, 0, 1) == -128,
+# Flooring, saturation and empty sets
+step = 3 << 19
+for change, term in ((step, 12), (step + 1, 12), (step - 1, 11), (-step, -12),
+                     (-step - 1, -13), (-1, -1), (1, 0)):
+    seen = cfo.drift_term(change, 1, 0, 0, 1, 0)
+    expect(f"term of X = {change} floored", seen == term, f"{seen} against {term}")
+seen = cfo.drift_term(-(5 << 17) - 3, 3, 2, 0, 1, 0)
+expect("term floored over the count", seen == -2, f"{seen}")
+expect("one slip is one sample", cfo.drift_term(0, 4, 0, 0, 0, 1) == -1024,
        f"{cfo.drift_term(0, 4, 0, 0, 0, 1)}")
 expect("term saturates", cfo.drift_term(1 << 27, 1, 0, 0, 300, 0) == cfo.DRIFT_MAX,
        f"{cfo.drift_term(1 << 27, 1, 0, 0, 300, 0)}")
@@ -364,8 +368,10 @@ expect("term saturates below", cfo.drift_term(-(1 << 27), 1, 0, 0, 300, 0) == -c
        f"{cfo.drift_term(-(1 << 27), 1, 0, 0, 300, 0)}")
 expect("empty set", cfo.drift_term(1000, 0, 5, 5, 5, 5) == 0 and
        cfo.drift_term(1000, -3, 5, 5, 5, 5) == 0, "not zero")
-expect("fallback saturates", cfo.drift_fallback(30000, -30000) == 32767 and
-       cfo.drift_fallback(-30000, 30000) == -32768, "no saturation")
+expect("fallback in 1/1024 sample", cfo.drift_fallback(-40, 45) == -680,
+       f"{cfo.drift_fallback(-40, 45)}")
+expect("fallback saturates", cfo.drift_fallback(30000, -30000) == cfo.DRIFT_MAX and
+       cfo.drift_fallback(-30000, 30000) == -cfo.DRIFT_MAX, "no saturation")
 expect("rate from the fitted offset",
        cfo.fit_rate(40 << 16) == -((40 * 65536 * cfo.RATE_CONSTANT) >> 20),
        f"{cfo.fit_rate(40 << 16)}")
