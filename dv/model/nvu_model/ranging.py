@@ -254,29 +254,35 @@ class TimingFrame:
         self.drift = drift
         self.slips = slips
         self.sets = cfo.DriftSets(self.capture, slips)
-        total = count = 0
         for c, w in zip(self.accumulated, self.weights):
             self.sets.accumulate(c, w)
-            total += w * drift.delayed(c)
-            count += w
         self.sets.sts_cycles(self.rmarker, segments)
-        values = [drift.delayed(c) for c in self.accumulated]
-        self.res_mean = cfo.residual_mean(total, count)
-        self.res_span = cfo.residual_span(min(values), max(values))
-        if self.sts:
-            values = [drift.delayed(c) for c in self.sts]
-            self.res_sts = cfo.residual_mean(sum(values), len(values))
-            self.span_sts = cfo.residual_span(min(values), max(values))
-        else:
-            self.res_sts = 0
-            self.span_sts = 0
+        template = [(c - self.capture) * 8 < cfo.TEMPLATE_SYMBOLS * symbol for c in self.accumulated]
+        self.reports = cfo.residual_reports(drift.delayed, self.accumulated, self.weights, template,
+                                            self.sts)
         self.res_rmarker = cfo.residual_rmarker(drift.delayed(self.rmarker))
+        self.drift_rx, self.drift_sts = self.sets.terms(self.ppm_fit, self.rmarker)
 
     def truth(self, cycle):
         cycle = np.asarray(cycle)
         slipped = np.array([self.sets.slips_delayed(int(c)) for c in np.ravel(cycle)])
         elapsed = np.ravel(cycle) - cfo.RFE_DLY_CYCLES
         return (-self.ppm * 8e-6 * elapsed - slipped).reshape(cycle.shape)
+
+    def smear(self, sts=False, bins=48):
+        """(residuals, weights) of the accumulated cycles in bins, each at its weighted mean.
+
+        The weights sum to one, and the first moment is kept exactly.
+        """
+        cycles = self.sts if sts else self.accumulated
+        weights = np.ones(len(cycles)) if sts else np.asarray(self.weights, dtype=float)
+        residual = self.truth(np.array(cycles))
+        edges = np.linspace(residual.min(), residual.max() + 1e-9, bins + 1)
+        which = np.clip(np.digitize(residual, edges) - 1, 0, bins - 1)
+        mass = np.bincount(which, weights, bins)
+        moment = np.bincount(which, weights * residual, bins)
+        used = mass != 0
+        return moment[used] / mass[used], mass[used] / weights.sum()
 
     def cir(self, position, gain, taps, cycles=None, weights=None):
         """Noise-free complex CIR of one path, the pulse averaged over the cycles with their

@@ -3,6 +3,7 @@
 # test_sts_trust.py : STS trust and agreement rates at the reset values
 # ============================================================================
 
+import functools
 import hashlib
 import math
 import os
@@ -13,7 +14,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
-from nvu_model import fp, pulse, sts  # noqa: E402
+from nvu_model import fp, pulse, ranging, seq, sts  # noqa: E402
 
 # Target conditions of the end-to-end bench
 AMPLITUDE = 16.0
@@ -24,12 +25,19 @@ LOW_PNR_DB = TARGET_PNR_DB - 6.0
 PEAK_TAP = 48
 CHAINS = 2
 
-# Reset values of FP_CFG and STS_CFG
+# Reset values of FP_CFG and STS_CFG, and the smallest supported MARGIN
 FP_NOISE = 48
 FP_PEAK = 64
 STS_OFFSET = -16
 STS_MARGIN = 32
+STS_MARGIN_MIN = 8
 STS_PNR = 160
+
+# Channel: offsets on a grid over the range, angles within 60 degrees, both carriers
+OFFSETS_PPM = (-40, -30, -20, -10, 0, 10, 20, 30, 40)
+ANGLE_MAX_DEG = 60.0
+CARRIERS = ((13, 19231), (16, 15625))
+SYMBOLS = {0: 508, 1: 254}
 
 # Cases
 SEGMENTS = (1, 2, 4)
@@ -38,13 +46,14 @@ ECHO_CHANCE = 0.7
 SHIFTS = (-6, 6)
 QUIET_SIGMA = 0.5
 FORGED_PNR_DB = (TARGET_PNR_DB, TARGET_PNR_DB + 18.0, None)
-GENUINE_FRAMES = 500
 LOW_FRAMES = 150
 FORGED_FRAMES = 150
 SHIFTED_FRAMES = 40
 
-# Required rates
-FALSE_ALARM_MAX = 0.001
+# No failure in 3,000 genuine frames bounds the false-alarm rate below 0.1 % at 95 % confidence,
+# since 0.999^3000 < 0.05. Each segment count takes 750 frames per PRF and channel.
+GENUINE_FRAMES = 750
+FALSE_ALARM_FRAMES = 3000
 FORGED_PASS_MAX = 0.02
 
 failures = []
@@ -61,6 +70,43 @@ def generator_of(name):
 
 
 # ----------------------------------------------------------------------------
+# Timing of the frames at each offset
+# ----------------------------------------------------------------------------
+
+@functools.lru_cache(maxsize=None)
+def timing(prf, segments, ppm):
+    """Drift terms, spans and smears of a noise-free frame at one offset.
+
+    The smears are the residuals of the accumulated cycles at the true
+    offset, and truth is the residual at the RMARKER, all in samples.
+    """
+    frame = ranging.TimingFrame(ppm, symbols=TARGET_ACC, symbol=SYMBOLS[prf], segments=segments)
+    return {"drift_rx": frame.drift_rx, "drift_sts": frame.drift_sts,
+            "span": frame.reports["res_span"], "span_sts": frame.reports["span_sts"],
+            "preamble": smeared_table(frame.smear()), "sts": smeared_table(frame.smear(sts=True)),
+            "truth": float(frame.truth(np.array([frame.rmarker]))[0])}
+
+
+# Smeared pulses are tabulated at 1/256 sample and interpolated, within 1e-4 of the peak
+PULSE_GRID = np.arange(-(pulse.SPAN + 2) * 256, (pulse.SPAN + 2) * 256 + 1) / 256.0
+
+
+def smeared_table(smear):
+    residuals, weights = smear
+    return pulse.pulse(PULSE_GRID[:, None] - residuals[None, :]) @ weights
+
+
+def shaped(lag, draws, prf, segments, kind):
+    """Smeared pulse of each frame's own offset at the lags of that frame (frames x taps)."""
+    out = np.zeros(lag.shape)
+    for index in np.unique(draws["offsets"]):
+        chosen = draws["offsets"] == index
+        table = timing(prf, segments, OFFSETS_PPM[index])[kind]
+        out[chosen] = np.interp(lag[chosen], PULSE_GRID, table, left=0.0, right=0.0)
+    return out
+
+
+# ----------------------------------------------------------------------------
 # Channel and CIRs
 # ----------------------------------------------------------------------------
 
@@ -69,8 +115,13 @@ def sample_sigma(pnr_db):
     return AMPLITUDE * math.sqrt(TARGET_ACC * CODE_WEIGHT / 2.0) / 10.0 ** (pnr_db / 20.0)
 
 
-def draw_paths(generator, prf, frames, echoes):
-    """(position, complex gain) per path: a first path in the coarse slot, then echoes."""
+def draw_frames(generator, prf, frames, echoes):
+    """Paths, offset, carrier and antenna delay of each frame.
+
+    The first path lies in the coarse slot, then come the echoes. Antenna 1,
+    half a wavelength from antenna 0, sees every path later by the delay that
+    the angle of arrival gives and turned by the carrier phase of that delay.
+    """
     slot = 4 if prf == 0 else 2
     first = generator.uniform(-0.5, slot - 0.5, frames)
     paths = [(first, np.exp(2j * np.pi * generator.uniform(size=frames)))]
@@ -80,7 +131,13 @@ def draw_paths(generator, prf, frames, echoes):
             gain = present * generator.uniform(size=frames)
             paths.append((first + ECHO_SPACING * k,
                           gain * np.exp(2j * np.pi * generator.uniform(size=frames))))
-    return paths
+    offsets = generator.integers(0, len(OFFSETS_PPM), frames)
+    carriers = generator.integers(0, len(CARRIERS), frames)
+    angle = np.radians(generator.uniform(-ANGLE_MAX_DEG, ANGLE_MAX_DEG, frames))
+    ratio = np.array([CARRIERS[c][0] for c in carriers], dtype=float)
+    delay = np.sin(angle) / (2 * ratio)
+    return {"paths": paths, "offsets": offsets, "carriers": carriers, "delay": delay,
+            "turn": np.exp(-2j * np.pi * ratio * delay), "first": first}
 
 
 def correlations(generator, prf, segments, frames, forged, reach):
@@ -105,39 +162,49 @@ def noise(generator, sigma, shape):
     return sigma * (generator.standard_normal(shape) + 1j * generator.standard_normal(shape))
 
 
-def sts_taps(generator, prf, segments, paths, sigma, forged, shift):
-    """STS CIR of the selected chain, taps 0 to 63, before rounding.
+def sts_taps(generator, prf, segments, draws, sigma, forged, shift):
+    """STS CIRs of both chains, taps 0 to 63, before rounding.
 
     Tap t sees every path copy that lies k pulses away, weighted by the
-    correlation of the two keystreams at that lag.
+    correlation of the two keystreams at that lag, with the pulse smeared
+    over the residuals of the STS.
     """
     spacing = sts.SPACING[prf]
+    paths = draws["paths"]
     frames = len(paths[0][0])
     reach = sts.CIR_TAPS // spacing + 2
     weights = correlations(generator, prf, segments, frames, forged, reach)
     taps = np.arange(sts.CIR_TAPS)
     phase = np.exp(2j * np.pi * generator.uniform(size=frames))
-    values = np.zeros((frames, sts.CIR_TAPS), dtype=complex)
-    for k in range(-reach, reach + 1):
-        for position, gain in paths:
-            lag = taps[None, :] + STS_OFFSET + shift - position[:, None] - k * spacing
-            values += (weights[:, k + reach] * gain * phase)[:, None] * pulse.pulse(lag)
     pulses = segments * sts.pulses_per_segment(prf)
-    return AMPLITUDE * values + noise(generator, sigma * math.sqrt(pulses), values.shape)
+    chains = []
+    for chain in range(CHAINS):
+        values = np.zeros((frames, sts.CIR_TAPS), dtype=complex)
+        for k in range(-reach, reach + 1):
+            for position, gain in paths:
+                lag = (taps[None, :] + STS_OFFSET + shift - position[:, None] - k * spacing
+                       - chain * draws["delay"][:, None])
+                shape = shaped(lag, draws, prf, segments, "sts")
+                scale = weights[:, k + reach] * gain * phase * draws["turn"] ** chain
+                values += scale[:, None] * shape
+        chains.append(AMPLITUDE * values + noise(generator, sigma * math.sqrt(pulses), values.shape))
+    return chains
 
 
-def preamble_taps(generator, paths, sigma):
-    """Preamble CIRs of both chains, taps 0 to PEAK_TAP + 8."""
+def preamble_taps(generator, prf, segments, draws, sigma):
+    """Preamble CIRs of both chains, taps 0 to PEAK_TAP + 8, smeared over the accumulation."""
+    paths = draws["paths"]
     frames = len(paths[0][0])
     taps = np.arange(PEAK_TAP + 9)
     accumulated = TARGET_ACC * CODE_WEIGHT
+    phase = np.exp(2j * np.pi * generator.uniform(size=frames))
     chains = []
-    for _ in range(CHAINS):
-        phase = np.exp(2j * np.pi * generator.uniform(size=frames))
+    for chain in range(CHAINS):
         values = np.zeros((frames, len(taps)), dtype=complex)
         for position, gain in paths:
-            values += (gain * phase)[:, None] * pulse.pulse(taps[None, :] - PEAK_TAP
-                                                           - position[:, None])
+            lag = taps[None, :] - PEAK_TAP - position[:, None] - chain * draws["delay"][:, None]
+            shape = shaped(lag, draws, prf, segments, "preamble")
+            values += (gain * phase * draws["turn"] ** chain)[:, None] * shape
         chains.append(AMPLITUDE * accumulated * values
                       + noise(generator, sigma * math.sqrt(accumulated), values.shape))
     return chains
@@ -151,20 +218,33 @@ def integer_taps(values):
 # Frames through the bit-exact first paths and the agreement rule
 # ----------------------------------------------------------------------------
 
-def run_case(generator, prf, segments, frames, pnr_db, echoes, forged=False, shift=0):
-    """Verdicts of the frames of one case: (STS_VALID, d, trusted) per frame."""
+def run_case(generator, prf, segments, frames, pnr_db, echoes, margin, forged=False, shift=0):
+    """Verdicts of the frames of one case: (STS_VALID, D, trusted, RX error, STS error) per frame.
+
+    The errors are the unrounded arrival offsets against the path at antenna 0
+    at the RMARKER, in 1/1024 sample.
+    """
     sigma = QUIET_SIGMA if pnr_db is None else sample_sigma(pnr_db)
-    paths = draw_paths(generator, prf, frames, echoes)
-    sts_values = sts_taps(generator, prf, segments, paths, sigma, forged, shift)
-    preamble = preamble_taps(generator, paths, sigma)
+    draws = draw_frames(generator, prf, frames, echoes)
+    sts_values = sts_taps(generator, prf, segments, draws, sigma, forged, shift)
+    preamble = preamble_taps(generator, prf, segments, draws, sigma)
     verdicts = []
     for f in range(frames):
+        frame = timing(prf, segments, OFFSETS_PPM[draws["offsets"][f]])
+        scale = CARRIERS[draws["carriers"][f]][1]
         cirs = [integer_taps(chain[f]) for chain in preamble]
-        first = fp.first_path(cirs, 0, PEAK_TAP, FP_NOISE, FP_PEAK, 0)
-        taps_i, taps_q = integer_taps(sts_values[f])
-        search = fp.sts_first_path(taps_i, taps_q, PEAK_TAP, STS_OFFSET, FP_NOISE, FP_PEAK, 0)
-        result = fp.sts_agreement(search, first["fp_index"], 0, 0, STS_MARGIN, STS_PNR)
-        verdicts.append((result["agrees"], result["d"], result["trusted"]))
+        first = fp.first_path(cirs, 0, PEAK_TAP, FP_NOISE, FP_PEAK, frame["span"], scale)
+        cirs = [integer_taps(chain[f]) for chain in sts_values]
+        search = fp.sts_first_path(cirs, PEAK_TAP, STS_OFFSET, FP_NOISE, FP_PEAK,
+                                   frame["span_sts"], scale)
+        trusted, _ = fp.sts_trusted(search, STS_PNR)
+        valid, _, difference = seq.sts_agreement(first["fp_index"], frame["drift_rx"],
+                                                 search["fp_sts_index"], frame["drift_sts"],
+                                                 PEAK_TAP, trusted, margin, segments)
+        truth = 1024 * (draws["first"][f] + frame["truth"])
+        rx_error = seq.arrival_offset(first["fp_index"], frame["drift_rx"], PEAK_TAP) - truth
+        sts_error = seq.arrival_offset(search["fp_sts_index"], frame["drift_sts"], PEAK_TAP) - truth
+        verdicts.append((valid, difference, trusted, rx_error, sts_error))
     return verdicts
 
 
@@ -172,13 +252,17 @@ def rate(count, total):
     return f"{count:4d} / {total:4d}  {100.0 * count / total:6.2f} %"
 
 
-def summary(kind, prf, segments, condition, channel, verdicts):
-    """Table row: frames, untrusted, trusted beyond the margin, STS_VALID set, worst abs(d)."""
-    untrusted = sum(1 for _, _, trusted in verdicts if not trusted)
-    beyond = sum(1 for valid, _, trusted in verdicts if trusted and not valid)
-    valid = sum(1 for v, _, _ in verdicts if v)
-    worst = max((abs(d) for v, d, _ in verdicts if v), default=None)
-    return (kind, prf, segments, condition, channel, len(verdicts), untrusted, beyond, valid, worst)
+def summary(kind, prf, segments, condition, channel, margin, verdicts):
+    """Table row: frames, untrusted, trusted beyond the margin, STS_VALID set, worst abs(D) of a
+    valid frame, RMS errors of the RX and STS arrival offsets (1/1024 sample)."""
+    untrusted = sum(1 for v in verdicts if not v[2])
+    beyond = sum(1 for v in verdicts if v[2] and not v[0])
+    valid = sum(1 for v in verdicts if v[0])
+    worst = max((abs(v[1]) for v in verdicts if v[0]), default=None)
+    rx_rms = math.sqrt(np.mean([v[3] ** 2 for v in verdicts]))
+    sts_rms = math.sqrt(np.mean([v[4] ** 2 for v in verdicts if v[2]] or [math.nan]))
+    return (kind, prf, segments, condition, channel, margin, len(verdicts), untrusted, beyond,
+            valid, worst, rx_rms, sts_rms)
 
 
 # ----------------------------------------------------------------------------
@@ -186,7 +270,7 @@ def summary(kind, prf, segments, condition, channel, verdicts):
 # ----------------------------------------------------------------------------
 
 def rule_cir(peak, sidelobes, peak_at=16):
-    """Magnitudes of a CIR with I only: the peak and seven sidelobe taps."""
+    """Combined magnitudes of a CIR: the peak and seven sidelobe taps."""
     taps = [0] * sts.CIR_TAPS
     taps[peak_at] = peak
     others = [t for t in range(peak_at % 8, sts.CIR_TAPS, 8) if t != peak_at]
@@ -197,11 +281,11 @@ def rule_cir(peak, sidelobes, peak_at=16):
 
 def check_rule():
     peak = 1000
-    base = {"edge": 8, "peak": peak, "peak_at": 16, "noise": 0, "fp_sts_index": 6144}
+    base = {"edge": 8, "peak": peak, "peak_at": 16, "noise": 0}
 
     def trusted(sidelobes, pnr=STS_PNR, **fields):
         search = dict(base, mags=rule_cir(peak, sidelobes), **fields)
-        return fp.sts_agreement(search, 6144, 0, 0, STS_MARGIN, pnr)["trusted"]
+        return fp.sts_trusted(search, pnr)[0]
 
     # two echoes as strong as the peak cost no trust, a third one does
     expect("rule: two echoes", trusted([1000, 1000, 0, 0, 0, 0, 0]), "not trusted")
@@ -222,20 +306,28 @@ def check_rule():
     # no edge is never trusted
     expect("rule: no edge", not trusted([0] * 7, edge=None), "trusted")
 
-    # margin inclusive at 8 x MARGIN, d in 19 bits with the residuals
-    search = dict(base, mags=rule_cir(peak, [0] * 7))
-    for index, agrees in ((6144 + 256, True), (6144 + 257, False), (6144 - 256, True)):
-        result = fp.sts_agreement(dict(search, fp_sts_index=index), 6144, 0, 0, 32, STS_PNR)
-        expect(f"rule: d {index - 6144}", result["agrees"] == agrees, str(result))
-    result = fp.sts_agreement(search, 6144, -100, 100, 32, STS_PNR)
-    expect("rule: residuals", result["d"] == -200, str(result["d"]))
-    result = fp.sts_agreement(dict(search, fp_sts_index=0), 65535, 0, 32767, 32, STS_PNR)
-    expect("rule: 19-bit wrap", result["d"] == fp.signed(-98302, 19), str(result["d"]))
+    # margin inclusive at 64 x MARGIN on the drift-corrected times
+    index = 1024 * PEAK_TAP
+    for sts_index, agrees in ((index + 2048, True), (index + 2049, False), (index - 2048, True)):
+        valid, attack, _ = seq.sts_agreement(index, 0, sts_index, 0, PEAK_TAP, True, 32)
+        expect(f"rule: D {sts_index - index}", (valid, attack) == (agrees, not agrees),
+               f"{valid} {attack}")
+    valid, attack, difference = seq.sts_agreement(index, -300, index + 100, 212, PEAK_TAP, True, 8)
+    expect("rule: drift terms in D", difference == 612 and not valid and attack,
+           f"{difference} {valid} {attack}")
+    valid, attack, difference = seq.sts_agreement(index, 300, index - 100, -212, PEAK_TAP, True,
+                                                  STS_MARGIN_MIN)
+    expect("rule: smallest margin", difference == -612 and not valid and attack,
+           f"{difference}")
+    valid, attack, _ = seq.sts_agreement(index, 0, index, 0, PEAK_TAP, False, 32)
+    expect("rule: untrusted is an attack", not valid and attack, f"{valid} {attack}")
+    valid, attack, _ = seq.sts_agreement(index, 0, index, 0, PEAK_TAP, True, 32, segments=0)
+    expect("rule: no flag without STS", not valid and not attack, f"{valid} {attack}")
 
     # the class form of S_side: class sum less its three largest values
     generator = generator_of("rule")
     for _ in range(2000):
-        mags = generator.integers(0, 1 << 24, sts.CIR_TAPS)
+        mags = generator.integers(0, 1 << 25, sts.CIR_TAPS)
         mags[generator.integers(0, 64, 4)] = mags.max()
         mags = mags.tolist()
         peak_at = mags.index(max(mags))
@@ -257,7 +349,7 @@ def main():
     check_rule()
     rows = []
 
-    # genuine STS, per segment count at the target PNR
+    # genuine STS at the target PNR and the smallest margin, per segment count
     for segments in SEGMENTS:
         alarms = 0
         total = 0
@@ -265,56 +357,60 @@ def main():
             for echoes in (False, True):
                 generator = generator_of(f"genuine-{prf_name(prf)}-{segments}-{echoes}")
                 verdicts = run_case(generator, prf, segments, GENUINE_FRAMES, TARGET_PNR_DB,
-                                    echoes)
-                clear = sum(1 for valid, _, _ in verdicts if not valid)
+                                    echoes, STS_MARGIN_MIN)
                 rows.append(summary("genuine", prf, segments, f"{TARGET_PNR_DB:.0f} dB",
-                                    "echoes" if echoes else "LOS", verdicts))
-                alarms += clear
+                                    "echoes" if echoes else "LOS", STS_MARGIN_MIN, verdicts))
+                alarms += sum(1 for v in verdicts if not v[0])
                 total += len(verdicts)
-        expect(f"genuine false alarms, {segments} segments", alarms <= FALSE_ALARM_MAX * total,
-               rate(alarms, total))
+        expect(f"genuine frames, {segments} segments", total >= FALSE_ALARM_FRAMES,
+               f"{total} frames")
+        expect(f"genuine false alarms, {segments} segments", alarms == 0, rate(alarms, total))
 
-    # genuine STS 6 dB below the target
+    # genuine STS 6 dB below the target, reported only
     for segments in SEGMENTS:
         for prf in (0, 1):
             for echoes in (False, True):
                 generator = generator_of(f"low-{prf_name(prf)}-{segments}-{echoes}")
-                verdicts = run_case(generator, prf, segments, LOW_FRAMES, LOW_PNR_DB, echoes)
+                verdicts = run_case(generator, prf, segments, LOW_FRAMES, LOW_PNR_DB, echoes,
+                                    STS_MARGIN_MIN)
                 rows.append(summary("genuine", prf, segments, f"{LOW_PNR_DB:.0f} dB",
-                                    "echoes" if echoes else "LOS", verdicts))
+                                    "echoes" if echoes else "LOS", STS_MARGIN_MIN, verdicts))
 
-    # forged STS at the target PNR and without noise
+    # forged STS at the target PNR and without noise, at the reset margin
     for segments in SEGMENTS:
         for prf in (0, 1):
             for pnr_db in FORGED_PNR_DB:
                 generator = generator_of(f"forged-{prf_name(prf)}-{segments}-{pnr_db}")
                 verdicts = run_case(generator, prf, segments, FORGED_FRAMES, pnr_db, True,
-                                    forged=True)
-                passed = sum(1 for valid, _, _ in verdicts if valid)
+                                    STS_MARGIN, forged=True)
+                passed = sum(1 for v in verdicts if v[0])
                 condition = "no noise" if pnr_db is None else f"{pnr_db:.0f} dB"
-                rows.append(summary("forged", prf, segments, condition, "echoes", verdicts))
+                rows.append(summary("forged", prf, segments, condition, "echoes", STS_MARGIN,
+                                    verdicts))
                 expect(f"forged STS_VALID, {prf_name(prf)} MHz, {segments} segments, {condition}",
                        passed <= FORGED_PASS_MAX * len(verdicts), rate(passed, len(verdicts)))
 
-    # genuine STS shifted against the preamble
+    # genuine STS shifted against the preamble, at the reset margin
     for segments in SEGMENTS:
         for prf in (0, 1):
             for shift in SHIFTS:
                 generator = generator_of(f"shifted-{prf_name(prf)}-{segments}-{shift}")
                 verdicts = run_case(generator, prf, segments, SHIFTED_FRAMES, TARGET_PNR_DB,
-                                    False, shift=shift)
-                passed = sum(1 for valid, _, _ in verdicts if valid)
+                                    False, STS_MARGIN, shift=shift)
+                passed = sum(1 for v in verdicts if v[0])
                 rows.append(summary(f"shifted {shift:+d}", prf, segments,
-                                    f"{TARGET_PNR_DB:.0f} dB", "LOS", verdicts))
+                                    f"{TARGET_PNR_DB:.0f} dB", "LOS", STS_MARGIN, verdicts))
                 expect(f"shifted {shift:+d} STS_VALID, {prf_name(prf)} MHz, {segments} segments",
                        passed == 0, rate(passed, len(verdicts)))
 
-    print(f"{'STS':11s} {'PRF':>6s} {'segs':>4s} {'PNR':>9s} {'channel':8s} {'frames':>6s} "
-          f"{'untrusted':>9s} {'beyond':>6s} {'valid':>5s} {'abs(d)':>6s}")
-    for kind, prf, segments, condition, channel, frames, untrusted, beyond, valid, worst in rows:
+    print(f"{'STS':11s} {'PRF':>6s} {'segs':>4s} {'PNR':>9s} {'channel':8s} {'margin':>6s} "
+          f"{'frames':>6s} {'untrusted':>9s} {'beyond':>6s} {'valid':>5s} {'abs(D)':>6s} "
+          f"{'RX RMS':>7s} {'STS RMS':>7s}")
+    for (kind, prf, segments, condition, channel, margin, frames, untrusted, beyond, valid, worst,
+         rx_rms, sts_rms) in rows:
         print(f"{kind:11s} {prf_name(prf):>6s} {segments:4d} {condition:>9s} {channel:8s} "
-              f"{frames:6d} {untrusted:9d} {beyond:6d} {valid:5d} "
-              f"{'-' if worst is None else worst:>6}")
+              f"{margin:6d} {frames:6d} {untrusted:9d} {beyond:6d} {valid:5d} "
+              f"{'-' if worst is None else worst:>6} {rx_rms:7.1f} {sts_rms:7.1f}")
     print(f"CPU {time.process_time() - started:.1f} s")
 
     for line in failures:
