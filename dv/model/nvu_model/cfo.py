@@ -286,13 +286,18 @@ def fit_rate(ppm_fit):
     return signed(-((ppm_fit * RATE_CONSTANT) >> 20), 28)
 
 
+def drift_change(rate, count, time_sum, slip_sum, time_rmarker, slips_rmarker):
+    """X of one set, n times the drift to the RMARKER in 2^-17 of 1/1024 sample."""
+    elapsed = signed(count * time_rmarker - time_sum, 44)
+    slipped = signed(count * slips_rmarker - slip_sum, 40)
+    return signed(rate * elapsed - (slipped << 27), 72)
+
+
 def drift_term(rate, count, time_sum, slip_sum, time_rmarker, slips_rmarker):
     """One drift term in 1/1024 sample from the count, T sum and K sum of its set, floored."""
     if count <= 0:
         return 0
-    elapsed = signed(count * time_rmarker - time_sum, 44)
-    slipped = signed(count * slips_rmarker - slip_sum, 40)
-    change = signed(rate * elapsed - (slipped << 27), 72)
+    change = drift_change(rate, count, time_sum, slip_sum, time_rmarker, slips_rmarker)
     return max(min(change // (count << 17), DRIFT_MAX), -DRIFT_MAX)
 
 
@@ -346,6 +351,12 @@ class DriftSets:
             self.sts_count += 1
             self.sts_time_sum += self.time(cycle)
             self.sts_slip_sum += self.slips_delayed(cycle)
+
+    def exact_rx(self, ppm_fit, rmarker):
+        """cfo_drift_rx before its floor, 1/1024 sample."""
+        change = drift_change(fit_rate(ppm_fit), self.count, self.time_sum, self.slip_sum,
+                              self.time(rmarker), self.slips_delayed(rmarker))
+        return change / (self.count << 17) if self.count > 0 else 0.0
 
     def terms(self, ppm_fit, rmarker, res_rmarker=0, res_mean=0, res_sts=0):
         """(cfo_drift_rx, cfo_drift_sts); ppm_fit None falls back to the residuals of F."""

@@ -10,7 +10,7 @@ import time
 
 import numpy as np
 
-from . import check_e2e, fp
+from . import check_e2e, fp, seq
 
 UNIT_PS = 1e12 / (128 * 499.2e6)
 TAG = 1
@@ -107,7 +107,7 @@ def agreement(trace, received, record):
         record["exact_ok"] = 0.0
         return
     result, _, cirs = check_e2e.model_first_path(trace, received, symbol)
-    record["exact_ok"] = float(result["fp_index"] == int(received["fp_index"])
+    record["exact_ok"] = float(seq.index_register(result["fp_index"]) == int(received["fp_index"])
                                and result["pdoa"] == int(received["pdoa"]))
     if result.get("lobe") is None:
         return
