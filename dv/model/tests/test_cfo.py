@@ -377,6 +377,77 @@ expect("rate from the fitted offset",
        f"{cfo.fit_rate(40 << 16)}")
 expect("T saturates", cfo.DriftSets(0, {}).time(1 << 21) == cfo.DRIFT_TIME_MAX, "no saturation")
 
+# ----------------------------------------------------------------------------
+# Template and STS reports, live residual
+# ----------------------------------------------------------------------------
+# A ramp of R_d over 100 symbols of 8 cycles, the last one of weight -1: the
+# template holds the first 64, and the STS set has its own mean and span.
+def ramp(cycle):
+    return 3 * cycle - 1000
+
+
+cycles = list(range(800))
+weights = [1] * 792 + [-1] * 8
+template = [c < 64 * 8 for c in cycles]
+sts_cycles = list(range(2000, 2100))
+reports = cfo.residual_reports(ramp, cycles, weights, template, sts_cycles)
+values = [ramp(c) for c in cycles]
+expect("preamble mean by CIR weight",
+       reports["res_mean"] == cfo.residual_mean(sum(w * v for w, v in zip(weights, values)),
+                                                sum(weights)), f"{reports['res_mean']}")
+expect("template mean over the first 64 symbols",
+       reports["res_tpl"] == cfo.residual_mean(sum(values[:512]), 512), f"{reports['res_tpl']}")
+expect("span over every accumulated cycle",
+       reports["res_span"] == cfo.residual_span(min(values), max(values)), f"{reports['res_span']}")
+sts_values = [ramp(c) for c in sts_cycles]
+expect("STS mean and span", (reports["res_sts"], reports["span_sts"])
+       == (cfo.residual_mean(sum(sts_values), 100), cfo.residual_span(min(sts_values),
+                                                                      max(sts_values))),
+       f"{reports['res_sts']} {reports['span_sts']}")
+short = cfo.residual_reports(ramp, cycles[:400], [1] * 400, [True] * 400)
+expect("template mean equals the mean up to 64 symbols", short["res_tpl"] == short["res_mean"],
+       f"{short}")
+expect("no STS set", (short["res_sts"], short["span_sts"]) == (0, 0), f"{short}")
+for delayed, live in ((0, 0), (7, 0), (8, 1), (-8, 0), (-9, -1), (-24, -1), (-25, -2),
+                      (16 * 64 + 8, 65)):
+    expect(f"live residual of R_d {delayed}", cfo.residual_live(delayed) == live,
+           f"{cfo.residual_live(delayed)}")
+
+# ----------------------------------------------------------------------------
+# Restart of the slip state
+# ----------------------------------------------------------------------------
+# At +40 ppm the residual runs on through a restart. Slips stop until two
+# cycles after the next capture, whose delayed residual becomes the new
+# reference, and then centre on it again.
+rate = cfo.drift_rate(cfo.ppm_fixed(cfo.word_for_ppm(40.0)))
+drift = cfo.Drift()
+restart_cycle = 3000
+capture_cycle = 3400
+seen = []
+for cycle in range(12000):
+    if cycle == restart_cycle:
+        before = drift.residual
+        drift.restart()
+        expect("restart keeps R", drift.residual == before, f"{drift.residual} against {before}")
+        expect("restart clears the slip count and the reference",
+               (drift.slips, drift.low, drift.high) == (0, 0, 0),
+               f"{drift.slips} {drift.low} {drift.high}")
+    if cycle == capture_cycle:
+        value = drift.delayed(cycle)
+        drift.reference(value, value)
+        drift.rearm()
+    enabled = cycle < restart_cycle or cycle >= capture_cycle + 2
+    if drift.step(rate, enabled=enabled):
+        seen.append(cycle + 1)
+expect("slips before the restart", any(c <= restart_cycle for c in seen), f"{seen}")
+expect("no slip from the restart to two cycles after the capture",
+       not any(restart_cycle < c <= capture_cycle + 2 for c in seen), f"{seen}")
+after = [c for c in seen if c > capture_cycle + 2]
+middle = (drift.low + drift.high) // 2
+expect("first SKIP half a sample below the new reference",
+       after and abs(drift.history[after[0] - 1] - (middle - 64 * 16)) <= (abs(rate) >> 16) + 1,
+       f"slips {after[:2]}, R {drift.history[after[0] - 1] if after else None}, middle {middle}")
+
 for line in failures:
     print(f"FAIL {line}")
 print(f"test_cfo: {len(failures)} failures")
