@@ -33,10 +33,11 @@ STS_MARGIN = 32
 STS_MARGIN_MIN = 8
 STS_PNR = 160
 
-# Channel: offsets on a grid over the range, angles within 60 degrees, both carriers
+# Channel: offsets on a grid over the range, angles within 60 degrees, carriers of channels 5, 9
+# and 3 with the CFO_CFG.SCALE that programs them
 OFFSETS_PPM = (-40, -30, -20, -10, 0, 10, 20, 30, 40)
 ANGLE_MAX_DEG = 60.0
-CARRIERS = ((13, 19231), (16, 15625))
+CARRIERS = ((13, 19231), (16, 15625), (9, 27778))
 SYMBOLS = {0: 508, 1: 254}
 
 # Cases
@@ -348,6 +349,7 @@ def main():
     started = time.process_time()
     check_rule()
     rows = []
+    totals = []
 
     # genuine STS at the target PNR and the smallest margin, per segment count
     for segments in SEGMENTS:
@@ -365,6 +367,7 @@ def main():
         expect(f"genuine frames, {segments} segments", total >= FALSE_ALARM_FRAMES,
                f"{total} frames")
         expect(f"genuine false alarms, {segments} segments", alarms == 0, rate(alarms, total))
+        totals.append((segments, alarms, total))
 
     # genuine STS 6 dB below the target, reported only
     for segments in SEGMENTS:
@@ -411,6 +414,12 @@ def main():
         print(f"{kind:11s} {prf_name(prf):>6s} {segments:4d} {condition:>9s} {channel:8s} "
               f"{margin:6d} {frames:6d} {untrusted:9d} {beyond:6d} {valid:5d} "
               f"{'-' if worst is None else worst:>6} {rx_rms:7.1f} {sts_rms:7.1f}")
+    for segments, alarms, total in totals:
+        worst = max(row[10] or 0 for row in rows
+                    if row[0] == "genuine" and row[2] == segments and row[3].startswith("30"))
+        print(f"genuine at the target, {segments} segments: STS_VALID clear in {alarms} of {total} "
+              f"frames at MARGIN {STS_MARGIN_MIN}, worst abs(D) {worst} (limit "
+              f"{seq.MARGIN_STEP * STS_MARGIN_MIN})")
     print(f"CPU {time.process_time() - started:.1f} s")
 
     for line in failures:
