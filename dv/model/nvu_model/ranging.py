@@ -257,7 +257,8 @@ class TimingFrame:
         for c, w in zip(self.accumulated, self.weights):
             self.sets.accumulate(c, w)
         self.sets.sts_cycles(self.rmarker, segments)
-        template = [(c - self.capture) * 8 < cfo.TEMPLATE_SYMBOLS * symbol for c in self.accumulated]
+        template = [(c - self.capture) * 8 < cfo.TEMPLATE_SYMBOLS * symbol
+                    for c in self.accumulated]
         self.reports = cfo.residual_reports(drift.delayed, self.accumulated, self.weights, template,
                                             self.sts)
         self.res_rmarker = cfo.residual_rmarker(drift.delayed(self.rmarker))

@@ -3,7 +3,6 @@
 # rounding_sweep.py : noise-free RX_TS offset sweep at N = 508
 # ============================================================================
 
-import math
 import os
 import sys
 

@@ -235,8 +235,8 @@ for carrier, scale in CARRIERS:
     figures[carrier] = {name: math.sqrt(np.mean(np.square(values))) * 128 * UNIT_PS
                         for name, values in errors.items() if values}
     figures[carrier]["frames"] = count
-    figures[carrier]["paired"] = (math.sqrt(np.mean(np.square(errors["bit-exact"][:CARRIER_FRAMES])))
-                                  * 128 * UNIT_PS)
+    paired = errors["bit-exact"][:CARRIER_FRAMES]
+    figures[carrier]["paired"] = math.sqrt(np.mean(np.square(paired))) * 128 * UNIT_PS
     figures[carrier]["within"] = float(np.mean(np.array(float_gap) <= 2))
     expect(f"first path never past the combined peak slot, C = {carrier}", past_peak == 0,
            f"{past_peak} frames")
@@ -266,7 +266,8 @@ for carrier, scale in CARRIERS:
           f"within +-{ANGLE_MAX_DEG:.0f} deg, RMS error at antenna 0: "
           + ", ".join(f"{name} {value:.1f} ps" for name, value in figures[carrier].items()
                       if name not in ("within", "frames", "paired"))
-          + f", bit-exact over the first {CARRIER_FRAMES} frames {figures[carrier]['paired']:.2f} ps"
+          + f", bit-exact over the first {CARRIER_FRAMES} frames "
+          f"{figures[carrier]['paired']:.2f} ps"
           + f", bit-exact within 2 LSB of float in {100 * figures[carrier]['within']:.1f} %")
 print(f"test_fp: two chains gain {gain_db:.2f} dB over one at C = {REFERENCE_CARRIER}")
 print(f"test_fp: {len(failures)} failures")

@@ -188,7 +188,8 @@ def sts_taps(generator, prf, segments, draws, sigma, forged, shift):
                 shape = shaped(lag, draws, prf, segments, "sts")
                 scale = weights[:, k + reach] * gain * phase * draws["turn"] ** chain
                 values += scale[:, None] * shape
-        chains.append(AMPLITUDE * values + noise(generator, sigma * math.sqrt(pulses), values.shape))
+        thermal = noise(generator, sigma * math.sqrt(pulses), values.shape)
+        chains.append(AMPLITUDE * values + thermal)
     return chains
 
 
