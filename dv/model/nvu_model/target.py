@@ -2,7 +2,6 @@
 # target.py : accuracy figures over the target-run shards
 # ============================================================================
 
-import glob
 import math
 import os
 import sys
