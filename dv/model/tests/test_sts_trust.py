@@ -51,6 +51,10 @@ LOW_FRAMES = 150
 FORGED_FRAMES = 150
 SHIFTED_FRAMES = 40
 
+# A genuine STS arrival must lie within one sample of the truth, the bound of the bench
+ARRIVAL_BOUND = 1024
+INDEX_PS = 1e12 / (1024 * 499.2e6)
+
 # No failure in 3,000 genuine frames bounds the false-alarm rate below 0.1 % at 95 % confidence,
 # since 0.999^3000 < 0.05. Each segment count takes 750 frames per PRF and channel.
 GENUINE_FRAMES = 750
@@ -221,7 +225,8 @@ def integer_taps(values):
 # ----------------------------------------------------------------------------
 
 def run_case(generator, prf, segments, frames, pnr_db, echoes, margin, forged=False, shift=0):
-    """Verdicts of the frames of one case: (STS_VALID, D, trusted, RX error, STS error) per frame.
+    """Verdicts of the frames of one case: (STS_VALID, D, trusted, RX error, STS error, offset)
+    per frame.
 
     The errors are the unrounded arrival offsets against the path at antenna 0
     at the RMARKER, in 1/1024 sample.
@@ -246,7 +251,8 @@ def run_case(generator, prf, segments, frames, pnr_db, echoes, margin, forged=Fa
         truth = 1024 * (draws["first"][f] + frame["truth"])
         rx_error = seq.arrival_offset(first["fp_index"], frame["drift_rx"], PEAK_TAP) - truth
         sts_error = seq.arrival_offset(search["fp_sts_index"], frame["drift_sts"], PEAK_TAP) - truth
-        verdicts.append((valid, difference, trusted, rx_error, sts_error))
+        verdicts.append((valid, difference, trusted, rx_error, sts_error,
+                         OFFSETS_PPM[draws["offsets"][f]]))
     return verdicts
 
 
@@ -353,6 +359,7 @@ def main():
     totals = []
 
     # genuine STS at the target PNR and the smallest margin, per segment count
+    genuine = []
     for segments in SEGMENTS:
         alarms = 0
         total = 0
@@ -365,10 +372,14 @@ def main():
                                     "echoes" if echoes else "LOS", STS_MARGIN_MIN, verdicts))
                 alarms += sum(1 for v in verdicts if not v[0])
                 total += len(verdicts)
+                genuine.extend(verdicts)
         expect(f"genuine frames, {segments} segments", total >= FALSE_ALARM_FRAMES,
                f"{total} frames")
         expect(f"genuine false alarms, {segments} segments", alarms == 0, rate(alarms, total))
         totals.append((segments, alarms, total))
+
+    far = sum(1 for v in genuine if abs(v[4]) > ARRIVAL_BOUND or abs(v[3]) > ARRIVAL_BOUND)
+    expect("genuine arrivals within one sample of the truth", far == 0, f"{far} frames")
 
     # genuine STS 6 dB below the target, reported only
     for segments in SEGMENTS:
@@ -421,6 +432,13 @@ def main():
         print(f"genuine at the target, {segments} segments: STS_VALID clear in {alarms} of {total} "
               f"frames at MARGIN {STS_MARGIN_MIN}, worst abs(D) {worst} (limit "
               f"{seq.MARGIN_STEP * STS_MARGIN_MIN})")
+    print("mean arrival error of the genuine frames at the target per offset, RX and STS:")
+    for ppm in OFFSETS_PPM:
+        chosen = [v for v in genuine if v[5] == ppm]
+        rx_bias = INDEX_PS * np.mean([v[3] for v in chosen])
+        sts_bias = INDEX_PS * np.mean([v[4] for v in chosen])
+        print(f"  {ppm:+3d} ppm, {len(chosen):4d} frames: RX {rx_bias:+6.2f} ps, "
+              f"STS {sts_bias:+6.2f} ps")
     print(f"CPU {time.process_time() - started:.1f} s")
 
     for line in failures:
