@@ -160,6 +160,34 @@ for carrier, scale in CARRIERS:
            f"unreferred estimate within {worst['unreferred']:.2f} units of antenna 0")
 
 # ----------------------------------------------------------------------------
+# STS first path of both chains, noise-free, at the offset and angle drawn
+# ----------------------------------------------------------------------------
+# STS tap j is preamble tap PEAK_TAP + OFFSET + j, and the STS search refers
+# its combined fraction to antenna 0 with the same carrier factor.
+STS_OFFSET = -16
+for carrier, scale in CARRIERS:
+    generator = random.Random(f"fp-sts-{carrier}")
+    worst_sts = 0.0
+    for trial in range(40):
+        span = generator.randrange(SPAN_MAX + 1)
+        position = PEAK_TAP + generator.uniform(-0.5, 3.5)
+        angle = math.radians(generator.uniform(-ANGLE_MAX_DEG, ANGLE_MAX_DEG))
+        values, delay = antenna_cirs(position - PEAK_TAP - STS_OFFSET, angle,
+                                     generator.uniform(-math.pi, math.pi), 2 ** 20,
+                                     span / 128.0, carrier)
+        cirs = [integer_taps(v) for v in values]
+        search = fp.sts_first_path(cirs, PEAK_TAP, STS_OFFSET, 0x30, 0x40, span, scale)
+        worst_sts = max(worst_sts, abs(search["fp_sts_index"] / 8.0 - 128 * position))
+        if abs(delay) > 0.01:
+            expect(f"STS referral sign at C = {carrier}",
+                   (search["referral"] < 0) == (delay > 0), f"R {search['referral']}")
+        trusted, _ = fp.sts_trusted(search, 160)
+        expect(f"noise-free STS trusted at C = {carrier}", trusted, str(search["peak"]))
+    noise_free[carrier]["sts"] = worst_sts
+    expect(f"bit-exact STS first path at antenna 0, C = {carrier}", worst_sts <= 2.0,
+           f"worst {worst_sts:.2f} units")
+
+# ----------------------------------------------------------------------------
 # No edge: the combined peak slot without refinement
 # ----------------------------------------------------------------------------
 flat = ([0] * SYMBOL, [0] * SYMBOL)
@@ -261,7 +289,8 @@ for carrier, scale in CARRIERS:
     worst = noise_free[carrier]
     print(f"test_fp: C = {carrier} (SCALE {scale}), noise-free worst first path "
           f"{worst['index']:.2f} units, PDoA {worst['pdoa']:.1f} LSB, float "
-          f"{worst['float']:.3f} units, unreferred {worst['unreferred']:.2f} units")
+          f"{worst['float']:.3f} units, unreferred {worst['unreferred']:.2f} units, STS first "
+          f"path {worst['sts']:.2f} units")
     print(f"test_fp: C = {carrier}, {figures[carrier]['frames']} frames at {PNR_DB:.0f} dB PNR "
           f"within +-{ANGLE_MAX_DEG:.0f} deg, RMS error at antenna 0: "
           + ", ".join(f"{name} {value:.1f} ps" for name, value in figures[carrier].items()
