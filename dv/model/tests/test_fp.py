@@ -200,6 +200,24 @@ result = fp.first_path([empty, empty], 1, PEAK_TAP, 0x40, 0x40, 0)
 expect("window of zeros", result["fp_index"] == 1024 * (PEAK_TAP - fp.WINDOW_PRE)
        and result["pdoa"] == 0, f"{result['fp_index']} {result['pdoa']}")
 
+# an STS without an edge gives the combined peak tap, and indices are limited at zero
+quiet = ([0] * fp.STS_TAPS, [0] * fp.STS_TAPS)
+quiet[0][5] = 1000
+search = fp.sts_first_path([quiet, quiet], PEAK_TAP, STS_OFFSET, 0x30, 0x40, 0)
+expect("STS peak before the window", search["edge"] is None
+       and search["fp_sts_index"] == 1024 * (PEAK_TAP + STS_OFFSET + 5),
+       f"{search['fp_sts_index']}")
+expect("STS without an edge is untrusted", not fp.sts_trusted(search, 160)[0], "trusted")
+search = fp.sts_first_path([quiet, quiet], 8, STS_OFFSET, 0x30, 0x40, 0)
+expect("STS index limited at zero", search["fp_sts_index"] == 0, f"{search['fp_sts_index']}")
+# a path on tap 0 whose chain 1 lags by a quarter turn refers to before tap 0
+early = [([1000] + [0] * (SYMBOL - 1), [0] * SYMBOL), ([0] * SYMBOL, [-1000] + [0] * (SYMBOL - 1))]
+result = fp.first_path(early, 0, fp.WINDOW_PRE, 0x40, 0x40, 0)
+expect("preamble index limited at zero", (result["pdoa"], result["referral"], result["fp_index"])
+       == (-16384, -10, 0), f"{result['pdoa']} {result['referral']} {result['fp_index']}")
+expect("index limit", fp.limit_index(1 << 19) == (1 << 19) - 1 and fp.limit_index(-5) == 0,
+       f"{fp.limit_index(1 << 19)}")
+
 # ----------------------------------------------------------------------------
 # Noisy frames at 30 dB accumulated-CIR PNR on every carrier
 # ----------------------------------------------------------------------------
