@@ -448,6 +448,24 @@ expect("first SKIP half a sample below the new reference",
        after and abs(drift.history[after[0] - 1] - (middle - 64 * 16)) <= (abs(rate) >> 16) + 1,
        f"slips {after[:2]}, R {drift.history[after[0] - 1] if after else None}, middle {middle}")
 
+# The drift term of the new accumulation counts the slips from before the
+# restart in K but not in its difference to the RMARKER.
+ppm_word = cfo.ppm_fixed(cfo.word_for_ppm(40.0))
+accumulated = list(range(capture_cycle, capture_cycle + 3048))
+rmarker = capture_cycle + 3048 + 7 * 508 // 8
+slips = {cycle: -1 for cycle in seen}
+sets = cfo.DriftSets(capture_cycle, slips, detect=0)
+for cycle in accumulated:
+    sets.accumulate(cycle)
+rx_term, _ = sets.terms(ppm_word, rmarker)
+delayed_slips = [(cycle + cfo.RFE_DLY_CYCLES, -1) for cycle in seen]
+exact = cfo.drift_float(ppm_word / 65536, accumulated, [1] * len(accumulated), rmarker,
+                        delayed_slips)
+expect("drift term after a restart", abs(rx_term + 0.5 - cfo.DRIFT_STEP * exact) <= 0.55,
+       f"{rx_term} against {cfo.DRIFT_STEP * exact:.3f}, slips {seen[:4]}")
+expect("slips before the restart reach K", sets.slips_delayed(rmarker) < -1,
+       f"{sets.slips_delayed(rmarker)}")
+
 for line in failures:
     print(f"FAIL {line}")
 print(f"test_cfo: {len(failures)} failures")
