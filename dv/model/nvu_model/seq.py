@@ -200,3 +200,14 @@ def sts_agreement(fp_index, drift_rx, sts_index, drift_sts, peak_tap, trusted, m
         return False, False, difference
     valid = bool(trusted) and abs(difference) <= MARGIN_STEP * margin
     return valid, not valid, difference
+
+
+def rx_results(rmarker, peak_tap, ant_rx, fp_index, drift_rx, sts_index=0, drift_sts=0,
+               trusted=False, margin=0, segments=0):
+    """Timestamps, index registers and STS verdicts of one received frame."""
+    valid, attack, difference = sts_agreement(fp_index, drift_rx, sts_index, drift_sts, peak_tap,
+                                              trusted, margin, segments)
+    return {"rx_ts": rx_timestamp(rmarker, fp_index, drift_rx, peak_tap, ant_rx),
+            "sts_ts": rx_timestamp(rmarker, sts_index, drift_sts, peak_tap, ant_rx),
+            "fp_index": index_register(fp_index), "sts_fp_index": index_register(sts_index),
+            "sts_valid": valid, "attack": attack, "difference": difference}

@@ -71,6 +71,17 @@ for index, register in ((0, 0), (3, 0), (4, 1), (1024 * 48 + 515, 128 * 48 + 64)
     expect(f"FP_INDEX of wide index {index}", seq.index_register(index) == register,
            f"{seq.index_register(index)} against {register}")
 
+results = seq.rx_results(1000 << 10, 48, 300, 1024 * 49 + 100, -700, 1024 * 49 + 300, -400,
+                         True, 8, 1)
+expected = {"rx_ts": (1000 << 10) + 128 + ((100 - 700 + 4) >> 3) - 300,
+            "sts_ts": (1000 << 10) + 128 + ((300 - 400 + 4) >> 3) - 300,
+            "fp_index": 128 * 49 + 13, "sts_fp_index": 128 * 49 + 38, "sts_valid": True,
+            "attack": False, "difference": 500}
+expect("frame results", results == expected, f"{results}")
+results = seq.rx_results(0, 48, 0, 1024 * 49, 0, 1024 * 49 + 513, 0, True, 8, 1)
+expect("STS beyond the smallest margin", (results["sts_valid"], results["attack"]) == (False, True),
+       f"{results}")
+
 for line in failures[:20]:
     print(f"FAIL {line}")
 print(f"test_timestamps: {len(failures)} failures")
