@@ -11,7 +11,7 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
-from nvu_model import cfo  # noqa: E402
+from nvu_model import cfo, ranging  # noqa: E402
 
 failures = []
 
@@ -465,6 +465,23 @@ expect("drift term after a restart", abs(rx_term + 0.5 - cfo.DRIFT_STEP * exact)
        f"{rx_term} against {cfo.DRIFT_STEP * exact:.3f}, slips {seen[:4]}")
 expect("slips before the restart reach K", sets.slips_delayed(rmarker) < -1,
        f"{sets.slips_delayed(rmarker)}")
+
+# ----------------------------------------------------------------------------
+# Own drift of the STS CIR
+# ----------------------------------------------------------------------------
+# At +10 ppm, N = 254 and one segment the STS samples lie about 0.25 sample of
+# drift after the preamble's, so the two means and the two drift terms differ
+# by that much, each against the float drift of its own samples.
+frame = ranging.TimingFrame(10.0, symbols=48, symbol=254, segments=1)
+gap = (frame.reports["res_sts"] - frame.reports["res_mean"]) / 128
+expect("STS mean a quarter sample after the preamble mean", abs(gap + 0.25) <= 0.02, f"{gap:+.3f}")
+word = cfo.ppm_fixed(cfo.word_for_ppm(10.0))
+for name, term, cycles, weights in (
+        ("RX", frame.drift_rx, frame.accumulated, frame.weights),
+        ("STS", frame.drift_sts, frame.sts, [1] * len(frame.sts))):
+    exact = cfo.DRIFT_STEP * cfo.drift_float(word / 65536, cycles, weights, frame.rmarker)
+    expect(f"{name} drift term at +10 ppm", abs(term + 0.5 - exact) <= 0.55,
+           f"{term} against {exact:.3f}")
 
 for line in failures:
     print(f"FAIL {line}")
