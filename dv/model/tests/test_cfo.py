@@ -11,7 +11,7 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
-from nvu_model import cfo  # noqa: E402
+from nvu_model import cfo, ranging  # noqa: E402
 
 failures = []
 
@@ -327,13 +327,16 @@ for ppm in (-40.0, -27.5, -20.0, -3.1, 0.0, 0.4, 13.0, 20.0, 33.3, 40.0):
         sets, ppm_word, rmarker, res_rmarker, res_mean, exact, count = drift_frame(
             ppm, last_weight, after, symbols=60)
         rx_term, sts_term = sets.terms(ppm_word, rmarker)
-        worst_fit = max(worst_fit, abs(rx_term - exact))
+        worst_fit = max(worst_fit, abs(rx_term + 0.5 - cfo.DRIFT_STEP * exact))
         fallback, _ = sets.terms(None, rmarker, res_rmarker, res_mean)
         worst_fallback = max(worst_fallback, abs(fallback - rx_term))
         slipped += count > 0
         expect(f"no STS term without STS at {ppm} ppm", sts_term == 0, f"{sts_term}")
+# The term is floored at 1/1024 sample, so it lies up to one unit below the exact drift.
 expect("drift term from the fitted offset", worst_fit <= 0.55, f"worst {worst_fit:.3f} units")
-expect("fallback and fitted term at a steady word", worst_fallback <= 1,
+
+# The fallback holds two values rounded to 1/128 sample, eight units of the term each.
+expect("fallback and fitted term at a steady word", worst_fallback <= 12,
        f"worst {worst_fallback} units")
 expect("frames with slips in the drift test", slipped >= 6, f"{slipped}")
 
@@ -344,19 +347,20 @@ cycles = [rmarker + d for g in range(2)
 slips = [(cycle + cfo.RFE_DLY_CYCLES, sign) for cycle, sign in sets.slip_cycles]
 exact = cfo.drift_float(ppm_word / 65536, cycles, [1] * len(cycles), rmarker, slips)
 _, sts_term = sets.terms(ppm_word, rmarker)
-expect("STS drift term", abs(sts_term - exact) <= 0.55, f"{sts_term} against {exact:.3f}")
+expect("STS drift term", abs(sts_term + 0.5 - cfo.DRIFT_STEP * exact) <= 0.55,
+       f"{sts_term} against {cfo.DRIFT_STEP * exact:.3f}")
 expect("STS set size", sets.sts_count == 2 * (cfo.STS_CYCLES - cfo.STS_GAP_CYCLES),
        f"{sets.sts_count}")
 
-# Rounding, saturation and empty sets
-half = 3 << 19
-expect("term rounds half up", cfo.drift_term(half, 1, 0, 0, 1, 0) == 2,
-       f"{cfo.drift_term(half, 1, 0, 0, 1, 0)}")
-expect("negative term rounds half away", cfo.drift_term(-half, 1, 0, 0, 1, 0) == -2,
-       f"{cfo.drift_term(-half, 1, 0, 0, 1, 0)}")
-expect("just below a half", cfo.drift_term(half - 1, 1, 0, 0, 1, 0) == 1,
-       f"{cfo.drift_term(half - 1, 1, 0, 0, 1, 0)}")
-expect("one slip is one sample", cfo.drift_term(0, 4, 0, 0, 0, 1) == -128,
+# Flooring, saturation and empty sets
+step = 3 << 19
+for change, term in ((step, 12), (step + 1, 12), (step - 1, 11), (-step, -12),
+                     (-step - 1, -13), (-1, -1), (1, 0)):
+    seen = cfo.drift_term(change, 1, 0, 0, 1, 0)
+    expect(f"term of X = {change} floored", seen == term, f"{seen} against {term}")
+seen = cfo.drift_term(-(5 << 17) - 3, 3, 2, 0, 1, 0)
+expect("term floored over the count", seen == -2, f"{seen}")
+expect("one slip is one sample", cfo.drift_term(0, 4, 0, 0, 0, 1) == -1024,
        f"{cfo.drift_term(0, 4, 0, 0, 0, 1)}")
 expect("term saturates", cfo.drift_term(1 << 27, 1, 0, 0, 300, 0) == cfo.DRIFT_MAX,
        f"{cfo.drift_term(1 << 27, 1, 0, 0, 300, 0)}")
@@ -364,12 +368,120 @@ expect("term saturates below", cfo.drift_term(-(1 << 27), 1, 0, 0, 300, 0) == -c
        f"{cfo.drift_term(-(1 << 27), 1, 0, 0, 300, 0)}")
 expect("empty set", cfo.drift_term(1000, 0, 5, 5, 5, 5) == 0 and
        cfo.drift_term(1000, -3, 5, 5, 5, 5) == 0, "not zero")
-expect("fallback saturates", cfo.drift_fallback(30000, -30000) == 32767 and
-       cfo.drift_fallback(-30000, 30000) == -32768, "no saturation")
+expect("fallback in 1/1024 sample", cfo.drift_fallback(-40, 45) == -680,
+       f"{cfo.drift_fallback(-40, 45)}")
+expect("fallback saturates", cfo.drift_fallback(30000, -30000) == cfo.DRIFT_MAX and
+       cfo.drift_fallback(-30000, 30000) == -cfo.DRIFT_MAX, "no saturation")
 expect("rate from the fitted offset",
        cfo.fit_rate(40 << 16) == -((40 * 65536 * cfo.RATE_CONSTANT) >> 20),
        f"{cfo.fit_rate(40 << 16)}")
 expect("T saturates", cfo.DriftSets(0, {}).time(1 << 21) == cfo.DRIFT_TIME_MAX, "no saturation")
+
+# ----------------------------------------------------------------------------
+# Template and STS reports, live residual
+# ----------------------------------------------------------------------------
+# A ramp of R_d over 100 symbols of 8 cycles, the last one of weight -1: the
+# template holds the first 64, and the STS set has its own mean and span.
+def ramp(cycle):
+    return 3 * cycle - 1000
+
+
+cycles = list(range(800))
+weights = [1] * 792 + [-1] * 8
+template = [c < 64 * 8 for c in cycles]
+sts_cycles = list(range(2000, 2100))
+reports = cfo.residual_reports(ramp, cycles, weights, template, sts_cycles)
+values = [ramp(c) for c in cycles]
+expect("preamble mean by CIR weight",
+       reports["res_mean"] == cfo.residual_mean(sum(w * v for w, v in zip(weights, values)),
+                                                sum(weights)), f"{reports['res_mean']}")
+expect("template mean over the first 64 symbols",
+       reports["res_tpl"] == cfo.residual_mean(sum(values[:512]), 512), f"{reports['res_tpl']}")
+expect("span over every accumulated cycle",
+       reports["res_span"] == cfo.residual_span(min(values), max(values)), f"{reports['res_span']}")
+sts_values = [ramp(c) for c in sts_cycles]
+expect("STS mean and span", (reports["res_sts"], reports["span_sts"])
+       == (cfo.residual_mean(sum(sts_values), 100), cfo.residual_span(min(sts_values),
+                                                                      max(sts_values))),
+       f"{reports['res_sts']} {reports['span_sts']}")
+short = cfo.residual_reports(ramp, cycles[:400], [1] * 400, [True] * 400)
+expect("template mean equals the mean up to 64 symbols", short["res_tpl"] == short["res_mean"],
+       f"{short}")
+expect("no STS set", (short["res_sts"], short["span_sts"]) == (0, 0), f"{short}")
+for delayed, live in ((0, 0), (7, 0), (8, 1), (-8, 0), (-9, -1), (-24, -1), (-25, -2),
+                      (16 * 64 + 8, 65)):
+    expect(f"live residual of R_d {delayed}", cfo.residual_live(delayed) == live,
+           f"{cfo.residual_live(delayed)}")
+
+# ----------------------------------------------------------------------------
+# Restart of the slip state
+# ----------------------------------------------------------------------------
+# At +40 ppm the residual runs on through a restart. Slips stop until two
+# cycles after the next capture, whose delayed residual becomes the new
+# reference, and then centre on it again.
+rate = cfo.drift_rate(cfo.ppm_fixed(cfo.word_for_ppm(40.0)))
+drift = cfo.Drift()
+restart_cycle = 3000
+capture_cycle = 3400
+seen = []
+for cycle in range(12000):
+    if cycle == restart_cycle:
+        before = drift.residual
+        drift.restart()
+        expect("restart keeps R", drift.residual == before, f"{drift.residual} against {before}")
+        expect("restart clears the slip count and the reference",
+               (drift.slips, drift.low, drift.high) == (0, 0, 0),
+               f"{drift.slips} {drift.low} {drift.high}")
+    if cycle == capture_cycle:
+        value = drift.delayed(cycle)
+        drift.reference(value, value)
+        drift.rearm()
+    enabled = cycle < restart_cycle or cycle >= capture_cycle + 2
+    if drift.step(rate, enabled=enabled):
+        seen.append(cycle + 1)
+expect("slips before the restart", any(c <= restart_cycle for c in seen), f"{seen}")
+expect("no slip from the restart to two cycles after the capture",
+       not any(restart_cycle < c <= capture_cycle + 2 for c in seen), f"{seen}")
+after = [c for c in seen if c > capture_cycle + 2]
+middle = (drift.low + drift.high) // 2
+expect("first SKIP half a sample below the new reference",
+       after and abs(drift.history[after[0] - 1] - (middle - 64 * 16)) <= (abs(rate) >> 16) + 1,
+       f"slips {after[:2]}, R {drift.history[after[0] - 1] if after else None}, middle {middle}")
+
+# The drift term of the new accumulation counts the slips from before the
+# restart in K but not in its difference to the RMARKER.
+ppm_word = cfo.ppm_fixed(cfo.word_for_ppm(40.0))
+accumulated = list(range(capture_cycle, capture_cycle + 3048))
+rmarker = capture_cycle + 3048 + 7 * 508 // 8
+slips = {cycle: -1 for cycle in seen}
+sets = cfo.DriftSets(capture_cycle, slips, detect=0)
+for cycle in accumulated:
+    sets.accumulate(cycle)
+rx_term, _ = sets.terms(ppm_word, rmarker)
+delayed_slips = [(cycle + cfo.RFE_DLY_CYCLES, -1) for cycle in seen]
+exact = cfo.drift_float(ppm_word / 65536, accumulated, [1] * len(accumulated), rmarker,
+                        delayed_slips)
+expect("drift term after a restart", abs(rx_term + 0.5 - cfo.DRIFT_STEP * exact) <= 0.55,
+       f"{rx_term} against {cfo.DRIFT_STEP * exact:.3f}, slips {seen[:4]}")
+expect("slips before the restart reach K", sets.slips_delayed(rmarker) < -1,
+       f"{sets.slips_delayed(rmarker)}")
+
+# ----------------------------------------------------------------------------
+# Own drift of the STS CIR
+# ----------------------------------------------------------------------------
+# At +10 ppm, N = 254 and one segment the STS samples lie about 0.25 sample of
+# drift after the preamble's, so the two means and the two drift terms differ
+# by that much, each against the float drift of its own samples.
+frame = ranging.TimingFrame(10.0, symbols=48, symbol=254, segments=1)
+gap = (frame.reports["res_sts"] - frame.reports["res_mean"]) / 128
+expect("STS mean a quarter sample after the preamble mean", abs(gap + 0.25) <= 0.02, f"{gap:+.3f}")
+word = cfo.ppm_fixed(cfo.word_for_ppm(10.0))
+for name, term, cycles, weights in (
+        ("RX", frame.drift_rx, frame.accumulated, frame.weights),
+        ("STS", frame.drift_sts, frame.sts, [1] * len(frame.sts))):
+    exact = cfo.DRIFT_STEP * cfo.drift_float(word / 65536, cycles, weights, frame.rmarker)
+    expect(f"{name} drift term at +10 ppm", abs(term + 0.5 - exact) <= 0.55,
+           f"{term} against {exact:.3f}")
 
 for line in failures:
     print(f"FAIL {line}")
