@@ -20,6 +20,18 @@ EXAMPLE_SFD8 = 0x0000F473
 EXAMPLE_SFD16 = 0xD3C5C74F
 TARGET_SFD_CFG = 0x60000040
 
+# detection check and confirm guard, unsigned Q.8 where not stated
+DET_FACTOR_DEFAULT = 64
+DET_SYMS_DEFAULT = 8
+DET_SYMS_MAX = 64
+DET_SCALE = 248
+RECENTRE_MAX = 1
+CONF_FRAC = 128
+ALIGN_GAP = 512
+CENTRE_TAP = 16
+VERDICT_CYC = 16
+DECISION_CYC = 8
+
 
 def config_fields(word):
     """END, TERN, ERRS, ARM and SOFT of SFD_CFG, zero fields selecting the defaults."""
@@ -29,6 +41,43 @@ def config_fields(word):
     arm = (word >> 20) & 0xF or ARM_DEFAULT
     soft = (word >> 24) & 0xFF
     return end, tern, errs, arm, soft
+
+
+def det_fields(word):
+    """FACTOR (Q5.3) and SYMS of DET_CFG, zero fields selecting the defaults."""
+    factor = word & 0xFF or DET_FACTOR_DEFAULT
+    syms = (word >> 8) & 0xFF or DET_SYMS_DEFAULT
+    return factor, min(syms, DET_SYMS_MAX)
+
+
+def untested_after_check(symbol):
+    """Windows after the check window whose decisions come no later than the verdict.
+
+    Window ends are floor or ceil of N/8 cycles apart, and a decision counts only in a cycle
+    after sfd_check_pass, so at N = 62 the next window is never tested.
+    """
+    if symbol is None:
+        return 0
+    count = 0
+    while -(-(count + 1) * symbol // 8) + DECISION_CYC <= VERDICT_CYC:
+        count += 1
+    return count
+
+
+def check_template(template, energy, factor, spread):
+    """Verdict of the detection check on T and E after the check window.
+
+    Returns ("pass" | "restart" | "abandon", t_p). The caller turns a restart at the
+    re-centre limit into an abandon.
+    """
+    powers = [int(t.real) ** 2 + int(t.imag) ** 2 for t in template]
+    top = max(powers)
+    peak = powers.index(top)
+    if DET_SCALE * top < factor * (int(energy) - top):
+        return "abandon", peak
+    if abs(peak - CENTRE_TAP) <= spread:
+        return "pass", peak
+    return "restart", peak
 
 
 def table_elements(word, count):
@@ -75,11 +124,18 @@ def soft_match(values, elements, soft, energy):
     return 256 * soft_sum(values, elements) >= soft * nonzero * energy
 
 
-def confirm_match(element, value, ternary, soft):
-    """The last SFD symbol against its element under either rule."""
-    if not soft or element == 0:
-        return ternary == element
-    return value > 0 if element > 0 else value < 0
+def last_nonzero(elements):
+    """h, the highest j with s_j other than 0, or None for a table of zeros."""
+    return max((j for j, e in enumerate(elements) if e), default=None)
+
+
+def confirm_guard(element, value, energy, sums):
+    """The three soft confirm tests: s_h y_h against the energy and Y_c against Y_(c-1)
+    and Y_(c+1)."""
+    before, at, after = sums
+    return (256 * element * value >= CONF_FRAC * energy
+            and 256 * (at - before) >= ALIGN_GAP * energy
+            and 256 * (at - after) >= ALIGN_GAP * energy)
 
 
 # ----------------------------------------------------------------------------
@@ -96,8 +152,15 @@ class Tracker:
     window on, which holds from the second window on in the design.
     """
 
-    def __init__(self, table, count, config, previous):
+    def __init__(self, table, count, config, previous, det=0, symbol=None, recentres=0):
         self.elements = table_elements(table, count)
+        self.factor, self.check_symbols = det_fields(det)
+        self.spread = None if symbol is None else (2 if symbol in (62, 254) else 4)
+        self.untested = untested_after_check(symbol)
+        self.recentres = recentres
+        self.check = None
+        self.tested_from = None
+        self.energies = []
         self.count = count
         self.end, self.tern, self.errs, self.arm, self.soft = config_fields(config)
         self.template = list(previous)
@@ -115,16 +178,38 @@ class Tracker:
         self.events = []
 
     def matches(self, c, energy):
-        """Commit test of symbol c. The soft rule takes only template projections, so the
-        FIRST window, which is projected onto the previous window, never enters its sum."""
+        """Commit test of symbol c. The soft rule needs the S-1 symbols of its sum and the
+        one before them projected onto the template, so the FIRST window, which is
+        projected onto the previous window, enters neither Y_c nor Y_(c-1)."""
         if c < self.count - 2 or self.first_end is None:
             return False
         first = c - self.count + 2
         elements = self.elements[:-1]
         if self.soft:
-            return first >= 1 and soft_match(self.values[first:c + 1], elements, self.soft,
+            return first >= 2 and soft_match(self.values[first:c + 1], elements, self.soft,
                                               energy)
         return hard_match(self.decisions[first:c + 1], elements, self.errs)
+
+    def soft_total(self, c):
+        """Y_c over symbols c-S+2 to c."""
+        first = c - self.count + 2
+        return soft_sum(self.values[first:c + 1], self.elements[:-1])
+
+    def confirms(self, u, ternary):
+        """Verdict on the decision of the last SFD symbol u = u_s + S - 1."""
+        start = self.committed
+        h = last_nonzero(self.elements)
+        if h is None:
+            return False
+        if not self.soft:
+            return self.decisions[start + h] == self.elements[h]
+        c = u - 1
+        sums = (self.soft_total(c - 1), self.soft_total(c), self.soft_total(c + 1))
+        return confirm_guard(self.elements[h], self.values[start + h], self.energies[c], sums)
+
+    def tested(self, u):
+        """Decisions count for the preamble end and the commit only after the check passed."""
+        return self.tested_from is not None and u >= self.tested_from
 
     def project(self, window):
         """P_u of the next window onto the template as it stands."""
@@ -142,6 +227,7 @@ class Tracker:
         ternary = decision(n, projection_re, energy, self.tern)
         self.decisions.append(ternary)
         self.values.append(value)
+        self.energies.append(energy)
 
         # template update chosen by the state of the previous decision
         if u == 0:
@@ -154,10 +240,25 @@ class Tracker:
             self.energy = energy + 2 * projection_re + sum(abs(v) ** 2 for v in window)
             self.taps = n + 1
 
+        # detection check on the window that brings the count to SYMS
+        if self.check is None and self.taps == self.check_symbols:
+            verdict, peak = check_template(self.template, self.energy, self.factor,
+                                           self.spread if self.spread is not None else 2)
+            if verdict == "restart" and self.recentres >= RECENTRE_MAX:
+                verdict = "abandon"
+            self.check = (verdict, peak, u)
+            self.events.append((u, verdict))
+            if verdict != "pass":
+                self.outcome = (verdict, peak)
+                return self.outcome
+            self.tested_from = u + 1 + self.untested
+            return None
+        if not self.tested(u):
+            return None
+
         # confirm on the symbol after the commit
         if self.committed is not None:
-            last = self.elements[-1]
-            match = confirm_match(last, value, ternary, self.soft)
+            match = self.confirms(u, ternary)
             self.outcome = ("confirm" if match else "cancel", self.committed)
             self.events.append((u, self.outcome[0]))
             return self.outcome

@@ -44,9 +44,10 @@ def run(header, windows, config):
     """Tracker over the template windows; returns it and the SFD start in its numbering."""
     table = int(header["sfd"]["table"], 16)
     length = int(header["sfd"]["length"])
+    symbol = int(header["mode"]["symbol"])
     previous = [taps for _, template, taps in windows if not template][-1]
     symbols = [(frame_symbol, taps) for frame_symbol, template, taps in windows if template]
-    tracker = sfd.Tracker(table, length, config, previous)
+    tracker = sfd.Tracker(table, length, config, previous, symbol=symbol)
     for _, taps in symbols:
         if tracker.step(taps) is not None:
             break
@@ -56,17 +57,21 @@ def run(header, windows, config):
 
 
 def check_timing(label, tracker, start):
-    """A commit takes the last S-1 symbols as SFD symbols 0 to S-2 (section 7.1), so it may
-    fall only on the SFD's own window, and a confirmed frame must carry the SFD's timing,
-    because the RMARKER follows from it (section 7.3)."""
+    """A frame is confirmed only with the SFD's own timing, because the RMARKER follows from
+    the commit (section 7.3). A commit off the SFD, which the soft rule can make on inverted
+    projections (section 7.1), must end in a cancel."""
+    expect(f"{label}: detection check passed", tracker.check is not None
+           and tracker.check[0] == "pass", f"check {tracker.check}, events {tracker.events}")
     if tracker.committed is None:
         return
     offset = tracker.committed - start
     where = f"{abs(offset)} symbols {'before' if offset < 0 else 'after'} the SFD"
-    expect(f"{label}: commit only on the SFD", offset == 0,
-           f"committed SFD symbol 0 at template symbol {tracker.committed}, {where}, "
-           f"events {tracker.events}")
-    if tracker.outcome is not None and tracker.outcome[0] == "confirm":
+    verdict = tracker.outcome[0] if tracker.outcome is not None else None
+    if offset:
+        expect(f"{label}: commit off the SFD cancelled", verdict == "cancel",
+               f"committed SFD symbol 0 at template symbol {tracker.committed}, {where}, "
+               f"verdict {verdict}, events {tracker.events}")
+    if verdict == "confirm":
         expect(f"{label}: confirmed frame timed on the SFD", offset == 0,
                f"confirmed with SFD symbol 0 {where}, so the RMARKER is "
                f"{abs(offset)} symbols {'early' if offset < 0 else 'late'}")
@@ -111,11 +116,14 @@ for name, symbol in (("sfd_inverted_n62.txt", 62), ("sfd_inverted_n124.txt", 124
 shape = [round(4096 * v) for v in sfd.window_shape(0.3)]
 elements = sfd.table_elements(sfd.EXAMPLE_SFD8, 8)
 polarities = [1] * 12 + [-1] * 28 + [-e for e in elements] + [0, 0, 0]
-tracker = sfd.Tracker(sfd.EXAMPLE_SFD8, 8, sfd.TARGET_SFD_CFG, [complex(v, 0) for v in shape])
+tracker = sfd.Tracker(sfd.EXAMPLE_SFD8, 8, sfd.TARGET_SFD_CFG, [complex(v, 0) for v in shape],
+                      symbol=62)
 for polarity in polarities:
     if tracker.step([complex(polarity * v, 0) for v in shape]) is not None:
         break
 check_timing("soft rule, noise-free inverted stream", tracker, 40)
+expect("noise-free inverted stream: early commit reached", tracker.committed == 37,
+       f"events {tracker.events}")
 
 for line in failures:
     print(f"FAIL {line}")

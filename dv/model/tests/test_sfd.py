@@ -62,12 +62,15 @@ expect("threshold one above", not sfd.soft_match(values, elements, 96, 256 * tot
 expect("clean preamble scores -3 projections",
        sfd.soft_sum([10] * 7, elements) == -30, f"{sfd.soft_sum([10] * 7, elements)}")
 
-# The soft sum takes template projections only, never the FIRST window
+# The soft sum and the symbol before it take template projections only, never the FIRST window
 tracker = sfd.Tracker(sfd.EXAMPLE_SFD8, 8, sfd.TARGET_SFD_CFG, [1 + 0j] * 32)
 tracker.values = [1000 * s for s in sfd.table_elements(sfd.EXAMPLE_SFD8, 8)[:7]] * 2
 expect("soft test without the FIRST window", not tracker.matches(6, 1000), "commit")
-tracker.values = [0] + tracker.values[:7]
-expect("soft test on template projections", tracker.matches(7, 1000), "no commit")
+sums = [0] + tracker.values[:7]
+tracker.values = sums
+expect("soft test with the FIRST window before its sum", not tracker.matches(7, 1000), "commit")
+tracker.values = [0] + sums
+expect("soft test on template projections", tracker.matches(8, 1000), "no commit")
 tracker.soft = 0
 tracker.decisions = [s for s in sfd.table_elements(sfd.EXAMPLE_SFD8, 8)[:7]]
 expect("mismatch test counts the FIRST window", tracker.matches(6, 1000), "no commit")
@@ -129,12 +132,129 @@ for table, count in TABLES:
         expect(f"table {table:08x} SFD_CFG {config:08x}: wrong last symbol cancels",
                outcome == ("cancel", 40), f"{outcome}, events {tracker.events}")
 
-# A weak last symbol of the right sign passes the soft rule only
+# The soft rule confirms a last symbol from half the template energy on
 table, count = sfd.EXAMPLE_SFD8, 8
-outcome, _ = integer_frame(table, count, sfd.TARGET_SFD_CFG, last_gain=0.2)
-expect("weak last symbol, soft rule", outcome == ("confirm", 40), f"{outcome}")
+outcome, _ = integer_frame(table, count, sfd.TARGET_SFD_CFG, last_gain=0.6)
+expect("last symbol at 0.6, soft rule", outcome == ("confirm", 40), f"{outcome}")
+outcome, _ = integer_frame(table, count, sfd.TARGET_SFD_CFG, last_gain=0.4)
+expect("last symbol at 0.4, soft rule", outcome == ("cancel", 40), f"{outcome}")
 outcome, _ = integer_frame(table, count, HARD_ERRS2, last_gain=0.2)
 expect("weak last symbol, mismatch rule", outcome == ("cancel", 40), f"{outcome}")
+
+# ----------------------------------------------------------------------------
+# Confirm guard
+# ----------------------------------------------------------------------------
+# A table ending in 0 confirms on its last nonzero element, and one ending in two
+# equal elements cancels a commit forced one symbol early or late.
+ENDS_ZERO = 0x00003C73
+
+
+class ForcedCommit(sfd.Tracker):
+    """Tracker whose commit test passes on one symbol only."""
+
+    def __init__(self, table, at):
+        super().__init__(table, 8, sfd.TARGET_SFD_CFG, [1 + 0j] * 32)
+        self.at = at
+
+    def matches(self, c, energy):
+        return c == self.at
+
+
+for table in (ENDS_ZERO, sfd.EXAMPLE_SFD8):
+    elements = sfd.table_elements(table, 8)
+    for config in (sfd.TARGET_SFD_CFG, HARD_ERRS2):
+        outcome, tracker = integer_frame(table, 8, config)
+        expect(f"table {table:08x} SFD_CFG {config:08x}: confirmed on the SFD",
+               outcome == ("confirm", 40), f"{outcome}, events {tracker.events}")
+    h = sfd.last_nonzero(elements)
+    expect(f"table {table:08x}: last nonzero element", elements[h] != 0
+           and all(e == 0 for e in elements[h + 1:]), f"{elements}, h {h}")
+    shape = [round(4096 * v) for v in sfd.window_shape(0.3)]
+    gains = [1.0] * 40 + [float(e) for e in elements] + [0.0] * 3
+    for shift in (-1, 0, 1):
+        tracker = ForcedCommit(table, 46 + shift)
+        for gain in gains:
+            if tracker.step([complex(round(gain * v), 0) for v in shape]) is not None:
+                break
+        want = "confirm" if shift == 0 else "cancel"
+        expect(f"table {table:08x}: commit forced {shift:+d} symbol, {want}",
+               tracker.outcome == (want, 40 + shift), f"{tracker.outcome}, events {tracker.events}")
+
+tracker = sfd.Tracker(sfd.EXAMPLE_SFD8, 8, sfd.TARGET_SFD_CFG, [1 + 0j] * 32)
+energy = 1 << 20
+values = [0] * 10 + [energy * e for e in sfd.table_elements(sfd.EXAMPLE_SFD8, 8)]
+sums = [sfd.soft_sum(values[c - 6:c + 1], tracker.elements[:-1]) for c in (15, 16, 17)]
+expect("guard at exactly half the energy", sfd.confirm_guard(-1, -energy // 2, energy, sums),
+       f"{sums}")
+expect("guard one below half the energy", not sfd.confirm_guard(-1, -energy // 2 + 1, energy,
+                                                                  sums), f"{sums}")
+expect("guard with a gap of exactly 2 E",
+       sfd.confirm_guard(1, energy, energy, (sums[1] - 2 * energy, sums[1], sums[1] - 2 * energy)),
+       f"{sums}")
+expect("guard with a gap one below 2 E",
+       not sfd.confirm_guard(1, energy, energy, (sums[1] - 2 * energy + 1, sums[1], sums[2])),
+       f"{sums}")
+
+# ----------------------------------------------------------------------------
+# Detection check
+# ----------------------------------------------------------------------------
+expect("DET_CFG defaults", sfd.det_fields(0) == (64, 8), f"{sfd.det_fields(0)}")
+expect("DET_CFG fields", sfd.det_fields(0x0000_0C90) == (0x90, 12), f"{sfd.det_fields(0xC90)}")
+expect("DET_CFG SYMS limited to 64", sfd.det_fields(0x0000_FF01) == (1, 64),
+       f"{sfd.det_fields(0xFF01)}")
+expect("windows untested after the check", [sfd.untested_after_check(n)
+                                             for n in (62, 124, 254, 508)] == [1, 0, 0, 0],
+       f"{[sfd.untested_after_check(n) for n in (62, 124, 254, 508)]}")
+
+# 248 M >= F (E - M): a peak of 31 against 31 others of 1 at F = 248 is exactly on the line
+flat = [1 + 0j] * 32
+for peak, spread, verdict in ((16, 2, "pass"), (14, 2, "pass"), (13, 2, "restart"),
+                              (20, 4, "pass"), (21, 4, "restart"), (3, 4, "restart")):
+    template = list(flat)
+    template[peak] = complex(31, 0)
+    energy = sum(int(t.real) ** 2 + int(t.imag) ** 2 for t in template)
+    factor = (248 * 961) // (energy - 961)
+    got = sfd.check_template(template, energy, factor, spread)
+    expect(f"check, peak on tap {peak}, L = {spread}", got == (verdict, peak), f"{got}")
+    got = sfd.check_template(template, energy, factor + 1, spread)
+    expect(f"check, peak on tap {peak}, FACTOR one above", got == ("abandon", peak), f"{got}")
+template = list(flat)
+template[9] = template[23] = complex(0, 40)
+energy = sum(int(t.real) ** 2 + int(t.imag) ** 2 for t in template)
+expect("check takes the lowest strongest tap", sfd.check_template(template, energy, 8, 4)[1] == 9,
+       f"{sfd.check_template(template, energy, 8, 4)}")
+
+# the tests of sections 6 and 7 wait for the check, an off-centre path re-centres once
+shape = [round(4096 * v) for v in sfd.window_shape(0.3)]
+moved = shape[6:] + [0] * 6
+for det, windows, first_outcome in ((0x0000_0400, shape, None), (0x0000_0400, moved, "restart")):
+    tracker = sfd.Tracker(sfd.EXAMPLE_SFD8, 8, sfd.TARGET_SFD_CFG, [complex(v, 0) for v in shape],
+                          det=det, symbol=124)
+    outcome = None
+    for u in range(4):
+        outcome = tracker.step([complex(v, 0) for v in windows])
+    expect(f"check after 4 symbols, {first_outcome or 'pass'}",
+           outcome == (None if first_outcome is None else (first_outcome, 10)),
+           f"{outcome}, events {tracker.events}")
+tracker = sfd.Tracker(sfd.EXAMPLE_SFD8, 8, sfd.TARGET_SFD_CFG, [complex(v, 0) for v in shape],
+                      det=0x0000_0400, symbol=124, recentres=1)
+for u in range(4):
+    outcome = tracker.step([complex(v, 0) for v in moved])
+expect("second off-centre path abandons", outcome == ("abandon", 10), f"{outcome}")
+tracker = sfd.Tracker(sfd.EXAMPLE_SFD8, 8, sfd.TARGET_SFD_CFG, [0j] * 32, det=0x0000_0400,
+                      symbol=124)
+generator = random.Random("det-noise")
+for u in range(4):
+    outcome = tracker.step([complex(generator.randint(-9, 9), generator.randint(-9, 9))
+                            for _ in range(32)])
+expect("noise template abandons at FACTOR 8", outcome is not None and outcome[0] in
+       ("abandon", "restart"), f"{outcome}")
+
+# no preamble end or commit is tested before the check, so an SFD inside it is lost
+outcome, tracker = integer_frame(sfd.EXAMPLE_SFD8, 8, sfd.TARGET_SFD_CFG, preamble=0)
+expect("SFD inside the check window", outcome is None and tracker.committed is None
+       and tracker.events[0] == (7, "pass") and tracker.tested_from == 8,
+       f"{outcome}, events {tracker.events}")
 
 # ----------------------------------------------------------------------------
 # Clean preamble without SFD never commits
