@@ -24,6 +24,8 @@ COMMIT_CYC = 11
 VERDICT_CYC = 9
 RMARKER_MOVE_CYC = 2
 START_CYC = 24
+CHECK_CYC = 16
+RESTART_SEARCH_CYC = 2
 SAT = 1 << 23
 
 
@@ -113,11 +115,14 @@ def runs_of(device):
         if current is None:
             if kind == "detect" and values[0] == PHASE_HUNT:
                 current = {"detect": cycle, "values": values, "label": label, "end": None,
-                           "cause": None}
+                           "cause": None, "det": 0}
+            continue
+        if kind == "detcfg" and cycle == current["detect"]:
+            current["det"] = values[0]
             continue
         if cycle <= current["detect"]:
             continue
-        if kind in ("confirm", "cancel", "abort"):
+        if kind in ("confirm", "cancel", "abort", "abandon"):
             current["end"], current["cause"] = cycle, kind
         elif kind == "phase" and not PHASE_HUNT <= values[0] <= PHASE_END:
             current["end"], current["cause"] = cycle, "phase exit"
@@ -142,6 +147,7 @@ class Replay:
         self.count = 16 if long_sfd else 8
         self.symbol = (2 if prf else 4) * (127 if long_code else 31)
         self.peak = (peak_time >> 7) % SAMPLE_MOD
+        self.det = run.get("det", 0)
         self.end = run["end"]
         self.slips = [(cycle, (8 * (tag + CORR_LAT) + values[1]) % SAMPLE_MOD,
                        -1 if values[0] else 1)
@@ -159,9 +165,11 @@ class Replay:
         cycle = self.device.tags.get(tag % TAG_MOD)
         return cycle if cycle is not None and cycle >= self.detect else None
 
-    def first_start(self):
-        start = (self.peak - CENTRE_TAP + self.symbol) % SAMPLE_MOD
-        cycle = self.detect + 2
+    def first_start(self, start=None, cycle=None):
+        """First window of a grid: after the detection, or from a re-centre candidate."""
+        if start is None:
+            start = (self.peak - CENTRE_TAP + self.symbol) % SAMPLE_MOD
+            cycle = self.detect + 2
         while True:
             tag = self.tag(cycle)
             if tag is None:
@@ -182,27 +190,33 @@ class Replay:
             level = value
         return bool(level) and cycle > self.detect
 
-    def windows(self, until=None):
-        """(start, taps, end cycle) of every window captured before the run ends.
+    def windows(self, until=None, start=None, applied=frozenset()):
+        """(start, taps, end cycle, slips applied) of every window captured before the run
+        ends, from the first window of the detection or from a given start.
 
         A slip moves every window whose tap 16 lies at or after its sample time;
         until is the last arrival cycle of the slips taken, the run's end by default.
+        A grid given by its start has the slips of applied in it already.
         """
-        start = self.first_start()
+        if start is None:
+            start = self.first_start()
         if start is None:
             return []
         last = self.end if until is None else until
-        pending = sorted((s, step, cycle) for cycle, s, step in self.slips if cycle <= last)
+        pending = sorted((s, step, cycle) for cycle, s, step in self.slips
+                         if cycle <= last and (s, step, cycle) not in applied)
+        done = set(applied)
         result = []
         while True:
             for slip in list(pending):
                 if signed(start + CENTRE_TAP - slip[0], SAMPLE_MOD) >= 0:
                     start = (start + slip[1]) % SAMPLE_MOD
                     pending.remove(slip)
+                    done.add(slip)
             first_tag = start >> 3
             cycles = [self.cycle_of(first_tag + k) for k in range(5)]
             if any(c is None for c in cycles) or any(self.tag(c) is None for c in cycles):
-                result.append((start, None, None))
+                result.append((start, None, None, frozenset(done)))
                 return result
             taps = []
             for t in range(WINDOW_TAPS):
@@ -210,7 +224,7 @@ class Replay:
                 entry = self.device.stream[cycles[(sample >> 3) - first_tag]]
                 lane = sample & 7
                 taps.append(complex(entry[2][lane], entry[3][lane]))
-            result.append((start, taps, cycles[4]))
+            result.append((start, taps, cycles[4], frozenset(done)))
             if cycles[4] > self.end:
                 return result
             start = (start + self.symbol) % SAMPLE_MOD
@@ -230,37 +244,80 @@ def check_run(device_index, device, run, report):
                       "missing")
         return None
 
-    # model over the windows, DIFF until the coarse word is loaded
+    # model over the windows, DIFF until the coarse word is loaded, each re-centre
+    # starting a new grid
     expected = []
-    events = []
+    checks = []
+    grid = (None, frozenset())
+    recentres = 0
     previous = None
-    tracker = None
-    first = None
-    for index, (start, taps, end) in enumerate(windows):
-        if taps is None:
+    while True:
+        events = []
+        tracker = None
+        first = None
+        restart = None
+        for index, (start, taps, end, applied) in enumerate(windows):
+            if taps is None:
+                break
+            if restart is not None:
+                # a window whose capture has started by the re-centre is dropped, unless its
+                # projection has already left
+                capture = replay.cycle_of((start >> 3) + 1)
+                if capture is None or capture > restart["cycle"]:
+                    restart["next"] = (start, applied)
+                    break
+                if end + PROJ_CYC < restart["cycle"]:
+                    expected.append((end + PROJ_CYC, 1, *shifted(tracker.project(taps)), index,
+                                     "window before the re-centre"))
+                continue
+            if tracker is None and not replay.coarse_seen(end + MODE_CYC):
+                if previous is not None:
+                    projection = sfd.projection(previous, taps, diff=True)
+                    expected.append((end + PROJ_CYC, 0, *shifted(projection), index, "DIFF"))
+                previous = taps
+                continue
+            if tracker is None:
+                first = index
+                tracker = sfd.Tracker(replay.table, replay.count, replay.config,
+                                      previous or [0j] * WINDOW_TAPS, det=replay.det,
+                                      symbol=replay.symbol, recentres=recentres)
+                if previous is None:
+                    tracker.taps = 0
+            projection = tracker.project(taps)
+            if tracker.taps:
+                expected.append((end + PROJ_CYC, int(tracker.symbol >= 0), *shifted(projection),
+                                 index, f"template symbol {tracker.symbol + 1}"))
+            marks = len(tracker.events)
+            outcome = tracker.step(taps)
+            for _, kind in tracker.events[marks:]:
+                events.append((kind, index, end))
+                if kind in ("pass", "restart", "abandon"):
+                    checks.append((end + CHECK_CYC, kind))
+            if outcome is not None:
+                if outcome[0] == "restart":
+                    restart = {"cycle": end + CHECK_CYC, "peak": outcome[1]}
+                    continue
+                break
+        if restart is None or "next" not in restart:
             break
-        if tracker is None and not replay.coarse_seen(end + MODE_CYC):
-            if previous is not None:
-                projection = sfd.projection(previous, taps, diff=True)
-                expected.append((end + PROJ_CYC, 0, *shifted(projection), index, "DIFF"))
-            previous = taps
-            continue
-        if tracker is None:
-            first = index
-            tracker = sfd.Tracker(replay.table, replay.count, replay.config,
-                                  previous or [0j] * WINDOW_TAPS)
-            if previous is None:
-                tracker.taps = 0
-        projection = tracker.project(taps)
-        if tracker.taps:
-            expected.append((end + PROJ_CYC, int(tracker.symbol >= 0), *shifted(projection),
-                             index, f"template symbol {tracker.symbol + 1}"))
-        marks = len(tracker.events)
-        outcome = tracker.step(taps)
-        for _, kind in tracker.events[marks:]:
-            events.append((kind, index, end))
-        if outcome is not None:
+
+        # re-centre on the template peak, the held slips kept
+        following, applied = restart["next"]
+        candidate = (following + restart["peak"] - CENTRE_TAP) % SAMPLE_MOD
+        start = replay.first_start(candidate, restart["cycle"] + RESTART_SEARCH_CYC)
+        if start is None:
             break
+        grid = (start, applied)
+        windows = replay.windows(start=start, applied=applied)
+        recentres += 1
+        previous = None
+
+    # check verdicts against sfd_check_pass, sfd_restart and sfd_abandon
+    traced_checks = [(cycle, kind) for cycle, _, kind, _, _ in device.events
+                     if kind in ("pass", "restart", "abandon")
+                     and run["detect"] < cycle <= run["end"]]
+    report.expect(where, "detection check verdicts (cycle, output)",
+                  [c for c in checks if c[0] <= run["end"]], traced_checks)
 
     # projections in order while the run lasts
     verdict_cycle = next((end + VERDICT_CYC for kind, _, end in events
@@ -344,7 +401,7 @@ def check_run(device_index, device, run, report):
         report.expect(f"{where}, {name}", "sfd_commit cycle", [end + COMMIT_CYC],
                       [cycle for cycle, _ in traced_commit])
         marker_index = index + 2
-        at_commit = marker_at(replay, marker_index, end + COMMIT_CYC)
+        at_commit = marker_at(replay, marker_index, end + COMMIT_CYC, grid)
         if traced_commit:
             report.expect(f"{where}, {name}", "sfd_rmarker at the commit", at_commit,
                           traced_commit[0][1])
@@ -357,7 +414,7 @@ def check_run(device_index, device, run, report):
         report.expect(f"{where}, {name}", "verdict", [(end + VERDICT_CYC, kind)],
                       traced_verdict)
         if kind == "confirm":
-            final = marker_at(replay, index + 1, end + VERDICT_CYC)
+            final = marker_at(replay, index + 1, end + VERDICT_CYC, grid)
             report.expect(f"{where}, {name}", "sfd_rmarker after the confirmation", final,
                           marker_after(device, end + VERDICT_CYC + RMARKER_MOVE_CYC))
     elif run["cause"] in ("confirm", "cancel"):
@@ -410,10 +467,10 @@ def expected_start(replay, windows, first):
     return None
 
 
-def marker_at(replay, window_index, cycle):
+def marker_at(replay, window_index, cycle, grid=(None, frozenset())):
     """RMARKER time from the window start of the symbol after the SFD, with the slips
-    that arrived up to cycle."""
-    windows = replay.windows(until=cycle)
+    that arrived up to cycle, on the grid of the latest re-centre."""
+    windows = replay.windows(until=cycle, start=grid[0], applied=grid[1])
     if window_index >= len(windows):
         return None
     start = windows[window_index][0]
