@@ -2,11 +2,13 @@
 # ============================================================================
 # sfd_det_check.py : template peaks against noise for the detection check
 # ============================================================================
-"""Usage: python3 dv/model/tests/sfd_det_check.py [frames] [N ...] [--save FILE] [--load FILE ...]
+"""Usage: python3 dv/model/tests/sfd_det_check.py [frames] [N ...] [--cfar N=FACTOR ...]
+                                                  [--save FILE] [--load FILE ...]
 
 Frames at the accumulated-CIR PNR of the figure runs (30 dB) go from the channel through the
 front end, acquisition, DIFF projections, coarse word and fine loop of the model, and the template
-of the tracking windows is kept after each of its first 16 symbols. Noise frames run the same
+of the tracking windows is kept after each of its first 16 symbols. The acquisition runs at the
+bench's CFAR factor of 0x1A unless --cfar gives one for a symbol length (ACQ_CFG format, hex). Noise frames run the same
 chain on noise alone with the detection forced on a random slot. For each template length the
 script prints the strongest tap against the template energy and against the taps away from it,
 over the genuine detections and over the noise detections, and where the strongest tap lies.
@@ -163,7 +165,7 @@ def window_at(front, start, code, spread):
 # Frame
 # ----------------------------------------------------------------------------
 
-def frame(symbol, code, seed, rng, signal=True):
+def frame(symbol, code, seed, rng, signal=True, cfar=ACQ_CFAR):
     """Templates after 1 to TEMPLATE_MAX symbols of one frame, or None without a detection.
 
     A signal frame carries the preamble after a random lead of noise and is detected by the
@@ -192,8 +194,8 @@ def frame(symbol, code, seed, rng, signal=True):
 
     # detection with the NCO at zero
     if signal:
-        detection, _, _ = rx.Acquisition(code, spread, ACQ_M, ACQ_CFAR).run(front.out_i,
-                                                                           front.out_q)
+        detection, _, _ = rx.Acquisition(code, spread, ACQ_M, cfar).run(front.out_i,
+                                                                       front.out_q)
         if detection is None:
             return None
         peak = detection["peak_sample"]
@@ -325,7 +327,7 @@ def report(symbol, genuine, false_detections, noise):
                   f"{found:5d}/{len(noise)}")
 
 
-def run_mode(symbol, frames, seed_name):
+def run_mode(symbol, frames, seed_name, cfar=ACQ_CFAR):
     spread, length, _ = MODES[symbol]
     code = rx.code_elements(code_words(length), length)
     rng = random.Random(f"{seed_name}-{symbol}")
@@ -333,7 +335,7 @@ def run_mode(symbol, frames, seed_name):
     index = 0
     while len(genuine) + len(false_detections) < frames:
         index += 1
-        result = frame(symbol, code, 70000 + index, rng)
+        result = frame(symbol, code, 70000 + index, rng, cfar=cfar)
         if result is None:
             continue
         if -spread <= result["offset"] <= 2 * spread:
@@ -351,6 +353,7 @@ def run_mode(symbol, frames, seed_name):
 def main(argv):
     save = None
     loads = []
+    factors = {}
     words = []
     arguments = iter(argv)
     for word in arguments:
@@ -358,6 +361,9 @@ def main(argv):
             save = next(arguments)
         elif word == "--load":
             loads.append(next(arguments))
+        elif word == "--cfar":
+            symbol, factor = next(arguments).split("=")
+            factors[int(symbol)] = int(factor, 16)
         else:
             words.append(word)
     frames = int(words[0]) if words else 200
@@ -369,7 +375,8 @@ def main(argv):
                 results.update(pickle.load(handle))
     else:
         for symbol in symbols:
-            results[symbol] = run_mode(symbol, frames, "det-check")
+            results[symbol] = run_mode(symbol, frames, "det-check",
+                                       factors.get(symbol, ACQ_CFAR))
         if save:
             with open(save, "wb") as handle:
                 pickle.dump(results, handle)
