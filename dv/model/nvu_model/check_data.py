@@ -2,6 +2,7 @@
 # check_data.py : STS and data-path end-to-end trace against the model
 # ============================================================================
 
+import bisect
 import math
 import os
 import sys
@@ -241,7 +242,8 @@ def read_stage_trace(path):
             if kind == "DS" and values[2]:
                 current = {"label": label, "start": [], "template": {}, "samples": {},
                            "slips": [], "vit_in": [], "vit_out": [], "rs_in": [],
-                           "rs_out": [], "results": [], "buffer": []}
+                           "rs_out": [], "results": [], "buffer": [], "words": [],
+                           "means": [], "reads": [], "renewals": [], "sets": []}
                 frames.append(current)
             if current is None:
                 continue
@@ -265,22 +267,114 @@ def read_stage_trace(path):
                 current["results"].append(values[2:])
             elif kind == "DB":
                 current["buffer"].append(values[2:])
+            elif kind == "DD":
+                current["words"].append(values[1:])
+            elif kind == "DM":
+                current["means"].append(values[1:])
+            elif kind == "DP":
+                current["reads"].append(values[1:])
+            elif kind == "DK":
+                current["renewals"].append(values[1:])
+            elif kind == "DN":
+                current["sets"].append(values[1:])
     return frames, sent
 
 
 def rake_fingers(template):
     """Four strongest taps by abs(I) + abs(Q), the lower tap first on a tie,
     and their weights after one common shift."""
-    taps = [template.get(t, 0j) for t in range(TEMPLATE_TAPS)]
-    order = sorted(range(TEMPLATE_TAPS),
-                   key=lambda t: -(abs(int(taps[t].real)) + abs(int(taps[t].imag))))
-    kept = order[:FINGERS]
-    largest = max(max(abs(int(taps[t].real)), abs(int(taps[t].imag))) for t in kept)
-    shift = 0
-    while largest >= 1 << (7 + shift):
-        shift += 1
-    weights = [(int(taps[t].real) >> shift, int(taps[t].imag) >> shift) for t in kept]
+    kept, _, weights = data.rake_fingers(template, FINGERS)
     return [t - TEMPLATE_CENTRE for t in kept], weights
+
+
+class WeightSchedule:
+    """Weight renewals of nvu_dem replayed on the traced buffer words, reads and template
+    mean (NVU-1 Demodulator Specification, sections 3.2 and 4.2 to 4.3)."""
+
+    def __init__(self, frame):
+        self.words = sorted((tag, res, slips) for _, tag, res, slips in frame["words"])
+        self.means = sorted((cycle, valid, res) for cycle, valid, res in frame["means"])
+        self.reads = sorted(frame["reads"])
+        self.renewal = data.WeightRenewal(frame["template"], FINGERS)
+        self.forced = []
+        if not self.reads or not self.words:
+            return
+        last_tag = max(frame["samples"]) if frame["samples"] else self.reads[-1][1]
+        first = self.reads[0][0]
+        end = self.reads[-1][0] + max(last_tag - self.reads[-1][1], 0) + 16
+        self.tags = {}
+        for cycle in range(first, end + 1):
+            tag = self.read_tag(cycle)
+            self.tags.setdefault(tag, []).append(cycle)
+            word = self.word(tag)
+            mean = self.mean(cycle)
+            before = self.renewal.in_force
+            self.renewal.step(cycle, True, tag in frame["samples"] and word is not None,
+                              word[0] if word else 0, word[1] if word else 0,
+                              mean[1] if mean else 0, bool(mean and mean[0]))
+            if self.renewal.in_force is not before:
+                self.forced.append((cycle, self.renewal.in_force))
+
+    def read_tag(self, cycle):
+        at = bisect.bisect_right(self.reads, [cycle, float("inf")]) - 1
+        if at < 0:
+            return None
+        start, tag = self.reads[at]
+        return tag + cycle - start
+
+    def word(self, tag):
+        at = bisect.bisect_right(self.words, (tag, float("inf"), float("inf"))) - 1
+        return None if at < 0 or tag is None else self.words[at][1:]
+
+    def mean(self, cycle):
+        at = bisect.bisect_right(self.means, (cycle, float("inf"), float("inf"))) - 1
+        return None if at < 0 else self.means[at][1:]
+
+    def close_cycle(self, tag, after):
+        """First cycle from after on in which the word of the tag is read."""
+        cycles = self.tags.get(tag, []) if self.reads else []
+        at = bisect.bisect_left(cycles, after)
+        return cycles[at] if at < len(cycles) else None
+
+    def compare(self, frame, notes):
+        """Renewal starts and the sets they bring against the traced DK and DN lines."""
+        if not frame["renewals"] and not frame["sets"]:
+            return True
+        model = [(cycle, d, count) for cycle, d, count in self.renewal.starts]
+        traced = [(cycle, data.displacement(res, tpl) if valid else None, slips)
+                  for cycle, _, valid, res, tpl, slips in frame["renewals"]]
+        starts_ok = compare_list("weight renewal starts (cycle, D, slip count)", model[:len(traced)],
+                                 traced, notes)
+        sets_ok = True
+        for k, line in enumerate(frame["sets"]):
+            if k >= len(model):
+                break
+            pairs = sorted(zip(line[2::2], line[3::2]))
+            sets = data.weight_sets(frame["template"], self.renewal.taps, self.renewal.shift,
+                                    model[k][1])
+            wanted = sorted(w for j in (-1, 0, 1) for w in sets[j])
+            if (line[1], pairs) != (model[k][2], wanted):
+                notes.append(f"weight set {k}: model count {model[k][2]} weights {wanted}, "
+                             f"design count {line[1]} weights {pairs}")
+                sets_ok = False
+                break
+        return starts_ok and sets_ok
+
+    def weights(self, first_tag, close, scan):
+        """Weights of a symbol whose bin-1 burst starts in the word of first_tag and which
+        closes in cycle close."""
+        if not self.reads or close is None:
+            return scan
+        in_force = None
+        for cycle, sets in self.forced:
+            if cycle > close:
+                break
+            in_force = sets
+        if in_force is None:
+            return scan
+        word = self.word(first_tag)
+        sets, count = in_force
+        return sets[data.set_choice(word[1] if word else 0, count)]
 
 
 def stream_sample(samples, n):
@@ -317,12 +411,18 @@ def model_soft_pairs(frame, config, rate, count, first_symbol=0, state=None):
     phr_start = (rmarker >> 7) + sts
     slips = [(8 * tag + lane, direction) for tag, valid, direction, lane in frame["slips"]
              if 8 * tag + lane > rmarker >> 7]
-    offsets, weights = rake_fingers(frame["template"])
+    offsets, scan = rake_fingers(frame["template"])
     prf = config["prf"]
     z = coding.scrambler(coding.scrambler_seed(config["code"]), 40000)
 
     if state is None:
-        state = {"chip": 0, "level": None, "start": phr_start}
+        schedule = WeightSchedule(frame)
+        state = {"chip": 0, "level": None, "start": phr_start, "schedule": schedule,
+                 "read_from": schedule.reads[0][0] if schedule.reads else 0}
+    else:
+        # the payload is read again after the jump back of the replay
+        schedule = state["schedule"]
+        state["read_from"] = schedule.reads[-1][0] if schedule.reads else 0
     pairs = []
     missing = 0
     for j in range(count):
@@ -331,6 +431,9 @@ def model_soft_pairs(frame, config, rate, count, first_symbol=0, state=None):
         q = state["chip"]
         hop = int(z[q]) if air.HOP_POSITIONS[prf] == 2 else 0
         reference = 1 - 2 * z[q:q + chips].astype(int)
+        late = burst_start(state["start"] + length // 2 + hop * chips, slips)
+        close = schedule.close_cycle(((late + chips - 1) >> 3) + 5, state["read_from"])
+        weights = schedule.weights(late >> 3, close, scan)
         real = []
         for position in (0, 1):
             start = burst_start(state["start"] + position * length // 2 + hop * chips, slips)
@@ -572,6 +675,8 @@ def check_frame_stages(frame, sent, failures, summary):
                  f"{'exact' if rs_in_ok and rs_out_ok and rs_status_ok else 'DIFFER'}")
     if state.get("missing"):
         notes.append(f"{state['missing']} despreading samples outside the traced stream")
+    if not state["schedule"].compare(frame, notes):
+        line += ", weight renewals DIFFER"
     print(line)
     for note in notes:
         failures.append(f"{where}: {note}")
