@@ -2,7 +2,7 @@
 # ============================================================================
 # dem_impl_loss.py : PHR failure rate of the data receiver against a float rake
 # ============================================================================
-"""Usage: python3 dv/model/tests/dem_impl_loss.py [frames] [N ...] [--snr LOW HIGH STEP]
+"""Usage: python3 dv/model/tests/dem_impl_loss.py [frames] [N ...] [--snr LOW HIGH STEP] [--soft]
 
 Frames with a 20-octet payload at +40 and -40 ppm (half each) go through the channel and the
 bit-exact front end with the NCO on the true offset. The SFD template is the sum of the correlator
@@ -12,7 +12,8 @@ four fingers, either with the weights renewed from the template interpolated by 
 less the template mean (section 4.2) or with the fixed scan set, followed by the soft metrics and
 the Viterbi decoder. The float rake of data.reference_link knows the channel. For each receiver
 the script prints the PHR failure rate per SNR (peak sample power over complex noise power) and
-the SNR of 10 % failures, interpolated on a log scale.
+the SNR of 10 % failures, interpolated on a log scale. With --soft the renewed receiver is also
+run with its metrics unquantized into a float Viterbi decoder.
 """
 
 import math
@@ -56,8 +57,10 @@ def frame_config(symbol, generator):
 # Bit-exact receiver
 # ----------------------------------------------------------------------------
 
-def exact_frame(symbol, config, ppm, snr_db, generator, seed, renew=True):
-    """PHR CRC of one frame through the bit-exact data receiver."""
+def exact_frame(symbol, config, ppm, snr_db, generator, seed, renew=True, quantized=True):
+    """PHR CRC of one frame through the bit-exact data receiver. With quantized clear, the
+    metrics go to a float Viterbi decoder unscaled, which isolates the loss of the soft
+    values."""
     spread = air.SPREAD[config["prf"]]
     length = len(config["code"])
     stream, _ = air.frame(config)
@@ -155,9 +158,14 @@ def exact_frame(symbol, config, ppm, snr_db, generator, seed, renew=True):
         if level is None:
             level = peak
         pairs.append((soft_value(abs(real[1]) - abs(real[0]), level),
-                      soft_value(-real[select], level)))
+                      soft_value(-real[select], level), abs(real[1]) - abs(real[0]),
+                      -real[select]))
         level += (peak - level) >> 3
-    bits = check_data.viterbi_exact(pairs)[:air.PHR_BITS]
+    if quantized:
+        bits = check_data.viterbi_exact([pair[:2] for pair in pairs])[:air.PHR_BITS]
+    else:
+        bits = list(coding.viterbi_decode([-float(pair[2]) for pair in pairs],
+                                          [-float(pair[3]) for pair in pairs]))[:air.PHR_BITS]
     return coding.crc16(bits) == 0
 
 
@@ -185,6 +193,9 @@ def crossing(points):
 
 def main(argv):
     low, high, step = -4.0, 4.0, 1.0
+    soft = "--soft" in argv
+    if soft:
+        argv.remove("--soft")
     if "--snr" in argv:
         at = argv.index("--snr")
         low, high, step = (float(v) for v in argv[at + 1:at + 4])
@@ -194,6 +205,8 @@ def main(argv):
     snrs = np.arange(low, high + step / 2, step)
     for symbol in symbols:
         results = {"float, true channel": [], "bit-exact, renewed": [], "bit-exact, scan set": []}
+        if soft:
+            results["renewed, float soft"] = []
         for snr in snrs:
             generator = random.Random(f"impl-loss-{symbol}-{snr:.2f}")
             failed = {name: 0 for name in results}
@@ -207,6 +220,12 @@ def main(argv):
                 failed["bit-exact, scan set"] += not exact_frame(symbol, config, ppm, snr,
                                                                  generator, 60000 + index,
                                                                  renew=False)
+                if soft:
+                    after = generator.getstate()
+                    generator.setstate(state)
+                    failed["renewed, float soft"] += not exact_frame(
+                        symbol, config, ppm, snr, generator, 60000 + index, quantized=False)
+                    generator.setstate(after)
                 failed["float, true channel"] += not float_frame(config, snr, generator)
             for name in results:
                 results[name].append((float(snr), failed[name] / frames))
