@@ -190,9 +190,10 @@ class Replay:
             level = value
         return bool(level) and cycle > self.detect
 
-    def windows(self, until=None, start=None, applied=frozenset()):
-        """(start, taps, end cycle, slips applied) of every window captured before the run
-        ends, from the first window of the detection or from a given start.
+    def windows(self, until=None, start=None, applied=frozenset(), with_slips=False):
+        """(start, taps, end cycle) of every window captured before the run ends, from the
+        first window of the detection or from a given start, with the set of slips applied
+        to the window as a fourth item when with_slips is set.
 
         A slip moves every window whose tap 16 lies at or after its sample time;
         until is the last arrival cycle of the slips taken, the run's end by default.
@@ -216,7 +217,7 @@ class Replay:
             first_tag = start >> 3
             cycles = [self.cycle_of(first_tag + k) for k in range(5)]
             if any(c is None for c in cycles) or any(self.tag(c) is None for c in cycles):
-                result.append((start, None, None, frozenset(done)))
+                result.append((start, None, None, frozenset(done))[:4 if with_slips else 3])
                 return result
             taps = []
             for t in range(WINDOW_TAPS):
@@ -224,7 +225,7 @@ class Replay:
                 entry = self.device.stream[cycles[(sample >> 3) - first_tag]]
                 lane = sample & 7
                 taps.append(complex(entry[2][lane], entry[3][lane]))
-            result.append((start, taps, cycles[4], frozenset(done)))
+            result.append((start, taps, cycles[4], frozenset(done))[:4 if with_slips else 3])
             if cycles[4] > self.end:
                 return result
             start = (start + self.symbol) % SAMPLE_MOD
@@ -238,7 +239,7 @@ def check_run(device_index, device, run, report):
     """Projections, preamble ends, commit, verdict and RMARKER of one run."""
     replay = Replay(device, run)
     where = f"frame {run['label']} (device {device_index}, detection in cycle {run['detect']})"
-    windows = replay.windows()
+    windows = replay.windows(with_slips=True)
     if not windows or windows[0][1] is None:
         report.expect(where, "first window in the traced correlator stream", "present",
                       "missing")
@@ -308,7 +309,7 @@ def check_run(device_index, device, run, report):
         if start is None:
             break
         grid = (start, applied)
-        windows = replay.windows(start=start, applied=applied)
+        windows = replay.windows(start=start, applied=applied, with_slips=True)
         recentres += 1
         previous = None
 
