@@ -414,9 +414,17 @@ module nvu_tb_e2e;
   logic [31:0] tx_sfd_table;
   logic [255:0] code_words;
 
-  // NCO word of a carrier offset, channel 5 carrier at 13 sample rates
+  // Carrier in sample rates, 13 (channel 5) unless +carrier=N. Any other
+  // carrier programs CFO_CFG.SCALE, and the channel rotates at that carrier.
+  real         carrier    = 13.0;
+
+  function automatic int cfo_scale();
+    return (carrier == 13.0) ? 0 : int'($floor(250000.0 / carrier + 0.5));
+  endfunction
+
+  // NCO word of a carrier offset
   function automatic int nco_word(real ppm);
-    return int'($floor(ppm * 1e-6 * 13.0 * 16777216.0 + 0.5));
+    return int'($floor(ppm * 1e-6 * carrier * 16777216.0 + 0.5));
   endfunction
 
   function automatic int spread();
@@ -611,7 +619,7 @@ module nvu_tb_e2e;
     value.push_back(32'(acq_m) | (32'(acq_cfar) << NVU_ACQ_CFAR_LSB));
     value.push_back(32'(peak_tap) | (32'(cir_shift) << NVU_CIR_SHIFT_LSB));
     value.push_back(32'(fp_noise) | (32'(fp_peak) << 8));
-    value.push_back(32'(cfo_hold) << 24);
+    value.push_back((32'(cfo_hold) << 24) | 32'(cfo_scale()));
     value.push_back(32'h3FFFF);
     value.push_back(32'(1 << NVU_CTRL_COMMIT));
     if (address.size() != value.size()) $fatal(1, "configure: %0d addresses, %0d values",
@@ -880,7 +888,8 @@ module nvu_tb_e2e;
     longint exact;
     longint residual;
     int     strongest;
-    longint rmarker_error;
+    real    rmarker_error;
+    real    rmarker_slack;
 
     trace($sformatf("#frame %s sfd %08h", label, rx_sfd_table));
     check_true({label, ": RX_DONE"}, r.done, $sformatf("events 0x%0h", r.events));
@@ -951,12 +960,16 @@ module nvu_tb_e2e;
                            $signed(r.slips[15:0]), accumulated, frame_drift));
     end
 
-    // RMARKER is the coarse peak slot start of the RMARKER symbol
-    rmarker_error = signed_diff(longint'(r.rmarker), longint'($floor(strong_arrival)));
-    check_true({label, ": RMARKER within the coarse slot of the strongest path"},
-               rmarker_error >= -128 * (spread() + 1) && rmarker_error <= 128,
-               $sformatf("RMARKER %0d, strongest path arrival %.1f, difference %0d units",
-                         r.rmarker, strong_arrival, rmarker_error));
+    // RMARKER against the strongest path, within the coarse slot and the residual
+    rmarker_error = -time_diff(strong_arrival, longint'(r.rmarker));
+    rmarker_slack = rmarker_residual(link_ppm(src));
+    check_true({label, ": RMARKER within the coarse slot and the residual of the strongest path"},
+               rmarker_error >= -128.0 * (real'(spread()) + PULSE_SPREAD + rmarker_slack)
+               && rmarker_error <= 128.0 * (PULSE_SPREAD + rmarker_slack),
+               $sformatf("RMARKER %0d, strongest path arrival %.1f, difference %.1f units, bound %.1f to %.1f",
+                         r.rmarker, strong_arrival, rmarker_error,
+                         -128.0 * (real'(spread()) + PULSE_SPREAD + rmarker_slack),
+                         128.0 * (PULSE_SPREAD + rmarker_slack)));
 
     trace($sformatf("#rx %s device %0d src %0d done 1 tx_rmarker %0d rx_ts %0d rmarker %0d fp_index %0d fp_amp %0d peak_amp %0d noise %0d acc %0d skipped %0d first %.3f strongest %.3f error %.2f delay0 %.9g delay_strong %.9g ant_rx %0d peak_tap %0d tx_offset %0d rx_offset %0d hw %.1f ppm %.6f pdoa %0d cfo_ppm %0d cfo_nco %0d slips %0d residual %0d tx_shift %0d rx_shift %0d",
                     label, d, src, tx_rmarker, r.rx_ts, r.rmarker, r.fp_index[15:0], r.fp_amp,
@@ -968,6 +981,37 @@ module nvu_tb_e2e;
                     residual, time_shift[src], time_shift[d]));
     $display("%s: RX_TS error %.1f units against the true first path", label, error);
   endtask
+
+  // ==========================================================================
+  // RMARKER bound
+  // ==========================================================================
+  // The coarse slot starts up to L samples and the main lobe of the pulse
+  // before the strongest path, or up to the main lobe after it. The residual
+  // at the RMARKER moves the path by up to the value below, in samples.
+  localparam real PULSE_SPREAD      = 1.0;
+  localparam real SLIP_MARGIN       = 1.0 / 16.0;
+  localparam int  REFERENCE_CYCLES  = 75 + 22 + 80 + 24 + 96;
+
+  function automatic int coarse_symbols();
+    if (psr < 64) return 4;
+    case (symbol())
+      62:      return 12;
+      124:     return 6;
+      default: return 4;
+    endcase
+  endfunction
+
+  function automatic real rmarker_residual(real ppm);
+    real rate;
+    real reference;
+    real frame;
+    real sawtooth;
+    rate      = ((ppm < 0.0) ? -ppm : ppm) * 1e-6;
+    reference = real'((acq_m + coarse_symbols() + 3) * symbol() + 8 * REFERENCE_CYCLES);
+    frame     = real'((psr + sfd_symbols() + acq_m) * symbol());
+    sawtooth  = 2.0 * rate * reference + 1.0 + 16.0 * rate + SLIP_MARGIN;
+    return SLIP_MARGIN + ((rate * frame < sawtooth) ? rate * frame : sawtooth);
+  endfunction
 
   // Offset error allowed in one frame: 1 ppm, or the larger figure that the
   // offset tracker specification expects for short symbols with few of them
@@ -1082,6 +1126,7 @@ module nvu_tb_e2e;
     `include "nvu_tb_e2e_accuracy.sv"
     `include "nvu_tb_e2e_sfd.sv"
     `include "nvu_tb_e2e_stages.sv"
+    `include "nvu_tb_e2e_guard.sv"
   endclass
 
   e2e_tests tests = new;
@@ -1117,6 +1162,9 @@ module nvu_tb_e2e;
     void'($value$plusargs("hold=%d", cfo_hold));
     void'($value$plusargs("gap=%f", path_gap));
     void'($value$plusargs("tol=%f", ts_tolerance));
+    void'($value$plusargs("carrier=%f", carrier));
+    air[0].chan.carrier_ratio = carrier;
+    air[1].chan.carrier_ratio = carrier;
     trace_fd = $fopen({out_dir, "/e2e_trace.txt"}, "w");
     if (trace_fd == 0) begin
       $display("TEST FAILED: cannot open %s/e2e_trace.txt", out_dir);
@@ -1125,8 +1173,8 @@ module nvu_tb_e2e;
     if (psr >= 1024) acq_m = 8;
     pick_tables();
     mode_name = describe_mode();
-    trace($sformatf("#test %s seed %s prf %0d code %0d sfd16 %0d psr %0d peak %0d chain %0d",
-                    test_name, seed_name, prf, code_len, sfd_len, psr, peak_tap, chain));
+    trace($sformatf("#test %s seed %s prf %0d code %0d sfd16 %0d psr %0d peak %0d chain %0d carrier %.3f",
+                    test_name, seed_name, prf, code_len, sfd_len, psr, peak_tap, chain, carrier));
     trace($sformatf("#code %064h", code_words));
 
     // devices leave reset at different times, so their clocks differ

@@ -199,7 +199,39 @@ def check_sts_first_path(trace, report):
     return checked
 
 
-def check_rx_record(trace, record, report):
+# ----------------------------------------------------------------------------
+# RMARKER against the strongest path
+# ----------------------------------------------------------------------------
+
+PULSE_SPREAD = 1.0
+SLIP_MARGIN = 1 / 16
+# acq_detect latency, coarse load, settling, CIR start search and the delayed stream, in cycles
+REFERENCE_CYCLES = 75 + 22 + 80 + 24 + 96
+
+
+def rmarker_residual(ppm, symbol, psr, sfd_count, combine):
+    """Largest residual at the RMARKER in samples: drift left over by the slips."""
+    rate = abs(ppm) * 1e-6
+    reference = (combine + cfo.coarse_symbols(symbol, psr) + 3) * symbol + 8 * REFERENCE_CYCLES
+    frame = (psr + sfd_count + combine) * symbol
+    sawtooth = 2 * rate * reference + 1 + 16 * rate + SLIP_MARGIN
+    return SLIP_MARGIN + min(rate * frame, sawtooth)
+
+
+def rmarker_bounds(trace, record):
+    """Lowest and highest RMARKER less the strongest path's arrival, in units."""
+    spread, _, symbol, psr = frame_mode(trace["head"])
+    sfd_count = 16 if int(trace["head"].get("sfd16", 0)) else 8
+    slack = rmarker_residual(float(record["ppm"]), symbol, psr, sfd_count,
+                             int(trace["config"]["acq_m"]))
+    units = ranging.UNITS_PER_SAMPLE
+    return -units * (spread + PULSE_SPREAD + slack), units * (PULSE_SPREAD + slack)
+
+
+def check_rx_record(trace, record, report, allow_fail=False):
+    if record.get("done") != "1" and allow_fail and record.get("failed") == "1":
+        report.checks += 1
+        return None
     if record.get("done") != "1":
         report.expect(f"{record['label']}: frame received (RX_DONE)", "received",
                       f"not received, events 0x{int(record.get('events', 0)):x}")
@@ -225,8 +257,18 @@ def check_rx_record(trace, record, report):
     # float truth, one sample at tap resolution
     expected = ranging.expected_rx_ts(link, tx_rmarker, float(record["delay0"]), ant_rx)
     error = ranging.signed_difference(rx_ts, int(expected)) - (expected - int(expected))
-    report.within(f"{label}: RX_TS against the true first path at the antenna (error in units)",
+    report.within(f"{label}: RX_TS against the true first path at antenna 0 (error in units)",
                   0.0, error, ranging.TAP_TOLERANCE)
+
+    if "strongest" in record and trace["config"] is not None:
+        low, high = rmarker_bounds(trace, record)
+        distance = ranging.signed_difference(rmarker, int(float(record["strongest"]))) \
+            - (float(record["strongest"]) - int(float(record["strongest"])))
+        report.checks += 1
+        if not low <= distance <= high:
+            report.errors.append(f"TEST FAILED: {report.prefix}, {label}: RMARKER against the "
+                                 f"strongest path: expected {low:.1f} to {high:.1f} units, "
+                                 f"seen {distance:.1f}")
     return link
 
 
@@ -1141,7 +1183,8 @@ def check_slip_pairs(trace, folder, report):
                       "REPEAT only" if not any(skip for _, skip in slips) else "SKIP seen")
 
 
-def main(folder, exact=False, pairs=False, coarse=False, sfd_word=False, attack=False):
+def main(folder, exact=False, pairs=False, coarse=False, sfd_word=False, attack=False,
+         allow_fail=False):
     seed_name = os.path.basename(os.path.normpath(folder))
     try:
         trace = load(folder)
@@ -1166,7 +1209,7 @@ def main(folder, exact=False, pairs=False, coarse=False, sfd_word=False, attack=
     exact_frames = 0
     drift_checked = 0
     for record in trace["rx"]:
-        link = check_rx_record(trace, record, report)
+        link = check_rx_record(trace, record, report, allow_fail)
         if link is not None:
             if check_cir(trace, record, report, symbol, length):
                 exact_frames += 1
@@ -1230,4 +1273,4 @@ if __name__ == "__main__":
     sys.exit(main(arguments[0] if arguments else os.environ.get("OUT", "."),
                   "--cir-exact" in sys.argv[1:], "--slip-pairs" in sys.argv[1:],
                   "--coarse" in sys.argv[1:], "--sfd-word" in sys.argv[1:],
-                  "--no-attack" in sys.argv[1:]))
+                  "--no-attack" in sys.argv[1:], "--allow-fail" in sys.argv[1:]))
