@@ -339,7 +339,20 @@ task automatic data_frame(string label, output data_result_t r, output longint r
     collect_data(TAG, data_limit(), r);
   join
   trace_rx(TAG, r, label);
+  check_rx_ts(r, rmarker, label);
 endtask
+
+// RX_TS of a received frame within one sample of the true first path at antenna
+// 0. A frame that ends under results hold latches no result, so it is left out.
+function automatic void check_rx_ts(data_result_t r, longint tx_rmarker, string label);
+  real expected_ts;
+  real error;
+  if (!r.done || r.events[NVU_EVT_DROPPED]) return;
+  expected_ts = arrival(ANCHOR, tx_rmarker, 0) - real'(ant_rx[TAG]);
+  error = -time_diff(expected_ts, longint'(r.rx_ts));
+  check_true({label, ": RX_TS within one sample of the true first path at antenna 0"},
+             error >= -128.0 && error <= 128.0, $sformatf("error %.1f units", error));
+endfunction
 
 task automatic data_setup(string label, int rearm = 0, int pto = 0, int sfdto = 0, int fto = 0);
   mode_name = data_mode();
@@ -1205,6 +1218,8 @@ task automatic run_data_test(string name);
     "data_rx_buffer": test_data_rx_buffer();
     "data_irq":      test_data_irq();
     "data_stages":   test_data_stages();
+    "sts_truth":     test_sts_truth();
+    "sts_angle":     test_sts_angle();
     default:         fail("test name", "a known test", name);
   endcase
 endtask

@@ -1254,6 +1254,11 @@ task automatic run_test(string name);
     "sfd_last":   test_sfd_last();
     "sfd_clean_traced": test_sfd_clean_traced();
     "sfd_burst_traced": test_sfd_burst_traced();
+    "decoy":      test_decoy();
+    "decoy_pto":  test_decoy_timeout();
+    "pto_next":   test_pto_next();
+    "sfd_guard":  test_sfd_guard();
+    "sfd_halfturn": test_sfd_halfturn();
     default:      run_data_test(name);
   endcase
 endtask
