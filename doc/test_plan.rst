@@ -286,8 +286,8 @@ RMARKER                   Coarse peak time of the strongest path (bit-exact acqu
                           one sample per slip before it, exact (NVU-1 SFD Unit Specification,
                           section 7.3). Slip times are not readable, so the count is SLIPS or,
                           because only the last slip can follow the RMARKER, SLIPS less one. In
-                          every frame, within [-(L + 1), +1] samples of the strongest path's
-                          arrival, a bench bound given below
+                          every received frame, within the RMARKER bound of the NVU-1 Ranging
+                          Results Specification against the strongest path's arrival
 DETECT                    The first interrupt after the start rises one to three cycles after the
                           bit-exact ``acq_detect`` cycle
 First-path results        FP_INDEX, FP_AMP, PEAK_AMP, NOISE and PDOA from the search, refinement
@@ -313,17 +313,19 @@ Round trip                (t4 - t1) - (t3 - t2) equals twice the time of flight,
                           antenna, within 256 units, because ANT_DLY equals the physical delays
 ========================  ========================================================================
 
-The RMARKER bound of the bench follows from the coarse peak slot, and L is the slot length (4 at
-62.4 MHz PRF, 2 at 124.8 MHz). The RMARKER is the first sample of that slot in the RMARKER symbol,
-and the strongest path lies within the L samples after it (NVU-1 SFD Unit Specification, sections
-7.3 and 12), which gives [-L, 0] samples. The bench adds one sample on each side for the rounding of
-the arrival and for the drift since the detection that the slips have not removed. The
-specifications bound neither the coarse slot against the true path, apart from the pulse spread,
-nor that residual at the RMARKER, so the bound is the bench's own and not a limit of the design.
-It stays at one sample (128 units) after the path. In 6 of the 400 target frames the RMARKER lies
-136 to 179 units after the strongest path while RX_TS is within a few units of the truth, and the
-bound fails those shards (known issues). The exact rule above needs the dumped ADC samples and is
-not checked in the target run.
+The RMARKER bound is evaluated per frame from the true offset of the link, the combining length
+M of ACQ_CFG, the coarse projection count K of the mode, PSR and S, as the ranging specification
+states it. The bench checks it during the run (``rmarker_residual`` in ``nvu_tb_e2e.sv``) and
+``check_e2e`` again from the trace. It replaces the bench's earlier one-sample bound after the path,
+which no specification stated and which failed frames of the target run whose RMARKER lay 136 to
+179 units after the strongest path with RX_TS within a few units of the truth. The exact rule above
+needs the dumped ADC samples and is not checked in the target run.
+
+Every frame that a test reports received (RX_DONE) must have RX_TS within one sample of the true
+first path at antenna 0. The bench checks this in every received frame of ``check_rx``, and the STS
+and data tests check it in every frame that ``data_frame`` receives. ``check_e2e`` repeats it on
+every ``#rx`` record, and fails a record of a frame that was not received unless the test allows
+failed frames (``--allow-fail``) and the bench marked the frame as failed with its failed set.
 
 The one-sample tolerance on RX_TS holds for the leading-edge search at tap resolution as well as
 for the refined first path, so the general tests do not depend on the refinement. Its accuracy is
@@ -479,6 +481,25 @@ e2e_cir_live_n124        The same without hold: every read is a tap of frame 1 o
 e2e_reset_mid_n124       Tag reset after detection: ports quiet in reset, a read held through reset,
                          reset values, a second reset with a SYS_TIME_LO read set up in the first
                          cycle after it (zero, no wait state), then a good frame
+e2e_decoy_*              Three combining rounds of the code sent by the channel model end k slots
+                         before the real preamble, k = 1 to 16 (every third k at N = 508), so the
+                         detection falls k slots ahead of the path (RR-1). Each frame is received
+                         with RX_TS within one sample and the RMARKER within its bound, or fails
+                         with its failed set
+e2e_decoy_pto_n124       Only the copy of the code, PTO expiring from four symbols before to six
+                         after the detection, SFDTO and FTO off. Every reception fails with its
+                         failed set by PTO plus K + 3 + 64 + S symbols (RR-2)
+e2e_pto_next_n124        No preamble: PTO with its failed set and no detection, then a frame that
+                         is received
+e2e_sfd_guard_*          Soft SFD rule on a table ending in 0 (0x3473) and on one ending in two
+                         equal elements (0xF473), N = 62 and 124. Two genuine frames are received.
+                         Three frames with one SFD symbol changed to favour a commit one symbol
+                         early, and three late, at 30 dB PNR, are received with the true RX_TS or
+                         fail, never a symbol off (RR-3)
+e2e_sfd_halfturn_*       CFO_CFG.HOLD with NCO_INIT set to turn the carrier by 0.3 to 0.7 turn
+                         between the middle of the template and the SFD, so the SFD arrives
+                         inverted against the template, at N = 62 and 124. Each frame fails or is
+                         received with RX_TS within one sample (RR-3)
 =======================  ==============================================================================
 
 7.4 Top-level checker
@@ -709,6 +730,9 @@ e2e_twr_angle_n508            Five two-way exchanges at 0 ppm with the angles at
                               of (0, 0), (60, 60), (-60, -60), (30, -45) and (-45, 30) degrees.
                               Each RX_TS within 20 ps, and the round trip within 40 ps, of its
                               value at broadside (AR-5)
+e2e_twr_angle_c16_n508        The same on a carrier of 16 sample rates: CFO_CFG.SCALE = 15625,
+                              and the channel rotates the offset and delays antenna 1 at that
+                              carrier
 cfo_sts_slot_edge             No frame. The post-check replays the NCO loads recorded for the
                               worst offset frame of the target run (``target8`` of
                               ``e2e_target_4`` on ``7065cfc``, path 3.96 samples into the coarse
@@ -1098,6 +1122,12 @@ sts_drift_40ppm                Two frames at +40 and two at -40 ppm with N = 62 
 sts_forged                     Six frames whose anchor key differs from the tag's (SR-2)
 sts_forged_p124                The same with four frames at 124.8 MHz (P = 4), N = 254 and two
                                segments
+sts_truth_*                    Frames at +40, -40 and 0 ppm with NCO_INIT = 0 and 1, 2 and 4
+                               segments: STS_VALID without ATTACK, RX_TS and STS_TS within one
+                               sample of the true first path at antenna 0 (RR-5)
+sts_angle_c13, sts_angle_c16   Frames at +-40 ppm and +-60 degrees on carriers of 13 and 16 sample
+                               rates with STS_CFG.MARGIN = 8: STS_VALID without ATTACK, both
+                               timestamps within one sample of the truth (RR-5)
 sts_early_preamble             An attacker's preamble and SFD in the tag's code, sent by the channel
                                model, with the anchor's valid STS and no anchor preamble: aligned
                                (trusted), six samples early (late STS) and six samples late
