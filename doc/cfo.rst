@@ -32,19 +32,21 @@ corrected by every slip. The CIR, the SFD template and its projections, the STS 
 fingers of ``nvu_dem`` therefore all see the signal within about half a sample of one point. A copy
 of R delayed by ``NVU_RFE_DLY_CYC`` = 96 cycles follows the delayed sample stream. For each of the
 two accumulations, the preamble CIR and the STS CIR over all its segments, the unit forms from it
-the mean of R over the accumulated samples, each weighted as it entered the CIR, and the smear span
-of R over them. It also forms the mean over the symbols of the SFD template and R at the RMARKER,
+the mean of R over the accumulated samples, each weighted as it entered the CIR, and the smear width
+of R over them, which is the width of the uniform box that has the same variance as those weighted
+residuals. It also forms the mean over the symbols of the SFD template and R at the RMARKER,
 and it gives ``nvu_dem`` the delayed copy itself as the live residual of the samples that its rake
 fingers see.
 
 R follows F, so the loop's noise reaches it. The drift terms that the timestamps need, from the
 accumulated samples to the RMARKER, are therefore formed again once the fit has finished, as the
 fitted slope times the time between them plus the whole slips issued between them (section 8.3).
-The loop, the NCO word, the slips and the span keep running on F.
+The loop, the NCO word, the slips and the smear widths keep running on F.
 
 Angles come from one pipelined CORDIC in vectoring mode (``nvu_cfo_cordic``). The unit contains no
 divide operator. The mean residuals come from two shift-and-subtract engines, the slope of the fit
-from a third one once or twice per frame, and the two drift terms from a fourth one.
+from a third one once or twice per frame, and the two drift terms from a fourth one. One sequential
+engine forms both smear widths with a digit-serial multiplier and a bit-serial square root.
 
 When the detection check of ``nvu_sfd`` re-centres the frame (``sfd_restart``), the unit keeps its
 NCO word and loop and starts the accumulation state afresh (section 9.2).
@@ -107,11 +109,11 @@ Port                    Dir  Width  Description
 ``cfo_ppm``             out  32     Clock offset latched at frame end, 2^-16 ppm, signed
 ``cfo_nco_end``         out  24     F latched at frame end, for the host statistics
 ``cfo_res_mean``        out  16     Mean R over the preamble CIR, by CIR weight, 1/128 sample, signed
-``cfo_res_span``        out  8      Span of R over the preamble CIR samples, 1/128 sample
+``cfo_res_span``        out  8      Smear width of R over the preamble CIR, 1/128 sample
 ``cfo_res_sts``         out  16     Mean R over the STS CIR samples, 1/128 sample, signed
-``cfo_span_sts``        out  8      Span of R over the STS CIR samples, 1/128 sample
+``cfo_span_sts``        out  8      Smear width of R over the STS CIR, 1/128 sample
 ``cfo_res_tpl``         out  16     Mean R over the SFD template, by CIR weight, 1/128 sample, signed
-``cfo_res_valid``       out  1      ``cfo_res_mean``, ``cfo_res_span`` and ``cfo_res_tpl`` valid, level
+``cfo_res_valid``       out  1      ``cfo_res_mean`` and ``cfo_res_tpl`` valid, level (section 8.5)
 ``cfo_res_live``        out  16     R of the delayed samples of this cycle, 1/128 sample, signed
 ``cfo_drift_rx``        out  19     Drift term of the RX timestamp, 1/1024 sample, signed
 ``cfo_drift_sts``       out  19     Drift term of the STS timestamp, 1/1024 sample, signed
@@ -679,7 +681,7 @@ the centre of a template built on one side of them.
 The margin needs the drift to turn back by 1/16 sample before a slip pair can form. R differs
 from the drift of the true offset by about the loop's carrier phase error divided by the carrier
 ratio (13), well below the margin, so a frame at a steady offset within the range has no slip
-pair, also when the loop word dithers around zero. The span of R over the accumulation is at most
+pair, also when the loop word dithers around zero. The range of R over the accumulation is at most
 one sample and twice the margin, plus the drift of one cycle.
 
 8 Residual reports
@@ -716,8 +718,9 @@ difference against a mean of the same frame has a meaning. ``nvu_dem`` interpola
 ---------------------------
 
 ``sfd_acc_on`` in cycle t states that the delayed samples of cycle t-1 enter the CIR. The unit
-keeps, over every such cycle, the sum S and the count n of R_d(t-1), and its smallest and largest
-value for the span. The preamble set is cleared at ``sfd_acc_start``.
+keeps, over every such cycle, the sum S and the count n of R_d(t-1) and the sum S_Q of R_d(t-1)^2
+(51 bits, unsigned) for the smear width of section 8.5. The preamble set is cleared at
+``sfd_acc_start``.
 
 Two more values of each delayed cycle t are summed beside R_d for the drift terms of section 8.3:
 
@@ -745,20 +748,21 @@ at 40 ppm). ``sfd_acc_sym`` marks the delayed cycle in which a CIR symbol starts
 or not, and the cycle after it starts a new symbol sum. The unit keeps the sum and count of R_d of
 the last 16 started symbols in one ring, entry 0 holding the latest, and stops moving them at
 ``sfd_confirm``. Each entry i holds, over the cycles of its symbol, the sum S_i (23 bits) and count
-n_i (7 bits) of R_d, the sums S_T,i and S_K,i of T and K_d (27 and 23 bits), and a bit b_i that is
+n_i (7 bits) of R_d, the sum Q_i of R_d^2 (37 bits, unsigned), the sums S_T,i and S_K,i of T and
+K_d (27 and 23 bits), and a bit b_i that is
 set when the symbol belongs to the template set. A symbol that starts without entering the CIR
 gets an entry of zeros. Two cycles after ``sfd_confirm``, ``sfd_acc_wt`` delivers the history masks
 ``sfd_acc_neg`` and ``sfd_acc_zero`` of ``nvu_sfd`` (NVU-1 SFD Unit Specification, section 8.3),
 where bit i stands for entry i. The unit then takes, one entry per cycle over 16 cycles::
 
    S_w  = S   - sum over i of k_i S_i            n_w  = n   - sum over i of k_i n_i
+   S_Qw = S_Q - sum over i of k_i Q_i            (52 bits, signed)
    S_Tw = S_T - sum over i of k_i S_T,i          S_Kw = S_K - sum over i of k_i S_K,i
    S_pw = S_p - sum over i of k_i b_i S_i        n_pw = n_p - sum over i of k_i b_i n_i
 
 with k_i = 2 for a bit of ``sfd_acc_neg``, 1 for a bit of ``sfd_acc_zero`` and 0 otherwise. The
 template holds an SFD symbol with the same weight as the CIR, since it adds the raw window of that
-symbol. The span is taken over every accumulated cycle. A symbol of weight 0 or -1 at the end of
-the accumulation widens it by at most one symbol of drift, about 3/128 sample at 50 ppm.
+symbol. The smear width takes the same weights as the mean.
 
 The STS set is found from the RMARKER, without help from ``nvu_sts``. With t_m the cycle of the
 RMARKER capture below and d = t - t_m, the set holds R_d(t) of every cycle with
@@ -766,31 +770,28 @@ RMARKER capture below and d = t - t_m, the set holds R_d(t) of every cycle with
 are the 32,768 samples of each segment after its 512-sample gap, in whole cycles. The slips that
 fall inside the STS move the segments by at most seven samples at 50 ppm and are ignored by the
 set, but K_d counts them. The STS set also keeps S_Ts and S_Ks, the sums of T(t) and K_d(t) over
-its cycles, its count n_s, and the smallest and largest R_d(t) for its span. The STS set is cleared
-at ``sfd_confirm``.
+its cycles, its count n_s, and the sum S_Qs of R_d(t)^2 (45 bits, unsigned) for its smear width.
+Every cycle of the STS set has weight 1. The STS set is cleared at ``sfd_confirm``.
 
 The residual at the RMARKER is taken after ``sfd_commit``, in the first cycle t in which
 ``rfe_dly_cyc`` equals ``sfd_rmarker[39:10]``, together with T_m = T(t) and K_m = K_d(t)::
 
    r_m = (R_d(t) + 8) >>> 4
 
-The statistics of the preamble CIR are closed two cycles after ``sfd_confirm``. Then::
+The statistics of the preamble CIR are closed two cycles after ``sfd_confirm``. After the weighting
+walk::
 
-   cfo_res_span = min(255, (max - min + 8) >>> 4)
    cfo_res_mean = sign(S_w) x min(32767, floor((|S_w| + 8 n_w) / (16 n_w)))   (0 when n_w <= 0)
 
 and ``cfo_res_valid`` rises with the mean. ``cfo_res_tpl`` is formed by the same rule from S_pw and
 n_pw, and ``cfo_res_sts`` from S and n of the STS set, starting two cycles after its last cycle.
-The span of the STS CIR is::
-
-   cfo_span_sts = min(255, (max_s - min_s + 8) >>> 4)      (0 when the STS set is empty)
 
 Each quotient comes from a shift-and-subtract engine of 15 steps, which starts with the dividend
 bits above the 15 quotient bits in its remainder and saturates when they reach the divisor. One
 engine forms ``cfo_res_mean`` and later ``cfo_res_sts``, and a second one forms ``cfo_res_tpl`` in
 the same cycles as ``cfo_res_mean``. ``cfo_res_mean``, ``cfo_res_tpl`` and ``cfo_res_valid`` are
-valid 35 cycles after ``sfd_confirm``. ``cfo_span_sts`` is valid 2 cycles and ``cfo_res_sts`` 18
-cycles after the last cycle of the STS set. Note that the RMARKER passes the delayed stream up to
+valid 35 cycles after ``sfd_confirm``, and ``cfo_res_sts`` 18 cycles after the last cycle of the
+STS set. Note that the RMARKER passes the delayed stream up to
 about 80 cycles after ``sfd_confirm``, so r_m can be taken after ``cfo_res_valid`` rises.
 
 A CIR symbol start in the middle of a cycle counts the whole cycle to the new symbol, which moves
@@ -873,13 +874,67 @@ latest plus the engine, long before ``nvu_fp`` has despread the CIR.
 at 1/1024 sample, and waits for ``cfo_drift_valid`` when it comes after ``fp_done`` (NVU-1 Frame
 Sequencer Specification, section 6). The whole slips up to the RMARKER are contained in
 ``sfd_rmarker``. ``nvu_fp`` selects the smeared pulse template of the preamble lobe by
-``cfo_res_span`` and that of the STS lobe by ``cfo_span_sts``. ``nvu_dem`` follows the path between
+``cfo_res_span`` and that of the STS lobe by ``cfo_span_sts`` (section 8.5). ``nvu_dem`` follows the path between
 slips with ``cfo_res_live - cfo_res_tpl`` (section 8.1).
 
 The residual of a cycle belongs to the delayed samples that carry its tag, and a slip reaches R and
 K_d in the same cycle tag in which it reaches the CIR, so R_d, T, K_d, the CIR, ``sfd_rmarker`` and
 the STS set use one time base. A constant offset between R and the true drift cancels in the
 difference, which depends only on the drift between the accumulated samples and the RMARKER.
+
+8.5 Smear width
+---------------
+
+``nvu_fp`` refines each lobe against the pulse template smeared by a uniform box, with the box
+width taken from ``cfo_res_span`` or ``cfo_span_sts`` (NVU-1 First-Path Specification, section
+3.6). The residuals of an accumulation are not spread like a box. Near 40 ppm the drift over the
+accumulation is a little under one sample, the values near its ends are thinly filled, and the SFD
+symbols enter with their own weights. The unit therefore reports the width of the box that has the
+same variance as the weighted residuals, which is sqrt(12) times their standard deviation.
+
+For a set with count n, sum S and square sum Q of R_d (1/2048 sample), the width is::
+
+   V     = n Q - S^2                                 (72 bits, signed)
+   Z     = floor(sqrt(12 V))                         (38 bits, unsigned)
+   width = min(255, floor((Z + 8 n) / (16 n)))       (1/128 sample)
+
+and the width is 0 when n <= 0 or V <= 0. ``cfo_res_span`` takes n_w, S_w and S_Qw of the preamble
+set after the walk of section 8.2, and ``cfo_span_sts`` takes n_s, S and S_Qs of the STS set, so
+it is 0 in a frame without STS. V / n^2 is the weighted variance of R_d, and because 8n and 16n are
+whole numbers, the width equals floor(sqrt(12 V) / (16 n) + 1/2) exactly. A residual that drifts
+evenly over r gives a width of about r.
+
+One engine forms both widths, each in 64 cycles, with the steps below. The products and the
+square root are exact, so the result does not depend on the step order.
+
+==========  ======  ============================================================================
+Step        Cycles  Operation
+==========  ======  ============================================================================
+Load        1       n, S and Q taken, |S| formed, a zero result flagged for n <= 0 or Q < 0
+Products    14      n Q with five 4-bit digits of n, then S^2 with nine 4-bit digits of |S|,
+                    one digit times a shifted multiplicand added into V per cycle
+Scale       1       12 V formed as 8 V + 4 V, a zero result flagged for V <= 0
+Root        38      Restoring square root, two radicand bits and one bit of Z per cycle
+Divide      9       Saturation test (Z + 8n >= 4096 n), then eight shift-and-subtract steps
+Write       1       The width is written to its output
+==========  ======  ============================================================================
+
+The engine starts for the preamble set in the cycle in which the mean engines start, 19 cycles
+after ``sfd_confirm``, so ``cfo_res_span`` is final 83 cycles after ``sfd_confirm``. It starts for
+the STS set two cycles after the last cycle of that set, so ``cfo_span_sts`` is final 66 cycles
+after that last cycle. A start that finds the engine busy waits for it. ``cfo_res_valid`` does not
+cover the widths, and ``nvu_fp`` reads them at fixed times after its own inputs (NVU-1 First-Path
+Specification, section 2).
+
+Both read times are met in every mode. The despreader of ``nvu_cir`` gives at most one tap per
+cycle after ``sfd_confirm``, so the later ``cir_dsp_done`` comes at least 63 cycles after it
+(N = 62), and ``nvu_fp`` reads ``cfo_res_span`` at least 126 cycles after ``sfd_confirm``. The
+last STS window ends at most 12 cycles before the last cycle of the STS set (STS_CFG.OFFSET =
+-128 at P = 8, with seven samples of slip), and ``sts_done`` follows the last window by at least
+65 cycles, so ``cfo_span_sts`` is final at most 13 cycles after ``sts_done``.
+
+``acq_detect`` and a restart clear both widths and stop the engine. Both widths hold their values
+after the frame.
 
 9 Frame control, abort and reset
 ================================
@@ -931,7 +986,8 @@ Offset fit                          Sums, counts, first update, phase Q, templat
 Slips                               None after the restart cycle until two cycles after the next
                                     reference capture, ``cfo_slip_cnt`` = 0, lo = hi = 0
 Reference and RMARKER captures      Disarmed
-Preamble, template and STS sets     Cleared with the ring, the walk and both mean engines
+Preamble, template and STS sets     Cleared with the ring, the walk, both mean engines and the
+                                    width engine
 r_m, T_m, K_m                       Cleared
 Reports                             ``cfo_res_mean``, ``cfo_res_span``, ``cfo_res_tpl``,
                                     ``cfo_res_sts``, ``cfo_span_sts``, ``cfo_res_valid``, both
@@ -981,7 +1037,9 @@ No load other than the start and no slip from an idle unit         ``a_idle_quie
 Idle, without ``cfo_coarse_done`` or slip, after ``seq_abort``      ``a_abort_quiet``
 The divider is never started while busy                            ``a_div_busy``
 ``cfo_res_valid`` rises only after a confirmed SFD                  ``a_mean_order``
-In a frame with slips the span is at most 146                      ``a_span_bound``
+The width engine is never started while busy                      ``a_width_busy``
+A smear width changes only when the width engine writes it, at a   ``a_width_write``
+frame start or at a restart
 The weighted count is at most the cycle count and at least that    ``a_weight_count``
 count less twice the cycles of 16 symbols
 No slip from a restart until two cycles after the next reference  ``a_restart_quiet``
