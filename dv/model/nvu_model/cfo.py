@@ -234,8 +234,22 @@ def weighted_sums(total, count, symbols, negative, zero):
     return total, count
 
 
-def residual_span(smallest, largest):
-    return min(255, (largest - smallest + 8) >> 4)
+WIDTH_MAX = 255
+
+
+def smear_width(count, total, squares):
+    """Width of the box with the variance of the residuals, 1/128 sample.
+
+    count, total and squares are n, S and Q of R_d (1/2048 sample) over the
+    set, each cycle at its CIR weight.
+    """
+    if count <= 0:
+        return 0
+    variance = count * squares - total * total
+    if variance <= 0:
+        return 0
+    root = math.isqrt(12 * variance)
+    return min(WIDTH_MAX, (root + 8 * count) // (16 * count))
 
 
 def residual_reports(delayed, cycles, weights, template, sts_cycles=()):
@@ -247,17 +261,19 @@ def residual_reports(delayed, cycles, weights, template, sts_cycles=()):
     """
     values = [delayed(c) for c in cycles]
     total = sum(w * v for w, v in zip(weights, values))
+    squares = sum(w * v * v for w, v in zip(weights, values))
     count = sum(weights)
     template_total = sum(w * v for w, v, t in zip(weights, values, template) if t)
     template_count = sum(w for w, t in zip(weights, template) if t)
     reports = {"res_mean": residual_mean(total, count),
-               "res_span": residual_span(min(values), max(values)) if values else 0,
+               "res_span": smear_width(count, total, squares),
                "res_tpl": residual_mean(template_total, template_count),
                "res_sts": 0, "span_sts": 0}
     sts_values = [delayed(c) for c in sts_cycles]
     if sts_values:
         reports["res_sts"] = residual_mean(sum(sts_values), len(sts_values))
-        reports["span_sts"] = residual_span(min(sts_values), max(sts_values))
+        reports["span_sts"] = smear_width(len(sts_values), sum(sts_values),
+                                          sum(v * v for v in sts_values))
     return reports
 
 

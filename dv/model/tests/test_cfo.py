@@ -4,6 +4,7 @@
 # ============================================================================
 
 import cmath
+import decimal
 import math
 import os
 import random
@@ -263,18 +264,75 @@ expect("no marks, no change", cfo.weighted_sums(total, count, symbols, 0, 0) == 
        "changed")
 
 # ----------------------------------------------------------------------------
-# Mean and span rules
+# Mean rules
 # ----------------------------------------------------------------------------
 values = [int(16 * (-40 + 80 * k / 999)) for k in range(1000)]
 mean = cfo.residual_mean(sum(values), len(values))
 expect("mean residual", abs(mean - sum(values) / len(values) / 16) <= 0.5, f"{mean}")
 expect("mean of nothing", cfo.residual_mean(0, 0) == 0, "not zero")
 expect("negative mean rounds half away", cfo.residual_mean(-24, 1) == -2, f"{cfo.residual_mean(-24, 1)}")
-expect("span", cfo.residual_span(min(values), max(values)) == 80,
-       f"{cfo.residual_span(min(values), max(values))}")
-expect("span saturates", cfo.residual_span(0, 16 * 300) == 255, "no saturation")
 expect("mean saturates", cfo.residual_mean(16 * 40000, 1) == cfo.MEAN_MAX, "no saturation")
 expect("empty weighted set", cfo.residual_mean(100, -3) == 0, "not zero")
+
+# ----------------------------------------------------------------------------
+# Smear width against a decimal square root
+# ----------------------------------------------------------------------------
+def set_sums(values, weights=None):
+    weights = [1] * len(values) if weights is None else weights
+    return (sum(weights), sum(w * v for w, v in zip(weights, values)),
+            sum(w * v * v for w, v in zip(weights, values)))
+
+
+def width_decimal(count, total, squares):
+    """floor(sqrt(12 V) / (16 n) + 1/2) at 60 digits, limited to 255."""
+    if count <= 0 or count * squares - total * total <= 0:
+        return 0
+    with decimal.localcontext() as context:
+        context.prec = 60
+        variance = decimal.Decimal(count * squares - total * total)
+        value = (12 * variance).sqrt() / (16 * count) + decimal.Decimal("0.5")
+        return min(255, int(value.to_integral_value(rounding=decimal.ROUND_FLOOR)))
+
+
+generator = random.Random(0xB0C5)
+mismatches = []
+for trial in range(4000):
+    size = generator.randrange(1, 400)
+    spread = generator.choice((1, 40, 800, 2048, 6000))
+    centre = generator.randrange(-20000, 20000)
+    values = [centre + generator.randrange(-spread, spread + 1) for _ in range(size)]
+    weights = [generator.choice((1, 1, 1, 1, 0, -1)) for _ in range(size)]
+    sums = set_sums(values, weights)
+    if cfo.smear_width(*sums) != width_decimal(*sums):
+        mismatches.append((trial, sums, cfo.smear_width(*sums), width_decimal(*sums)))
+expect("smear width on random weighted sets", not mismatches, f"{mismatches[:3]}")
+
+# A residual that drifts evenly over r gives about r
+values = [int(16 * (-40 + 80 * k / 999)) for k in range(1000)]
+expect("width of an even drift", cfo.smear_width(*set_sums(values)) == 80,
+       f"{cfo.smear_width(*set_sums(values))}")
+values = [16 * 300 * k // 999 for k in range(1000)]
+expect("width saturates", cfo.smear_width(*set_sums(values)) == 255,
+       f"{cfo.smear_width(*set_sums(values))}")
+
+# Two equal groups at +-d have variance d^2, so the width is sqrt(12) d
+values = [-16 * 20] * 50 + [16 * 20] * 50
+expect("width of two groups", cfo.smear_width(*set_sums(values)) == round(math.sqrt(12) * 20),
+       f"{cfo.smear_width(*set_sums(values))}")
+
+# n = 3, S = 0, Q = 16 puts sqrt(12 V) / (16 n) at exactly 1/2, Q = 15 just below it
+expect("width rounds a half up", cfo.smear_width(3, 0, 16) == 1, f"{cfo.smear_width(3, 0, 16)}")
+expect("width below a half", cfo.smear_width(3, 0, 15) == 0, f"{cfo.smear_width(3, 0, 15)}")
+expect("constant residual", cfo.smear_width(*set_sums([777] * 300)) == 0, "not zero")
+expect("no weight left", cfo.smear_width(0, 5, 25) == 0 and cfo.smear_width(-8, 5, 25) == 0,
+       "not zero")
+expect("negative square sum", cfo.smear_width(4, 0, -16) == 0, "not zero")
+
+# The weighted set: an SFD symbol of weight -1 at the end narrows the width
+values = [k for k in range(16 * 100)]
+plain = cfo.smear_width(*set_sums(values))
+weighted = cfo.smear_width(*set_sums(values, [1] * 1500 + [-1] * 100))
+expect("weight -1 at the end narrows the width", weighted < plain, f"{weighted} {plain}")
 
 # ----------------------------------------------------------------------------
 # Drift terms against the float drift at the true offset
@@ -397,12 +455,11 @@ expect("preamble mean by CIR weight",
                                                 sum(weights)), f"{reports['res_mean']}")
 expect("template mean over the first 64 symbols",
        reports["res_tpl"] == cfo.residual_mean(sum(values[:512]), 512), f"{reports['res_tpl']}")
-expect("span over every accumulated cycle",
-       reports["res_span"] == cfo.residual_span(min(values), max(values)), f"{reports['res_span']}")
+expect("width over every accumulated cycle by CIR weight",
+       reports["res_span"] == width_decimal(*set_sums(values, weights)), f"{reports['res_span']}")
 sts_values = [ramp(c) for c in sts_cycles]
-expect("STS mean and span", (reports["res_sts"], reports["span_sts"])
-       == (cfo.residual_mean(sum(sts_values), 100), cfo.residual_span(min(sts_values),
-                                                                      max(sts_values))),
+expect("STS mean and width", (reports["res_sts"], reports["span_sts"])
+       == (cfo.residual_mean(sum(sts_values), 100), width_decimal(*set_sums(sts_values))),
        f"{reports['res_sts']} {reports['span_sts']}")
 short = cfo.residual_reports(ramp, cycles[:400], [1] * 400, [True] * 400)
 expect("template mean equals the mean up to 64 symbols", short["res_tpl"] == short["res_mean"],
