@@ -436,7 +436,8 @@ module nvu_sfd_chk (
   else $error("sfd: soft test %0d against the sum %0d", dec_soft, soft_expect_sum);
 
   // Confirm guard, taken in the cycle after the verdict decision, when the
-  // history holds the verdict symbol in entry 0 and the commit symbol in 1
+  // history holds the verdict symbol in entry 0, the commit symbol in 1 and
+  // the preamble symbol before the SFD in entry S
   longint guard_sum[3];
   longint guard_y;
   longint guard_e;
@@ -461,6 +462,7 @@ module nvu_sfd_chk (
                 (256 * value_at(0) <= longint'(tern_field) * energy_hist[0] &&
                  256 * value_at(0) >= -longint'(tern_field) * energy_hist[0])) &&
                (256 * guard_y >= NVU_SFD_CONF_FRAC * guard_e) &&
+               (256 * value_at(soft_len) >= NVU_SFD_CONF_FRAC * guard_e) &&
                (256 * (guard_sum[1] - guard_sum[2]) >= NVU_SFD_ALIGN_GAP * guard_e) &&
                (256 * (guard_sum[1] - guard_sum[0]) >= NVU_SFD_ALIGN_GAP * guard_e);
   end

@@ -68,7 +68,7 @@ localparam [1:0]   NVU_SFD_MODE_ADD   = 2'd2;
 localparam [1:0]   NVU_SFD_MODE_HOLD  = 2'd3;
 
 // Confirm guard, unsigned Q.8 of the template energy
-localparam integer NVU_SFD_CONF_FRAC  = 128;
+localparam integer NVU_SFD_CONF_FRAC  = 96;
 localparam integer NVU_SFD_ALIGN_GAP  = 512;
 localparam integer NVU_SFD_GAP_W      = 10;
 

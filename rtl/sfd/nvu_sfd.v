@@ -210,6 +210,7 @@ module nvu_sfd (
   wire [NVU_SFD_E_W-1:0] dec_energy;
   wire [3:0] pick_idx;
   wire signed [NVU_SFD_NP_W-1:0] pick_y;
+  wire signed [NVU_SFD_NP_W-1:0] pre_y;
 
   wire det_begin;
   wire det_clear;
@@ -359,7 +360,9 @@ module nvu_sfd (
       .soft_busy  (soft_busy),
       .soft_total (soft_total),
       .pick_idx   (pick_idx),
-      .pick_y     (pick_y)
+      .pick_y     (pick_y),
+      .pre_long   (sfd_long),
+      .pre_y      (pre_y)
   );
 
   // ==========================================================================
@@ -405,6 +408,7 @@ module nvu_sfd (
       .dec_energy    (dec_energy),
       .pick_y        (pick_y),
       .pick_idx      (pick_idx),
+      .pre_y         (pre_y),
       .check_pass    (sfd_check_pass),
       .check_restart (sfd_restart),
       .check_abandon (sfd_abandon),

@@ -41,6 +41,7 @@ module nvu_sfd_ctrl (
     dec_energy,
     pick_y,
     pick_idx,
+    pre_y,
     check_pass,
     check_restart,
     check_abandon,
@@ -146,6 +147,8 @@ module nvu_sfd_ctrl (
   input signed [NVU_SFD_NP_W-1:0] pick_y;
   wire signed [NVU_SFD_NP_W-1:0] pick_y;
   output reg [3:0] pick_idx;
+  input signed [NVU_SFD_NP_W-1:0] pre_y;
+  wire signed [NVU_SFD_NP_W-1:0] pre_y;
 
   // Detection check
   input wire check_pass;
@@ -467,6 +470,8 @@ module nvu_sfd_ctrl (
   reg signed [NVU_SFD_YSUM_W-1:0] ysum_commit_q;
   reg [NVU_SFD_E_W-1:0] energy_commit_q;
   reg signed [NVU_SFD_NP_W-1:0] conf_y_q;
+  reg signed [NVU_SFD_NP_W-1:0] pre_y_q;
+  reg pre_ok_q;
   reg [NVU_PULSE_W-1:0] conf_dec_q;
   reg early_ok_q;
   reg signed [GUARD_W-1:0] late_thr_q;
@@ -497,7 +502,8 @@ module nvu_sfd_ctrl (
                                                    (conf_y_ext >= conf_thr_q);
   wire late_ok = (late_sc <= late_thr_q);
   wire [NVU_PULSE_W-1:0] conf_dec = conf_last ? dec_tern : conf_dec_q;
-  wire guard_ok = soft_on ? (conf_strong & early_ok_q & late_ok) : (conf_dec == conf_elem);
+  wire signed [CONF_W-1:0] pre_y_ext = {{(CONF_W - NVU_SFD_NP_W - 8) {pre_y_q[NVU_SFD_NP_W-1]}}, pre_y_q, 8'd0};
+  wire guard_ok = soft_on ? (conf_strong & pre_ok_q & early_ok_q & late_ok) : (conf_dec == conf_elem);
   wire last_quiet = conf_last | (dec_tern == NVU_TERN_ZERO);
   wire verdict_ok = verdict & conf_found & guard_ok & last_quiet;
 
@@ -508,6 +514,8 @@ module nvu_sfd_ctrl (
       ysum_commit_q   <= {NVU_SFD_YSUM_W{1'b0}};
       energy_commit_q <= {NVU_SFD_E_W{1'b0}};
       conf_y_q        <= {NVU_SFD_NP_W{1'b0}};
+      pre_y_q         <= {NVU_SFD_NP_W{1'b0}};
+      pre_ok_q        <= 1'b0;
       conf_dec_q      <= NVU_TERN_ZERO;
       early_ok_q      <= 1'b0;
       late_thr_q      <= {GUARD_W{1'b0}};
@@ -520,6 +528,7 @@ module nvu_sfd_ctrl (
         ysum_commit_q   <= dec_ysum;
         energy_commit_q <= dec_energy;
         conf_y_q        <= (conf_back == 4'd0) ? dec_y : pick_y;
+        pre_y_q         <= pre_y;
         conf_dec_q      <= hist_next[NVU_PULSE_W*conf_pos+:NVU_PULSE_W];
       end
 
@@ -528,6 +537,7 @@ module nvu_sfd_ctrl (
         early_ok_q <= (commit_sc - early_sc >= gap_e);
         late_thr_q <= commit_sc - gap_e;
         conf_thr_q <= conf_prod;
+        pre_ok_q   <= (pre_y_ext >= conf_prod);
         conf_neg_thr_q <= -conf_prod;
       end
     end

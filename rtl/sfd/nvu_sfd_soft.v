@@ -16,7 +16,9 @@ module nvu_sfd_soft (
     soft_busy,
     soft_total,
     pick_idx,
-    pick_y
+    pick_y,
+    pre_long,
+    pre_y
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -50,6 +52,9 @@ module nvu_sfd_soft (
   input wire [3:0] pick_idx;
   output signed [NVU_SFD_NP_W-1:0] pick_y;
   wire signed [NVU_SFD_NP_W-1:0] pick_y;
+  input wire pre_long;
+  output signed [NVU_SFD_NP_W-1:0] pre_y;
+  wire signed [NVU_SFD_NP_W-1:0] pre_y;
 
   integer k;
 
@@ -72,19 +77,29 @@ module nvu_sfd_soft (
   // ==========================================================================
   // Soft value history, entry 0 the newest
   // ==========================================================================
+  // The value leaving the history is kept one symbol longer, because the
+  // confirm guard reads the preamble symbol before a 16-symbol SFD.
   reg signed [NVU_SFD_NP_W-1:0] hist_y[0:HIST-1];
+  reg signed [NVU_SFD_NP_W-1:0] old_y;
   reg [NVU_SFD_SOFT_LAT-1:0] busy_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (k = 0; k < HIST; k = k + 1) hist_y[k] <= {NVU_SFD_NP_W{1'b0}};
+      old_y <= {NVU_SFD_NP_W{1'b0}};
     end else if (soft_clear) begin
       for (k = 0; k < HIST; k = k + 1) hist_y[k] <= {NVU_SFD_NP_W{1'b0}};
+      old_y <= {NVU_SFD_NP_W{1'b0}};
     end else if (hist_shift) begin
       hist_y[0] <= dec_y;
       for (k = 1; k < HIST; k = k + 1) hist_y[k] <= hist_y[k-1];
+      old_y <= hist_y[HIST-1];
     end
   end
+
+  // Soft value of symbol c-S+1 while symbol c is decided
+  localparam integer PRE_SHORT = NVU_SFD_MAX / 2 - 2;
+  assign pre_y = pre_long ? old_y : hist_y[PRE_SHORT];
 
   // ==========================================================================
   // Group sums
