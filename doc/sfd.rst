@@ -403,10 +403,9 @@ example tables, every window that holds preamble symbols then scores at most 0 a
 clean preamble scores -3 (S = 8) or -5 (S = 16). Note that each term keeps the n and E of its own
 symbol. After the preamble end these no longer change, so the sum is then in the scale of E.
 
-That bound holds only while the projections keep the polarity of the template. In the 31-chip
-modes at the 30 dB ratio of the accuracy targets the coarse offset estimate is not taken and the
-offset loop can settle half a turn off the template (NVU-1 Offset Tracker Specification, section
-7.1). Every term then changes sign. With the example table of 8 symbols the window three symbols
+That bound holds only while the projections keep the polarity of the template. A frame whose
+coarse offset error lies beyond the pull-in range can settle half a turn off the template (NVU-1
+Offset Tracker Specification, section 7.1), and every term then changes sign. With the example table of 8 symbols the window three symbols
 before the SFD scores +4 against K = 5 and the window three symbols after it scores +2, while the
 true window scores -5, so both pass the commit test at SOFT = 96. The confirm tests of section 7.2
 cancel such a commit, because its confirm symbol carries SFD element 0 or no signal and the symbol
