@@ -3,6 +3,7 @@
 # dem_impl_loss.py : PHR failure rate of the data receiver against a float rake
 # ============================================================================
 """Usage: python3 dv/model/tests/dem_impl_loss.py [frames] [N ...] [--snr LOW HIGH STEP] [--soft]
+                                                  [--early]
 
 Frames with a 20-octet payload at +40 and -40 ppm (half each) go through the channel and the
 bit-exact front end with the NCO on the true offset. The SFD template is the sum of the correlator
@@ -13,7 +14,8 @@ less the template mean (section 4.2) or with the fixed scan set, followed by the
 the Viterbi decoder. The float rake of data.reference_link knows the channel. For each receiver
 the script prints the PHR failure rate per SNR (peak sample power over complex noise power) and
 the SNR of 10 % failures, interpolated on a log scale. With --soft the renewed receiver is also
-run with its metrics unquantized into a float Viterbi decoder.
+run with its metrics unquantized into a float Viterbi decoder, and with --early with its first
+renewed sets in force from the PHR start.
 """
 
 import math
@@ -57,10 +59,12 @@ def frame_config(symbol, generator):
 # Bit-exact receiver
 # ----------------------------------------------------------------------------
 
-def exact_frame(symbol, config, ppm, snr_db, generator, seed, renew=True, quantized=True):
+def exact_frame(symbol, config, ppm, snr_db, generator, seed, renew=True, quantized=True,
+                early=False):
     """PHR CRC of one frame through the bit-exact data receiver. With quantized clear, the
     metrics go to a float Viterbi decoder unscaled, which isolates the loss of the soft
-    values."""
+    values. With early set, the first renewed sets are taken as in force from the PHR start,
+    which the specification does not do, to show what the scan set costs the first symbols."""
     spread = air.SPREAD[config["prf"]]
     length = len(config["code"])
     stream, _ = air.frame(config)
@@ -125,6 +129,8 @@ def exact_frame(symbol, config, ppm, snr_db, generator, seed, renew=True, quanti
         m = 8 * cycle - grid(phr) + phr
         renewal.step(cycle, renew, True, residual(m), slips(m) % data.SLIP_COUNT_MOD, res_tpl,
                      True)
+        if early and renewal.in_force is None and renewal.running is not None:
+            renewal.in_force = renewal.running[1:]
         in_force[cycle] = renewal.in_force
 
     # rake, soft metrics and Viterbi
@@ -196,6 +202,9 @@ def main(argv):
     soft = "--soft" in argv
     if soft:
         argv.remove("--soft")
+    early = "--early" in argv
+    if early:
+        argv.remove("--early")
     if "--snr" in argv:
         at = argv.index("--snr")
         low, high, step = (float(v) for v in argv[at + 1:at + 4])
@@ -207,6 +216,8 @@ def main(argv):
         results = {"float, true channel": [], "bit-exact, renewed": [], "bit-exact, scan set": []}
         if soft:
             results["renewed, float soft"] = []
+        if early:
+            results["renewed, first set at the PHR start"] = []
         for snr in snrs:
             generator = random.Random(f"impl-loss-{symbol}-{snr:.2f}")
             failed = {name: 0 for name in results}
@@ -225,6 +236,12 @@ def main(argv):
                     generator.setstate(state)
                     failed["renewed, float soft"] += not exact_frame(
                         symbol, config, ppm, snr, generator, 60000 + index, quantized=False)
+                    generator.setstate(after)
+                if early:
+                    after = generator.getstate()
+                    generator.setstate(state)
+                    failed["renewed, first set at the PHR start"] += not exact_frame(
+                        symbol, config, ppm, snr, generator, 60000 + index, early=True)
                     generator.setstate(after)
                 failed["float, true channel"] += not float_frame(config, snr, generator)
             for name in results:
