@@ -22,11 +22,11 @@ TARGET_SFD_CFG = 0x60000040
 
 # detection check and confirm guard, unsigned Q.8 where not stated
 DET_FACTOR_DEFAULT = 64
-DET_SYMS_DEFAULT = 8
+DET_SYMS_DEFAULT = 6
 DET_SYMS_MAX = 64
 DET_SCALE = 248
 RECENTRE_MAX = 1
-CONF_FRAC = 128
+CONF_FRAC = 96
 ALIGN_GAP = 512
 CENTRE_TAP = 16
 VERDICT_CYC = 16
@@ -129,11 +129,12 @@ def last_nonzero(elements):
     return max((j for j, e in enumerate(elements) if e), default=None)
 
 
-def confirm_guard(element, value, energy, sums):
-    """The three soft confirm tests: s_h y_h against the energy and Y_c against Y_(c-1)
-    and Y_(c+1)."""
+def confirm_guard(element, value, preamble, energy, sums):
+    """The four soft confirm tests: s_h y_h and the preamble symbol before the SFD against
+    the energy, and Y_c against Y_(c-1) and Y_(c+1)."""
     before, at, after = sums
     return (256 * element * value >= CONF_FRAC * energy
+            and 256 * preamble >= CONF_FRAC * energy
             and 256 * (at - before) >= ALIGN_GAP * energy
             and 256 * (at - after) >= ALIGN_GAP * energy)
 
@@ -196,16 +197,18 @@ class Tracker:
         return soft_sum(self.values[first:c + 1], self.elements[:-1])
 
     def confirms(self, u, ternary):
-        """Verdict on the decision of the last SFD symbol u = u_s + S - 1."""
+        """Verdict on the decision of the last SFD symbol u = u_s + S - 1. A table that ends
+        in 0 also needs the decision 0 on that symbol."""
         start = self.committed
         h = last_nonzero(self.elements)
-        if h is None:
+        if h is None or (h < self.count - 1 and ternary != 0):
             return False
         if not self.soft:
             return self.decisions[start + h] == self.elements[h]
         c = u - 1
         sums = (self.soft_total(c - 1), self.soft_total(c), self.soft_total(c + 1))
-        return confirm_guard(self.elements[h], self.values[start + h], self.energies[c], sums)
+        return confirm_guard(self.elements[h], self.values[start + h], self.values[start - 1],
+                             self.energies[c], sums)
 
     def tested(self, u):
         """Decisions count for the preamble end and the commit only after the check passed."""

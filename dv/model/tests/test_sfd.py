@@ -132,12 +132,12 @@ for table, count in TABLES:
         expect(f"table {table:08x} SFD_CFG {config:08x}: wrong last symbol cancels",
                outcome == ("cancel", 40), f"{outcome}, events {tracker.events}")
 
-# The soft rule confirms a last symbol from half the template energy on
+# The soft rule confirms a last symbol from 0.375 of the template energy on
 table, count = sfd.EXAMPLE_SFD8, 8
-outcome, _ = integer_frame(table, count, sfd.TARGET_SFD_CFG, last_gain=0.6)
-expect("last symbol at 0.6, soft rule", outcome == ("confirm", 40), f"{outcome}")
 outcome, _ = integer_frame(table, count, sfd.TARGET_SFD_CFG, last_gain=0.4)
-expect("last symbol at 0.4, soft rule", outcome == ("cancel", 40), f"{outcome}")
+expect("last symbol at 0.4, soft rule", outcome == ("confirm", 40), f"{outcome}")
+outcome, _ = integer_frame(table, count, sfd.TARGET_SFD_CFG, last_gain=0.35)
+expect("last symbol at 0.35, soft rule", outcome == ("cancel", 40), f"{outcome}")
 outcome, _ = integer_frame(table, count, HARD_ERRS2, last_gain=0.2)
 expect("weak last symbol, mismatch rule", outcome == ("cancel", 40), f"{outcome}")
 
@@ -184,21 +184,37 @@ tracker = sfd.Tracker(sfd.EXAMPLE_SFD8, 8, sfd.TARGET_SFD_CFG, [1 + 0j] * 32)
 energy = 1 << 20
 values = [0] * 10 + [energy * e for e in sfd.table_elements(sfd.EXAMPLE_SFD8, 8)]
 sums = [sfd.soft_sum(values[c - 6:c + 1], tracker.elements[:-1]) for c in (15, 16, 17)]
-expect("guard at exactly half the energy", sfd.confirm_guard(-1, -energy // 2, energy, sums),
-       f"{sums}")
-expect("guard one below half the energy", not sfd.confirm_guard(-1, -energy // 2 + 1, energy,
-                                                                  sums), f"{sums}")
+third = 3 * energy // 8
+expect("guard at exactly 0.375 of the energy",
+       sfd.confirm_guard(-1, -third, third, energy, sums), f"{sums}")
+expect("guard one below 0.375 of the energy",
+       not sfd.confirm_guard(-1, -third + 1, energy, energy, sums), f"{sums}")
+expect("guard with the preamble symbol one below 0.375 of the energy",
+       not sfd.confirm_guard(-1, -energy, third - 1, energy, sums), f"{sums}")
 expect("guard with a gap of exactly 2 E",
-       sfd.confirm_guard(1, energy, energy, (sums[1] - 2 * energy, sums[1], sums[1] - 2 * energy)),
-       f"{sums}")
+       sfd.confirm_guard(1, energy, energy, energy,
+                         (sums[1] - 2 * energy, sums[1], sums[1] - 2 * energy)), f"{sums}")
 expect("guard with a gap one below 2 E",
-       not sfd.confirm_guard(1, energy, energy, (sums[1] - 2 * energy + 1, sums[1], sums[2])),
-       f"{sums}")
+       not sfd.confirm_guard(1, energy, energy, energy,
+                             (sums[1] - 2 * energy + 1, sums[1], sums[2])), f"{sums}")
+
+# a table ending in 0 needs a quiet last symbol under either rule
+for config in (sfd.TARGET_SFD_CFG, HARD_ERRS2):
+    shape = [round(4096 * v) for v in sfd.window_shape(0.3)]
+    elements = sfd.table_elements(ENDS_ZERO, 8)
+    for last, want in ((0.0, "confirm"), (1.0, "cancel"), (-1.0, "cancel")):
+        tracker = sfd.Tracker(ENDS_ZERO, 8, config, [complex(v, 0) for v in shape])
+        gains = [1.0] * 40 + [float(e) for e in elements[:-1]] + [last, 0.0, 0.0]
+        for gain in gains:
+            if tracker.step([complex(round(gain * v), 0) for v in shape]) is not None:
+                break
+        expect(f"table ending in 0, last symbol {last:+.0f}, SFD_CFG {config:08x}",
+               tracker.outcome == (want, 40), f"{tracker.outcome}, events {tracker.events}")
 
 # ----------------------------------------------------------------------------
 # Detection check
 # ----------------------------------------------------------------------------
-expect("DET_CFG defaults", sfd.det_fields(0) == (64, 8), f"{sfd.det_fields(0)}")
+expect("DET_CFG defaults", sfd.det_fields(0) == (64, 6), f"{sfd.det_fields(0)}")
 expect("DET_CFG fields", sfd.det_fields(0x0000_0C90) == (0x90, 12), f"{sfd.det_fields(0xC90)}")
 expect("DET_CFG SYMS limited to 64", sfd.det_fields(0x0000_FF01) == (1, 64),
        f"{sfd.det_fields(0xFF01)}")
@@ -250,11 +266,12 @@ for u in range(4):
 expect("noise template abandons at FACTOR 8", outcome is not None and outcome[0] in
        ("abandon", "restart"), f"{outcome}")
 
-# no preamble end or commit is tested before the check, so an SFD inside it is lost
-outcome, tracker = integer_frame(sfd.EXAMPLE_SFD8, 8, sfd.TARGET_SFD_CFG, preamble=0)
-expect("SFD inside the check window", outcome is None and tracker.committed is None
-       and tracker.events[0] == (7, "pass") and tracker.tested_from == 8,
-       f"{outcome}, events {tracker.events}")
+# no preamble end or commit is tested before the check has passed
+outcome, tracker = integer_frame(sfd.EXAMPLE_SFD8, 8, sfd.TARGET_SFD_CFG, preamble=3)
+expect("no test before the check", tracker.check is not None and tracker.check[0] == "pass"
+       and tracker.tested_from == tracker.check[2] + 1
+       and all(u >= tracker.tested_from for u, kind in tracker.events
+               if kind in ("freeze", "commit", "resume")), f"{outcome}, events {tracker.events}")
 
 # ----------------------------------------------------------------------------
 # Clean preamble without SFD never commits
