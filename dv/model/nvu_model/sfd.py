@@ -140,6 +140,46 @@ def confirm_guard(element, value, preamble, energy, sums):
 
 
 # ----------------------------------------------------------------------------
+# SFD table rules for the host
+# ----------------------------------------------------------------------------
+
+def clean_value(elements, k, sign=1):
+    """Soft value in units of E of symbol k of a clean stream, k = 0 the first SFD symbol."""
+    if k < 0:
+        return sign
+    return sign * elements[k] if k < len(elements) else 0
+
+
+def clean_sum(elements, d, sign=1):
+    """Yc(d): the sum of section 7.1 on the clean stream, d symbols late."""
+    return soft_sum([clean_value(elements, d + j, sign) for j in range(len(elements) - 1)],
+                    elements[:-1])
+
+
+def table_faults(elements, soft):
+    """Rules of the table that the host must follow, each broken one by name."""
+    count = len(elements)
+    faults = []
+    if all(e == 1 for e in elements[:-1]):
+        faults.append("no element other than +1 among the first S-1")
+    if all(e == 0 for e in elements):
+        faults.append("no nonzero element")
+        return faults
+    if soft:
+        at = clean_sum(elements, 0)
+        if at - clean_sum(elements, -1) < 2 * ALIGN_GAP // 256 or \
+                at - clean_sum(elements, 1) < 2 * ALIGN_GAP // 256:
+            faults.append("alignment gap below twice NVU_SFD_ALIGN_GAP")
+        h = last_nonzero(elements)
+        nonzero = sum(1 for e in elements[:-1] if e)
+        for d in range(-count - 2, count + 3):
+            if d and 256 * clean_sum(elements, d, -1) >= soft * nonzero \
+                    and clean_value(elements, d + h, -1) * elements[h] > 0:
+                faults.append(f"inverted alignment {d:+d} confirms")
+    return faults
+
+
+# ----------------------------------------------------------------------------
 # Symbol-level tracker
 # ----------------------------------------------------------------------------
 

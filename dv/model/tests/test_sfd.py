@@ -212,6 +212,25 @@ for config in (sfd.TARGET_SFD_CFG, HARD_ERRS2):
                tracker.outcome == (want, 40), f"{tracker.outcome}, events {tracker.events}")
 
 # ----------------------------------------------------------------------------
+# SFD table rules
+# ----------------------------------------------------------------------------
+for table, count, sums, turned in ((sfd.EXAMPLE_SFD8, 8, [-5, 5, -3], [-3, 3]),
+                                   (sfd.EXAMPLE_SFD16, 16, [-5, 11, -5], [])):
+    elements = sfd.table_elements(table, count)
+    got = [sfd.clean_sum(elements, d) for d in (-1, 0, 1)]
+    expect(f"table {table:08x}: Yc(-1), Yc(0), Yc(+1)", got == sums, f"{got}")
+    nonzero = sum(1 for e in elements[:-1] if e)
+    reached = [d for d in range(-count, count + 1)
+               if d and 256 * sfd.clean_sum(elements, d, -1) >= 96 * nonzero]
+    expect(f"table {table:08x}: inverted alignments at the SOFT = 96 threshold", reached == turned,
+           f"{reached}")
+    expect(f"table {table:08x}: meets the rules", sfd.table_faults(elements, 96) == [],
+           f"{sfd.table_faults(elements, 96)}")
+expect("table of +1 ahead of the last element",
+       "no element other than +1 among the first S-1" in sfd.table_faults([1] * 7 + [-1], 96), "")
+expect("table of zeros", sfd.table_faults([0] * 8, 96) == ["no nonzero element"], "")
+
+# ----------------------------------------------------------------------------
 # Detection check
 # ----------------------------------------------------------------------------
 expect("DET_CFG defaults", sfd.det_fields(0) == (64, 6), f"{sfd.det_fields(0)}")
