@@ -3,7 +3,7 @@
 # dem_impl_loss.py : PHR failure rate of the data receiver against a float rake
 # ============================================================================
 """Usage: python3 dv/model/tests/dem_impl_loss.py [frames] [N ...] [--snr LOW HIGH STEP] [--soft]
-                                                  [--early]
+                                                  [--early] [--contiguous]
 
 Frames with a 20-octet payload at +40 and -40 ppm (half each) go through the channel and the
 bit-exact front end with the NCO on the true offset. The SFD template is the sum of the correlator
@@ -15,7 +15,8 @@ the Viterbi decoder. The float rake of data.reference_link knows the channel. Fo
 the script prints the PHR failure rate per SNR (peak sample power over complex noise power) and
 the SNR of 10 % failures, interpolated on a log scale. With --soft the renewed receiver is also
 run with its metrics unquantized into a float Viterbi decoder, and with --early with its first
-renewed sets in force from the PHR start.
+renewed sets in force from the PHR start, and with --contiguous also with the fingers on the
+strongest tap and its neighbours.
 """
 
 import math
@@ -60,11 +61,13 @@ def frame_config(symbol, generator):
 # ----------------------------------------------------------------------------
 
 def exact_frame(symbol, config, ppm, snr_db, generator, seed, renew=True, quantized=True,
-                early=False):
+                early=False, contiguous=False):
     """PHR CRC of one frame through the bit-exact data receiver. With quantized clear, the
     metrics go to a float Viterbi decoder unscaled, which isolates the loss of the soft
     values. With early set, the first renewed sets are taken as in force from the PHR start,
-    which the specification does not do, to show what the scan set costs the first symbols."""
+    which the specification does not do, to show what the scan set costs the first symbols.
+    With contiguous set, the fingers are the strongest tap and its three strongest neighbours
+    within two taps, also outside the specification."""
     spread = air.SPREAD[config["prf"]]
     length = len(config["code"])
     stream, _ = air.frame(config)
@@ -118,6 +121,18 @@ def exact_frame(symbol, config, ppm, snr_db, generator, seed, renew=True, quanti
     # weight schedule cycle by cycle over the PHR
     phr = places["phr"]
     renewal = data.WeightRenewal(template)
+    if contiguous:
+        strongest = renewal.taps[0]
+        near = [t for t in range(strongest - 2, strongest + 3) if t != strongest and 0 <= t < 32]
+        near.sort(key=lambda t: -(abs(template[t].real) + abs(template[t].imag)))
+        renewal.taps = [strongest] + near[:data.FINGERS - 1]
+        largest = max(max(abs(int(template[t].real)), abs(int(template[t].imag)))
+                      for t in renewal.taps)
+        renewal.shift = 0
+        while largest >= 1 << (7 + renewal.shift):
+            renewal.shift += 1
+        renewal.scan = [(int(template[t].real) >> renewal.shift,
+                         int(template[t].imag) >> renewal.shift) for t in renewal.taps]
     offsets = [t - data.TEMPLATE_CENTRE for t in renewal.taps]
     chips = air.BURST_CHIPS[(config["prf"], air.RATE_LOW)]
     samples = air.SYMBOL_SAMPLES[air.RATE_LOW]
@@ -205,6 +220,9 @@ def main(argv):
     early = "--early" in argv
     if early:
         argv.remove("--early")
+    contiguous = "--contiguous" in argv
+    if contiguous:
+        argv.remove("--contiguous")
     if "--snr" in argv:
         at = argv.index("--snr")
         low, high, step = (float(v) for v in argv[at + 1:at + 4])
@@ -218,6 +236,8 @@ def main(argv):
             results["renewed, float soft"] = []
         if early:
             results["renewed, first set at the PHR start"] = []
+        if contiguous:
+            results["renewed, contiguous fingers, first set at the PHR start"] = []
         for snr in snrs:
             generator = random.Random(f"impl-loss-{symbol}-{snr:.2f}")
             failed = {name: 0 for name in results}
@@ -242,6 +262,13 @@ def main(argv):
                     generator.setstate(state)
                     failed["renewed, first set at the PHR start"] += not exact_frame(
                         symbol, config, ppm, snr, generator, 60000 + index, early=True)
+                    generator.setstate(after)
+                if contiguous:
+                    after = generator.getstate()
+                    generator.setstate(state)
+                    failed["renewed, contiguous fingers, first set at the PHR start"] += \
+                        not exact_frame(symbol, config, ppm, snr, generator, 60000 + index,
+                                        early=True, contiguous=True)
                     generator.setstate(after)
                 failed["float, true channel"] += not float_frame(config, snr, generator)
             for name in results:
