@@ -868,6 +868,34 @@ On the release RTL, ``bash .ci/run`` on commit ``191e411`` ran 188 tests, of whi
 ``e2e_sfd_fail_n62_s16``, ``e2e_pullin_n62_pos40`` and ``e2e_mode_n62_s8_p32`` pass there. The
 rest of this section records earlier runs.
 
+The tests of the detection check, the SFD confirm guard and the STS timestamps were run on commit
+``00eb90f``, whose RTL is the release RTL, by ``python3 dv/run_tests.py --jobs 2 --no-coverage``
+on the lists that hold them. The detection check and the confirm guard are not in that RTL. The
+table below gives the outcome.
+
+=============================  ===========================================================
+Tests                          Result on ``00eb90f``
+=============================  ===========================================================
+e2e_decoy_n508                 pass, k = 1 received with the true RX_TS, the other five fail
+                               by SFDTO
+e2e_decoy_n62                  fail, known issue: k = 4 to 7 received up to 4,144 units early
+                               and k = 8 to 16 up to 5,584 units late
+e2e_decoy_pto_n124             fail, known issue: the receiver tracks the false detection
+                               without end once PTO expires after it
+e2e_pto_next_n124              pass
+e2e_sfd_guard_*                pass at N = 124 and for 0xF473 at N = 62. For 0x3473 at
+                               N = 62 one late-pushed frame is received about 209 symbols
+                               off (known issue)
+e2e_sfd_halfturn_n124          pass, three frames fail and two are received within 8 units
+e2e_sfd_halfturn_n62           fail, known issue: frames received three and six symbols early
+sts_truth_*, sts_angle_*       pass, RX_TS and STS_TS within 9 units of the truth
+e2e_twr_angle_c16_n508         pass, every RX_TS within 15.7 ps and the round trip within
+                               31.3 ps of broadside
+e2e_target_7, _12, _14         pass with the derived RMARKER bound. The RMARKER of the frames
+                               that failed the earlier bound lies 135 to 158 units after the
+                               strongest path at 24 to 29 ppm, against bounds of 257 to 282
+=============================  ===========================================================
+
 Every list was run by ``bash .ci/run`` on a clean clone of commit ``9b079ed``, which holds every
 unit. Of the 174 tests, 150 passed and 23 failed as listed in ``dv/tests/known_issues.list``. The
 one other failure, the first-path check of ``e2e_mode_n508_s16_p32``, came from the span bins of

@@ -25,9 +25,9 @@ function automatic void trace_channel(string label);
   for (int p = 0; p < path_count; p++)
     trace($sformatf("#path %s %0d %.9g %.9g %.9g", label, p, path_delay[p], path_gain[p],
                     path_phase[p]));
-  trace($sformatf("#config %s peak_tap %0d cir_shift %0d acq_m %0d ant_tx0 %0d ant_tx1 %0d ant_rx0 %0d ant_rx1 %0d chain %0d fp_noise %0d fp_peak %0d acq_cfar %0d hold %0d",
+  trace($sformatf("#config %s peak_tap %0d cir_shift %0d acq_m %0d ant_tx0 %0d ant_tx1 %0d ant_rx0 %0d ant_rx1 %0d chain %0d fp_noise %0d fp_peak %0d acq_cfar %0d hold %0d scale %0d",
                   label, peak_tap, cir_shift, acq_m, ant_tx[0], ant_tx[1], ant_rx[0], ant_rx[1],
-                  chain, fp_noise, fp_peak, acq_cfar, cfo_hold));
+                  chain, fp_noise, fp_peak, acq_cfar, cfo_hold, cfo_scale()));
   trace($sformatf("#hw %s hw_tx0 %0d hw_tx1 %0d hw_rx0 %0d hw_rx1 %0d ppm %.6f", label, hw_tx[0],
                   hw_tx[1], hw_rx[0], hw_rx[1], offset_ppm));
 endfunction
