@@ -22,11 +22,11 @@ TARGET_SFD_CFG = 0x60000040
 
 # detection check and confirm guard, unsigned Q.8 where not stated
 DET_FACTOR_DEFAULT = 64
-DET_SYMS_DEFAULT = 8
+DET_SYMS_DEFAULT = 6
 DET_SYMS_MAX = 64
 DET_SCALE = 248
 RECENTRE_MAX = 1
-CONF_FRAC = 128
+CONF_FRAC = 96
 ALIGN_GAP = 512
 CENTRE_TAP = 16
 VERDICT_CYC = 16
@@ -129,13 +129,54 @@ def last_nonzero(elements):
     return max((j for j, e in enumerate(elements) if e), default=None)
 
 
-def confirm_guard(element, value, energy, sums):
-    """The three soft confirm tests: s_h y_h against the energy and Y_c against Y_(c-1)
-    and Y_(c+1)."""
+def confirm_guard(element, value, preamble, energy, sums):
+    """The four soft confirm tests: s_h y_h and the preamble symbol before the SFD against
+    the energy, and Y_c against Y_(c-1) and Y_(c+1)."""
     before, at, after = sums
     return (256 * element * value >= CONF_FRAC * energy
+            and 256 * preamble >= CONF_FRAC * energy
             and 256 * (at - before) >= ALIGN_GAP * energy
             and 256 * (at - after) >= ALIGN_GAP * energy)
+
+
+# ----------------------------------------------------------------------------
+# SFD table rules for the host
+# ----------------------------------------------------------------------------
+
+def clean_value(elements, k, sign=1):
+    """Soft value in units of E of symbol k of a clean stream, k = 0 the first SFD symbol."""
+    if k < 0:
+        return sign
+    return sign * elements[k] if k < len(elements) else 0
+
+
+def clean_sum(elements, d, sign=1):
+    """Yc(d): the sum of section 7.1 on the clean stream, d symbols late."""
+    return soft_sum([clean_value(elements, d + j, sign) for j in range(len(elements) - 1)],
+                    elements[:-1])
+
+
+def table_faults(elements, soft):
+    """Rules of the table that the host must follow, each broken one by name."""
+    count = len(elements)
+    faults = []
+    if all(e == 1 for e in elements[:-1]):
+        faults.append("no element other than +1 among the first S-1")
+    if all(e == 0 for e in elements):
+        faults.append("no nonzero element")
+        return faults
+    if soft:
+        at = clean_sum(elements, 0)
+        if at - clean_sum(elements, -1) < 2 * ALIGN_GAP // 256 or \
+                at - clean_sum(elements, 1) < 2 * ALIGN_GAP // 256:
+            faults.append("alignment gap below twice NVU_SFD_ALIGN_GAP")
+        h = last_nonzero(elements)
+        nonzero = sum(1 for e in elements[:-1] if e)
+        for d in range(-count - 2, count + 3):
+            if d and 256 * clean_sum(elements, d, -1) >= soft * nonzero \
+                    and clean_value(elements, d + h, -1) * elements[h] > 0:
+                faults.append(f"inverted alignment {d:+d} confirms")
+    return faults
 
 
 # ----------------------------------------------------------------------------
@@ -196,16 +237,18 @@ class Tracker:
         return soft_sum(self.values[first:c + 1], self.elements[:-1])
 
     def confirms(self, u, ternary):
-        """Verdict on the decision of the last SFD symbol u = u_s + S - 1."""
+        """Verdict on the decision of the last SFD symbol u = u_s + S - 1. A table that ends
+        in 0 also needs the decision 0 on that symbol."""
         start = self.committed
         h = last_nonzero(self.elements)
-        if h is None:
+        if h is None or (h < self.count - 1 and ternary != 0):
             return False
         if not self.soft:
             return self.decisions[start + h] == self.elements[h]
         c = u - 1
         sums = (self.soft_total(c - 1), self.soft_total(c), self.soft_total(c + 1))
-        return confirm_guard(self.elements[h], self.values[start + h], self.energies[c], sums)
+        return confirm_guard(self.elements[h], self.values[start + h], self.values[start - 1],
+                             self.energies[c], sums)
 
     def tested(self, u):
         """Decisions count for the preamble end and the commit only after the check passed."""
