@@ -889,15 +889,14 @@ module nvu_xstart_tb;
   wire                      fp_sts_rd;
   wire [ NVU_FP_STS_AW-1:0] fp_sts_addr;
   wire                      fp_done;
-  wire [NVU_FP_INDEX_W-1:0] fp_index;
+  wire [  NVU_TS_IDX_W-1:0] fp_index;
   wire [  NVU_FP_MAG_W-1:0] fp_amp;
   wire [  NVU_FP_MAG_W-1:0] fp_peak;
   wire [  NVU_FP_MAG_W-1:0] fp_noise;
   wire [  NVU_ACCCNT_W-1:0] fp_acc_count;
   wire [NVU_FP_ANGLE_W-1:0] fp_pdoa;
-  wire [NVU_FP_INDEX_W-1:0] fp_sts_index;
-  wire                      fp_sts_valid;
-  wire                      fp_attack;
+  wire [  NVU_TS_IDX_W-1:0] fp_sts_index;
+  wire                      fp_sts_trust;
 
   nvu_fp dut (
       .clk           (clk),
@@ -915,15 +914,14 @@ module nvu_xstart_tb;
       .sts_cir_i     ('0),
       .sts_cir_q     ('0),
       .cfo_res_span  ('0),
-      .cfo_res_mean  ('0),
-      .cfo_res_sts   ('0),
+      .cfo_span_sts  ('0),
       .cfg_chain     ('0),
       .cfg_cir_peak  ('0),
+      .cfg_cfo_scale ('0),
       .cfg_fp_noise  ('0),
       .cfg_fp_peak   ('0),
       .cfg_sts_segs  ('0),
       .cfg_sts_offset('0),
-      .cfg_sts_margin('0),
       .cfg_sts_pnr   ('0),
       .fp_sts_rd     (fp_sts_rd),
       .fp_sts_addr   (fp_sts_addr),
@@ -935,8 +933,7 @@ module nvu_xstart_tb;
       .fp_acc_count  (fp_acc_count),
       .fp_pdoa       (fp_pdoa),
       .fp_sts_index  (fp_sts_index),
-      .fp_sts_valid  (fp_sts_valid),
-      .fp_attack     (fp_attack)
+      .fp_sts_trust  (fp_sts_trust)
   );
 
   task automatic sample_ports();
@@ -944,8 +941,7 @@ module nvu_xstart_tb;
     control("fp_sts_addr", fp_sts_addr);
     control("fp_done", fp_done);
     control("fp_acc_count", fp_acc_count);
-    control("fp_sts_valid", fp_sts_valid);
-    control("fp_attack", fp_attack);
+    control("fp_sts_trust", fp_sts_trust);
     data("fp_index", fp_index);
     data("fp_amp", fp_amp);
     data("fp_peak", fp_peak);
