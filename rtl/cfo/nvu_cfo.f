@@ -7,6 +7,7 @@ rtl/cfo/nvu_cfo_cordic.v
 rtl/cfo/nvu_cfo_loop.v
 rtl/cfo/nvu_cfo_drift.v
 rtl/cfo/nvu_cfo_mean.v
+rtl/cfo/nvu_cfo_width.v
 rtl/cfo/nvu_cfo_res.v
 rtl/cfo/nvu_cfo_fit.v
 rtl/cfo/nvu_cfo_time.v

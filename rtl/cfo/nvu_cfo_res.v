@@ -66,6 +66,11 @@ module nvu_cfo_res (
   localparam integer SYM_ST_W = T_W + SYM_CNT_W;
   localparam integer SYM_SK_W = K_W + SYM_CNT_W;
   localparam [SYM_CNT_W-1:0] TPL_SYMS = NVU_SFD_TPL_MAX[SYM_CNT_W-1:0];
+  localparam integer SQ_W = NVU_CFO_SQ_W;
+  localparam integer SUM_SQ_W = NVU_CFO_SUM_SQ_W;
+  localparam integer SYM_SQ_W = NVU_CFO_SYM_SQ_W;
+  localparam integer STS_SQ_W = NVU_CFO_STS_SQ_W;
+  localparam integer WT_SQ_W = NVU_CFO_WT_SQ_W;
 
   input wire clk;
   input wire rst_n;
@@ -113,20 +118,6 @@ module nvu_cfo_res (
 
   integer i;
 
-  // Rounded span of a smallest and largest residual
-  function automatic [NVU_CFO_SPAN_W-1:0] span_of;
-    input [VAL_W-1:0] smallest;
-    input [VAL_W-1:0] largest;
-    // The four fraction bits only carry into the rounded span
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg signed [VAL_W:0] wide;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      wide = $signed({largest[VAL_W-1], largest}) - $signed({smallest[VAL_W-1], smallest}) + 17'sd8;
-      span_of = (wide[VAL_W:4] > 13'd255) ? 8'd255 : wide[NVU_CFO_SPAN_W+3:4];
-    end
-  endfunction
-
   // ==========================================================================
   // Delayed residual
   // ==========================================================================
@@ -169,9 +160,17 @@ module nvu_cfo_res (
       .b_rdata(ram_b_rdata)
   );
 
+  // The square lines up with dly_res_q
+  reg [SQ_W-1:0] dly_square_q;
+  // A square is at most 2^30, so the top bit is always clear
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [2*VAL_W-1:0] dly_product = dly_res * dly_res;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always @(posedge clk) begin
-    dly_res   <= ram_b_rdata;
-    dly_res_q <= dly_res;
+    dly_res      <= ram_b_rdata;
+    dly_res_q    <= dly_res;
+    dly_square_q <= dly_product[SQ_W-1:0];
   end
 
   wire signed [VAL_W-1:0] dly_round = (dly_res + 16'sd8) >>> 4;
@@ -272,47 +271,44 @@ module nvu_cfo_res (
   // ==========================================================================
   reg signed [SUM_W-1:0] pre_sum_q;
   reg [CNT_W-1:0] pre_cnt_q;
-  reg signed [VAL_W-1:0] pre_min_q;
-  reg signed [VAL_W-1:0] pre_max_q;
+  reg [SUM_SQ_W-1:0] pre_sq_q;
   reg [ST_W-1:0] pre_time_q;
   reg signed [SK_W-1:0] pre_slips_q;
   reg signed [SUM_W-1:0] sts_sum_q;
   reg [CNT_W-1:0] sts_cnt_q;
-  reg signed [VAL_W-1:0] sts_min_q;
-  reg signed [VAL_W-1:0] sts_max_q;
+  reg [STS_SQ_W-1:0] sts_sq_q;
+  reg sts_sq_take_q;
 
   wire pre_clear = res_begin | res_restart | sfd_acc_start;
   wire pre_take = res_active & sfd_acc_on;
   wire sts_take = res_active & sts_in;
-  wire pre_first = (pre_cnt_q == {CNT_W{1'b0}});
-  wire sts_first = (sts_cnt_q == {CNT_W{1'b0}});
+  wire sts_clear = res_begin | res_restart | sfd_confirm;
   wire signed [SUM_W-1:0] dly_ext = {{(SUM_W - VAL_W) {dly_res_q[VAL_W-1]}}, dly_res_q};
   wire signed [SUM_W-1:0] dly_now_ext = {{(SUM_W - VAL_W) {dly_res[VAL_W-1]}}, dly_res};
   wire [ST_W-1:0] time_last_ext = {{(ST_W - T_W) {1'b0}}, time_last};
   wire signed [SK_W-1:0] slips_last_ext = {{(SK_W - K_W) {slips_last[K_W-1]}}, slips_last};
+  wire [SUM_SQ_W-1:0] square_ext = {{(SUM_SQ_W - SQ_W) {1'b0}}, dly_square_q};
+  wire [STS_SQ_W-1:0] square_sts_ext = {{(STS_SQ_W - SQ_W) {1'b0}}, dly_square_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pre_sum_q   <= {SUM_W{1'b0}};
       pre_cnt_q   <= {CNT_W{1'b0}};
-      pre_min_q   <= {VAL_W{1'b0}};
-      pre_max_q   <= {VAL_W{1'b0}};
+      pre_sq_q    <= {SUM_SQ_W{1'b0}};
       pre_time_q  <= {ST_W{1'b0}};
       pre_slips_q <= {SK_W{1'b0}};
     end else if (pre_clear) begin
       pre_sum_q   <= {SUM_W{1'b0}};
       pre_cnt_q   <= {CNT_W{1'b0}};
-      pre_min_q   <= {VAL_W{1'b0}};
-      pre_max_q   <= {VAL_W{1'b0}};
+      pre_sq_q    <= {SUM_SQ_W{1'b0}};
       pre_time_q  <= {ST_W{1'b0}};
       pre_slips_q <= {SK_W{1'b0}};
     end else if (pre_take) begin
       pre_sum_q   <= pre_sum_q + dly_ext;
+      pre_sq_q    <= pre_sq_q + square_ext;
       pre_time_q  <= pre_time_q + time_last_ext;
       pre_slips_q <= pre_slips_q + slips_last_ext;
       if (pre_cnt_q != {CNT_W{1'b1}}) pre_cnt_q <= pre_cnt_q + 1'b1;
-      if (pre_first || dly_res_q < pre_min_q) pre_min_q <= dly_res_q;
-      if (pre_first || dly_res_q > pre_max_q) pre_max_q <= dly_res_q;
     end
   end
 
@@ -320,18 +316,27 @@ module nvu_cfo_res (
     if (!rst_n) begin
       sts_sum_q <= {SUM_W{1'b0}};
       sts_cnt_q <= {CNT_W{1'b0}};
-      sts_min_q <= {VAL_W{1'b0}};
-      sts_max_q <= {VAL_W{1'b0}};
-    end else if (res_begin || res_restart || sfd_confirm) begin
+    end else if (sts_clear) begin
       sts_sum_q <= {SUM_W{1'b0}};
       sts_cnt_q <= {CNT_W{1'b0}};
-      sts_min_q <= {VAL_W{1'b0}};
-      sts_max_q <= {VAL_W{1'b0}};
     end else if (sts_take) begin
       sts_sum_q <= sts_sum_q + dly_now_ext;
       if (sts_cnt_q != {CNT_W{1'b1}}) sts_cnt_q <= sts_cnt_q + 1'b1;
-      if (sts_first || dly_res < sts_min_q) sts_min_q <= dly_res;
-      if (sts_first || dly_res > sts_max_q) sts_max_q <= dly_res;
+    end
+  end
+
+  // The STS set takes the residual of its own cycle, whose square is ready
+  // one cycle later, so the square sum runs one cycle behind the sum.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_sq_q      <= {STS_SQ_W{1'b0}};
+      sts_sq_take_q <= 1'b0;
+    end else if (sts_clear) begin
+      sts_sq_q      <= {STS_SQ_W{1'b0}};
+      sts_sq_take_q <= 1'b0;
+    end else begin
+      sts_sq_take_q <= sts_take;
+      if (sts_sq_take_q) sts_sq_q <= sts_sq_q + square_sts_ext;
     end
   end
 
@@ -386,12 +391,14 @@ module nvu_cfo_res (
   reg ring_run_q;
   reg signed [SYM_SUM_W-1:0] ring_sum[0:NVU_SFD_MAX-1];
   reg [SYM_CNT_W-1:0] ring_cnt[0:NVU_SFD_MAX-1];
+  reg [SYM_SQ_W-1:0] ring_sq[0:NVU_SFD_MAX-1];
   reg [SYM_ST_W-1:0] ring_time[0:NVU_SFD_MAX-1];
   reg signed [SYM_SK_W-1:0] ring_slips[0:NVU_SFD_MAX-1];
   reg [NVU_SFD_MAX-1:0] ring_tpl;
 
   wire signed [SYM_SUM_W-1:0] dly_sym_ext = {{(SYM_SUM_W - VAL_W) {dly_res_q[VAL_W-1]}}, dly_res_q};
   wire [SYM_ST_W-1:0] time_sym_ext = {{(SYM_ST_W - T_W) {1'b0}}, time_last};
+  wire [SYM_SQ_W-1:0] square_sym_ext = {{(SYM_SQ_W - SQ_W) {1'b0}}, dly_square_q};
   wire signed [SYM_SK_W-1:0] slips_sym_ext = {{(SYM_SK_W - K_W) {slips_last[K_W-1]}}, slips_last};
   wire ring_push = sym_q & ring_run_q;
 
@@ -415,6 +422,7 @@ module nvu_cfo_res (
       for (i = 0; i < NVU_SFD_MAX; i = i + 1) begin
         ring_sum[i]   <= {SYM_SUM_W{1'b0}};
         ring_cnt[i]   <= {SYM_CNT_W{1'b0}};
+        ring_sq[i]    <= {SYM_SQ_W{1'b0}};
         ring_time[i]  <= {SYM_ST_W{1'b0}};
         ring_slips[i] <= {SYM_SK_W{1'b0}};
       end
@@ -423,6 +431,7 @@ module nvu_cfo_res (
       for (i = 0; i < NVU_SFD_MAX; i = i + 1) begin
         ring_sum[i]   <= {SYM_SUM_W{1'b0}};
         ring_cnt[i]   <= {SYM_CNT_W{1'b0}};
+        ring_sq[i]    <= {SYM_SQ_W{1'b0}};
         ring_time[i]  <= {SYM_ST_W{1'b0}};
         ring_slips[i] <= {SYM_SK_W{1'b0}};
       end
@@ -431,16 +440,19 @@ module nvu_cfo_res (
       for (i = 1; i < NVU_SFD_MAX; i = i + 1) begin
         ring_sum[i]   <= ring_sum[i-1];
         ring_cnt[i]   <= ring_cnt[i-1];
+        ring_sq[i]    <= ring_sq[i-1];
         ring_time[i]  <= ring_time[i-1];
         ring_slips[i] <= ring_slips[i-1];
       end
       ring_sum[0]   <= pre_take ? dly_sym_ext : {SYM_SUM_W{1'b0}};
       ring_cnt[0]   <= {{(SYM_CNT_W - 1) {1'b0}}, pre_take};
+      ring_sq[0]    <= pre_take ? square_sym_ext : {SYM_SQ_W{1'b0}};
       ring_time[0]  <= pre_take ? time_sym_ext : {SYM_ST_W{1'b0}};
       ring_slips[0] <= pre_take ? slips_sym_ext : {SYM_SK_W{1'b0}};
     end else if (pre_take) begin
       ring_sum[0]   <= ring_sum[0] + dly_sym_ext;
       ring_cnt[0]   <= ring_cnt[0] + 1'b1;
+      ring_sq[0]    <= ring_sq[0] + square_sym_ext;
       ring_time[0]  <= ring_time[0] + time_sym_ext;
       ring_slips[0] <= ring_slips[0] + slips_sym_ext;
     end
@@ -458,11 +470,14 @@ module nvu_cfo_res (
   reg [NVU_SFD_MAX-1:0] wt_zero_q;
   reg signed [SUM_W-1:0] wt_sum_q;
   reg signed [CNT_W:0] wt_cnt_q;
+  reg signed [WT_SQ_W-1:0] wt_sq_q;
   reg signed [SUM_W-1:0] wt_tpl_sum_q;
   reg signed [CNT_W:0] wt_tpl_cnt_q;
 
   wire signed [SYM_SUM_W-1:0] wt_entry = ring_sum[wt_idx_q];
   wire [SYM_CNT_W-1:0] wt_entry_cnt = ring_cnt[wt_idx_q];
+  wire [SYM_SQ_W-1:0] wt_entry_sq = ring_sq[wt_idx_q];
+  wire signed [WT_SQ_W-1:0] wt_entry_sq_ext = {{(WT_SQ_W - SYM_SQ_W) {1'b0}}, wt_entry_sq};
   wire [SYM_ST_W-1:0] wt_entry_time = ring_time[wt_idx_q];
   wire signed [SYM_SK_W-1:0] wt_entry_slips = ring_slips[wt_idx_q];
   wire signed [SUM_W-1:0] wt_entry_ext = {{(SUM_W - SYM_SUM_W) {wt_entry[SYM_SUM_W-1]}}, wt_entry};
@@ -486,6 +501,7 @@ module nvu_cfo_res (
       wt_zero_q    <= {NVU_SFD_MAX{1'b0}};
       wt_sum_q     <= {SUM_W{1'b0}};
       wt_cnt_q     <= {(CNT_W + 1) {1'b0}};
+      wt_sq_q      <= {WT_SQ_W{1'b0}};
       wt_tpl_sum_q <= {SUM_W{1'b0}};
       wt_tpl_cnt_q <= {(CNT_W + 1) {1'b0}};
     end else if (wt_stop) begin
@@ -500,6 +516,7 @@ module nvu_cfo_res (
         wt_zero_q    <= sfd_acc_zero;
         wt_sum_q     <= pre_sum_q;
         wt_cnt_q     <= {1'b0, pre_cnt_q};
+        wt_sq_q      <= {1'b0, pre_sq_q};
         wt_tpl_sum_q <= tpl_sum_q;
         wt_tpl_cnt_q <= {1'b0, tpl_cycles_q};
       end else if (wt_busy_q) begin
@@ -508,9 +525,11 @@ module nvu_cfo_res (
         if (wt_neg) begin
           wt_sum_q <= wt_sum_q - (wt_entry_ext <<< 1);
           wt_cnt_q <= wt_cnt_q - (wt_entry_cnt_ext <<< 1);
+          wt_sq_q  <= wt_sq_q - (wt_entry_sq_ext <<< 1);
         end else if (wt_zero) begin
           wt_sum_q <= wt_sum_q - wt_entry_ext;
           wt_cnt_q <= wt_cnt_q - wt_entry_cnt_ext;
+          wt_sq_q  <= wt_sq_q - wt_entry_sq_ext;
         end
         if (wt_in_tpl && wt_neg) begin
           wt_tpl_sum_q <= wt_tpl_sum_q - (wt_entry_ext <<< 1);
@@ -549,7 +568,6 @@ module nvu_cfo_res (
   // ==========================================================================
   // One engine takes the preamble mean and later the STS mean, the other the
   // template mean in the same cycles as the preamble mean.
-  reg [1:0] close_q;
   reg sts_req_q;
   reg div_sts_q;
 
@@ -558,7 +576,6 @@ module nvu_cfo_res (
   wire [NVU_CFO_REP_W-1:0] mean_value;
   wire tpl_last;
   wire [NVU_CFO_REP_W-1:0] tpl_value;
-  wire close_pre = close_q[1];
   wire mean_flush = res_begin | ~res_active | res_restart;
 
   // A weight count at or below zero gives a zero mean, like an empty set
@@ -574,14 +591,11 @@ module nvu_cfo_res (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      close_q   <= 2'b00;
       sts_req_q <= 1'b0;
       div_sts_q <= 1'b0;
     end else if (mean_flush) begin
-      close_q   <= 2'b00;
       sts_req_q <= 1'b0;
     end else begin
-      close_q <= {close_q[0], sfd_confirm};
       if (div_go) div_sts_q <= div_go_sts;
       if (sts_end_q) sts_req_q <= 1'b1;
       else if (div_go_sts) sts_req_q <= 1'b0;
@@ -616,6 +630,59 @@ module nvu_cfo_res (
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ==========================================================================
+  // Width engine
+  // ==========================================================================
+  // The preamble width starts with the mean engines and the STS width once its
+  // square sum has taken the last cycle of the set.
+  reg width_pre_req_q;
+  reg width_sts_req_q;
+  reg width_sts_q;
+  reg sts_end_d;
+
+  wire width_busy;
+  wire width_done;
+  wire [NVU_CFO_SPAN_W-1:0] width_value;
+  wire width_pre_want = width_pre_req_q | wt_done_q;
+  wire width_sts_want = width_sts_req_q | sts_end_d;
+  wire width_go_pre = width_pre_want & ~width_busy;
+  wire width_go_sts = width_sts_want & ~width_busy & ~width_pre_want;
+  wire width_go = width_go_pre | width_go_sts;
+  wire [CNT_W:0] width_count = width_go_pre ? wt_cnt_q : {1'b0, sts_cnt_q};
+  wire [SUM_W-1:0] width_sum = width_go_pre ? wt_sum_q : sts_sum_q;
+  wire [WT_SQ_W-1:0] width_square = width_go_pre ? wt_sq_q : {{(WT_SQ_W - STS_SQ_W) {1'b0}}, sts_sq_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      width_pre_req_q <= 1'b0;
+      width_sts_req_q <= 1'b0;
+      width_sts_q     <= 1'b0;
+      sts_end_d       <= 1'b0;
+    end else if (mean_flush) begin
+      width_pre_req_q <= 1'b0;
+      width_sts_req_q <= 1'b0;
+      sts_end_d       <= 1'b0;
+    end else begin
+      sts_end_d       <= sts_end_q;
+      width_pre_req_q <= width_pre_want & ~width_go_pre;
+      width_sts_req_q <= width_sts_want & ~width_go_sts;
+      if (width_go) width_sts_q <= width_go_sts;
+    end
+  end
+
+  nvu_cfo_width u_width (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .width_flush (mean_flush),
+      .width_go    (width_go),
+      .width_count (width_count),
+      .width_sum   (width_sum),
+      .width_square(width_square),
+      .width_busy  (width_busy),
+      .width_done  (width_done),
+      .width_value (width_value)
+  );
+
+  // ==========================================================================
   // Reports
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
@@ -634,12 +701,8 @@ module nvu_cfo_res (
       cfo_res_tpl   <= {NVU_CFO_REP_W{1'b0}};
       cfo_res_valid <= 1'b0;
     end else begin
-      if (close_pre) begin
-        cfo_res_span <= pre_first ? {NVU_CFO_SPAN_W{1'b0}} : span_of(pre_min_q, pre_max_q);
-      end
-      if (sts_end_q) begin
-        cfo_span_sts <= sts_first ? {NVU_CFO_SPAN_W{1'b0}} : span_of(sts_min_q, sts_max_q);
-      end
+      if (width_done && !width_sts_q) cfo_res_span <= width_value;
+      if (width_done && width_sts_q) cfo_span_sts <= width_value;
       if (mean_last && res_active && !div_sts_q) begin
         cfo_res_mean  <= mean_value;
         cfo_res_valid <= 1'b1;

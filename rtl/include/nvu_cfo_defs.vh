@@ -94,8 +94,22 @@ localparam integer NVU_CFO_DIV_STEP_W  = 4;
 localparam integer NVU_CFO_REP_W       = 16;
 localparam integer NVU_CFO_SPAN_W      = 8;
 localparam integer NVU_CFO_STS_CYC_W   = 13;
+localparam integer NVU_CFO_SQ_W        = 31;
+localparam integer NVU_CFO_SUM_SQ_W    = 51;
+localparam integer NVU_CFO_SYM_SQ_W    = 37;
+localparam integer NVU_CFO_STS_SQ_W    = 45;
+localparam integer NVU_CFO_WT_SQ_W     = 52;
 localparam integer NVU_CFO_STS_GAP_CYC = NVU_STS_GAP / NVU_LANES;
 localparam integer NVU_CFO_STS_PERIOD_CYC = (NVU_STS_GAP + NVU_STS_ACTIVE) / NVU_LANES;
+
+// ----------------------------------------------------------------------------
+// Smear width engine
+// ----------------------------------------------------------------------------
+localparam integer NVU_CFO_VAR_W       = 72;
+localparam integer NVU_CFO_RAD_W       = 76;
+localparam integer NVU_CFO_ROOT_W      = 38;
+localparam integer NVU_CFO_WIDTH_DIGIT = 4;
+localparam integer NVU_CFO_WIDTH_LAT   = 64;
 
 // ----------------------------------------------------------------------------
 // Unit states

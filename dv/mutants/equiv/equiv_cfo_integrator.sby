@@ -14,7 +14,7 @@ mode prove
 abc scorr; fraig; pdr
 
 [script]
-read_verilog -sv -I. nvu_ram_2p.v nvu_cfo_cordic.v gold_loop.v nvu_cfo_drift.v nvu_cfo_mean.v nvu_cfo_res.v nvu_cfo_fit.v nvu_cfo_time.v nvu_cfo_term.v nvu_cfo.v
+read_verilog -sv -I. nvu_ram_2p.v nvu_cfo_cordic.v gold_loop.v nvu_cfo_drift.v nvu_cfo_mean.v nvu_cfo_width.v nvu_cfo_res.v nvu_cfo_fit.v nvu_cfo_time.v nvu_cfo_term.v nvu_cfo.v
 hierarchy -top nvu_cfo
 proc
 flatten
@@ -27,7 +27,7 @@ expose w:u_loop.fit_take w:u_loop.fit_source w:u_loop.fit_angle w:u_loop.fit_wei
 rename nvu_cfo gold
 design -stash gold
 
-read_verilog -sv -I. nvu_ram_2p.v nvu_cfo_cordic.v gate_loop.v nvu_cfo_drift.v nvu_cfo_mean.v nvu_cfo_res.v nvu_cfo_fit.v nvu_cfo_time.v nvu_cfo_term.v nvu_cfo.v
+read_verilog -sv -I. nvu_ram_2p.v nvu_cfo_cordic.v gate_loop.v nvu_cfo_drift.v nvu_cfo_mean.v nvu_cfo_width.v nvu_cfo_res.v nvu_cfo_fit.v nvu_cfo_time.v nvu_cfo_term.v nvu_cfo.v
 hierarchy -top nvu_cfo
 proc
 flatten
@@ -60,6 +60,7 @@ gate_loop.v       ../../../rtl/cfo/nvu_cfo_loop.v
 nvu_cfo_cordic.v  ../../../rtl/cfo/nvu_cfo_cordic.v
 nvu_cfo_drift.v   ../../../rtl/cfo/nvu_cfo_drift.v
 nvu_cfo_mean.v    ../../../rtl/cfo/nvu_cfo_mean.v
+nvu_cfo_width.v   ../../../rtl/cfo/nvu_cfo_width.v
 nvu_cfo_res.v     ../../../rtl/cfo/nvu_cfo_res.v
 nvu_cfo_fit.v     ../../../rtl/cfo/nvu_cfo_fit.v
 nvu_cfo_time.v    ../../../rtl/cfo/nvu_cfo_time.v
