@@ -25,11 +25,16 @@ module nvu_cfo_chk (
     input wire [15:0] cfo_slip_cnt,
     input wire        cfo_res_valid,
     input wire [ 7:0] cfo_res_span,
+    input wire [ 7:0] cfo_span_sts,
     input wire        sfd_confirm,
     input wire [33:0] res_lead,
     input wire [ 7:0] slip_hold,
     input wire        div_go,
     input wire        div_busy,
+    input wire        width_go,
+    input wire        width_busy,
+    input wire        width_done,
+    input wire        width_sts,
     input wire        seq_frame_end,
     input wire [ 3:0] seq_phase,
     input wire        fit_done,
@@ -208,11 +213,17 @@ module nvu_cfo_chk (
   ) == NVU_PH_RX_END && active && confirm_seen && fit_seen |-> fit_done)
   else $error("cfo: frame ended before the offset fit");
 
-  a_span_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ($rose(
-      cfo_res_valid
-  ) && cfo_slip_cnt != 16'd0) |-> cfo_res_span <= 8'd130 + 8'(2 * NVU_CFO_MARGIN))
-  else $error("cfo: span %0d beyond one sample and the margins", cfo_res_span);
+  a_width_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) width_go |-> !width_busy)
+  else $error("cfo: width engine started while busy");
+
+  a_width_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $changed(cfo_res_span) || $changed(cfo_span_sts) |->
+      $past(frame_go || restart) ||
+      ($past(width_done && !width_sts) && $stable(cfo_span_sts)) ||
+      ($past(width_done && width_sts) && $stable(cfo_res_span)))
+  else $error("cfo: smear width changed outside a write of the width engine");
 
   // Weights remove at most two cycles per accumulated cycle of the last symbols
   a_weight_count :
@@ -229,6 +240,10 @@ bind nvu_cfo nvu_cfo_chk u_cfo_chk (
     .slip_hold(u_drift.hold_q),
     .div_go   (u_res.div_go),
     .div_busy (u_res.mean_busy),
+    .width_go  (u_res.width_go),
+    .width_busy(u_res.width_busy),
+    .width_done(u_res.width_done),
+    .width_sts (u_res.width_sts_q),
     .wt_done  (u_res.wt_done_q),
     .wt_cnt   (u_res.wt_cnt_q),
     .pre_cnt  (u_res.pre_cnt_q)

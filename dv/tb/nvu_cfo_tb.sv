@@ -22,6 +22,8 @@ module nvu_cfo_tb;
   localparam integer SYM_CYC     = 64;
   localparam integer ACC_SYMS    = 24;
   localparam integer MEAN_CYC    = 35;
+  localparam integer WIDTH_CYC   = 83;
+  localparam integer STS_WIDTH_CYC = 66;
   localparam integer DLY_BACK    = 98;
   localparam integer RING        = 16;
   localparam integer TPL_SYMS    = 64;
@@ -202,9 +204,6 @@ module nvu_cfo_tb;
   longint m_lo = 0;
   longint m_hi = 0;
   int     m_tpl_syms = 0;
-  longint span_lo = 0;
-  longint span_hi = 0;
-  bit     m_range = 1'b0;
   bit     m_arm_late = 1'b1;
   bit     m_arm_early = 1'b1;
   int     m_hold = 0;
@@ -225,7 +224,9 @@ module nvu_cfo_tb;
   // Accumulated cycles, per symbol, newest first
   longint acc_sum = 0;
   longint acc_count = 0;
+  longint acc_sq = 0;
   longint sym_sums[$];
+  longint sym_sqs[$];
   longint sym_counts[$];
   bit     sym_first = 1'b0;
   bit     ring_on = 1'b0;
@@ -261,8 +262,11 @@ module nvu_cfo_tb;
   longint sts_tsum = 0;
   longint sts_ksum = 0;
   longint sts_rsum = 0;
-  longint sts_lo = 0;
-  longint sts_hi = 0;
+  longint sts_sq = 0;
+  longint sts_last_at = -1;
+  longint width_due = -1;
+  longint width_expected = 0;
+  longint widths_checked = 0;
 
   function automatic longint sext32(longint value);
     return longint'($signed(value[31:0]));
@@ -364,7 +368,6 @@ module nvu_cfo_tb;
       // Accumulated cycle: the value that the delayed stream carried one cycle back
       taken = value_at(DLY_BACK);
       if (sfd_acc_start) begin
-        m_range = 1'b0;
         m_lo = 0;
         m_hi = 0;
         m_tpl_syms = 0;
@@ -379,15 +382,14 @@ module nvu_cfo_tb;
           tpl_sum += taken;
           tpl_count++;
         end
-        span_lo = (!m_range || taken < span_lo) ? taken : span_lo;
-        span_hi = (!m_range || taken > span_hi) ? taken : span_hi;
-        m_range = 1'b1;
         acc_sum += taken;
+        acc_sq += taken * taken;
         acc_count++;
         acc_tsum += t_prev;
         acc_ksum += k_taken;
         if (ring_on && sym_first) begin
           sym_sums.push_front(taken);
+          sym_sqs.push_front(taken * taken);
           sym_counts.push_front(1);
           sym_tpl.push_front(m_tpl_syms <= TPL_SYMS);
           sym_slips.push_front(1'b0);
@@ -397,6 +399,7 @@ module nvu_cfo_tb;
           sym_lasts.push_front(cycle - 1);
         end else if (sym_sums.size() > 0) begin
           sym_sums[0] += taken;
+          sym_sqs[0] += taken * taken;
           sym_counts[0]++;
           sym_tsums[0] += t_prev;
           sym_ksums[0] += k_taken;
@@ -406,6 +409,7 @@ module nvu_cfo_tb;
         last_taken = taken;
       end else if (ring_on && sym_first) begin
         sym_sums.push_front(0);
+        sym_sqs.push_front(0);
         sym_counts.push_front(0);
         sym_tpl.push_front(1'b0);
         sym_slips.push_front(1'b0);
@@ -423,6 +427,8 @@ module nvu_cfo_tb;
         sts_tsum = 0;
         sts_ksum = 0;
         sts_rsum = 0;
+        sts_sq = 0;
+        sts_last_at = -1;
       end
       if (mark_seen) begin
         mark_age++;
@@ -431,10 +437,38 @@ module nvu_cfo_tb;
           sts_n++;
           sts_tsum += t_now;
           sts_ksum += slips_at(DLY_BACK - 1);
-          sts_lo = (sts_n == 1 || value_at(DLY_BACK - 1) < sts_lo) ? value_at(DLY_BACK - 1) : sts_lo;
-          sts_hi = (sts_n == 1 || value_at(DLY_BACK - 1) > sts_hi) ? value_at(DLY_BACK - 1) : sts_hi;
           sts_rsum += value_at(DLY_BACK - 1);
+          sts_sq += value_at(DLY_BACK - 1) * value_at(DLY_BACK - 1);
+          if (mark_age == 4160 * longint'(cfg_sts_segs == 2'd3 ? 4 : cfg_sts_segs) - 1)
+            sts_last_at = cycle;
         end
+      end
+
+      // The preamble width is written exactly WIDTH_CYC cycles after the confirm, which the
+      // weights follow by two cycles
+      if (sfd_acc_wt) begin
+        width_due = cycle + WIDTH_CYC - 2;
+        width_expected = weighted_width(sfd_acc_neg, sfd_acc_zero);
+      end
+      if (width_due >= 0 && cycle == width_due - 1 && cfo_res_span !== 8'd0)
+        fail("width before its latency", "0", $sformatf("%0d", cfo_res_span));
+      if (width_due >= 0 && cycle == width_due) begin
+        if (longint'(cfo_res_span) != width_expected)
+          fail("smear width at its latency", $sformatf("%0d", width_expected),
+               $sformatf("%0d", cfo_res_span));
+        widths_checked++;
+        width_due = -1;
+      end
+
+      // The STS width is written exactly STS_WIDTH_CYC cycles after the last cycle of the set
+      if (sts_last_at >= 0 && cycle == sts_last_at + STS_WIDTH_CYC - 1 && cfo_span_sts !== 8'd0)
+        fail("STS width before its latency", "0", $sformatf("%0d", cfo_span_sts));
+      if (sts_last_at >= 0 && cycle == sts_last_at + STS_WIDTH_CYC) begin
+        if (longint'(cfo_span_sts) != width_of(sts_n, sts_rsum, sts_sq))
+          fail("STS width at its latency", $sformatf("%0d", width_of(sts_n, sts_rsum, sts_sq)),
+               $sformatf("%0d", cfo_span_sts));
+        widths_checked++;
+        sts_last_at = -1;
       end
       if (sfd_commit) begin
         mark_armed = 1'b1;
@@ -466,7 +500,6 @@ module nvu_cfo_tb;
         m_lo        = 0;
         m_hi        = 0;
         m_tpl_syms  = 0;
-        m_range     = 1'b0;
         model_count = 0;
         ring_on     = 1'b0;
         mark_armed  = 1'b0;
@@ -475,6 +508,9 @@ module nvu_cfo_tb;
         sts_tsum    = 0;
         sts_ksum    = 0;
         sts_rsum    = 0;
+        sts_sq      = 0;
+        sts_last_at = -1;
+        width_due   = -1;
         clear_accumulation();
       end
       if (sfd_acc_start) begin
@@ -491,6 +527,7 @@ module nvu_cfo_tb;
 
   function automatic void clear_accumulation();
     sym_sums.delete();
+    sym_sqs.delete();
     sym_counts.delete();
     sym_tpl.delete();
     sym_slips.delete();
@@ -500,20 +537,26 @@ module nvu_cfo_tb;
     sym_lasts.delete();
     acc_sum   = 0;
     acc_count = 0;
+    acc_sq    = 0;
     acc_tsum  = 0;
     acc_ksum  = 0;
     tpl_sum   = 0;
     tpl_count = 0;
   endfunction
 
+  function automatic void widths_all_checked();
+    if (width_due >= 0 || sts_last_at >= 0)
+      fail("widths checked at their latency", "all", "frame over before the write");
+  endfunction
+
   // Model frame start at acq_detect: R is zero from the next cycle
   function automatic void model_begin();
+    widths_all_checked();
     m_run       = 1'b1;
     m_res       = 0;
     m_lo        = 0;
     m_hi        = 0;
     m_tpl_syms  = 0;
-    m_range     = 1'b0;
     m_arm_late  = 1'b1;
     m_arm_early = 1'b1;
     m_hold      = 0;
@@ -531,6 +574,9 @@ module nvu_cfo_tb;
     sts_tsum = 0;
     sts_ksum = 0;
     sts_rsum = 0;
+    sts_sq = 0;
+    sts_last_at = -1;
+    width_due = -1;
     model_count = 0;
     slips_seen  = 0;
     pairs       = 0;
@@ -585,6 +631,46 @@ module nvu_cfo_tb;
       end
     end
     return mean_of(total, count);
+  endfunction
+
+  // ==========================================================================
+  // Smear width model
+  // ==========================================================================
+  // sqrt(12 x variance) of the weighted residuals, rounded to 1/128 sample. The root starts from
+  // a floating-point estimate and is corrected on 128-bit integers.
+  function automatic longint width_of(longint count, longint total, longint square);
+    logic signed [127:0] variance;
+    logic signed [127:0] radicand;
+    logic signed [127:0] root;
+    real estimate;
+    longint width;
+    if (count <= 0) return 0;
+    variance = 128'(count) * 128'(square) - 128'(total) * 128'(total);
+    if (variance <= 0) return 0;
+    radicand = 12 * variance;
+    estimate = $sqrt(real'(longint'(radicand >>> 24)) * 16777216.0 + real'(longint'(radicand[23:0])));
+    root = 128'(longint'(estimate));
+    while (root * root > radicand) root--;
+    while ((root + 1) * (root + 1) <= radicand) root++;
+    width = longint'((root + 128'(8 * count)) / 128'(16 * count));
+    return width > 255 ? 255 : width;
+  endfunction
+
+  function automatic longint weighted_width(logic [15:0] neg, logic [15:0] zero);
+    longint total;
+    longint count;
+    longint square;
+    total = acc_sum;
+    count = acc_count;
+    square = acc_sq;
+    for (int i = 0; i < RING && i < sym_sums.size(); i++) begin
+      int loss;
+      loss = neg[i] ? 2 : zero[i] ? 1 : 0;
+      total -= loss * sym_sums[i];
+      count -= loss * sym_counts[i];
+      square -= loss * sym_sqs[i];
+    end
+    return width_of(count, total, square);
   endfunction
 
   // ==========================================================================
@@ -665,17 +751,16 @@ module nvu_cfo_tb;
              $signed(cfo_drift_rx), $signed(cfo_drift_sts), fitted, count, sts_n, mark_k);
   endtask
 
-  // Mean and span of the STS set, held after the frame
+  // Mean and width of the STS set, held after the frame
   task automatic check_sts_set();
-    longint expected_span;
-    expected_span = sts_n > 0 ? (sts_hi - sts_lo + 8) >>> 4 : 0;
-    if (expected_span > 255) expected_span = 255;
-    if (longint'(cfo_span_sts) != expected_span)
-      fail("STS span", $sformatf("%0d", expected_span), $sformatf("%0d", cfo_span_sts));
+    longint expected_width;
+    expected_width = width_of(sts_n, sts_rsum, sts_sq);
+    if (longint'(cfo_span_sts) != expected_width)
+      fail("STS width", $sformatf("%0d", expected_width), $sformatf("%0d", cfo_span_sts));
     if (longint'($signed(cfo_res_sts)) != mean_of(sts_rsum, sts_n))
       fail("STS mean residual", $sformatf("%0d", mean_of(sts_rsum, sts_n)),
            $sformatf("%0d", $signed(cfo_res_sts)));
-    $display("STS set: %0d cycles, mean %0d, span %0d", sts_n, $signed(cfo_res_sts), cfo_span_sts);
+    $display("STS set: %0d cycles, mean %0d, width %0d", sts_n, $signed(cfo_res_sts), cfo_span_sts);
   endtask
 
   // ==========================================================================
@@ -727,7 +812,7 @@ module nvu_cfo_tb;
   task automatic confirm(logic [15:0] neg, logic [15:0] zero);
     longint expected_mean;
     longint expected_tpl;
-    longint expected_span;
+    longint expected_width;
     longint waited;
     sfd_confirm <= 1'b1;
     @(posedge clk);
@@ -740,8 +825,7 @@ module nvu_cfo_tb;
     sfd_acc_wt <= 1'b0;
     expected_mean = weighted_mean(neg, zero);
     expected_tpl = weighted_tpl_mean(neg, zero);
-    expected_span = (span_hi - span_lo + 8) >>> 4;
-    if (expected_span > 255) expected_span = 255;
+    expected_width = weighted_width(neg, zero);
     waited = 3;
     #1;
     while (cfo_res_valid !== 1'b1 && waited < MEAN_CYC + 8) begin
@@ -754,14 +838,12 @@ module nvu_cfo_tb;
     if (longint'($signed(cfo_res_mean)) != expected_mean)
       fail("weighted mean residual", $sformatf("%0d", expected_mean),
            $sformatf("%0d", $signed(cfo_res_mean)));
-    if (longint'(cfo_res_span) != expected_span)
-      fail("span", $sformatf("%0d", expected_span), $sformatf("%0d", cfo_res_span));
     if (longint'($signed(cfo_res_tpl)) != expected_tpl)
       fail("template mean residual", $sformatf("%0d", expected_tpl),
            $sformatf("%0d", $signed(cfo_res_tpl)));
-    $display("mean %0d (unweighted %0d), template %0d, span %0d, %0d symbols",
-             $signed(cfo_res_mean), mean_of(acc_sum, acc_count), $signed(cfo_res_tpl), cfo_res_span,
-             sym_sums.size());
+    $display("mean %0d (unweighted %0d), template %0d, width %0d (unweighted %0d), %0d symbols",
+             $signed(cfo_res_mean), mean_of(acc_sum, acc_count), $signed(cfo_res_tpl), expected_width,
+             width_of(acc_count, acc_sum, acc_sq), sym_sums.size());
   endtask
 
   task automatic close_frame(bit hold);
@@ -1294,6 +1376,8 @@ module nvu_cfo_tb;
     repeat (4) @(posedge clk);
 
     run_test();
+    widths_all_checked();
+    $display("%0d smear widths checked at their latency", widths_checked);
 
     $fclose(trace_file);
     if (failures != 0) $fatal(1, "failed");
