@@ -638,7 +638,8 @@ module nvu_cfo_tb;
   // ==========================================================================
   // sqrt(12 x variance) of the weighted residuals, rounded to 1/128 sample. The root starts from
   // a floating-point estimate and is corrected on 128-bit integers.
-  function automatic longint width_of(longint count, longint total, longint square);
+  function automatic longint width_of(longint count, longint total, longint square,
+                                      bit limited = 1'b1);
     logic signed [127:0] variance;
     logic signed [127:0] radicand;
     logic signed [127:0] root;
@@ -653,10 +654,11 @@ module nvu_cfo_tb;
     while (root * root > radicand) root--;
     while ((root + 1) * (root + 1) <= radicand) root++;
     width = longint'((root + 128'(8 * count)) / 128'(16 * count));
-    return width > 255 ? 255 : width;
+    return (limited && width > 255) ? 255 : width;
   endfunction
 
-  function automatic longint weighted_width(logic [15:0] neg, logic [15:0] zero);
+  function automatic longint weighted_width(logic [15:0] neg, logic [15:0] zero,
+                                            bit limited = 1'b1);
     longint total;
     longint count;
     longint square;
@@ -670,7 +672,7 @@ module nvu_cfo_tb;
       count -= loss * sym_counts[i];
       square -= loss * sym_sqs[i];
     end
-    return width_of(count, total, square);
+    return width_of(count, total, square, limited);
   endfunction
 
   // ==========================================================================
@@ -1322,6 +1324,35 @@ module nvu_cfo_tb;
         end
         if (slipped_last == 0) fail("frames with a slip inside the marked symbol", "some", "none");
       end
+      "widths": begin
+        int zero_widths;
+        int full_widths;
+        zero_widths = 0;
+        full_widths = 0;
+
+        // A constant residual, every entered symbol of element -1, and marks that leave few
+        // weighted cycles, so the variance is zero, the count negative, or the box wide
+        hold_frame(0, ACC_SYMS, 100, 16'h0000, 16'h0000);
+        if (cfo_res_span == 8'd0) zero_widths++;
+        hold_frame(104690, 8, 100, 16'h01FE, 16'h0000);
+        if (cfo_res_span == 8'd0) zero_widths++;
+        for (int k = 0; k < 8; k++) begin
+          hold_frame(k % 2 ? 104690 : -104690, 12 + k, 100, 16'h0AAA << (k % 3), 16'h0000);
+          $display("widths: pattern %0d gives %0d", k, cfo_res_span);
+          if (cfo_res_span == 8'd0) zero_widths++;
+          if (cfo_res_span == 8'd255) full_widths++;
+        end
+
+        // Six of thirteen entered symbols of element -1 leave one symbol of weight, and these
+        // marks put the box beyond 255/128 sample
+        hold_frame(104690, 13, 100, 16'h027A, 16'h0000);
+        $display("widths: marks 027A give %0d, %0d before the limit", cfo_res_span,
+                 weighted_width(16'h027A, 16'h0000, 1'b0));
+        if (cfo_res_span == 8'd255 && weighted_width(16'h027A, 16'h0000, 1'b0) > 255) full_widths++;
+        if (zero_widths != 3 || full_widths != 1)
+          fail("zero and saturated widths", "3 and 1", $sformatf("%0d and %0d", zero_widths, full_widths));
+        $display("widths: %0d zero, %0d saturated", zero_widths, full_widths);
+      end
       "hysteresis": begin
         longint f_now;
         longint target;
@@ -1361,7 +1392,7 @@ module nvu_cfo_tb;
       end
       default:
         fail("test name",
-             "hold_ppm, slip_sat, data_slips, fit, drift, weights, hysteresis, restart or long_tpl",
+             "hold_ppm, slip_sat, data_slips, fit, drift, weights, widths, hysteresis, restart or long_tpl",
              test_name);
     endcase
   endtask
