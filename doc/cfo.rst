@@ -934,7 +934,7 @@ last STS window ends at most 12 cycles before the last cycle of the STS set (STS
 65 cycles, so ``cfo_span_sts`` is final at most 13 cycles after ``sts_done``.
 
 ``acq_detect`` and a restart clear both widths and stop the engine. Both widths hold their values
-after the frame.
+after the frame, and a width still in the engine when the unit goes idle is dropped.
 
 9 Frame control, abort and reset
 ================================
