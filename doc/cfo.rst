@@ -46,7 +46,8 @@ The loop, the NCO word, the slips and the smear widths keep running on F.
 Angles come from one pipelined CORDIC in vectoring mode (``nvu_cfo_cordic``). The unit contains no
 divide operator. The mean residuals come from two shift-and-subtract engines, the slope of the fit
 from a third one once or twice per frame, and the two drift terms from a fourth one. One sequential
-engine forms both smear widths with a digit-serial multiplier and a bit-serial square root.
+engine forms both smear widths with a digit-serial multiplier and a bit-serial square root
+(section 8.5).
 
 When the detection check of ``nvu_sfd`` re-centres the frame (``sfd_restart``), the unit keeps its
 NCO word and loop and starts the accumulation state afresh (section 9.2).
@@ -904,24 +905,26 @@ it is 0 in a frame without STS. V / n^2 is the weighted variance of R_d, and bec
 whole numbers, the width equals floor(sqrt(12 V) / (16 n) + 1/2) exactly. A residual that drifts
 evenly over r gives a width of about r.
 
-One engine forms both widths, each in 64 cycles, with the steps below. The products and the
+One engine forms both widths, each in 78 cycles, with the steps below. The products and the
 square root are exact, so the result does not depend on the step order.
 
 ==========  ======  ============================================================================
 Step        Cycles  Operation
 ==========  ======  ============================================================================
-Load        1       n, S and Q taken, |S| formed, a zero result flagged for n <= 0 or Q < 0
-Products    14      n Q with five 4-bit digits of n, then S^2 with nine 4-bit digits of |S|,
-                    one digit times a shifted multiplicand added into V per cycle
-Scale       1       12 V formed as 8 V + 4 V, a zero result flagged for V <= 0
-Root        38      Restoring square root, two radicand bits and one bit of Z per cycle
+Load        1       n, S and Q taken, 12 Q and |S| formed, a zero result flagged for n <= 0 or
+                    Q < 0
+Products    29      12 n Q with ten 2-bit digits of n, then 12 S^2 with eighteen 2-bit digits of
+                    |S| against 12 |S|. Each digit times the shifted multiplicand is registered
+                    and added into 12 V in the next cycle, so the last one adds in cycle 29
+Root        38      Restoring square root of 12 V (76 bits), two radicand bits and one bit of Z
+                    per cycle, with a zero result flagged in the first cycle for V <= 0
 Divide      9       Saturation test (Z + 8n >= 4096 n), then eight shift-and-subtract steps
 Write       1       The width is written to its output
 ==========  ======  ============================================================================
 
 The engine starts for the preamble set in the cycle in which the mean engines start, 19 cycles
-after ``sfd_confirm``, so ``cfo_res_span`` is final 83 cycles after ``sfd_confirm``. It starts for
-the STS set two cycles after the last cycle of that set, so ``cfo_span_sts`` is final 66 cycles
+after ``sfd_confirm``, so ``cfo_res_span`` is final 97 cycles after ``sfd_confirm``. It starts for
+the STS set two cycles after the last cycle of that set, so ``cfo_span_sts`` is final 80 cycles
 after that last cycle. A start that finds the engine busy waits for it. ``cfo_res_valid`` does not
 cover the widths, and ``nvu_fp`` reads them at fixed times after its own inputs (NVU-1 First-Path
 Specification, section 2).
@@ -931,7 +934,7 @@ cycle after ``sfd_confirm``, so the later ``cir_dsp_done`` comes at least 63 cyc
 (N = 62), and ``nvu_fp`` reads ``cfo_res_span`` at least 126 cycles after ``sfd_confirm``. The
 last STS window ends at most 12 cycles before the last cycle of the STS set (STS_CFG.OFFSET =
 -128 at P = 8, with seven samples of slip), and ``sts_done`` follows the last window by at least
-65 cycles, so ``cfo_span_sts`` is final at most 13 cycles after ``sts_done``.
+65 cycles, so ``cfo_span_sts`` is final at most 27 cycles after ``sts_done``.
 
 ``acq_detect`` and a restart clear both widths and stop the engine. Both widths hold their values
 after the frame, and a width still in the engine when the unit goes idle is dropped.

@@ -22,7 +22,6 @@ module nvu_cfo_width (
   localparam integer CNT_W = NVU_CFO_CNT_W;
   localparam integer SUM_W = NVU_CFO_SUM_W;
   localparam integer SQ_W = NVU_CFO_WT_SQ_W;
-  localparam integer VAR_W = NVU_CFO_VAR_W;
   localparam integer RAD_W = NVU_CFO_RAD_W;
   localparam integer ROOT_W = NVU_CFO_ROOT_W;
   localparam integer REM_W = ROOT_W + 2;
@@ -34,14 +33,13 @@ module nvu_cfo_width (
 
   localparam [2:0] PH_IDLE = 3'd0;
   localparam [2:0] PH_PROD = 3'd1;
-  localparam [2:0] PH_SCALE = 3'd2;
-  localparam [2:0] PH_ROOT = 3'd3;
-  localparam [2:0] PH_DIV = 3'd4;
-  localparam [2:0] PH_WRITE = 3'd5;
+  localparam [2:0] PH_ROOT = 3'd2;
+  localparam [2:0] PH_DIV = 3'd3;
+  localparam [2:0] PH_WRITE = 3'd4;
 
   localparam integer COUNT_DIGITS = CNT_W / DIG_W;
   localparam integer SUM_DIGITS = MUL_W / DIG_W;
-  localparam integer PROD_STEPS = COUNT_DIGITS + SUM_DIGITS - 1;
+  localparam integer PROD_STEPS = COUNT_DIGITS + SUM_DIGITS;
   localparam integer COUNT_STEPS = COUNT_DIGITS - 1;
   localparam integer ROOT_STEPS = ROOT_W - 1;
   localparam [5:0] PROD_LAST = PROD_STEPS[5:0];
@@ -66,8 +64,9 @@ module nvu_cfo_width (
   reg [CNT_W-1:0] count_q;
   reg [MUL_W-1:0] magnitude_q;
   reg [MUL_W-1:0] digits_q;
-  reg [VAR_W-1:0] multiplicand_q;
-  reg signed [VAR_W-1:0] var_q;
+  reg [RAD_W-1:0] multiplicand_q;
+  reg [RAD_W-1:0] partial_q;
+  reg partial_sub_q;
   reg [RAD_W-1:0] rad_q;
   reg [REM_W-1:0] rem_q;
   reg [ROOT_W-1:0] root_q;
@@ -82,22 +81,30 @@ module nvu_cfo_width (
   wire go_square_bad = width_square[SQ_W-1];
   wire [SUM_W-1:0] go_magnitude = width_sum[SUM_W-1] ? -width_sum : width_sum;
 
+  // Both multiplicands carry the factor 12, so the products sum to 12 V
+  wire [RAD_W-1:0] go_square = {{(RAD_W - SQ_W + 1) {1'b0}}, width_square[SQ_W-2:0]};
+  wire [RAD_W-1:0] go_square_12 = (go_square << 3) + (go_square << 2);
+  wire [RAD_W-1:0] magnitude_ext = {{(RAD_W - MUL_W) {1'b0}}, magnitude_q};
+  wire [RAD_W-1:0] magnitude_12 = (magnitude_ext << 3) + (magnitude_ext << 2);
+
   // ==========================================================================
-  // Products, one 4-bit digit per cycle
+  // Products, one 2-bit digit per cycle
   // ==========================================================================
+  // The partial product is registered before it is added into 12 V, so the
+  // last digit is added one step after it is formed. A partial of S^2 is
+  // registered inverted and its carry-in completes the subtraction.
   wire count_phase = (step_q <= COUNT_LAST);
-  // The multiplicand never reaches the top digit, so the product fits V
+  // The multiplicand never reaches the top digit, so the product fits 12 V
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [VAR_W+DIG_W-1:0] partial = multiplicand_q * digits_q[DIG_W-1:0];
+  wire [RAD_W+DIG_W-1:0] partial = multiplicand_q * digits_q[DIG_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [VAR_W-1:0] partial_cut = partial[VAR_W-1:0];
-  wire signed [VAR_W-1:0] var_next = count_phase ? var_q + partial_cut : var_q - partial_cut;
+  wire [RAD_W-1:0] rad_next = rad_q + partial_q + {{(RAD_W - 1) {1'b0}}, partial_sub_q};
   wire switch_operand = (step_q == COUNT_LAST);
 
   // ==========================================================================
   // Root, two radicand bits per cycle
   // ==========================================================================
-  wire [RAD_W-1:0] rad_scaled = ({var_q, 3'b000} + {1'b0, var_q, 2'b00});
+  wire rad_empty = rad_q[RAD_W-1] | (rad_q == {RAD_W{1'b0}});
   wire [REM_W+1:0] rem_shift = {rem_q, rad_q[RAD_W-1:RAD_W-2]};
   wire [REM_W+1:0] trial = {2'b00, root_q, 2'b01};
   wire root_ge = (rem_shift >= trial);
@@ -131,8 +138,9 @@ module nvu_cfo_width (
       count_q        <= {CNT_W{1'b0}};
       magnitude_q    <= {MUL_W{1'b0}};
       digits_q       <= {MUL_W{1'b0}};
-      multiplicand_q <= {VAR_W{1'b0}};
-      var_q          <= {VAR_W{1'b0}};
+      multiplicand_q <= {RAD_W{1'b0}};
+      partial_q      <= {RAD_W{1'b0}};
+      partial_sub_q  <= 1'b0;
       rad_q          <= {RAD_W{1'b0}};
       rem_q          <= {REM_W{1'b0}};
       root_q         <= {ROOT_W{1'b0}};
@@ -151,34 +159,36 @@ module nvu_cfo_width (
             count_q        <= width_count[CNT_W-1:0];
             magnitude_q    <= go_magnitude;
             digits_q       <= {{(MUL_W - CNT_W) {1'b0}}, width_count[CNT_W-1:0]};
-            multiplicand_q <= {{(VAR_W - SQ_W + 1) {1'b0}}, width_square[SQ_W-2:0]};
-            var_q          <= {VAR_W{1'b0}};
+            multiplicand_q <= go_square_12;
+            partial_q      <= {RAD_W{1'b0}};
+            partial_sub_q  <= 1'b0;
+            rad_q          <= {RAD_W{1'b0}};
           end
         end
 
         PH_PROD: begin
-          var_q  <= var_next;
-          step_q <= step_q + 1'b1;
+          rad_q         <= rad_next;
+          partial_q     <= count_phase ? partial[RAD_W-1:0] : ~partial[RAD_W-1:0];
+          partial_sub_q <= ~count_phase;
+          step_q        <= step_q + 1'b1;
           if (switch_operand) begin
             digits_q       <= magnitude_q;
-            multiplicand_q <= {{(VAR_W - MUL_W) {1'b0}}, magnitude_q};
+            multiplicand_q <= magnitude_12;
           end else begin
             digits_q       <= digits_q >> DIG_W;
             multiplicand_q <= multiplicand_q << DIG_W;
           end
-          if (step_q == PROD_LAST) phase_q <= PH_SCALE;
+          if (step_q == PROD_LAST) begin
+            phase_q <= PH_ROOT;
+            step_q  <= 6'd0;
+            rem_q   <= {REM_W{1'b0}};
+            root_q  <= {ROOT_W{1'b0}};
+          end
         end
 
-        PH_SCALE: begin
-          phase_q <= PH_ROOT;
-          step_q  <= 6'd0;
-          if (var_q[VAR_W-1] || var_q == {VAR_W{1'b0}}) zero_q <= 1'b1;
-          rad_q  <= rad_scaled;
-          rem_q  <= {REM_W{1'b0}};
-          root_q <= {ROOT_W{1'b0}};
-        end
-
+        // 12 V is final in the first step, where a negative or zero value is flagged
         PH_ROOT: begin
+          if (step_q == 6'd0 && rad_empty) zero_q <= 1'b1;
           rad_q  <= rad_q << 2;
           rem_q  <= root_ge ? rem_diff[REM_W-1:0] : rem_shift[REM_W-1:0];
           root_q <= {root_q[ROOT_W-2:0], root_ge};

@@ -108,8 +108,8 @@ localparam integer NVU_CFO_STS_PERIOD_CYC = (NVU_STS_GAP + NVU_STS_ACTIVE) / NVU
 localparam integer NVU_CFO_VAR_W       = 72;
 localparam integer NVU_CFO_RAD_W       = 76;
 localparam integer NVU_CFO_ROOT_W      = 38;
-localparam integer NVU_CFO_WIDTH_DIGIT = 4;
-localparam integer NVU_CFO_WIDTH_LAT   = 64;
+localparam integer NVU_CFO_WIDTH_DIGIT = 2;
+localparam integer NVU_CFO_WIDTH_LAT   = 78;
 
 // ----------------------------------------------------------------------------
 // Unit states
