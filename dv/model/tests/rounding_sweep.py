@@ -30,9 +30,12 @@ BOUND_PS = 5.0
 
 parser = argparse.ArgumentParser()
 parser.add_argument("--frames", type=int, default=4,
-                    help="frames per point, the true arrival stepping by 1/frames time unit")
+                    help="frames per time unit, the true arrival stepping by 1/frames unit")
+parser.add_argument("--units", type=int, default=1,
+                    help="time units that the frames of a point cover")
 arguments = parser.parse_args()
 FRAMES = arguments.frames
+UNITS = arguments.units
 
 failures = []
 
@@ -59,7 +62,7 @@ def point_errors(frame, fraction):
     truth_rmarker = float(frame.truth(np.array([frame.rmarker]))[0])
     drift_exact = frame.sets.exact_rx(frame.ppm_fit, frame.rmarker)
     errors = [[], [], [], []]
-    for step in range(FRAMES):
+    for step in range(FRAMES * UNITS):
         position = PEAK_TAP + fraction + step / (FRAMES * 128.0)
         values = frame.cir(position, GAIN, TAPS)
         taps = ([int(round(v.real)) for v in values], [int(round(v.imag)) for v in values])
@@ -78,6 +81,7 @@ def point_errors(frame, fraction):
 # ----------------------------------------------------------------------------
 
 rows = []
+rounding_moves = []
 for weight in LAST_WEIGHTS:
     frames = {ppm: ranging.TimingFrame(ppm, SYMBOLS, weight, SYMBOL) for ppm in OFFSETS_PPM}
     for fraction in FRACTIONS:
@@ -85,6 +89,7 @@ for weight in LAST_WEIGHTS:
         for ppm in OFFSETS_PPM:
             moved = [UNIT_PS * (value - zero) for value, zero in zip(errors[ppm], errors[0])]
             rounding = UNIT_PS * (errors[ppm][0] - errors[ppm][1])
+            rounding_moves.append(rounding - UNIT_PS * (errors[0][0] - errors[0][1]))
             rows.append((weight, fraction, ppm, len(frames[ppm].slips),
                          frames[ppm].reports["res_span"], UNIT_PS * errors[ppm][0], *moved,
                          rounding))
@@ -96,7 +101,7 @@ for weight in LAST_WEIGHTS:
 # ----------------------------------------------------------------------------
 
 # Mean errors in ps: of the point, of each form less its value at 0 ppm, and of the rounding
-print(f"{FRAMES} frames per point, steps of 1/{FRAMES} time unit")
+print(f"{FRAMES * UNITS} frames per point, steps of 1/{FRAMES} time unit over {UNITS} units")
 print(f"{'last':>4s} {'fraction':>8s} {'ppm':>4s} {'slips':>5s} {'span':>4s} {'error':>7s} "
       f"{'moved':>7s} {'sum':>7s} {'exact':>7s} {'separate':>8s} {'rounding':>8s}")
 for weight, fraction, ppm, slips, span, error, single, total, exact, twice, rounding in rows:
@@ -109,7 +114,8 @@ print(f"rounding_sweep: the mean RX_TS error moves at most {worst[0]:.2f} ps fro
       f"before the rounding, {worst[2]:.2f} ps with the drift term before its floor and "
       f"{worst[3]:.2f} ps with the fraction and the drift term rounded apart")
 print(f"rounding_sweep: the rounding to the time unit moves a point's mean by at most "
-      f"{worst[4]:.2f} ps")
+      f"{worst[4]:.2f} ps, and by at most {max(abs(value) for value in rounding_moves):.2f} ps "
+      f"against the shift at 0 ppm")
 for line in failures:
     print(f"FAIL {line}")
 print(f"rounding_sweep: {len(failures)} failures")
