@@ -56,6 +56,31 @@ for _ in range(20000):
            f"{seen} against {expected}")
 
 # ----------------------------------------------------------------------------
+# Mean rounding shift of a dithered point
+# ----------------------------------------------------------------------------
+# A sum that follows the truth at 1/1024 sample, the truth stepping by 1/D
+# time unit over D frames. With D a multiple of 8 every residue of the sum
+# occurs equally often, so the rounding adds exactly 1/16 unit to every point.
+# With D = 4 it adds 0 or 1/8 unit, depending on where the point starts.
+def rounding_shifts(frames):
+    shifts = set()
+    for start in range(64 * frames):
+        total = Fraction(0)
+        for step in range(frames):
+            truth = Fraction(start, 64 * frames) + Fraction(step, frames)
+            offset = math.floor(8 * truth + Fraction(1, 2))
+            total += seq.round_to_unit(offset) - Fraction(offset, 8)
+        shifts.add(total / frames)
+    return shifts
+
+
+for frames in (8, 16, 24):
+    expect(f"rounding shift over {frames} frames", rounding_shifts(frames) == {Fraction(1, 16)},
+           f"{sorted(rounding_shifts(frames))}")
+expect("rounding shift over 4 frames", rounding_shifts(4) == {Fraction(0), Fraction(1, 8)},
+       f"{sorted(rounding_shifts(4))}")
+
+# ----------------------------------------------------------------------------
 # Timestamp assembly and the register format
 # ----------------------------------------------------------------------------
 rmarker = (1 << 40) - 300
