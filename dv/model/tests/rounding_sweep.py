@@ -101,7 +101,8 @@ for weight in LAST_WEIGHTS:
 # ----------------------------------------------------------------------------
 
 # Mean errors in ps: of the point, of each form less its value at 0 ppm, and of the rounding
-print(f"{FRAMES * UNITS} frames per point, steps of 1/{FRAMES} time unit over {UNITS} units")
+print(f"{FRAMES * UNITS} frames per point, steps of 1/{FRAMES} time unit over "
+      f"{UNITS} unit{'s' if UNITS > 1 else ''}")
 print(f"{'last':>4s} {'fraction':>8s} {'ppm':>4s} {'slips':>5s} {'span':>4s} {'error':>7s} "
       f"{'moved':>7s} {'sum':>7s} {'exact':>7s} {'separate':>8s} {'rounding':>8s}")
 for weight, fraction, ppm, slips, span, error, single, total, exact, twice, rounding in rows:
