@@ -146,12 +146,14 @@ Bits     Field    Default   Meaning
 [31:16]  --       0         Reserved
 =======  =======  ========  ==================================================================
 
-The defaults are ``NVU_SFD_DET_FACTOR_DEF`` and ``NVU_SFD_DET_SYMS_DEF``. They are provisional
-until the model's distribution of template peaks for genuine detections at the target PNR of the
-accuracy runs and for noise detections fixes them. With SYMS at 7 or less the check passes before
-the preamble-end test arms at the default ARM of 8, even at N = 62, so a 32-symbol preamble keeps
-the template symbols it had before the check was added. A frame whose SFD starts before the check
-has passed is lost to the SFD timeout.
+The defaults are ``NVU_SFD_DET_FACTOR_DEF`` and ``NVU_SFD_DET_SYMS_DEF``. They come from the
+distribution of template peaks in the model study ``sfd_det_check``, about 2,000 frames per symbol
+length at the 30 dB PNR of the figure runs. At the defaults every genuine detection of the study
+passes the check or re-centres, and a forced noise detection finds a path in 2 % to 3 % of cases. A
+larger FACTOR lowers that rate and starts to lose genuine detections at N = 254. With SYMS at 7 or
+less the check passes before the preamble-end test arms at the default ARM of 8, even at N = 62, so
+a 32-symbol preamble keeps the template symbols it had before the check was added. A frame whose SFD
+starts before the check has passed is lost to the SFD timeout.
 
 4 Tracking window
 =================
