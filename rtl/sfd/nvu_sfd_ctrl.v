@@ -263,17 +263,17 @@ module nvu_sfd_ctrl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sym_len    <= NVU_SFD_N_L4_SHORT;
-      sfd_long   <= 1'b0;
-      sfd_tbl    <= {NVU_SFD_TBL_W{1'b0}};
-      thr_end    <= NVU_SFD_END_DEF;
-      thr_tern   <= NVU_SFD_TERN_DEF;
-      errs_q     <= 4'd0;
-      soft_q     <= 8'd0;
-      arm_q      <= NVU_SFD_ARM_DEF;
-      peak_tap_q <= {NVU_TAP_W{1'b0}};
-      det_syms   <= NVU_SFD_DET_SYMS_DEF[NVU_SFD_CNT_W-1:0];
-      det_factor <= NVU_SFD_DET_FACTOR_DEF;
+      sym_len       <= NVU_SFD_N_L4_SHORT;
+      sfd_long      <= 1'b0;
+      sfd_tbl       <= {NVU_SFD_TBL_W{1'b0}};
+      thr_end       <= NVU_SFD_END_DEF;
+      thr_tern      <= NVU_SFD_TERN_DEF;
+      errs_q        <= 4'd0;
+      soft_q        <= 8'd0;
+      arm_q         <= NVU_SFD_ARM_DEF;
+      peak_tap_q    <= {NVU_TAP_W{1'b0}};
+      det_syms      <= NVU_SFD_DET_SYMS_DEF[NVU_SFD_CNT_W-1:0];
+      det_factor    <= NVU_SFD_DET_FACTOR_DEF;
       det_spread_l2 <= 1'b0;
     end else if (start) begin
       case ({
@@ -284,16 +284,16 @@ module nvu_sfd_ctrl (
         2'b10:   sym_len <= NVU_SFD_N_L2_SHORT;
         default: sym_len <= NVU_SFD_N_L2_LONG;
       endcase
-      sfd_long   <= cfg_sfd_len;
-      sfd_tbl    <= host_sfd_tbl;
-      thr_end    <= (end_field == 8'd0) ? NVU_SFD_END_DEF : end_field;
-      thr_tern   <= (tern_field == 8'd0) ? NVU_SFD_TERN_DEF : tern_field;
-      errs_q     <= cfg_sfd[NVU_SFD_ERRS_LSB+:NVU_SFD_ERRS_W];
-      soft_q     <= cfg_sfd[NVU_SFD_SOFT_LSB+:NVU_SFD_SOFT_W];
-      arm_q      <= (arm_field == 4'd0) ? NVU_SFD_ARM_DEF : arm_field;
-      peak_tap_q <= cfg_cir_peak;
-      det_syms   <= syms_cut[NVU_SFD_CNT_W-1:0];
-      det_factor <= (factor_field == 8'd0) ? NVU_SFD_DET_FACTOR_DEF : factor_field;
+      sfd_long      <= cfg_sfd_len;
+      sfd_tbl       <= host_sfd_tbl;
+      thr_end       <= (end_field == 8'd0) ? NVU_SFD_END_DEF : end_field;
+      thr_tern      <= (tern_field == 8'd0) ? NVU_SFD_TERN_DEF : tern_field;
+      errs_q        <= cfg_sfd[NVU_SFD_ERRS_LSB+:NVU_SFD_ERRS_W];
+      soft_q        <= cfg_sfd[NVU_SFD_SOFT_LSB+:NVU_SFD_SOFT_W];
+      arm_q         <= (arm_field == 4'd0) ? NVU_SFD_ARM_DEF : arm_field;
+      peak_tap_q    <= cfg_cir_peak;
+      det_syms      <= syms_cut[NVU_SFD_CNT_W-1:0];
+      det_factor    <= (factor_field == 8'd0) ? NVU_SFD_DET_FACTOR_DEF : factor_field;
       det_spread_l2 <= cfg_prf;
     end
   end
@@ -453,8 +453,9 @@ module nvu_sfd_ctrl (
   // Confirm guard
   // ==========================================================================
   // The confirm symbol carries the last nonzero element. When the table ends
-  // in 0 it is one of the commit symbols, back distance from the commit
-  // symbol conf_back, and its soft value and decision are kept at the commit.
+  // in 0 it is a commit symbol, conf_back symbols before symbol c, so its soft
+  // value and decision are kept at the commit, as is the soft value of the
+  // preamble symbol before the SFD.
   localparam integer GUARD_W = NVU_SFD_YSUM_W + 10;
   localparam integer CONF_W = NVU_SFD_NP_W + 10;
   localparam [NVU_SFD_GAP_W-1:0] ALIGN_GAP = NVU_SFD_ALIGN_GAP[NVU_SFD_GAP_W-1:0];
@@ -491,18 +492,28 @@ module nvu_sfd_ctrl (
 
   wire [GUARD_W-1:0] gap_prod = ALIGN_GAP * {{GAP_PAD{1'b0}}, energy_commit_q};
   wire signed [GUARD_W-1:0] gap_e = $signed(gap_prod);
-  wire signed [GUARD_W-1:0] commit_sc = {{SC_PAD{ysum_commit_q[NVU_SFD_YSUM_W-1]}}, ysum_commit_q, 8'd0};
-  wire signed [GUARD_W-1:0] early_sc = {{SC_PAD{ysum_early_q[NVU_SFD_YSUM_W-1]}}, ysum_early_q, 8'd0};
+  wire signed [GUARD_W-1:0] commit_sc = {
+    {SC_PAD{ysum_commit_q[NVU_SFD_YSUM_W-1]}}, ysum_commit_q, 8'd0
+  };
+  wire signed [GUARD_W-1:0] early_sc = {
+    {SC_PAD{ysum_early_q[NVU_SFD_YSUM_W-1]}}, ysum_early_q, 8'd0
+  };
   wire signed [GUARD_W-1:0] late_sc = {{SC_PAD{dec_ysum[NVU_SFD_YSUM_W-1]}}, dec_ysum, 8'd0};
 
-  wire signed [CONF_W-1:0] conf_prod = $signed({1'b0, CONF_FRAC * {{(CONF_W - NVU_SFD_E_W - 1) {1'b0}}, energy_commit_q}});
+  wire signed [CONF_W-1:0] conf_prod = $signed(
+      {1'b0, CONF_FRAC * {{(CONF_W - NVU_SFD_E_W - 1) {1'b0}}, energy_commit_q}}
+  );
   wire signed [NVU_SFD_NP_W-1:0] conf_y = conf_last ? dec_y : conf_y_q;
-  wire signed [CONF_W-1:0] conf_y_ext = {{(CONF_W - NVU_SFD_NP_W - 8) {conf_y[NVU_SFD_NP_W-1]}}, conf_y, 8'd0};
+  wire signed [CONF_W-1:0] conf_y_ext = {
+    {(CONF_W - NVU_SFD_NP_W - 8) {conf_y[NVU_SFD_NP_W-1]}}, conf_y, 8'd0
+  };
   wire conf_strong = (conf_elem == NVU_TERN_NEG) ? (conf_y_ext <= conf_neg_thr_q) :
                                                    (conf_y_ext >= conf_thr_q);
   wire late_ok = (late_sc <= late_thr_q);
   wire [NVU_PULSE_W-1:0] conf_dec = conf_last ? dec_tern : conf_dec_q;
-  wire signed [CONF_W-1:0] pre_y_ext = {{(CONF_W - NVU_SFD_NP_W - 8) {pre_y_q[NVU_SFD_NP_W-1]}}, pre_y_q, 8'd0};
+  wire signed [CONF_W-1:0] pre_y_ext = {
+    {(CONF_W - NVU_SFD_NP_W - 8) {pre_y_q[NVU_SFD_NP_W-1]}}, pre_y_q, 8'd0
+  };
   wire guard_ok = soft_on ? (conf_strong & pre_ok_q & early_ok_q & late_ok) : (conf_dec == conf_elem);
   wire last_quiet = conf_last | (dec_tern == NVU_TERN_ZERO);
   wire verdict_ok = verdict & conf_found & guard_ok & last_quiet;
@@ -537,7 +548,7 @@ module nvu_sfd_ctrl (
         early_ok_q <= (commit_sc - early_sc >= gap_e);
         late_thr_q <= commit_sc - gap_e;
         conf_thr_q <= conf_prod;
-        pre_ok_q   <= (pre_y_ext >= conf_prod);
+        pre_ok_q <= (pre_y_ext >= conf_prod);
         conf_neg_thr_q <= -conf_prod;
       end
     end

@@ -72,8 +72,7 @@ module nvu_sfd_det (
   reg [1:0] recentres_q;
   reg scan_q;
 
-  wire trigger = sfd_check_pend & armed_q & tpl_wr_first & (tpl_wr_count == det_syms) &
-                 ~det_clear;
+  wire trigger = sfd_check_pend & armed_q & tpl_wr_first & (tpl_wr_count == det_syms) & ~det_clear;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

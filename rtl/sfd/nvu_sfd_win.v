@@ -129,8 +129,9 @@ module nvu_sfd_win (
   reg reseek_q;
   reg [NVU_SMPT_W-1:0] cand_q;
 
-  wire [NVU_SMPT_W-1:0] shift_ext = {{(NVU_SMPT_W - NVU_SFD_TAP_AW - 1) {shift_by[NVU_SFD_TAP_AW]}},
-                                     shift_by};
+  wire [NVU_SMPT_W-1:0] shift_ext = {
+    {(NVU_SMPT_W - NVU_SFD_TAP_AW - 1) {shift_by[NVU_SFD_TAP_AW]}}, shift_by
+  };
 
   wire [NVU_SMPT_W-1:0] sym_len_ext = {{(NVU_SMPT_W - NVU_SFD_N_W) {1'b0}}, sym_len};
   wire [NVU_CYC_W-1:0] cand_lead = cand_q[NVU_SMPT_W-1:NVU_LANE_W] - acq_corr_cyc;
