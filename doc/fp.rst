@@ -92,7 +92,7 @@ Port                    Dir  Width  Description
 The ``cfg_*`` inputs must hold their values from two cycles before the first tap of a despread
 to its ``fp_done``, because the window and noise bounds are registered from ``cfg_cir_peak``. The
 active set satisfies this because it changes only at an operation start or a re-arm.
-``cfo_res_span`` must hold its final value from 40 cycles after ``sfd_confirm`` to ``fp_done``, and
+``cfo_res_span`` must hold its final value from 97 cycles after ``sfd_confirm`` to ``fp_done``, and
 ``cfo_span_sts`` from 100 cycles after ``sts_done`` to ``fp_done``. The unit reads
 ``cfo_res_span`` 63 cycles after the later ``cir_dsp_done`` and ``cfo_span_sts`` 125 cycles
 after ``sts_done``.
