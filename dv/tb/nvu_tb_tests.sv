@@ -137,6 +137,7 @@ class nvu_tb_env;
     // written may read back as one.
     add_reg(NVU_REG_CFO_CFG, "CFO_CFG", ACC_RW, 0, 32'hFFFF_FFFF, 1, 0, 0);
     add_reg(NVU_REG_SFD_CFG, "SFD_CFG", ACC_RW, 0, 32'hFFFF_FFFF, 1, 0, 0);
+    add_reg(NVU_REG_DET_CFG, "DET_CFG", ACC_RW, 0, 32'hFFFF, 1);
 
     // idle-only tables
     for (int i = 0; i < 4; i++) begin
@@ -150,7 +151,7 @@ class nvu_tb_env;
     add_reg(NVU_REG_SFD_TABLE, "SFD_TABLE", ACC_RW, 0, 32'hFFFF_FFFF, 0, 1);
 
     // results
-    for (logic [15:0] a = NVU_REG_RES_FRAME; a <= NVU_REG_RS_CORR; a += 4)
+    for (logic [15:0] a = NVU_REG_RES_FRAME; a <= NVU_REG_DET_STAT; a += 4)
       add_reg(a, $sformatf("RES_%03h", a), ACC_RO, 0, 0, 0, 0, 0);
   endfunction
 
@@ -894,7 +895,7 @@ class nvu_tb_env;
 
   task automatic t_reg_access();
     int          psr_values[9] = '{0, 1, 31, 32, 33, 4095, 4096, 4097, 8191};
-    logic [15:0] holes[13] = '{16'h0028, 16'h003C, 16'h008C, 16'h00BC, 16'h0104, 16'h013C,
+    logic [15:0] holes[13] = '{16'h0028, 16'h003C, 16'h0090, 16'h00BC, 16'h0104, 16'h013C,
                                16'h01A8, 16'h0FFC, 16'h1800, 16'h1FFC, 16'h4000, 16'h8000,
                                16'hFFFC};
     logic [31:0] value;

@@ -56,6 +56,7 @@ def build_map():
         (0x078, "STS_CFG", 0x00A020F0, 0xFFFFFF),
         (0x07C, "STS_FRAME", 0, 0xFFFFFFFF),
         (0x080, "TX_LEN", 0, 0x3FF),
+        (0x08C, "DET_CFG", 0, 0xFFFF),
     ]
     for offset, name, reset, mask in shadowed:
         regs.append(Register(offset, name, RW, reset, mask, shadow=True))
@@ -70,7 +71,7 @@ def build_map():
     for i in range(8):
         regs.append(Register(0x0E0 + 4 * i, f"CODE{i}", RW, 0, 0xFFFFFFFF, table=True))
     regs.append(Register(0x100, "SFD_TABLE", RW, 0, 0xFFFFFFFF, table=True))
-    for offset in range(0x140, 0x1AC, 4):
+    for offset in range(0x140, 0x1B0, 4):
         regs.append(Register(offset, f"RES_{offset:03X}", RO, 0, 0, exact=False))
     return {reg.offset: reg for reg in regs}
 
