@@ -441,6 +441,11 @@ REARM        First REARM cycle of an auto re-arm
 9 Checks
 ========
 
+The timestamp assembly ``nvu_seq_ts`` is proved against the formulas of sections 6.1 and 6.2 by a
+bounded proof (``dv/formal/seq_ts``, smtbmc, 12 steps from reset). Every input is free except the
+active set and the RMARKER, which are held for the frame as the sequencer holds them. The proof
+fails when the rounding constant or the margin comparison is changed.
+
 The bound checker ``nvu_seq_chk`` repeats the formal properties and adds the assertions listed
 below. It runs in every bench that includes ``dv/checkers/checkers.f``.
 
