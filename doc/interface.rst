@@ -182,8 +182,9 @@ Offset      Name         Access  Reset         Fields
                                                [19:16] ERRS, [23:20] ARM (0 selects 8), [31:24] SOFT
                                                (unsigned Q0.8, 0 selects the mismatch count)
 0x08C       DET_CFG      RW      0             [7:0] FACTOR (detection check threshold against the
-                                               noise), [15:8] SYMS (symbols from the template start to
-                                               the check), 0 in either field selects its default
+                                               other template taps), [15:8] SYMS (template symbols at
+                                               the check), 0 selects the default (NVU-1 SFD Unit
+                                               Specification, section 3)
 ==========  ===========  ======  ============  ===========================================================
 
 3.3 Idle-only tables
