@@ -572,12 +572,12 @@ Signal                      Width                       Destination   Meaning
 ``cfo_slip_cnt``            16                          host          Slips of the operation, signed
 ``cfo_coarse_done``         1                           sfd           Coarse frequency loaded
 ``cfo_ppm``                 32                          host          Clock offset, 2^-16 ppm
-``cfo_res_mean``            16                          fp            Mean residual of the preamble CIR
-``cfo_res_sts``             16                          fp            Mean residual of the STS CIR
+``cfo_res_mean``            16                          checker       Mean residual of the preamble CIR
+``cfo_res_sts``             16                          checker       Mean residual of the STS CIR
 ``cfo_res_span``            CFO_SPAN_W                  fp            Residual span after slips, 1/128 sample
 ``cfo_span_sts``            CFO_SPAN_W                  fp            Residual span of the STS CIR, valid with
                                                                       ``cfo_res_sts``
-``cfo_res_valid``           1                           checker       Mean and span valid
+``cfo_res_valid``           1                           dem           Mean and span valid
 ``cfo_res_live``            CFO_REP_W                   dem           Residual since the slip reference now,
                                                                       signed, 1/128 sample
 ``cfo_res_tpl``             CFO_REP_W                   dem           Weighted mean residual of the SFD

@@ -67,8 +67,8 @@ CFO_CFG.SCALE field, which is proportional to 1/C:
 
 A SCALE of 0 selects ``NVU_CFO_SCALE_DEF`` = 19,231, a carrier of 13 sample rates, exactly as
 ``nvu_cfo`` does. SCALE = 15,625 gives C = 16. There is no other carrier setting, so the offset
-tracker and the referral can never disagree. The NVU-1 First-Path Unit Specification gives the
-arithmetic and its rounding.
+tracker and the referral can never disagree. The NVU-1 First-Path Unit Specification (section 4.2)
+gives the arithmetic and its rounding.
 
 4 Single rounding
 =================
