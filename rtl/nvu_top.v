@@ -115,9 +115,7 @@ module nvu_top (
   wire [               NVU_TX_LEN_W-1:0] cfg_tx_len;
   wire [                 NVU_APB_DW-1:0] cfg_cfo;
   wire [                 NVU_APB_DW-1:0] cfg_sfd;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [                 NVU_APB_DW-1:0] cfg_det;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [                 NVU_CODE_W-1:0] host_code;
   wire [              NVU_SFD_TBL_W-1:0] host_sfd_tbl;
   wire [             NVU_HOST_KEY_W-1:0] host_sts_key;
@@ -242,36 +240,30 @@ module nvu_top (
   wire [                 NVU_LANE_W-1:0] cfo_slip_lane;
   wire [            NVU_HOST_SLIP_W-1:0] cfo_slip_cnt;
   wire [             NVU_HOST_PPM_W-1:0] cfo_ppm;
-  wire [              NVU_CFO_REP_W-1:0] cfo_drift_rx_unit;
-  wire [              NVU_CFO_REP_W-1:0] cfo_drift_sts_unit;
   wire [             NVU_TS_DRIFT_W-1:0] cfo_drift_rx;
   wire [             NVU_TS_DRIFT_W-1:0] cfo_drift_sts;
   wire                                   cfo_drift_valid;
+  // The drift terms carry the mean residuals to the timestamps, so no unit reads these
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [              NVU_CFO_REP_W-1:0] cfo_res_mean;
   wire [              NVU_CFO_REP_W-1:0] cfo_res_sts;
-  wire [             NVU_CFO_SPAN_W-1:0] cfo_res_span;
-  // nvu_fp takes the residuals at a fixed time after sfd_confirm, so it needs no valid flag
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                                   cfo_res_valid;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [             NVU_CFO_SPAN_W-1:0] cfo_res_span;
+  wire [             NVU_CFO_SPAN_W-1:0] cfo_span_sts;
+  wire                                   cfo_res_valid;
+  wire [              NVU_CFO_REP_W-1:0] cfo_res_live;
+  wire [              NVU_CFO_REP_W-1:0] cfo_res_tpl;
 
   // First path
   wire                                   fp_done;
-  wire [           NVU_HOST_INDEX_W-1:0] fp_index_unit;
   wire [               NVU_TS_IDX_W-1:0] fp_index;
   wire [             NVU_HOST_AMP_W-1:0] fp_amp;
   wire [             NVU_HOST_AMP_W-1:0] fp_peak;
   wire [             NVU_HOST_AMP_W-1:0] fp_noise;
   wire [               NVU_ACCCNT_W-1:0] fp_acc_count;
   wire [            NVU_HOST_PDOA_W-1:0] fp_pdoa;
-  wire [           NVU_HOST_INDEX_W-1:0] fp_sts_index_unit;
   wire [               NVU_TS_IDX_W-1:0] fp_sts_index;
   wire                                   fp_sts_trust;
-  wire                                   fp_sts_valid;
-  // The sequencer decides the attack flag itself
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                                   fp_attack;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                                   fp_sts_rd;
   wire [              NVU_FP_STS_AW-1:0] fp_sts_addr;
 
@@ -654,6 +646,7 @@ module nvu_top (
           .sfd_acc_resume(sfd_acc_resume),
           .sfd_confirm   (sfd_confirm),
           .sfd_cancel    (sfd_cancel),
+          .sfd_restart   (sfd_restart),
           .cfo_slip      (rfe_dly_slip[chain]),
           .cfo_slip_dir  (rfe_dly_slip_dir[chain]),
           .cfo_slip_lane (rfe_dly_slip_lane[chain*NVU_LANE_W+:NVU_LANE_W]),
@@ -705,6 +698,7 @@ module nvu_top (
       .cfg_sfd_len    (cfg_sfd_len),
       .cfg_cir_peak   (cfg_cir_peak),
       .cfg_sfd        (cfg_sfd),
+      .cfg_det        (cfg_det),
       .host_sfd_tbl   (host_sfd_tbl),
       .dem_tpl_addr   (dem_tpl_addr),
       .sfd_tpl_data   (sfd_tpl_data),
@@ -725,15 +719,12 @@ module nvu_top (
       .sfd_acc_sym    (sfd_acc_sym),
       .sfd_acc_neg    (sfd_acc_neg),
       .sfd_acc_zero   (sfd_acc_zero),
-      .sfd_acc_wt     (sfd_acc_wt)
+      .sfd_acc_wt     (sfd_acc_wt),
+      .sfd_check_pend (sfd_check_pend),
+      .sfd_check_pass (sfd_check_pass),
+      .sfd_restart    (sfd_restart),
+      .sfd_abandon    (sfd_abandon)
   );
-
-  // The detection check is not built into nvu_sfd yet, so no check is pending, passes,
-  // re-centres or abandons, and DET_CFG has no reader
-  assign sfd_check_pend = 1'b0;
-  assign sfd_check_pass = 1'b0;
-  assign sfd_restart = 1'b0;
-  assign sfd_abandon = 1'b0;
 
   // ==========================================================================
   // Offset tracker
@@ -764,6 +755,7 @@ module nvu_top (
       .sfd_acc_neg    (sfd_acc_neg),
       .sfd_acc_zero   (sfd_acc_zero),
       .sfd_acc_wt     (sfd_acc_wt),
+      .sfd_restart    (sfd_restart),
       .sfd_commit     (sfd_commit),
       .sfd_confirm    (sfd_confirm),
       .sfd_cancel     (sfd_cancel),
@@ -785,23 +777,14 @@ module nvu_top (
       .cfo_res_mean   (cfo_res_mean),
       .cfo_res_span   (cfo_res_span),
       .cfo_res_sts    (cfo_res_sts),
+      .cfo_span_sts   (cfo_span_sts),
+      .cfo_res_tpl    (cfo_res_tpl),
       .cfo_res_valid  (cfo_res_valid),
-      .cfo_drift_rx   (cfo_drift_rx_unit),
-      .cfo_drift_sts  (cfo_drift_sts_unit),
+      .cfo_res_live   (cfo_res_live),
+      .cfo_drift_rx   (cfo_drift_rx),
+      .cfo_drift_sts  (cfo_drift_sts),
       .cfo_drift_valid(cfo_drift_valid)
   );
-
-  // Drift terms at 1/128 sample, extended to 1/1024 sample
-  assign cfo_drift_rx = {
-    {(NVU_TS_DRIFT_W - NVU_CFO_REP_W - NVU_TS_XFRAC) {cfo_drift_rx_unit[NVU_CFO_REP_W-1]}},
-    cfo_drift_rx_unit,
-    {NVU_TS_XFRAC{1'b0}}
-  };
-  assign cfo_drift_sts = {
-    {(NVU_TS_DRIFT_W - NVU_CFO_REP_W - NVU_TS_XFRAC) {cfo_drift_sts_unit[NVU_CFO_REP_W-1]}},
-    cfo_drift_sts_unit,
-    {NVU_TS_XFRAC{1'b0}}
-  };
 
   // ==========================================================================
   // First path
@@ -822,35 +805,27 @@ module nvu_top (
       .sts_cir_i     (sts_cir_i),
       .sts_cir_q     (sts_cir_q),
       .cfo_res_span  (cfo_res_span),
-      .cfo_res_mean  (cfo_res_mean),
-      .cfo_res_sts   (cfo_res_sts),
+      .cfo_span_sts  (cfo_span_sts),
+      .cfg_cfo_scale (cfg_cfo[NVU_CFO_SCALE_W-1:0]),
       .cfg_chain     (cfg_chain),
       .cfg_cir_peak  (cfg_cir_peak),
       .cfg_fp_noise  (cfg_fp_noise),
       .cfg_fp_peak   (cfg_fp_peak),
       .cfg_sts_segs  (cfg_sts_segs),
       .cfg_sts_offset(cfg_sts_offset),
-      .cfg_sts_margin(cfg_sts_margin),
       .cfg_sts_pnr   (cfg_sts_pnr),
       .fp_sts_rd     (fp_sts_rd),
       .fp_sts_addr   (fp_sts_addr),
       .fp_done       (fp_done),
-      .fp_index      (fp_index_unit),
+      .fp_index      (fp_index),
       .fp_amp        (fp_amp),
       .fp_peak       (fp_peak),
       .fp_noise      (fp_noise),
       .fp_acc_count  (fp_acc_count),
       .fp_pdoa       (fp_pdoa),
-      .fp_sts_index  (fp_sts_index_unit),
-      .fp_sts_valid  (fp_sts_valid),
-      .fp_attack     (fp_attack)
+      .fp_sts_index  (fp_sts_index),
+      .fp_sts_trust  (fp_sts_trust)
   );
-
-  // Indices at 1/128 sample, extended to 1/1024 sample. The STS path counts as trusted only
-  // where nvu_fp also found it in agreement.
-  assign fp_index = {fp_index_unit, {NVU_TS_XFRAC{1'b0}}};
-  assign fp_sts_index = {fp_sts_index_unit, {NVU_TS_XFRAC{1'b0}}};
-  assign fp_sts_trust = fp_sts_valid;
 
   // ==========================================================================
   // Acquisition
@@ -914,6 +889,9 @@ module nvu_top (
       .sfd_confirm      (sfd_confirm),
       .sfd_cancel       (sfd_cancel),
       .sfd_rmarker      (sfd_rmarker),
+      .cfo_res_live     (cfo_res_live),
+      .cfo_res_tpl      (cfo_res_tpl),
+      .cfo_res_valid    (cfo_res_valid),
       .dem_tpl_addr     (dem_tpl_addr),
       .sfd_tpl_data     (sfd_tpl_data),
       .dem_phr_valid    (dem_phr_valid),
