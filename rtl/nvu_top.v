@@ -115,9 +115,7 @@ module nvu_top (
   wire [               NVU_TX_LEN_W-1:0] cfg_tx_len;
   wire [                 NVU_APB_DW-1:0] cfg_cfo;
   wire [                 NVU_APB_DW-1:0] cfg_sfd;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [                 NVU_APB_DW-1:0] cfg_det;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [                 NVU_CODE_W-1:0] host_code;
   wire [              NVU_SFD_TBL_W-1:0] host_sfd_tbl;
   wire [             NVU_HOST_KEY_W-1:0] host_sts_key;
@@ -245,16 +243,16 @@ module nvu_top (
   wire [             NVU_TS_DRIFT_W-1:0] cfo_drift_rx;
   wire [             NVU_TS_DRIFT_W-1:0] cfo_drift_sts;
   wire                                   cfo_drift_valid;
-  // The mean residuals are reported for the trace and the unit checks only
+  // The drift terms carry the mean residuals to the timestamps, so no unit reads these
   /* verilator lint_off UNUSEDSIGNAL */
   wire [              NVU_CFO_REP_W-1:0] cfo_res_mean;
   wire [              NVU_CFO_REP_W-1:0] cfo_res_sts;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [             NVU_CFO_SPAN_W-1:0] cfo_res_span;
   wire [             NVU_CFO_SPAN_W-1:0] cfo_span_sts;
+  wire                                   cfo_res_valid;
   wire [              NVU_CFO_REP_W-1:0] cfo_res_live;
   wire [              NVU_CFO_REP_W-1:0] cfo_res_tpl;
-  wire                                   cfo_res_valid;
 
   // First path
   wire                                   fp_done;
@@ -700,6 +698,7 @@ module nvu_top (
       .cfg_sfd_len    (cfg_sfd_len),
       .cfg_cir_peak   (cfg_cir_peak),
       .cfg_sfd        (cfg_sfd),
+      .cfg_det        (cfg_det),
       .host_sfd_tbl   (host_sfd_tbl),
       .dem_tpl_addr   (dem_tpl_addr),
       .sfd_tpl_data   (sfd_tpl_data),
@@ -721,7 +720,6 @@ module nvu_top (
       .sfd_acc_neg    (sfd_acc_neg),
       .sfd_acc_zero   (sfd_acc_zero),
       .sfd_acc_wt     (sfd_acc_wt),
-      .cfg_det        (cfg_det),
       .sfd_check_pend (sfd_check_pend),
       .sfd_check_pass (sfd_check_pass),
       .sfd_restart    (sfd_restart),
@@ -757,10 +755,10 @@ module nvu_top (
       .sfd_acc_neg    (sfd_acc_neg),
       .sfd_acc_zero   (sfd_acc_zero),
       .sfd_acc_wt     (sfd_acc_wt),
+      .sfd_restart    (sfd_restart),
       .sfd_commit     (sfd_commit),
       .sfd_confirm    (sfd_confirm),
       .sfd_cancel     (sfd_cancel),
-      .sfd_restart    (sfd_restart),
       .sfd_rmarker    (sfd_rmarker),
       .sts_part_valid (sts_part_valid),
       .sts_part_i     (sts_part_i),
@@ -788,7 +786,6 @@ module nvu_top (
       .cfo_drift_valid(cfo_drift_valid)
   );
 
-
   // ==========================================================================
   // First path
   // ==========================================================================
@@ -809,9 +806,9 @@ module nvu_top (
       .sts_cir_q     (sts_cir_q),
       .cfo_res_span  (cfo_res_span),
       .cfo_span_sts  (cfo_span_sts),
+      .cfg_cfo_scale (cfg_cfo[NVU_CFO_SCALE_W-1:0]),
       .cfg_chain     (cfg_chain),
       .cfg_cir_peak  (cfg_cir_peak),
-      .cfg_cfo_scale (cfg_cfo[NVU_CFO_SCALE_W-1:0]),
       .cfg_fp_noise  (cfg_fp_noise),
       .cfg_fp_peak   (cfg_fp_peak),
       .cfg_sts_segs  (cfg_sts_segs),
@@ -829,7 +826,6 @@ module nvu_top (
       .fp_sts_index  (fp_sts_index),
       .fp_sts_trust  (fp_sts_trust)
   );
-
 
   // ==========================================================================
   // Acquisition
