@@ -76,6 +76,7 @@ module nvu_xstart_tb;
   wire [           9:0] cfg_tx_len;
   wire [          31:0] cfg_cfo;
   wire [          31:0] cfg_sfd;
+  wire [          31:0] cfg_det;
   wire [NVU_CODE_W-1:0] host_code;
   wire [          31:0] host_sfd_tbl;
   wire [         127:0] host_sts_key;
@@ -138,6 +139,7 @@ module nvu_xstart_tb;
       .cfg_tx_len       (cfg_tx_len),
       .cfg_cfo          (cfg_cfo),
       .cfg_sfd          (cfg_sfd),
+      .cfg_det          (cfg_det),
       .host_code        (host_code),
       .host_sfd_tbl     (host_sfd_tbl),
       .host_sts_key     (host_sts_key),
@@ -155,6 +157,10 @@ module nvu_xstart_tb;
       .seq_rmarker      ('0),
       .seq_sts_ts       ('0),
       .seq_ts_valid     ('0),
+      .seq_sts_valid    ('0),
+      .seq_attack       ('0),
+      .seq_abandon      ('0),
+      .sfd_restart      ('0),
       .seq_frame_end    ('0),
       .rfe_clip_cnt     ('0),
       .rfe_gain         ('0),
@@ -169,8 +175,6 @@ module nvu_xstart_tb;
       .fp_done          ('0),
       .fp_index         ('0),
       .fp_sts_index     ('0),
-      .fp_sts_valid     ('0),
-      .fp_attack        ('0),
       .fp_amp           ('0),
       .fp_peak          ('0),
       .fp_noise         ('0),
@@ -242,6 +246,7 @@ module nvu_xstart_tb;
     control("cfg_tx_len", cfg_tx_len);
     control("cfg_cfo", cfg_cfo);
     control("cfg_sfd", cfg_sfd);
+    control("cfg_det", cfg_det);
     control("host_cir_rd", host_cir_rd);
     control("host_cir_chain", host_cir_chain);
     control("host_cir_addr", host_cir_addr);
@@ -275,6 +280,9 @@ module nvu_xstart_tb;
   wire [NVU_TIME_W-1:0] seq_sts_ts;
   wire                  seq_ts_valid;
   wire                  seq_busy;
+  wire                  seq_abandon;
+  wire                  seq_sts_valid;
+  wire                  seq_attack;
   wire                  afe_tx_en;
   wire                  afe_rx_en;
 
@@ -313,8 +321,11 @@ module nvu_xstart_tb;
       .fp_done         ('0),
       .fp_index        ('0),
       .fp_sts_index    ('0),
-      .fp_sts_valid    ('0),
-      .fp_attack       ('0),
+      .fp_sts_trust    ('0),
+      .cfg_sts_margin  ('0),
+      .sfd_check_pend  ('0),
+      .sfd_check_pass  ('0),
+      .sfd_abandon     ('0),
       .sts_done        ('0),
       .dem_phr_valid   ('0),
       .dem_phr_err     ('0),
@@ -345,6 +356,9 @@ module nvu_xstart_tb;
       .seq_sts_ts      (seq_sts_ts),
       .seq_ts_valid    (seq_ts_valid),
       .seq_busy        (seq_busy),
+      .seq_abandon     (seq_abandon),
+      .seq_sts_valid   (seq_sts_valid),
+      .seq_attack      (seq_attack),
       .afe_tx_en       (afe_tx_en),
       .afe_rx_en       (afe_rx_en)
   );
@@ -365,6 +379,9 @@ module nvu_xstart_tb;
     control("seq_res_failed", seq_res_failed);
     control("seq_ts_valid", seq_ts_valid);
     control("seq_busy", seq_busy);
+    control("seq_abandon", seq_abandon);
+    control("seq_sts_valid", seq_sts_valid);
+    control("seq_attack", seq_attack);
     control("afe_tx_en", afe_tx_en);
     control("afe_rx_en", afe_rx_en);
     data("seq_tx_ts", seq_tx_ts);
@@ -594,6 +611,7 @@ module nvu_xstart_tb;
       .sfd_acc_resume('0),
       .sfd_confirm   ('0),
       .sfd_cancel    ('0),
+      .sfd_restart   ('0),
       .cfo_slip      ('0),
       .cfo_slip_dir  ('0),
       .cfo_slip_lane ('0),
@@ -675,6 +693,9 @@ module nvu_xstart_tb;
       .sfd_confirm      ('0),
       .sfd_cancel       ('0),
       .sfd_rmarker      ('0),
+      .cfo_res_live     ('0),
+      .cfo_res_tpl      ('0),
+      .cfo_res_valid    ('0),
       .dem_tpl_addr     (dem_tpl_addr),
       .sfd_tpl_data     ('0),
       .dem_phr_valid    (dem_phr_valid),
@@ -994,6 +1015,7 @@ module nvu_xstart_tb;
       .cfg_sfd_len    ('0),
       .cfg_cir_peak   ('0),
       .cfg_sfd        ('0),
+      .cfg_det        ('0),
       .host_sfd_tbl   ('0),
       .dem_tpl_addr   ('0),
       .sfd_tpl_data   (sfd_tpl_data),
