@@ -46,8 +46,7 @@ task automatic check_rx_truth(int d, int src, longint tx_rmarker, rx_result_t r,
              residual > -256 && residual < 256,
              $sformatf("RX_TS %0d, formula without residuals %0d", r.rx_ts, exact));
   expected_ts = arrival(src, tx_rmarker, 0) - real'(ant_rx[d]);
-  error = time_diff(expected_ts, longint'(r.rx_ts));
-  error = -error;
+  error = -time_diff(expected_ts, longint'(r.rx_ts));
   check_count++;
   if (error < -ts_tolerance || error > ts_tolerance)
     fail({label, ": RX_TS against the true first path at the antenna"},
