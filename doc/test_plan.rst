@@ -770,7 +770,7 @@ On ``7065cfc`` all 400 are received and the summary misses only the clock-offset
 for slips inside the window, and pass on the same outputs with the check of ``51999b4``. On
 ``fd416c5`` all 400 are received, the summary meets every target and 3 of the 16 shards fail on
 the earlier one-sample RMARKER bound. The slip-pair frames did not run there. With the bound of
-the ranging specification, the same RTL (commit ``bd4909c``) passes all sixteen shards and the
+the ranging specification, the same RTL (commit ``00eb90f``) passes all sixteen shards and the
 summary: 400 of 400 frames received, first-path RMS error 26.9 ps, bias +0.6 ps, PDoA 2.24
 degrees RMS, clock offset 0.080 ppm RMS and TS_READY at most 313 cycles after the last STS pulse. The figures of these
 runs are listed in NVU-1 ranging baseband, release 1.0, section 4.
