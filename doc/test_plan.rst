@@ -496,6 +496,11 @@ e2e_sfd_guard_*          Soft SFD rule on a table ending in 0 (0x3473) and on on
                          Three frames with one SFD symbol changed to favour a commit one symbol
                          early, and three late, at 30 dB PNR, are received with the true RX_TS or
                          fail, never a symbol off (RR-3)
+e2e_abort_sweep_n62      A false detection on the copy of the code with nothing after it and a host
+                         abort 0 to 479 cycles after the DETECT interrupt, one frame per cycle, so
+                         that an abort falls in every cycle of the detection check and of an abandon
+                         and restart (RR-2). ABORTED, ``afe_rx_en`` low within the abort bound and
+                         no later event, then a frame that is received
 e2e_sfd_halfturn_*       CFO_CFG.HOLD with NCO_INIT set to turn the carrier by 0.3 to 0.7 turn
                          between the middle of the template and the SFD, so the SFD arrives
                          inverted against the template, at N = 62 and 124. Each frame fails or is
@@ -886,6 +891,7 @@ e2e_decoy_n62                  fail, known issue: k = 4 to 7 received up to 4,14
 e2e_decoy_pto_n124             fail, known issue: the receiver tracks the false detection
                                without end once PTO expires after it
 e2e_pto_next_n124              pass
+e2e_abort_sweep_n62            pass, 480 aborts, 120 CPU-seconds
 e2e_sfd_guard_*                pass at N = 124 and for 0xF473 at N = 62. For 0x3473 at
                                N = 62 one late-pushed frame is received about 209 symbols
                                off (known issue)

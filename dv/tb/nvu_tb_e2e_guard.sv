@@ -495,3 +495,83 @@ task automatic test_sts_angle();
     end
   angle_fixed[ANCHOR] = 1'b0;
 endtask
+
+// ============================================================================
+// Host abort across the detection check
+// ============================================================================
+// A false detection on the copy of the code with nothing after it, and a
+// host abort X cycles after the DETECT interrupt, one frame for every X from
+// +first=N to +last=N in steps of +step=N, so that an abort falls in every
+// cycle of the check and of any abandon and restart it starts. Each abort
+// must raise ABORTED within the abort bound, drop afe_rx_en and leave the
+// receiver idle with no later event, and a frame must be received after the
+// sweep.
+task automatic test_abort_sweep();
+  rx_result_t r;
+  longint     rmarker;
+  int         first_delay;
+  int         last_delay;
+  int         step;
+  int         decoy_symbols;
+  int         lead_cycles;
+  int         quiet_cycles;
+
+  if (!$value$plusargs("first=%d", first_delay)) first_delay = 0;
+  if (!$value$plusargs("last=%d", last_delay)) last_delay = 400;
+  if (!$value$plusargs("step=%d", step)) step = 1;
+  decoy_symbols = 3 * acq_m;
+  lead_cycles   = 48 + 2 * acq_m * symbol() / 8;
+  quiet_cycles  = (decoy_symbols + 2 * acq_m) * symbol() / 8 + 200;
+  pick_shift();
+  draw_antenna_delays();
+  draw_channel(1, 0.0);
+  for (int d = 0; d < 2; d++) check_time_base(d);
+  configure(ANCHOR);
+  configure(TAG);
+  trace_channel("abort_sweep");
+
+  for (int delay = first_delay; delay <= last_delay; delay += step) begin
+    string  label;
+    longint start;
+    longint detected;
+    longint written;
+    int     rises;
+    bit     seen;
+    label = $sformatf("abort%0d", delay);
+    rises = irq_rise[TAG].size();
+    start_rx(TAG);
+    start = 8 * (chan_cycle(ANCHOR) + longint'(lead_cycles));
+    air[0].chan.set_preamble(code_words, lc(), spread(), decoy_symbols, '0, 0, start);
+    wait_events(TAG, 1 << NVU_EVT_DETECT, lead_cycles + quiet_cycles, seen);
+    check_true({label, ": false detection on the copy of the code"},
+               seen && irq_rise[TAG].size() > rises, $sformatf("events 0x%0h", events_of(TAG)));
+    if (!(seen && irq_rise[TAG].size() > rises)) begin
+      air[0].chan.stop_preamble();
+      wr(TAG, NVU_REG_CTRL, 32'(1 << NVU_CTRL_ABORT));
+      repeat (20) @(posedge clk);
+      clear_events(TAG);
+      continue;
+    end
+    detected = irq_rise[TAG][rises];
+    while (sys_cycle[TAG] < detected + delay) @(posedge clk);
+    written = sys_cycle[TAG];
+    wr(TAG, NVU_REG_CTRL, 32'(1 << NVU_CTRL_ABORT));
+    repeat (NVU_ABORT_BOUND + 4) @(posedge clk);
+    check_true({label, ": afe_rx_en low within the abort bound"}, afe_rx_en[TAG] === 1'b0,
+               $sformatf("abort written in cycle %0d, DETECT in %0d", written, detected));
+    poll_events(TAG);
+    check_true({label, ": ABORTED raised"}, events_of(TAG)[NVU_EVT_ABORTED],
+               $sformatf("events 0x%0h", events_of(TAG)));
+    clear_events(TAG);
+    repeat (quiet_cycles) @(posedge clk);
+    poll_events(TAG);
+    check_true({label, ": receiver idle after the abort"},
+               events_of(TAG) == 0 && afe_rx_en[TAG] === 1'b0,
+               $sformatf("events 0x%0h, afe_rx_en %b", events_of(TAG), afe_rx_en[TAG]));
+    air[0].chan.stop_preamble();
+    clear_events(TAG);
+  end
+
+  one_frame("after_aborts", rx_limit(), r, rmarker);
+  check_rx(TAG, ANCHOR, rmarker, r, "after_aborts");
+endtask

@@ -1259,6 +1259,7 @@ task automatic run_test(string name);
     "pto_next":   test_pto_next();
     "sfd_guard":  test_sfd_guard();
     "sfd_halfturn": test_sfd_halfturn();
+    "abort_sweep": test_abort_sweep();
     default:      run_data_test(name);
   endcase
 endtask
