@@ -64,16 +64,21 @@ def untested_after_check(symbol):
     return count
 
 
+def power(value):
+    """|v|^2 from the parts, exact for integer taps and never truncated for float ones."""
+    return value.real * value.real + value.imag * value.imag
+
+
 def check_template(template, energy, factor, spread):
     """Verdict of the detection check on T and E after the check window.
 
     Returns ("pass" | "restart" | "abandon", t_p). The caller turns a restart at the
     re-centre limit into an abandon.
     """
-    powers = [int(t.real) ** 2 + int(t.imag) ** 2 for t in template]
+    powers = [power(t) for t in template]
     top = max(powers)
     peak = powers.index(top)
-    if DET_SCALE * top < factor * (int(energy) - top):
+    if DET_SCALE * top < factor * (energy - top):
         return "abandon", peak
     if abs(peak - CENTRE_TAP) <= spread:
         return "pass", peak
@@ -207,7 +212,7 @@ class Tracker:
         self.template = list(previous)
         self.diff = True
         self.taps = 1
-        self.energy = sum(abs(v) ** 2 for v in previous)
+        self.energy = sum(power(v) for v in previous)
         self.first_end = next((j for j, e in enumerate(self.elements[:-1]) if e != 1), None)
         self.symbol = -1
         self.frozen = False
@@ -277,10 +282,10 @@ class Tracker:
             self.template = list(window)
             self.diff = False
             self.taps = 1
-            self.energy = sum(abs(v) ** 2 for v in window)
+            self.energy = sum(power(v) for v in window)
         elif not self.frozen and self.taps < TEMPLATE_MAX:
             self.template = [t + w for t, w in zip(self.template, window)]
-            self.energy = energy + 2 * projection_re + sum(abs(v) ** 2 for v in window)
+            self.energy = energy + 2 * projection_re + sum(power(v) for v in window)
             self.taps = n + 1
 
         # detection check on the window that brings the count to SYMS
