@@ -458,6 +458,9 @@ a_abort_pulse           ``seq_abort`` accompanies every accepted abort, for one 
                         is otherwise asserted only with ``seq_abandon``
 a_abandon_hold          ``seq_rx_start`` comes at least ``NVU_ABORT_BOUND`` cycles after the
                         ``seq_abort`` of an abandon
+a_pto_pending           PTO is never raised after a tracking cycle with ``sfd_check_pend`` high
+                        and no ``sfd_abandon``
+a_pto_hunt              The reception never hunts after H0 + PTO
 a_tx_start_idle         ``seq_tx_start`` is never asserted while ``tx_busy`` is high
 a_busy_ignored          A start while busy does not start an operation
 a_tx_latency            TX_SHR, ``afe_tx_en`` and the TX set open ``NVU_TX_LAT`` cycles after the start

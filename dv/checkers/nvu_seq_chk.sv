@@ -20,6 +20,8 @@ module nvu_seq_chk (
     input logic [ 8:0] cfg_cir_peak,
     input logic [ 7:0] cfg_sts_margin,
     input logic        tx_busy,
+    input logic        sfd_check_pend,
+    input logic        sfd_abandon,
     input logic        fp_done,
     input logic [18:0] fp_index,
     input logic [18:0] fp_sts_index,
@@ -35,6 +37,7 @@ module nvu_seq_chk (
     input logic        seq_tx_start,
     input logic [ 2:0] seq_tx_lane,
     input logic        seq_rx_start,
+    input logic [17:0] seq_evt,
     input logic        seq_res_open,
     input logic        seq_res_is_tx,
     input logic [39:0] seq_tx_ts,
@@ -232,6 +235,11 @@ module nvu_seq_chk (
   a_abandon_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_abandon |-> !seq_rx_start [* NVU_ABORT_BOUND]);
+
+  a_pto_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_phase inside {NVU_PH_RX_TRACK, NVU_PH_RX_SFD} && sfd_check_pend && !sfd_abandon |=>
+      !seq_evt[NVU_EVT_PTO]);
 
   a_pto_hunt :
   assert property (@(posedge clk) disable iff (!rst_n)
