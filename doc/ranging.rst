@@ -107,7 +107,62 @@ The smallest supported MARGIN is 8 (half a sample, about 30 cm). Genuine frames 
 angle of arrival of the requirements, on every carrier that SCALE sets, agree within it. A smaller
 MARGIN is accepted by the register but gives no such guarantee.
 
-6 Frame counter
+6 RMARKER against the path
+==========================
+
+The RMARKER that ``nvu_sfd`` reports is the start of the detected coarse slot, carried forward by
+whole symbols and moved by every slip issued before the RMARKER sample. Its distance from the true
+arrival t_s of the strongest path at the ADC port is therefore the slot error of the detection less
+the residual r at the RMARKER, which is the drift since the detected round that the slips have not
+removed.
+
+The slot holds the correlator peak of the strongest path within its L samples, up to the pulse
+spread (NVU-1 Receive Front-End Specification, section 3.7). The pulse of the NVU-1 Air Format
+Specification (section 7) is zero at every nonzero multiple of the sample period, so its main lobe,
+and with it the spread, reaches one sample either side of the path. The slot start therefore lies
+between L + 1 samples before the path and one sample after it.
+
+The residual is bounded by the slip rule of the NVU-1 Offset Tracker Specification (sections 7.2
+and 7.3). With rho the magnitude of the clock offset in samples per sample, M the combining length
+of ACQ_CFG and K the number of DIFF projections of the coarse estimate (12, 6, 4 and 4 at N = 62,
+124, 254 and 508, and 4 below 64 preamble symbols), the first CIR sample, where the slips are
+centred, comes at most T1 samples after the start of the detected round::
+
+   T1 = (M + K + 3) N + 8 (75 + 22 + 80 + 24 + 96)
+
+The cycle counts are the detection latency, the coarse load, the settling wait, the CIR start
+search and the delayed stream. R is cleared at the detection and follows NCO_INIT until the coarse
+load, so R can differ from the true drift by rho T1, and the path has drifted by at most rho T1 at
+the first CIR sample. The range of R over the template grows with the drift until it spans one
+sample, so its middle lies within half a sample and 8 rho of the first value. From then on R stays
+within half a sample, the hysteresis margin m = 1/16 sample and 8 rho of that middle, and R differs
+from the true drift by less than m. Together these give |r| <= 2 rho T1 + 1 + 16 rho + 2m. A frame
+that drifts by less than half a sample from the detected round to the RMARKER sees no slip, and
+then |r| <= rho T + m with T = (PSR + S + M) N. The residual bound is::
+
+   E = m + min(rho T, 2 rho T1 + 1 + 16 rho + m)
+
+and the RMARKER R_M lies within::
+
+   -(L + 1 + E) <= R_M - t_s <= 1 + E   samples
+
+The table gives the bound in time units for PSR = 64, S = 8 and M = 4.
+
+=====  ===============  ===============  ===============
+N      0 ppm            20 ppm           40 ppm
+=====  ===============  ===============  ===============
+62     -392 to 136      -404 to 148      -416 to 160
+124    -648 to 136      -672 to 160      -696 to 184
+254    -392 to 136      -441 to 185      -491 to 235
+508    -648 to 136      -747 to 235      -846 to 334
+=====  ===============  ===============  ===============
+
+The bound does not cover a detection on noise or on a path other than the strongest. The
+detection check of ``nvu_sfd`` re-centres or abandons such a frame (NVU-1 SFD Unit
+Specification, section 5.4), and its pass window of one code slot either side of the window
+centre is within the slot error above.
+
+7 Frame counter
 ===============
 
 The STS frame counter is the committed field STS_FRAME, loaded at every operation start and every
