@@ -157,10 +157,11 @@ N      0 ppm            20 ppm           40 ppm
 508    -648 to 136      -747 to 235      -846 to 334
 =====  ===============  ===============  ===============
 
-The bound does not cover a detection on noise or on a path other than the strongest. The
-detection check of ``nvu_sfd`` re-centres or abandons such a frame (NVU-1 SFD Unit
-Specification, section 5.4), and its pass window of one code slot either side of the window
-centre is within the slot error above.
+The bound does not cover a detection on noise or on a path other than the strongest, which the
+detection check of ``nvu_sfd`` re-centres or abandons (NVU-1 SFD Unit Specification, section 5.4).
+A detection one slot off whose path still lies within the check's pass window of one code slot
+either side of the window centre is kept without a re-centre, and its RMARKER can then lie up to L
+samples further from the path than the bound gives.
 
 7 Frame counter
 ===============
