@@ -22,8 +22,9 @@ is committed after S-1 SFD symbols and confirmed or cancelled by the last one.
 A detection can come from noise, so the unit checks it on the template a few symbols after the
 template starts. A template whose strongest tap stands well above the other taps and lies near
 the window centre passes. A strong tap elsewhere in the window re-centres the unit on that tap,
-and the template and the CIR start again. A template without a strong tap makes the unit ask
-``nvu_seq`` to abandon the frame. The preamble end and the SFD are sought only after the check
+and the template and the CIR start again. A template without a strong tap is looked at once more
+after as many symbols again, and only a second miss makes the unit ask ``nvu_seq`` to abandon the
+frame. The preamble end and the SFD are sought only after the check
 has passed.
 
 The unit works on the correlator stream only, so every time it reports is derived from
@@ -140,20 +141,25 @@ the Default column.
 =======  =======  ========  ==================================================================
 Bits     Field    Default   Meaning
 =======  =======  ========  ==================================================================
-[7:0]    FACTOR   64        Strongest template tap against the mean power of the other taps,
-                            unsigned Q5.3 (64 is 8.0)
+[7:0]    FACTOR   96        Strongest template tap against the mean power of the other taps,
+                            unsigned Q5.3 (96 is 12.0)
 [15:8]   SYMS     6         Template symbols at the check, values above 64 act as 64
 [31:16]  --       0         Reserved
 =======  =======  ========  ==================================================================
 
 The defaults are ``NVU_SFD_DET_FACTOR_DEF`` and ``NVU_SFD_DET_SYMS_DEF``. They come from the
-distribution of template peaks in the model study ``sfd_det_check``, about 2,000 frames per symbol
-length at the 30 dB PNR of the figure runs. At the defaults every genuine detection of the study
-passes the check or re-centres, and a forced noise detection finds a path in 2 % to 3 % of cases. A
-larger FACTOR lowers that rate and starts to lose genuine detections at N = 254. With SYMS at 7 or
-less the check passes before the preamble-end test arms at the default ARM of 8, even at N = 62, so
-a 32-symbol preamble keeps the template symbols it had before the check was added. A frame whose SFD
-starts before the check has passed is lost to the SFD timeout.
+distribution of template peaks in the model study ``sfd_det_check``, 2,000 frames per symbol
+length at the 30 dB PNR of the figure runs, with the acquisition CFAR of the NVU-1 Receive
+Front-End Specification. At the defaults every genuine detection of the study passes the first
+look, with 0.63 dB of margin on the weakest template, and 10 of 8,000 forced noise detections find
+a path. The second look of section 5.4 can at most double that rate. A FACTOR of 112 or more starts
+to lose genuine detections at SYMS = 6. With SYMS at 7 or less the check passes before the
+preamble-end test arms at the default ARM of 8, even at N = 62, so a 32-symbol preamble keeps the
+template symbols it had before the check was added.
+
+The decisions and soft values of the symbols before the check passes are kept, and they enter the
+sums of later tests. A frame is lost to the SFD timeout only when the decision of its commit
+symbol u_s + S - 2 comes before the check passes.
 
 4 Tracking window
 =================
@@ -224,9 +230,10 @@ ADD         the template has started, is not  T = T + w_u, n = n + 1
 HOLD        otherwise                         none
 ==========  ================================  ===============================================
 
-A frozen template is one whose preamble end has been seen and not yet resumed. The template is
-never restarted within a frame, because the slips of ``nvu_cfo`` keep every window within about
-half a sample of its centre (NVU-1 Offset Tracker Specification, section 7.3). The cap of
+A frozen template is one whose preamble end has been seen and not yet resumed. Only a re-centre
+(section 5.5) starts the template again within a frame. Drift never does, because the slips of
+``nvu_cfo`` keep every window within about half a sample of its centre (NVU-1 Offset Tracker
+Specification, section 7.3). The cap of
 ``NVU_SFD_TPL_MAX`` = 64 symbols keeps T within 18 bits. Note that the template keeps its last
 contents when the unit goes idle and is overwritten by the next FIRST or DIFF update.
 
@@ -287,14 +294,24 @@ window, the unit forms::
    M    = max over t of ( Re(T[t])^2 + Im(T[t])^2 )            (36 bits)
    t_p  = the lowest t for which Re(T[t])^2 + Im(T[t])^2 = M
 
-and finds a path when::
+and finds a path when M is not zero and::
 
    248 M >= F (E - M)
 
 where F is DET_CFG.FACTOR after default substitution. Because E is the exact sum of the tap powers,
-the test compares the strongest tap with F/8 times the mean power of the other 31 taps. The verdict
-follows from the table below, where L is the spreading factor and R counts the re-centres since
-the detection.
+the test compares the strongest tap with F/8 times the mean power of the other 31 taps. An all-zero
+template finds no path.
+
+When the first look finds no path and D is at most 32, the check takes a second look, by the same
+test, on the window whose update brings n to 2D. Nothing is output after the first look, and the
+template, the CIR and the histories carry on. When D is above 32, or the second look also finds no
+path, the unit abandons. A genuine template gains about 3 dB of peak against noise from the
+doubled length, while the peak of a noise template does not grow. This keeps weak frames (9 dB per
+symbol) that miss the first look by noise alone. A path found off centre by either look re-centres
+at once.
+
+The verdict follows from the table below, where L is the spreading factor and R counts the
+re-centres since the detection.
 
 ==========================================  ===============  ==================================
 Template                                    Verdict          Output
@@ -303,18 +320,23 @@ Path found, t_p within 16 - L to 16 + L     Pass             ``sfd_check_pass``
 Path found elsewhere, R below               Re-centre        ``sfd_restart``
 ``NVU_SFD_RECENTRE_MAX``
 Path found elsewhere, R at the limit        Abandon          ``sfd_abandon``
-No path                                     Abandon          ``sfd_abandon``
+No path at the first look, D <= 32         Second look      none
+No path at the second look, or D > 32       Abandon          ``sfd_abandon``
 ==========================================  ===============  ==================================
 
-The output is set for one cycle, 16 cycles after the window end cycle of the check window. With
+The output is set for one cycle, 16 cycles after the window end cycle of the window of the look
+that gives it. With
 ``NVU_SFD_RECENTRE_MAX`` = 1 a second off-centre peak abandons the frame, because a genuine path
 lands within one sample of tap 16 after a re-centre.
 
 ``sfd_check_pend`` is high from the cycle after an accepted ``acq_detect`` up to and including the
 cycle of ``sfd_check_pass`` or ``sfd_abandon``, and low whenever the unit is idle. A re-centre
-leaves it high. While the check has not passed, the preamble-end test of section 6 and the commit
-test of section 7.1 are not run. A decision is tested only when its cycle, 8 cycles after the
-window end cycle, comes after the cycle of ``sfd_check_pass``.
+leaves it high, and so does a second look. While the check has not passed, the preamble-end test
+of section 6 and the commit test of section 7.1 are not run. A decision is tested only when its
+cycle, 8 cycles after the window end cycle, comes after the cycle of ``sfd_check_pass``. At
+N = 62 the window after the check window ends 7 or 8 cycles after it, so its decision is never
+tested. At the other symbol lengths the first tested decision is that of the window after the
+check window.
 
 5.5 Re-centre
 -------------
@@ -323,15 +345,19 @@ A re-centre moves the window grid so that the template peak becomes tap 16, and 
 template, the CIR and the symbol histories again. In the cycle R of ``sfd_restart`` the unit does
 the following.
 
-* It drops every window whose capture has started by cycle R. Such a window gives no projection,
-  no decision and no template update.
+* It drops every window whose capture has started by cycle R and whose projection has not been
+  issued by then. Such a window gives no projection, no decision and no template update. At
+  N = 62 the window after the check window has issued its projection before cycle R, and that
+  projection stands. ``nvu_cfo`` drops it with the rest of its state on ``sfd_restart``.
 * It moves the grid. The candidate is w + t_p - 16, where w is the start of the next window as the
   tracker holds it after cycle R, with the slips applied to it up to cycle R. From cycle R+2 on the
   candidate is tested once per cycle as in the first-window search of section 4.1: it is taken when
   its bits [32:3] are at least ``acq_corr_cyc`` + 2, otherwise N is added. A held slip stays held
   and moves the windows of the new grid by the rule of section 4.2.
 * It clears the template state, so the first window of the new grid takes the FIRST update (DIFF
-  while ``cfo_coarse_done`` is low) and a new CIR start search follows it (section 8.1).
+  while ``cfo_coarse_done`` is low) and a new CIR start search follows it (section 8.1). The
+  template count n is then 0, so that window gives no projection and no decision, as the first
+  window after a detection does.
 * It ends the CIR accumulation of the frame without ``sfd_cancel``. The command queue and the
   accumulation replay of section 8.3 are emptied, no CIR command is issued from cycle R until the
   new ``sfd_acc_start``, and ``nvu_cir`` drops its accumulation on ``sfd_restart``.
@@ -448,7 +474,7 @@ With SOFT = 0 the frame is confirmed when the decision of the confirm symbol equ
 With SOFT other than 0 the frame is confirmed when all four tests below hold::
 
    256 s_h y_h          >= NVU_SFD_CONF_FRAC x E_c
-   256 y_p              >= NVU_SFD_CONF_FRAC x E_c
+   y_p                  >  0
    256 (Y_c - Y_(c-1))  >= NVU_SFD_ALIGN_GAP x E_c
    256 (Y_c - Y_(c+1))  >= NVU_SFD_ALIGN_GAP x E_c
 
@@ -457,17 +483,18 @@ symbol before the SFD (section 5.3). E_c is the energy that the decision of symb
 Y_(c-1), Y_c and Y_(c+1) are the sums of section 7.1 formed on the decisions of symbols c-1, c and
 c+1. Y_(c-1) and Y_(c+1) match the table one symbol early and one symbol late over the same
 elements s_0 to s_{S-2}, and both use only symbols decided by the verdict. The constants are
-``NVU_SFD_CONF_FRAC`` = 96 (0.375) and ``NVU_SFD_ALIGN_GAP`` = 512 (2.0), both unsigned Q.8.
+``NVU_SFD_CONF_FRAC`` = 32 (0.125) and ``NVU_SFD_ALIGN_GAP`` = 512 (2.0), both unsigned Q.8.
 
 The soft value carries the template count n, so a clean symbol gives s_h y_h close to E at every
-template length, and the first test asks for 0.375 of that. The third and fourth tests reject a
-commit one symbol early or late, which the first test alone passes when the table ends in two
-equal elements. A clean stream with the example tables is 8 or more symbol energies ahead of both
-neighbours (section 7.4), so the gap of 2 leaves a wide noise margin. The second test rejects a
-commit on projections turned against the template. Windows added after the turn wear the template
-down, so the confirm symbol of such a commit, which carries element 0, can pass the first test on
-noise alone, while the symbol before the committed SFD is a turned preamble symbol and projects
-below zero.
+template length. The first test only asks for 0.125 of that, because a single symbol at 9 dB per
+symbol has a noise spread of about a quarter of E, and a fraction of 0.375 lost about 1 % of such
+frames. Its role is to cancel a confirm symbol that holds no signal, which scores 0 on a clean
+stream. The third and fourth tests reject a commit one symbol early or late, which the first test
+alone passes when the table ends in two equal elements. A clean stream with the example tables is
+8 or more symbol energies ahead of both neighbours (section 7.4), so the gap of 2 leaves a wide
+noise margin. The second test rejects a commit on projections turned against the template, where
+the symbol before the committed SFD is a turned preamble symbol and projects near -E. It asks for
+the sign only, for the same reason as the first.
 
 On a confirmation ``sfd_confirm`` is set for one cycle and the unit stops tracking. Otherwise
 ``sfd_cancel`` is set for one cycle and the unit returns to idle. Each frame therefore gives at most
@@ -639,8 +666,8 @@ or ``sfd_cancel``
 ``sfd_confirm`` to a valid ``sfd_acc_count``                        3
 ``acq_detect`` to the end of the first-window search               at most 12
 FIRST update to ``sfd_acc_start``                                  at most 24
-Window end cycle of the check window to ``sfd_check_pass``,        16
-``sfd_restart`` or ``sfd_abandon``
+Window end cycle of the window of the deciding look to            16
+``sfd_check_pass``, ``sfd_restart`` or ``sfd_abandon``
 ``sfd_restart`` to the first test of the new window grid           2
 ``seq_abort`` to idle                                              1
 ``dem_tpl_addr`` to ``sfd_tpl_data``                               1
