@@ -68,18 +68,17 @@ localparam [1:0]   NVU_SFD_MODE_ADD   = 2'd2;
 localparam [1:0]   NVU_SFD_MODE_HOLD  = 2'd3;
 
 // Confirm guard, unsigned Q.8 of the template energy
-localparam integer NVU_SFD_CONF_FRAC  = 96;
+localparam integer NVU_SFD_CONF_FRAC  = 32;
 localparam integer NVU_SFD_ALIGN_GAP  = 512;
 localparam integer NVU_SFD_GAP_W      = 10;
 
 // ----------------------------------------------------------------------------
 // Detection check
 // ----------------------------------------------------------------------------
-// FACTOR and SYMS defaults are provisional until the model study of template
-// peaks at the target PNR sets them.
-localparam [7:0]   NVU_SFD_DET_FACTOR_DEF = 8'd64;
+localparam [7:0]   NVU_SFD_DET_FACTOR_DEF = 8'd96;
 localparam [7:0]   NVU_SFD_DET_SYMS_DEF   = 8'd6;
 localparam integer NVU_SFD_RECENTRE_MAX   = 1;
+localparam integer NVU_SFD_DET_AGAIN_MAX  = 32;
 localparam integer NVU_SFD_DET_OTHERS     = 31;
 localparam integer NVU_SFD_DET_LANES      = 4;
 localparam integer NVU_SFD_DET_STEPS      = 8;

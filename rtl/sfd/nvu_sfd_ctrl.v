@@ -511,9 +511,6 @@ module nvu_sfd_ctrl (
                                                    (conf_y_ext >= conf_thr_q);
   wire late_ok = (late_sc <= late_thr_q);
   wire [NVU_PULSE_W-1:0] conf_dec = conf_last ? dec_tern : conf_dec_q;
-  wire signed [CONF_W-1:0] pre_y_ext = {
-    {(CONF_W - NVU_SFD_NP_W - 8) {pre_y_q[NVU_SFD_NP_W-1]}}, pre_y_q, 8'd0
-  };
   wire guard_ok = soft_on ? (conf_strong & pre_ok_q & early_ok_q & late_ok) : (conf_dec == conf_elem);
   wire last_quiet = conf_last | (dec_tern == NVU_TERN_ZERO);
   wire verdict_ok = verdict & conf_found & guard_ok & last_quiet;
@@ -548,7 +545,7 @@ module nvu_sfd_ctrl (
         early_ok_q <= (commit_sc - early_sc >= gap_e);
         late_thr_q <= commit_sc - gap_e;
         conf_thr_q <= conf_prod;
-        pre_ok_q <= (pre_y_ext >= conf_prod);
+        pre_ok_q <= (pre_y_q > 0);
         conf_neg_thr_q <= -conf_prod;
       end
     end

@@ -38,6 +38,7 @@ module nvu_sfd_det (
   localparam [8:0] OTHERS_X8 = OTHERS_X8_I[8:0];
   localparam [NVU_SFD_TAP_AW-1:0] CENTRE = NVU_SFD_PRE[NVU_SFD_TAP_AW-1:0];
   localparam [1:0] RECENTRE_MAX = NVU_SFD_RECENTRE_MAX[1:0];
+  localparam [NVU_SFD_CNT_W-1:0] AGAIN_MAX = NVU_SFD_DET_AGAIN_MAX[NVU_SFD_CNT_W-1:0];
 
   // ==========================================================================
   // Ports
@@ -66,29 +67,38 @@ module nvu_sfd_det (
   integer k;
 
   // ==========================================================================
-  // Trigger on the update that brings the count to SYMS
+  // Trigger on the update that brings the count to SYMS, or twice SYMS
   // ==========================================================================
   reg armed_q;
   reg [1:0] recentres_q;
+  reg second_q;
   reg scan_q;
+  wire again;
 
-  wire trigger = sfd_check_pend & armed_q & tpl_wr_first & (tpl_wr_count == det_syms) & ~det_clear;
+  wire [NVU_SFD_CNT_W-1:0] look_count = second_q ? {det_syms[NVU_SFD_CNT_W-2:0], 1'b0} : det_syms;
+  wire trigger = sfd_check_pend & armed_q & tpl_wr_first & (tpl_wr_count == look_count) & ~det_clear;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sfd_check_pend <= 1'b0;
       armed_q        <= 1'b0;
       recentres_q    <= 2'd0;
+      second_q       <= 1'b0;
     end else if (det_begin) begin
       sfd_check_pend <= 1'b1;
       armed_q        <= 1'b1;
       recentres_q    <= 2'd0;
+      second_q       <= 1'b0;
     end else if (det_clear || sfd_check_pass || sfd_abandon) begin
       sfd_check_pend <= 1'b0;
       armed_q        <= 1'b0;
     end else if (sfd_restart) begin
       armed_q     <= 1'b1;
       recentres_q <= recentres_q + 1'b1;
+      second_q    <= 1'b0;
+    end else if (again) begin
+      armed_q  <= 1'b1;
+      second_q <= 1'b1;
     end else if (trigger) begin
       armed_q <= 1'b0;
     end
@@ -209,28 +219,34 @@ module nvu_sfd_det (
   reg [CMP_W-1:0] lhs_q;
   reg [CMP_W-1:0] rhs_q;
   reg [NVU_SFD_TAP_AW-1:0] d_tap_q;
+  reg d_zero_q;
 
   wire [8:0] factor_sum = OTHERS_X8 + {1'b0, det_factor};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      d_v_q   <= 1'b0;
-      lhs_q   <= {CMP_W{1'b0}};
-      rhs_q   <= {CMP_W{1'b0}};
-      d_tap_q <= {NVU_SFD_TAP_AW{1'b0}};
+      d_v_q    <= 1'b0;
+      lhs_q    <= {CMP_W{1'b0}};
+      rhs_q    <= {CMP_W{1'b0}};
+      d_tap_q  <= {NVU_SFD_TAP_AW{1'b0}};
+      d_zero_q <= 1'b1;
     end else begin
-      d_v_q   <= c_done_q & ~det_clear;
-      lhs_q   <= factor_sum * peak_q;
-      rhs_q   <= det_factor * energy_q;
-      d_tap_q <= peak_tap_q;
+      d_v_q    <= c_done_q & ~det_clear;
+      lhs_q    <= factor_sum * peak_q;
+      rhs_q    <= det_factor * energy_q;
+      d_tap_q  <= peak_tap_q;
+      d_zero_q <= (peak_q == {POW_W{1'b0}});
     end
   end
 
-  wire found = (lhs_q >= rhs_q);
+  wire found = (lhs_q >= rhs_q) & ~d_zero_q;
   wire [NVU_SFD_TAP_AW-1:0] spread = det_spread_l2 ? 5'd2 : 5'd4;
   wire centred = (d_tap_q >= CENTRE - spread) & (d_tap_q <= CENTRE + spread);
   wire may_move = (recentres_q < RECENTRE_MAX);
   wire verdict = d_v_q & ~det_clear;
+
+  // A miss at the first look waits for a template of twice the length
+  assign again = verdict & ~found & ~second_q & (det_syms <= AGAIN_MAX);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -241,7 +257,7 @@ module nvu_sfd_det (
     end else begin
       sfd_check_pass <= verdict & found & centred;
       sfd_restart    <= verdict & found & ~centred & may_move;
-      sfd_abandon    <= verdict & ~(found & (centred | may_move));
+      sfd_abandon    <= verdict & ~(found & (centred | may_move)) & ~again;
       if (verdict) det_shift <= $signed({1'b0, d_tap_q}) - $signed({1'b0, CENTRE});
     end
   end
