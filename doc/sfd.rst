@@ -757,6 +757,8 @@ One check verdict at a time, only while a check is pending         ``a_check_ver
 ``sfd_check_pend`` only while the unit is active                   ``a_check_pend``
 No preamble end, commit or confirm while the check is pending      ``a_check_first``
 At most ``NVU_SFD_RECENTRE_MAX`` re-centres per detection          ``a_recentre_limit``
+Before a re-centre, an abandon with D <= 32 follows at least       ``a_check_again``
+2D - 1 template projections
 No CIR command between ``sfd_restart`` and the next start          ``a_restart_quiet``
 Under the soft rule the verdict equals the tests of section 7.2,   ``a_confirm_guard``
 recomputed from the soft values

@@ -55,7 +55,8 @@ module nvu_sfd_chk (
     input wire        sfd_check_pend,
     input wire        sfd_check_pass,
     input wire        sfd_restart,
-    input wire        sfd_abandon
+    input wire        sfd_abandon,
+    input wire [ 6:0] det_syms
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -75,6 +76,7 @@ module nvu_sfd_chk (
   reg checked;
   reg quiet;
   integer recentres;
+  integer tpl_projs;
   reg [32:0] expect_start;
   integer slips_seen;
   longint deviation;
@@ -91,6 +93,7 @@ module nvu_sfd_chk (
       checked      <= 1'b0;
       quiet        <= 1'b0;
       recentres    <= 0;
+      tpl_projs    <= 0;
       expect_start <= 33'd0;
       slips_seen   <= 0;
     end else if (seek_go || seq_abort) begin
@@ -103,6 +106,7 @@ module nvu_sfd_chk (
       checked    <= 1'b0;
       quiet      <= 1'b0;
       recentres  <= 0;
+      tpl_projs  <= 0;
       slips_seen <= 0;
     end else if (sfd_restart) begin
       // The grid moves by the template peak, so the window checks start over
@@ -112,8 +116,10 @@ module nvu_sfd_chk (
       recentred  <= 1'b1;
       quiet      <= 1'b1;
       recentres  <= recentres + 1;
+      tpl_projs  <= 0;
       slips_seen <= 0;
     end else begin
+      if (sfd_proj_valid && sfd_proj_tpl) tpl_projs <= tpl_projs + 1;
       if (sfd_check_pass) checked <= 1'b1;
       if (sfd_acc_start) quiet <= 1'b0;
       if (sfd_acc_start) started <= 1'b1;
@@ -174,6 +180,14 @@ module nvu_sfd_chk (
   a_recentre_limit :
   assert property (@(posedge clk) disable iff (!rst_n) sfd_restart |-> recentres < NVU_SFD_RECENTRE_MAX)
   else $error("sfd: re-centre past the limit");
+
+  // Before any re-centre an abandon means no path, so a second look on a
+  // template of 2 SYMS must have come first. The FIRST window is projected
+  // onto the previous window and is not counted.
+  a_check_again :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sfd_abandon && recentres == 0 && det_syms <= 7'd32) |-> tpl_projs >= 2 * det_syms - 1)
+  else $error("sfd: abandon after %0d template projections with SYMS %0d", tpl_projs, det_syms);
 
   a_restart_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
