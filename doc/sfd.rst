@@ -154,8 +154,8 @@ Front-End Specification. At the defaults every genuine detection of the study pa
 look, with 0.63 dB of margin on the weakest template, and 10 of 8,000 forced noise detections find
 a path. The second look of section 5.4 can at most double that rate. A FACTOR of 112 or more starts
 to lose genuine detections at SYMS = 6. With SYMS at 7 or less the check passes before the
-preamble-end test arms at the default ARM of 8, even at N = 62, so a 32-symbol preamble keeps the
-template symbols it had before the check was added.
+preamble-end test arms at the default ARM of 8, even at N = 62, so a 32-symbol preamble whose
+detection passes the first look keeps the template symbols it had before the check was added.
 
 The decisions and soft values of the symbols before the check passes are kept, and they enter the
 sums of later tests. A frame is lost to the SFD timeout only when the decision of its commit
@@ -299,8 +299,7 @@ and finds a path when M is not zero and::
    248 M >= F (E - M)
 
 where F is DET_CFG.FACTOR after default substitution. Because E is the exact sum of the tap powers,
-the test compares the strongest tap with F/8 times the mean power of the other 31 taps. An all-zero
-template finds no path.
+the test compares the strongest tap with F/8 times the mean power of the other 31 taps.
 
 When the first look finds no path and D is at most 32, the check takes a second look, by the same
 test, on the window whose update brings n to 2D. Nothing is output after the first look, and the
@@ -325,18 +324,16 @@ No path at the second look, or D > 32       Abandon          ``sfd_abandon``
 ==========================================  ===============  ==================================
 
 The output is set for one cycle, 16 cycles after the window end cycle of the window of the look
-that gives it. With
-``NVU_SFD_RECENTRE_MAX`` = 1 a second off-centre peak abandons the frame, because a genuine path
-lands within one sample of tap 16 after a re-centre.
+that gives it. With ``NVU_SFD_RECENTRE_MAX`` = 1 a second off-centre peak abandons the frame,
+because a genuine path lands within one sample of tap 16 after a re-centre.
 
 ``sfd_check_pend`` is high from the cycle after an accepted ``acq_detect`` up to and including the
 cycle of ``sfd_check_pass`` or ``sfd_abandon``, and low whenever the unit is idle. A re-centre
 leaves it high, and so does a second look. While the check has not passed, the preamble-end test
 of section 6 and the commit test of section 7.1 are not run. A decision is tested only when its
 cycle, 8 cycles after the window end cycle, comes after the cycle of ``sfd_check_pass``. At
-N = 62 the window after the check window ends 7 or 8 cycles after it, so its decision is never
-tested. At the other symbol lengths the first tested decision is that of the window after the
-check window.
+N = 62 the window after that of the passing look ends 7 or 8 cycles after it, so its decision is
+never tested. At the other symbol lengths the first tested decision is that of the next window.
 
 5.5 Re-centre
 -------------
