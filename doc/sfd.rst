@@ -302,7 +302,9 @@ where F is DET_CFG.FACTOR after default substitution. Because E is the exact sum
 the test compares the strongest tap with F/8 times the mean power of the other 31 taps.
 
 When the first look finds no path and D is at most 32, the check takes a second look, by the same
-test, on the window whose update brings n to 2D. Nothing is output after the first look, and the
+test. It is made on the first window that brings n to 2D or more among the windows whose update
+mode is chosen 16 or more cycles after the window end cycle of the first look. That window brings
+n to 2D in every case except N = 62 with D = 1, where it brings n to 3. Nothing is output after the first look, and the
 template, the CIR and the histories carry on. When D is above 32, or the second look also finds no
 path, the unit abandons. A genuine template gains about 3 dB of peak against noise from the
 doubled length, while the peak of a noise template does not grow. This keeps weak frames (9 dB per

@@ -75,8 +75,12 @@ module nvu_sfd_det (
   reg scan_q;
   wire again;
 
-  wire [NVU_SFD_CNT_W-1:0] look_count = second_q ? {det_syms[NVU_SFD_CNT_W-2:0], 1'b0} : det_syms;
-  wire trigger = sfd_check_pend & armed_q & tpl_wr_first & (tpl_wr_count == look_count) & ~det_clear;
+  // The second look takes the first update at or past 2 SYMS, because at
+  // N = 62 with SYMS = 1 the update to a count of 2 starts before the first
+  // verdict.
+  wire [NVU_SFD_CNT_W-1:0] again_count = {det_syms[NVU_SFD_CNT_W-2:0], 1'b0};
+  wire look_due = second_q ? (tpl_wr_count >= again_count) : (tpl_wr_count == det_syms);
+  wire trigger = sfd_check_pend & armed_q & tpl_wr_first & look_due & ~det_clear;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
