@@ -141,9 +141,9 @@ the Default column.
 =======  =======  ========  ==================================================================
 Bits     Field    Default   Meaning
 =======  =======  ========  ==================================================================
-[7:0]    FACTOR   96        Strongest template tap against the mean power of the other taps,
-                            unsigned Q5.3 (96 is 12.0)
-[15:8]   SYMS     6         Template symbols at the check, values above 64 act as 64
+[7:0]    FACTOR   104       Strongest template tap against the mean power of the other taps,
+                            unsigned Q5.3 (104 is 13.0)
+[15:8]   SYMS     7         Template symbols at the check, values above 64 act as 64
 [31:16]  --       0         Reserved
 =======  =======  ========  ==================================================================
 
@@ -151,9 +151,9 @@ The defaults are ``NVU_SFD_DET_FACTOR_DEF`` and ``NVU_SFD_DET_SYMS_DEF``. They c
 distribution of template peaks in the model study ``sfd_det_check``, 2,000 frames per symbol
 length at the 30 dB PNR of the figure runs, with the acquisition CFAR of the NVU-1 Receive
 Front-End Specification. At the defaults every genuine detection of the study passes the first
-look, with 0.63 dB of margin on the weakest template, and 10 of 8,000 forced noise detections find
-a path. The second look of section 5.4 can at most double that rate. A FACTOR of 112 or more starts
-to lose genuine detections at SYMS = 6. With SYMS at 7 or less the check passes before the
+look, with 0.70 dB of margin on the weakest template. Of 8,000 forced noise detections, 3 find a
+path at the first look and 7 at either look of section 5.4. With SYMS = 6, a FACTOR of 112 or more
+starts to lose genuine detections. With SYMS at 7 or less the check passes before the
 preamble-end test arms at the default ARM of 8, even at N = 62, so a 32-symbol preamble whose
 detection passes the first look keeps the template symbols it had before the check was added.
 

@@ -75,8 +75,8 @@ localparam integer NVU_SFD_GAP_W      = 10;
 // ----------------------------------------------------------------------------
 // Detection check
 // ----------------------------------------------------------------------------
-localparam [7:0]   NVU_SFD_DET_FACTOR_DEF = 8'd96;
-localparam [7:0]   NVU_SFD_DET_SYMS_DEF   = 8'd6;
+localparam [7:0]   NVU_SFD_DET_FACTOR_DEF = 8'd104;
+localparam [7:0]   NVU_SFD_DET_SYMS_DEF   = 8'd7;
 localparam integer NVU_SFD_RECENTRE_MAX   = 1;
 localparam integer NVU_SFD_DET_AGAIN_MAX  = 32;
 localparam integer NVU_SFD_DET_OTHERS     = 31;
