@@ -24,8 +24,7 @@ template starts. A template whose strongest tap stands well above the other taps
 the window centre passes. A strong tap elsewhere in the window re-centres the unit on that tap,
 and the template and the CIR start again. A template without a strong tap is looked at once more
 after as many symbols again, and only a second miss makes the unit ask ``nvu_seq`` to abandon the
-frame. The preamble end and the SFD are sought only after the check
-has passed.
+frame. The preamble end and the SFD are sought only after the check has passed.
 
 The unit works on the correlator stream only, so every time it reports is derived from
 ``acq_corr_cyc`` and the window position. It runs from ``clk`` and ``rst_n``, never stalls the
@@ -233,8 +232,7 @@ HOLD        otherwise                         none
 A frozen template is one whose preamble end has been seen and not yet resumed. Only a re-centre
 (section 5.5) starts the template again within a frame. Drift never does, because the slips of
 ``nvu_cfo`` keep every window within about half a sample of its centre (NVU-1 Offset Tracker
-Specification, section 7.3). The cap of
-``NVU_SFD_TPL_MAX`` = 64 symbols keeps T within 18 bits. Note that the template keeps its last
+Specification, section 7.3). The cap of ``NVU_SFD_TPL_MAX`` = 64 symbols keeps T within 18 bits. Note that the template keeps its last
 contents when the unit goes idle and is overwritten by the next FIRST or DIFF update.
 
 5.2 Projection
@@ -304,9 +302,9 @@ the test compares the strongest tap with F/8 times the mean power of the other 3
 When the first look finds no path and D is at most 32, the check takes a second look, by the same
 test. It is made on the first window that brings n to 2D or more among the windows whose update
 mode is chosen 16 or more cycles after the window end cycle of the first look. That window brings
-n to 2D in every case except N = 62 with D = 1, where it brings n to 3. Nothing is output after the first look, and the
-template, the CIR and the histories carry on. When D is above 32, or the second look also finds no
-path, the unit abandons. A genuine template gains about 3 dB of peak against noise from the
+n to 2D in every case except N = 62 with D = 1, where it brings n to 3. Nothing is output after
+the first look, and the template, the CIR and the histories carry on. When D is above 32, or the
+second look also finds no path, the unit abandons. A genuine template gains about 3 dB of peak against noise from the
 doubled length, while the peak of a noise template does not grow. This keeps weak frames (9 dB per
 symbol) that miss the first look by noise alone. A path found off centre by either look re-centres
 at once.
@@ -346,8 +344,8 @@ the following.
 
 * It drops every window whose capture has started by cycle R and whose projection has not been
   issued by then. Such a window gives no projection, no decision and no template update. At
-  N = 62 the window after the check window has issued its projection before cycle R, and that
-  projection stands. ``nvu_cfo`` drops it with the rest of its state on ``sfd_restart``.
+  N = 62 the window after that of the deciding look has issued its projection before cycle R, and
+  that projection stands. ``nvu_cfo`` drops it with the rest of its state on ``sfd_restart``.
 * It moves the grid. The candidate is w + t_p - 16, where w is the start of the next window as the
   tracker holds it after cycle R, with the slips applied to it up to cycle R. From cycle R+2 on the
   candidate is tested once per cycle as in the first-window search of section 4.1: it is taken when
