@@ -471,7 +471,7 @@ With SOFT = 0 the frame is confirmed when the decision of the confirm symbol equ
 With SOFT other than 0 the frame is confirmed when all four tests below hold::
 
    256 s_h y_h          >= NVU_SFD_CONF_FRAC x E_c
-   y_p                  >  0
+   256 y_p              >= NVU_SFD_PRE_FRAC x E_c
    256 (Y_c - Y_(c-1))  >= NVU_SFD_ALIGN_GAP x E_c
    256 (Y_c - Y_(c+1))  >= NVU_SFD_ALIGN_GAP x E_c
 
@@ -480,7 +480,8 @@ symbol before the SFD (section 5.3). E_c is the energy that the decision of symb
 Y_(c-1), Y_c and Y_(c+1) are the sums of section 7.1 formed on the decisions of symbols c-1, c and
 c+1. Y_(c-1) and Y_(c+1) match the table one symbol early and one symbol late over the same
 elements s_0 to s_{S-2}, and both use only symbols decided by the verdict. The constants are
-``NVU_SFD_CONF_FRAC`` = 32 (0.125) and ``NVU_SFD_ALIGN_GAP`` = 512 (2.0), both unsigned Q.8.
+``NVU_SFD_CONF_FRAC`` = 32 (0.125), ``NVU_SFD_PRE_FRAC`` = 64 (0.25) and ``NVU_SFD_ALIGN_GAP`` =
+512 (2.0), all unsigned Q.8.
 
 The soft value carries the template count n, so a clean symbol gives s_h y_h close to E at every
 template length. The first test only asks for 0.125 of that, because a single symbol at 9 dB per
@@ -490,8 +491,11 @@ stream. The third and fourth tests reject a commit one symbol early or late, whi
 alone passes when the table ends in two equal elements. A clean stream with the example tables is
 8 or more symbol energies ahead of both neighbours (section 7.4), so the gap of 2 leaves a wide
 noise margin. The second test rejects a commit on projections turned against the template, where
-the symbol before the committed SFD is a turned preamble symbol and projects near -E. It asks for
-the sign only, for the same reason as the first.
+the symbol before the committed SFD is a turned preamble symbol and projects near -E. A sign test
+alone is not enough: on the stored case of a frame whose projections turn over the SFD at N = 124,
+a commit three symbols after the SFD passes the other tests with y_p = +0.116 E. A quarter of E
+cancels that commit and, at three noise spreads below E at 9 dB per symbol, costs about 0.1 % of
+genuine frames.
 
 On a confirmation ``sfd_confirm`` is set for one cycle and the unit stops tracking. Otherwise
 ``sfd_cancel`` is set for one cycle and the unit returns to idle. Each frame therefore gives at most

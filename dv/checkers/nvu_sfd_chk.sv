@@ -476,7 +476,7 @@ module nvu_sfd_chk (
                 (256 * value_at(0) <= longint'(tern_field) * energy_hist[0] &&
                  256 * value_at(0) >= -longint'(tern_field) * energy_hist[0])) &&
                (256 * guard_y >= NVU_SFD_CONF_FRAC * guard_e) &&
-               (value_at(soft_len) > 0) &&
+               (256 * value_at(soft_len) >= NVU_SFD_PRE_FRAC * guard_e) &&
                (256 * (guard_sum[1] - guard_sum[2]) >= NVU_SFD_ALIGN_GAP * guard_e) &&
                (256 * (guard_sum[1] - guard_sum[0]) >= NVU_SFD_ALIGN_GAP * guard_e);
   end

@@ -69,6 +69,7 @@ localparam [1:0]   NVU_SFD_MODE_HOLD  = 2'd3;
 
 // Confirm guard, unsigned Q.8 of the template energy
 localparam integer NVU_SFD_CONF_FRAC  = 32;
+localparam integer NVU_SFD_PRE_FRAC   = 64;
 localparam integer NVU_SFD_ALIGN_GAP  = 512;
 localparam integer NVU_SFD_GAP_W      = 10;
 

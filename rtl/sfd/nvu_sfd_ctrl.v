@@ -460,6 +460,7 @@ module nvu_sfd_ctrl (
   localparam integer CONF_W = NVU_SFD_NP_W + 10;
   localparam [NVU_SFD_GAP_W-1:0] ALIGN_GAP = NVU_SFD_ALIGN_GAP[NVU_SFD_GAP_W-1:0];
   localparam [7:0] CONF_FRAC = NVU_SFD_CONF_FRAC[7:0];
+  localparam [7:0] PRE_FRAC = NVU_SFD_PRE_FRAC[7:0];
 
   wire conf_last = (conf_j == last_j);
   wire [3:0] conf_back = commit_j - conf_j;
@@ -503,6 +504,12 @@ module nvu_sfd_ctrl (
   wire signed [CONF_W-1:0] conf_prod = $signed(
       {1'b0, CONF_FRAC * {{(CONF_W - NVU_SFD_E_W - 1) {1'b0}}, energy_commit_q}}
   );
+  wire signed [CONF_W-1:0] pre_prod = $signed(
+      {1'b0, PRE_FRAC * {{(CONF_W - NVU_SFD_E_W - 1) {1'b0}}, energy_commit_q}}
+  );
+  wire signed [CONF_W-1:0] pre_y_ext = {
+    {(CONF_W - NVU_SFD_NP_W - 8) {pre_y_q[NVU_SFD_NP_W-1]}}, pre_y_q, 8'd0
+  };
   wire signed [NVU_SFD_NP_W-1:0] conf_y = conf_last ? dec_y : conf_y_q;
   wire signed [CONF_W-1:0] conf_y_ext = {
     {(CONF_W - NVU_SFD_NP_W - 8) {conf_y[NVU_SFD_NP_W-1]}}, conf_y, 8'd0
@@ -545,7 +552,7 @@ module nvu_sfd_ctrl (
         early_ok_q <= (commit_sc - early_sc >= gap_e);
         late_thr_q <= commit_sc - gap_e;
         conf_thr_q <= conf_prod;
-        pre_ok_q <= (pre_y_q > 0);
+        pre_ok_q <= (pre_y_ext >= pre_prod);
         conf_neg_thr_q <= -conf_prod;
       end
     end
