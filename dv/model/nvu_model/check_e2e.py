@@ -10,7 +10,7 @@ import sys
 
 import numpy as np
 
-from . import cfo, cir, fp, ranging, rx
+from . import cfo, cir, fp, ranging, rx, seq
 
 FP_NOISE = 0x40
 FP_PEAK = 0x40
@@ -22,9 +22,8 @@ SHAPE_MIN = 0.9
 TEMPLATE_SYMBOLS = 64
 TAG = 1
 
-STS_RESULT_FIELDS = ("cycle", "fp_index", "fp_sts_index", "valid", "attack", "span", "res_mean",
-                     "res_sts", "chain", "peak_tap", "fp_noise", "fp_peak", "sts_segs", "offset",
-                     "margin", "pnr")
+STS_RESULT_FIELDS = ("cycle", "fp_index", "fp_sts_index", "trust", "span", "span_sts", "chain",
+                     "peak_tap", "fp_noise", "fp_peak", "sts_segs", "offset", "pnr", "scale")
 
 
 def parse_fields(text):
@@ -37,7 +36,7 @@ def load(folder):
     trace = {"head": {}, "code": 0, "links": {}, "paths": {}, "config": None, "rx": [],
              "adc": {}, "cir": {}, "twr": None, "irq": {}, "rxcfg": None, "commands": {},
              "cir_commands": {}, "cir_reads": {}, "end": False, "frames": {}, "verdicts": {},
-             "projections": {}, "sts_taps": {}, "sts_results": {}}
+             "projections": {}, "sts_taps": {}, "sts_results": {}, "fp_pending": {}}
     with open(os.path.join(folder, "e2e_trace.txt")) as handle:
         for line in handle:
             line = line.rstrip("\n")
@@ -70,6 +69,8 @@ def load(folder):
                 label, _, rest = line[4:].partition(" device ")
                 fields = parse_fields("device " + rest)
                 fields["label"] = label
+                # the fp_done of a frame is traced before its record
+                fields["fp"] = trace["fp_pending"].pop(int(fields["device"]), None)
                 trace["rx"].append(fields)
             elif line.startswith("#twr "):
                 trace["twr"] = parse_fields(line[5:])
@@ -108,6 +109,7 @@ def load(folder):
                 fields = dict(zip(STS_RESULT_FIELDS, values[1:]))
                 fields["taps"] = trace["sts_taps"].pop(values[0], {})
                 trace["sts_results"].setdefault(values[0], []).append(fields)
+                trace["fp_pending"][values[0]] = fields
             elif line.startswith("K "):
                 values = tuple(int(v) for v in line.split()[1:])
                 trace["cir_commands"].setdefault(values[0], set()).add(values[1:])
@@ -164,8 +166,10 @@ def link_for(trace, record):
 
 
 def check_sts_first_path(trace, report):
-    """STS first path, trust and agreement of every traced fp_done against the model.
+    """STS first path and trust of every traced fp_done against the model.
 
+    The agreement of the two arrival times is formed in nvu_seq from the drift
+    terms, which this trace does not hold, so it is left to the STS tests.
     Returns the number of fp_done results with STS that were checked.
     """
     checked = 0
@@ -173,28 +177,26 @@ def check_sts_first_path(trace, report):
         for result in results:
             cycle = result["cycle"]
             if result["sts_segs"] == 0:
-                report.expect(f"device {device}: STS results of a frame without STS", (0, 0, 0),
-                              (result["fp_sts_index"], result["valid"], result["attack"]), cycle)
+                report.expect(f"device {device}: STS results of a frame without STS", (0, 0),
+                              (result["fp_sts_index"], result["trust"]), cycle)
                 continue
             taps = result["taps"]
             if sorted(taps) != list(range(fp.STS_TAPS)):
                 report.expect(f"device {device}: STS taps read before fp_done", fp.STS_TAPS,
                               len(taps), cycle)
                 continue
-            chain = result["chain"]
-            taps_i = [taps[t][2 * chain] for t in range(fp.STS_TAPS)]
-            taps_q = [taps[t][2 * chain + 1] for t in range(fp.STS_TAPS)]
-            search = fp.sts_first_path(taps_i, taps_q, result["peak_tap"], result["offset"],
-                                       result["fp_noise"], result["fp_peak"], result["span"] // 16)
-            verdict = fp.sts_agreement(search, result["fp_index"], result["res_mean"],
-                                       result["res_sts"], result["margin"], result["pnr"])
+            cirs = [([taps[t][2 * chain] for t in range(fp.STS_TAPS)],
+                     [taps[t][2 * chain + 1] for t in range(fp.STS_TAPS)]) for chain in range(2)]
+            search = fp.sts_first_path(cirs, result["peak_tap"], result["offset"],
+                                       result["fp_noise"], result["fp_peak"], result["span_sts"],
+                                       result["scale"])
+            trusted, side = fp.sts_trusted(search, result["pnr"])
             figures = (f"peak {search['peak']} at {search['peak_at']}, noise {search['noise']}, "
-                       f"S_side {verdict['side']}, d {verdict['d']}")
+                       f"edge {search['edge']}, S_side {side}, span {result['span_sts']}")
             report.expect(f"device {device}: fp_sts_index ({figures})", search["fp_sts_index"],
                           result["fp_sts_index"], cycle)
-            report.expect(f"device {device}: fp_sts_valid and fp_attack ({figures})",
-                          (int(verdict["agrees"]), int(not verdict["agrees"])),
-                          (result["valid"], result["attack"]), cycle)
+            report.expect(f"device {device}: fp_sts_trust ({figures})", int(trusted),
+                          result["trust"], cycle)
             checked += 1
     return checked
 
@@ -309,8 +311,9 @@ def check_drift_term(trace, record, report, symbol):
     the RMARKER follow from ACC_COUNT, the SFD table and PEAK_TAP, so a frame
     whose skipped symbols are more than the SFD symbols frozen after the
     preamble end, which means a gap in the window, is left out; the rate comes
-    from CFO_PPM, which the
-    fit gives. One unit covers the rounding and a cycle of window placement.
+    from CFO_PPM, which the fit gives. With the frame's traced fp_index the
+    single rounding is modelled and one unit covers a cycle of window
+    placement. Without it the term at 1/1024 sample is divided by 8.
     Slip times are not in the record. The slips are centred on the residual
     range of the template's first symbols, so over an accumulation of at most
     TEMPLATE_SYMBOLS symbols below 35 ppm the drift stays under the sample that
@@ -338,15 +341,26 @@ def check_drift_term(trace, record, report, symbol):
     sets = cfo.DriftSets(cycles[0], {})
     for cycle, weight in zip(cycles, weights):
         sets.accumulate(cycle, weight)
-    expected, _ = sets.terms(int(record["cfo_ppm"]), rmarker)
+    drift, _ = sets.terms(int(record["cfo_ppm"]), rmarker)
     seen = int(record["residual"])
+    peak_tap = int(record["peak_tap"])
+    traced = record.get("fp")
+
     # a REPEAT (positive count) after the window and before the RMARKER takes a sample
-    step = -ranging.UNITS_PER_SAMPLE if slips > 0 else ranging.UNITS_PER_SAMPLE
-    candidates = [expected + step * k for k in range(abs(slips) + 1)]
+    step = -seq.INDEX_UNITS_PER_TAP if slips > 0 else seq.INDEX_UNITS_PER_TAP
+    candidates = []
+    for term in (drift + step * k for k in range(abs(slips) + 1)):
+        if traced is None:
+            candidates.append(term / 8)
+        else:
+            index = traced["fp_index"]
+            candidates.append(seq.round_to_unit(seq.arrival_offset(index, term, peak_tap))
+                              - seq.index_register(index) + ranging.UNITS_PER_SAMPLE * peak_tap)
     nearest = min(candidates, key=lambda value: abs(value - seen))
+    where = "single rounding of the traced fp_index" if traced else "1/1024 sample over 8"
     report.within(f"{label}: RX_TS drift term against CFO_PPM over the accumulation "
                   f"({sum(weights)} weighted cycles, RMARKER {rmarker - cycles[0]} cycles after "
-                  f"the first, {slips} slips in the frame)", nearest, seen, 1)
+                  f"the first, {slips} slips in the frame, {where})", nearest, seen, 1)
     return True
 
 
@@ -386,55 +400,26 @@ def missing_taps(trace, label):
     return None
 
 
-def expected_span(record, symbol, skipped=True):
-    """Residual span of the preamble CIR in 1/128 sample, from the true offset.
-
-    The span is not readable. Without a slip it is the drift over the
-    accumulation, which includes the symbols skipped while it was frozen. Once
-    the drift reaches a sample, the slips keep the residual within one sample
-    plus the drift of one cycle.
-    """
-    rate = abs(float(record.get("ppm", 0.0))) * 1e-6
-    symbols = int(record["acc"]) + (int(record.get("skipped", 0)) if skipped else 0)
-    drift = rate * symbols * symbol * 128
-    return drift if drift < 128 else 128 + rate * 8 * 128
-
-
-def span_bins(record, symbol):
-    """Span bins that the residual span of the frame can fall in.
-
-    Skipped symbols widen the span only when the freeze lies inside the
-    accumulation, and symbols frozen after its last one do not, so every bin
-    between the two bounds is a candidate.
-    """
-    low = expected_span(record, symbol, skipped=False)
-    high = expected_span(record, symbol)
-    return [b for b in range(fp.TABLE_BINS) if low - 24 <= 16 * b + 8 <= high + 24]
-
-
 def model_first_path(trace, record, symbol):
-    """Bit-exact first path over the candidate span bins; (result, bin) of a match or the first.
+    """Bit-exact first path of a frame from both chains' CIRs and its traced fp_done.
 
-    Both chains must be read back, so the caller checks missing_taps first. The
-    span is not readable, so a bin matches when FP_INDEX, PDOA and FP_AMP all
-    agree with it. FP_INDEX alone is not enough, because two bins can give the
-    same referred index with PDoA interpolated at different fractions.
+    Both chains must be read back, so the caller checks missing_taps first.
+    The span and the carrier setting come from the frame's SF line. Returns
+    (result, span, scale, cirs), or None when fp_done was not traced.
     """
     label = record["label"]
+    traced = record.get("fp")
+    if traced is None:
+        return None
     chain = int(trace["config"]["chain"])
     cirs = [cir_taps(trace, label, c, symbol) for c in range(2)]
     if any(c is None for c in cirs):
         raise ValueError(f"{label}: CIR of a chain missing for the first-path model")
     fp_noise = int(trace["config"].get("fp_noise", FP_NOISE))
     fp_peak = int(trace["config"].get("fp_peak", FP_PEAK))
-    peak_tap = int(record["peak_tap"])
-    bins = span_bins(record, symbol) or [0]
-    results = [(fp.first_path(cirs, chain, peak_tap, fp_noise, fp_peak, b), b) for b in bins]
-    seen = (int(record["fp_index"]), int(record["pdoa"]), int(record["fp_amp"]))
-    for result, span_bin in results:
-        if (result["fp_index"], result["pdoa"], result["fp_amp"]) == seen:
-            return result, span_bin, cirs
-    return results[0][0], results[0][1], cirs
+    result = fp.first_path(cirs, chain, int(record["peak_tap"]), fp_noise, fp_peak,
+                           traced["span"], traced["scale"])
+    return result, traced["span"], traced["scale"], cirs
 
 
 def check_cir(trace, record, report, symbol, code_len):
@@ -449,12 +434,20 @@ def check_cir(trace, record, report, symbol, code_len):
         report.expect(f"{label}: read-back of both chains for the two-chain first path",
                       "complete", missing)
         return False
-    result, span_bin, cirs = model_first_path(trace, record, symbol)
+    model = model_first_path(trace, record, symbol)
+    if model is None:
+        report.expect(f"{label}: fp_done of the frame traced (SF line, +fptrace or +dump)",
+                      "traced", "missing")
+        return False
+    result, span, _, cirs = model
+    traced = record["fp"]
     taps_i, taps_q = cirs[chain]
 
     # bit-exact first path, refinement and PDoA on the published CIRs
-    report.expect(f"{label}: FP_INDEX from the published CIR (span bin {span_bin})",
-                  result["fp_index"], int(record["fp_index"]))
+    report.expect(f"{label}: fp_index from the published CIR (span {span})",
+                  result["fp_index"], traced["fp_index"], traced["cycle"])
+    report.expect(f"{label}: FP_INDEX register from the wide index",
+                  seq.index_register(traced["fp_index"]), int(record["fp_index"]))
     report.expect(f"{label}: FP_AMP from the published CIR", result["fp_amp"],
                   int(record["fp_amp"]))
     report.expect(f"{label}: PEAK_AMP from the published CIR", result["peak"],

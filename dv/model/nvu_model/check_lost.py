@@ -163,7 +163,10 @@ def sfd_symbols(head, devices, stages, run):
             continue
         if tracker is None:
             tracker = sfd.Tracker(replay.table, replay.count, replay.config,
-                                  previous or [0j] * check_sfd.WINDOW_TAPS)
+                                  previous or [0j] * check_sfd.WINDOW_TAPS, det=replay.det,
+                                  symbol=replay.symbol)
+            if previous is None:
+                tracker.taps = 0
         projection = tracker.project(taps)
         energy = tracker.energy
         outcome = tracker.step(taps)

@@ -105,14 +105,18 @@ def agreement(trace, received, record):
     if check_e2e.missing_taps(trace, received["label"]) is not None:
         record["exact_ok"] = 0.0
         return
-    result, _, cirs = check_e2e.model_first_path(trace, received, symbol)
-    record["exact_ok"] = float(seq.index_register(result["fp_index"]) == int(received["fp_index"])
+    model = check_e2e.model_first_path(trace, received, symbol)
+    if model is None:
+        record["exact_ok"] = 0.0
+        return
+    result, span, scale, cirs = model
+    record["exact_ok"] = float(result["fp_index"] == received["fp"]["fp_index"]
+                               and seq.index_register(result["fp_index"]) == int(received["fp_index"])
                                and result["pdoa"] == int(received["pdoa"]))
     if result.get("lobe") is None:
         return
-    span = check_e2e.expected_span(received, symbol)
     lobe_tap = int(received["peak_tap"]) - fp.WINDOW_PRE + result["lobe"]
-    position, _ = fp.refine_float(cirs, lobe_tap, span)
+    position, _ = fp.refine_float(cirs, lobe_tap, span, carrier=fp.carrier_ratio(scale))
     record["float_ok"] = float(abs(int(received["fp_index"]) - 128 * position) <= FLOAT_LSB)
 
 
