@@ -262,12 +262,12 @@ def check_run(device_index, device, run, report):
                 break
             if restart is not None:
                 # a window whose capture has started by the re-centre is dropped, unless its
-                # projection has already left
+                # projection has left by the re-centre cycle
                 capture = replay.cycle_of((start >> 3) + 1)
                 if capture is None or capture > restart["cycle"]:
                     restart["next"] = (start, applied)
                     break
-                if end + PROJ_CYC < restart["cycle"]:
+                if end + PROJ_CYC <= restart["cycle"]:
                     expected.append((end + PROJ_CYC, 1, *shifted(tracker.project(taps)), index,
                                      "window before the re-centre"))
                 continue

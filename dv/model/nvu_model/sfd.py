@@ -21,16 +21,18 @@ EXAMPLE_SFD16 = 0xD3C5C74F
 TARGET_SFD_CFG = 0x60000040
 
 # detection check and confirm guard, unsigned Q.8 where not stated
-DET_FACTOR_DEFAULT = 64
+DET_FACTOR_DEFAULT = 96
 DET_SYMS_DEFAULT = 6
 DET_SYMS_MAX = 64
+SECOND_LOOK_MAX = 32
 DET_SCALE = 248
 RECENTRE_MAX = 1
-CONF_FRAC = 96
+CONF_FRAC = 32
 ALIGN_GAP = 512
 CENTRE_TAP = 16
 VERDICT_CYC = 16
 DECISION_CYC = 8
+MODE_CYC = 3
 
 
 def config_fields(word):
@@ -69,6 +71,15 @@ def power(value):
     return value.real * value.real + value.imag * value.imag
 
 
+def second_look_count(symbols, symbol):
+    """Template count at the second look: the first window whose update mode is chosen
+    VERDICT_CYC or more cycles after the end of the first-look window, and n at least 2D."""
+    later = 1
+    while symbol is not None and later * symbol // 8 + MODE_CYC < VERDICT_CYC:
+        later += 1
+    return max(2 * symbols, symbols + later)
+
+
 def check_template(template, energy, factor, spread):
     """Verdict of the detection check on T and E after the check window.
 
@@ -78,7 +89,7 @@ def check_template(template, energy, factor, spread):
     powers = [power(t) for t in template]
     top = max(powers)
     peak = powers.index(top)
-    if DET_SCALE * top < factor * (energy - top):
+    if top == 0 or DET_SCALE * top < factor * (energy - top):
         return "abandon", peak
     if abs(peak - CENTRE_TAP) <= spread:
         return "pass", peak
@@ -135,11 +146,11 @@ def last_nonzero(elements):
 
 
 def confirm_guard(element, value, preamble, energy, sums):
-    """The four soft confirm tests: s_h y_h and the preamble symbol before the SFD against
-    the energy, and Y_c against Y_(c-1) and Y_(c+1)."""
+    """The four soft confirm tests: s_h y_h against the energy, the sign of the preamble
+    symbol before the SFD, and Y_c against Y_(c-1) and Y_(c+1)."""
     before, at, after = sums
     return (256 * element * value >= CONF_FRAC * energy
-            and 256 * preamble >= CONF_FRAC * energy
+            and preamble > 0
             and 256 * (at - before) >= ALIGN_GAP * energy
             and 256 * (at - after) >= ALIGN_GAP * energy)
 
@@ -205,6 +216,10 @@ class Tracker:
         self.untested = untested_after_check(symbol)
         self.recentres = recentres
         self.check = None
+        self.looks = []
+        self.look_at = self.check_symbols
+        self.second_look = second_look_count(self.check_symbols, symbol)
+        self.silent_first = False
         self.tested_from = None
         self.energies = []
         self.count = count
@@ -230,6 +245,8 @@ class Tracker:
         if c < self.count - 2 or self.first_end is None:
             return False
         first = c - self.count + 2
+        if self.silent_first and first < 1:
+            return False
         elements = self.elements[:-1]
         if self.soft:
             return first >= 2 and soft_match(self.values[first:c + 1], elements, self.soft,
@@ -279,6 +296,7 @@ class Tracker:
 
         # template update chosen by the state of the previous decision
         if u == 0:
+            self.silent_first = n == 0
             self.template = list(window)
             self.diff = False
             self.taps = 1
@@ -288,10 +306,17 @@ class Tracker:
             self.energy = energy + 2 * projection_re + sum(power(v) for v in window)
             self.taps = n + 1
 
-        # detection check on the window that brings the count to SYMS
-        if self.check is None and self.taps == self.check_symbols:
+        # detection check on the window that brings the count to SYMS, and a second look
+        # on the one that brings it to 2 SYMS when no path was found
+        if self.check is None and self.taps == self.look_at:
             verdict, peak = check_template(self.template, self.energy, self.factor,
                                            self.spread if self.spread is not None else 2)
+            self.looks.append((u, verdict, peak))
+            if verdict == "abandon" and len(self.looks) == 1 \
+                    and self.check_symbols <= SECOND_LOOK_MAX:
+                self.look_at = self.second_look
+                self.events.append((u, "second look"))
+                return None
             if verdict == "restart" and self.recentres >= RECENTRE_MAX:
                 verdict = "abandon"
             self.check = (verdict, peak, u)

@@ -132,12 +132,12 @@ for table, count in TABLES:
         expect(f"table {table:08x} SFD_CFG {config:08x}: wrong last symbol cancels",
                outcome == ("cancel", 40), f"{outcome}, events {tracker.events}")
 
-# The soft rule confirms a last symbol from 0.375 of the template energy on
+# The soft rule confirms a last symbol from 0.125 of the template energy on
 table, count = sfd.EXAMPLE_SFD8, 8
-outcome, _ = integer_frame(table, count, sfd.TARGET_SFD_CFG, last_gain=0.4)
-expect("last symbol at 0.4, soft rule", outcome == ("confirm", 40), f"{outcome}")
-outcome, _ = integer_frame(table, count, sfd.TARGET_SFD_CFG, last_gain=0.35)
-expect("last symbol at 0.35, soft rule", outcome == ("cancel", 40), f"{outcome}")
+outcome, _ = integer_frame(table, count, sfd.TARGET_SFD_CFG, last_gain=0.15)
+expect("last symbol at 0.15, soft rule", outcome == ("confirm", 40), f"{outcome}")
+outcome, _ = integer_frame(table, count, sfd.TARGET_SFD_CFG, last_gain=0.1)
+expect("last symbol at 0.1, soft rule", outcome == ("cancel", 40), f"{outcome}")
 outcome, _ = integer_frame(table, count, HARD_ERRS2, last_gain=0.2)
 expect("weak last symbol, mismatch rule", outcome == ("cancel", 40), f"{outcome}")
 
@@ -184,13 +184,15 @@ tracker = sfd.Tracker(sfd.EXAMPLE_SFD8, 8, sfd.TARGET_SFD_CFG, [1 + 0j] * 32)
 energy = 1 << 20
 values = [0] * 10 + [energy * e for e in sfd.table_elements(sfd.EXAMPLE_SFD8, 8)]
 sums = [sfd.soft_sum(values[c - 6:c + 1], tracker.elements[:-1]) for c in (15, 16, 17)]
-third = 3 * energy // 8
-expect("guard at exactly 0.375 of the energy",
-       sfd.confirm_guard(-1, -third, third, energy, sums), f"{sums}")
-expect("guard one below 0.375 of the energy",
-       not sfd.confirm_guard(-1, -third + 1, energy, energy, sums), f"{sums}")
-expect("guard with the preamble symbol one below 0.375 of the energy",
-       not sfd.confirm_guard(-1, -energy, third - 1, energy, sums), f"{sums}")
+eighth = energy // 8
+expect("guard at exactly 0.125 of the energy",
+       sfd.confirm_guard(-1, -eighth, 1, energy, sums), f"{sums}")
+expect("guard one below 0.125 of the energy",
+       not sfd.confirm_guard(-1, -eighth + 1, energy, energy, sums), f"{sums}")
+expect("guard with the preamble symbol at 0",
+       not sfd.confirm_guard(-1, -energy, 0, energy, sums), f"{sums}")
+expect("guard with the preamble symbol below 0",
+       not sfd.confirm_guard(-1, -energy, -energy, energy, sums), f"{sums}")
 expect("guard with a gap of exactly 2 E",
        sfd.confirm_guard(1, energy, energy, energy,
                          (sums[1] - 2 * energy, sums[1], sums[1] - 2 * energy)), f"{sums}")
@@ -233,13 +235,16 @@ expect("table of zeros", sfd.table_faults([0] * 8, 96) == ["no nonzero element"]
 # ----------------------------------------------------------------------------
 # Detection check
 # ----------------------------------------------------------------------------
-expect("DET_CFG defaults", sfd.det_fields(0) == (64, 6), f"{sfd.det_fields(0)}")
+expect("DET_CFG defaults", sfd.det_fields(0) == (96, 6), f"{sfd.det_fields(0)}")
 expect("DET_CFG fields", sfd.det_fields(0x0000_0C90) == (0x90, 12), f"{sfd.det_fields(0xC90)}")
 expect("DET_CFG SYMS limited to 64", sfd.det_fields(0x0000_FF01) == (1, 64),
        f"{sfd.det_fields(0xFF01)}")
 expect("windows untested after the check", [sfd.untested_after_check(n)
                                              for n in (62, 124, 254, 508)] == [1, 0, 0, 0],
        f"{[sfd.untested_after_check(n) for n in (62, 124, 254, 508)]}")
+looks = [sfd.second_look_count(d, n) for d, n in ((1, 62), (1, 124), (2, 62), (6, 62), (6, 254),
+                                                   (32, 508), (4, None))]
+expect("template count at the second look", looks == [3, 2, 4, 12, 12, 64, 8], f"{looks}")
 
 # 248 M >= F (E - M): a peak of 31 against 31 others of 1 at F = 248 is exactly on the line
 flat = [1 + 0j] * 32
@@ -279,11 +284,39 @@ expect("second off-centre path abandons", outcome == ("abandon", 10), f"{outcome
 tracker = sfd.Tracker(sfd.EXAMPLE_SFD8, 8, sfd.TARGET_SFD_CFG, [0j] * 32, det=0x0000_0400,
                       symbol=124)
 generator = random.Random("det-noise")
-for u in range(4):
+for u in range(8):
     outcome = tracker.step([complex(generator.randint(-9, 9), generator.randint(-9, 9))
                             for _ in range(32)])
-expect("noise template abandons at FACTOR 8", outcome is not None and outcome[0] in
-       ("abandon", "restart"), f"{outcome}")
+    if outcome is not None:
+        break
+expect("noise template finds no centred path in two looks", outcome is not None
+       and outcome[0] in ("abandon", "restart"), f"{outcome}, looks {tracker.looks}")
+
+# an empty template has no path, and the second look comes at 2 SYMS, or 3 at N = 62 and SYMS 1
+zero = [0j] * 32
+for det, symbol, looked in ((0x0000_0400, 124, [3, 7]), (0x0000_0100, 62, [0, 2]),
+                            (0x0000_0100, 254, [0, 1]), (0x0000_2100, 124, [32])):
+    tracker = sfd.Tracker(sfd.EXAMPLE_SFD8, 8, sfd.TARGET_SFD_CFG, zero, det=det, symbol=symbol)
+    for u in range(80):
+        outcome = tracker.step(list(zero))
+        if outcome is not None:
+            break
+    expect(f"empty template, DET_CFG {det:08x}, N = {symbol}: abandoned after the looks",
+           outcome == ("abandon", 0) and [look[0] for look in tracker.looks] == looked
+           and tracker.check[2] == looked[-1], f"{outcome}, looks {tracker.looks}")
+
+# a template that grows a path between the looks passes on the second one
+for symbol, windows, verdict in ((124, 4, ("pass", 16, 7)), (62, 4, ("pass", 16, 7)),
+                                 (124, 3, ("pass", 16, 7))):
+    tracker = sfd.Tracker(sfd.EXAMPLE_SFD8, 8, sfd.TARGET_SFD_CFG, zero, det=0x0000_0400,
+                          symbol=symbol)
+    gains = [0] * (8 - windows) + [1] * windows
+    for u, gain in enumerate(gains):
+        outcome = tracker.step([complex(gain * v, 0) for v in shape])
+    expect(f"second look, N = {symbol}, path in the last {windows} windows",
+           outcome is None and tracker.check == verdict and len(tracker.looks) == 2
+           and tracker.tested_from == 8 + sfd.untested_after_check(symbol),
+           f"{outcome}, looks {tracker.looks}, check {tracker.check}")
 
 # no preamble end or commit is tested before the check has passed
 outcome, tracker = integer_frame(sfd.EXAMPLE_SFD8, 8, sfd.TARGET_SFD_CFG, preamble=3)
