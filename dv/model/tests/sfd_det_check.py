@@ -12,6 +12,8 @@ bench's CFAR factor of 0x1A unless --cfar gives one for a symbol length (ACQ_CFG
 chain on noise alone with the detection forced on a random slot. For each template length the
 script prints the strongest tap against the template energy and against the taps away from it,
 over the genuine detections and over the noise detections, and where the strongest tap lies.
+The verdict table takes the second look at 2 SYMS (3 at N = 62 with SYMS 1) after a first look
+without a path, and marks the defaults of DET_CFG.
 """
 
 import math
@@ -277,11 +279,24 @@ def check_terms(templates):
     return top, peak, power.sum(axis=-1)
 
 
-def verdicts(top, peak, energy, factor, spread):
-    """Pass, re-centre (or abandon after one) and no-path counts of one FACTOR."""
-    path = 248 * top >= factor * (energy - top)
-    centred = np.abs(peak - 16) <= spread
-    return int(np.sum(path & centred)), int(np.sum(path & ~centred)), int(np.sum(~path))
+def looks(terms, symbols, symbol, factor, spread):
+    """Path and centred flags at the first look and at the second one."""
+    flags = []
+    for n in (symbols, sfd.second_look_count(symbols, symbol)):
+        top, peak, energy = (term[:, n - 1] for term in terms)
+        path = (top > 0) & (248 * top >= factor * (energy - top))
+        flags.append((path, np.abs(peak - 16) <= spread))
+    return flags
+
+
+def verdicts(terms, symbols, symbol, factor, spread):
+    """Counts of pass and re-centre (or abandon after one) at the first look, the same at the
+    second look, and abandon for no path at both."""
+    (path, centred), (again, centred_again) = looks(terms, symbols, symbol, factor, spread)
+    second = ~path & again
+    return tuple(int(np.sum(flags)) for flags in (path & centred, path & ~centred,
+                                                  second & centred_again, second & ~centred_again,
+                                                  ~path & ~again))
 
 
 def quantiles(values, points):
@@ -317,14 +332,18 @@ def report(symbol, genuine, false_detections, noise):
         print(f"  {n:4d}  {g[0]:11.2f}  {g[1]:6.2f}  {g[2]:6.2f}  {g[3]:6.2f}  "
               f"{peak.min():3d} {peak.max():3d}  {b[0]:9.2f}  {b[1]:6.2f}  {b[2]:6.2f}  "
               f"{b[3]:6.2f}")
-    print(f"  {'SYMS':>4}  {'FACTOR':>6}  {'genuine pass':>12}  {'re-centre':>9}  {'no path':>7}  "
-          f"{'noise path':>10}")
+    print("  verdicts (pass, re-centre) at the first look and at the second, then no path at both")
+    print(f"  {'SYMS':>4}  {'FACTOR':>6}  {'genuine':>17}  {'second look':>11}  {'abandon':>7}  "
+          f"{'noise':>12}  {'second look':>11}")
+    defaults = sfd.det_fields(0)
     for n in CHECK_SYMS:
         for factor in FACTORS:
-            passed, moved, lost = verdicts(*(term[:, n - 1] for term in real), factor, spread)
-            found = sum(verdicts(*(term[:, n - 1] for term in empty), factor, spread)[:2])
-            print(f"  {n:4d}  {factor:6d}  {passed:5d}/{len(genuine):<6d}  {moved:9d}  {lost:7d}  "
-                  f"{found:5d}/{len(noise)}")
+            good = verdicts(real, n, symbol, factor, spread)
+            bad = verdicts(empty, n, symbol, factor, spread)
+            mark = "  default" if (factor, n) == defaults else ""
+            print(f"  {n:4d}  {factor:6d}  {good[0]:5d} {good[1]:4d} /{len(genuine):<5d}  "
+                  f"{good[2]:5d} {good[3]:5d}  {good[4]:7d}  {bad[0]:3d} {bad[1]:3d} /{len(noise):<5d}"
+                  f"  {bad[2]:5d} {bad[3]:5d}{mark}")
 
 
 def run_mode(symbol, frames, seed_name, cfar=ACQ_CFAR):
