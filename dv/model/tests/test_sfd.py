@@ -235,7 +235,7 @@ expect("table of zeros", sfd.table_faults([0] * 8, 96) == ["no nonzero element"]
 # ----------------------------------------------------------------------------
 # Detection check
 # ----------------------------------------------------------------------------
-expect("DET_CFG defaults", sfd.det_fields(0) == (96, 6), f"{sfd.det_fields(0)}")
+expect("DET_CFG defaults", sfd.det_fields(0) == (104, 7), f"{sfd.det_fields(0)}")
 expect("DET_CFG fields", sfd.det_fields(0x0000_0C90) == (0x90, 12), f"{sfd.det_fields(0xC90)}")
 expect("DET_CFG SYMS limited to 64", sfd.det_fields(0x0000_FF01) == (1, 64),
        f"{sfd.det_fields(0xFF01)}")
