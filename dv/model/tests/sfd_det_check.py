@@ -342,8 +342,8 @@ def report(symbol, genuine, false_detections, noise):
             bad = verdicts(empty, n, symbol, factor, spread)
             mark = "  default" if (factor, n) == defaults else ""
             print(f"  {n:4d}  {factor:6d}  {good[0]:5d} {good[1]:4d} /{len(genuine):<5d}  "
-                  f"{good[2]:5d} {good[3]:5d}  {good[4]:7d}  {bad[0]:3d} {bad[1]:3d} /{len(noise):<5d}"
-                  f"  {bad[2]:5d} {bad[3]:5d}{mark}")
+                  f"{good[2]:5d} {good[3]:5d}  {good[4]:7d}  {bad[0]:3d} {bad[1]:3d} "
+                  f"/{len(noise):<5d}  {bad[2]:5d} {bad[3]:5d}{mark}")
 
 
 def run_mode(symbol, frames, seed_name, cfar=ACQ_CFAR):

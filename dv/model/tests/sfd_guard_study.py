@@ -20,7 +20,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from nvu_model import sfd  # noqa: E402
 
-FRACTIONS = (64, 96, 128)
+FRACTIONS = (32, 64, 96)
 TURNED_AFTER = 12
 SFD_AT = 40
 
