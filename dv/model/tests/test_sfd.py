@@ -74,6 +74,9 @@ expect("soft test on template projections", tracker.matches(8, 1000), "no commit
 tracker.soft = 0
 tracker.decisions = [s for s in sfd.table_elements(sfd.EXAMPLE_SFD8, 8)[:7]]
 expect("mismatch test counts the FIRST window", tracker.matches(6, 1000), "no commit")
+tracker.silent_first = True
+expect("mismatch test without a decision on a FIRST window of n = 0", not tracker.matches(6, 1000),
+       "commit")
 
 # ----------------------------------------------------------------------------
 # DIFF projections over taps 12 to 19 only
