@@ -301,3 +301,86 @@ its row says so.
        of arrival within +-60 degrees, truth at antenna 0) meets the first-path figures. The
        referral holds for a carrier of 13 times the sample rate only (NVU-1 First-Path Unit
        Specification, section 4.2).
+   * - RR-1
+     - high
+     - A noise detection just before the real preamble gives the right coarse word from the real
+       path, but the template builds the path up to 16 taps from the window centre. A check that
+       only asks whether a path shows passes, and the CIR start, noise floor and first-path window
+       are placed from the false peak, so a weak first path can be missed and a late timestamp
+       reported as good.
+     - The detection check of ``nvu_sfd`` (NVU-1 SFD Unit Specification, sections 5.4 to 5.6)
+       compares the template's strongest tap with the noise of the other taps (DET_CFG.FACTOR,
+       default 13.0) after DET_CFG.SYMS symbols (default 7), and looks once more at twice that
+       before it abandons. A path within one code slot of the window centre passes, a path
+       elsewhere re-centres the frame through ``sfd_restart`` (coarse timing from the template
+       peak, NCO word kept, template, CIR, slips, residuals and fit restarted), and no path
+       abandons it. DET_STAT counts re-centres and abandons.
+     - ``e2e_decoy_n62`` and ``e2e_decoy_n508`` (a false detection on three rounds of the code
+       ending 1 to 16 slots before the real preamble, every frame received within one sample of
+       the truth or failed) pass. The model study ``sfd_det_check.py`` passes every genuine
+       detection of 2,000 frames per symbol length at 30 dB PNR at the defaults, with 0.70 dB
+       margin, and finds a path in 7 of 8,000 forced noise detections.
+   * - RR-2
+     - high
+     - A false detection two symbols before the preamble timeout: the check runs past the
+       timeout. Tested only while hunting, the timeout leaves the receiver hunting for ever after
+       the abandon; tested in every state, it kills a genuine detection just before it. An abort
+       one cycle before a resume leaves ``nvu_acq`` hunting while ``nvu_seq`` is idle.
+     - The abandon is a request to ``nvu_seq``, which alone returns the units to the search, with
+       the priority abort, timeout, abandon. The timeout's expiry is latched in every state,
+       ignored while the check is pending, cleared by a passed check, and fails the reception at
+       once if latched when the check fails (NVU-1 Frame Sequencer Specification).
+     - ``e2e_decoy_pto_n124`` (timeout expiring from four symbols before to six after a false
+       detection with nothing after it), ``e2e_pto_next_n124`` (no preamble, then a received
+       frame) and ``e2e_abort_sweep_n62`` (a host abort in each of the 480 cycles after the
+       DETECT interrupt of a false detection) pass. The proofs ``seq_abort`` (unbounded, with the
+       abandon) and ``seq_pto`` (unbounded, PTO below 8) pass. The sweep does not observe the
+       abandon cycle itself, so that it covers every cycle of the abandon is not shown.
+   * - RR-3
+     - high
+     - The soft confirm on the last SFD element: a table ending in 0 never confirms, a table
+       ending in two equal elements confirms a commit one symbol early, and a fixed fraction of
+       the template energy fails genuine frames.
+     - The confirm rests on the last nonzero element, s_h y_h of at least 0.125 of the commit
+       energy, the preamble symbol before the SFD projecting at least 0.25 of it, and the soft
+       correlation at the commit at least two symbol energies above the alignments one symbol
+       early and late (NVU-1 SFD Unit Specification, section 7.2). The preamble-symbol test is
+       an addition to the architecture: without it 102 of 2,000 model frames turned against the
+       template confirmed three symbols early, and with a sign test only the stored N = 124 case
+       still confirmed three symbols late. The table rules are in section 7.4.
+     - ``sfd_inverted_commit`` (stored cases), ``e2e_sfd_guard_zero_n62``, ``_n124``,
+       ``e2e_sfd_guard_pair_n62``, ``_n124`` (tables ending in 0 and in two equal elements,
+       commits pushed one symbol early and late), ``e2e_sfd_halfturn_n62``, ``_n124`` (loop half
+       a turn off), the model tests of ``test_sfd.py`` and the assertion ``a_confirm_guard``.
+   * - RR-4
+     - high
+     - Rake weights renewed once per block: at 6.8 Mb/s and +40 ppm the path drifts almost a
+       sample over an RS block, the live residual alone leaves the template's own mean residual
+       as a standing loss, and a slip during a weight computation applies the weights one finger
+       off.
+     - ``nvu_dem`` renews the finger weights from the template interpolated at
+       ``cfo_res_live - cfo_res_tpl`` whenever that has moved by 1/8 sample, forms each renewal
+       for the slip counts q - 1, q and q + 1, and applies the set whose tag matches the count of
+       the symbol (NVU-1 Demodulator Specification, section 4).
+     - ``dec_renew`` (every renewal and weight against the bench's own implementation), the
+       ``data_*`` tests, ``e2e_payload_n124`` in ``make target``, and the implementation-loss
+       study ``dem_impl_loss.py``: 0.72 dB from the float rake at N = 124 and 2.66 dB at N = 254
+       at 10 % PHR failures, against the 1 dB asked (section 6 of the README).
+   * - RR-5
+     - high
+     - The STS CIR lies later in the frame than the preamble CIR, so its path sits at another
+       mean residual (0.25 sample apart at +10 ppm, N = 254, one segment). With one residual per
+       frame the STS timestamp is 500 to 610 ps off and the agreement sees 15 to 18 cm on an
+       honest frame.
+     - ``nvu_cfo`` keeps a weighted mean residual and a smear width for each accumulation, the
+       STS first path is refined with the STS width from both chains and referred to antenna 0
+       like the preamble's, STS_TS takes its own drift term, and ``nvu_seq`` compares the two
+       drift-corrected, referred arrival times against STS_CFG.MARGIN (NVU-1 Ranging Results
+       Specification, section 5).
+     - ``sts_truth_s1_n254``, ``_s2_n124``, ``_s4_n508`` (STS_TS and RX_TS within one sample of
+       the truth at +40, -40 and 0 ppm), ``sts_angle_c13`` and ``sts_angle_c16`` (+-40 ppm,
+       +-60 degrees, MARGIN 8, STS_VALID and no ATTACK), ``sts_forged``, ``sts_forged_p124``,
+       ``sts_early_preamble`` and the model tests ``test_cfo`` (the STS drift at +10 ppm, N = 254)
+       and ``test_sts_trust`` (no genuine failure in 3,000 frames per segment count). A slip
+       inside the STS splits the STS smear, which moves the noise-free STS_TS by up to 51 ps
+       (``sts_smear_sweep.py``, section 6 of the README).
