@@ -1217,7 +1217,7 @@ def main(folder, exact=False, pairs=False, coarse=False, sfd_word=False, attack=
         print(f"drift term checked in {drift_checked} of {len(trace['rx'])} frames")
     sts_checked = check_sts_first_path(trace, report)
     if sts_checked:
-        print(f"STS first path and agreement of {sts_checked} frames against the bit-exact model")
+        print(f"STS first path and trust of {sts_checked} frames against the bit-exact model")
     # the ADC samples belong to the first frame unless the trace names another
     sampled = next((record for record in trace["rx"]
                     if record["label"] == trace.get("adc_label")), trace["rx"][0])
