@@ -36,7 +36,8 @@ def load(folder):
     trace = {"head": {}, "code": 0, "links": {}, "paths": {}, "config": None, "rx": [],
              "adc": {}, "cir": {}, "twr": None, "irq": {}, "rxcfg": None, "commands": {},
              "cir_commands": {}, "cir_reads": {}, "end": False, "frames": {}, "verdicts": {},
-             "projections": {}, "sts_taps": {}, "sts_results": {}, "fp_pending": {}}
+             "projections": {}, "sts_taps": {}, "sts_results": {}, "fp_pending": {},
+             "fp_of_label": {}, "fp_last": None}
     with open(os.path.join(folder, "e2e_trace.txt")) as handle:
         for line in handle:
             line = line.rstrip("\n")
@@ -69,8 +70,10 @@ def load(folder):
                 label, _, rest = line[4:].partition(" device ")
                 fields = parse_fields("device " + rest)
                 fields["label"] = label
-                # the fp_done of a frame is traced before its record
-                fields["fp"] = trace["fp_pending"].pop(int(fields["device"]), None)
+                # the fp_done of a frame is traced before its read-back and its record
+                fields["fp"] = trace["fp_of_label"].pop(label, None)
+                if fields["fp"] is None:
+                    fields["fp"] = trace["fp_pending"].pop(int(fields["device"]), None)
                 trace["rx"].append(fields)
             elif line.startswith("#twr "):
                 trace["twr"] = parse_fields(line[5:])
@@ -80,6 +83,8 @@ def load(folder):
                 words = line.split()
                 fields = parse_fields(" ".join(words[2:]))
                 trace["cir_reads"][words[1]] = (int(fields["first"]), int(fields["taps"]))
+                if trace["fp_last"] in trace["fp_pending"]:
+                    trace["fp_of_label"][words[1]] = trace["fp_pending"].pop(trace["fp_last"])
             elif line.startswith("#adcframe "):
                 trace["adc_label"] = line.split()[1]
             elif line.startswith("#irq "):
@@ -110,6 +115,7 @@ def load(folder):
                 fields["taps"] = trace["sts_taps"].pop(values[0], {})
                 trace["sts_results"].setdefault(values[0], []).append(fields)
                 trace["fp_pending"][values[0]] = fields
+                trace["fp_last"] = values[0]
             elif line.startswith("K "):
                 values = tuple(int(v) for v in line.split()[1:])
                 trace["cir_commands"].setdefault(values[0], set()).add(values[1:])

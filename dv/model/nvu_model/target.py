@@ -110,8 +110,9 @@ def agreement(trace, received, record):
         record["exact_ok"] = 0.0
         return
     result, span, scale, cirs = model
+    register = seq.index_register(result["fp_index"])
     record["exact_ok"] = float(result["fp_index"] == received["fp"]["fp_index"]
-                               and seq.index_register(result["fp_index"]) == int(received["fp_index"])
+                               and register == int(received["fp_index"])
                                and result["pdoa"] == int(received["pdoa"]))
     if result.get("lobe") is None:
         return
