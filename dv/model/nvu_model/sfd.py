@@ -28,6 +28,7 @@ SECOND_LOOK_MAX = 32
 DET_SCALE = 248
 RECENTRE_MAX = 1
 CONF_FRAC = 32
+PRE_FRAC = 64
 ALIGN_GAP = 512
 CENTRE_TAP = 16
 VERDICT_CYC = 16
@@ -146,11 +147,11 @@ def last_nonzero(elements):
 
 
 def confirm_guard(element, value, preamble, energy, sums):
-    """The four soft confirm tests: s_h y_h against the energy, the sign of the preamble
-    symbol before the SFD, and Y_c against Y_(c-1) and Y_(c+1)."""
+    """The four soft confirm tests: s_h y_h and the preamble symbol before the SFD against
+    the energy, and Y_c against Y_(c-1) and Y_(c+1)."""
     before, at, after = sums
     return (256 * element * value >= CONF_FRAC * energy
-            and preamble > 0
+            and 256 * preamble >= PRE_FRAC * energy
             and 256 * (at - before) >= ALIGN_GAP * energy
             and 256 * (at - after) >= ALIGN_GAP * energy)
 

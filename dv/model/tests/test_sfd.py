@@ -188,8 +188,13 @@ energy = 1 << 20
 values = [0] * 10 + [energy * e for e in sfd.table_elements(sfd.EXAMPLE_SFD8, 8)]
 sums = [sfd.soft_sum(values[c - 6:c + 1], tracker.elements[:-1]) for c in (15, 16, 17)]
 eighth = energy // 8
+quarter = energy // 4
 expect("guard at exactly 0.125 of the energy",
-       sfd.confirm_guard(-1, -eighth, 1, energy, sums), f"{sums}")
+       sfd.confirm_guard(-1, -eighth, quarter, energy, sums), f"{sums}")
+expect("guard with the preamble symbol at exactly 0.25 of the energy",
+       sfd.confirm_guard(-1, -energy, quarter, energy, sums), f"{sums}")
+expect("guard with the preamble symbol one below 0.25 of the energy",
+       not sfd.confirm_guard(-1, -energy, quarter - 1, energy, sums), f"{sums}")
 expect("guard one below 0.125 of the energy",
        not sfd.confirm_guard(-1, -eighth + 1, energy, energy, sums), f"{sums}")
 expect("guard with the preamble symbol at 0",
