@@ -309,7 +309,7 @@ class WeightSchedule:
             word = self.word(tag)
             mean = self.mean(cycle)
             before = self.renewal.in_force
-            self.renewal.step(cycle, True, tag in frame["samples"] and word is not None,
+            self.renewal.step(cycle, True, word is not None,
                               word[0] if word else 0, word[1] if word else 0,
                               mean[1] if mean else 0, bool(mean and mean[0]))
             if self.renewal.in_force is not before:

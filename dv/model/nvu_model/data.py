@@ -234,9 +234,9 @@ class WeightRenewal:
         if self.running is not None or not (active and valid and res_valid):
             return
         d = displacement(res_live, res_tpl)
-        if self.last is not None and abs(d - self.last) < RENEW_STEP:
+        if self.last is not None and abs(d - self.last[0]) < RENEW_STEP and count == self.last[1]:
             return
-        self.last = d
+        self.last = (d, count)
         self.starts.append((cycle, d, count))
         sets = weight_sets(self.template, self.taps, self.shift, d)
         self.running = (cycle + self.latency, sets, count)

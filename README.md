@@ -1,13 +1,17 @@
-# NVU-1 ranging baseband, release 1.0
+# NVU-1 ranging baseband, release candidate
 
-NVU-1 release 1.0 is a two-chain impulse-radio UWB ranging baseband in Verilog-2005 for IHP
-SG13G2. It runs on one 62.4 MHz clock and takes eight complex samples per cycle on every sample
-path. The host sees it through an APB4 slave, one interrupt line and a C register header
-(`sw/nvu_regs.h`). Release 1.0 has every feature and every unit that the requirements list, and
-the current design meets every accuracy target in the 400-frame run, with no genuine frame flagged
-as an attack (section 4). Section 6 lists what stands against the release, first of all the offset
-pull-in at N = 62, the frames lost in the figure and payload runs at N = 124 and N = 254 and the
-units whose layout has not completed on the release RTL.
+NVU-1 is a two-chain impulse-radio UWB ranging baseband in Verilog-2005 for IHP SG13G2. It runs
+on one 62.4 MHz clock and takes eight complex samples per cycle on every sample path. The host
+sees it through an APB4 slave, one interrupt line and a C register header (`sw/nvu_regs.h`). The
+design has every feature and every unit that the requirements list, and is a release candidate,
+not release 1.0. Its receive path now checks every detection and re-centres or abandons a false
+one, guards the SFD confirm against a commit a symbol off, refers both first paths to antenna 0
+on the programmed carrier, gives the STS timestamp its own drift term, rounds each timestamp once
+and renews the rake weights as the path drifts. The 400-frame target run, synthesis, the layout
+of every unit and the netlist checks have not been repeated on this RTL (sections 4 and 5).
+Section 6 lists what stands against the release, first of all those runs, the implementation
+loss of the data receiver at N = 254, the noise-free offset sweeps, the offset pull-in at N = 62
+and the units without a completed layout.
 
 ```
              APB4, irq
@@ -45,29 +49,29 @@ units whose layout has not completed on the release RTL.
 
 ## 1 Features
 
-The table lists the features of release 1.0 with the tests that show them working. A feature is
-claimed only as far as those tests go, and a limit that they leave is given with it. Every test
-and proof of `make ci` named here passed in `bash .ci/run` on commit `191e411`, whose RTL is the
-release RTL, except those that the row names as known issues (section 6). The runs of `make target`
-are given with their commits in section 4.
+The table lists the features of the current design with the tests that show them working. A
+feature is claimed only as far as those tests go, and a limit that they leave is given with it.
+Every test and proof of `make ci` named here passed in `bash .ci/run` on commit `abdbd20`, except
+those that the row names as known issues (section 6). The runs of `make target` are given with
+their commits in section 4. None of them ran on the current RTL.
 
 | Feature | Shown by |
 |---|---|
 | Run-time modes: mean PRF of 62.4 or 124.8 MHz, codes of 31 or 127, 32 to 4,096 preamble symbols, SFD of 8 or 16 symbols, STS in 0, 1, 2 or 4 segments, payload at 6.8 or 27.2 Mb/s or none | TX pulses equal to the model in every mode (`top_tx_pulse_*`, `top_tx_full`, `top_tx_data`), frames received end to end in every symbol length with both SFD lengths, 32 to 4,096 symbols (`e2e_mode_*`), payloads at both rates with every STS length (`data_mode_*`, `sts_s*`) |
-| `nvu_seq`: 40-bit system time, immediate and delayed TX and RX, late rule, preamble, SFD and frame timeouts, TX and RX antenna delay registers, abort, auto re-arm after a failed frame, frame state machine for every mode | `top_phase_edges`, `top_late`, `top_abort`, `top_rx_timeout`, `e2e_sfdto_edge_n124` (timeout on the SFD's last symbol), `e2e_rearm_n124`, `top_commit_rearm`, the unbounded abort proof `seq_abort` |
+| `nvu_seq`: 40-bit system time, immediate and delayed TX and RX, late rule, preamble, SFD and frame timeouts, TX and RX antenna delay registers, abort, auto re-arm after a failed frame, frame state machine for every mode, the abandon of a false detection (abort first, then the timeouts, then the abandon, with the preamble-timeout expiry latched in every state) and the restart of the hunt | `top_phase_edges`, `top_late`, `top_abort`, `top_rx_timeout`, `e2e_sfdto_edge_n124` (timeout on the SFD's last symbol), `e2e_rearm_n124`, `top_commit_rearm`, `e2e_decoy_pto_n124` (timeout expiring around a false detection), `e2e_pto_next_n124`, `e2e_abort_sweep_n62` (an abort in each of 480 cycles after a false detection), the unbounded proofs `seq_abort` (with the abandon) and `seq_pto` (PTO below 8), the bounded proof `seq_ts` of the rounding and agreement |
 | `nvu_tx`: preamble, SFD, STS and payload pulses on the 8-lane pulse interface (`tx_pulse`), CRC-16, RS(63,55) and K = 7 rate-1/2 encoders, RMARKER at exactly the scheduled sample | `top_tx_pulse_*`, `top_tx_full`, `top_tx_data` (every sample against the model, each delayed frame placed from DX_TIME, so an RMARKER one sample off fails) |
 | TX timestamp equal to the scheduled time plus the TX antenna delay, exactly | `top_tx_ts`, `top_tx_pulse_*`, `e2e_wrap_n124` (40-bit wrap inside the frame) |
-| RX and STS timestamps corrected by the RX antenna delay and by the drift term from the fitted clock offset, RX timestamp referred to antenna 0 | `e2e_slip_*`, `e2e_long_*`, `e2e_twr_angle_n508`, `e2e_wrap_n124`, the 400-frame target run (section 4). The referral holds for a carrier of 13 times the sample rate only |
+| RX and STS timestamps from first paths and drift terms at 1/1024 sample, summed and rounded once to the time unit, corrected by the RX antenna delay, both referred to antenna 0 on the carrier that CFO_CFG.SCALE programs, the STS timestamp with the drift of its own accumulation | `e2e_slip_*`, `e2e_long_*`, `e2e_twr_angle_n508`, `e2e_twr_angle_c16_n508` (carrier of 16 sample rates), `sts_truth_s1_n254`, `_s2_n124`, `_s4_n508` (both timestamps within one sample of the truth at +40, -40 and 0 ppm), `e2e_wrap_n124`. The noise-free offset sweeps miss their 5 ps bound (section 6) |
 | `nvu_rfe` per chain: DC removal, digital AGC with the gain-step word, 24-bit NCO and 8-lane rotator, clip counters | `rx_agc_noise_*`, `rx_agc_preamble_*`, `rx_clip_p0`, `e2e_cir_exact_*` (front end bit-exact with the model) |
 | `nvu_acq`: matched correlator on the selected chain, noncoherent combining over 4 to 16 symbols, CFAR detection, coarse timing, rescaled noise after an AGC step | `rx_acq_*`, `rx_agc_preamble_*` (AGC step during acquisition) |
 | `nvu_cir` per chain: 512-tap coherent accumulation in eight two-port SRAM banks at 24 bits per I and Q with eight read-modify-writes per cycle, whole-sample slips on command, despreading, double-buffered result RAM, CIR readout window | `cir_*` (bit-exact with the model), `e2e_cir_exact_*`, `e2e_cir_hold_n124`, `e2e_cir_live_n124`, the bounded proof `cir_banks` |
-| `nvu_sfd`: tracking window, template, DIFF projections over the eight taps around the coarse peak, preamble end, SFD detection by mismatch count or by soft correlation, commit ahead of the RMARKER | `e2e_sfd_fail_*`, `e2e_sfd_slip_edge_*`, `e2e_sfd_clean_n508`, `e2e_sfd_burst_n508`, `data_dr7_no_sts`, `e2e_target_slice_soft`, and the SFD port check `check_sfd` in `e2e_sfd_last_n124`, `e2e_sfd_last_n62_s16`, `e2e_sfd_last_slip_n124` (+40 ppm, slips), `e2e_sfd_last_pnr30_n508` (30 dB PNR), `e2e_sfd_clean_trace_n508` and `e2e_sfd_burst_trace_n508`. The check runs the tracker model on the traced correlator stream and requires every projection (P >> 8, 24 bits), the CIR start, every freeze and resume, the commit cycle and its RMARKER, the confirm or cancel and the final RMARKER to equal the ports of `nvu_sfd`. A wrong last SFD symbol, of the wrong polarity or sent where the table holds 0, raises SFD_FAIL without RX_DONE under the soft and the mismatch rule, with one failed result set and no CIR published. `a_diff_taps` of `nvu_sfd_chk` recomputes every DIFF projection. The soft value and decision of each symbol are not compared (section 6). With 31-chip codes at the target PNR the soft rule can commit three symbols off the SFD (`sfd_inverted_commit`, section 6) |
-| `nvu_cfo`: coarse estimate from 12, 6 or 4 DIFF projections by symbol length (4 below 64 preamble symbols), second-order loop on both NCOs through preamble, SFD, STS and payload with wide first updates in the 31-chip modes, least-squares clock offset (CFO_PPM) whose word is loaded into the loop after the preamble and at the close, centred slips with hysteresis, residual reports and drift terms | `cfo_unit_*` (bit-exact with the model, every NCO load of `cfo_unit_fit` and `cfo_unit_drift` against the loop model), `e2e_pullin_n124_pos40` and `_neg40` (loop word at the SFD within 1 ppm at +-40 ppm and 12 dB per symbol, current design), `e2e_mode_n62_s8_p32` (32-symbol preamble), `e2e_range_n508_pos50` and `_neg50` (ends of the +-50 ppm range at N = 508), `e2e_sts_phase_n508`, `data_dr4_*`, the coarse word after every detection against the rule of the NVU-1 Offset Tracker Specification, section 5.2 (`check_e2e --coarse`). The pull-in at N = 62 misses its figure (`cfo_pull_in_model`, `e2e_pullin_n62_neg40`, section 6) |
-| `nvu_fp`: noise floor, leading edge from the combined magnitude of both chains, refinement to 1/128 sample, quality figures (FP_AMP, PEAK_AMP, NOISE, ACC_COUNT), first path never past the peak, STS trust from the peak against five STS noise floors and against the five smaller sidelobe taps above that floor | FP_INDEX bit-exact with the model in every frame of the `e2e_*` tests of `make ci`, `e2e_weak_first_*` (first path 20 dB below the strongest), `e2e_half_sample_n508`, STS first path, trust and agreement bit-exact with the model in every frame of `e2e_target_slice_soft` (current design), the assertions of `nvu_fp_chk` |
+| `nvu_sfd`: tracking window, template, DIFF projections over the eight taps around the coarse peak, detection check with re-centre and abandon, preamble end, SFD detection by mismatch count or by soft correlation, commit ahead of the RMARKER, confirm guard on the last nonzero SFD element, the preamble symbol before the SFD and the alignments one symbol either way | `e2e_decoy_n62`, `e2e_decoy_n508` (false detections 1 to 16 slots ahead of the preamble, each frame received within one sample or failed), `e2e_sfd_guard_zero_*`, `e2e_sfd_guard_pair_*` (tables ending in 0 and in two equal elements, commits pushed a symbol early and late), `e2e_sfd_halfturn_n62`, `_n124` (loop half a turn off), `sfd_inverted_commit` (stored cases, model), `e2e_sfd_fail_*`, `e2e_sfd_slip_edge_*`, `e2e_sfd_clean_n508`, `e2e_sfd_burst_n508`, `data_dr7_no_sts`, `e2e_target_slice_soft`, and the SFD port check `check_sfd` in `e2e_sfd_last_n124`, `e2e_sfd_last_n62_s16`, `e2e_sfd_last_slip_n124` (+40 ppm, slips), `e2e_sfd_last_pnr30_n508` (30 dB PNR), `e2e_sfd_clean_trace_n508` and `e2e_sfd_burst_trace_n508`. The check runs the tracker model on the traced correlator stream and requires every projection (P >> 8, 24 bits), the detection-check verdicts, the CIR start, every freeze and resume, the commit cycle and its RMARKER, the confirm or cancel and the final RMARKER to equal the ports of `nvu_sfd`. The soft value and decision of each symbol are not compared (section 6). `e2e_sfd_guard_pair_n62` is a known issue for its offset figure (section 6) |
+| `nvu_cfo`: coarse estimate from 12, 6 or 4 DIFF projections by symbol length (4 below 64 preamble symbols), second-order loop on both NCOs through preamble, SFD, STS and payload with wide first updates in the 31-chip modes, least-squares clock offset (CFO_PPM) whose word is loaded into the loop after the preamble and at the close, centred slips with hysteresis, one symbol ring for the residual, time and slip sums, a weighted mean residual and a smear width from the residual variance for the preamble and for the STS accumulation, the live residual and the template's mean residual for the rake, drift terms at 1/1024 sample, restart on a re-centre | `cfo_unit_*` (bit-exact with the model, every NCO load of `cfo_unit_fit` and `cfo_unit_drift` against the loop model, `cfo_unit_widths` and `cfo_unit_restart` against the bench's own widths and restart, the live residual in every cycle), `e2e_pullin_n124_pos40` and `_neg40` (loop word at the SFD within 1 ppm at +-40 ppm and 12 dB per symbol), `e2e_mode_n62_s8_p32` (32-symbol preamble), `e2e_range_n508_pos50` and `_neg50` (ends of the +-50 ppm range at N = 508), `e2e_sts_phase_n508`, `data_dr4_*`, the coarse word after every detection against the rule of the NVU-1 Offset Tracker Specification, section 5.2 (`check_e2e --coarse`). The pull-in at N = 62 misses its figure (`cfo_pull_in_model`, `e2e_pullin_n62_neg40`, section 6) |
+| `nvu_fp`: noise floor, leading edge from the combined magnitude of both chains, refinement to 1/1024 sample interpolated in ratio and in smear width, quality figures (FP_AMP, PEAK_AMP, NOISE, ACC_COUNT), first path never past the peak, referral to antenna 0 on the programmed carrier, STS first path from both chains with the STS smear width and the same referral, STS trust from the peak against five STS noise floors and against the five smaller sidelobe taps above that floor | `fp_index` at 1/1024 sample, FP_INDEX, PDOA and the quality figures bit-exact with the model in every traced frame of the `e2e_*` tests of `make ci` (`e2e_weak_first_*` with the first path 20 dB below the strongest, `e2e_multipath_*`, `e2e_back2back_n124`, `e2e_half_sample_n508`), the STS first path and trust bit-exact in every frame of `e2e_target_slice_soft` and the `sts_*` tests that trace them, the model test `test_fp` (carriers of 13, 16 and 9 sample rates within 0.5 ps of each other), the assertions of `nvu_fp_chk` |
 | PDoA at the refined first path | PDOA bit-exact with the model in every frame of the `e2e_*` tests of `make ci`, 2.24 degrees RMS in the 400-frame target run on `fd416c5` |
-| `nvu_sts`: AES-128 counter-mode keystream, write-only key and IV, frame counter STS_FRAME, STS transmission, STS CIR per chain, STS first path, agreement check and ATTACK flag | `sts_unit_*` (bit-exact with the model, keystream from the cryptography package), `sts_*`, `sts_slip_40ppm` (slips inside an STS segment at +40 ppm), `sts_forged`, `sts_forged_p124`, `sts_early_preamble` (STS first path that disagrees), `sts_frame_counter` |
-| `nvu_dem`: rake combining over the strongest CIR taps, soft BPM-BPSK demodulation, K = 7 rate-1/2 Viterbi decoder (generators 133 and 171), RS(63,55) decoder over GF(2^6) with x^6 + x + 1, CRC-16 on PHR and payload, RX buffer, RS correction count | `data_*` (every RX buffer octet against the model), `data_stages_r68_s17` (soft values, Viterbi, RS, CRC verdicts and RS_CORR against the bit-exact model stage by stage at sigma 17, current design), `dec_*` (against independent reference coding in the bench), `data_dr4_*` (1,023 octets at +-40 ppm) |
-| `nvu_host`: APB4 slave, shadow, committed and active register sets (the active set loaded at every start and re-arm), 1 KiB TX and RX buffers, CIR window, numbered result set with results hold, per-frame offset, AGC and CIR statistics, 18 interrupt events, sticky error flags | `top_reg_*`, `top_busy`, `top_irq`, `host_*`, `data_irq_all` (every event at the top level), `data_rx_buffer`, `rx_*` (CLIP_CNT, AGC_STAT and ACQ_NOISE against the model) |
+| `nvu_sts`: AES-128 counter-mode keystream, write-only key and IV, frame counter STS_FRAME, STS transmission, STS CIR per chain. The agreement of the STS and preamble arrival times and the ATTACK flag are formed by `nvu_seq` | `sts_unit_*` (bit-exact with the model, keystream from the cryptography package), `sts_*`, `sts_slip_40ppm` (slips inside an STS segment at +40 ppm), `sts_forged`, `sts_forged_p124`, `sts_early_preamble` (STS first path that disagrees), `sts_angle_c13`, `sts_angle_c16` (+-40 ppm, +-60 degrees, STS_CFG.MARGIN = 8, STS_VALID and no ATTACK), `sts_frame_counter` |
+| `nvu_dem`: rake combining over the strongest CIR taps with weights renewed from the template interpolated at the live residual whenever it has moved by 1/8 sample, each set tagged with its slip count, soft BPM-BPSK demodulation, K = 7 rate-1/2 Viterbi decoder (generators 133 and 171), RS(63,55) decoder over GF(2^6) with x^6 + x + 1, CRC-16 on PHR and payload, RX buffer, RS correction count | `data_*` (every RX buffer octet against the model), `dec_renew` (every renewal and weight against the bench's own implementation), `dec_*` (against independent reference coding in the bench), `data_dr4_*` (1,023 octets at +-40 ppm). The stage-by-stage check `data_stages_r68_s17` against the bit-exact model (section 6) |
+| `nvu_host`: APB4 slave, shadow, committed and active register sets (the active set loaded at every start and re-arm), 1 KiB TX and RX buffers, CIR window, numbered result set with results hold, per-frame offset, AGC, CIR and detection-check statistics (DET_STAT), 18 interrupt events, sticky error flags | `top_reg_*`, `top_busy`, `top_irq`, `host_*`, `data_irq_all` (every event at the top level), `data_rx_buffer`, `rx_*` (CLIP_CNT, AGC_STAT and ACQ_NOISE against the model) |
 | Two-way ranging between two devices | `data_twr`, `e2e_twr_n124`, `e2e_twr_n508_s16`, `e2e_twr_angle_n508` |
 | One reset domain, reset in mid-traffic and an access in the first cycle after reset | `top_reset_traffic`, `top_reg_reset`, `e2e_reset_mid_n124`, `cir_reset_n508`, `sts_reset_mid` |
 
@@ -127,7 +131,9 @@ SG13G2 PDK (`PDK_ROOT`), and `make netlist` also needs Icarus Verilog.
 
 The figures below come from the make targets and commits named with them. The target column
 gives the requirement where one applies. Every test of `make test` named in the table also passed in
-`bash .ci/run` on `191e411`, whose RTL is the release RTL, except the known issues of section 6.
+`bash .ci/run` on `abdbd20`, except the known issues of section 6. A figure measured on an older
+commit is a figure of the older RTL. The receive path changed since, so those figures, the
+400-frame run first of all, are to be measured again before a release.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
@@ -144,7 +150,7 @@ gives the requirement where one applies. Every test of `make test` named in the 
 | Published CIR of both chains | no requirement | equal to the bit-exact model of front end, accumulation and despreading on the dumped ADC samples, every symbol length, with SKIP and REPEAT slips inside the accumulation, with the offset loop held or closed | `make test` (`e2e_cir_exact_*`), commit `913a9f7` |
 | 40-bit time wrap in a frame | every timestamp monotonic within a frame and consistent with the schedule and the antenna delays | RX and TX timestamps correct across the wrap | `make test` (`e2e_wrap_n124`), commit `913a9f7` |
 | STS CIR | no requirement | equal to the bit-exact model, 1, 2 and 4 segments, both PRFs, with slips | `make test` (`sts_unit_*`), commit `913a9f7` |
-| STS agreement | no requirement | every forged STS (both PRFs) and every STS shifted by 6 samples raises ATTACK with STS_VALID clear, an aligned STS is trusted, and no genuine frame of the two CI slices or of the 400-frame target run on `fd416c5` raises ATTACK. In the model, no genuine STS failed at the target PNR in 2,000 frames per segment count (1, 2, 4) over both PRFs with and without echoes, and at most 2 of 150 forged frames passed in any case | `make test` (`sts_forged`, `sts_forged_p124`, `sts_early_preamble`, `e2e_target_slice_soft`), `make ci` (model test `test_sts_trust`, NVU-1 First-Path Unit Specification, section 5.2), current design |
+| STS agreement | no requirement | every forged STS (both PRFs) and every STS shifted by 6 samples raises ATTACK with STS_VALID clear, an aligned STS is trusted, genuine frames at +-40 ppm and +-60 degrees on carriers of 13 and 16 sample rates agree at the smallest margin (STS_CFG.MARGIN = 8, half a sample), and no genuine frame of the two CI slices raises ATTACK. In the model, no genuine STS failed at the target PNR in 3,000 frames per segment count (1, 2, 4) over both PRFs, +-40 ppm, +-60 degrees and three carriers, with and without echoes, which bounds the rate below 0.1 % at 95 % confidence, and at most 2 of 150 forged frames passed in any case | `make test` (`sts_forged`, `sts_forged_p124`, `sts_early_preamble`, `sts_angle_c13`, `sts_angle_c16`, `e2e_target_slice_soft`), `make ci` (model test `test_sts_trust`, NVU-1 First-Path Unit Specification, section 5.2), commit `abdbd20` |
 | Slips, offset and residual reports of `nvu_cfo` | no requirement | every slip in the cycle and direction of the slip-rule model, open loop and with a dithering loop word, no slip pair inside the hysteresis margin, CFO_PPM and NCO word equal to the formulas, slip count saturating at -32,768, mean residual by CIR weight equal to the bench's 35 cycles after the confirm | `make test` (`cfo_unit_hold_ppm`, `cfo_unit_slip_sat`, `cfo_unit_data_slips`, `cfo_unit_weights`, `cfo_unit_hysteresis`), commit `913a9f7` |
 | Least-squares clock offset of `nvu_cfo` | no requirement | equal to the bit-exact model in six closed-loop frames, with and without STS partial sums far from the template's phase, clean frames within 0.02 ppm | `make test` (`cfo_unit_fit`), commit `d6c2091` |
 | Timestamp drift terms of `nvu_cfo` from the fitted slope | no requirement | equal to the bit-exact model in three closed-loop frames (two preloaded near +-300 ppm, slips inside the CIR and the STS) and, as the fallback to the residuals, in three open-loop frames | `make test` (`cfo_unit_drift`), commit `25055d7` |
@@ -187,6 +193,13 @@ below.
 | Clock-offset RMS error | at most 0.1 ppm | 0.080 ppm | 0.121 ppm, missed | 0.099 ppm over the 384 received frames |
 | TS_READY after the last STS pulse | at most 2,496 cycles | 313 cycles in the worst frame | 313 cycles | 312 cycles |
 
+The shards now bound the RMARKER against the strongest path by the rule of the NVU-1 Ranging
+Results Specification, section 6 (slot error, pulse spread and slip residual), in place of the
+bench's earlier 128 units. On `00eb90f`, whose RTL is that of `fd416c5`, all sixteen shards and the
+summary pass under it with the figures of the first column. The frames that had failed the
+earlier bound lie 135 to 158 units after the path at 24 to 29 ppm, against bounds of 257 to 282
+units.
+
 The 4,096-symbol slip-pair frames of `make target` (`e2e_slip_pairs_n508_zero`, `_pos03` and
 `_neg03`) pass on `1d55f23`, whose RTL is that of `fd416c5`, with 0 slips, 1 SKIP and 1 REPEAT, no
 slip pair, CFO_PPM within 0.0002 ppm of the offset and RX_TS errors of +0.5, -3.4 and +4.5 units.
@@ -203,7 +216,8 @@ error 32.7 ps, bias +8.5 ps, PDoA RMS 2.71 degrees and clock-offset RMS 0.044 pp
 
 ## 5 Synthesis and layout
 
-The release RTL was synthesized whole on commit `1d55f23` by `make synth`, with the unit
+The RTL of commit `1d55f23`, the design before the receive-path changes of the current RTL, was
+synthesized whole by `make synth`, with the unit
 hierarchy kept, and timed before placement at 62.4 MHz. The figures are given below, and the
 figures per unit are in the NVU-1 Synthesis and Layout Set-up, section 6.
 
@@ -218,7 +232,7 @@ The design is far past the 40,000 cells that one layout run takes, so `make pnr`
 by unit from one `syn/config.mk` and one `syn/constraints.sdc`, whose ports all carry separate
 minimum and maximum delays and which holds no timing exception. Units past about 60,000 cells run
 at a reduced size set by their own parameters, never by cutting the eight lanes. The table below
-gives every unit that completed the flow on the release RTL, with every signal net routed, no
+gives every unit that completed the flow on the RTL of `1d55f23`, with every signal net routed, no
 router DRC violation, both supplies connected and positive setup and hold slack at the slow and
 fast corners with extracted parasitics, as read from the flow's reports by `syn/pnr_report.py`.
 
@@ -229,16 +243,19 @@ fast corners with extracted parasitics, as read from the flow's reports by `syn/
 | `nvu_host` | whole | 15,925 | 2 | 1000 | 16,429 of 16,429 | 0 | +5.06 | +0.18 | +6.87 | +0.12 | `make pnr-nvu_host`, `1d55f23` |
 | `nvu_acq` | `LONG_CODE_LEN=31`, the 31-element code of the air format and the smallest setting that is still a mode of the unit | 48,583 | 0 | 1200 | 48,692 of 48,692 | 0 | +3.68 | +0.40 | +8.64 | +0.08 | `make pnr-nvu_acq`, `1d55f23` |
 
-The other units have no completed layout on the release RTL. Their state is given below. The cell
+`syn/pnr_report.py` marks a run stale when the unit's RTL (its folder, the include files it reads
+and the wrappers it names) differs from the release commit, and every run of the tables is stale
+against the current RTL, at least through `nvu_params.vh` and `nvu_regs.vh`. The other units have no
+completed layout. Their state is given below. The cell
 counts of the reduced sizes come from the flow's synthesis step on the older RTL of `5734a35`
 (NVU-1 Synthesis and Layout Set-up, section 7.2), and the full-size counts from `make synth` on
 `1d55f23`.
 
 | Unit | Size | State |
 |---|---|---|
-| `nvu_rfe` | whole, 49,088 cells and 6 macros, about 40,000 after buffer removal | third run stopped in detailed routing. With 40 um macro halos global routing failed (1,874 overflowed tracks between the six delay-line macros, `bdacd46`). With 80 um halos and the platform's routing set-up global routing passed, but detailed routing began with 27,272 violations and was stopped in its second iteration (`1943453`). On `1d55f23`, with the Metal2 reserve, global routing left no overflow and detailed routing went from 19,480 through 5,971 to 5,484 violations in three iterations, and the run was stopped in the fourth, about two hours after its start, because it could not end within the session |
+| `nvu_rfe` | whole, 49,088 cells and 6 macros, 46,437 in the layout | routed on `135e128` (the RTL of `1d55f23`) on a 2,100 um die at placement density 0.45: 46,602 of 46,602 nets routed, 0 DRC after six detailed-routing iterations (19,502 at the first), setup +4.10 and +8.77 ns and hold +0.21 ns at the slow and fast corners, but hold -0.05 ns at the fast corner, so the run misses. Earlier runs: 40 um halos failed global routing (1,874 overflowed tracks, `bdacd46`), 80 um halos with the platform's routing set-up began detailed routing at 27,272 violations (`1943453`), and on `1d55f23` with the Metal2 reserve at density 0.60 detailed routing reached 5,484 violations and was stopped |
 | `nvu_sts` | `STS_TAPS=4`, 79,610 cells, 38,033 after buffer removal | first run stopped in detailed routing on `1d55f23`. Global routing left no overflow, and detailed routing began with 24,618 violations and was stopped in its second iteration because it could not end within the session |
-| `nvu_cir` | `LONG_CODE_LEN=31`, `MAX_SPREAD=2`, 107,414 cells and 18 macros, 51,441 after buffer removal | not laid out. The lane map, the bank routing and the read-modify-write of the eight banks depend on neither parameter |
+| `nvu_cir` | `LONG_CODE_LEN=31`, `MAX_SPREAD=2`, 107,414 cells and 18 macros, 51,441 after buffer removal | global routing failed twice, on `135e128` and `8f9f383`: on a 2,100 um die at density 0.50 it was stopped in its overflow iterations with the cells at 54 % of the area outside the macro halos, and on a 2,600 um die at density 0.45 it ended with 24 overflowed edges (12 on Metal3, 12 on Metal5) of 75,076 nets. The 18 macros keep the 40 um halos that were too narrow for the delay-line macros of `nvu_rfe` |
 | `nvu_dem` | `FINGERS=1`, 124,109 cells and 10 macros, 59,533 after buffer removal | not laid out. The Viterbi and RS decoders do not depend on the finger count |
 | `nvu_cfo` | no size parameter, 96,297 cells and 1 macro | not laid out |
 | `nvu_fp` | no size parameter, 237,082 cells | not laid out |
