@@ -51,7 +51,7 @@ and the units without a completed layout.
 
 The table lists the features of the current design with the tests that show them working. A
 feature is claimed only as far as those tests go, and a limit that they leave is given with it.
-Every test and proof of `make ci` named here passed in `bash .ci/run` on commit `abdbd20`, except
+Every test and proof of `make ci` named here passed in `bash .ci/run` on commit `edbebb9`, except
 those that the row names as known issues (section 6). The runs of `make target` are given with
 their commits in section 4. None of them ran on the current RTL.
 
@@ -131,7 +131,7 @@ SG13G2 PDK (`PDK_ROOT`), and `make netlist` also needs Icarus Verilog.
 
 The figures below come from the make targets and commits named with them. The target column
 gives the requirement where one applies. Every test of `make test` named in the table also passed in
-`bash .ci/run` on `abdbd20`, except the known issues of section 6. A figure measured on an older
+`bash .ci/run` on `edbebb9`, except the known issues of section 6. A figure measured on an older
 commit is a figure of the older RTL. The receive path changed since, so those figures, the
 400-frame run first of all, are to be measured again before a release.
 
@@ -150,7 +150,7 @@ commit is a figure of the older RTL. The receive path changed since, so those fi
 | Published CIR of both chains | no requirement | equal to the bit-exact model of front end, accumulation and despreading on the dumped ADC samples, every symbol length, with SKIP and REPEAT slips inside the accumulation, with the offset loop held or closed | `make test` (`e2e_cir_exact_*`), commit `913a9f7` |
 | 40-bit time wrap in a frame | every timestamp monotonic within a frame and consistent with the schedule and the antenna delays | RX and TX timestamps correct across the wrap | `make test` (`e2e_wrap_n124`), commit `913a9f7` |
 | STS CIR | no requirement | equal to the bit-exact model, 1, 2 and 4 segments, both PRFs, with slips | `make test` (`sts_unit_*`), commit `913a9f7` |
-| STS agreement | no requirement | every forged STS (both PRFs) and every STS shifted by 6 samples raises ATTACK with STS_VALID clear, an aligned STS is trusted, genuine frames at +-40 ppm and +-60 degrees on carriers of 13 and 16 sample rates agree at the smallest margin (STS_CFG.MARGIN = 8, half a sample), and no genuine frame of the two CI slices raises ATTACK. In the model, no genuine STS failed at the target PNR in 3,000 frames per segment count (1, 2, 4) over both PRFs, +-40 ppm, +-60 degrees and three carriers, with and without echoes, which bounds the rate below 0.1 % at 95 % confidence, and at most 2 of 150 forged frames passed in any case | `make test` (`sts_forged`, `sts_forged_p124`, `sts_early_preamble`, `sts_angle_c13`, `sts_angle_c16`, `e2e_target_slice_soft`), `make ci` (model test `test_sts_trust`, NVU-1 First-Path Unit Specification, section 5.2), commit `abdbd20` |
+| STS agreement | no requirement | every forged STS (both PRFs) and every STS shifted by 6 samples raises ATTACK with STS_VALID clear, an aligned STS is trusted, genuine frames at +-40 ppm and +-60 degrees on carriers of 13 and 16 sample rates agree at the smallest margin (STS_CFG.MARGIN = 8, half a sample), and no genuine frame of the two CI slices raises ATTACK. In the model, no genuine STS failed at the target PNR in 3,000 frames per segment count (1, 2, 4) over both PRFs, +-40 ppm, +-60 degrees and three carriers, with and without echoes, which bounds the rate below 0.1 % at 95 % confidence, and at most 2 of 150 forged frames passed in any case | `make test` (`sts_forged`, `sts_forged_p124`, `sts_early_preamble`, `sts_angle_c13`, `sts_angle_c16`, `e2e_target_slice_soft`), `make ci` (model test `test_sts_trust`, NVU-1 First-Path Unit Specification, section 5.2), commit `edbebb9` |
 | Slips, offset and residual reports of `nvu_cfo` | no requirement | every slip in the cycle and direction of the slip-rule model, open loop and with a dithering loop word, no slip pair inside the hysteresis margin, CFO_PPM and NCO word equal to the formulas, slip count saturating at -32,768, mean residual by CIR weight equal to the bench's 35 cycles after the confirm | `make test` (`cfo_unit_hold_ppm`, `cfo_unit_slip_sat`, `cfo_unit_data_slips`, `cfo_unit_weights`, `cfo_unit_hysteresis`), commit `913a9f7` |
 | Least-squares clock offset of `nvu_cfo` | no requirement | equal to the bit-exact model in six closed-loop frames, with and without STS partial sums far from the template's phase, clean frames within 0.02 ppm | `make test` (`cfo_unit_fit`), commit `d6c2091` |
 | Timestamp drift terms of `nvu_cfo` from the fitted slope | no requirement | equal to the bit-exact model in three closed-loop frames (two preloaded near +-300 ppm, slips inside the CIR and the STS) and, as the fallback to the residuals, in three open-loop frames | `make test` (`cfo_unit_drift`), commit `25055d7` |
@@ -275,46 +275,42 @@ The netlist checks ran on the netlist of `make synth` on `1d55f23`, each unit ta
 Failing tests are listed with their reasons in `dv/tests/known_issues.list`. The table below lists
 every known issue, and each test of that list is named in its row.
 
-The offset pull-in at N = 62, the frames lost with 31-chip codes at N = 124, the frames and
-payload errors at N = 254 at the target PNR, the units without a completed layout and the whole
-netlist that was not simulated stand against the release. A frame reported good with a timestamp three
-symbols off, which the earlier offset tracker gave with 31-chip codes, was not seen in the 80
-frames of the 31-chip figure and payload runs on `fd416c5`, but the guard that would exclude it is
-not made (first row).
+The runs that a release needs have not been repeated on the current RTL: the 400-frame target run
+and the figure and payload runs of `make target`, `make synth`, the layout of every unit and the
+netlist checks. They stand against the release together with the implementation loss of the data
+receiver at N = 254, the noise-free offset sweeps, the offset pull-in at N = 62 and the units
+without a completed layout. The commit one or more symbols off the SFD that the earlier soft rule
+could confirm is now cancelled by the confirm guard (`sfd_inverted_commit`, `e2e_sfd_halfturn_*`),
+and a detection on noise ahead of the preamble is re-centred or abandoned (`e2e_decoy_*`).
 
-No test has shown a hang or a payload reported good that differs from the one sent. The one known
-path to a hang, an STS result that reaches `nvu_fp` before the preamble pair of its frame, cannot
-arise in the block, and the order that prevents it is specified and asserted (STS result before
-the preamble pair, below). The target test of the end-to-end bench classes every frame. In the 120
-frames of the figure and payload runs on `7825f27`, every lost frame ended by SFDTO, SFD_FAIL or
-PHR_ERR in the cycle of its rule, with a failed result set of its own and the receiver idle, and the
-next frame was armed normally. On `fd416c5` the five frames lost in those runs also ended by
-SFDTO, SFD_FAIL or PHR_ERR with a failed result set and the receiver idle. One frame of the
-mismatch-rule comparison run (`e2e_sfd_burst_hard_n508`, burst6, on `1d55f23` as on `7065cfc`) ran
-with the SFD timeout disabled (SFDTO = 0), so it waited for an SFD until the bench aborted it, and
-the next frame was received.
+No test has shown a hang or a payload reported good that differs from the one sent. Every frame
+of the false-detection tests ends received within one sample of the truth or failed with a failed
+set of its own, and the abort sweep over a false detection leaves the receiver idle within the
+abort bound every time. In the figure and payload runs of earlier commits every lost frame ended
+by SFDTO, SFD_FAIL or PHR_ERR with a failed result set and the receiver idle. One frame of the
+mismatch-rule comparison run (`e2e_sfd_burst_hard_n508`, burst6, on `1d55f23`) ran with the SFD
+timeout disabled (SFDTO = 0), so it waited for an SFD until the bench aborted it, and the next frame
+was received.
 
 | Issue | Reason |
 |---|---|
-| Timestamps three symbols off with 31-chip codes | on the earlier offset tracker the coarse word was never taken with 31-chip codes at the target PNR, because the sum of four DIFF projections stayed below the floor of 128, and the loop could settle half a turn off the template. The soft SFD rule then committed on the sidelobe of the inverted SFD sequence three symbols early or late and confirmed on the sign of an element-0 symbol (NVU-1 SFD Unit Specification, sections 7.1 and 7.2), and such frames were reported with RX_DONE (3 of 20 in `e2e_figures_n124` on `7825f27`, each with ATTACK). The current coarse rule takes the word in every detection of those runs, and no such frame was seen on `fd416c5`. A frame whose coarse error lies beyond the pull-in range can still settle half a turn off, and `sfd_inverted_commit` keeps the commit in the model. Proposed fix, not made: accept a last SFD element of +1 or -1 only when its soft value times the element reaches END x E / 256 (NVU-1 SFD Unit Specification, section 7.2) |
-| Frames lost with 31-chip codes | on `fd416c5` `e2e_figures_n124` loses target17 (-5.7 ppm) by SFD_FAIL, and `e2e_payload_n124` loses target4, target8 and target9 by PHR_ERR, each with a failed set, the receiver idle and the next frame armed, so those runs stop before their figures. The runs cut after the lost frames with the correlator stream, the ADC samples and the data receiver traced (`e2e_lost_n124_target17`, `e2e_lost_payload_n124`, `make target`, commit `92781a9`) lose the same frames, and `check_lost` finds every stage of each, from the detection to the SFD verdict and every PHR soft value and Viterbi bit, equal to the bit-exact model. Both losses are limits of the specified receiver. In target17 the path lies across window taps 19 and 20, outside the DIFF taps 12 to 19 for half its power, so the coarse word comes out 25.6 ppm off, beyond the pull-in range, and the last SFD symbol arrives 107 degrees from the template. A model count over 1,499 frames (`dv/model/tests/cfo_diff_taps.py`, by hand) does not show that other DIFF taps would help. In the three payload frames the slips hold the path only within about half a sample of the middle of its range, so in the PHR the fixed rake fingers collect 4.7, 1.2 and 3.2 dB less than fingers matched to the PHR. Proposed fix, not made: finger weights that follow the residual between slips |
-| Frames and payloads at N = 254 at the target PNR | in `e2e_figures_n254` one frame of 20 (target18, -27.4 ppm) is lost by SFDTO on `fd416c5`, so the run stops before its figures. Two acquisition rounds of noise ahead of its preamble pass the bench's CFAR factor of 1.625 (1.713 and 1.635), so the frame is detected 22 slots from its path, the coarse word is 124.5 ppm off and the receiver tracks noise through eight false preamble ends. `e2e_lost_n254_target18` (`make target`, commit `92781a9`) loses the same frame, the acquisition model on its ADC samples gives the same detection, and `check_lost` finds every later stage equal to the model. With 127-chip codes at 124.8 MHz, 19 of 2,000 pairs of successive noise rounds pass 1.625, against 2 at 1.75 and none at 1.875 (`dv/model/tests/acq_noise_rounds.py`, by hand). A higher CFAR factor in ACQ_CFG for the 124.8 MHz modes, a setting of the firmware, is proposed and not tried. In `e2e_payload_n254` on `1d55f23` every frame was detected with the coarse word of the rule and its SFD found, but 7 of 20 frames ended with PHR_ERR, each with a failed set and the receiver idle, and 10 of the 13 received reported a payload error. The same run with the data-receiver trace finds the soft values, Viterbi, RS and CRC results of every frame equal to the bit-exact model (`check_data --stages`), as `data_stages_n254_target` does at this PNR (about 3.6 dB per information bit), so those errors come from the channel and the specified receiver, whose fixed rake fingers lose up to about 2.5 dB as the path drifts between slips |
+| Frames lost with 31-chip codes | on `fd416c5` `e2e_figures_n124` lost target17 (-5.7 ppm) by SFD_FAIL and `e2e_payload_n124` lost target4, target8 and target9 by PHR_ERR, each with a failed set and the receiver idle, so those runs stopped before their figures, and `check_lost` found every stage equal to the bit-exact model (`e2e_lost_n124_target17`, `e2e_lost_payload_n124`, commit `92781a9`). Both were limits of the receiver then specified. The payload losses came from fixed rake fingers, which the weight renewal now replaces: with the renewal wired by hand, all 20 frames of `e2e_payload_n124` were received with the payload sent, but the run has not been repeated on the current RTL. target17 was received in the traced run by hand on the merged RTL, with `check_sfd` and `check_lost` passing. Its path lay across window taps 19 and 20, half outside the DIFF taps 12 to 19, so the coarse word came out 25.6 ppm off. A model count over 3,000 frames (`dv/model/tests/cfo_diff_taps.py`) cuts the coarse words more than 20 ppm off from 7 to 1 at N = 124 and from 4 to 1 at N = 62 with the DIFF taps at 14 to 21. That mask is recommended and not built |
+| Frames and payloads at N = 254 at the target PNR | in `e2e_figures_n254` on `fd416c5` target18 (-27.4 ppm) was lost by SFDTO, because two acquisition rounds of noise passed the bench's CFAR factor of 1.625 and the receiver tracked noise. The detection check now abandons such a detection, and the noise-round study (`dv/model/tests/acq_noise_rounds.py 10000 500`) recommends ACQ_CFG factors of 1.625 at 62.4 MHz (no passing pair of noise rounds in 10,000, 500 of 500 genuine frames detected on the path) and 1.875 at 124.8 MHz (none in 10,000, single-round rate 6e-4 at N = 62 and 1.4e-3 at N = 254), against 1.3e-3 and 1.24e-2 per round at 1.625. The figure runs still use 1.625 and have not been repeated. In `e2e_payload_n254` on `1d55f23` 7 of 20 frames ended with PHR_ERR and 10 of the 13 received reported a payload error, every stage equal to the bit-exact model, at about 3.6 dB per information bit where a float receiver with the true channel fails 12.5 % of PHRs. With the weight renewal wired by hand, 10 of 20 were lost, on frames that differ after target8. The model's implementation loss of the renewed receiver at 10 % PHR failures is 0.72 dB against a float rake with the true channel at N = 124 and 2.66 dB at N = 254, against the 1 dB asked (`dv/model/tests/dem_impl_loss.py 400 124 --snr -8 -1 1 --soft`, `... 400 254 --snr -9 1 1`, 400 frames per point, +-40 ppm). At N = 254 the scan set combines the first PHR symbols before the first renewal is in force, and for a path on a sample three of the four fingers hold sidelobe taps. In the model, renewing from the PHR start and placing the fingers on the strongest tap and its neighbours bring the loss to 1.07 dB. The 1,023-octet payload tests at +-40 ppm within 1 dB of the float threshold are not written |
 | Offset pull-in at N = 62 | the float model misses the specification's limit of F within 1 ppm at the end of the preamble in every frame at N = 62 (`cfo_pull_in_model`, 89 of 400 frames without STS, worst 2.52 ppm, CFO_PPM 0.83 ppm RMS against 0.25), because after the detection, 12 DIFF projections and the settling time the template sees only about 28 preamble symbols. Even the true word as coarse word gives a worst F of 1.02 ppm there. `e2e_pullin_n62_neg40` ends 1.49 ppm off at -40 ppm. The receive-chain model gives the coarse word 8.5 ppm RMS error at N = 62 with the DIFF tap mask, and 5 of 200 frames beyond the pull-in range of about 20 ppm, which are expected to be lost (NVU-1 Offset Tracker Specification, section 7.1). Eight runs by hand at N = 62 before the mask gave coarse words near -15 ppm whatever the offset, with a negative DIFF sum in Q in every detection, and the cause of that bias has not been found |
 | Offset error of slot-edge frames in the model | `cfo_sts_slot_edge` replays the worst frame of the target run on `7065cfc` (CFO_PPM 1.24 ppm off) and runs model frames with its path 3.96 samples into the coarse slot of the STS partial sums, which carry almost no signal there yet steer the loop and enter the fit at full weight. It still fails as listed. The target run on `fd416c5` meets 0.1 ppm (0.080 ppm) with no frame past 1 ppm, and the model case has not been rerun against the fit load. Proposed fixes, not made: pool the two fit sources by the inverse of their residual variance (NVU-1 Offset Tracker Specification, section 6.4), or partial-sum taps that follow the path, which change `nvu_sts` |
-| RMARKER against the coarse slot | in 4 of the 400 target frames on `fd416c5` (6 on `7065cfc`), in the shards `e2e_target_7`, `e2e_target_12` and `e2e_target_14`, which fail, the RMARKER lies 136 to 158 units after the strongest path, against the bench bound of 128, while RX_TS is within a few units of the truth. The specifications place the RMARKER exactly on the coarse slot plus whole symbols and slips, which `check_e2e` confirms where the ADC samples are dumped. They bound neither the coarse slot against the true path nor the residual at the RMARKER against the drift since the detection, so the bench bound stays as it is (NVU-1 Test Plan, section 7.2). All sixteen shards, `e2e_target_0` to `e2e_target_15`, are listed as known issues, because any of them can hold such a frame |
+| RMARKER bound and the detection check | the target shards check the RMARKER against the bound that the NVU-1 Ranging Results Specification derives (section 6), and all sixteen pass under it on the RTL of `fd416c5`. A detection one slot off whose path stays within the check's pass window is kept without a re-centre, and its RMARKER can then lie up to L samples past that bound. No test of `make ci` forces that case at the top level. The sweep of host aborts over a false detection does not observe the cycle of the abandon itself, so covering every cycle of the abandon is not shown |
 | SFD mismatch rule at the target PNR | under the mismatch rule with ERRS = 2, `e2e_target_slice` on `191e411` loses one of its 32 frames (target26, +20.2 ppm) by SFD_FAIL 4,095 cycles after detection, with a failed set and the receiver idle, and `e2e_sfd_burst_hard_n508` on `1d55f23` receives 4 of its 8 noise-burst frames (burst2, burst4 and burst5 end by SFD_FAIL, and burst6 waits without an SFD timeout until the bench aborts it). The ports of `nvu_sfd` agree with the tracker model in all 8 frames of that run (`check_sfd` on the traced run). The soft rule, which the NVU-1 SFD Unit Specification recommends at this PNR, receives all 32 slice frames (`e2e_target_slice_soft`) and all 8 burst frames of `e2e_sfd_burst_n508`. A change in the timing of an earlier frame shifts the bench's random draws, so a lost frame is not the same frame in every run |
-| STS trust rates from the model only | the reset PNR and MARGIN come from `test_sts_trust`, whose STS CIR has no slip, drift or loss of coherence and whose preamble CIR has no code sidelobes. It saw no genuine failure in 2,000 frames per segment count at the target PNR, which bounds the rate below about 0.15 % at 95 % confidence, not below the 0.1 % asked. At 6 dB below the target 5 of 150 genuine frames at 62.4 MHz with one segment and echoes failed. Every frame of the 400-frame target run on `fd416c5`, under the current rule, had STS_VALID set and ATTACK clear. In the traced frames of the earlier target run the weakest peak was 6.9 STS noise floors against the floor of 5 |
-| First-path bias over the offset | the noise-free sweeps `e2e_sweep_n508_*` hold the RX_TS error within 0.0 to 15.7 ps of its value at 0 ppm, against 5 ps. The deviation is rounding that repeats in every frame of a sweep point: the drift term and the first-path fraction are each rounded to 1/128 sample (up to 4.5 ps), and the fraction table uses span bins 16/128 sample wide with a floored ratio and interpolation (up to about 11 ps). A single rounding of the timestamp sum, which needs an unrounded fraction from `nvu_fp`, and interpolation between span bins are not made. The bias target of 20 ps is met in every bin of the target run |
-| Referral to antenna 0 on one carrier | `nvu_fp` refers the first path to antenna 0 with the carrier of 13 sample rates, while the offset tracker's carrier scale is programmable. On another carrier the referral is off by the ratio of the two carriers, about 7 ps at the largest PDoA with equal chains on a carrier of 16 sample rates. The STS first path stays on the MODE.CHAIN chain, is not referred and is checked through the agreement flag only |
-| SFD soft rule at the top level | `check_sfd` compares the ports of `nvu_sfd` with the tracker model of `nvu_model.sfd`, run on the traced correlator stream under both rules (section 1). The soft value y and the decision d of a symbol are not on the unit's ports, so they are checked only through the projections, which the port carries as P >> 8, and through the events that follow from them. A difference in the low 8 bits of a projection shows only when it changes a decision, the commit or the verdict. The correlator stream is taken as the design gives it, and acquisition is compared with the model by `check_e2e`. The traced frames use 127-chip codes at 30 and 40 dB PNR, and 31-chip codes at the bench's default noise only, so none reaches the inverted commit of the first row, which `sfd_inverted_commit` reproduces in the model. The bound checker `nvu_sfd_chk` recomputes the soft test from the unit's own values in every cycle |
-| STS result before the preamble pair | `nvu_fp` forms the STS agreement from the preamble first path held when the STS refinement ends. An STS result that finished before the preamble pair of its frame would be compared with the previous frame's first path and give a wrong STS_VALID and ATTACK, and one ready before the preamble search starts would be dropped with no `fp_done`, after which a sequencer with FTO = 0 would wait in RX_END. The order cannot arise in the block, because the despread ends within 1,100 cycles of `sfd_confirm` and the last STS window ends more than 4,000 cycles after the RMARKER. The NVU-1 First-Path Unit Specification, section 6, requires `sts_done` after the later `cir_dsp_done` of its frame, and `a_fp_sts_after_pair` of `nvu_fp_chk` asserts it in every test. No test produces the early order, since no bench drives `nvu_fp` alone. Proposed fix, not made: form the agreement at the commit from the held preamble index and keep an STS result across the search start |
-| Layout incomplete | on the release RTL `nvu_seq`, `nvu_tx`, `nvu_host` and the reduced `nvu_acq` are routed and meet timing at both corners (section 5). The runs of `nvu_rfe` (third attempt) and the reduced `nvu_sts` passed global routing and were stopped in detailed routing at the end of the session, the best figure of `nvu_rfe` being 5,484 violations after three iterations against 27,272 after one with the earlier set-up. The reduced `nvu_cir` and `nvu_dem` have not been laid out, and `nvu_cfo`, `nvu_fp` and `nvu_sfd` have no reduced size and no layout. With the Metal2 tracks that global routing now leaves for pin access, the reduced `nvu_acq` routed in two hours on four threads, where it had not converged before, so a run of each of the remaining units is expected to take two to three hours. `nvu_fp` and `nvu_sfd` (about 220,000 cells each) need size parameters first |
+| STS trust rates from the model only | the reset PNR and MARGIN come from `test_sts_trust`, now with both chains: no genuine failure in 3,000 frames per segment count at the target PNR and MARGIN 8, which bounds the rate below 0.1 % at 95 % confidence. Its STS CIR has no loss of coherence and its preamble CIR no code sidelobes. At 6 dB below the target 0 of 150 genuine frames failed per case |
+| Noise-free offset sweeps | the timestamp is now rounded once from the first path and the drift term at 1/1024 sample, and the smear width of the first-path table is that of a box with the variance of the weighted residuals, the second design for this figure. `e2e_sweep_n508_f4` passes, and `e2e_sweep_n508_f1` and `_f7` still move up to 7.8 ps from their 0 ppm values, two of eight points each past the 5 ps bound. The bench averages four frames per point dithered by a quarter of the time unit, so a point's mean moves in steps of 3.9 ps. In the model (`dv/model/tests/rounding_sweep.py`) the worst move is 6.29 ps with four frames, 5.31 ps with sixteen and 4.66 ps with 64 frames over eight time units, and 3.36 ps before the rounding. The drift term, floored at 1/1024 sample and equal in every frame of a point, can move a point by 1.96 ps. Listed after two designs, with the best figure of 7.8 ps in the bench and 4.66 ps in the model |
+| STS smear split by a slip | slips are centred on the preamble's reference, so a slip inside the STS splits the STS smear into two lumps about a sample apart, and the box width of the STS refinement cannot fit both. In the model (`dv/model/tests/sts_smear_sweep.py`) the noise-free STS_TS moves by up to +-51 ps at -+10 ppm with one segment at N = 508, 26 of 54 points more than 5 ps from 0 ppm. It stays below the agreement margin, so STS_VALID is not affected. A smear histogram, or slips re-centred for the STS, would remove it |
+| SFD soft rule at the top level | `check_sfd` compares the ports of `nvu_sfd` with the tracker model of `nvu_model.sfd`, run on the traced correlator stream (section 1). The soft value y and the decision d of a symbol are not on the unit's ports, so they are checked only through the projections, which the port carries as P >> 8, and through the events that follow from them. The guard study of the model (`sfd_guard_study.py`) does not model a turn of the loop over the SFD itself, which the stored N = 124 case holds. The bound checker `nvu_sfd_chk` recomputes the soft test and the confirm guard from the unit's own values in every cycle. The second look of the detection check is not reached by a top-level test at low PNR |
+| Order of the first-path jobs | `nvu_fp` runs the preamble and STS refinements on one shared engine, so `sts_done` must not come before the preamble result is due and no `cir_dsp_done` may come during the STS job (NVU-1 First-Path Unit Specification, section 6). The order cannot arise in the block, because the despread ends within 1,100 cycles of `sfd_confirm` and the last STS window ends more than 4,000 cycles after the RMARKER, and `nvu_fp_chk` asserts both rules in every test. No test produces the early order, since no bench drives `nvu_fp` alone |
+| Layout incomplete | on `1d55f23` `nvu_seq`, `nvu_tx`, `nvu_host` and the reduced `nvu_acq` are routed and meet timing at both corners, and on `135e128` `nvu_rfe` is routed with 0 DRC but misses hold at the fast corner by 0.05 ns (section 5). Every one of these runs is stale against the current RTL. The reduced `nvu_cir` failed global routing twice (24 overflowed edges on a 2,600 um die), and the reduced `nvu_sts` was still in detailed routing. `nvu_dem` has not been laid out, and `nvu_cfo`, `nvu_fp` and `nvu_sfd` have no size parameter, so they are to run sub-module by sub-module |
 | Whole netlist not simulated | the compile of the whole `nvu_top` netlist in Icarus ran out of memory at the 12 GB limit set beside the other runs of the machine, so it was not tried at the 24 GB of the requirement. The top-level test holds the `nvu_host`, `nvu_seq` and `nvu_tx` netlists inside the RTL top, and each of the eleven unit netlists is started from X on its own (section 5) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
-| `nvu_fp_refine` past the split size | the file holds 691 lines of logic, against the split at about 600 lines that the requirements set. The PDoA, weight and referral part behind `PDOA_EN` would make a module of its own |
-| Two chains fixed in `nvu_fp_refine` | the port widths and `PAIR_W` use `NVU_CHAINS`, but the packing of the head taps, the combined magnitudes, the larger of the two lobe magnitudes, the twelve scaled taps `v_q`, the chain sums of the projections and the CORDIC operands are written out for two chains |
-| Ports without a net type | `tap_base` and `peak_pos` of `nvu_fp_refine`, `den` of `nvu_fp_div` and `in_x` and `in_y` of `nvu_fp_cordic` are declared `input signed` without a separate `wire signed` declaration, unlike the other ports. They are nets by default, because no file sets `default_nettype`. The formatter aborts on `input wire signed` in a non-ANSI port list, so the net type goes on a line of its own, as in `nvu_sfd_soft` and `nvu_sfd_proj` |
-| Duplicated symbol ring in `nvu_cfo_time` | `nvu_cfo_time` keeps its own 16-entry ring of per-symbol time and slip sums and its own weighted walk, driven by the push, index and step signals of the residual ring in `nvu_cfo_res`. One ring with 80-bit entries would serve both, saving about 50 lines and the risk that the two copies drift apart, but no area (1,280 flops either way) |
+| Detection-check defaults from the model | DET_CFG.FACTOR = 13.0 and SYMS = 7 come from `sfd_det_check.py` (2,000 frames per symbol length at 30 dB PNR, every genuine detection passing with 0.70 dB margin, 7 of 8,000 forced noise detections finding a path). The RTL's check is run only on the top-level false-detection tests, which use the bench's noise |
+| Two chains fixed in `nvu_fp_refer` | the port widths use `NVU_CHAINS`, but the packing of the lobe taps, the chain sums and the weight of chain 1 are written out for two chains, as the architecture fixes |
+| Ports without a net type | `tap_base` and `peak_pos` of `nvu_fp_refine`, `den` of `nvu_fp_div` and `in_x` and `in_y` of `nvu_fp_cordic` are declared `input signed` without a separate `wire signed` declaration, unlike the other ports. They are nets by the default net type, so the build is unaffected |
 | Tests that stop through `$fatal` write no coverage data | so the known failures add nothing to the coverage figures |
 | Accumulation-bank saturation not exercised | it needs more than 16,384 accumulated symbols |
 | Bound checkers start after the first clock edge | flops behind the reset synchronizer keep their power-up state until then in simulation |
