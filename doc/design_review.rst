@@ -10,16 +10,18 @@ NVU-1 Design Review Table
 ==========
 
 The architecture was reviewed before design work by working concrete cases through it. A second
-review of the plan added the SR findings, and the review of the accuracy redesign (centred
-slips, a least-squares clock offset and a two-chain first path) added the AR findings. Every
+review of the plan added the SR findings, the review of the accuracy redesign (centred
+slips, a least-squares clock offset and a two-chain first path) added the AR findings, and the
+review of the detection check, the SFD confirm guard, the carrier and STS referral, the single
+rounding and the drift-following rake weights added the RR findings. Every
 finding below was fixed in the architecture or the specification, and the fix column gives the
 design as built. The table gives each failing case, its severity, the fix and the test or run
 that covers it. Every finding has its test. The tests run in CI (``make ci``), apart from the
 target run, the figure and payload runs and the slip-pair frames of ``make target`` (NVU-1 Test
-Plan, sections 7.6 and 7.7). The outcomes are those of ``bash .ci/run`` on commit ``191e411``, whose
-RTL is the release RTL, and of ``make target`` on commit ``fd416c5``, whose RTL is the same, unless
-the row names another commit. A test that fails is listed in ``dv/tests/known_issues.list``, and
-its row says so.
+Plan, sections 7.6 and 7.7). The outcomes are those of ``bash .ci/run`` on commit ``edbebb9``
+and of ``make target`` on commit ``fd416c5``, whose RTL is older, unless the row names another
+commit. A figure of ``make target`` is therefore one of the older RTL. A test that fails is listed
+in ``dv/tests/known_issues.list``, and its row says so.
 
 .. list-table:: Review findings
    :header-rows: 1

@@ -1274,7 +1274,8 @@ Test                   Checks
 cfo_unit_hold_ppm      Eight frames at NCO_INIT of +-480, +-40, 4 and 0 ppm and two random offsets
                        within +-480 ppm. Slips to the cycle, ``cfo_slip_cnt`` in every cycle and
                        after the frame, ``cfo_ppm`` and ``cfo_nco_end`` equal to P and NCO_INIT,
-                       mean and span 35 cycles after the confirm.
+                       mean 35 cycles after the confirm, smear width 97 cycles after it, and
+                       ``cfo_res_live`` in every cycle.
 cfo_unit_slip_sat      One frame at +480 ppm that runs for 32,784 SKIP slips (about 8.5 million
                        cycles). The count must reach -32,768 and hold there for the last 16 slips.
                        A second frame must start again from zero.
@@ -1307,6 +1308,16 @@ cfo_unit_drift         Three open-loop frames at +-480 and +10 ppm with the RMAR
                        open-loop frame, where the form with the word's rate must agree within 2.
                        The NCO loads of the closed-loop frames are checked with ``--loop`` as in
                        ``cfo_unit_fit``.
+cfo_unit_long_tpl      Accumulations of 64 to 90 symbols. ``cfo_res_tpl`` at every confirm equals
+                       the bench's weighted mean over the symbols of the template.
+cfo_unit_restart       Open-loop restarts at +-480 ppm, a double restart and closed-loop restarts.
+                       No slip from the restart until two cycles after the next reference, the
+                       slip count cleared, and every report of the new accumulation equal to the
+                       bench's own sums. A clean frame must be within 0.005 ppm of its offset.
+cfo_unit_widths        Frames with a zero variance, a zero and a negative weighted count and one
+                       saturated width. ``cfo_res_span`` 97 cycles after the confirm and
+                       ``cfo_span_sts`` 80 cycles after the last STS cycle equal the bench's
+                       variance widths (NVU-1 Offset Tracker Specification, section 8.5).
 =====================  ==========================================================================
 
 The open-loop offsets stay within +-480 ppm, where slips come no closer than 260 cycles, so the
