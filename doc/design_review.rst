@@ -287,7 +287,7 @@ in ``dv/tests/known_issues.list``, and its row says so.
        and their post-checks failed in the end-to-end drift-term check, which then counted slips
        inside accumulations longer than the template. That check was restricted in ``51999b4``,
        and the same post-checks pass on the same outputs. On ``1d55f23``, whose RTL is the
-       release RTL, all three pass with 0 slips, 1 SKIP and 1 REPEAT and no slip pair.
+       earlier RTL of ``fd416c5``, all three pass with 0 slips, 1 SKIP and 1 REPEAT and no slip pair.
    * - AR-5
      - medium
      - Receive timestamps at the midpoint of the antennas and transmit timestamps at antenna 0:

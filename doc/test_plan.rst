@@ -669,7 +669,7 @@ The cause of the short-code results is given in the NVU-1 Offset Tracker Specifi
 been compared with the data-path model at this noise level (about 27 LSB of noise per component
 against a path amplitude of 16).
 
-On ``fd416c5``, the release RTL, every run but ``e2e_payload_n254`` was repeated. The coarse word
+On ``fd416c5``, the RTL before the current receive-path changes, every run but ``e2e_payload_n254`` was repeated. The coarse word
 equalled the rule after every detection, and no frame was received with RX_TS more than 128 units
 from the truth. ``e2e_figures_n62`` and ``e2e_payload_n62`` receive all 20 frames and pass, the
 payload run with the payload that was sent. ``e2e_figures_n124`` loses target17 by SFD_FAIL,
@@ -769,7 +769,7 @@ of section 11 with the design before the offset fit and the centred slips, with 
 ``make target`` ran on ``4a5bc8f`` (the offset fit and the centred slips, ERRS = 2), on
 ``7065cfc`` (the two-chain first path, the soft SFD setting and the drift terms) and on
 ``fd416c5`` (the coarse sum of K DIFF projections, the fit load and the STS trust rule, the
-release RTL). On ``4a5bc8f`` the slip-pair frames pass and 384 of 400 target frames are received.
+RTL of ``fd416c5``). On ``4a5bc8f`` the slip-pair frames pass and 384 of 400 target frames are received.
 On ``7065cfc`` all 400 are received and the summary misses only the clock-offset RMS error
 (0.121 ppm). The post-checks of the slip-pair frames on ``7065cfc`` failed on the drift-term check
 for slips inside the window, and pass on the same outputs with the check of ``51999b4``. On
@@ -778,7 +778,7 @@ the earlier one-sample RMARKER bound. The slip-pair frames did not run there. Wi
 the ranging specification, the same RTL (commit ``00eb90f``) passes all sixteen shards and the
 summary: 400 of 400 frames received, first-path RMS error 26.9 ps, bias +0.6 ps, PDoA 2.24
 degrees RMS, clock offset 0.080 ppm RMS and TS_READY at most 313 cycles after the last STS pulse. The figures of these
-runs are listed in NVU-1 ranging baseband, release 1.0, section 4.
+runs are listed in NVU-1 ranging baseband, release candidate, section 4.
 
 ==========================  ==========  ==================================  ===========================
 Test                        Seed name   ``ee7b91f``                         ``c1d7f76``
@@ -870,14 +870,14 @@ commit.
 7.8 Results
 -----------
 
-On the release RTL, ``bash .ci/run`` on commit ``191e411`` ran 188 tests, of which 180 passed and
+On the RTL of ``fd416c5``, ``bash .ci/run`` on commit ``191e411`` ran 188 tests, of which 180 passed and
 8 failed as listed known issues (``e2e_target_slice``, ``e2e_pullin_n62_neg40``,
 ``cfo_pull_in_model``, ``cfo_sts_slot_edge``, ``sfd_inverted_commit`` and the three sweeps).
 ``e2e_sfd_fail_n62_s16``, ``e2e_pullin_n62_pos40`` and ``e2e_mode_n62_s8_p32`` pass there. The
 rest of this section records earlier runs.
 
 The tests of the detection check, the SFD confirm guard and the STS timestamps were run on commit
-``00eb90f``, whose RTL is the release RTL, by ``python3 dv/run_tests.py --jobs 2 --no-coverage``
+``00eb90f``, whose RTL is that of ``fd416c5``, by ``python3 dv/run_tests.py --jobs 2 --no-coverage``
 on the lists that hold them. The detection check and the confirm guard are not in that RTL. The
 table below gives the outcome.
 
@@ -1356,7 +1356,7 @@ annotated with their counts (``annotated/``), where every point that was not hit
 ------------
 
 The check requires the rules below. A figure below its target fails the check and is listed in
-the known issues (NVU-1 ranging baseband, release 1.0, section 6), and the target is not changed.
+the known issues (NVU-1 ranging baseband, release candidate, section 6), and the target is not changed.
 
 ==============================  ============================================================
 Figure                          Target
@@ -1387,7 +1387,7 @@ Verilator's ``verilated_std``   The simulator's own ``std`` package (process, se
 10.4 Results
 ------------
 
-On the release RTL, ``make coverage`` in ``bash .ci/run`` on commits ``b871f9d`` and ``191e411``
+On the RTL of ``fd416c5``, ``make coverage`` in ``bash .ci/run`` on commits ``b871f9d`` and ``191e411``
 gives 99.3 % of the line points of ``rtl`` (1,865 of 1,879) and 98.6 % of the branch points (1,944
 of 1,972), with every test-plan cover point hit. The per-unit figures below are of an earlier run.
 
