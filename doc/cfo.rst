@@ -850,7 +850,7 @@ fallback and the fit form agree to within the rounding of r_m and the means to 1
 
 The products share one multiplier of 28 by 44 bits, signed, with registered operands and product.
 The quotients come from a shift-and-subtract engine of 18 steps on the magnitude. It divides
-floor((|X| + c) / 2^17) by n, with c = 2^17 n - 1 for a negative X and 0 otherwise, starts with the
+floor((abs(X) + c) / 2^17) by n, with c = 2^17 n - 1 for a negative X and 0 otherwise, starts with the
 bits above the 18 quotient bits in its remainder, and saturates when they reach n. The sign is
 applied to the quotient afterwards. ``cfo_drift_valid`` rises 48 cycles after the start cycle when
 the fit has a slope and in the cycle after it otherwise, and both terms are valid with it.
@@ -911,10 +911,10 @@ square root are exact, so the result does not depend on the step order.
 ==========  ======  ============================================================================
 Step        Cycles  Operation
 ==========  ======  ============================================================================
-Load        1       n, S and Q taken, 12 Q and |S| formed, a zero result flagged for n <= 0 or
+Load        1       n, S and Q taken, 12 Q and abs(S) formed, a zero result flagged for n <= 0 or
                     Q < 0
 Products    29      12 n Q with ten 2-bit digits of n, then 12 S^2 with eighteen 2-bit digits of
-                    |S| against 12 |S|. Each digit times the shifted multiplicand is registered
+                    abs(S) against 12 abs(S). Each digit times the shifted multiplicand is registered
                     and added into 12 V in the next cycle, so the last one adds in cycle 29
 Root        38      Restoring square root of 12 V (76 bits), two radicand bits and one bit of Z
                     per cycle, with a zero result flagged in the first cycle for V <= 0
@@ -1040,12 +1040,12 @@ No load other than the start and no slip from an idle unit         ``a_idle_quie
 Idle, without ``cfo_coarse_done`` or slip, after ``seq_abort``      ``a_abort_quiet``
 The divider is never started while busy                            ``a_div_busy``
 ``cfo_res_valid`` rises only after a confirmed SFD                  ``a_mean_order``
-The width engine is never started while busy                      ``a_width_busy``
+The width engine is never started while busy                       ``a_width_busy``
 A smear width changes only when the width engine writes it, at a   ``a_width_write``
 frame start or at a restart
 The weighted count is at most the cycle count and at least that    ``a_weight_count``
 count less twice the cycles of 16 symbols
-No slip from a restart until two cycles after the next reference  ``a_restart_quiet``
+No slip from a restart until two cycles after the next reference   ``a_restart_quiet``
 capture
 A restart clears ``cfo_slip_cnt``                                  ``a_restart_count``
 A frame that leaves RX_END after its SFD confirm with fit updates  ``a_fit_at_end``

@@ -163,9 +163,9 @@ The table gives them.
 =====  ==========  =============  =========================
 Set    Slip count  Displacement   Centre tap u of finger f
 =====  ==========  =============  =========================
-W_-1   q - 1       D + 128        t_f - k - 1
-W_0    q           D              t_f - k
-W_+1   q + 1       D - 128        t_f - k + 1
+W(-1)  q - 1       D + 128        t_f - k - 1
+W(0)   q           D              t_f - k
+W(+1)  q + 1       D - 128        t_f - k + 1
 =====  ==========  =============  =========================
 
 q is the slip count of the word on which the renewal starts (section 4.3). A REPEAT slip lowers the
@@ -177,7 +177,7 @@ scan::
    v = c_p,0 T_P[u-2] + c_p,1 T_P[u-1] + c_p,2 T_P[u] + c_p,3 T_P[u+1]      (27 bits, signed)
    w = max(-128, min(127, v >>> (8 + s)))
 
-Template taps outside 0 to 31 count as zero. With p = 0 the weights are the template taps, so W_0
+Template taps outside 0 to 31 count as zero. With p = 0 the weights are the template taps, so W(0)
 equals the scan set for E = 0. A weight saturates only when the interpolation reaches taps that are
 not fingers. The pulse is wider than one sample, so four taps follow it more closely than linear
 interpolation between two. The coefficients c_p,i in the table below, in 1/256, are the
@@ -215,7 +215,7 @@ A renewal starts in a cycle x in which all of the following hold:
 * no renewal has started since the PHR start, or abs(D - D_last) >= 16, or q differs from q_last,
   where D_last and q_last are the displacement and slip count of the last renewal started.
 
-D and q are those of cycle x. For every finger in turn, and within a finger for W_-1, W_0 and W_+1
+D and q are those of cycle x. For every finger in turn, and within a finger for W(-1), W(0) and W(+1)
 in turn, the unit reads the four taps u - 2 to u + 1, one tap per cycle in cycles x + 1 to
 x + 12F, and sums their products with one multiplier per part. The three new sets replace the
 previous ones at once, together with their slip count, and are in force from cycle x + 12F + 5
@@ -237,7 +237,7 @@ for the first sample b of that burst as scheduled. It closes in the cycle in whi
 combined with one of the sets in force in that cycle. A word can be read twice, so the read meant
 is the one that demodulates the block of the symbol: the PHR read at ``NVU_DEM_LAG_PHR`` for a PHR
 symbol and the replay from the cycle after ``start_pay`` for a payload symbol. With j = (q_symbol - q_set) mod 4, it takes
-W_0 for j = 0, W_+1 for j = 1 and W_-1 for j = 3. A symbol that closes before the first renewed
+W(0) for j = 0, W(+1) for j = 1 and W(-1) for j = 3. A symbol that closes before the first renewed
 sets are in force takes the scan set.
 
 A set is therefore applied only while the slip count that it was computed for holds. When a slip
@@ -245,7 +245,7 @@ lands while a renewal runs, or between the word of a renewal and a symbol that t
 the symbol differs from the sets by one count and takes the neighbouring set, whose weights belong
 to the path after that slip. The renewal that the slip starts then brings sets centred on the new
 count. Slips are at least 256 cycles apart and a renewal takes 53 cycles, so j = 2 cannot occur
-(it would take W_0).
+(it would take W(0)).
 
 The table gives the latencies.
 

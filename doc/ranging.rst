@@ -136,9 +136,10 @@ load, so R can differ from the true drift by rho T1, and the path has drifted by
 the first CIR sample. The range of R over the template grows with the drift until it spans one
 sample, so its middle lies within half a sample and 8 rho of the first value. From then on R stays
 within half a sample, the hysteresis margin m = 1/16 sample and 8 rho of that middle, and R differs
-from the true drift by less than m. Together these give |r| <= 2 rho T1 + 1 + 16 rho + 2m. A frame
-that drifts by less than half a sample from the detected round to the RMARKER sees no slip, and
-then |r| <= rho T + m with T = (PSR + S + M) N. The residual bound is::
+from the true drift by less than m. Together these bound the magnitude of r by
+2 rho T1 + 1 + 16 rho + 2m. A frame that drifts by less than half a sample from the detected round
+to the RMARKER sees no slip, and the magnitude of r is then at most rho T + m, with
+T = (PSR + S + M) N. The residual bound is::
 
    E = m + min(rho T, 2 rho T1 + 1 + 16 rho + m)
 

@@ -316,10 +316,9 @@ re-centres since the detection.
 Template                                    Verdict          Output
 ==========================================  ===============  ==================================
 Path found, t_p within 16 - L to 16 + L     Pass             ``sfd_check_pass``
-Path found elsewhere, R below               Re-centre        ``sfd_restart``
-``NVU_SFD_RECENTRE_MAX``
+Path found elsewhere, R below the limit     Re-centre        ``sfd_restart``
 Path found elsewhere, R at the limit        Abandon          ``sfd_abandon``
-No path at the first look, D <= 32         Second look      none
+No path at the first look, D <= 32          Second look      none
 No path at the second look, or D > 32       Abandon          ``sfd_abandon``
 ==========================================  ===============  ==================================
 
@@ -667,9 +666,8 @@ or ``sfd_cancel``
 ``sfd_confirm`` to a valid ``sfd_acc_count``                        3
 ``acq_detect`` to the end of the first-window search               at most 12
 FIRST update to ``sfd_acc_start``                                  at most 24
-Window end cycle of the window of the deciding look to            16
-``sfd_check_pass``, ``sfd_restart`` or ``sfd_abandon``
-``sfd_restart`` to the first test of the new window grid           2
+Window end cycle of the deciding look to a check output            16
+``sfd_restart`` to the first test of the new window grid            2
 ``seq_abort`` to idle                                              1
 ``dem_tpl_addr`` to ``sfd_tpl_data``                               1
 =================================================================  ========================
