@@ -7,9 +7,11 @@ design has every feature and every unit that the requirements list, and is a rel
 not release 1.0. Its receive path now checks every detection and re-centres or abandons a false
 one, guards the SFD confirm against a commit a symbol off, refers both first paths to antenna 0
 on the programmed carrier, gives the STS timestamp its own drift term, rounds each timestamp once
-and renews the rake weights as the path drifts. The 400-frame target run, synthesis, the layout
-of every unit and the netlist checks have not been repeated on this RTL (sections 4 and 5).
-Section 6 lists what stands against the release, first of all those runs, the implementation
+and renews the rake weights as the path drifts. On this RTL the 400-frame target run receives
+every frame and meets the first-path, bias, PDoA and latency targets but misses the clock-offset
+target (0.120 ppm RMS against 0.1 ppm), and the figure and payload runs, synthesis, the layout of
+every unit and the netlist checks have not been repeated (sections 4 and 5). Section 6 lists what
+stands against the release, first of all the clock-offset figure, those runs, the implementation
 loss of the data receiver at N = 254, the noise-free offset sweeps, the offset pull-in at N = 62
 and the units without a completed layout.
 
@@ -132,8 +134,8 @@ SG13G2 PDK (`PDK_ROOT`), and `make netlist` also needs Icarus Verilog.
 The figures below come from the make targets and commits named with them. The target column
 gives the requirement where one applies. Every test of `make test` named in the table also passed in
 `bash .ci/run` on `edbebb9`, except the known issues of section 6. A figure measured on an older
-commit is a figure of the older RTL. The receive path changed since, so those figures, the
-400-frame run first of all, are to be measured again before a release.
+commit is a figure of the older RTL. The receive path changed since, so those figures are to be
+measured again before a release.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
@@ -172,31 +174,34 @@ commit is a figure of the older RTL. The receive path changed since, so those fi
 
 The accuracy targets were measured by the tests `e2e_target_0` to `e2e_target_15` and
 `e2e_target_summary` of `make target` (list `dv/tests/target.list`, run through `dv/run_tests.py`
-without coverage) on commit `fd416c5`, the current design, over 400 frames at 62.4 MHz PRF, Lc = 127, SFD 8, 64
-preamble symbols and one STS segment, line of sight, random fractional delay, a random offset
+without coverage, `--only '^e2e_target_([0-9]+|summary)$'`) on commit `1356eeb`, whose RTL is that
+of the CI run on `edbebb9`, over 400 frames at 62.4 MHz PRF, Lc = 127, SFD 8, 64 preamble symbols
+and one STS segment, line of sight, random fractional delay, a random offset
 within +-40 ppm, angles of arrival within +-60 degrees with the truth at antenna 0, NCO_INIT = 0,
 the soft SFD setting that the NVU-1 SFD Unit Specification recommends at this PNR
-(SFD_CFG = 0x6000_0040) and an accumulated-CIR PNR of 29.98 dB. Every received frame of the run
-had STS_VALID set and ATTACK clear, which the bench requires. The earlier columns are `make target`
-on `7065cfc`, the design before the coarse sum of K DIFF projections, the fit load and the STS
+(SFD_CFG = 0x6000_0040) and an accumulated-CIR PNR of 29.99 dB (29.98 dB on `fd416c5`). Every
+received frame of the run had STS_VALID set and ATTACK clear, which the bench requires. The earlier
+columns are `make target` on `fd416c5`, the design before the receive-path changes of the current
+RTL, on `7065cfc`, the design before the coarse sum of K DIFF projections, the fit load and the STS
 trust rule of the current design, and on `4a5bc8f`, before the two-chain first path, the soft SFD
 commit and the drift terms from the fitted slope, with SFD_CFG.ERRS = 2. The results are given
 below.
 
-| Figure | Target | Measured, `fd416c5` | Measured, `7065cfc` | Measured, `4a5bc8f` |
-|---|---|---|---|---|
-| Frames received | no requirement | 400, every frame detected, none with ATTACK | 400, every frame detected | 384, 16 lost at the SFD |
-| First-path RMS error against the true delay | at most 40 ps | 26.9 ps | 27.4 ps | 35.3 ps |
-| First-path bias | absolute bias at most 20 ps | +0.6 ps over all frames, -6.3 to +7.8 ps in the 10-ppm bins | -0.5 ps, -8.3 to +7.1 ps in the bins | +1.1 ps, -14.4 to +8.5 ps in the bins |
-| Frames within 2 LSB of the float model | at least 99 % | 100 %, and FP_INDEX and PDOA bit-exact with the model on both chains in every frame | 100 %, bit-exact in every frame | 100 %, bit-exact in 99.7 % |
-| PDoA RMS error | at most 3 degrees | 2.24 degrees | 2.22 degrees | 2.12 degrees |
-| Clock-offset RMS error | at most 0.1 ppm | 0.080 ppm | 0.121 ppm, missed | 0.099 ppm over the 384 received frames |
-| TS_READY after the last STS pulse | at most 2,496 cycles | 313 cycles in the worst frame | 313 cycles | 312 cycles |
+| Figure | Target | Measured, `1356eeb` | Measured, `fd416c5` | Measured, `7065cfc` | Measured, `4a5bc8f` |
+|---|---|---|---|---|---|
+| Frames received | no requirement | 400, every frame detected, none with ATTACK | 400, every frame detected, none with ATTACK | 400, every frame detected | 384, 16 lost at the SFD |
+| First-path RMS error against the true delay | at most 40 ps | 27.1 ps | 26.9 ps | 27.4 ps | 35.3 ps |
+| First-path bias | absolute bias at most 20 ps | +2.5 ps over all frames, -16.2 to +11.0 ps in the 10-ppm bins | +0.6 ps over all frames, -6.3 to +7.8 ps in the 10-ppm bins | -0.5 ps, -8.3 to +7.1 ps in the bins | +1.1 ps, -14.4 to +8.5 ps in the bins |
+| Frames within 2 LSB of the float model | at least 99 % | 100 %, and FP_INDEX and PDOA bit-exact with the model on both chains in every frame | 100 %, and FP_INDEX and PDOA bit-exact with the model on both chains in every frame | 100 %, bit-exact in every frame | 100 %, bit-exact in 99.7 % |
+| PDoA RMS error | at most 3 degrees | 2.12 degrees | 2.24 degrees | 2.22 degrees | 2.12 degrees |
+| Clock-offset RMS error | at most 0.1 ppm | 0.120 ppm, missed (section 6) | 0.080 ppm | 0.121 ppm, missed | 0.099 ppm over the 384 received frames |
+| TS_READY after the last STS pulse | at most 2,496 cycles | 333 cycles in the worst frame | 313 cycles in the worst frame | 313 cycles | 312 cycles |
 
 The shards now bound the RMARKER against the strongest path by the rule of the NVU-1 Ranging
 Results Specification, section 6 (slot error, pulse spread and slip residual), in place of the
 bench's earlier 128 units. On `00eb90f`, whose RTL is that of `fd416c5`, all sixteen shards and the
-summary pass under it with the figures of the first column. The frames that had failed the
+summary pass under it with the figures of the `fd416c5` column, and on `1356eeb` all sixteen shards
+pass under it. The frames that had failed the
 earlier bound lie 135 to 158 units after the path at 24 to 29 ppm, against bounds of 257 to 282
 units.
 
@@ -275,9 +280,10 @@ The netlist checks ran on the netlist of `make synth` on `1d55f23`, each unit ta
 Failing tests are listed with their reasons in `dv/tests/known_issues.list`. The table below lists
 every known issue, and each test of that list is named in its row.
 
-The runs that a release needs have not been repeated on the current RTL: the 400-frame target run
-and the figure and payload runs of `make target`, `make synth`, the layout of every unit and the
-netlist checks. They stand against the release together with the implementation loss of the data
+The 400-frame target run on the current RTL misses the clock-offset target, and the runs that a
+release needs beyond it have not been repeated: the figure and payload runs of `make target`,
+`make synth`, the layout of every unit and the netlist checks. They stand against the release
+together with the implementation loss of the data
 receiver at N = 254, the noise-free offset sweeps, the offset pull-in at N = 62 and the units
 without a completed layout. The commit one or more symbols off the SFD that the earlier soft rule
 could confirm is now cancelled by the confirm guard (`sfd_inverted_commit`, `e2e_sfd_halfturn_*`),
@@ -296,6 +302,7 @@ was received.
 |---|---|
 | Frames lost with 31-chip codes | on `fd416c5` `e2e_figures_n124` lost target17 (-5.7 ppm) by SFD_FAIL and `e2e_payload_n124` lost target4, target8 and target9 by PHR_ERR, each with a failed set and the receiver idle, so those runs stopped before their figures, and `check_lost` found every stage equal to the bit-exact model (`e2e_lost_n124_target17`, `e2e_lost_payload_n124`, commit `92781a9`). Both were limits of the receiver then specified. The payload losses came from fixed rake fingers, which the weight renewal now replaces: with the renewal wired by hand, all 20 frames of `e2e_payload_n124` were received with the payload sent, but the run has not been repeated on the current RTL. target17 was received in the traced run by hand on the merged RTL, with `check_sfd` and `check_lost` passing. Its path lay across window taps 19 and 20, half outside the DIFF taps 12 to 19, so the coarse word came out 25.6 ppm off. A model count over 3,000 frames (`dv/model/tests/cfo_diff_taps.py`) cuts the coarse words more than 20 ppm off from 7 to 1 at N = 124 and from 4 to 1 at N = 62 with the DIFF taps at 14 to 21. That mask is recommended and not built |
 | Frames and payloads at N = 254 at the target PNR | in `e2e_figures_n254` on `fd416c5` target18 (-27.4 ppm) was lost by SFDTO, because two acquisition rounds of noise passed the bench's CFAR factor of 1.625 and the receiver tracked noise. The detection check now abandons such a detection, and the noise-round study (`dv/model/tests/acq_noise_rounds.py 10000 500`) recommends ACQ_CFG factors of 1.625 at 62.4 MHz (no passing pair of noise rounds in 10,000, 500 of 500 genuine frames detected on the path) and 1.875 at 124.8 MHz (none in 10,000, single-round rate 6e-4 at N = 62 and 1.4e-3 at N = 254), against 1.3e-3 and 1.24e-2 per round at 1.625. The figure runs still use 1.625 and have not been repeated. In `e2e_payload_n254` on `1d55f23` 7 of 20 frames ended with PHR_ERR and 10 of the 13 received reported a payload error, every stage equal to the bit-exact model, at about 3.6 dB per information bit where a float receiver with the true channel fails 12.5 % of PHRs. With the weight renewal wired by hand, 10 of 20 were lost, on frames that differ after target8. The model's implementation loss of the renewed receiver at 10 % PHR failures is 0.72 dB against a float rake with the true channel at N = 124 and 2.66 dB at N = 254, against the 1 dB asked (`dv/model/tests/dem_impl_loss.py 400 124 --snr -8 -1 1 --soft`, `... 400 254 --snr -9 1 1`, 400 frames per point, +-40 ppm). At N = 254 the scan set combines the first PHR symbols before the first renewal is in force, and for a path on a sample three of the four fingers hold sidelobe taps. In the model, renewing from the PHR start and placing the fingers on the strongest tap and its neighbours bring the loss to 1.07 dB. The 1,023-octet payload tests at +-40 ppm within 1 dB of the float threshold are not written |
+| Clock offset in the target run | `e2e_target_summary` on `1356eeb` gives a clock-offset RMS error of 0.120 ppm against 0.1 ppm, where `fd416c5` gave 0.080 ppm. The frames of the two runs differ, because the bench's random draws follow the timing of earlier frames. The eight worst errors are 0.43 to 0.89 ppm, five of them at fractional delays of 0.74 to 0.96, the slot-edge case of `cfo_sts_slot_edge`, and without the three worst frames the RMS is 0.097 ppm. Whether the current RTL moved the fit (the offset tracker's restart, the detection check ahead of the preamble end) or the draws did is not traced. The shards pass, because they check each frame's own bound |
 | Offset pull-in at N = 62 | the float model misses the specification's limit of F within 1 ppm at the end of the preamble in every frame at N = 62 (`cfo_pull_in_model`, 89 of 400 frames without STS, worst 2.52 ppm, CFO_PPM 0.83 ppm RMS against 0.25), because after the detection, 12 DIFF projections and the settling time the template sees only about 28 preamble symbols. Even the true word as coarse word gives a worst F of 1.02 ppm there. `e2e_pullin_n62_neg40` ends 1.49 ppm off at -40 ppm. The receive-chain model gives the coarse word 8.5 ppm RMS error at N = 62 with the DIFF tap mask, and 5 of 200 frames beyond the pull-in range of about 20 ppm, which are expected to be lost (NVU-1 Offset Tracker Specification, section 7.1). Eight runs by hand at N = 62 before the mask gave coarse words near -15 ppm whatever the offset, with a negative DIFF sum in Q in every detection, and the cause of that bias has not been found |
 | Offset error of slot-edge frames in the model | `cfo_sts_slot_edge` replays the worst frame of the target run on `7065cfc` (CFO_PPM 1.24 ppm off) and runs model frames with its path 3.96 samples into the coarse slot of the STS partial sums, which carry almost no signal there yet steer the loop and enter the fit at full weight. It still fails as listed. The target run on `fd416c5` meets 0.1 ppm (0.080 ppm) with no frame past 1 ppm, and the model case has not been rerun against the fit load. Proposed fixes, not made: pool the two fit sources by the inverse of their residual variance (NVU-1 Offset Tracker Specification, section 6.4), or partial-sum taps that follow the path, which change `nvu_sts` |
 | RMARKER bound and the detection check | the target shards check the RMARKER against the bound that the NVU-1 Ranging Results Specification derives (section 6), and all sixteen pass under it on the RTL of `fd416c5`. A detection one slot off whose path stays within the check's pass window is kept without a re-centre, and its RMARKER can then lie up to L samples past that bound. No test of `make ci` forces that case at the top level. The sweep of host aborts over a false detection does not observe the cycle of the abandon itself, so covering every cycle of the abandon is not shown |
