@@ -237,12 +237,14 @@ The design is far past the 40,000 cells that one layout run takes, so `make pnr`
 by unit from one `syn/config.mk` and one `syn/constraints.sdc`, whose ports all carry separate
 minimum and maximum delays and which holds no timing exception. Units past about 60,000 cells run
 at a reduced size set by their own parameters, never by cutting the eight lanes. The table below
-gives every unit that completed the flow on the RTL of `1d55f23`, with every signal net routed, no
-router DRC violation, both supplies connected and positive setup and hold slack at the slow and
-fast corners with extracted parasitics, as read from the flow's reports by `syn/pnr_report.py`.
+gives every unit that completed the flow, on the RTL of `1d55f23` or on the current RTL of
+`1356eeb`, with every signal net routed, no router DRC violation, both supplies connected and
+positive setup and hold slack at the slow and fast corners with extracted parasitics, as read from
+the flow's reports by `syn/pnr_report.py`. Only the runs on `1356eeb` are current.
 
 | Unit | Size | Cells | Macros | Die, um | Nets routed | DRC | Setup slow, ns | Hold slow, ns | Setup fast, ns | Hold fast, ns | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|---|
+| `nvu_seq` | whole | 8,395 | 0 | 500 | 8,681 of 8,681 | 0 | +5.22 | +0.37 | +7.27 | +0.17 | `make pnr-nvu_seq`, `1356eeb` |
 | `nvu_seq` | whole | 7,473 | 0 | 500 | 7,752 of 7,752 | 0 | +5.51 | +0.37 | +7.21 | +0.14 | `make pnr-nvu_seq`, `1d55f23` |
 | `nvu_tx` | whole | 6,547 | 0 | 500 | 6,874 of 6,874 | 0 | +7.39 | +0.43 | +10.03 | +0.15 | `make pnr-nvu_tx`, `1d55f23` |
 | `nvu_host` | whole | 15,925 | 2 | 1000 | 16,429 of 16,429 | 0 | +5.06 | +0.18 | +6.87 | +0.12 | `make pnr-nvu_host`, `1d55f23` |
