@@ -261,7 +261,7 @@ counts of the reduced sizes come from the flow's synthesis step on the older RTL
 | Unit | Size | State |
 |---|---|---|
 | `nvu_rfe` | whole, 49,088 cells and 6 macros, 46,437 in the layout | routed on `135e128` (the RTL of `1d55f23`) on a 2,100 um die at placement density 0.45: 46,602 of 46,602 nets routed, 0 DRC after six detailed-routing iterations (19,502 at the first), setup +4.10 and +8.77 ns and hold +0.21 ns at the slow and fast corners, but hold -0.05 ns at the fast corner, so the run misses. Earlier runs: 40 um halos failed global routing (1,874 overflowed tracks, `bdacd46`), 80 um halos with the platform's routing set-up began detailed routing at 27,272 violations (`1943453`), and on `1d55f23` with the Metal2 reserve at density 0.60 detailed routing reached 5,484 violations and was stopped |
-| `nvu_sts` | `STS_TAPS=4`, 79,610 cells, 38,033 after buffer removal | first run stopped in detailed routing on `1d55f23`. Global routing left no overflow, and detailed routing began with 24,618 violations and was stopped in its second iteration because it could not end within the session |
+| `nvu_sts` | `STS_TAPS=4`, 79,610 cells, 49,695 in the layout | routed on `135e128` on a 1,500 um die at placement density 0.50: 50,192 of 50,192 nets routed, 0 DRC after six detailed-routing iterations (25,357 at the first), setup +2.09 and +6.76 ns and hold +0.54 and +0.10 ns at the slow and fast corners. Stale against the current RTL through `nvu_params.vh` only, so it is to be repeated on the release RTL. On `1d55f23` at density 0.60 detailed routing began with 24,618 violations and was stopped |
 | `nvu_cir` | `LONG_CODE_LEN=31`, `MAX_SPREAD=2`, 107,414 cells and 18 macros, 51,441 after buffer removal | global routing failed twice, on `135e128` and `8f9f383`: on a 2,100 um die at density 0.50 it was stopped in its overflow iterations with the cells at 54 % of the area outside the macro halos, and on a 2,600 um die at density 0.45 it ended with 24 overflowed edges (12 on Metal3, 12 on Metal5) of 75,076 nets. The 18 macros keep the 40 um halos that were too narrow for the delay-line macros of `nvu_rfe` |
 | `nvu_dem` | `FINGERS=1`, 124,109 cells and 10 macros, 59,533 after buffer removal | not laid out. The Viterbi and RS decoders do not depend on the finger count |
 | `nvu_cfo` | no size parameter, 96,297 cells and 1 macro | not laid out |
