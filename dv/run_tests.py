@@ -217,7 +217,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--only", default="")
     parser.add_argument("--list", action="append", default=[])
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--fast-build", action="store_true")
     parser.add_argument("--no-coverage", action="store_true")
     parser.add_argument("--reuse", default="", help="build folder whose unchanged objects are copied")

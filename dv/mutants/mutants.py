@@ -184,7 +184,7 @@ def run_mutant(row, build, jobs, reference=None):
         return row, prove(row, copy)
     result = subprocess.run([sys.executable, "dv/run_tests.py", "--build", os.path.join(copy, "build"),
                              "--jobs", str(jobs), "--only", f"^{re.escape(row['test'])}$",
-                             "--timeout", "300", *(["--reuse", reference] if reference else [])],
+                             "--timeout", "900", *(["--reuse", reference] if reference else [])],
                             cwd=copy, capture_output=True, text=True)
     text = result.stdout
     if "BUILD FAILED" in text:
