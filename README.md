@@ -166,9 +166,9 @@ measured again before a release.
 | Timestamps readable after the last STS pulse | at most 2,496 cycles | at most 312 cycles in 1, 2 and 4 segments at both PRFs, 313 cycles in the worst frame of the target run | `make test` (`sts_s*`) on commit `913a9f7`, `make target` on commits `7065cfc` and `fd416c5` |
 | Accuracy-review cases | no requirement | SFD at half and at a whole sample of drift at +40 and -40 ppm received, CFO_PPM within 0.1 ppm with the STS path at 0.45, -0.45 and 0.5 turn, RX_TS within 40 ps with the path half a sample past a tap, two-way ranging within 20 ps per timestamp at angles up to 60 degrees with the truth at antenna 0 | `make test` (`e2e_sfd_slip_edge_*`, `e2e_sts_phase_n508`, `e2e_half_sample_n508`, `e2e_twr_angle_n508`), commit `c1d7f76`, and passing on `913a9f7` and `191e411` |
 | CI slice of the target conditions, 32 frames | no requirement | at the soft SFD setting of the target run, 32 received and bit-exact with the model on both chains, every one with STS_VALID and no ATTACK, first-path RMS error 28.1 ps, bias +3.2 ps, PDoA RMS 2.14 degrees, clock-offset RMS 0.089 ppm, TS_READY at most 312 cycles after the last STS pulse. Not a measurement of the 400-frame targets. The same frames under ERRS = 2 (`e2e_target_slice`) lose one frame by SFD_FAIL (section 6) | `make test` (`e2e_target_slice_soft`, `e2e_target_slice`) in `bash .ci/run`, commit `b871f9d` |
-| Line and branch coverage of `rtl/` | 90 % of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | 99.3 % of line points (1,865 of 1,879) and 98.6 % of branch points (1,944 of 1,972), every test-plan cover point hit, data from 183 of 188 tests (the other five stop as listed known issues). Two checker cover points outside the plan were not hit (`c_fwd_done` of `nvu_cir_bank_chk`, `c_queue_two` of `nvu_dem_soft_chk`) | `make coverage` after `make test` in `bash .ci/run`, commits `b871f9d` and `191e411` |
-| Tests in CI | no requirement | 188 listed, 180 pass and 8 fail as listed known issues (`e2e_target_slice`, `e2e_pullin_n62_neg40`, `cfo_pull_in_model`, `cfo_sts_slot_edge`, `sfd_inverted_commit` and the three offset sweeps `e2e_sweep_n508_*`) | `make test` in `bash .ci/run`, commit `191e411` |
-| Deliberate one-line faults | 30 drawn, each caught by its test or proved equivalent, at most 2 waived, each with a reason | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30) | `make mutants` in `bash .ci/run`, commits `b871f9d` and `191e411` |
+| Line and branch coverage of `rtl/` | 90 % of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | 99.1 % of line points (1,962 of 1,980) and 98.7 % of branch points (2,150 of 2,178), every test-plan cover point hit. In `bash .ci/run` on `edbebb9` the step failed because `cfo_unit_slip_sat` had timed out and left no data; with the offset-tracker unit list run again on the same build, `make coverage` passes with the figures given | `make coverage` after `make test` in `bash .ci/run`, commit `edbebb9`, and the rerun described |
+| Tests in CI | no requirement | 204 listed, 196 pass and 7 fail as listed known issues (`e2e_sweep_n508_f1`, `_f7`, `cfo_sts_slot_edge`, `cfo_pull_in_model`, `e2e_pullin_n62_neg40`, `e2e_sfd_guard_pair_n62`, `e2e_target_slice`). `cfo_unit_slip_sat` (8.5 million cycles) passed the 600 s wall-clock limit of the runner under a machine load of about 30 (three layout runs and the target run beside CI); alone it passes in 194 s with coverage, and the limit is now 1,200 s | `make test` in `bash .ci/run`, commit `edbebb9` |
+| Deliberate one-line faults | 30 drawn, each caught by its test or proved equivalent, at most 2 waived, each with a reason | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30). In `bash .ci/run` on `edbebb9` M27 and M28 reached the 300 s limit of a mutant run through the same slow test under load; run again alone (`mutants.py run --only M27,M28`) both are killed by `cfo_unit_slip_sat`, and the limit is now 900 s | `make mutants` in `bash .ci/run`, commit `edbebb9`, and the rerun described |
 | CI run | aims at half an hour | 223 checks passed, 121.1 CPU-minutes (user plus system) and 28.3 minutes on eight cores, with an empty home folder and `PATH` holding only the system folders. Restricted to two cores (`taskset -c 0,1`), 205 checks passed in 61.9 minutes and 113.4 CPU-minutes on `4a5bc8f`. On `fb32680`, beside a synthesis and two layout runs, 223 checks passed in 54.7 minutes and 133.1 CPU-minutes | `/usr/bin/time -v bash .ci/run` on clean clones of `191e411` and `fb32680` (`env -i HOME=<empty folder> PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin`); two cores on `4a5bc8f` |
 | Two-device bench build | no requirement | Verilator peak memory 0.64 GB and 64 s, against 10.07 GB and 211 s before the test library moved into a class | the build step of `make test`, timed by hand with `/usr/bin/time -v` and coverage on, commits `ee7b91f` and `dd8718a` (NVU-1 Test Plan, section 11) |
 
@@ -245,6 +245,7 @@ the flow's reports by `syn/pnr_report.py`. Only the runs on `1356eeb` are curren
 | Unit | Size | Cells | Macros | Die, um | Nets routed | DRC | Setup slow, ns | Hold slow, ns | Setup fast, ns | Hold fast, ns | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `nvu_seq` | whole | 8,395 | 0 | 500 | 8,681 of 8,681 | 0 | +5.22 | +0.37 | +7.27 | +0.17 | `make pnr-nvu_seq`, `1356eeb` |
+| `nvu_host` | whole | 16,585 | 2 | 1000 | 17,143 of 17,143 | 0 | +4.71 | +0.23 | +7.23 | +0.12 | `make pnr-nvu_host`, `1356eeb` |
 | `nvu_seq` | whole | 7,473 | 0 | 500 | 7,752 of 7,752 | 0 | +5.51 | +0.37 | +7.21 | +0.14 | `make pnr-nvu_seq`, `1d55f23` |
 | `nvu_tx` | whole | 6,547 | 0 | 500 | 6,874 of 6,874 | 0 | +7.39 | +0.43 | +10.03 | +0.15 | `make pnr-nvu_tx`, `1d55f23` |
 | `nvu_host` | whole | 15,925 | 2 | 1000 | 16,429 of 16,429 | 0 | +5.06 | +0.18 | +6.87 | +0.12 | `make pnr-nvu_host`, `1d55f23` |
