@@ -54,7 +54,8 @@ and the units without a completed layout.
 The table lists the features of the current design with the tests that show them working. A
 feature is claimed only as far as those tests go, and a limit that they leave is given with it.
 Every test and proof of `make ci` named here passed in `bash .ci/run` on commit `edbebb9`, except
-those that the row names as known issues (section 6). The runs of `make target` are given with
+those that the row names as known issues (section 6) and `cfo_unit_slip_sat`, which reached the
+wall-clock limit under load there and passed alone (section 4). The runs of `make target` are given with
 their commits in section 4. None of them ran on the current RTL.
 
 | Feature | Shown by |
@@ -133,7 +134,8 @@ SG13G2 PDK (`PDK_ROOT`), and `make netlist` also needs Icarus Verilog.
 
 The figures below come from the make targets and commits named with them. The target column
 gives the requirement where one applies. Every test of `make test` named in the table also passed in
-`bash .ci/run` on `edbebb9`, except the known issues of section 6. A figure measured on an older
+`bash .ci/run` on `edbebb9` or in the reruns that the table names, except the known issues of
+section 6. A figure measured on an older
 commit is a figure of the older RTL. The receive path changed since, so those figures are to be
 measured again before a release.
 
