@@ -248,6 +248,7 @@ the flow's reports by `syn/pnr_report.py`. Only the runs on `1356eeb` are curren
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `nvu_seq` | whole | 8,395 | 0 | 500 | 8,681 of 8,681 | 0 | +5.22 | +0.37 | +7.27 | +0.17 | `make pnr-nvu_seq`, `1356eeb` |
 | `nvu_host` | whole | 16,585 | 2 | 1000 | 17,143 of 17,143 | 0 | +4.71 | +0.23 | +7.23 | +0.12 | `make pnr-nvu_host`, `1356eeb` |
+| `nvu_tx` | whole | 6,547 | 0 | 500 | 6,874 of 6,874 | 0 | +7.39 | +0.43 | +10.03 | +0.15 | `make pnr-nvu_tx`, `1356eeb` |
 | `nvu_seq` | whole | 7,473 | 0 | 500 | 7,752 of 7,752 | 0 | +5.51 | +0.37 | +7.21 | +0.14 | `make pnr-nvu_seq`, `1d55f23` |
 | `nvu_tx` | whole | 6,547 | 0 | 500 | 6,874 of 6,874 | 0 | +7.39 | +0.43 | +10.03 | +0.15 | `make pnr-nvu_tx`, `1d55f23` |
 | `nvu_host` | whole | 15,925 | 2 | 1000 | 16,429 of 16,429 | 0 | +5.06 | +0.18 | +6.87 | +0.12 | `make pnr-nvu_host`, `1d55f23` |
@@ -317,7 +318,7 @@ was received.
 | STS smear split by a slip | slips are centred on the preamble's reference, so a slip inside the STS splits the STS smear into two lumps about a sample apart, and the box width of the STS refinement cannot fit both. In the model (`dv/model/tests/sts_smear_sweep.py`) the noise-free STS_TS moves by up to +-51 ps at -+10 ppm with one segment at N = 508, 26 of 54 points more than 5 ps from 0 ppm. It stays below the agreement margin, so STS_VALID is not affected. A smear histogram, or slips re-centred for the STS, would remove it |
 | SFD soft rule at the top level | `check_sfd` compares the ports of `nvu_sfd` with the tracker model of `nvu_model.sfd`, run on the traced correlator stream (section 1). The soft value y and the decision d of a symbol are not on the unit's ports, so they are checked only through the projections, which the port carries as P >> 8, and through the events that follow from them. The guard study of the model (`sfd_guard_study.py`) does not model a turn of the loop over the SFD itself, which the stored N = 124 case holds. The bound checker `nvu_sfd_chk` recomputes the soft test and the confirm guard from the unit's own values in every cycle. The second look of the detection check is not reached by a top-level test at low PNR |
 | Order of the first-path jobs | `nvu_fp` runs the preamble and STS refinements on one shared engine, so `sts_done` must not come before the preamble result is due and no `cir_dsp_done` may come during the STS job (NVU-1 First-Path Unit Specification, section 6). The order cannot arise in the block, because the despread ends within 1,100 cycles of `sfd_confirm` and the last STS window ends more than 4,000 cycles after the RMARKER, and `nvu_fp_chk` asserts both rules in every test. No test produces the early order, since no bench drives `nvu_fp` alone |
-| Layout incomplete | on the current RTL (`1356eeb`) `nvu_seq` and `nvu_host` are routed and meet timing at both corners. On `135e128`, stale through the include files only, the reduced `nvu_sts` is routed and meets timing, and `nvu_rfe` is routed with 0 DRC but misses hold at the fast corner by 0.05 ns; `nvu_tx` and the reduced `nvu_acq` met timing on `1d55f23` (section 5). The reduced `nvu_cir` failed global routing twice (24 overflowed edges on a 2,600 um die at density 0.45), listed with that figure; a third run would give its macros the 80 um halos of `nvu_rfe`. `nvu_dem` has not been laid out, and `nvu_cfo`, `nvu_fp` and `nvu_sfd` have no size parameter, so they are to run sub-module by sub-module |
+| Layout incomplete | on the current RTL (`1356eeb`) `nvu_seq`, `nvu_host` and `nvu_tx` are routed and meet timing at both corners. On `135e128`, stale through the include files only, the reduced `nvu_sts` is routed and meets timing, and `nvu_rfe` is routed with 0 DRC but misses hold at the fast corner by 0.05 ns, and the reduced `nvu_acq` met timing on `1d55f23` (section 5). The reduced `nvu_cir` failed global routing twice (24 overflowed edges on a 2,600 um die at density 0.45), listed with that figure; a third run would give its macros the 80 um halos of `nvu_rfe`. `nvu_dem` has not been laid out, and `nvu_cfo`, `nvu_fp` and `nvu_sfd` have no size parameter, so they are to run sub-module by sub-module |
 | Whole netlist not simulated | the compile of the whole `nvu_top` netlist in Icarus ran out of memory at the 12 GB limit set beside the other runs of the machine, so it was not tried at the 24 GB of the requirement. The top-level test holds the `nvu_host`, `nvu_seq` and `nvu_tx` netlists inside the RTL top, and each of the eleven unit netlists is started from X on its own (section 5) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
 | Detection-check defaults from the model | DET_CFG.FACTOR = 13.0 and SYMS = 7 come from `sfd_det_check.py` (2,000 frames per symbol length at 30 dB PNR, every genuine detection passing with 0.70 dB margin, 7 of 8,000 forced noise detections finding a path). The RTL's check is run only on the top-level false-detection tests, which use the bench's noise |
