@@ -494,23 +494,8 @@ module nvu_cfo_tb;
       // A restart drops the accumulation and its slip reference, R runs on
       if (sfd_restart) begin
         restarts_seen++;
-        m_enabled   = 1'b0;
-        m_ref_age   = -1;
-        m_ref_armed = 1'b0;
-        m_lo        = 0;
-        m_hi        = 0;
-        m_tpl_syms  = 0;
-        model_count = 0;
-        ring_on     = 1'b0;
-        mark_armed  = 1'b0;
-        mark_seen   = 1'b0;
-        sts_n       = 0;
-        sts_tsum    = 0;
-        sts_ksum    = 0;
-        sts_rsum    = 0;
-        sts_sq      = 0;
-        sts_last_at = -1;
-        width_due   = -1;
+        ring_on = 1'b0;
+        drop_reference();
         clear_accumulation();
       end
       if (sfd_acc_start) begin
@@ -549,35 +534,40 @@ module nvu_cfo_tb;
       fail("widths checked at their latency", "all", "frame over before the write");
   endfunction
 
-  // Model frame start at acq_detect: R is zero from the next cycle
-  function automatic void model_begin();
-    widths_all_checked();
-    m_run       = 1'b1;
-    m_res       = 0;
+  // Slip reference, residual range, marks and STS sums, dropped at a frame start and a restart
+  function automatic void drop_reference();
+    m_enabled   = 1'b0;
+    m_ref_age   = -1;
+    m_ref_armed = 1'b0;
     m_lo        = 0;
     m_hi        = 0;
     m_tpl_syms  = 0;
+    model_count = 0;
+    mark_armed  = 1'b0;
+    mark_seen   = 1'b0;
+    sts_n       = 0;
+    sts_tsum    = 0;
+    sts_ksum    = 0;
+    sts_rsum    = 0;
+    sts_sq      = 0;
+    sts_last_at = -1;
+    width_due   = -1;
+  endfunction
+
+  // Model frame start at acq_detect: R is zero from the next cycle
+  function automatic void model_begin();
+    widths_all_checked();
+    drop_reference();
+    m_run       = 1'b1;
+    m_res       = 0;
     m_arm_late  = 1'b1;
     m_arm_early = 1'b1;
     m_hold      = 0;
-    m_ref_armed = 1'b0;
-    m_ref_age   = -1;
-    m_enabled   = 1'b0;
     m_values.delete();
     k_values.delete();
     m_k = 0;
     t_prev = 0;
     t_run = 1'b0;
-    mark_armed = 1'b0;
-    mark_seen = 1'b0;
-    sts_n = 0;
-    sts_tsum = 0;
-    sts_ksum = 0;
-    sts_rsum = 0;
-    sts_sq = 0;
-    sts_last_at = -1;
-    width_due = -1;
-    model_count = 0;
     slips_seen  = 0;
     pairs       = 0;
     last_slip   = -1;
