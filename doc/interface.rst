@@ -81,9 +81,9 @@ ends is served like any other.
 -------------
 
 The slave follows APB4. Register accesses complete in their first access cycle (no wait states).
-Buffer accesses insert exactly one wait state. A CIR window access inserts between one and
-``NVU_CIR_WAIT_MAX`` = 4 wait states. ``pprot`` is ignored. The wait states depend on the address
-range alone, so an access that fails takes as many as one that succeeds.
+Buffer accesses insert exactly one wait state. A CIR window read inserts between one and
+``NVU_CIR_WAIT_MAX`` = 4 wait states, and a CIR window access that fails inserts one. ``pprot`` is
+ignored.
 
 A register read returns the value that the register holds in the setup phase of the transfer. A
 register write takes effect at the end of its completing cycle. A transfer that was held in reset is

@@ -123,9 +123,10 @@ Bits     Field    Default   Meaning
 
 SOFT selects the commit and confirm rules of section 7. With SOFT = 0 the unit counts mismatched
 ternary decisions, and ERRS sets how many are allowed. With ERRS = 0 a single wrong decision loses
-the frame. A clean preamble never passes this rule as long
-as the first S-1 table elements hold more than ERRS elements other than +1, which the example
-tables of the NVU-1 Air Format Specification do for ERRS up to 4.
+the frame. The table limits ERRS (section 7.4). The example tables of the NVU-1 Air Format
+Specification allow ERRS up to 3 (S = 8) and up to 6 (S = 16), because the 8-symbol table matches
+its first seven elements with 4 mismatches six symbols early and the 16-symbol table with 7
+mismatches eleven symbols early.
 
 With SOFT other than 0 the unit correlates the projections with the table and ERRS is not used.
 This rule is the one to use at low peak-to-noise ratio. At the accuracy targets (30 dB
@@ -526,16 +527,22 @@ one).
 * At least one of s_0 to s_{S-2} is not +1, and s_0 should not be +1, so that the preamble end
   falls on the first SFD symbol (section 6).
 * The table holds at least one element other than 0.
+* No alignment d < 0 passes the commit test of section 7.1. Under the mismatch rule its mismatch
+  count exceeds ERRS, and under the soft rule Yc(d) stays below SOFT x K / 256.
 * Under the soft rule, Yc(0) - Yc(-1) and Yc(0) - Yc(+1) are both at least 4, twice
   ``NVU_SFD_ALIGN_GAP``.
 * Under the soft rule, no inverted alignment confirms: for every d other than 0 at which the
   negated clean stream reaches the commit threshold SOFT x K / 256, the negated clean value of
   symbol d + h, multiplied by s_h, is not positive.
 
-The example tables meet every rule. With S = 8, Yc(0) = 5, Yc(-1) = -5 and Yc(+1) = -3. With S = 16,
-Yc(0) = 11 and Yc(-1) = Yc(+1) = -5. Inverted, the S = 8 table reaches the threshold of SOFT = 96 at
-d = -3 and d = +3, whose confirm symbols carry element 0 and no signal, and the S = 16 table reaches
-it nowhere. A table that ends in 0 or in two equal elements is legal when it meets the rules.
+The example tables meet every rule, with ERRS within the limits of section 3. With S = 8,
+Yc(0) = 5, Yc(-1) = -5 and Yc(+1) = -3. With S = 16, Yc(0) = 11 and Yc(-1) = Yc(+1) = -5. No
+early alignment scores above -1 (S = 8) or 0 (S = 16), so the soft rule never commits them early.
+The third rule does not follow from the others. The table (-1, +1, -1, +1, +1, -1, +1, +1) meets
+the others but reaches Yc(-5) = 3, above the threshold of 2.625 at SOFT = 96. Inverted, the S = 8
+table reaches the threshold of SOFT = 96 at d = -3 and d = +3, whose confirm symbols carry element
+0 and no signal, and the S = 16 table reaches it nowhere. A table that ends in 0 or in two equal
+elements is legal when it meets the rules.
 
 8 CIR commands
 ==============
