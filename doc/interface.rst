@@ -80,10 +80,10 @@ ends is served like any other.
 2.1 Transfers
 -------------
 
-The slave follows APB4. Register accesses complete in their first access cycle (no wait states).
-Buffer accesses insert exactly one wait state. A CIR window read inserts between one and
-``NVU_CIR_WAIT_MAX`` = 4 wait states, and a CIR window access that fails inserts one. ``pprot`` is
-ignored.
+The slave follows APB4. Register accesses complete in their first access cycle (no wait states),
+and so does an access to an unmapped address, with ``pslverr``. Buffer accesses insert exactly one
+wait state. A CIR window read inserts between one and ``NVU_CIR_WAIT_MAX`` = 4 wait states, and a
+CIR window access that fails inserts one. ``pprot`` is ignored.
 
 A register read returns the value that the register holds in the setup phase of the transfer. A
 register write takes effect at the end of its completing cycle. A transfer that was held in reset is
@@ -136,10 +136,24 @@ Offset      Name         Access  Reset         Fields
 0x024       SYS_TIME_HI  RO      0             [7:0] system time [39:32] as captured
 ==========  ===========  ======  ============  ===========================================================
 
-STATUS.PHASE is the sequencer phase (section 5.2). BUSY is set whenever PHASE is not IDLE, and also
-in the cycle after a CTRL write that starts an operation. CIR_VALID is set once a CIR has been
-published. DIRTY is set by a write to any shadow register and cleared by COMMIT. HELD mirrors
-RESULTS_HOLD once it has taken effect.
+STATUS.PHASE is the sequencer phase (section 5.2), encoded as in the table below.
+
+=====  ==========  =====  ==========
+Value  Phase       Value  Phase
+=====  ==========  =====  ==========
+0      IDLE        8      RX_TRACK
+1      TX_WAIT     9      RX_SFD
+2      TX_SHR      10     RX_STS
+3      TX_STS      11     RX_PHR
+4      TX_DATA     12     RX_DATA
+5      TX_END      13     RX_END
+6      RX_WAIT     14     ABORT
+7      RX_HUNT     15     REARM
+=====  ==========  =====  ==========
+
+BUSY is set whenever PHASE is not IDLE, and also in the cycle after a CTRL write that starts an
+operation. CIR_VALID is set once a CIR has been published. DIRTY is set by a write to any shadow
+register and cleared by COMMIT. HELD mirrors RESULTS_HOLD once it has taken effect.
 
 3.2 Shadowed configuration
 --------------------------
@@ -229,7 +243,7 @@ Offset      Name            Fields
                             steps, [31:24] chain 1 gain steps, steps saturating at 255
 0x190       CLIP_CNT        [15:0] chain 0 clipped samples, [31:16] chain 1, saturating
 0x194       CIR_STAT        [0] chain 0 CIR saturated, [1] chain 1, [2] STS CIR saturated
-0x198       FRAME_CNT       Operations ended since reset
+0x198       FRAME_CNT       Operations ended since reset, a late operation not counted
 0x19C       DROP_CNT        [15:0] operations whose results were dropped under hold
 0x1A0       RX_INFO         [9:0] received payload length, [16] rate, [17] PHR valid,
                             [18] PHR CRC error, [19] payload error (an RS block
@@ -246,6 +260,8 @@ number of accumulated symbols.
 ``nvu_fp`` delivers both first paths at 1/1024 sample. FP_INDEX and STS_FP_INDEX hold them rounded
 half up to 1/128 sample, (index + 4) >> 3, and limited to 65,535. The timestamps are formed from the
 unrounded values (NVU-1 Ranging Results Specification, section 4).
+
+RX_INFO and RS_CORR read zero after a reception without payload.
 
 DET_STAT counts the events of the detection check over the operation, from its start or its latest
 auto re-arm to its end. A re-centre is a pulse of ``sfd_restart``, and an abandon is a restart of
@@ -341,8 +357,9 @@ unit is idle by then. The ABORTED event is raised. Buffers, tables and results k
 
 Each operation that produces a result owns a numbered result set. A TX opens its set when its first
 preamble sample leaves, with TX_TS valid. An RX opens its set when its SFD is confirmed, or at its
-failure if it fails earlier. Opening a set clears every valid flag, increments the set number and
-records IS_TX and FAILED. The set fills in as the results of its operation arrive. Each valid flag
+failure if it fails earlier. An operation aborted before it has opened a set opens none and changes
+no result register other than FRAME_CNT. Opening a set clears every valid flag, increments the set
+number and records IS_TX and FAILED. The set fills in as the results of its operation arrive. Each valid flag
 is set together with the registers in the table below, and registers that the operation does not
 write keep the values of an earlier set. The CIR of an RX is published only by the operation that
 owns the current set, and before TS_READY is raised.
@@ -351,26 +368,34 @@ owns the current set, and before TS_READY is raised.
 Flag          Set when                                Registers written with it
 ============  ======================================  ===============================================
 TS_VALID      a TX set opens                          TX_TS
-TS_VALID      the RX timestamps are formed            RX_TS, RMARKER, STS_TS
+TS_VALID      the RX timestamps are formed            RX_TS, RMARKER, STS_TS (STS_TS without
+                                                      meaning in a frame without STS)
 FP_VALID      the preamble first path is finished     FP_INDEX, FP_AMP, PEAK_AMP, NOISE, PDOA
 STS_VALID     the RX timestamps are formed, and the   STS_FP_INDEX
               STS first path is trusted and agrees
               with the preamble's
 STATS_VALID   the operation ends                      ACC_COUNT, CFO_PPM, CFO_NCO, SLIPS, AGC_STAT,
                                                       CLIP_CNT, CIR_STAT, RX_INFO, ACQ_NOISE,
-                                                      RS_CORR, DET_STAT
+                                                      RS_CORR, DET_STAT (without meaning in a
+                                                      TX set)
 ============  ======================================  ===============================================
 
 In a frame with STS, ATTACK is set with TS_VALID when STS_VALID is not, as the NVU-1 Ranging
 Results Specification states (section 5). STS_TS is then still written but must not be used.
+RX_TS, CFO_PPM, CFO_NCO, the PHR and the payload of such a frame must not be trusted either, because
+the STS also steers the offset tracker and can disturb them.
 FAILED is also set when the operation ends in failure. The set number, FRAME_CNT and DROP_CNT wrap around.
 The statistics and STATS_VALID are taken ``NVU_HOST_STAT_DLY`` = 4 cycles after the operation
 ends, so that the clip counts include the port cycles still inside the front end. The end events
 (TX_DONE, RX_DONE, PTO, SFDTO, FTO, SFD_FAIL and PHR_ERR) and PAY_ERR are raised in the same cycle
 as STATS_VALID is set, so an interrupt handler always finds the statistics of its event valid.
 They are delayed the same way when the results are dropped under hold. ABORTED is raised when the
-abort completes, within the abort bound, and the statistics of an aborted operation follow four
-cycles later. The gain steps are counted from one statistics cycle to the next.
+abort completes, within the abort bound, and the statistics of an aborted operation that has opened
+its set follow four cycles later.
+
+A gain step counts in AGC_STAT in the cycle of its ``rfe_gain_step`` pulse, nine cycles after the
+change of ``afe_gain``. The count restarts ``NVU_HOST_STAT_DLY`` cycles after every operation end,
+dropped or not, and a pulse in that cycle is not counted.
 
 While RESULTS_HOLD is set, no new set opens, and an operation that would open one leaves every result
 register and the published CIR unchanged, increments DROP_CNT and raises the DROPPED event. The
@@ -381,8 +406,9 @@ FRAME_CNT counts every operation that ends, dropped or not.
 4.6 Events and interrupt
 ------------------------
 
-Events set their IRQ_PEND bit. ``irq`` is high while any bit of ``IRQ_PEND & IRQ_EN`` is set. An event
-and a W1C write on the same bit in the same cycle leave the bit set.
+An event raised in cycle c sets its IRQ_PEND bit from cycle c+1. ``irq`` is high while any bit of
+``IRQ_PEND & IRQ_EN`` is set, and follows IRQ_PEND and IRQ_EN in the same cycle. An event and a W1C
+write on the same bit in the same cycle leave the bit set.
 
 ====  ===========  ============================================================
 Bit   Event        Raised when
@@ -401,7 +427,8 @@ Bit   Event        Raised when
 11    ATTACK       The STS first path is untrusted or disagrees beyond the margin
 12    BUSY_WR      A write to a table, the key, the IV or the TX buffer was refused
 13    ABORTED      An abort has completed
-14    TS_READY     Timestamps, first path and PDoA of the current set are readable
+14    TS_READY     Timestamps, first path and PDoA of the current set are
+                   readable. Raised for a reception only, never for a TX
 15    DROPPED      An operation's results were dropped under hold
 16    CIR_PUB      A CIR was published
 17    REARM        The receiver re-armed
@@ -447,11 +474,11 @@ cycles apart. Every unit that holds sample timing delays the command with its ow
 5.2 Sequencer phase
 -------------------
 
-``seq_phase`` is broadcast to every unit. Its encoding is in ``nvu_params.vh``: IDLE, TX_WAIT,
-TX_SHR, TX_STS, TX_DATA, TX_END, RX_WAIT, RX_HUNT, RX_TRACK, RX_SFD, RX_STS, RX_PHR, RX_DATA, RX_END,
-ABORT and REARM. ``seq_abort`` is a one-cycle pulse in the cycle after the CTRL write completes,
-and every unit that receives it returns to idle within ``NVU_ABORT_BOUND`` - 1 = 7 cycles of it, so
-the whole block is idle within ``NVU_ABORT_BOUND`` cycles of the write. The sequencer also asserts
+``seq_phase`` is broadcast to every unit. Its encoding is that of STATUS.PHASE (section 3.1), with
+the constants ``NVU_PH_*`` in ``nvu_params.vh``. ``seq_abort`` is a one-cycle pulse in the cycle
+after the CTRL write completes, and every unit that receives it returns to idle within
+``NVU_ABORT_BOUND`` - 1 = 7 cycles of it, so the whole block is idle within ``NVU_ABORT_BOUND``
+cycles of the write. The sequencer also asserts
 ``seq_abort`` when it takes an abandon, with ``seq_abandon`` in the same cycle and the phase REARM,
 and the units treat it as any other abort. Only ``nvu_host`` tells the two apart.
 
