@@ -635,10 +635,10 @@ with the frame and holds its value.
 
 Slips are centred on the middle of the range that the SFD template covers. The template holds the
 first ``NVU_SFD_TPL_MAX`` = 64 symbols accumulated into the CIR, because template and CIR start
-with the same symbol and freeze and resume on the same symbols. With lo and hi the smallest and
-largest delayed residual R_d over the accumulated cycles of those symbols so far (section 8.2,
-1/16 unit, both 0 before the first accumulated cycle), the unit forms twice the distance of R from
-their middle::
+with the same symbol and freeze and resume on the same symbols. With lo and hi in cycle t the
+smallest and largest delayed residual R_d over the accumulated cycles of those symbols up to delayed
+cycle t-2 (section 8.2, 1/16 unit, both 0 before the first accumulated cycle), the unit forms twice
+the distance of R from their middle::
 
    D(t) = 2 R(t) - 2^16 (lo + hi)
 
@@ -830,14 +830,14 @@ for ``cfo_drift_sts``::
    X    = rate_f A - 2^27 B                       (72 bits, signed)
    term = floor(X / (2^17 n)), limited to -262143 and 262143
 
-The term is 0 when n <= 0, so ``cfo_drift_sts`` is 0 in a frame without STS. A/n is the time from
-the mean of the set to the RMARKER in cycles and B/n the mean count of slips in between, so X/n is
-the change of a residual that runs at the fitted rate over that time, in 2^-20 of 1/128 sample,
-which is 2^-17 of the 1/1024 sample of the term. The quotient is floored (rounded towards minus
-infinity) and never rounded to 1/128 sample here. ``nvu_seq`` adds the term to the first path at
-1/1024 sample and rounds the sum once to the time unit. The other terms of that sum are whole
-units of 1/1024 sample, so the rounded sum with the floored term equals the rounded sum with the
-exact quotient in its place. The limit is 256 samples either way.
+The term is 0 when n <= 0. A/n is the time from the mean of the set to the RMARKER in cycles and B/n
+the mean count of slips in between, so X/n is the change of a residual that runs at the fitted rate
+over that time, in 2^-20 of 1/128 sample, which is 2^-17 of the 1/1024 sample of the term. The
+quotient is floored (rounded towards minus infinity) and never rounded to 1/128 sample here.
+``nvu_seq`` adds the term to the first path at 1/1024 sample and rounds the sum once to the time
+unit. The other terms of that sum are whole units of 1/1024 sample, so the rounded sum with the
+floored term equals the rounded sum with the exact quotient in its place. The limit is 256 samples
+either way.
 
 When the fit has finished without a slope (a HOLD frame, or fewer than two updates in every
 source), the terms fall back to the residuals of F, scaled to 1/1024 sample::

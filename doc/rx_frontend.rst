@@ -18,6 +18,11 @@ symbols, and compares the largest slot with a CFAR threshold from a running nois
 gives the detection, the slot and the coarse peak time. The correlator keeps running after the
 detection and feeds ``nvu_sfd``.
 
+The figures of the receive path hold for signals whose AGC window peak (section 2.7) lies between
+AGC_CFG.LOW and AGC_CFG.HIGH, with a noise RMS of at least one ADC step in I and in Q. The AGC keeps
+the peak in that band while it hunts. With the AGC off (AGC_CFG.EN clear) the host must keep it
+there through AGC_CFG.INIT.
+
 Every operation below is on integers and is exact. The arithmetic is fixed by this document, so a
 bit-exact model needs nothing else. Port names and the cycle-tag convention are those of the NVU-1
 Interface Specification, section 5.

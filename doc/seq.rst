@@ -261,8 +261,9 @@ failure wins over an abandon in the same cycle.
 A reception opens its set with ``seq_res_open`` in the cycle after ``sfd_confirm``, and
 ``seq_rmarker`` holds ``sfd_rmarker`` from that cycle. The sequencer does not look at the results
 hold. ``nvu_host`` judges the hold in the cycle of ``seq_res_open``, decides whether the operation
-owns the set, raises DROPPED, and ignores ``seq_ts_valid``, ``seq_frame_end`` and TS_READY of an
-operation that does not own it.
+owns the set and raises DROPPED when the hold refuses it. An operation that does not own the set
+changes no result register other than FRAME_CNT, which counts its ``seq_frame_end``. Its events are
+raised as usual, its end event included, except TS_READY.
 
 4.5 Abandon
 -----------

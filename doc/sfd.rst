@@ -325,7 +325,9 @@ No path at the second look, or D > 32       Abandon          ``sfd_abandon``
 
 The output is set for one cycle, 16 cycles after the window end cycle of the window of the look
 that gives it. With ``NVU_SFD_RECENTRE_MAX`` = 1 a second off-centre peak abandons the frame,
-because a genuine path lands within one sample of tap 16 after a re-centre.
+because a genuine path lands within one sample of tap 16 after a re-centre. Two paths of comparable
+strength more than L taps apart are the exception. The re-centre can land on one of them and the
+next look find the other, so the detection is abandoned and the hunt restarts.
 
 ``sfd_check_pend`` is high from the cycle after an accepted ``acq_detect`` up to and including the
 cycle of ``sfd_check_pass`` or ``sfd_abandon``, and low whenever the unit is idle. A re-centre
