@@ -1,7 +1,8 @@
 /* ==========================================================================
  * nvu_regs.h : NVU-1 register offsets and fields
  * ==========================================================================
- * Generated from rtl/include/nvu_regs.vh by sw/gen_regs_h.py, do not edit. */
+ * Generated from rtl/include/nvu_regs.vh and the NVU_PH_ phase codes of
+ * rtl/include/nvu_params.vh by sw/gen_regs_h.py, do not edit. */
 #ifndef NVU_REGS_H
 #define NVU_REGS_H
 
@@ -165,5 +166,22 @@
 #define NVU_WIN_BUF_BYTES        1024u
 #define NVU_WIN_CIR_BYTES        4096u
 #define NVU_CIR_WAIT_MAX         4u
+
+#define NVU_PH_IDLE              0u
+#define NVU_PH_TX_WAIT           1u
+#define NVU_PH_TX_SHR            2u
+#define NVU_PH_TX_STS            3u
+#define NVU_PH_TX_DATA           4u
+#define NVU_PH_TX_END            5u
+#define NVU_PH_RX_WAIT           6u
+#define NVU_PH_RX_HUNT           7u
+#define NVU_PH_RX_TRACK          8u
+#define NVU_PH_RX_SFD            9u
+#define NVU_PH_RX_STS            10u
+#define NVU_PH_RX_PHR            11u
+#define NVU_PH_RX_DATA           12u
+#define NVU_PH_RX_END            13u
+#define NVU_PH_ABORT             14u
+#define NVU_PH_REARM             15u
 
 #endif
