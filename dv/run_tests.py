@@ -23,6 +23,13 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
 BENCH_CODE_LIMIT = 4 << 20
 FAIL_PATTERN = re.compile(r"TEST FAILED|%Error|Assertion failed|%Fatal")
 TEST_DIR = os.path.join(ROOT, "dv", "tests")
+KNOWN_FILE = os.path.join(TEST_DIR, "known_issues.list")
+
+# End of a failing bench (count of failed checks, $fatal(1, "failed") and the $stop it causes)
+BENCH_SUMMARY = re.compile(r"^TEST FAILED: .*?, (\d+) of \d+ checks failed\b")
+BENCH_FATAL = re.compile(r"^\[\d+\] %Fatal: \S+:(\d+): Assertion failed in \S+: failed$")
+BENCH_STOP = re.compile(r"^%Error: \S+:(\d+): Verilog \$stop$")
+POST_FAIL_PATTERN = re.compile(r"^(TEST FAILED|FAIL)\b")
 # Lists run by their own make targets, outside CI
 SEPARATE_LISTS = {"target.list"}
 
@@ -64,15 +71,86 @@ def list_paths(separate=False):
 
 
 def read_known(path):
+    """Listed tests by name, each with its reason and the failure lines expected of the bench
+    and of the post-check, as regular expressions in the order the lines are printed."""
     known = {}
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                line = line.split("#", 1)[0].strip()
-                if line:
-                    name, _, reason = line.partition(" ")
-                    known[name] = reason.strip()
+    entry = None
+    if not os.path.exists(path):
+        return known
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.lstrip().startswith("#"):
+                continue
+            if not line[0].isspace():
+                name, _, reason = line.strip().partition(" ")
+                entry = known[name] = {"reason": reason.strip(), "bench": [], "post": []}
+                continue
+            stage, _, pattern = line.strip().partition(": ")
+            repeat = stage.endswith("+")
+            stage = stage.rstrip("+")
+            if entry is None or stage not in ("bench", "post") or not pattern:
+                sys.exit(f"{path}:{number}: expected 'bench: <regex>' or 'post: <regex>' "
+                         "under a test")
+            try:
+                entry[stage].append((re.compile(pattern), repeat))
+            except re.error as error:
+                sys.exit(f"{path}:{number}: {error}")
     return known
+
+
+def match_failures(lines, expected):
+    """Match the printed failure lines in order, one line to each listed pattern, or every
+    consecutive line that it matches where the pattern is marked as repeated."""
+    index = 0
+    for pattern, repeat in expected:
+        if index >= len(lines):
+            return f"listed failure not seen: {pattern.pattern}"
+        if not pattern.search(lines[index]):
+            return f"unlisted failure: {lines[index].strip()}"
+        index += 1
+        while repeat and index < len(lines) and pattern.search(lines[index]):
+            index += 1
+    if index < len(lines):
+        return f"unlisted failure: {lines[index].strip()}"
+    return ""
+
+
+def known_mismatch(result, entry):
+    """How a listed test's failure differs from its entry, or an empty string if it does not."""
+    code = result["code"]
+    if code is None:
+        return result["reason"]
+    if code < 0:
+        return f"{result['stage']} ended by signal {-code}"
+    if code != 1:
+        return f"{result['stage']} exit code {code}"
+    lines = result["text"].splitlines()
+
+    if result["stage"] == "post":
+        failures = [line for line in lines if POST_FAIL_PATTERN.match(line)]
+        if "Traceback (most recent call last)" in result["text"]:
+            return "post-check raised an exception"
+        if not entry["post"]:
+            return "post-check failed, listed for the bench: " + (failures or ["no line"])[0]
+        return match_failures(failures, entry["post"])
+
+    failures = [line for line in lines if FAIL_PATTERN.search(line)]
+    if not entry["bench"]:
+        return "bench failed, listed for the post-check: " + (failures or ["no line"])[0]
+    summary, fatal, stop = (failures[-3:] if len(failures) >= 3 else ["", "", ""])
+    counted = BENCH_SUMMARY.match(summary)
+    fatal_line = BENCH_FATAL.match(fatal)
+    stop_line = BENCH_STOP.match(stop)
+    if not (counted and fatal_line and stop_line and fatal_line.group(1) == stop_line.group(1)):
+        stray = [line for line in failures if not line.startswith("TEST FAILED")]
+        return "not the bench's failure path: " + (stray or failures or ["no failure line"])[0]
+    details = failures[:-3]
+    for line in details:
+        if not line.startswith("TEST FAILED"):
+            return f"assertion or error: {line.strip()}"
+    if int(counted.group(1)) != len(details):
+        return f"{counted.group(1)} checks failed and {len(details)} printed"
+    return match_failures(details, entry["bench"])
 
 
 def bench_sequence_files(mdir):
@@ -182,33 +260,45 @@ def run_one(test, build_dir, timeout):
     command = [binary, f"+verilator+seed+{seed_of(test['seed'])}", "+verilator+rand+reset+2",
                f"+outdir={out}", f"+seedname={test['seed']}", *test["args"]]
     log = os.path.join(out, "sim.log")
+    result = {"ok": False, "reason": "", "stage": "bench", "code": None, "text": ""}
     # Coverage data of an earlier run must not be merged with this one
     if os.path.exists(os.path.join(out, "coverage.dat")):
         os.remove(os.path.join(out, "coverage.dat"))
     start = time.time()
     try:
         with open(log, "w") as handle:
-            result = subprocess.run(command, cwd=out, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-        code = result.returncode
+            code = subprocess.run(command, cwd=out, stdout=handle, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
     except subprocess.TimeoutExpired:
-        return False, f"wall-clock time-out after {timeout} s", time.time() - start
+        result["reason"] = f"wall-clock time-out after {timeout} s"
+        return dict(result, seconds=time.time() - start)
     text = open(log, errors="replace").read()
-    if code != 0:
-        return False, f"exit code {code}", time.time() - start
+    result.update(code=code, text=text)
     failure = FAIL_PATTERN.search(text)
-    if failure:
-        return False, failure.group(0), time.time() - start
-    if "TEST PASSED" not in text:
-        return False, "no TEST PASSED line", time.time() - start
-    if test["post"]:
-        env = dict(os.environ, OUT=out, PYTHONPATH=os.path.join(ROOT, "dv", "model"))
-        with open(os.path.join(out, "post.log"), "w") as handle:
-            post = subprocess.run(test["post"], shell=True, cwd=ROOT, env=env, stdout=handle,
-                                  stderr=subprocess.STDOUT, timeout=timeout)
-        if post.returncode != 0:
-            return False, f"post-check exit code {post.returncode}", time.time() - start
-    return True, "", time.time() - start
+    if code != 0:
+        result["reason"] = f"exit code {code}"
+    elif failure:
+        result["reason"] = failure.group(0)
+    elif "TEST PASSED" not in text:
+        result["reason"] = "no TEST PASSED line"
+    if result["reason"] or not test["post"]:
+        result["ok"] = not result["reason"]
+        return dict(result, seconds=time.time() - start)
+
+    env = dict(os.environ, OUT=out, PYTHONPATH=os.path.join(ROOT, "dv", "model"))
+    log = os.path.join(out, "post.log")
+    result.update(stage="post", code=None, text="")
+    try:
+        with open(log, "w") as handle:
+            code = subprocess.run(test["post"], shell=True, cwd=ROOT, env=env, stdout=handle,
+                                  stderr=subprocess.STDOUT, timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        result["reason"] = f"post-check wall-clock time-out after {timeout} s"
+        return dict(result, seconds=time.time() - start)
+    result.update(code=code, text=open(log, errors="replace").read(), ok=code == 0)
+    if code != 0:
+        result["reason"] = f"post-check exit code {code}"
+    return dict(result, seconds=time.time() - start)
 
 
 def main():
@@ -230,7 +320,7 @@ def main():
 
     lists = [os.path.abspath(path) for path in args.list] or list_paths()
     tests = [test for test in read_lists(lists) if re.search(args.only, test["name"])]
-    known = read_known(os.path.join(TEST_DIR, "known_issues.list"))
+    known = read_known(KNOWN_FILE)
     os.makedirs(args.build, exist_ok=True)
 
     # Benches, and the tests of each bench as soon as it is built
@@ -256,25 +346,33 @@ def main():
                     if ok:
                         running[test_pool.submit(run_one, test, args.build, args.timeout)] = test
                     else:
-                        results[test["name"]] = (False, "bench did not build", 0.0)
+                        results[test["name"]] = {"ok": False, "reason": "bench did not build",
+                                                 "code": None, "seconds": 0.0}
         for future in concurrent.futures.as_completed(running):
             try:
                 results[running[future]["name"]] = future.result()
             except OSError as error:
-                results[running[future]["name"]] = (False, f"could not run: {error}", 0.0)
+                results[running[future]["name"]] = {"ok": False, "code": None, "seconds": 0.0,
+                                                    "reason": f"could not run: {error}"}
 
+    # A listed test is KNOWN only if it fails exactly as its entry says
     for test in tests:
-        ok, reason, seconds = results[test["name"]]
-        if ok:
+        result = results[test["name"]]
+        entry = known.get(test["name"])
+        mismatch = known_mismatch(result, entry) if entry and not result["ok"] else ""
+        if result["ok"]:
             passed += 1
-            state = "PASS" if test["name"] not in known else "PASS (listed as known issue)"
-        elif test["name"] in known and reason != "bench did not build":
+            state = "PASS" if not entry else "PASS (listed as known issue)"
+        elif entry and not mismatch:
             known_failed += 1
-            state = f"KNOWN ({reason}; {known[test['name']]})"
+            state = f"KNOWN ({result['reason']}, failures as listed; {entry['reason']})"
+        elif entry:
+            failed += 1
+            state = f"FAIL (listed as known issue, but {mismatch})"
         else:
             failed += 1
-            state = f"FAIL ({reason})"
-        print(f"{test['name']:40s} {seconds:7.1f} s  {state}")
+            state = f"FAIL ({result['reason']})"
+        print(f"{test['name']:40s} {result['seconds']:7.1f} s  {state}")
     every_name = {test["name"] for test in read_lists(list_paths(separate=True))}
     stale = sorted(set(known) - every_name)
     for name in stale:
