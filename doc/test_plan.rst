@@ -71,6 +71,17 @@ The tests are listed below. Every test starts from a random initial state with a
 ends with ``TEST PASSED`` only after all its checks have run, and prints
 ``TEST FAILED: <test>: <check>, mode, seed, cycle, expected, seen`` for each mismatch.
 
+The test runner (``dv/run_tests.py``) passes a test when the bench exits with code 0 and prints
+``TEST PASSED`` and no failure, ``%Error`` or ``%Fatal`` line, and its post-check exits with code 0.
+A test named in ``dv/tests/known_issues.list`` is reported as KNOWN, and not counted as failed,
+only when it fails exactly by the signature of its entry. The bench must end through its own
+count of failed checks and ``$fatal`` with exit code 1, or pass and leave the post-check to exit
+with code 1, and the failure lines must match the patterns of the entry one for one, in the order
+printed. Any other outcome of a listed test fails the run, for example a bound assertion, a
+signal, a wall-clock time-out or a failure line that the entry does not hold. A listed test that
+passes is counted as passed and marked, so that its entry can be removed. The header of the list
+gives the format.
+
 =======================  ===================================================================  =======
 Test                     Checks                                                               State
 =======================  ===================================================================  =======
@@ -875,6 +886,34 @@ On the RTL of ``fd416c5``, ``bash .ci/run`` on commit ``191e411`` ran 188 tests,
 ``cfo_pull_in_model``, ``cfo_sts_slot_edge``, ``sfd_inverted_commit`` and the three sweeps).
 ``e2e_sfd_fail_n62_s16``, ``e2e_pullin_n62_pos40`` and ``e2e_mode_n62_s8_p32`` pass there. The
 rest of this section records earlier runs.
+
+The signature rule for known issues (section 3) was run on commit ``40f75d3``, whose RTL is that
+of ``8f06782``, and on a copy of it outside the repository with one fault, the RX antenna delay
+subtracted twice in ``nvu_seq_ts.v`` (``rx_fp_now = fp_ofs - peak_ofs - ant_dly - ant_dly``).
+Both runs used ``python3 dv/run_tests.py --jobs 4 --no-coverage --only`` on the seven listed tests
+of CI. The table below gives the outcome.
+
+=============================  ==========================================  ====================
+Test                           ``40f75d3``                                 With the fault
+=============================  ==========================================  ====================
+e2e_sweep_n508_f1              KNOWN, 2 of 8 points past the 5 ps bound    FAIL, ``a_ts_rx``
+e2e_sweep_n508_f7              KNOWN, 3 of 8 points past the 5 ps bound    FAIL, ``a_ts_rx``
+e2e_pullin_n62_neg40           KNOWN, CFO_PPM and CFO_NCO 1.49 ppm off     FAIL, ``a_ts_rx``
+e2e_sfd_guard_pair_n62         KNOWN, late0 and late2 1.7 ppm off          FAIL, ``a_ts_rx``
+e2e_target_slice               KNOWN, target23 lost by SFD_FAIL            FAIL, ``a_ts_agree``
+cfo_sts_slot_edge              KNOWN, model figures of the entry           KNOWN
+cfo_pull_in_model              KNOWN, model figures of the entry           KNOWN
+=============================  ==========================================  ====================
+
+With the fault the runner counted the five end-to-end tests as failed and exited with 1. The two
+model tests run no frame (``+frames=0``), so the fault cannot reach them. The runner of
+``8f06782`` reported all seven tests of the faulted copy as KNOWN, with 0 failed and exit 0. The
+eight listed tests of ``target.list`` failed on the same two assertions in the faulted copy. On
+``40f75d3`` itself, ``e2e_payload_n254`` and ``e2e_sfd_burst_hard_n508`` failed as listed, and
+``e2e_figures_n124``, ``e2e_figures_n254``, ``e2e_lost_n124_target17``,
+``e2e_lost_n254_target18`` and ``e2e_lost_payload_n124`` passed. ``e2e_payload_n124`` received
+all 20 frames with their payloads but failed its post-check on the CIR shape of target17
+(correlation 0.891 against 0.9), which is not its listed failure, so it failed.
 
 The tests of the detection check, the SFD confirm guard and the STS timestamps were run on commit
 ``00eb90f``, whose RTL is that of ``fd416c5``, by ``python3 dv/run_tests.py --jobs 2 --no-coverage``
