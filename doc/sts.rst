@@ -225,7 +225,10 @@ The unit is idle after reset, with the FIFO empty and the taps zero. ``seq_abort
 idle in the next cycle: the AES core stops, the FIFO is emptied and tracking or streaming ends
 without ``sts_done``. Tracking and streaming also end without ``sts_done`` when ``seq_phase`` is
 IDLE, ABORT or REARM, which covers every timeout and failure, and a re-arm restarts the keystream
-with its ``seq_rx_start``. ``sts_busy`` is high while the core runs, the FIFO holds bits or the
+with its ``seq_rx_start``. The sequencer takes a failure in one cycle and shows the new phase in the
+next, which is the cycle in which a registered ``sts_done`` would appear. ``sts_done`` and
+``sts_cir_valid`` are therefore gated with ``seq_phase`` of their own cycle as well as of the
+cycle before, so neither is ever high in IDLE, ABORT or REARM. ``sts_busy`` is high while the core runs, the FIFO holds bits or the
 CIR is tracked or streamed.
 
 Key and IV are write-only and are written only while the block is idle. ``nvu_host`` refuses a

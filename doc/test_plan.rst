@@ -1176,6 +1176,10 @@ sts_abort_mid                  ABORT inside the first segment: idle within the a
                                ABORTED, ``afe_rx_en`` low, then a frame with its STS
 sts_fto_mid                    FTO expiring a third into the first segment: FTO, failed set,
                                re-arm, then a frame with its STS
+sts_fto_edge_n62               One segment and a payload, FTO expiring from four cycles before
+                               ``sts_done`` to two after it: FTO with the failure outputs in the
+                               next cycle, no ``sts_done`` after the failure, then a frame with its
+                               payload and STS
 sts_reset_mid                  Tag reset inside the first segment, reset values, then a frame
 sts_busy_key                   Key and IV writes after DETECT: ERR.BUSY_KEY, BUSY_WR, the frame
                                and the next one keep an honest STS

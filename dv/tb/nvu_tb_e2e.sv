@@ -684,6 +684,8 @@ module nvu_tb_e2e;
   longint      seq_detect_at  [2] = '{-1, -1};
   longint      seq_cancel_at  [2] = '{-1, -1};
   longint      seq_end_at     [2] = '{-1, -1};
+  longint      seq_start_at   [2][$];
+  longint      sts_done_at    [2] = '{-1, -1};
   logic [31:0] seq_end_evt    [2];
   logic [31:0] seq_end_phase  [2];
   bit          seq_end_failed [2];
@@ -1127,6 +1129,7 @@ module nvu_tb_e2e;
     `include "nvu_tb_e2e_sfd.sv"
     `include "nvu_tb_e2e_stages.sv"
     `include "nvu_tb_e2e_guard.sv"
+    `include "nvu_tb_e2e_expiry.sv"
   endclass
 
   e2e_tests tests = new;

@@ -1220,6 +1220,7 @@ task automatic run_data_test(string name);
     "data_stages":   test_data_stages();
     "sts_truth":     test_sts_truth();
     "sts_angle":     test_sts_angle();
+    "sts_fto_edge":  test_sts_fto_edge();
     default:         fail("test name", "a known test", name);
   endcase
 endtask

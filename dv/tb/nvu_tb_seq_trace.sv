@@ -9,6 +9,8 @@ module nvu_tb_seq_trace (
     input logic        sfd_confirm,
     input logic        sfd_cancel,
     input logic [ 3:0] seq_phase,
+    input logic        seq_rx_start,
+    input logic        sts_done,
     input logic        seq_frame_end,
     input logic        seq_res_failed,
     input logic [17:0] seq_evt
@@ -21,8 +23,9 @@ module nvu_tb_seq_trace (
 
   initial device_index = nvu_tb_e2e.device_of($sformatf("%m"));
 
-  // Detection, a cancel that the sequencer takes, and the frame end, each in
-  // the device's system cycle, for the bench to judge a lost frame
+  // Detection, a cancel that the sequencer takes, every hunting start, the
+  // last sts_done and the frame end, each in the device's system cycle, for
+  // the bench to judge a lost frame and to aim a timeout
   always @(negedge clk)
     if (device_index >= 0) begin
       longint cycle;
@@ -31,6 +34,8 @@ module nvu_tb_seq_trace (
       taken = sfd_cancel && (seq_phase == NVU_PH_RX_TRACK || seq_phase == NVU_PH_RX_SFD);
       if (acq_detect && seq_phase == NVU_PH_RX_HUNT) nvu_tb_e2e.seq_detect_at[device_index] = cycle;
       if (taken) nvu_tb_e2e.seq_cancel_at[device_index] = cycle;
+      if (seq_rx_start) nvu_tb_e2e.seq_start_at[device_index].push_back(cycle);
+      if (sts_done) nvu_tb_e2e.sts_done_at[device_index] = cycle;
       if (seq_frame_end) begin
         nvu_tb_e2e.seq_end_at[device_index]     = cycle;
         nvu_tb_e2e.seq_end_evt[device_index]    = 32'(seq_evt);

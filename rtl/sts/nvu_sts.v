@@ -100,11 +100,11 @@ module nvu_sts (
   input wire [NVU_STS_TAP_W-1:0] fp_sts_addr;
 
   // STS CIR stream, partial sums and status
-  output reg sts_cir_valid;
+  output wire sts_cir_valid;
   output reg [NVU_STS_TAP_W-1:0] sts_cir_tap;
   output wire [NVU_CHAINS*NVU_STS_ACC_W-1:0] sts_cir_i;
   output wire [NVU_CHAINS*NVU_STS_ACC_W-1:0] sts_cir_q;
-  output reg sts_done;
+  output wire sts_done;
   output wire sts_sat;
   output reg sts_part_valid;
   output wire [NVU_CHAINS*NVU_STS_ACC_W-1:0] sts_part_i;
@@ -275,23 +275,30 @@ module nvu_sts (
   // Outputs
   // ==========================================================================
   // Read data lags the tap address by one cycle
+  reg cir_valid_q;
+  reg done_q;
   reg [1:0] part_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sts_cir_valid  <= 1'b0;
+      cir_valid_q    <= 1'b0;
       sts_cir_tap    <= {NVU_STS_TAP_W{1'b0}};
-      sts_done       <= 1'b0;
+      done_q         <= 1'b0;
       sts_part_valid <= 1'b0;
       part_valid_q   <= 2'b00;
     end else begin
-      sts_cir_valid  <= out_valid & ~seq_abort & ~phase_off;
+      cir_valid_q    <= out_valid & ~seq_abort & ~phase_off;
       sts_cir_tap    <= out_tap;
-      sts_done       <= out_done & ~seq_abort & ~phase_off;
+      done_q         <= out_done & ~seq_abort & ~phase_off;
       part_valid_q   <= {part_valid_q[0], acc_en & part_report};
       sts_part_valid <= part_valid_q[1];
     end
   end
+
+  // Gated again by the phase of their own cycle, because a failure taken in the
+  // cycle before already shows IDLE or REARM here
+  assign sts_cir_valid = cir_valid_q & ~phase_off;
+  assign sts_done      = done_q & ~phase_off;
 
   assign sts_sat  = |chain_sat;
   assign sts_busy = ks_busy | trk_busy;
