@@ -297,7 +297,11 @@ asserted. ``nvu_host`` counts the abandons of the operation (NVU-1 Interface Spe
 section 3.4).
 
 Between A+1 and Y+1 a host abort is taken as in every other phase. A PTO or FTO expiry in that time
-fails the reception at once with its event, as in section 4.3.
+fails the reception at once with its event, as in section 4.3. An expiry in Y+1 itself does not
+withdraw the ``seq_rx_start`` of that cycle, so the units take the restart and then the failure. The
+failure outputs follow in Y+2, the phase is IDLE, or REARM with ``cfg_rearm`` set, and RX_HUNT is
+not entered. A start from RX_WAIT or from an auto re-arm cannot meet an expiry in its own cycle,
+because its timers are loaded only in the cycle after it.
 
 5 Auto Re-arm
 =============

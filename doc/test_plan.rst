@@ -505,6 +505,12 @@ e2e_sfd_halfturn_*       CFO_CFG.HOLD with NCO_INIT set to turn the carrier by 0
                          between the middle of the template and the SFD, so the SFD arrives
                          inverted against the template, at N = 62 and 124. Each frame fails or is
                          received with RX_TS within one sample (RR-3)
+e2e_restart_expiry_n124  Noise only at CFAR 1/16 and DET_CFG FACTOR 31.9 over four symbols, so
+                         every detection is abandoned. With the tag reset and its noise replayed
+                         from every start, PTO and then FTO expire from Y-2 to Y+4 around the
+                         restart's ``seq_rx_start`` in Y+1. Each reception fails by its timer with
+                         the failure outputs in the next cycle, and one expiry of each timer falls
+                         in Y+1
 =======================  ==============================================================================
 
 7.4 Top-level checker

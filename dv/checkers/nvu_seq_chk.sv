@@ -296,9 +296,13 @@ module nvu_seq_chk (
       seq_rx_start && seq_phase == NVU_PH_RX_WAIT && take_delayed |-> seq_time + 40'd1024 == {
         take_dx[39:10], 10'd0});
 
+  // A restart after an abandon keeps PTO and FTO running, so either can fail it in the
+  // cycle of its seq_rx_start, and the failure then replaces RX_HUNT
   a_rx_hunt :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_rx_start && !host_cmd_abort |=> seq_phase == NVU_PH_RX_HUNT && afe_rx_en);
+      seq_rx_start && !host_cmd_abort |=> (seq_phase == NVU_PH_RX_HUNT && afe_rx_en) ||
+      ($past(seq_phase) == NVU_PH_REARM && (seq_evt[NVU_EVT_PTO] || seq_evt[NVU_EVT_FTO]) &&
+       seq_phase inside {NVU_PH_IDLE, NVU_PH_REARM}));
 
   // ==========================================================================
   // Timestamps

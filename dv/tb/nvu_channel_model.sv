@@ -120,6 +120,11 @@ module nvu_channel_model #(
     seed  = noise_seed;
   endfunction
 
+  // Cycle c + cycles draws from now on the noise that cycle c drew before
+  function automatic void shift_noise(longint cycles);
+    seed = seed - 64'(32 * cycles) * GOLDEN;
+  endfunction
+
   function automatic void set_noise_step(longint start_sample, real level);
     sigma_start = start_sample;
     sigma_level = level;

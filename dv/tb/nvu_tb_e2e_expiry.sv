@@ -37,6 +37,102 @@ task automatic check_expired(string label, int evt, longint expiry, bit seen);
 endtask
 
 // ============================================================================
+// PTO and FTO across the restart after an abandon
+// ============================================================================
+// Noise alone at CFAR 1/16 detects within a few rounds, and a detection check
+// with FACTOR 31.9 over four symbols abandons every such detection, so the
+// hunt restarts again and again. The tag is reset before every reception and
+// its noise is moved with the release, and with back-to-back APB transfers
+// every reception then sees the same noise from its start and restarts in the
+// same cycle. A reception without timeouts gives the seq_rx_start of the
+// first restart (Y+1), and PTO and then FTO expire from Y-2 to Y+4. Each
+// reception must fail by its timer as in check_expired, and an expiry must
+// fall in the cycle of a restart's seq_rx_start for each timer.
+localparam logic [31:0] EXPIRY_DET_CFG = 32'h0000_04FF;
+
+longint expiry_noise_release = -1;
+
+task automatic expiry_start(string label, int pto, int fto, output longint start);
+  int first;
+
+  @(negedge clk);
+  rst_n[TAG] = 1'b0;
+  repeat (4) @(posedge clk);
+  @(negedge clk);
+  if (expiry_noise_release >= 0)
+    air[0].chan.shift_noise(longint'(abs_cycle) - expiry_noise_release);
+  expiry_noise_release = longint'(abs_cycle);
+  rst_n[TAG] = 1'b1;
+  wait (sys_cycle[TAG] == 0);
+
+  configure(TAG, 0, pto, 0, fto);
+  wr(TAG, NVU_REG_DET_CFG, EXPIRY_DET_CFG);
+  wr(TAG, NVU_REG_CTRL, 32'(1 << NVU_CTRL_COMMIT));
+  clear_events(TAG);
+  first = seq_start_at[TAG].size();
+  start_rx(TAG);
+  while (seq_start_at[TAG].size() == first) @(posedge clk);
+  start = seq_start_at[TAG][first];
+  trace($sformatf("#expiry %s pto %0d fto %0d start %0d", label, pto, fto, start));
+endtask
+
+task automatic test_restart_expiry();
+  longint start;
+  longint restart;
+  longint deadline;
+  int     first;
+  int     hits [2] = '{0, 0};
+  int     events_of_timer [2] = '{NVU_EVT_PTO, NVU_EVT_FTO};
+  string  names [2] = '{"pto", "fto"};
+
+  set_idle(TAG, 0, 8);
+  acq_cfar = 1;
+  draw_antenna_delays();
+  draw_channel(1, 0.0);
+  trace_channel("restart_expiry");
+
+  // reference reception, PTO and FTO off
+  first = seq_start_at[TAG].size();
+  expiry_start("reference", 0, 0, start);
+  deadline = longint'(abs_cycle) + 20000;
+  while (seq_start_at[TAG].size() < first + 2 && longint'(abs_cycle) < deadline)
+    @(posedge clk);
+  restart = start_after(first + 1);
+  wr(TAG, NVU_REG_CTRL, 32'(1 << NVU_CTRL_ABORT));
+  repeat (20) @(posedge clk);
+  check_true("noise detections are abandoned and the hunt restarts", restart > start + 8,
+             $sformatf("operation start in cycle %0d, restart in %0d, events 0x%0h", start,
+                       restart, events_of(TAG)));
+  if (restart <= start + 8) return;
+  $display("restart_expiry: restart seq_rx_start %0d cycles after the operation's",
+           restart - start);
+
+  for (int timer = 0; timer < 2; timer++)
+    for (int k = -3; k <= 3; k++) begin
+      string  label;
+      int     value;
+      longint expiry;
+      bit     seen;
+      label = $sformatf("%s%0d", names[timer], k);
+      value = int'(restart - start) + k - 1;
+      first = seq_start_at[TAG].size();
+      expiry_start(label, (timer == 0) ? value : 0, (timer == 1) ? value : 0, expiry);
+      expiry = expiry_cycle(expiry, value);
+      wait_events(TAG, EVT_RX_FAIL | (1 << NVU_EVT_RX_DONE), value + 400, seen);
+      check_expired(label, events_of_timer[timer], expiry, seen);
+      for (int i = first + 1; i < seq_start_at[TAG].size(); i++)
+        if (seq_start_at[TAG][i] == expiry) hits[timer]++;
+      $display("%s: expiry %0d cycles after the restart's seq_rx_start, events 0x%0h", label,
+               k, events_of(TAG));
+      clear_events(TAG);
+    end
+
+  for (int timer = 0; timer < 2; timer++)
+    check_true($sformatf("%s: an expiry in the cycle of a restart's seq_rx_start", names[timer]),
+               hits[timer] > 0, "no reception restarted in its expiry cycle");
+endtask
+
+// ============================================================================
 // FTO at the end of the STS
 // ============================================================================
 // A frame with one STS segment and a payload, sent with back-to-back APB

@@ -1260,6 +1260,7 @@ task automatic run_test(string name);
     "sfd_guard":  test_sfd_guard();
     "sfd_halfturn": test_sfd_halfturn();
     "abort_sweep": test_abort_sweep();
+    "restart_expiry": test_restart_expiry();
     default:      run_data_test(name);
   endcase
 endtask
