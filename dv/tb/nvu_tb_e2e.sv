@@ -1130,6 +1130,7 @@ module nvu_tb_e2e;
     `include "nvu_tb_e2e_stages.sv"
     `include "nvu_tb_e2e_guard.sv"
     `include "nvu_tb_e2e_expiry.sv"
+    `include "nvu_tb_e2e_ranges.sv"
   endclass
 
   e2e_tests tests = new;
@@ -1187,7 +1188,7 @@ module nvu_tb_e2e;
     rst_n[TAG] <= 1'b1;
     repeat (4) @(posedge clk);
 
-    tests.run_test(test_name);
+    tests.run_ranges_test(test_name);
 
     for (int d = 0; d < 2; d++) begin
       int errors;
