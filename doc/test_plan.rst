@@ -511,6 +511,7 @@ e2e_restart_expiry_n124  Noise only at CFAR 1/16 and DET_CFG FACTOR 31.9 over fo
                          restart's ``seq_rx_start`` in Y+1. Each reception fails by its timer with
                          the failure outputs in the next cycle, and one expiry of each timer falls
                          in Y+1
+range_hold_after_loop_*  Held frame after a closed-loop frame, RX_TS equal to the formula without drift
 =======================  ==============================================================================
 
 7.4 Top-level checker
