@@ -130,6 +130,8 @@ top_phase_edges          Phase changes of frames with one STS segment to the cyc
 top_abort_built          The same as top_abort without the TX_STS and TX_DATA aborts, on its  written
                          own seed. It predates the STS and payload transmission and stays as
                          a second seed of the other phases
+top_fast_restart         300 auto re-arms on PTO = 16, 20 cycles apart, then 300 receptions   written
+                         ended by PTO = 1 and started every 7 cycles, with no assertion
 =======================  ===================================================================  =======
 
 4 Cover Points
