@@ -698,8 +698,13 @@ circular buffer every cycle and reads it back so that the delayed residual is::
 
 which belongs to the delayed samples of cycle t, tagged ``rfe_dly_cyc(t)``. The buffer is
 ``nvu_ram_2p``. Port B reads the word written 94 cycles earlier, and R_d(t) is that word registered
-once, so R_d is a register in the cycle of its samples. R_d is valid from the 97th cycle after
-``acq_detect``.
+once, so R_d is a register in the cycle of its samples.
+
+The words written up to the cycle of ``acq_detect`` hold R of an earlier frame. The unit reads them
+as 0, so R_d(t) = 0 from the cycle after ``acq_detect`` to the 96th, whose delayed samples precede
+the detection, and R_d(t) = V(t - 96) from the 97th on. Every delayed cycle of a frame therefore
+carries the residual of that frame alone, also when the template, the CIR or the reference capture
+start on samples from before the detection, as they do with HOLD.
 
 The live residual for the rake fingers of ``nvu_dem`` is R_d rounded to 1/128 sample::
 

@@ -53,6 +53,8 @@ module nvu_cfo_res (
 
   localparam integer READ_BACK = NVU_RFE_DLY_CYC - 2;
   localparam [NVU_CFO_RAM_AW-1:0] READ_LAG = READ_BACK[NVU_CFO_RAM_AW-1:0];
+  localparam integer STALE_CYC = NVU_RFE_DLY_CYC - 1;
+  localparam [NVU_CFO_RAM_AW-1:0] STALE_LAST = STALE_CYC[NVU_CFO_RAM_AW-1:0];
   localparam integer SUM_W = NVU_CFO_SUM_W;
   localparam integer CNT_W = NVU_CFO_CNT_W;
   localparam integer VAL_W = NVU_CFO_VAL_W;
@@ -167,14 +169,32 @@ module nvu_cfo_res (
   wire signed [2*VAL_W-1:0] dly_product = dly_res * dly_res;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Words written up to the acq_detect cycle hold R of an earlier frame. They
+  // are read as 0 until the first word of the cleared R comes back, so the
+  // delayed cycles before the detection carry R_d = 0.
+  reg [NVU_CFO_RAM_AW-1:0] stale_cnt_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_cnt_q <= {NVU_CFO_RAM_AW{1'b0}};
+    end else if (res_begin) begin
+      stale_cnt_q <= STALE_LAST;
+    end else if (stale_cnt_q != {NVU_CFO_RAM_AW{1'b0}}) begin
+      stale_cnt_q <= stale_cnt_q - 1'b1;
+    end
+  end
+
+  wire ring_stale = res_begin | (stale_cnt_q != {NVU_CFO_RAM_AW{1'b0}});
+  wire [VAL_W-1:0] ring_word = ring_stale ? {VAL_W{1'b0}} : ram_b_rdata;
+
   always @(posedge clk) begin
-    dly_res      <= ram_b_rdata;
+    dly_res      <= ring_word;
     dly_res_q    <= dly_res;
     dly_square_q <= dly_product[SQ_W-1:0];
   end
 
   wire signed [VAL_W-1:0] dly_round = (dly_res + 16'sd8) >>> 4;
-  wire signed [VAL_W-1:0] next_round = ($signed(ram_b_rdata) + 16'sd8) >>> 4;
+  wire signed [VAL_W-1:0] next_round = ($signed(ring_word) + 16'sd8) >>> 4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
