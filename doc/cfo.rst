@@ -391,9 +391,12 @@ changes within the 125 cycles between those samples and their angle, and a phase
 follow words loaded after the samples. The unit therefore keeps a lagged word W_d. A load in cycle l
 reaches W_d in cycle l + ``NVU_CFO_FIT_LAG`` + 1, with ``NVU_CFO_FIT_LAG`` = 125 (the correlator,
 the window, half a block and the CORDIC). ``acq_detect`` sets W_d to the current word from the next
-cycle on. A queue of four loads holds the words on their way. That is enough because updates load at
-least 62 cycles apart and a fit load (section 6.5) adds at most one, so no 127 cycles hold more
-than three loads.
+cycle on. A queue of four loads holds the words on their way. It takes only the loads of a running
+frame and is emptied at ``acq_detect``. The NCO_INIT load of every start and re-arm comes while the
+unit is idle and is not queued, because ``acq_detect`` sets W_d to the current word and follows the
+start by at least two combining rounds, far more than 125 cycles. Starts and re-arms can therefore
+come at any rate. Within a frame, updates load at least 62 cycles apart and a fit load (section
+6.5) adds at most one, so no 127 cycles hold more than three loads and four entries are enough.
 
 For the first accepted update of the frame, in cycle c0, the unit takes W_0 = W_d. From the next
 cycle on it adds 8 (W_d - W_0) into the phase Q (40 bits, 2^-24 turn, wrapping), with the difference
@@ -1056,7 +1059,7 @@ A restart clears ``cfo_slip_cnt``                                  ``a_restart_c
 A frame that leaves RX_END after its SFD confirm with fit updates  ``a_fit_at_end``
 ends after the fit has finished
 Every fit update arrives while the fit is open and idle            ``a_fit_spacing``
-No NCO load finds the lag queue full                               ``a_fit_fifo``
+No NCO load of a running frame finds the lag queue full            ``a_fit_fifo``
 The fit closes after the accumulations are over, in a frame with   ``a_fit_close``
 STS at least 64 cycles after
 The divider never runs with D = 0, and every step gives one        ``a_fit_divisor``,

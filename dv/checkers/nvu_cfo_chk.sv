@@ -256,6 +256,7 @@ module nvu_cfo_fit_chk (
     input wire         clk,
     input wire         rst_n,
     input wire         fit_begin,
+    input wire         fit_active,
     input wire         fit_flush,
     input wire         fit_wait,
     input wire         cfo_res_valid,
@@ -316,8 +317,9 @@ module nvu_cfo_fit_chk (
   else $error("cfo fit: update while the previous one is added or after the close");
 
   a_fit_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) cfo_nco_load |-> fifo_cnt_q < 3'(NVU_CFO_FIT_FIFO))
-  else $error("cfo fit: NCO load with the lag queue full");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfo_nco_load && fit_active && !fit_begin |-> fifo_cnt_q < 3'(NVU_CFO_FIT_FIFO))
+  else $error("cfo fit: NCO load of a running frame with the lag queue full");
 
   // The preamble finish comes once, in a frame with STS, after the mean residual
   a_fit_close :

@@ -430,6 +430,7 @@ module nvu_cfo (
       .clk          (clk),
       .rst_n        (rst_n),
       .fit_begin    (frame_go),
+      .fit_active   (active & ~go_idle),
       .fit_flush    (go_idle | ~active | restart),
       .fit_close    (res_acc_over),
       .fit_wait     (cfg_sts_segs != {NVU_STSSEG_W{1'b0}}),

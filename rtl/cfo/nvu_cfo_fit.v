@@ -5,6 +5,7 @@ module nvu_cfo_fit (
     clk,
     rst_n,
     fit_begin,
+    fit_active,
     fit_flush,
     fit_close,
     fit_wait,
@@ -56,6 +57,7 @@ module nvu_cfo_fit (
   input wire clk;
   input wire rst_n;
   input wire fit_begin;
+  input wire fit_active;
   input wire fit_flush;
   input wire fit_close;
   input wire fit_wait;
@@ -88,7 +90,9 @@ module nvu_cfo_fit (
   reg [NVU_NCO_W-1:0] word_lag_q;
 
   wire fifo_pop = (fifo_cnt_q != {(FIFO_AW + 1) {1'b0}}) & (stamp_q == fifo_stamp_q[fifo_rd_q] + LAG);
-  wire fifo_push = cfo_nco_load & (fifo_cnt_q != NVU_CFO_FIT_FIFO[FIFO_AW:0]);
+  // Only the loads of a running frame are queued. The NCO_INIT load of a start
+  // or re-arm never reaches W_d, because acq_detect sets W_d to the current word.
+  wire fifo_push = cfo_nco_load & fit_active & (fifo_cnt_q != NVU_CFO_FIT_FIFO[FIFO_AW:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
