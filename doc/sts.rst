@@ -227,9 +227,9 @@ without ``sts_done``. Tracking and streaming also end without ``sts_done`` when 
 IDLE, ABORT or REARM, which covers every timeout and failure, and a re-arm restarts the keystream
 with its ``seq_rx_start``. The sequencer takes a failure in one cycle and shows the new phase in the
 next, which is the cycle in which a registered ``sts_done`` would appear. ``sts_done`` and
-``sts_cir_valid`` are therefore gated with ``seq_phase`` of their own cycle as well as of the
-cycle before, so neither is ever high in IDLE, ABORT or REARM. ``sts_busy`` is high while the core runs, the FIFO holds bits or the
-CIR is tracked or streamed.
+``sts_cir_valid`` are therefore gated with ``seq_phase`` of their own cycle as well as of the cycle
+before, so neither is ever high in IDLE, ABORT or REARM. ``sts_busy`` is high while the core runs,
+the FIFO holds bits or the CIR is tracked or streamed.
 
 Key and IV are write-only and are written only while the block is idle. ``nvu_host`` refuses a
 write while STATUS.BUSY is set and sets ERR.BUSY_KEY, so the key and IV never change while the

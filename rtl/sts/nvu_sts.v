@@ -300,7 +300,7 @@ module nvu_sts (
   assign sts_cir_valid = cir_valid_q & ~phase_off;
   assign sts_done      = done_q & ~phase_off;
 
-  assign sts_sat  = |chain_sat;
-  assign sts_busy = ks_busy | trk_busy;
+  assign sts_sat       = |chain_sat;
+  assign sts_busy      = ks_busy | trk_busy;
 
 endmodule
