@@ -141,6 +141,8 @@ top_phase_edges          Phase changes of frames with one STS segment to the cyc
 top_abort_built          The same as top_abort without the TX_STS and TX_DATA aborts, on its  written
                          own seed. It predates the STS and payload transmission and stays as
                          a second seed of the other phases
+top_fast_restart         300 auto re-arms on PTO = 16, 20 cycles apart, then 300 receptions   written
+                         ended by PTO = 1 and started every 7 cycles, with no assertion
 =======================  ===================================================================  =======
 
 4 Cover Points
@@ -516,6 +518,13 @@ e2e_sfd_halfturn_*       CFO_CFG.HOLD with NCO_INIT set to turn the carrier by 0
                          between the middle of the template and the SFD, so the SFD arrives
                          inverted against the template, at N = 62 and 124. Each frame fails or is
                          received with RX_TS within one sample (RR-3)
+e2e_restart_expiry_n124  Noise only at CFAR 1/16 and DET_CFG FACTOR 31.9 over four symbols, so
+                         every detection is abandoned. With the tag reset and its noise replayed
+                         from every start, PTO and then FTO expire from Y-2 to Y+4 around the
+                         restart's ``seq_rx_start`` in Y+1. Each reception fails by its timer with
+                         the failure outputs in the next cycle, and one expiry of each timer falls
+                         in Y+1
+range_hold_after_loop_*  Held frame after a closed-loop frame, RX_TS equal to the formula without drift
 =======================  ==============================================================================
 
 7.4 Top-level checker
@@ -1215,6 +1224,10 @@ sts_abort_mid                  ABORT inside the first segment: idle within the a
                                ABORTED, ``afe_rx_en`` low, then a frame with its STS
 sts_fto_mid                    FTO expiring a third into the first segment: FTO, failed set,
                                re-arm, then a frame with its STS
+sts_fto_edge_n62               One segment and a payload, FTO expiring from four cycles before
+                               ``sts_done`` to two after it: FTO with the failure outputs in the
+                               next cycle, no ``sts_done`` after the failure, then a frame with its
+                               payload and STS
 sts_reset_mid                  Tag reset inside the first segment, reset values, then a frame
 sts_busy_key                   Key and IV writes after DETECT: ERR.BUSY_KEY, BUSY_WR, the frame
                                and the next one keep an honest STS
@@ -1240,6 +1253,7 @@ data_dr4_r272_p40              The same at 27.2 Mb/s and 17.0 dB SNR (sigma 4)
 data_dr7_no_sts                A frame without STS with payload in each of the eight preamble modes,
                                and a frame with a wrong last SFD symbol that is cancelled with no
                                PHR decoded and the RX buffer unchanged (DR-7)
+range_slip_confirm_*           Payload frames at offsets that slip between commit and confirm
 =============================  ===================================================================
 
 8.5 Limits
