@@ -525,6 +525,7 @@ e2e_restart_expiry_n124  Noise only at CFAR 1/16 and DET_CFG FACTOR 31.9 over fo
                          the failure outputs in the next cycle, and one expiry of each timer falls
                          in Y+1
 range_hold_after_loop_*  Held frame after a closed-loop frame, RX_TS equal to the formula without drift
+range_preload_n508       Offsets 25 to 35 ppm beyond a preload of 390 to 410 ppm, both signs, received
 =======================  ==============================================================================
 
 7.4 Top-level checker
@@ -1254,6 +1255,7 @@ data_dr7_no_sts                A frame without STS with payload in each of the e
                                and a frame with a wrong last SFD symbol that is cancelled with no
                                PHR decoded and the RX buffer unchanged (DR-7)
 range_slip_confirm_*           Payload frames at offsets that slip between commit and confirm
+range_short_n62_*              PSR 32 to 48 at N = 62, preamble 0 to 20 symbols into the hunt
 =============================  ===================================================================
 
 8.5 Limits

@@ -15,12 +15,17 @@ function automatic real sweep_offset(int k, int frames, real low, real high);
   return (k % 2) ? -magnitude : magnitude;
 endfunction
 
-// New path delay and phase at the given offset, with the channel traced
+// New path delay and phase at the given offset, with the channel traced.
+// The tag's own channel carries no frame but still renders at the reverse
+// offset, so its drift reference is moved to the present. Otherwise the
+// drift since the last reference outgrows the channel latency at several
+// hundred ppm.
 function automatic void ranges_channel(real ppm, string label);
   draw_channel(1, 0.0);
   offset_ppm = ppm;
   apply_channel(ANCHOR);
   apply_channel(TAG);
+  set_frame_reference(TAG, now_units(TAG));
   trace_channel(label);
 endfunction
 
@@ -56,6 +61,53 @@ task automatic ranges_data_check(data_result_t d, longint rmarker, string label)
   $display("%s: %.3f ppm, events 0x%0h, CFO_PPM %.3f, ACC_COUNT %0d, SLIPS %0d, DET_STAT 0x%04h",
            label, link_ppm(ANCHOR), d.events, real'($signed(r.cfo_ppm)) / 65536.0,
            r.acc_count[12:0], $signed(r.slips[15:0]), det_stat[15:0]);
+endtask
+
+// CFO_PPM and CFO_NCO of a received frame within the bound of check_rx. The
+// slip count is left out, because slips go on after the frame until the
+// reception ends, which at several hundred ppm adds slips beyond the drift
+// over the frame that check_rx allows.
+function automatic void check_offset(rx_result_t r, string label);
+  real ppm_seen;
+  real word_error;
+  real bound;
+  bound      = ppm_bound();
+  ppm_seen   = real'($signed(r.cfo_ppm)) / 65536.0;
+  word_error = real'($signed(r.cfo_nco[23:0]) - nco_word(link_ppm(ANCHOR))) / real'(nco_word(1.0));
+  check_true({label, $sformatf(": CFO_PPM within %.0f ppm of the sender's offset", bound)},
+             ppm_seen - link_ppm(ANCHOR) <= bound && link_ppm(ANCHOR) - ppm_seen <= bound,
+             $sformatf("%.4f ppm, true %.4f ppm", ppm_seen, link_ppm(ANCHOR)));
+  check_true({label, $sformatf(": CFO_NCO within %.0f ppm of the true word", bound)},
+             word_error <= bound && -word_error <= bound,
+             $sformatf("word %0d, true %0d", $signed(r.cfo_nco[23:0]),
+                       nco_word(link_ppm(ANCHOR))));
+endfunction
+
+// Delayed RX that starts to hunt at a device time of the tag
+task automatic start_rx_at(longint units);
+  wr(TAG, NVU_REG_DX_TIME_LO, units[31:0]);
+  wr(TAG, NVU_REG_DX_TIME_HI, {24'd0, units[39:32]});
+  wr(TAG, NVU_REG_CTRL, 32'((1 << NVU_CTRL_COMMIT) | (1 << NVU_CTRL_RX_START)
+                            | (1 << NVU_CTRL_DELAYED)));
+endtask
+
+// A data frame whose first preamble sample reaches the tag's ADC port early
+// samples after the tag starts to hunt, as a delayed RX placed on an
+// expected frame does. The hunt starts about 300 cycles after the call.
+task automatic hunt_data_frame(string label, int early, output data_result_t d,
+                               output longint rmarker);
+  longint first_arrival;
+  int     lead;
+  lead = 300 + early / 8;
+  send_frame(ANCHOR, lead, rmarker);
+  first_arrival = longint'($floor(arrival(ANCHOR, rmarker, 0))) - 128 * shr_samples();
+  start_rx_at(wrap(first_arrival - 128 * longint'(early)));
+  trace($sformatf("#send %s %0d hunt %0d samples ahead", label, rmarker, early));
+  fork
+    check_data_tx(ANCHOR, rmarker, label);
+    collect_data(TAG, lead + data_limit(), d);
+  join
+  trace_rx(TAG, d, label);
 endtask
 
 // Abort a reception left running and clear both event sets
@@ -164,12 +216,105 @@ task automatic test_hold_after_loop();
 endtask
 
 // ============================================================================
+// Offsets beyond the preload
+// ============================================================================
+// NCO_INIT preloads an offset of +pre=N to +pre=N + 20 ppm in magnitude and
+// the channel runs +beyond=N to +beyond=N + 10 ppm further out, within the
+// 50 ppm range around the preload and the 480 ppm total. The draws of each
+// negative frame are sent again as a positive mirror, over +frames=N frames
+// with the soft SFD rule. Every frame must be received with its timestamp.
+task automatic test_preload_offset();
+  rx_result_t  r;
+  longint      rmarker;
+  logic [31:0] det_stat;
+  int          frames;
+  real         pre_low;
+  real         beyond_low;
+  real         preload;
+  real         beyond;
+
+  if (!$value$plusargs("frames=%d", frames)) frames = 12;
+  if (!$value$plusargs("pre=%f", pre_low)) pre_low = 390.0;
+  if (!$value$plusargs("beyond=%f", beyond_low)) beyond_low = 25.0;
+  if (!$value$plusargs("sigma=%f", noise_sigma)) noise_sigma = 1.5;
+  pick_shift();
+  draw_antenna_delays();
+  draw_channel(1, 0.0);
+  for (int d = 0; d < 2; d++) check_time_base(d);
+  configure(ANCHOR);
+
+  for (int k = 0; k < frames; k++) begin
+    string label;
+    real   sign;
+    if (k % 2 == 0) begin
+      preload = pre_low + real'($urandom_range(20000)) / 1000.0;
+      beyond  = beyond_low + real'($urandom_range(10000)) / 1000.0;
+    end
+    sign  = (k % 2 == 0) ? -1.0 : 1.0;
+    label = $sformatf("preload%0d", k);
+    configure(TAG, 0, 0, 0, 0, nco_word(sign * preload));
+    wr(TAG, NVU_REG_SFD_CFG, SFD_RULE_SOFT);
+    ranges_channel(sign * (preload + beyond), label);
+    trace($sformatf("#preload %s nco_ppm %.3f ppm %.3f", label, sign * preload,
+                    sign * (preload + beyond)));
+    one_frame(label, rx_limit(), r, rmarker);
+    check_true({label, ": RX_DONE"}, r.done, $sformatf("events 0x%0h", r.events));
+    if (r.done) begin
+      check_rx_truth(TAG, ANCHOR, rmarker, r, label);
+      check_offset(r, label);
+    end
+    rd(TAG, NVU_REG_DET_STAT, det_stat);
+    $display("%s: NCO_INIT %.3f ppm, channel %.3f ppm, events 0x%0h, CFO_PPM %.3f, DET_STAT 0x%04h",
+             label, sign * preload, sign * (preload + beyond), r.events,
+             real'($signed(r.cfo_ppm)) / 65536.0, det_stat[15:0]);
+    ranges_settle(r.done);
+  end
+endtask
+
+// ============================================================================
+// Short preambles
+// ============================================================================
+// Frames with payload whose preamble reaches the ADC port k symbols and a
+// random part of a symbol after the hunt starts, one frame for each k from
+// +first=N to +last=N, so k = 0 puts the preamble start in the first symbol
+// of the hunt. Every frame must be received with its payload and the
+// offset within the bound of check_rx.
+task automatic test_short_preamble();
+  data_result_t d;
+  longint       rmarker;
+  int           first_symbol;
+  int           last_symbol;
+  int           length;
+
+  if (!$value$plusargs("first=%d", first_symbol)) first_symbol = 0;
+  if (!$value$plusargs("last=%d", last_symbol)) last_symbol = 20;
+  if (!$value$plusargs("sigma=%f", noise_sigma)) noise_sigma = 4.0;
+  if (!$value$plusargs("rate=%d", rate_high)) rate_high = 0;
+  if (!$value$plusargs("len=%d", length)) length = 20;
+  draw_payload(length);
+  data_setup("short_preamble", 0, 0, guard_sfdto());
+
+  for (int k = first_symbol; k <= last_symbol; k++) begin
+    string label;
+    label = $sformatf("hunt%0d", k);
+    ranges_channel(0.0, label);
+    draw_payload(payload_len);
+    load_payload(ANCHOR);
+    hunt_data_frame(label, k * symbol() + $urandom_range(symbol() - 1), d, rmarker);
+    ranges_data_check(d, rmarker, label);
+    ranges_settle(d.done);
+  end
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_ranges_test(string name);
   case (name)
-    "slip_confirm": test_slip_confirm();
+    "slip_confirm":    test_slip_confirm();
     "hold_after_loop": test_hold_after_loop();
-    default:        run_test(name);
+    "preload_offset":  test_preload_offset();
+    "short_preamble":  test_short_preamble();
+    default:           run_test(name);
   endcase
 endtask
