@@ -132,6 +132,8 @@ top_abort_built          The same as top_abort without the TX_STS and TX_DATA ab
                          a second seed of the other phases
 top_reg_unlisted         Unlisted bits of every register read zero after writes of ones, and  written
                          CTRL, IRQ_PEND and ERR ignore them, idle and after a TX and an RX
+top_fast_restart         300 auto re-arms on PTO = 16, 20 cycles apart, then 300 receptions   written
+                         ended by PTO = 1 and started every 7 cycles, with no assertion
 =======================  ===================================================================  =======
 
 4 Cover Points

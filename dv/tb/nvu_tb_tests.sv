@@ -2026,6 +2026,75 @@ class nvu_tb_env;
   endtask
 
   // ============================================================================
+  // Restarts in quick succession
+  // ============================================================================
+  // Every start and re-arm loads NCO_INIT, so five or more loads fall within
+  // 127 cycles here. The bound checkers must stay silent on this legal input.
+  task automatic t_fast_restart();
+    rx_start_t   rx;
+    logic [31:0] value;
+    logic [31:0] frames;
+    longint      rise;
+    longint      last_rise;
+    longint      first;
+    int          period;
+    int          rearms;
+    int          starts;
+    apply_reset();
+    program_tables(default_cfg());
+
+    // auto re-arm on PTO = 16
+    mode_name = "AUTO_REARM PTO 16";
+    rearms = 300;
+    period = 16 + 4;
+    wr(NVU_REG_MODE, 32'h1 << NVU_MODE_REARM);
+    wr(NVU_REG_PTO, 16);
+    wr(NVU_REG_FTO, 0);
+    wr(NVU_REG_IRQ_EN, 32'h1 << NVU_EVT_REARM);
+    clear_events();
+    host.idle_max = 0;
+    irq_rises.delete();
+    start_rx(0, 0, rx);
+    last_rise = -1;
+    for (int k = 0; k < rearms; k++) begin
+      next_rearm(rise);
+      if (last_rise >= 0)
+        check_eq($sformatf("REARM period, re-arm %0d", k), period, rise - last_rise);
+      last_rise = rise;
+    end
+    check_eq("afe_rx_en held through every REARM", -1, rx_en_fall);
+    abort_now();
+
+    // a reception ended by PTO = 1 every seven cycles
+    mode_name = "PTO 1, a start every 7 cycles";
+    starts = 300;
+    period = 7;
+    wr(NVU_REG_MODE, 0);
+    wr(NVU_REG_PTO, 1);
+    wr(NVU_REG_IRQ_EN, 0);
+    wr(NVU_REG_CTRL, 32'h1 << NVU_CTRL_COMMIT);
+    clear_events();
+    rd(NVU_REG_FRAME_CNT, frames);
+    rx_window = 1'b1;
+    first = sys_cycle + 8;
+    for (int k = 0; k < starts; k++) begin
+      while (sys_cycle < first + k * period - 2) @(negedge clk);
+      wr(NVU_REG_CTRL, 32'h1 << NVU_CTRL_RX_START);
+      check_eq("bench timing, RX_START cycle", first + k * period, last_access_cycle);
+    end
+    repeat (40) @(posedge clk);
+    rx_window = 1'b0;
+    rd(NVU_REG_FRAME_CNT, value);
+    check_eq("FRAME_CNT counts every start", frames + starts, value);
+    rd(NVU_REG_ERR, value);
+    check_eq("no start refused as busy", 0, value[NVU_ERR_CMD_BUSY]);
+    rd(NVU_REG_IRQ_PEND, value);
+    check_eq("PTO event", 1, value[NVU_EVT_PTO]);
+    check_status("after the last start", NVU_PH_IDLE, 0);
+    host.idle_max = 3;
+  endtask
+
+  // ============================================================================
   // Interrupts
   // ============================================================================
   task automatic t_irq();
@@ -2307,6 +2376,7 @@ class nvu_tb_env;
       "commit_rearm":  t_commit_rearm();
       "irq":           t_irq();
       "reg_unlisted":  t_reg_unlisted();
+      "fast_restart":  t_fast_restart();
       default:         fail("unknown test", "a test name", name);
     endcase
   endtask
