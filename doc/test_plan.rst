@@ -141,8 +141,8 @@ top_phase_edges          Phase changes of frames with one STS segment to the cyc
 top_abort_built          The same as top_abort without the TX_STS and TX_DATA aborts, on its  written
                          own seed. It predates the STS and payload transmission and stays as
                          a second seed of the other phases
-top_fast_restart         300 auto re-arms on PTO = 16, 20 cycles apart, then 300 receptions   written
-                         ended by PTO = 1 and started every 7 cycles, with no assertion
+top_reg_unlisted         Unlisted bits of every register read zero and ignore writes          written
+top_fast_restart         300 re-arms on PTO = 16 and 300 starts with PTO = 1, no assertion    written
 =======================  ===================================================================  =======
 
 4 Cover Points
@@ -526,6 +526,7 @@ e2e_restart_expiry_n124  Noise only at CFAR 1/16 and DET_CFG FACTOR 31.9 over fo
                          in Y+1
 range_hold_after_loop_*  Held frame after a closed-loop frame, RX_TS equal to the formula without drift
 range_preload_n508       Offsets 25 to 35 ppm beyond a preload of 390 to 410 ppm, both signs, received
+e2e_quiet_*              Quiet channel: no detection pair of a noise round and a partial round
 =======================  ==============================================================================
 
 7.4 Top-level checker
@@ -1256,6 +1257,8 @@ data_dr7_no_sts                A frame without STS with payload in each of the e
                                PHR decoded and the RX buffer unchanged (DR-7)
 range_slip_confirm_*           Payload frames at offsets that slip between commit and confirm
 range_short_n62_*              PSR 32 to 48 at N = 62, preamble 0 to 20 symbols into the hunt
+data_acc_phr_fail_n508         ACC_COUNT of a set lost by PHR_ERR after a longer frame is its own
+data_level_n62_p69             N = 62 payloads with the preamble at 92 to 96 ADC steps, AGC off
 =============================  ===================================================================
 
 8.5 Limits
