@@ -81,15 +81,19 @@ Port                     Dir  Width  Description
 ---------
 
 The unit starts at ``sfd_commit`` when ``cfg_payload`` is set and ``seq_phase`` is one of RX_TRACK
-to RX_END. It takes ``sfd_rmarker`` at the commit and again at ``sfd_confirm``, because a slip that
-arrives between the two can still move the RMARKER. The PHR starts at sample::
+to RX_END. The PHR starts at sample::
 
    P0 = sfd_rmarker[39:7] + L_sts
 
 with L_sts = 0 without STS and G x 33,280 + 512 with G segments. Template tap t of the finger
 stands for the path at sample offset t - 16 from this position (NVU-1 SFD Unit Specification,
 section 11). The first PHR burst is scheduled once the finger scan of section 4 has finished and
-the SFD has been confirmed.
+the SFD has been confirmed. P0 and the slip reference of section 3.3 are always formed from the
+``sfd_rmarker`` of the ``sfd_confirm`` cycle, because a slip that arrives between commit and
+confirm can still move the RMARKER (NVU-1 SFD Unit Specification, section 7.3). When the finger
+scan has finished before the confirmation, the schedule starts in the ``sfd_confirm`` cycle itself
+and takes ``sfd_rmarker`` of that cycle directly. Otherwise it uses the value registered at the
+confirmation.
 
 3.2 Replay buffer
 -----------------

@@ -12,6 +12,9 @@ module nvu_dem_chk (
     input wire        flush,
     input wire        start_phr,
     input wire        start_pay,
+    input wire        sfd_confirm,
+    input wire [39:0] sfd_rmarker,
+    input wire [32:0] rmarker,
     input wire        finger_done,
     input wire        sched_busy,
     input wire        sched_late,
@@ -53,6 +56,7 @@ module nvu_dem_chk (
   logic        scanning;
   logic [ 5:0] scan_age;
   logic [10:0] rs_sum;
+  logic [32:0] confirm_marker;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,6 +89,12 @@ module nvu_dem_chk (
         next_addr <= dem_buf_addr + 8'd1;
       end
     end
+  end
+
+  // RMARKER at the confirm
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) confirm_marker <= 33'd0;
+    else if (sfd_confirm) confirm_marker <= sfd_rmarker[39:7];
   end
 
   // Corrected RS symbols of the frame
@@ -138,6 +148,10 @@ module nvu_dem_chk (
 
   a_pay_after_phr :
   assert property (@(posedge clk) disable iff (!rst_n) start_pay |-> !sched_busy);
+
+  a_phr_confirm_marker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_phr |-> rmarker == (sfd_confirm ? sfd_rmarker[39:7] : confirm_marker));
 
   a_phr_once :
   assert property (@(posedge clk) disable iff (!rst_n) start_phr |-> state_q == NVU_DEM_ST_SCAN);

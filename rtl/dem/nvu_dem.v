@@ -138,6 +138,10 @@ module nvu_dem (
       (confirmed_q | sfd_confirm);
   wire start_pay = (state_q == NVU_DEM_ST_DECODE) & ~flush & frame_pay_ready;
 
+  // A slip between commit and confirm can still move the RMARKER, and start_phr can fire in the
+  // confirm cycle itself, so that cycle takes sfd_rmarker directly.
+  wire [NVU_SMPT_W-1:0] rmarker = sfd_confirm ? sfd_rmarker[NVU_TIME_W-1:NVU_SUB_W] : rmarker_q;
+
   // STS length in samples, G segments and the final gap
   reg [NVU_SMPT_W-1:0] sts_span;
   always @(*) begin
@@ -165,8 +169,7 @@ module nvu_dem (
       if (finger_done) fingers_q <= 1'b1;
       if (sfd_confirm) confirmed_q <= 1'b1;
 
-      // A slip up to the RMARKER that arrives before the confirmation moves sfd_rmarker.
-      if (go | (sfd_confirm & (state_q == NVU_DEM_ST_SCAN)))
+      if (sfd_confirm & (state_q == NVU_DEM_ST_SCAN))
         rmarker_q <= sfd_rmarker[NVU_TIME_W-1:NVU_SUB_W];
 
       case (state_q)
@@ -381,8 +384,8 @@ module nvu_dem (
       .flush        (flush),
       .start_phr    (start_phr),
       .start_pay    (start_pay),
-      .phr_time     (rmarker_q + sts_span),
-      .slip_from    (rmarker_q),
+      .phr_time     (rmarker + sts_span),
+      .slip_from    (rmarker),
       .pay_syms     (frame_pay_syms),
       .pay_rate     (frame_rate),
       .cfg_prf      (cfg_prf),
