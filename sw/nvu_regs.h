@@ -88,6 +88,9 @@
 #define NVU_STS_MARGIN_W         8u
 #define NVU_STS_PNR_LSB          16u
 #define NVU_STS_PNR_W            8u
+#define NVU_CFO_KP_LSB           16u
+#define NVU_CFO_KI_LSB           20u
+#define NVU_CFO_HOLD_BIT         24u
 #define NVU_SFD_END_LSB          0u
 #define NVU_SFD_END_W            8u
 #define NVU_SFD_TERN_LSB         8u

@@ -129,6 +129,7 @@ module nvu_host_cfg (
   localparam integer DX_W = NVU_TIME_W - NVU_SUB_W;
   localparam integer DX_LO_W = NVU_APB_DW - NVU_SUB_W;
   localparam integer DX_HI_W = NVU_TIME_W - NVU_APB_DW;
+  localparam integer CFO_CFG_W = NVU_CFO_HOLD_BIT + 1;
   localparam integer SFD_CFG_W = NVU_SFD_SOFT_LSB + NVU_SFD_SOFT_W;
   localparam integer DET_CFG_W = NVU_DET_SYMS_LSB + NVU_DET_SYMS_W;
 
@@ -141,7 +142,7 @@ module nvu_host_cfg (
       3 * NVU_TIMEOUT_W + NVU_NCO_W + 1 + NVU_GAIN_W + 2 * NVU_AGC_LEVEL_W + NVU_DC_SHIFT_W +
       NVU_M_W + NVU_ACQ_CFAR_W + NVU_TAP_W + NVU_CIR_SHIFT_W + 2 * NVU_FP_FIELD_W +
       NVU_STS_OFFSET_W + NVU_STS_MARGIN_W + NVU_STS_PNR_W + NVU_APB_DW + NVU_TX_LEN_W +
-      NVU_APB_DW + SFD_CFG_W + DET_CFG_W;
+      CFO_CFG_W + SFD_CFG_W + DET_CFG_W;
 
   // Reset values
   localparam [NVU_PSR_W-1:0] PSR_RESET = 13'd64;
@@ -182,7 +183,7 @@ module nvu_host_cfg (
     STS_PNR_RESET,
     {NVU_APB_DW{1'b0}},
     {NVU_TX_LEN_W{1'b0}},
-    {NVU_APB_DW{1'b0}},
+    {CFO_CFG_W{1'b0}},
     {SFD_CFG_W{1'b0}},
     {DET_CFG_W{1'b0}}
   };
@@ -215,7 +216,7 @@ module nvu_host_cfg (
   reg [NVU_STS_PNR_W-1:0] sts_pnr_q;
   reg [NVU_APB_DW-1:0] sts_frame_q;
   reg [NVU_TX_LEN_W-1:0] tx_len_q;
-  reg [NVU_APB_DW-1:0] cfo_q;
+  reg [CFO_CFG_W-1:0] cfo_q;
   reg [SFD_CFG_W-1:0] sfd_q;
   reg [DET_CFG_W-1:0] det_q;
 
@@ -297,7 +298,7 @@ module nvu_host_cfg (
         end
         NVU_REG_STS_FRAME:  sts_frame_q <= reg_wdata;
         NVU_REG_TX_LEN:     tx_len_q <= reg_wdata[NVU_TX_LEN_W-1:0];
-        NVU_REG_CFO_CFG:    cfo_q <= reg_wdata;
+        NVU_REG_CFO_CFG:    cfo_q <= reg_wdata[CFO_CFG_W-1:0];
         NVU_REG_SFD_CFG:    sfd_q <= reg_wdata[SFD_CFG_W-1:0];
         NVU_REG_DET_CFG:    det_q <= reg_wdata[DET_CFG_W-1:0];
         default:            ;
@@ -312,6 +313,7 @@ module nvu_host_cfg (
   reg [CFG_W-1:0] committed_q;
   reg [CFG_W-1:0] active_q;
   wire [DX_W-1:0] active_dx_time;
+  wire [CFO_CFG_W-1:0] active_cfo;
   wire [SFD_CFG_W-1:0] active_sfd;
   wire [DET_CFG_W-1:0] active_det;
 
@@ -336,10 +338,11 @@ module nvu_host_cfg (
           cfg_prf, cfg_psr, active_dx_time, cfg_rx_ant_dly, cfg_tx_ant_dly, cfg_pto, cfg_sfdto,
           cfg_fto, cfg_nco_init, cfg_agc_en, cfg_agc_init, cfg_agc_high, cfg_agc_low, cfg_dc_shift,
           cfg_acq_m, cfg_acq_cfar, cfg_cir_peak, cfg_cir_shift, cfg_fp_noise, cfg_fp_peak,
-          cfg_sts_offset, cfg_sts_margin, cfg_sts_pnr, cfg_sts_frame, cfg_tx_len, cfg_cfo,
+          cfg_sts_offset, cfg_sts_margin, cfg_sts_pnr, cfg_sts_frame, cfg_tx_len, active_cfo,
           active_sfd, active_det} = active_q;
 
   assign cfg_dx_time = {active_dx_time, {NVU_SUB_W{1'b0}}};
+  assign cfg_cfo = {{(NVU_APB_DW - CFO_CFG_W) {1'b0}}, active_cfo};
   // SFD_CFG fills the whole word
   assign cfg_sfd = active_sfd;
   assign cfg_det = {{(NVU_APB_DW - DET_CFG_W) {1'b0}}, active_det};
@@ -474,7 +477,7 @@ module nvu_host_cfg (
       end
       NVU_REG_STS_FRAME:  rd_data = sts_frame_q;
       NVU_REG_TX_LEN:     rd_data[NVU_TX_LEN_W-1:0] = tx_len_q;
-      NVU_REG_CFO_CFG:    rd_data = cfo_q;
+      NVU_REG_CFO_CFG:    rd_data[CFO_CFG_W-1:0] = cfo_q;
       NVU_REG_SFD_CFG:    rd_data[SFD_CFG_W-1:0] = sfd_q;
       NVU_REG_DET_CFG:    rd_data[DET_CFG_W-1:0] = det_q;
       NVU_REG_SFD_TABLE:  rd_data[NVU_SFD_TBL_W-1:0] = sfd_tbl_q;

@@ -117,6 +117,11 @@ localparam integer NVU_STS_MARGIN_W     = 8;
 localparam integer NVU_STS_PNR_LSB      = 16;
 localparam integer NVU_STS_PNR_W        = 8;
 
+// CFO_CFG fields, a zero SCALE, KP or KI selects the default
+localparam integer NVU_CFO_KP_LSB       = 16;
+localparam integer NVU_CFO_KI_LSB       = 20;
+localparam integer NVU_CFO_HOLD_BIT     = 24;
+
 // SFD_CFG fields, a zero END, TERN or ARM selects the default, a zero SOFT
 // the mismatch count
 localparam integer NVU_SFD_END_LSB      = 0;
