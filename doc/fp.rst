@@ -62,7 +62,6 @@ Port                    Dir  Width  Description
 ``cir_dsp_q``           in   48     Despread tap Q, same layout
 ``cir_dsp_done``        in   2      Despreading finished, one cycle, per chain
 ``cir_dsp_buf``         in   2      Working buffer, per chain, read by the checker only
-``sfd_acc_count``       in   13     Coherent symbol count
 ``sts_done``            in   1      STS accumulation finished, one cycle
 ``sts_cir_i``           in   48     STS tap I, per chain, one cycle after ``fp_sts_addr``
 ``sts_cir_q``           in   48     STS tap Q, same layout
@@ -83,7 +82,6 @@ Port                    Dir  Width  Description
 ``fp_amp``              out  24     Magnitude at the lobe tap of the first path
 ``fp_peak``             out  24     Peak magnitude
 ``fp_noise``            out  24     Noise floor
-``fp_acc_count``        out  13     ``sfd_acc_count`` taken for the quality metrics
 ``fp_pdoa``             out  16     Phase of chain 1 less phase of chain 0, 2^16 per turn
 ``fp_sts_index``        out  19     STS first path, tap x 1024 + fraction, preamble tap numbering
 ``fp_sts_trust``        out  1      STS first path found and trusted (section 5.2)
@@ -262,7 +260,6 @@ Output            Register        Value
 ``fp_amp``        FP_AMP          m of the selected chain at the lobe slot
 ``fp_peak``       PEAK_AMP        Peak of the selected chain (section 3.2)
 ``fp_noise``      NOISE           Noise floor of the selected chain (section 3.2)
-``fp_acc_count``  ACC_COUNT       ``sfd_acc_count`` in the cycle the search starts
 ``fp_pdoa``       PDOA            Section 4.1
 ================  ==============  ================================================================
 
@@ -270,7 +267,9 @@ The host register FP_INDEX keeps its 16-bit format of tap x 128 + fraction and i
 sequencer from the wide index (NVU-1 Frame Sequencer Specification). The peak-to-noise ratio of a
 frame is PEAK_AMP / NOISE. It is not a register and is formed by software. The outputs are
 registered together and change only in the cycle of ``fp_done``. They hold their values until the
-next ``fp_done`` and are zero after reset.
+next ``fp_done`` and are zero after reset. ACC_COUNT is not a first-path result. ``nvu_host`` takes
+it from ``nvu_sfd`` and ``nvu_cir`` when the operation ends (NVU-1 Interface Specification,
+section 4.5), so a reception that fails before its search still reports its own count.
 
 The sequencer adds the drift term to ``fp_index`` at 1/1024 sample and rounds the sum once to the
 time unit, so the fraction reaches the timestamp without a rounding of its own. A first path on
@@ -493,8 +492,8 @@ figures have not yet been repeated with the two-chain rule above.
 In a frame without STS, ``fp_done`` follows the preamble search. In a frame with STS, the preamble
 results are held inside the unit and every output changes in the single ``fp_done`` that follows
 the STS search, because the sequencer samples both first paths and the trust in that cycle. The
-outputs ``fp_index``, ``fp_amp``, ``fp_peak``, ``fp_noise``, ``fp_acc_count`` and ``fp_pdoa``
-always describe the preamble CIRs.
+outputs ``fp_index``, ``fp_amp``, ``fp_peak``, ``fp_noise`` and ``fp_pdoa`` always describe the
+preamble CIRs.
 
 6 Despread pair and publishing
 ==============================

@@ -241,7 +241,9 @@ Offset      Name            Fields
 
 The coherent symbol count in ACC_COUNT is the accumulated symbol count with the SFD polarities
 applied (SFD Unit Specification, section 8.3). The CIR amplitudes scale with it, not with the raw
-number of accumulated symbols.
+number of accumulated symbols. Both fields describe the accumulation of the operation's own
+confirmed SFD, also when the reception fails after its SFD and before its first path is found. A
+TX, and an RX that ends before its SFD is confirmed, report zero in both fields.
 
 ``nvu_fp`` delivers both first paths at 1/1024 sample. FP_INDEX and STS_FP_INDEX hold them rounded
 half up to 1/128 sample, (index + 4) >> 3, and limited to 65,535. The timestamps are formed from the
@@ -560,7 +562,7 @@ Signal                      Width                       Destination   Meaning
 ``dem_tpl_addr``            5                           sfd           Template read address
 ``sfd_tpl_data``            2 x CIR_W                   dem           Template tap, one cycle later
 ``sfd_proj_tpl``            1                           cfo           Projection taken against the template
-``sfd_acc_count``           ACCCNT_W                    fp            Accumulated symbols, SFD polarities applied
+``sfd_acc_count``           ACCCNT_W                    host          Accumulated symbols, SFD polarities applied
 ``cfo_nco_word``            NCO_W                       rfe x2        NCO frequency word
 ``cfo_nco_end``             NCO_W                       host          Loop word F latched at frame end
 ``cfo_nco_load``            1                           rfe x2        Load the word, both chains together
@@ -610,7 +612,6 @@ Signal                      Width                       Destination   Meaning
 ``fp_sts_trust``            1                           seq           STS first path trusted, with ``fp_done``
 ``fp_amp``, ``fp_peak``     24                          host          Amplitudes
 ``fp_noise``                24                          host          Noise floor
-``fp_acc_count``            ACCCNT_W                    host          Accumulation count taken with the results
 ``fp_pdoa``                 16                          host          Phase difference
 ``dem_phr_valid``           1                           seq, host     PHR CRC good, level
 ``dem_phr_err``             1                           seq, host     PHR CRC failed, level
@@ -631,11 +632,13 @@ Signal                      Width                       Destination   Meaning
 ``cfg_*``                   per field                   units         Active set fields
 ==========================  ==========================  ============  =========================================
 
-The statistics inputs of the host (``rfe_clip_cnt``, ``acq_noise``, the ``cir_`` counts and flags,
-``sts_sat``, ``cfo_ppm``, ``cfo_nco_end``, ``cfo_slip_cnt`` and the ``dem_`` status and
-length signals) are levels that describe the current operation. Each must hold its value from the
-end of the operation until ``NVU_HOST_STAT_DLY`` cycles after ``seq_frame_end``, when the host
-takes them.
+The statistics inputs of the host (``rfe_clip_cnt``, ``acq_noise``, ``sfd_acc_count``, the
+``cir_`` counts and flags, ``sts_sat``, ``cfo_ppm``, ``cfo_nco_end``, ``cfo_slip_cnt`` and the
+``dem_`` status and length signals) are levels that describe the current operation. Each must hold
+its value from the end of the operation until ``NVU_HOST_STAT_DLY`` cycles after ``seq_frame_end``,
+when the host takes them. ``sfd_acc_count`` and ``cir_skip_count`` keep an earlier frame's values
+until the next accumulation, so the host takes them only for a set that an SFD confirmation opened
+(section 3.4).
 
 ``seq_tx_start`` is asserted ``NVU_TX_LAT`` = 2 cycles before the cycle whose time holds the first
 preamble sample, and ``nvu_tx`` drives that sample on lane ``seq_tx_lane`` of that cycle. The lanes

@@ -260,7 +260,6 @@ module nvu_top (
   wire [             NVU_HOST_AMP_W-1:0] fp_amp;
   wire [             NVU_HOST_AMP_W-1:0] fp_peak;
   wire [             NVU_HOST_AMP_W-1:0] fp_noise;
-  wire [               NVU_ACCCNT_W-1:0] fp_acc_count;
   wire [            NVU_HOST_PDOA_W-1:0] fp_pdoa;
   wire [               NVU_TS_IDX_W-1:0] fp_sts_index;
   wire                                   fp_sts_trust;
@@ -388,7 +387,7 @@ module nvu_top (
       .rfe_gain         (afe_gain),
       .rfe_gain_step    (rfe_gain_step),
       .acq_noise        (acq_noise),
-      .fp_acc_count     (fp_acc_count),
+      .sfd_acc_count    (sfd_acc_count),
       .cir_skip_count   (cir_skip_count[0+:NVU_ACCCNT_W]),
       .cir_sat          (cir_sat),
       .cir_pub          (cir_pub[0]),
@@ -800,7 +799,6 @@ module nvu_top (
       .cir_dsp_q     (cir_dsp_q),
       .cir_dsp_done  (cir_dsp_done),
       .cir_dsp_buf   (cir_dsp_buf),
-      .sfd_acc_count (sfd_acc_count),
       .sts_done      (sts_done),
       .sts_cir_i     (sts_cir_i),
       .sts_cir_q     (sts_cir_q),
@@ -821,7 +819,6 @@ module nvu_top (
       .fp_amp        (fp_amp),
       .fp_peak       (fp_peak),
       .fp_noise      (fp_noise),
-      .fp_acc_count  (fp_acc_count),
       .fp_pdoa       (fp_pdoa),
       .fp_sts_index  (fp_sts_index),
       .fp_sts_trust  (fp_sts_trust)

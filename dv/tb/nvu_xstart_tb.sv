@@ -166,7 +166,7 @@ module nvu_xstart_tb;
       .rfe_gain         ('0),
       .rfe_gain_step    ('0),
       .acq_noise        ('0),
-      .fp_acc_count     ('0),
+      .sfd_acc_count    ('0),
       .cir_skip_count   ('0),
       .cir_sat          ('0),
       .cir_pub          ('0),
@@ -914,7 +914,6 @@ module nvu_xstart_tb;
   wire [  NVU_FP_MAG_W-1:0] fp_amp;
   wire [  NVU_FP_MAG_W-1:0] fp_peak;
   wire [  NVU_FP_MAG_W-1:0] fp_noise;
-  wire [  NVU_ACCCNT_W-1:0] fp_acc_count;
   wire [NVU_FP_ANGLE_W-1:0] fp_pdoa;
   wire [  NVU_TS_IDX_W-1:0] fp_sts_index;
   wire                      fp_sts_trust;
@@ -930,7 +929,6 @@ module nvu_xstart_tb;
       .cir_dsp_q     ('0),
       .cir_dsp_done  ('0),
       .cir_dsp_buf   ('0),
-      .sfd_acc_count ('0),
       .sts_done      ('0),
       .sts_cir_i     ('0),
       .sts_cir_q     ('0),
@@ -951,7 +949,6 @@ module nvu_xstart_tb;
       .fp_amp        (fp_amp),
       .fp_peak       (fp_peak),
       .fp_noise      (fp_noise),
-      .fp_acc_count  (fp_acc_count),
       .fp_pdoa       (fp_pdoa),
       .fp_sts_index  (fp_sts_index),
       .fp_sts_trust  (fp_sts_trust)
@@ -961,7 +958,6 @@ module nvu_xstart_tb;
     control("fp_sts_rd", fp_sts_rd);
     control("fp_sts_addr", fp_sts_addr);
     control("fp_done", fp_done);
-    control("fp_acc_count", fp_acc_count);
     control("fp_sts_trust", fp_sts_trust);
     data("fp_index", fp_index);
     data("fp_amp", fp_amp);

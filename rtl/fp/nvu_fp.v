@@ -12,7 +12,6 @@ module nvu_fp (
     cir_dsp_q,
     cir_dsp_done,
     cir_dsp_buf,
-    sfd_acc_count,
     sts_done,
     sts_cir_i,
     sts_cir_q,
@@ -33,7 +32,6 @@ module nvu_fp (
     fp_amp,
     fp_peak,
     fp_noise,
-    fp_acc_count,
     fp_pdoa,
     fp_sts_index,
     fp_sts_trust
@@ -61,7 +59,6 @@ module nvu_fp (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [NVU_CHAINS-1:0] cir_dsp_buf;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire [NVU_ACCCNT_W-1:0] sfd_acc_count;
   input wire sts_done;
   input wire [NVU_CHAINS*NVU_CIR_W-1:0] sts_cir_i;
   input wire [NVU_CHAINS*NVU_CIR_W-1:0] sts_cir_q;
@@ -82,7 +79,6 @@ module nvu_fp (
   output reg [NVU_FP_MAG_W-1:0] fp_amp;
   output reg [NVU_FP_MAG_W-1:0] fp_peak;
   output reg [NVU_FP_MAG_W-1:0] fp_noise;
-  output reg [NVU_ACCCNT_W-1:0] fp_acc_count;
   output reg [NVU_FP_ANGLE_W-1:0] fp_pdoa;
   output reg [NVU_FP_INDEX_W-1:0] fp_sts_index;
   output reg fp_sts_trust;
@@ -249,7 +245,6 @@ module nvu_fp (
   wire [NVU_FP_SLOT_W-1:0] pre_srch_slot;
   wire [ NVU_FP_MAG_W-1:0] pre_srch_peak;
   wire [ NVU_FP_MAG_W-1:0] pre_srch_noise;
-  wire [ NVU_ACCCNT_W-1:0] pre_srch_acc;
   wire [NVU_FP_SLOT_W-1:0] pre_srch_peak_slot;
   // The combined peak slot replaces the reported chain's peak tap
   /* verilator lint_off UNUSEDSIGNAL */
@@ -268,7 +263,6 @@ module nvu_fp (
       .cfg_fp_peak    (cfg_fp_peak),
       .win_start      (win_start_q),
       .noise_log2     (noise_log2_q),
-      .acc_count      (sfd_acc_count),
       .chain_peak     (chain_peak),
       .chain_peak_tap (chain_peak_tap),
       .chain_noise_sum(chain_noise_sum),
@@ -281,8 +275,7 @@ module nvu_fp (
       .srch_peak      (pre_srch_peak),
       .srch_peak_tap  (pre_srch_peak_tap),
       .srch_peak_slot (pre_srch_peak_slot),
-      .srch_noise     (pre_srch_noise),
-      .srch_acc_count (pre_srch_acc)
+      .srch_noise     (pre_srch_noise)
   );
 
   wire signed [NVU_FP_POS_W-1:0] pre_peak_pos;
@@ -423,7 +416,6 @@ module nvu_fp (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [    NVU_TAP_W-1:0] sts_srch_peak_tap;
   wire [ NVU_FP_MAG_W-1:0] sts_srch_noise;
-  wire [ NVU_ACCCNT_W-1:0] sts_srch_acc;
   wire [NVU_FP_SLOT_W-1:0] sts_srch_peak_slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -439,7 +431,6 @@ module nvu_fp (
       .cfg_fp_peak    (cfg_fp_peak),
       .win_start      (STS_WIN),
       .noise_log2     (NVU_FP_STS_NLOG),
-      .acc_count      ({NVU_ACCCNT_W{1'b0}}),
       .chain_peak     (sts_chain_peak),
       .chain_peak_tap (sts_chain_peak_tap),
       .chain_noise_sum(sts_chain_noise_sum),
@@ -452,8 +443,7 @@ module nvu_fp (
       .srch_peak      (sts_srch_peak),
       .srch_peak_tap  (sts_srch_peak_tap),
       .srch_peak_slot (sts_srch_peak_slot),
-      .srch_noise     (sts_srch_noise),
-      .srch_acc_count (sts_srch_acc)
+      .srch_noise     (sts_srch_noise)
   );
 
   // STS tap 0 sits at PEAK_TAP + OFFSET in the preamble numbering
@@ -644,7 +634,6 @@ module nvu_fp (
       fp_amp       <= {NVU_FP_MAG_W{1'b0}};
       fp_peak      <= {NVU_FP_MAG_W{1'b0}};
       fp_noise     <= {NVU_FP_MAG_W{1'b0}};
-      fp_acc_count <= {NVU_ACCCNT_W{1'b0}};
       fp_pdoa      <= {NVU_FP_ANGLE_W{1'b0}};
       fp_sts_index <= {NVU_FP_INDEX_W{1'b0}};
       fp_sts_trust <= 1'b0;
@@ -655,7 +644,6 @@ module nvu_fp (
         fp_amp       <= pre_amp_q;
         fp_peak      <= pre_srch_peak;
         fp_noise     <= pre_srch_noise;
-        fp_acc_count <= pre_srch_acc;
         fp_pdoa      <= pre_pdoa_q;
         fp_sts_index <= job_sts_q ? sts_result_q : {NVU_FP_INDEX_W{1'b0}};
         fp_sts_trust <= job_sts_q && sts_trust_q;

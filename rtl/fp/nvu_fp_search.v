@@ -13,7 +13,6 @@ module nvu_fp_search #(
     cfg_fp_peak,
     win_start,
     noise_log2,
-    acc_count,
     chain_peak,
     chain_peak_tap,
     chain_noise_sum,
@@ -26,8 +25,7 @@ module nvu_fp_search #(
     srch_peak,
     srch_peak_tap,
     srch_peak_slot,
-    srch_noise,
-    srch_acc_count
+    srch_noise
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -44,7 +42,6 @@ module nvu_fp_search #(
   input wire [NVU_FP_CFG_W-1:0] cfg_fp_peak;
   input wire [NVU_FP_POS_W-1:0] win_start;
   input wire [NVU_FP_NLOG_W-1:0] noise_log2;
-  input wire [NVU_ACCCNT_W-1:0] acc_count;
   input wire [NVU_CHAINS*NVU_FP_MAG_W-1:0] chain_peak;
   input wire [NVU_CHAINS*NVU_TAP_W-1:0] chain_peak_tap;
   input wire [NVU_CHAINS*NVU_FP_NSUM_W-1:0] chain_noise_sum;
@@ -61,7 +58,6 @@ module nvu_fp_search #(
   output reg [NVU_TAP_W-1:0] srch_peak_tap;
   output reg [NVU_FP_SLOT_W-1:0] srch_peak_slot;
   output reg [NVU_FP_MAG_W-1:0] srch_noise;
-  output reg [NVU_ACCCNT_W-1:0] srch_acc_count;
 
   localparam integer CMAG_W = NVU_FP_CMAG_W;
   localparam integer ENTRY_W = CMAG_W + NVU_FP_SLOT_W;
@@ -96,15 +92,12 @@ module nvu_fp_search #(
   wire [       CMAG_W-1:0] tree_peak;
   wire [NVU_FP_SLOT_W-1:0] tree_slot;
   reg                      job_chain_q;
-  reg  [ NVU_ACCCNT_W-1:0] job_acc_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_chain_q <= 1'b0;
-      job_acc_q   <= {NVU_ACCCNT_W{1'b0}};
     end else if (start) begin
       job_chain_q <= cfg_chain;
-      job_acc_q   <= acc_count;
     end
   end
 
@@ -176,7 +169,6 @@ module nvu_fp_search #(
   // ==========================================================================
   wire                     sel_go;
   wire                     sel_chain;
-  wire [ NVU_ACCCNT_W-1:0] sel_acc;
   wire [NVU_FP_NSUM_W-1:0] noise_sum;
   wire [  NVU_FP_NSUM_W:0] noise_pair;
   // The mean of at most 2^k taps shifted by k always fits the magnitude width
@@ -187,7 +179,6 @@ module nvu_fp_search #(
 
   assign sel_go = (WIN_PEAK != 0) ? tree_valid : start;
   assign sel_chain = (WIN_PEAK != 0) ? job_chain_q : cfg_chain;
-  assign sel_acc = (WIN_PEAK != 0) ? job_acc_q : acc_count;
   assign noise_sum = chain_noise_sum[sel_chain*NVU_FP_NSUM_W+:NVU_FP_NSUM_W];
   assign noise_mean = noise_sum >> noise_log2;
   assign noise_pair      = {1'b0, chain_noise_sum[0+:NVU_FP_NSUM_W]} +
@@ -206,7 +197,6 @@ module nvu_fp_search #(
   reg        [ NVU_FP_MAG_W-1:0] rep_peak_q;
   reg        [    NVU_TAP_W-1:0] rep_peak_tap_q;
   reg        [ NVU_FP_MAG_W-1:0] rep_noise_q;
-  reg        [ NVU_ACCCNT_W-1:0] sel_acc_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,14 +208,12 @@ module nvu_fp_search #(
       rep_peak_q      <= {NVU_FP_MAG_W{1'b0}};
       rep_peak_tap_q  <= {NVU_TAP_W{1'b0}};
       rep_noise_q     <= {NVU_FP_MAG_W{1'b0}};
-      sel_acc_q       <= {NVU_ACCCNT_W{1'b0}};
     end else begin
       sel_valid_q <= sel_go & ~flush;
       if (sel_go) begin
         rep_peak_q     <= chain_peak[sel_chain*NVU_FP_MAG_W+:NVU_FP_MAG_W];
         rep_peak_tap_q <= chain_peak_tap[sel_chain*NVU_TAP_W+:NVU_TAP_W];
         rep_noise_q    <= noise_mean[NVU_FP_MAG_W-1:0];
-        sel_acc_q      <= sel_acc;
         if (WIN_PEAK != 0) begin
           sel_peak_q      <= tree_peak;
           sel_noise_q     <= noise_pair_mean[CMAG_W-1:0];
@@ -391,7 +379,6 @@ module nvu_fp_search #(
       srch_peak_tap  <= {NVU_TAP_W{1'b0}};
       srch_peak_slot <= {NVU_FP_SLOT_W{1'b0}};
       srch_noise     <= {NVU_FP_MAG_W{1'b0}};
-      srch_acc_count <= {NVU_ACCCNT_W{1'b0}};
     end else begin
       srch_done <= qual_valid_q & ~flush;
       if (qual_valid_q & ~flush) begin
@@ -401,7 +388,6 @@ module nvu_fp_search #(
         srch_peak_tap  <= rep_peak_tap_q;
         srch_peak_slot <= sel_peak_slot_q;
         srch_noise     <= rep_noise_q;
-        srch_acc_count <= sel_acc_q;
       end
     end
   end

@@ -81,7 +81,7 @@ module nvu_host (
     rfe_gain,
     rfe_gain_step,
     acq_noise,
-    fp_acc_count,
+    sfd_acc_count,
     cir_skip_count,
     cir_sat,
     cir_pub,
@@ -220,7 +220,7 @@ module nvu_host (
   input wire [NVU_CHAINS*NVU_GAIN_W-1:0] rfe_gain;
   input wire [NVU_CHAINS-1:0] rfe_gain_step;
   input wire [NVU_HOST_AMP_W-1:0] acq_noise;
-  input wire [NVU_ACCCNT_W-1:0] fp_acc_count;
+  input wire [NVU_ACCCNT_W-1:0] sfd_acc_count;
   input wire [NVU_ACCCNT_W-1:0] cir_skip_count;
   input wire [NVU_CHAINS-1:0] cir_sat;
   input wire cir_pub;
@@ -458,7 +458,7 @@ module nvu_host (
       .rfe_gain      (rfe_gain),
       .rfe_gain_step (rfe_gain_step),
       .acq_noise     (acq_noise),
-      .fp_acc_count  (fp_acc_count),
+      .sfd_acc_count (sfd_acc_count),
       .cir_skip_count(cir_skip_count),
       .cir_sat       (cir_sat),
       .cir_pub       (cir_pub),

@@ -29,7 +29,7 @@ module nvu_host_res (
     rfe_gain,
     rfe_gain_step,
     acq_noise,
-    fp_acc_count,
+    sfd_acc_count,
     cir_skip_count,
     cir_sat,
     cir_pub,
@@ -102,7 +102,7 @@ module nvu_host_res (
   input wire [NVU_CHAINS*NVU_GAIN_W-1:0] rfe_gain;
   input wire [NVU_CHAINS-1:0] rfe_gain_step;
   input wire [NVU_HOST_AMP_W-1:0] acq_noise;
-  input wire [NVU_ACCCNT_W-1:0] fp_acc_count;
+  input wire [NVU_ACCCNT_W-1:0] sfd_acc_count;
   input wire [NVU_ACCCNT_W-1:0] cir_skip_count;
   input wire [NVU_CHAINS-1:0] cir_sat;
   input wire cir_pub;
@@ -192,6 +192,7 @@ module nvu_host_res (
   // ==========================================================================
   reg [NVU_RES_NUM_W-1:0] res_num_q;
   reg                     res_is_tx_q;
+  reg                     res_sfd_q;
   reg                     res_ts_valid_q;
   reg                     res_fp_valid_q;
   reg                     res_stats_valid_q;
@@ -206,6 +207,7 @@ module nvu_host_res (
     if (!rst_n) begin
       res_num_q         <= {NVU_RES_NUM_W{1'b0}};
       res_is_tx_q       <= 1'b0;
+      res_sfd_q         <= 1'b0;
       res_ts_valid_q    <= 1'b0;
       res_fp_valid_q    <= 1'b0;
       res_stats_valid_q <= 1'b0;
@@ -216,6 +218,7 @@ module nvu_host_res (
       if (open_taken) begin
         res_num_q         <= res_num_q + 1'b1;
         res_is_tx_q       <= seq_res_is_tx;
+        res_sfd_q         <= ~seq_res_is_tx & ~seq_res_failed;
         res_ts_valid_q    <= seq_res_is_tx | take_ts;
         res_fp_valid_q    <= take_fp;
         res_stats_valid_q <= 1'b0;
@@ -418,8 +421,10 @@ module nvu_host_res (
       recentre_q   <= {NVU_DET_COUNT_W{1'b0}};
       abandon_q    <= {NVU_DET_COUNT_W{1'b0}};
     end else if (take_stats_late & ~open_taken) begin
-      acc_count_q  <= fp_acc_count;
-      skip_count_q <= cir_skip_count;
+      // The SFD and CIR counts hold an earlier frame's values until the next accumulation, so a
+      // set without a confirmed SFD takes zero instead.
+      acc_count_q  <= res_sfd_q ? sfd_acc_count : {NVU_ACCCNT_W{1'b0}};
+      skip_count_q <= res_sfd_q ? cir_skip_count : {NVU_ACCCNT_W{1'b0}};
       cfo_ppm_q    <= cfo_ppm;
       cfo_nco_q    <= cfo_nco_word;
       slips_q      <= cfo_slip_cnt;
