@@ -130,6 +130,8 @@ top_phase_edges          Phase changes of frames with one STS segment to the cyc
 top_abort_built          The same as top_abort without the TX_STS and TX_DATA aborts, on its  written
                          own seed. It predates the STS and payload transmission and stays as
                          a second seed of the other phases
+top_reg_unlisted         Unlisted bits of every register read zero after writes of ones, and  written
+                         CTRL, IRQ_PEND and ERR ignore them, idle and after a TX and an RX
 =======================  ===================================================================  =======
 
 4 Cover Points

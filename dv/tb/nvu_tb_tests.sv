@@ -2143,6 +2143,149 @@ class nvu_tb_env;
   endtask
 
   // ============================================================================
+  // Unlisted bits
+  // ============================================================================
+  function automatic logic [31:0] listed_bits(logic [15:0] offset);
+    case (offset)
+      NVU_REG_CTRL:         return 32'h0000_001F;
+      NVU_REG_HOLD:         return 32'h0000_0001;
+      NVU_REG_STATUS:       return 32'h0000_00FF;
+      NVU_REG_IRQ_PEND:     return 32'h0003_FFFF;
+      NVU_REG_IRQ_EN:       return 32'h0003_FFFF;
+      NVU_REG_ERR:          return 32'h0000_007F;
+      NVU_REG_SYS_TIME_HI:  return 32'h0000_00FF;
+      NVU_REG_MODE:         return 32'h0000_01FF;
+      NVU_REG_PSR:          return 32'h0000_1FFF;
+      NVU_REG_DX_TIME_LO:   return 32'hFFFF_FF80;
+      NVU_REG_DX_TIME_HI:   return 32'h0000_00FF;
+      NVU_REG_NCO_INIT:     return 32'h00FF_FFFF;
+      NVU_REG_AGC_CFG:      return 32'h7F7F_1F01;
+      NVU_REG_DC_CFG:       return 32'h0000_000F;
+      NVU_REG_ACQ_CFG:      return 32'h0000_FF1F;
+      NVU_REG_CIR_CFG:      return 32'h0000_F1FF;
+      NVU_REG_FP_CFG:       return 32'h0000_FFFF;
+      NVU_REG_STS_CFG:      return 32'h00FF_FFFF;
+      NVU_REG_TX_LEN:       return 32'h0000_03FF;
+      NVU_REG_CFO_CFG:      return 32'h01FF_FFFF;
+      NVU_REG_DET_CFG:      return 32'h0000_FFFF;
+      NVU_REG_RES_FRAME:    return 32'h007F_FFFF;
+      NVU_REG_TX_TS_HI:     return 32'h0000_00FF;
+      NVU_REG_RX_TS_HI:     return 32'h0000_00FF;
+      NVU_REG_RMARKER_HI:   return 32'h0000_00FF;
+      NVU_REG_STS_TS_HI:    return 32'h0000_00FF;
+      NVU_REG_FP_INDEX:     return 32'h0000_FFFF;
+      NVU_REG_STS_FP_INDEX: return 32'h0000_FFFF;
+      NVU_REG_FP_AMP:       return 32'h00FF_FFFF;
+      NVU_REG_PEAK_AMP:     return 32'h00FF_FFFF;
+      NVU_REG_NOISE:        return 32'h00FF_FFFF;
+      NVU_REG_ACC_COUNT:    return 32'h1FFF_1FFF;
+      NVU_REG_PDOA:         return 32'h0000_FFFF;
+      NVU_REG_CFO_NCO:      return 32'h00FF_FFFF;
+      NVU_REG_SLIPS:        return 32'h0000_FFFF;
+      NVU_REG_AGC_STAT:     return 32'hFFFF_1F1F;
+      NVU_REG_CIR_STAT:     return 32'h0000_0007;
+      NVU_REG_DROP_CNT:     return 32'h0000_FFFF;
+      NVU_REG_RX_INFO:      return 32'h000F_03FF;
+      NVU_REG_RS_CORR:      return 32'h0000_07FF;
+      NVU_REG_DET_STAT:     return 32'h0000_FFFF;
+      default:              return 32'hFFFF_FFFF;
+    endcase
+  endfunction
+
+  task automatic check_unlisted(string what);
+    logic [31:0] value;
+    foreach (reg_map[i]) begin
+      rd(reg_map[i].offset, value);
+      check_eq($sformatf("%s: unlisted bits of %s", what, reg_map[i].name), 0,
+               value & ~listed_bits(reg_map[i].offset));
+    end
+  endtask
+
+  task automatic t_reg_unlisted();
+    logic [31:0] value;
+    logic [31:0] listed;
+    logic [31:0] field;
+    frame_cfg_t  cfg;
+    tx_result_t  result;
+    rx_start_t   rx;
+    longint      hunt;
+    int          pto;
+    apply_reset();
+
+    // CFO_CFG upper bits alone
+    mode_name = "idle";
+    wr(NVU_REG_CFO_CFG, 32'hFE00_0000);
+    rd(NVU_REG_CFO_CFG, value);
+    check_eq("CFO_CFG after a write of 0xFE00_0000", 0, value);
+
+    // configuration with every unlisted bit set
+    for (int round = 0; round < 6; round++) begin
+      mode_name = $sformatf("round %0d", round);
+      foreach (reg_map[i])
+        if (reg_map[i].access == ACC_RW) begin
+          listed = listed_bits(reg_map[i].offset);
+          field  = random_legal(i) & listed;
+          field  = field | (round == 0 ? ~listed : $urandom & ~listed);
+          wr(reg_map[i].offset, field);
+          rd(reg_map[i].offset, value);
+          check_eq($sformatf("unlisted bits of %s after a write of 0x%08h", reg_map[i].name, field),
+                   0, value & ~listed);
+        end
+      check_unlisted("after RW writes");
+    end
+    wr(NVU_REG_HOLD, 0);
+    wr(NVU_REG_IRQ_EN, 0);
+
+    // W1C and CMD registers
+    mode_name = "idle";
+    wr(NVU_REG_IRQ_PEND, ~listed_bits(NVU_REG_IRQ_PEND));
+    wr(NVU_REG_ERR, ~listed_bits(NVU_REG_ERR));
+    wr(NVU_REG_CTRL, ~listed_bits(NVU_REG_CTRL));
+    repeat (40) @(posedge clk);
+    check_status("CTRL write of unlisted bits", NVU_PH_IDLE, 0);
+    check_eq("no afe_tx_en after CTRL unlisted bits", -1, tx_en_rise);
+    check_eq("no afe_rx_en after CTRL unlisted bits", -1, rx_en_rise);
+    rd(NVU_REG_IRQ_PEND, value);
+    check_eq("IRQ_PEND after writes of unlisted bits", 0, value);
+    rd(NVU_REG_ERR, value);
+    check_eq("ERR after writes of unlisted bits", 0, value);
+    wr(NVU_REG_CTRL, ~listed_bits(NVU_REG_CTRL) | (32'h1 << NVU_CTRL_COMMIT));
+    repeat (40) @(posedge clk);
+    check_status("CTRL COMMIT with unlisted bits", NVU_PH_IDLE, 0);
+    check_eq("no afe_tx_en after COMMIT with unlisted bits", -1, tx_en_rise);
+    check_eq("no afe_rx_en after COMMIT with unlisted bits", -1, rx_en_rise);
+    check_unlisted("idle");
+
+    // results of a frame sent
+    apply_reset();
+    mode_name = "TX";
+    cfg = default_cfg();
+    cfg.sfd_len = 1;
+    cfg.ant_tx = 16'hFFFF;
+    program_tables(cfg);
+    program_shadow(cfg);
+    clear_events();
+    send_frame(cfg, 1'b1, NVU_TX_SETUP_CYC * 8 + 64, result);
+    check_unlisted("after TX");
+
+    // results of a failed reception, with a negative NCO_INIT of -50,000
+    mode_name = "RX PTO";
+    pto = 600;
+    wr(NVU_REG_MODE, 0);
+    wr(NVU_REG_PTO, pto);
+    wr(NVU_REG_NCO_INIT, 32'h00FF_3CB0);
+    wr(NVU_REG_ANT_DLY, 32'hFFFF_FFFF);
+    clear_events();
+    start_rx(1'b0, 0, rx);
+    hunt = longint'(rx.dx >> 10);
+    while (sys_cycle < hunt + pto + 24) @(posedge clk);
+    rx_window = 1'b0;
+    rd(NVU_REG_IRQ_PEND, value);
+    check_eq("PTO event", 1, value[NVU_EVT_PTO]);
+    check_unlisted("after RX PTO");
+  endtask
+
+  // ============================================================================
   // Dispatch
   // ============================================================================
   task automatic run_test(string name);
@@ -2163,6 +2306,7 @@ class nvu_tb_env;
       "rx_timeout":    t_rx_timeout();
       "commit_rearm":  t_commit_rearm();
       "irq":           t_irq();
+      "reg_unlisted":  t_reg_unlisted();
       default:         fail("unknown test", "a test name", name);
     endcase
   endtask
