@@ -1204,6 +1204,8 @@ data_dr7_no_sts                A frame without STS with payload in each of the e
                                and a frame with a wrong last SFD symbol that is cancelled with no
                                PHR decoded and the RX buffer unchanged (DR-7)
 range_slip_confirm_*           Payload frames at offsets that slip between commit and confirm
+data_acc_phr_fail_n508         A frame of 220 symbols received, then one of 64 lost by PHR_ERR:
+                               ACC_COUNT of the failed set at most 65
 =============================  ===================================================================
 
 8.5 Limits
