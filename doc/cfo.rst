@@ -107,6 +107,7 @@ Port                    Dir  Width  Description
 ``cfo_slip_dir``        out  1      0: REPEAT, 1: SKIP
 ``cfo_slip_lane``       out  3      First affected lane, always 0
 ``cfo_slip_cnt``        out  16     Slips of the operation, signed
+``cfo_rate``            out  28     Drift rate of section 7.1, signed
 ``cfo_ppm``             out  32     Clock offset latched at frame end, 2^-16 ppm, signed
 ``cfo_nco_end``         out  24     F latched at frame end, for the host statistics
 ``cfo_res_mean``        out  16     Mean R over the preamble CIR, by CIR weight, 1/128 sample, signed
@@ -498,10 +499,12 @@ A running offset is computed from F in a four-stage pipeline::
    P(t+2)    = sat32((F(t) x SCALE) >>> 6)          (2^-16 ppm)
    rate(t+4) = -((P(t+2) x 17180) >>> 20)           (2^-20 of 1/128 sample per cycle)
 
-F is taken as a signed 24-bit value. 17180 is round(2^14 x 10^-6 x 2^20), so rate is the drift of
-8 samples at offset P. A positive offset (the transmitter's crystal fast against the receiver's, a
-positive W) shortens the received symbols, so the signal moves towards earlier CIR taps and the
-rate is negative. The drift, the slips and the NCO word follow F.
+F is taken as a signed 24-bit value. 17180 is round(2^14 x 10^-6 x 2^20), so rate is the drift of 8
+samples at offset P. ``cfo_rate`` carries rate to ``nvu_sfd``, which places its first tracking
+window by it (NVU-1 SFD Unit Specification, section 4.3). A positive offset (the transmitter's
+crystal fast against the receiver's, a positive W) shortens the received symbols, so the signal
+moves towards earlier CIR taps and the rate is negative. The drift, the slips and the NCO word
+follow F.
 
 ``cfo_ppm`` is latched in the cycle of ``seq_frame_end`` and held until the next one. It takes P_f
 of section 6.4 when the fit of the frame has finished with a slope, and P otherwise, which covers
@@ -666,7 +669,9 @@ a = ``sfd_acc_time[32:3]`` of the first CIR sample, and in the cycle t in which 
 equals a it captures the reference. The delayed residual of that cycle is then the first value of
 lo and hi, and slips are enabled from cycle t+2 on. Slips are disabled in between, so no slip can
 fall between the first CIR sample and the capture. A restart disables them again until the capture
-of the next accumulation (section 9.2).
+of the next accumulation (section 9.2). The path drifts against the windows in these cycles and
+while the range below widens, and ``nvu_sfd`` places its first window ahead by the drift that the
+rate of NCO_INIT gives (NVU-1 SFD Unit Specification, section 4.3).
 
 While the template fills, the range widens with the drift until R lies half a sample beyond its
 middle, which is about a whole sample from its first value, and a slip then sends R half a sample

@@ -570,6 +570,7 @@ Signal                      Width                       Destination   Meaning
 ``cfo_slip_dir``            1                           same          REPEAT or SKIP
 ``cfo_slip_lane``           LANE_W                      same          First affected lane, always 0
 ``cfo_slip_cnt``            16                          host          Slips of the operation, signed
+``cfo_rate``                28                          sfd           Drift rate, 2^-27 sample per cycle
 ``cfo_coarse_done``         1                           sfd           Coarse frequency loaded
 ``cfo_ppm``                 32                          host          Clock offset, 2^-16 ppm
 ``cfo_res_mean``            16                          checker       Mean residual of the preamble CIR

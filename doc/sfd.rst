@@ -64,12 +64,14 @@ Port                    Dir  Width  Description
 ``cfo_slip``            in   1      Slip command, aligned with the ``rfe`` stream
 ``cfo_slip_dir``        in   1      0: REPEAT, 1: SKIP
 ``cfo_slip_lane``       in   3      First affected lane
+``cfo_rate``            in   28     Drift rate, NVU-1 Offset Tracker Specification, section 7.1
 ``cfg_prf``             in   1      0: L = 4, 1: L = 2
 ``cfg_code_len``        in   1      0: Lc = 31, 1: Lc = 127
 ``cfg_sfd_len``         in   1      0: S = 8, 1: S = 16
 ``cfg_cir_peak``        in   9      CIR tap of the coarse peak
 ``cfg_sfd``             in   32     SFD_CFG, section 3
 ``cfg_det``             in   32     DET_CFG, section 3
+``cfg_acq_m``           in   5      Acquisition round length M in symbols
 ``host_sfd_tbl``        in   32     SFD table, element j in bits [2j+1:2j]
 ``dem_tpl_addr``        in   5      Template read tap
 ``sfd_tpl_data``        out  48     Template tap, I in [23:0], Q in [47:24]
@@ -169,8 +171,9 @@ symbol u_s + S - 2 comes before the check passes.
 Correlator output lane k of the cycle tagged X is taken as the output for sample time 8X + k.
 The coarse peak sample is p = ``acq_peak_time[39:7]``. Window tap t of a symbol holds the output
 for sample time w + t, t = 0 to 31, where the window start w is kept as a 33-bit sample time. Tap
-16 holds the coarse peak position, so the first window starts at p - 16 + k N for some k of at
-least 1.
+16 of the first window holds the coarse peak position moved by the lead g of section 4.3, so the
+first window starts at p + g - 16 + k N for some k of at least 1. Tap 16 is called the coarse peak
+position of the grid in the rest of this specification.
 
 The window of one symbol is captured in the cycles tagged C+1 to C+4, where C = w[32:3]. In the
 cycle tagged C+1+c the unit forms taps 8c to 8c+7 from lanes w[2:0] to 7 of the previous cycle
@@ -205,6 +208,29 @@ the CIR tap grid. A slip at or before the RMARKER moves ``sfd_rmarker`` (section
 ``nvu_cir`` receives every slip ``NVU_RFE_DLY_CYC`` cycles after the unit, together with the
 delayed samples it refers to. The unit applies the same delay wherever it models the CIR symbol
 grid (section 8.3).
+
+4.3 Drift lead
+--------------
+
+Between the detection round and the detection check the path moves against the window grid in
+the direction of the drift, and the slips of ``nvu_cfo`` follow only part of that movement.
+``acq_peak_time`` stands for the middle of the detection round, half a round before
+``acq_detect``. No slip is issued from the coarse load to the capture of the accumulation
+reference (NVU-1 Offset Tracker Specification, section 7.3), and while the template fills, the
+residual moves up to a whole sample from its first value before the first slip. At 430 ppm,
+N = 508 and M = 4 this adds up to about 1.3 samples at the check. The first window is therefore
+placed ahead by the lead g::
+
+   span = (M + 7) N + 192                                              (1/16 cycle)
+   g    = clamp(((cfo_rate >>> 8) x span + 2^22) >>> 23, -7, 7)
+
+which is the drift at ``cfo_rate`` over (M + 7) N / 16 + 12 cycles rounded to whole samples. M
+is ``cfg_acq_m`` and N the symbol length of ``cfg_prf`` and ``cfg_code_len``. The span covers half
+the detection round, the cycles from the detection to the first template window and half of a
+template of 7 symbols. The unit forms g continuously and takes it at ``acq_detect``, when
+``cfo_rate`` still holds the rate of NCO_INIT. g is 0 for every NCO_INIT within +-80 ppm in every
+mode, so it acts only on a preloaded offset, whose drift it removes to within that of the
+remaining +-50 ppm. A re-centre places the grid by the template peak and takes no lead.
 
 5 Template and projection
 =========================
@@ -243,8 +269,8 @@ Window u is projected onto the template as it stands before the update by window
    P_u = sum over t of conj(T[t]) w_u[t]                   (36 bits per part)
 
 The sum runs over taps 0 to 31 when T holds the template. When it holds only the previous window
-(a DIFF projection), it runs over taps ``NVU_SFD_DIFF_LO`` = 12 to ``NVU_SFD_DIFF_HI`` = 19, the
-eight taps around the coarse peak at tap 16, and the products of the other taps are taken as 0.
+(a DIFF projection), it runs over taps ``NVU_SFD_DIFF_LO`` = 14 to ``NVU_SFD_DIFF_HI`` = 21, the
+eight taps centred on the peak slot at L = 4, and the products of the other taps are taken as 0.
 Those taps hold little of the signal before the coarse word is loaded, while their noise products
 would enter the coarse estimate of ``nvu_cfo`` in full. With 31-chip codes at the accuracy targets
 they raise its RMS error by about three quarters at N = 62 and by a third at N = 124 (NVU-1 Offset
@@ -315,15 +341,17 @@ re-centres since the detection.
 ==========================================  ===============  ==================================
 Template                                    Verdict          Output
 ==========================================  ===============  ==================================
-Path found, t_p within 16 - L to 16 + L     Pass             ``sfd_check_pass``
+Path found, t_p within 16 - L/2 to 16+3L/2  Pass             ``sfd_check_pass``
 Path found elsewhere, R below the limit     Re-centre        ``sfd_restart``
 Path found elsewhere, R at the limit        Abandon          ``sfd_abandon``
 No path at the first look, D <= 32          Second look      none
 No path at the second look, or D > 32       Abandon          ``sfd_abandon``
 ==========================================  ===============  ==================================
 
-The output is set for one cycle, 16 cycles after the window end cycle of the window of the look
-that gives it. With ``NVU_SFD_RECENTRE_MAX`` = 1 a second off-centre peak abandons the frame,
+The pass window holds 2L + 1 taps, from L/2 taps before the peak slot to L/2 taps after the tap
+that follows it, because a path anywhere in the slot can put its strongest tap one tap past the
+slot. The output is set for one cycle, 16 cycles after the window end cycle of the window of the
+look that gives it. With ``NVU_SFD_RECENTRE_MAX`` = 1 a second off-centre peak abandons the frame,
 because a genuine path lands within one sample of tap 16 after a re-centre.
 
 ``sfd_check_pend`` is high from the cycle after an accepted ``acq_detect`` up to and including the
@@ -710,8 +738,10 @@ The unit relies on the following properties of its neighbours.
 * ``nvu_cir`` takes its samples and slips from the delayed stream of ``nvu_rfe``, whose tag is
   ``rfe_cyc`` - ``NVU_RFE_DLY_CYC``.
 * ``acq_peak_time`` is the first sample of the peak slot in a symbol that has already left the
-  correlator, and the true peak lies within the L samples after it. The coarse peak position is
-  therefore tap 16 and the slot spans taps 16 to 15 + L.
+  correlator, and the true peak lies within the L samples after it. The slot therefore spans taps
+  16 - g to 15 + L - g of the first window (section 4.3).
+* ``cfo_rate`` holds the drift rate of NCO_INIT from a few cycles after ``seq_rx_start`` until the
+  coarse load, so it is steady at ``acq_detect``.
 * ``nvu_cir`` is idle when ``sfd_acc_start`` is issued. The sequencer re-arms only when
   ``cir_idle`` is high, and the unit issues one start per detection or re-centre. A re-centre
   drops the accumulation of ``nvu_cir`` at least 8 cycles before the next start.
@@ -737,7 +767,7 @@ Window chunks run 0 to 3 in consecutive cycles                     ``a_chunk_seq
 Every window starts within one sample of the first window plus     ``a_window_step``
 whole symbols plus the slips received
 The first window has tap 16 within one sample of the coarse peak   ``a_window_drift``
-plus whole symbols
+plus the lead and whole symbols
 No output pulse and idle within ``NVU_ABORT_BOUND`` cycles after   ``a_abort_idle``
 ``seq_abort``
 No CIR symbol after the preamble end enters the CIR until a        ``a_one_sfd_symbol``
@@ -750,7 +780,7 @@ decision uses it
 The soft test of every decision equals the sum of section 7.1      ``a_soft_sum``
 recomputed from the soft values, the table and SOFT
 A soft commit follows at least S template projections              ``a_soft_window``
-Every DIFF projection equals sat24(P >>> 8) over taps 12 to 19     ``a_diff_taps``
+Every DIFF projection equals sat24(P >>> 8) over taps 14 to 21     ``a_diff_taps``
 of the previous and the current window
 One check verdict at a time, only while a check is pending         ``a_check_verdict``
 ``sfd_check_pend`` only while the unit is active                   ``a_check_pend``

@@ -189,12 +189,13 @@ model that keeps the sum in more than 24 bits is bit-exact whenever ``sts_sat`` 
 4.5 Partial sums
 ----------------
 
-Tap T_pk = -O lies on the coarse peak position, which is the first sample of the peak code slot.
-The true peak can lie anywhere in the L samples of that slot (NVU-1 SFD Unit Specification, section
-12), so the partial sums cover the slot taps T_pk to T_pk + L - 1, with L = 4 at P = 8 and L = 2 at
-P = 4. A single tap is not enough, because with a narrow pulse two taps before the peak carry
-little more than sidelobes and the self-noise of the random polarities, and the angle of such a sum
-is noise. Slot taps outside 0 to 63 are left out, and T_pk is clamped to 0 to 63.
+Tap T_pk = -O lies on the coarse peak position, which is the first sample of the peak code slot
+moved by the drift lead of the NVU-1 SFD Unit Specification, section 4.3. The true peak can lie
+anywhere in the L samples of that slot (same specification, section 12), so the partial sums cover
+the slot taps T_pk to T_pk + L - 1, with L = 4 at P = 8 and L = 2 at P = 4. A single tap is not
+enough, because with a narrow pulse two taps before the peak carry little more than sidelobes and
+the self-noise of the random polarities, and the angle of such a sum is noise. Slot taps outside 0
+to 63 are left out, and T_pk is clamped to 0 to 63.
 
 The unit adds every term that it adds into a slot tap of each chain also into a 24-bit partial
 register, which wraps and never saturates. When the lane-0 position of a tracked input cycle,

@@ -359,19 +359,19 @@ The bit-exact model lies within 2 LSB of the float model in 99.9 % of these fram
 
 The post-check ``check_sfd`` compares the ports of ``nvu_sfd`` with the SFD tracker model. The
 monitor ``nvu_tb_sfd_trace``, bound to every ``nvu_sfd``, writes the unit's events to the trace as
-``E`` records (detection with the configuration, coarse word, slips, CIR start, freeze, resume,
-commit, confirm, cancel, RMARKER, phase and abort) and every projection as a ``Q`` record. When the
-test asks for it, it also writes the correlator stream as ``X`` records, from a detection in RX_HUNT
-to 16 cycles after the verdict, an abort or the phase exit. The check places the tracking windows
-on the traced stream by the rules of the NVU-1 SFD Unit Specification, section 4, moves them by the
-traced slips and runs the tracker model on them under the rule that SFD_CFG selects. The items
-below must match, in the cycles of section 10 of that specification.
+``E`` records (detection with the configuration and the drift rate, coarse word, slips, CIR start,
+freeze, resume, commit, confirm, cancel, RMARKER, phase and abort) and every projection as a ``Q``
+record. When the test asks for it, it also writes the correlator stream as ``X`` records, from a
+detection in RX_HUNT to 16 cycles after the verdict, an abort or the phase exit. The check places
+the tracking windows on the traced stream by the rules of the NVU-1 SFD Unit Specification, section
+4, moves them by the traced slips and runs the tracker model on them under the rule that SFD_CFG
+selects. The items below must match, in the cycles of section 10 of that specification.
 
 ==================  ============================================================================
 Quantity            Rule
 ==================  ============================================================================
 Projections         Every projection with ``sfd_proj_tpl``, as P >> 8 saturated to 24 bits.
-                    DIFF projections over taps 12 to 19 until the coarse word is loaded,
+                    DIFF projections over taps 14 to 21 until the coarse word is loaded,
                     template projections over all 32 taps after it, and at most one more
                     after the verdict
 Preamble ends       Every ``sfd_acc_freeze`` and ``sfd_acc_resume`` of the model in order and

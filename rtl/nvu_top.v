@@ -238,6 +238,7 @@ module nvu_top (
   wire                                   cfo_slip;
   wire                                   cfo_slip_dir;
   wire [                 NVU_LANE_W-1:0] cfo_slip_lane;
+  wire [             NVU_CFO_RATE_W-1:0] cfo_rate;
   wire [            NVU_HOST_SLIP_W-1:0] cfo_slip_cnt;
   wire [             NVU_HOST_PPM_W-1:0] cfo_ppm;
   wire [             NVU_TS_DRIFT_W-1:0] cfo_drift_rx;
@@ -693,12 +694,14 @@ module nvu_top (
       .cfo_slip       (cfo_slip),
       .cfo_slip_dir   (cfo_slip_dir),
       .cfo_slip_lane  (cfo_slip_lane),
+      .cfo_rate       (cfo_rate),
       .cfg_prf        (cfg_prf),
       .cfg_code_len   (cfg_code_len),
       .cfg_sfd_len    (cfg_sfd_len),
       .cfg_cir_peak   (cfg_cir_peak),
       .cfg_sfd        (cfg_sfd),
       .cfg_det        (cfg_det),
+      .cfg_acq_m      (cfg_acq_m),
       .host_sfd_tbl   (host_sfd_tbl),
       .dem_tpl_addr   (dem_tpl_addr),
       .sfd_tpl_data   (sfd_tpl_data),
@@ -772,6 +775,7 @@ module nvu_top (
       .cfo_slip_dir   (cfo_slip_dir),
       .cfo_slip_lane  (cfo_slip_lane),
       .cfo_slip_cnt   (cfo_slip_cnt),
+      .cfo_rate       (cfo_rate),
       .cfo_ppm        (cfo_ppm),
       .cfo_nco_end    (cfo_nco_end),
       .cfo_res_mean   (cfo_res_mean),

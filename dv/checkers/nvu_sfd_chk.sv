@@ -224,7 +224,7 @@ module nvu_sfd_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     (win_step && first_win && !recentred) |-> ((next_start + NVU_SFD_PRE - seek_peak) % {24'd0, sym_len} <= 33'd1) ||
                                 ((next_start + NVU_SFD_PRE - seek_peak) % {24'd0, sym_len} == {24'd0, sym_len} - 33'd1))
-  else $error("sfd: first window not at the coarse peak");
+  else $error("sfd: first window not at the coarse peak plus the lead");
 
   // ==========================================================================
   // DIFF projections

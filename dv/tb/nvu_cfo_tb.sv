@@ -133,6 +133,7 @@ module nvu_cfo_tb;
       .cfo_slip_dir   (cfo_slip_dir),
       .cfo_slip_lane  (cfo_slip_lane),
       .cfo_slip_cnt   (cfo_slip_cnt),
+      .cfo_rate       (),
       .cfo_ppm        (cfo_ppm),
       .cfo_nco_end    (cfo_nco_end),
       .cfo_res_mean   (cfo_res_mean),

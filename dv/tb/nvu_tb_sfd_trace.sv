@@ -16,12 +16,14 @@ module nvu_tb_sfd_trace (
     input logic        cfo_slip,
     input logic        cfo_slip_dir,
     input logic [ 2:0] cfo_slip_lane,
+    input logic [27:0] cfo_rate,
     input logic        cfg_prf,
     input logic        cfg_code_len,
     input logic        cfg_sfd_len,
     input logic [ 8:0] cfg_cir_peak,
     input logic [31:0] cfg_sfd,
     input logic [31:0] cfg_det,
+    input logic [ 4:0] cfg_acq_m,
     input logic [31:0] host_sfd_tbl,
     input logic        sfd_acc_start,
     input logic [32:0] sfd_acc_time,
@@ -88,6 +90,8 @@ module nvu_tb_sfd_trace (
                                    seq_phase, acq_peak_time, cfg_sfd, host_sfd_tbl, cfg_sfd_len,
                                    cfg_prf, cfg_code_len, cfg_cir_peak));
       if (acq_detect) nvu_tb_e2e.trace($sformatf("%s %0d", event_head("detcfg"), cfg_det));
+      if (acq_detect)
+        nvu_tb_e2e.trace($sformatf("%s %0d %0d", event_head("lead"), $signed(cfo_rate), cfg_acq_m));
       if (sfd_check_pass) nvu_tb_e2e.trace(event_head("pass"));
       if (sfd_restart) nvu_tb_e2e.trace(event_head("restart"));
       if (sfd_abandon) nvu_tb_e2e.trace(event_head("abandon"));

@@ -811,6 +811,7 @@ module nvu_xstart_tb;
   wire                          cfo_slip;
   wire                          cfo_slip_dir;
   wire [        NVU_LANE_W-1:0] cfo_slip_lane;
+  wire [    NVU_CFO_RATE_W-1:0] cfo_rate;
   wire [NVU_CFO_SLIP_CNT_W-1:0] cfo_slip_cnt;
   wire [     NVU_CFO_PPM_W-1:0] cfo_ppm;
   wire [         NVU_NCO_W-1:0] cfo_nco_end;
@@ -868,6 +869,7 @@ module nvu_xstart_tb;
       .cfo_slip_dir   (cfo_slip_dir),
       .cfo_slip_lane  (cfo_slip_lane),
       .cfo_slip_cnt   (cfo_slip_cnt),
+      .cfo_rate       (cfo_rate),
       .cfo_ppm        (cfo_ppm),
       .cfo_nco_end    (cfo_nco_end),
       .cfo_res_mean   (cfo_res_mean),
@@ -892,6 +894,7 @@ module nvu_xstart_tb;
     control("cfo_slip_cnt", cfo_slip_cnt);
     control("cfo_res_valid", cfo_res_valid);
     control("cfo_drift_valid", cfo_drift_valid);
+    data("cfo_rate", cfo_rate);
     data("cfo_ppm", cfo_ppm);
     data("cfo_nco_end", cfo_nco_end);
     data("cfo_res_mean", cfo_res_mean);
@@ -1010,12 +1013,14 @@ module nvu_xstart_tb;
       .cfo_slip       ('0),
       .cfo_slip_dir   ('0),
       .cfo_slip_lane  ('0),
+      .cfo_rate       ('0),
       .cfg_prf        ('0),
       .cfg_code_len   ('0),
       .cfg_sfd_len    ('0),
       .cfg_cir_peak   ('0),
       .cfg_sfd        ('0),
       .cfg_det        ('0),
+      .cfg_acq_m      ('0),
       .host_sfd_tbl   ('0),
       .dem_tpl_addr   ('0),
       .sfd_tpl_data   (sfd_tpl_data),

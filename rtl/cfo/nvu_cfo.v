@@ -44,6 +44,7 @@ module nvu_cfo (
     cfo_slip_dir,
     cfo_slip_lane,
     cfo_slip_cnt,
+    cfo_rate,
     cfo_ppm,
     cfo_nco_end,
     cfo_res_mean,
@@ -125,6 +126,7 @@ module nvu_cfo (
   output wire cfo_slip_dir;
   output wire [NVU_LANE_W-1:0] cfo_slip_lane;
   output wire [NVU_CFO_SLIP_CNT_W-1:0] cfo_slip_cnt;
+  output wire [NVU_CFO_RATE_W-1:0] cfo_rate;
   output wire [NVU_CFO_PPM_W-1:0] cfo_ppm;
   output reg [NVU_NCO_W-1:0] cfo_nco_end;
   output wire [NVU_CFO_REP_W-1:0] cfo_res_mean;
@@ -345,6 +347,7 @@ module nvu_cfo (
       .cfo_slip_dir  (cfo_slip_dir),
       .cfo_slip_cnt  (cfo_slip_cnt),
       .cfo_ppm       (loop_ppm),
+      .drift_rate    (cfo_rate),
       .drift_res     (drift_res)
   );
 

@@ -18,6 +18,7 @@ module nvu_cfo_drift (
     cfo_slip_dir,
     cfo_slip_cnt,
     cfo_ppm,
+    drift_rate,
     drift_res
 );
 
@@ -61,6 +62,7 @@ module nvu_cfo_drift (
   output reg cfo_slip_dir;
   output reg [NVU_CFO_SLIP_CNT_W-1:0] cfo_slip_cnt;
   output reg [NVU_CFO_PPM_W-1:0] cfo_ppm;
+  output wire [NVU_CFO_RATE_W-1:0] drift_rate;
   output wire [NVU_CFO_VAL_W-1:0] drift_res;
 
   // ==========================================================================
@@ -101,6 +103,8 @@ module nvu_cfo_drift (
     prod2_q <= ppm_q * $signed({1'b0, NVU_CFO_DRIFT_K});
     rate_q  <= -rate_wide[NVU_CFO_RATE_W-1:0];
   end
+
+  assign drift_rate = rate_q;
 
   // ==========================================================================
   // Residual and slips

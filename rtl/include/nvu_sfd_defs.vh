@@ -41,8 +41,16 @@ localparam integer NVU_SFD_PROJ_SHIFT = 8;
 localparam integer NVU_SFD_PROJ_W     = 24;
 
 // Taps of a DIFF projection
-localparam integer NVU_SFD_DIFF_LO    = 12;
-localparam integer NVU_SFD_DIFF_HI    = 19;
+localparam integer NVU_SFD_DIFF_LO    = 14;
+localparam integer NVU_SFD_DIFF_HI    = 21;
+
+// Drift lead of the first window, span (M + 7) N + 192 in 1/16 cycle
+localparam integer NVU_SFD_LEAD_SYMS  = 7;
+localparam integer NVU_SFD_LEAD_FIX   = 192;
+localparam integer NVU_SFD_SPAN_W     = 15;
+localparam integer NVU_SFD_LEAD_CUT   = 8;
+localparam integer NVU_SFD_LEAD_SHIFT = 23;
+localparam integer NVU_SFD_LEAD_MAX   = 7;
 
 // Soft commit sum and threshold
 localparam integer NVU_SFD_TERM_W     = 44;

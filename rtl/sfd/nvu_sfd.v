@@ -17,12 +17,14 @@ module nvu_sfd (
     cfo_slip,
     cfo_slip_dir,
     cfo_slip_lane,
+    cfo_rate,
     cfg_prf,
     cfg_code_len,
     cfg_sfd_len,
     cfg_cir_peak,
     cfg_sfd,
     cfg_det,
+    cfg_acq_m,
     host_sfd_tbl,
     dem_tpl_addr,
     sfd_tpl_data,
@@ -54,6 +56,7 @@ module nvu_sfd (
   `include "nvu_params.vh"
   `include "nvu_acq_defs.vh"
   `include "nvu_rfe_defs.vh"
+  `include "nvu_cfo_defs.vh"
   `include "nvu_sfd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -86,6 +89,7 @@ module nvu_sfd (
   input wire cfo_slip;
   input wire cfo_slip_dir;
   input wire [NVU_LANE_W-1:0] cfo_slip_lane;
+  input wire [NVU_CFO_RATE_W-1:0] cfo_rate;
 
   // Active set and table
   input wire cfg_prf;
@@ -94,6 +98,7 @@ module nvu_sfd (
   input wire [NVU_TAP_W-1:0] cfg_cir_peak;
   input wire [NVU_APB_DW-1:0] cfg_sfd;
   input wire [NVU_APB_DW-1:0] cfg_det;
+  input wire [NVU_M_W-1:0] cfg_acq_m;
   input wire [NVU_SFD_TBL_W-1:0] host_sfd_tbl;
 
   // Template read port
@@ -366,6 +371,21 @@ module nvu_sfd (
   );
 
   // ==========================================================================
+  // Drift lead of the first window
+  // ==========================================================================
+  wire signed [NVU_SFD_TAP_AW:0] seek_lead;
+
+  nvu_sfd_lead u_lead (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_prf     (cfg_prf),
+      .cfg_code_len(cfg_code_len),
+      .cfg_acq_m   (cfg_acq_m),
+      .cfo_rate    (cfo_rate),
+      .lead        (seek_lead)
+  );
+
+  // ==========================================================================
   // Control
   // ==========================================================================
   nvu_sfd_ctrl u_ctrl (
@@ -375,6 +395,7 @@ module nvu_sfd (
       .seq_abort     (seq_abort),
       .acq_detect    (acq_detect),
       .acq_peak_time (acq_peak_time),
+      .seek_lead     (seek_lead),
       .cfg_prf       (cfg_prf),
       .cfg_code_len  (cfg_code_len),
       .cfg_sfd_len   (cfg_sfd_len),

@@ -8,6 +8,7 @@ module nvu_sfd_ctrl (
     seq_abort,
     acq_detect,
     acq_peak_time,
+    seek_lead,
     cfg_prf,
     cfg_code_len,
     cfg_sfd_len,
@@ -107,6 +108,8 @@ module nvu_sfd_ctrl (
   // Peak time is at sample resolution
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [NVU_TIME_W-1:0] acq_peak_time;
+  input signed [NVU_SFD_TAP_AW:0] seek_lead;
+  wire signed [NVU_SFD_TAP_AW:0] seek_lead;
   /* verilator lint_on UNUSEDSIGNAL */
 
   input wire cfg_prf;
@@ -298,6 +301,10 @@ module nvu_sfd_ctrl (
     end
   end
 
+  wire [NVU_SMPT_W-1:0] lead_ext = {
+    {(NVU_SMPT_W - NVU_SFD_TAP_AW - 1) {seek_lead[NVU_SFD_TAP_AW]}}, seek_lead
+  };
+
   // The search starts one cycle late so that it sees the new symbol length
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -305,7 +312,7 @@ module nvu_sfd_ctrl (
       seek_peak <= {NVU_SMPT_W{1'b0}};
     end else begin
       seek_go <= start;
-      if (start) seek_peak <= acq_peak_time[NVU_TIME_W-1:NVU_SUB_W];
+      if (start) seek_peak <= acq_peak_time[NVU_TIME_W-1:NVU_SUB_W] + lead_ext;
     end
   end
 

@@ -244,8 +244,11 @@ module nvu_sfd_det (
   end
 
   wire found = (lhs_q >= rhs_q) & ~d_zero_q;
-  wire [NVU_SFD_TAP_AW-1:0] spread = det_spread_l2 ? 5'd2 : 5'd4;
-  wire centred = (d_tap_q >= CENTRE - spread) & (d_tap_q <= CENTRE + spread);
+  // The pass window runs from L/2 taps before to 3L/2 taps after tap 16,
+  // because the path can lie anywhere in the peak slot of taps 16 to 15 + L.
+  wire [NVU_SFD_TAP_AW-1:0] pass_lo = det_spread_l2 ? CENTRE - 5'd1 : CENTRE - 5'd2;
+  wire [NVU_SFD_TAP_AW-1:0] pass_hi = det_spread_l2 ? CENTRE + 5'd3 : CENTRE + 5'd6;
+  wire centred = (d_tap_q >= pass_lo) & (d_tap_q <= pass_hi);
   wire may_move = (recentres_q < RECENTRE_MAX);
   wire verdict = d_v_q & ~det_clear;
 

@@ -114,10 +114,10 @@ def coarse(trace, devices, stages, run, symbol, psr, ppm):
     power = [sum(abs(w[t]) ** 2 for w in windows) for t in range(check_sfd.WINDOW_TAPS)]
     floor = sorted(power)[len(power) // 2]
     signal = [max(p - floor, 0.0) for p in power]
-    inside = sum(signal[12:20]) / max(sum(signal), 1.0)
+    inside = sum(signal[sfd.DIFF_LO:sfd.DIFF_HI + 1]) / max(sum(signal), 1.0)
     strongest = sorted(range(len(signal)), key=lambda t: -signal[t])[:2]
     print(f"  strongest window taps {sorted(strongest)}, {100 * inside:.0f} % of the power above "
-          f"the floor in the DIFF taps 12 to 19")
+          f"the floor in the DIFF taps {sfd.DIFF_LO} to {sfd.DIFF_HI}")
 
 
 def loop(folder, stages, label, symbol, psr):

@@ -120,6 +120,9 @@ def runs_of(device):
         if kind == "detcfg" and cycle == current["detect"]:
             current["det"] = values[0]
             continue
+        if kind == "lead" and cycle == current["detect"]:
+            current["lead"] = values
+            continue
         if cycle <= current["detect"]:
             continue
         if kind in ("confirm", "cancel", "abort", "abandon"):
@@ -148,6 +151,8 @@ class Replay:
         self.symbol = (2 if prf else 4) * (127 if long_code else 31)
         self.peak = (peak_time >> 7) % SAMPLE_MOD
         self.det = run.get("det", 0)
+        rate, acq_m = run["lead"]
+        self.lead = sfd.window_lead(rate, acq_m, self.symbol)
         self.end = run["end"]
         self.slips = [(cycle, (8 * (tag + CORR_LAT) + values[1]) % SAMPLE_MOD,
                        -1 if values[0] else 1)
@@ -168,7 +173,7 @@ class Replay:
     def first_start(self, start=None, cycle=None):
         """First window of a grid: after the detection, or from a re-centre candidate."""
         if start is None:
-            start = (self.peak - CENTRE_TAP + self.symbol) % SAMPLE_MOD
+            start = (self.peak + self.lead - CENTRE_TAP + self.symbol) % SAMPLE_MOD
             cycle = self.detect + 2
         while True:
             tag = self.tag(cycle)

@@ -14,8 +14,8 @@ TERN_DEFAULT = 128
 ARM_DEFAULT = 8
 TEMPLATE_MAX = 64
 WINDOW_TAPS = 32
-DIFF_LO = 12
-DIFF_HI = 19
+DIFF_LO = 14
+DIFF_HI = 21
 EXAMPLE_SFD8 = 0x0000F473
 EXAMPLE_SFD16 = 0xD3C5C74F
 TARGET_SFD_CFG = 0x60000040
@@ -32,6 +32,12 @@ PRE_FRAC = 64
 ALIGN_GAP = 512
 CENTRE_TAP = 16
 VERDICT_CYC = 16
+# drift lead of the first window
+LEAD_SYMS = 7
+LEAD_FIX = 192
+LEAD_CUT = 8
+LEAD_SHIFT = 23
+LEAD_MAX = 7
 DECISION_CYC = 8
 MODE_CYC = 3
 
@@ -92,9 +98,17 @@ def check_template(template, energy, factor, spread):
     peak = powers.index(top)
     if top == 0 or DET_SCALE * top < factor * (energy - top):
         return "abandon", peak
-    if abs(peak - CENTRE_TAP) <= spread:
+    if CENTRE_TAP - spread // 2 <= peak <= CENTRE_TAP + spread + spread // 2:
         return "pass", peak
     return "restart", peak
+
+
+def window_lead(rate, acq_m, symbol):
+    """Whole samples that the first window is moved by: the drift of cfo_rate (2^-27 sample
+    per cycle) over (M + 7) N / 16 + 12 cycles, rounded and limited to +-7."""
+    span = (acq_m + LEAD_SYMS) * symbol + LEAD_FIX
+    lead = ((rate >> LEAD_CUT) * span + (1 << (LEAD_SHIFT - 1))) >> LEAD_SHIFT
+    return max(-LEAD_MAX, min(LEAD_MAX, lead))
 
 
 def table_elements(word, count):

@@ -6,7 +6,7 @@
 
 Frames of the 31-chip modes at the accuracy-target level run from the channel
 through the front end and correlator models with NCO_INIT = 0. The DIFF
-projections of the tracking windows after the detection, over taps 12 to 19
+projections of the tracking windows after the detection, over the DIFF taps
 as the SFD tracker model forms them, give the coarse word of the NVU-1 Offset
 Tracker Specification, section 5.2, and its error against the true offset is
 printed per mode. The same rule over all 32 taps is printed for comparison.
@@ -51,7 +51,7 @@ def windows_after_detection(prf_high, ppm, delay, phase, seed, count):
 
 
 def diff_products(prf_high, ppm, delay, phase, seed, count):
-    """The first count DIFF products after the detection, over 32 taps and over taps 12 to 19."""
+    """The first count DIFF products after the detection, over 32 taps and over the DIFF taps."""
     windows = windows_after_detection(prf_high, ppm, delay, phase, seed, count)
     if windows is None:
         return None
@@ -95,7 +95,8 @@ def main():
             for total_count in COUNTS:
                 errors.setdefault(f"32 taps, K = {total_count}", []).append(
                     ppm_of(sum(whole[:total_count]), symbol) - ppm)
-                errors.setdefault(f"taps 12 to 19, K = {total_count}", []).append(
+                errors.setdefault(f"taps {sfd.DIFF_LO} to {sfd.DIFF_HI}, K = {total_count}",
+                                  []).append(
                     ppm_of(sum(peak[:total_count]), symbol) - ppm)
         for rule, values in errors.items():
             rms = math.sqrt(sum(v * v for v in values) / len(values))

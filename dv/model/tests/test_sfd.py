@@ -9,7 +9,7 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
-from nvu_model import sfd  # noqa: E402
+from nvu_model import cfo, sfd  # noqa: E402
 
 failures = []
 HARD_ERRS2 = 2 << 16
@@ -79,10 +79,10 @@ expect("mismatch test without a decision on a FIRST window of n = 0", not tracke
        "commit")
 
 # ----------------------------------------------------------------------------
-# DIFF projections over taps 12 to 19 only
+# DIFF projections over taps 14 to 21 only
 # ----------------------------------------------------------------------------
 generator = random.Random("diff-peak-taps")
-peak = range(12, 20)
+peak = range(sfd.DIFF_LO, sfd.DIFF_HI + 1)
 
 
 def noisy_window(scale):
@@ -256,8 +256,10 @@ expect("template count at the second look", looks == [3, 2, 4, 12, 12, 64, 8], f
 
 # 248 M >= F (E - M): a peak of 31 against 31 others of 1 at F = 248 is exactly on the line
 flat = [1 + 0j] * 32
-for peak, spread, verdict in ((16, 2, "pass"), (14, 2, "pass"), (13, 2, "restart"),
-                              (20, 4, "pass"), (21, 4, "restart"), (3, 4, "restart")):
+for peak, spread, verdict in ((16, 2, "pass"), (15, 2, "pass"), (14, 2, "restart"),
+                              (19, 2, "pass"), (20, 2, "restart"), (14, 4, "pass"),
+                              (13, 4, "restart"), (22, 4, "pass"), (23, 4, "restart"),
+                              (3, 4, "restart")):
     template = list(flat)
     template[peak] = complex(31, 0)
     energy = sum(int(t.real) ** 2 + int(t.imag) ** 2 for t in template)
@@ -271,6 +273,20 @@ template[9] = template[23] = complex(0, 40)
 energy = sum(int(t.real) ** 2 + int(t.imag) ** 2 for t in template)
 expect("check takes the lowest strongest tap", sfd.check_template(template, energy, 8, 4)[1] == 9,
        f"{sfd.check_template(template, energy, 8, 4)}")
+
+# first-window lead against the float drift of the NCO_INIT offset over (M + 7) N / 16 + 12 cycles
+for ppm in (-480.0, -430.0, -250.0, -50.0, 0.0, 35.0, 430.0, 480.0):
+    rate = cfo.drift_rate(cfo.ppm_fixed(cfo.word_for_ppm(ppm)))
+    for symbol in (62, 124, 254, 508):
+        for acq_m in (4, 8, 16):
+            drift = -ppm * 8e-6 * ((acq_m + 7) * symbol / 16 + 12)
+            got = sfd.window_lead(rate, acq_m, symbol)
+            expect(f"lead at {ppm} ppm, N = {symbol}, M = {acq_m}",
+                   abs(got - drift) <= 0.5 + 1e-3 and abs(got) <= sfd.LEAD_MAX,
+                   f"{got}, float drift {drift:.3f}")
+expect("lead of NCO_INIT 0", sfd.window_lead(0, 16, 508) == 0, f"{sfd.window_lead(0, 16, 508)}")
+expect("lead limit", sfd.window_lead(1 << 26, 16, 508) == sfd.LEAD_MAX,
+       f"{sfd.window_lead(1 << 26, 16, 508)}")
 
 # the tests of sections 6 and 7 wait for the check, an off-centre path re-centres once
 shape = [round(4096 * v) for v in sfd.window_shape(0.3)]
