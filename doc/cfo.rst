@@ -569,7 +569,7 @@ The DIFF projections suffer most from the missing noise, because the products of
 two windows grow with the square root of K, not with K. The script
 ``dv/model/tests/cfo_coarse_chain.py`` runs 200 frames per 31-chip mode at the target level from
 the channel through the front-end and correlator models and gives the coarse error below (commit
-d2bef0c, run by hand outside CI). The DIFF projections take taps 12 to 19 (NVU-1 SFD Unit
+e7c8afb, run by hand outside CI). The DIFF projections take taps 14 to 21 (NVU-1 SFD Unit
 Specification, section 5.2), and the rows over 32 taps show the same frames without that limit. The
 last column counts the frames whose coarse error lies beyond the pull-in range of 20 ppm of section
 5.2.
@@ -577,16 +577,16 @@ last column counts the frames whose coarse error lies beyond the pull-in range o
 =====  =================================  ==========  ============  ===============
 N      DIFF sum                           RMS, ppm    Worst, ppm    Beyond 20 ppm
 =====  =================================  ==========  ============  ===============
-62     section 5.2, K = 12                8.5         27.0          5 of 200
+62     section 5.2, K = 12                8.0         31.2          2 of 200
 62     section 5.2 over 32 taps, K = 12   14.7        43.3          33 of 200
-62     taps 12 to 19, K = 24, float       5.4         16.1          0 of 200
-124    section 5.2, K = 6                 7.0         30.6          3 of 199
+62     taps 14 to 21, K = 24, float       5.4         16.8          0 of 200
+124    section 5.2, K = 6                 6.1         20.2          1 of 199
 124    section 5.2 over 32 taps, K = 6    9.4         27.3          7 of 199
-124    taps 12 to 19, K = 12, float       4.4         29.1          1 of 199
+124    taps 14 to 21, K = 12, float       3.8         12.1          0 of 199
 =====  =================================  ==========  ============  ===============
 
 The coarse word is taken in every frame of the 31-chip modes, but its error still lies beyond the
-pull-in range in about one frame in 40 at N = 62 and one in 70 at N = 124, and those frames are
+pull-in range in about one frame in 100 at N = 62 and one in 200 at N = 124, and those frames are
 expected to be lost in the design. At N = 124 one frame of the 200 gave no detection.
 
 The end-to-end bench runs at a far higher ratio (about 38 dB per symbol at N = 62) and checks
