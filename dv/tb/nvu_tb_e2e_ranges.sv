@@ -1,0 +1,116 @@
+// ============================================================================
+// nvu_tb_e2e_ranges.sv : receptions across offset, preload and preamble ranges
+// ============================================================================
+
+// ============================================================================
+// Shared steps
+// ============================================================================
+// Signed offset of frame k of a sweep from +lo=N to +hi=N ppm in magnitude,
+// each magnitude sent once with either sign
+function automatic real sweep_offset(int k, int frames, real low, real high);
+  int  steps;
+  real magnitude;
+  steps = frames / 2 - 1;
+  magnitude = (steps > 0) ? low + (high - low) * real'(k / 2) / real'(steps) : low;
+  return (k % 2) ? -magnitude : magnitude;
+endfunction
+
+// New path delay and phase at the given offset, with the channel traced
+function automatic void ranges_channel(real ppm, string label);
+  draw_channel(1, 0.0);
+  offset_ppm = ppm;
+  apply_channel(ANCHOR);
+  apply_channel(TAG);
+  trace_channel(label);
+endfunction
+
+// The results of a data frame that check_rx reads beside those of collect_data
+task automatic ranges_results(data_result_t d, output rx_result_t r);
+  r.done     = d.done;
+  r.events   = d.events;
+  r.frame    = d.frame;
+  r.rx_ts    = d.rx_ts;
+  r.rmarker  = d.rmarker;
+  r.fp_index = d.fp_index;
+  r.slips    = d.slips;
+  rd(TAG, NVU_REG_FP_AMP, r.fp_amp);
+  rd(TAG, NVU_REG_PEAK_AMP, r.peak_amp);
+  rd(TAG, NVU_REG_NOISE, r.noise);
+  rd(TAG, NVU_REG_ACC_COUNT, r.acc_count);
+  rd(TAG, NVU_REG_PDOA, r.pdoa);
+  rd(TAG, NVU_REG_CFO_PPM, r.cfo_ppm);
+  rd(TAG, NVU_REG_CFO_NCO, r.cfo_nco);
+endtask
+
+// A frame with payload: received with the payload that was sent, and the
+// timestamp, offset, slips and RMARKER of check_rx
+task automatic ranges_data_check(data_result_t d, longint rmarker, string label);
+  rx_result_t r;
+  logic [31:0] det_stat;
+  check_data_rx(d, label);
+  ranges_results(d, r);
+  rd(TAG, NVU_REG_DET_STAT, det_stat);
+  rx_tail = tail_samples();
+  check_rx(TAG, ANCHOR, rmarker, r, label);
+  rx_tail = 0;
+  $display("%s: %.3f ppm, events 0x%0h, CFO_PPM %.3f, ACC_COUNT %0d, SLIPS %0d, DET_STAT 0x%04h",
+           label, link_ppm(ANCHOR), d.events, real'($signed(r.cfo_ppm)) / 65536.0,
+           r.acc_count[12:0], $signed(r.slips[15:0]), det_stat[15:0]);
+endtask
+
+// Abort a reception left running and clear both event sets
+task automatic ranges_settle(bit done);
+  if (!done) begin
+    wr(TAG, NVU_REG_CTRL, 32'(1 << NVU_CTRL_ABORT));
+    repeat (20) @(posedge clk);
+  end
+  clear_events(TAG);
+  clear_events(ANCHOR);
+endtask
+
+// ============================================================================
+// Slip between commit and confirm
+// ============================================================================
+// Frames with payload at offsets where a slip often falls between
+// sfd_commit and sfd_confirm and moves the RMARKER, swept over +frames=N
+// from +lo=N to +hi=N ppm of both signs, NCO_INIT = 0 and the soft SFD
+// rule. Every frame must be received with its payload.
+task automatic test_slip_confirm();
+  data_result_t d;
+  longint       rmarker;
+  int           frames;
+  real          low;
+  real          high;
+  int           length;
+
+  if (!$value$plusargs("frames=%d", frames)) frames = 16;
+  if (!$value$plusargs("lo=%f", low)) low = 30.2;
+  if (!$value$plusargs("hi=%f", high)) high = 31.4;
+  if (!$value$plusargs("sigma=%f", noise_sigma)) noise_sigma = 0.7;
+  if (!$value$plusargs("rate=%d", rate_high)) rate_high = 0;
+  if (!$value$plusargs("len=%d", length)) length = 24;
+  draw_payload(length);
+  data_setup("slip_confirm");
+  wr(TAG, NVU_REG_SFD_CFG, SFD_RULE_SOFT);
+
+  for (int k = 0; k < frames; k++) begin
+    string label;
+    label = $sformatf("confirm%0d", k);
+    ranges_channel(sweep_offset(k, frames, low, high), label);
+    draw_payload(payload_len);
+    load_payload(ANCHOR);
+    data_frame(label, d, rmarker);
+    ranges_data_check(d, rmarker, label);
+    ranges_settle(d.done);
+  end
+endtask
+
+// ============================================================================
+// Dispatch
+// ============================================================================
+task automatic run_ranges_test(string name);
+  case (name)
+    "slip_confirm": test_slip_confirm();
+    default:        run_test(name);
+  endcase
+endtask
