@@ -505,6 +505,7 @@ e2e_sfd_halfturn_*       CFO_CFG.HOLD with NCO_INIT set to turn the carrier by 0
                          between the middle of the template and the SFD, so the SFD arrives
                          inverted against the template, at N = 62 and 124. Each frame fails or is
                          received with RX_TS within one sample (RR-3)
+range_hold_after_loop_*  Held frame after a closed-loop frame, RX_TS equal to the formula without drift
 =======================  ==============================================================================
 
 7.4 Top-level checker

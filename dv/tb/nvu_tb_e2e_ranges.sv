@@ -106,11 +106,70 @@ task automatic test_slip_confirm();
 endtask
 
 // ============================================================================
+// Held frame after a closed-loop frame
+// ============================================================================
+// Pairs of frames without a reset between them: a closed-loop frame at an
+// offset from +lo=N to +hi=N ppm, of alternating sign unless +sign=N fixes
+// it, then CFO_CFG.HOLD with NCO_INIT = 0 and a frame at 0 ppm. The held
+// loop has rate 0 and no slips, so the drift term must be 0 and RX_TS must
+// equal the sequencer formula without it, exactly.
+task automatic test_hold_after_loop();
+  rx_result_t r;
+  longint     rmarker;
+  int         pairs;
+  int         sign;
+  real        low;
+  real        high;
+
+  if (!$value$plusargs("frames=%d", pairs)) pairs = 4;
+  if (!$value$plusargs("lo=%f", low)) low = 20.0;
+  if (!$value$plusargs("hi=%f", high)) high = 40.0;
+  if (!$value$plusargs("sign=%d", sign)) sign = 0;
+  pick_shift();
+  draw_antenna_delays();
+  draw_channel(1, 0.0);
+  for (int d = 0; d < 2; d++) check_time_base(d);
+  configure(ANCHOR);
+
+  for (int k = 0; k < pairs; k++) begin
+    string label;
+    real   ppm;
+
+    // closed loop
+    ppm = (pairs > 1) ? low + (high - low) * real'(k) / real'(pairs - 1) : low;
+    if (sign < 0 || (sign == 0 && k % 2 == 1)) ppm = -ppm;
+    label = $sformatf("loop%0d", k);
+    cfo_hold = 0;
+    configure(TAG);
+    ranges_channel(ppm, label);
+    one_frame(label, rx_limit(), r, rmarker);
+    check_true({label, ": RX_DONE"}, r.done, $sformatf("events 0x%0h", r.events));
+    if (r.done) check_rx_truth(TAG, ANCHOR, rmarker, r, label);
+    ranges_settle(r.done);
+
+    // held at NCO_INIT = 0
+    label = $sformatf("held%0d", k);
+    cfo_hold = 1;
+    configure(TAG, 0, 0, 0, 0, 0);
+    ranges_channel(0.0, label);
+    one_frame(label, rx_limit(), r, rmarker);
+    check_rx(TAG, ANCHOR, rmarker, r, label);
+    if (r.done)
+      check_eq({label, ": RX_TS = RMARKER + FP_INDEX - 128 PEAK_TAP - RX antenna delay"},
+               wrap(longint'(r.rmarker) + longint'(r.fp_index[15:0]) - 128 * peak_tap
+                    - ant_rx[TAG]), longint'(r.rx_ts));
+    ranges_settle(r.done);
+  end
+  cfo_hold = 0;
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_ranges_test(string name);
   case (name)
     "slip_confirm": test_slip_confirm();
+    "hold_after_loop": test_hold_after_loop();
     default:        run_test(name);
   endcase
 endtask
