@@ -506,6 +506,7 @@ e2e_sfd_halfturn_*       CFO_CFG.HOLD with NCO_INIT set to turn the carrier by 0
                          inverted against the template, at N = 62 and 124. Each frame fails or is
                          received with RX_TS within one sample (RR-3)
 range_hold_after_loop_*  Held frame after a closed-loop frame, RX_TS equal to the formula without drift
+range_preload_n508       Offsets 25 to 35 ppm beyond a preload of 390 to 410 ppm, both signs, received
 =======================  ==============================================================================
 
 7.4 Top-level checker

@@ -15,12 +15,17 @@ function automatic real sweep_offset(int k, int frames, real low, real high);
   return (k % 2) ? -magnitude : magnitude;
 endfunction
 
-// New path delay and phase at the given offset, with the channel traced
+// New path delay and phase at the given offset, with the channel traced.
+// The tag's own channel carries no frame but still renders at the reverse
+// offset, so its drift reference is moved to the present. Otherwise the
+// drift since the last reference outgrows the channel latency at several
+// hundred ppm.
 function automatic void ranges_channel(real ppm, string label);
   draw_channel(1, 0.0);
   offset_ppm = ppm;
   apply_channel(ANCHOR);
   apply_channel(TAG);
+  set_frame_reference(TAG, now_units(TAG));
   trace_channel(label);
 endfunction
 
@@ -57,6 +62,26 @@ task automatic ranges_data_check(data_result_t d, longint rmarker, string label)
            label, link_ppm(ANCHOR), d.events, real'($signed(r.cfo_ppm)) / 65536.0,
            r.acc_count[12:0], $signed(r.slips[15:0]), det_stat[15:0]);
 endtask
+
+// CFO_PPM and CFO_NCO of a received frame within the bound of check_rx. The
+// slip count is left out, because slips go on after the frame until the
+// reception ends, which at several hundred ppm adds slips beyond the drift
+// over the frame that check_rx allows.
+function automatic void check_offset(rx_result_t r, string label);
+  real ppm_seen;
+  real word_error;
+  real bound;
+  bound      = ppm_bound();
+  ppm_seen   = real'($signed(r.cfo_ppm)) / 65536.0;
+  word_error = real'($signed(r.cfo_nco[23:0]) - nco_word(link_ppm(ANCHOR))) / real'(nco_word(1.0));
+  check_true({label, $sformatf(": CFO_PPM within %.0f ppm of the sender's offset", bound)},
+             ppm_seen - link_ppm(ANCHOR) <= bound && link_ppm(ANCHOR) - ppm_seen <= bound,
+             $sformatf("%.4f ppm, true %.4f ppm", ppm_seen, link_ppm(ANCHOR)));
+  check_true({label, $sformatf(": CFO_NCO within %.0f ppm of the true word", bound)},
+             word_error <= bound && -word_error <= bound,
+             $sformatf("word %0d, true %0d", $signed(r.cfo_nco[23:0]),
+                       nco_word(link_ppm(ANCHOR))));
+endfunction
 
 // Abort a reception left running and clear both event sets
 task automatic ranges_settle(bit done);
@@ -164,12 +189,69 @@ task automatic test_hold_after_loop();
 endtask
 
 // ============================================================================
+// Offsets beyond the preload
+// ============================================================================
+// NCO_INIT preloads an offset of +pre=N to +pre=N + 20 ppm in magnitude and
+// the channel runs +beyond=N to +beyond=N + 10 ppm further out, within the
+// 50 ppm range around the preload and the 480 ppm total. The draws of each
+// negative frame are sent again as a positive mirror, over +frames=N frames
+// with the soft SFD rule. Every frame must be received with its timestamp.
+task automatic test_preload_offset();
+  rx_result_t  r;
+  longint      rmarker;
+  logic [31:0] det_stat;
+  int          frames;
+  real         pre_low;
+  real         beyond_low;
+  real         preload;
+  real         beyond;
+
+  if (!$value$plusargs("frames=%d", frames)) frames = 12;
+  if (!$value$plusargs("pre=%f", pre_low)) pre_low = 390.0;
+  if (!$value$plusargs("beyond=%f", beyond_low)) beyond_low = 25.0;
+  if (!$value$plusargs("sigma=%f", noise_sigma)) noise_sigma = 1.5;
+  pick_shift();
+  draw_antenna_delays();
+  draw_channel(1, 0.0);
+  for (int d = 0; d < 2; d++) check_time_base(d);
+  configure(ANCHOR);
+
+  for (int k = 0; k < frames; k++) begin
+    string label;
+    real   sign;
+    if (k % 2 == 0) begin
+      preload = pre_low + real'($urandom_range(20000)) / 1000.0;
+      beyond  = beyond_low + real'($urandom_range(10000)) / 1000.0;
+    end
+    sign  = (k % 2 == 0) ? -1.0 : 1.0;
+    label = $sformatf("preload%0d", k);
+    configure(TAG, 0, 0, 0, 0, nco_word(sign * preload));
+    wr(TAG, NVU_REG_SFD_CFG, SFD_RULE_SOFT);
+    ranges_channel(sign * (preload + beyond), label);
+    trace($sformatf("#preload %s nco_ppm %.3f ppm %.3f", label, sign * preload,
+                    sign * (preload + beyond)));
+    one_frame(label, rx_limit(), r, rmarker);
+    check_true({label, ": RX_DONE"}, r.done, $sformatf("events 0x%0h", r.events));
+    if (r.done) begin
+      check_rx_truth(TAG, ANCHOR, rmarker, r, label);
+      check_offset(r, label);
+    end
+    rd(TAG, NVU_REG_DET_STAT, det_stat);
+    $display("%s: NCO_INIT %.3f ppm, channel %.3f ppm, events 0x%0h, CFO_PPM %.3f, DET_STAT 0x%04h",
+             label, sign * preload, sign * (preload + beyond), r.events,
+             real'($signed(r.cfo_ppm)) / 65536.0, det_stat[15:0]);
+    ranges_settle(r.done);
+  end
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_ranges_test(string name);
   case (name)
-    "slip_confirm": test_slip_confirm();
+    "slip_confirm":    test_slip_confirm();
     "hold_after_loop": test_hold_after_loop();
-    default:        run_test(name);
+    "preload_offset":  test_preload_offset();
+    default:           run_test(name);
   endcase
 endtask
