@@ -1204,6 +1204,7 @@ data_dr7_no_sts                A frame without STS with payload in each of the e
                                and a frame with a wrong last SFD symbol that is cancelled with no
                                PHR decoded and the RX buffer unchanged (DR-7)
 range_slip_confirm_*           Payload frames at offsets that slip between commit and confirm
+range_short_n62_*              PSR 32 to 48 at N = 62, preamble 0 to 20 symbols into the hunt
 =============================  ===================================================================
 
 8.5 Limits

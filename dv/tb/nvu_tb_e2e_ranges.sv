@@ -83,6 +83,33 @@ function automatic void check_offset(rx_result_t r, string label);
                        nco_word(link_ppm(ANCHOR))));
 endfunction
 
+// Delayed RX that starts to hunt at a device time of the tag
+task automatic start_rx_at(longint units);
+  wr(TAG, NVU_REG_DX_TIME_LO, units[31:0]);
+  wr(TAG, NVU_REG_DX_TIME_HI, {24'd0, units[39:32]});
+  wr(TAG, NVU_REG_CTRL, 32'((1 << NVU_CTRL_COMMIT) | (1 << NVU_CTRL_RX_START)
+                            | (1 << NVU_CTRL_DELAYED)));
+endtask
+
+// A data frame whose first preamble sample reaches the tag's ADC port early
+// samples after the tag starts to hunt, as a delayed RX placed on an
+// expected frame does. The hunt starts about 300 cycles after the call.
+task automatic hunt_data_frame(string label, int early, output data_result_t d,
+                               output longint rmarker);
+  longint first_arrival;
+  int     lead;
+  lead = 300 + early / 8;
+  send_frame(ANCHOR, lead, rmarker);
+  first_arrival = longint'($floor(arrival(ANCHOR, rmarker, 0))) - 128 * shr_samples();
+  start_rx_at(wrap(first_arrival - 128 * longint'(early)));
+  trace($sformatf("#send %s %0d hunt %0d samples ahead", label, rmarker, early));
+  fork
+    check_data_tx(ANCHOR, rmarker, label);
+    collect_data(TAG, lead + data_limit(), d);
+  join
+  trace_rx(TAG, d, label);
+endtask
+
 // Abort a reception left running and clear both event sets
 task automatic ranges_settle(bit done);
   if (!done) begin
@@ -245,6 +272,41 @@ task automatic test_preload_offset();
 endtask
 
 // ============================================================================
+// Short preambles
+// ============================================================================
+// Frames with payload whose preamble reaches the ADC port k symbols and a
+// random part of a symbol after the hunt starts, one frame for each k from
+// +first=N to +last=N, so k = 0 puts the preamble start in the first symbol
+// of the hunt. Every frame must be received with its payload and the
+// offset within the bound of check_rx.
+task automatic test_short_preamble();
+  data_result_t d;
+  longint       rmarker;
+  int           first_symbol;
+  int           last_symbol;
+  int           length;
+
+  if (!$value$plusargs("first=%d", first_symbol)) first_symbol = 0;
+  if (!$value$plusargs("last=%d", last_symbol)) last_symbol = 20;
+  if (!$value$plusargs("sigma=%f", noise_sigma)) noise_sigma = 4.0;
+  if (!$value$plusargs("rate=%d", rate_high)) rate_high = 0;
+  if (!$value$plusargs("len=%d", length)) length = 20;
+  draw_payload(length);
+  data_setup("short_preamble", 0, 0, guard_sfdto());
+
+  for (int k = first_symbol; k <= last_symbol; k++) begin
+    string label;
+    label = $sformatf("hunt%0d", k);
+    ranges_channel(0.0, label);
+    draw_payload(payload_len);
+    load_payload(ANCHOR);
+    hunt_data_frame(label, k * symbol() + $urandom_range(symbol() - 1), d, rmarker);
+    ranges_data_check(d, rmarker, label);
+    ranges_settle(d.done);
+  end
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_ranges_test(string name);
@@ -252,6 +314,7 @@ task automatic run_ranges_test(string name);
     "slip_confirm":    test_slip_confirm();
     "hold_after_loop": test_hold_after_loop();
     "preload_offset":  test_preload_offset();
+    "short_preamble":  test_short_preamble();
     default:           run_test(name);
   endcase
 endtask
