@@ -166,7 +166,7 @@ Offset      Name         Access  Reset         Fields
 0x058       SFDTO        RW      0             SFD timeout in cycles after detection, 0 disables
 0x05C       FTO          RW      0             Frame timeout in cycles after the operation starts, 0 disables
 0x060       NCO_INIT     RW      0             [23:0] initial NCO frequency word, two's complement
-0x064       AGC_CFG      RW      0x18601000    [0] EN, [12:8] INIT gain, [22:16] HIGH level, [30:24] LOW level
+0x064       AGC_CFG      RW      0x18571000    [0] EN, [12:8] INIT gain, [22:16] HIGH level, [30:24] LOW level
 0x068       DC_CFG       RW      0x00000008    [3:0] DC removal shift
 0x06C       ACQ_CFG      RW      0x00004008    [4:0] M (4 to 16), [15:8] CFAR factor (unsigned Q4.4)
 0x070       CIR_CFG      RW      0x00000020    [8:0] PEAK_TAP, [15:12] despreader SHIFT

@@ -12,7 +12,7 @@ NVU-1 Receive Front-End Specification
 Each receive chain has one ``nvu_rfe``. It removes the DC offset of the ADC samples, runs an AGC
 loop that drives the gain-step word of the analog front end, and derotates the samples by a 24-bit
 NCO through an eight-lane phase rotator. ``nvu_acq`` takes the derotated samples of the chain that
-``cfg_chain`` selects, requantizes them to 4 bits, correlates them against the loaded preamble code
+``cfg_chain`` selects, requantizes them to 5 bits, correlates them against the loaded preamble code
 at eight outputs per cycle, combines the correlator magnitudes noncoherently per code slot over M
 symbols, and compares the largest slot with a CFAR threshold from a running noise estimate. A hit
 gives the detection, the slot and the coarse peak time. The correlator keeps running after the
@@ -205,7 +205,7 @@ A step decided at port cycle p changes ``rfe_gain`` in cycle p+4, the new gain r
 samples of port cycle p+8, and ``rfe_gain_step`` is set with ``rfe_gain_delta`` = +1 or -1 in output
 cycle p+13, the output cycle of port cycle p+8. ``rfe_gain_delta`` is zero in every other cycle.
 Steps are therefore at least 72 port cycles apart. The threshold compare is unsigned, with the
-7-bit thresholds zero-extended.
+7-bit thresholds zero-extended. The requantizer of ``nvu_acq`` bounds HIGH (section 3.2).
 
 2.8 Delayed stream
 ------------------
@@ -306,9 +306,21 @@ Layout Set-up, section 7.2).
 set and ``seq_abort`` is clear, both taken in the cycle in which the samples reach ``nvu_acq``.
 ``nvu_rfe`` never marks the port cycle of ``seq_rx_start`` valid, so every operation begins a new
 run. Samples are numbered m = 0, 1, 2 and so on from lane 0 of the first cycle of the run. Each
-10-bit sample v, I and Q alike, is requantized to 4 bits::
+10-bit sample v, I and Q alike, is requantized to 5 bits::
 
-   q = clamp((v + 8) >>> 4, -7, 7)
+   q = clamp((v + 8) >>> 4, -15, 15)
+
+Every part from -247 to 247 passes unclipped. The AGC must keep the samples within that range,
+because clipping I and Q separately turns the phase of a sample by an amount that depends on the
+phase, and the template, the carrier loop and the offset fit follow that error. The level of
+section 2.7 is the larger part of an ADC sample, so a sample of level P has an amplitude of up to
+1.414 P, reached at 45 degrees. After DC removal and derotation its parts stay within 247 at every
+phase when P is at most 87. HIGH must therefore not exceed 87, which is its reset value. An offset
+of the ADC input adds to the amplitude and is not covered by this bound.
+
+The clamp of 15 keeps the correlator output within the 12 bits of ``acq_corr_i`` and
+``acq_corr_q`` (127 x 15 = 1,905), on which the arithmetic of ``nvu_sfd`` is sized. A HIGH of 96
+would need a clamp of 17, which does not fit.
 
 3.3 Correlator
 --------------
@@ -316,12 +328,12 @@ run. Samples are numbered m = 0, 1, 2 and so on from lane 0 of the first cycle o
 The code element c_i (i = 0 to 126) is +1 for ``2'b01``, -1 for ``2'b11`` and 0 otherwise, and
 elements i >= Lc are taken as 0. The correlator output for sample m, for I and Q alike, is::
 
-   corr(m) = sum over i = 0 .. Lc-1 of c_i q(m + i L)           (-889 to 889)
+   corr(m) = sum over i = 0 .. Lc-1 of c_i q(m + i L)           (-1,905 to 1,905)
 
 so the peak falls on the sample that carries code element c_0 of a symbol. The correlator always
 waits for the full window of 64 cycles. Output cycle X (lanes m = 8X to 8X+7) is produced when
 run cycle X+63 has arrived, and is valid only when the run holds both cycles. It leaves on
-``acq_corr_i``/``acq_corr_q`` sign-extended to 12 bits, with ``acq_corr_valid`` set and
+``acq_corr_i``/``acq_corr_q`` as 12-bit values, with ``acq_corr_valid`` set and
 ``acq_corr_cyc`` equal to the tag of cycle X, ``NVU_ACQ_CORR_LAT`` = 68 cycles after the selected
 ``rfe_cyc`` carried that tag. The output is produced for the whole run and does not stop at the
 detection.
@@ -334,18 +346,19 @@ t = m div N, slot j = (m mod N) div L. Rounds are groups of M symbols from the s
 so round r holds symbols r M to r M + M - 1. The magnitude of one correlator output and the slot
 statistic are::
 
-   mag(m)   = max(|I|, |Q|) + (min(|I|, |Q|) >> 1)              (0 to 1,333)
-   v(t, j)  = sum over u = 0 .. L-1 of mag(t N + j L + u)       (0 to 5,332)
-   R(r, j)  = sum over the M symbols t of round r of v(t, j)     (17 bits)
+   mag(m)   = max(|I|, |Q|) + (min(|I|, |Q|) >> 1)              (0 to 2,857)
+   v(t, j)  = sum over u = 0 .. L-1 of mag(t N + j L + u)       (0 to 11,428)
+   R(r, j)  = sum over the M symbols t of round r of v(t, j)     (18 bits)
 
 At the end of round r the hardware forms::
 
    peak(r)  = max over j of R(r, j)
    slot(r)  = the lowest j with R(r, j) = peak(r)
-   sum(r)   = sum over j of R(r, j)                              (24 bits)
+   sum(r)   = min(sum over j of R(r, j), 2^24 - 1)               (24 bits)
 
-The statistics are held in Lc registers that rotate by one slot per L samples, so the slot
-counter wraps by compare and subtract and no divider is needed.
+The sum saturates only when the correlator outputs of a round are close to full scale nearly
+everywhere, which no preamble produces. The statistics are held in Lc registers that rotate by one
+slot per L samples, so the slot counter wraps by compare and subtract and no divider is needed.
 
 3.5 Noise estimate and detection
 --------------------------------
@@ -448,7 +461,7 @@ Name                    Value  Meaning
 ``NVU_DC_FRAC``         18     Fraction bits of the DC accumulator below the half step
 ``NVU_ROT_AW``          8      Rotator phase address bits
 ``NVU_ROT_AMP``         511    Rotator coefficient amplitude
-``NVU_ACQ_Q_W``         4      Requantized sample width
+``NVU_ACQ_Q_W``         5      Requantized sample width
 ``NVU_ACQ_CORR_LAT``    68     ``rfe_*`` to ``acq_corr_*``, cycles
 ``NVU_ACQ_DIRTY``       69     Correlator cycles before a step that are dirty
 ``NVU_ACQ_DET_LAT``     75     ``rfe_*`` of the last slot to ``acq_detect``, cycles

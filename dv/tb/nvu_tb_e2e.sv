@@ -615,7 +615,7 @@ module nvu_tb_e2e;
     value.push_back(32'(sfdto));
     value.push_back(32'(fto));
     value.push_back(32'(nco) & 32'h00FF_FFFF);
-    value.push_back(32'h1860_1000);
+    value.push_back(32'h1857_1000);
     value.push_back(32'(acq_m) | (32'(acq_cfar) << NVU_ACQ_CFAR_LSB));
     value.push_back(32'(peak_tap) | (32'(cir_shift) << NVU_CIR_SHIFT_LSB));
     value.push_back(32'(fp_noise) | (32'(fp_peak) << 8));

@@ -125,7 +125,7 @@ class nvu_tb_env;
     add_reg(NVU_REG_SFDTO, "SFDTO", ACC_RW, 0, 32'hFFFF_FFFF, 1);
     add_reg(NVU_REG_FTO, "FTO", ACC_RW, 0, 32'hFFFF_FFFF, 1);
     add_reg(NVU_REG_NCO_INIT, "NCO_INIT", ACC_RW, 0, 32'h00FF_FFFF, 1);
-    add_reg(NVU_REG_AGC_CFG, "AGC_CFG", ACC_RW, 32'h1860_1000, 32'h7F7F_1F01, 1);
+    add_reg(NVU_REG_AGC_CFG, "AGC_CFG", ACC_RW, 32'h1857_1000, 32'h7F7F_1F01, 1);
     add_reg(NVU_REG_DC_CFG, "DC_CFG", ACC_RW, 32'h8, 32'hF, 1);
     add_reg(NVU_REG_ACQ_CFG, "ACQ_CFG", ACC_RW, 32'h4008, 32'hFF1F, 1);
     add_reg(NVU_REG_CIR_CFG, "CIR_CFG", ACC_RW, 32'h20, 32'hF1FF, 1);

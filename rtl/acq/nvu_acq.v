@@ -226,14 +226,8 @@ module nvu_acq (
           .tree_sum_s4(corr_q[lane*NVU_ACQ_SUM_W+:NVU_ACQ_SUM_W])
       );
 
-      assign acq_corr_i[lane*NVU_CORR_W+:NVU_CORR_W] = {
-        {(NVU_CORR_W - NVU_ACQ_SUM_W) {corr_i[lane*NVU_ACQ_SUM_W+NVU_ACQ_SUM_W-1]}},
-        corr_i[lane*NVU_ACQ_SUM_W+:NVU_ACQ_SUM_W]
-      };
-      assign acq_corr_q[lane*NVU_CORR_W+:NVU_CORR_W] = {
-        {(NVU_CORR_W - NVU_ACQ_SUM_W) {corr_q[lane*NVU_ACQ_SUM_W+NVU_ACQ_SUM_W-1]}},
-        corr_q[lane*NVU_ACQ_SUM_W+:NVU_ACQ_SUM_W]
-      };
+      assign acq_corr_i[lane*NVU_CORR_W+:NVU_CORR_W] = corr_i[lane*NVU_ACQ_SUM_W+:NVU_ACQ_SUM_W];
+      assign acq_corr_q[lane*NVU_CORR_W+:NVU_CORR_W] = corr_q[lane*NVU_ACQ_SUM_W+:NVU_ACQ_SUM_W];
     end
   endgenerate
 

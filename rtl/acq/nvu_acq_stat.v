@@ -419,6 +419,10 @@ module nvu_acq_stat (
   reg [NVU_TIME_W-1:0] time_next;
   reg [SUM_W-1:0] sum_next;
 
+  // Full-scale correlator outputs in every slot would pass 2^24, so the sum saturates
+  wire [SUM_W:0] sum_wide = {1'b0, run_sum} + {1'b0, part_sum_s4};
+  wire [SUM_W-1:0] sum_sat = sum_wide[SUM_W] ? {SUM_W{1'b1}} : sum_wide[SUM_W-1:0];
+
   always @(*) begin
     peak_next = run_peak;
     slot_next_run = run_slot;
@@ -430,7 +434,7 @@ module nvu_acq_stat (
       time_next = best_time_s4;
       sum_next = part_sum_s4;
     end else if (best_ok_s4) begin
-      sum_next = run_sum + part_sum_s4;
+      sum_next = sum_sat;
       if (best_val_s4 > run_peak) begin
         peak_next = best_val_s4;
         slot_next_run = best_slot_s4;

@@ -146,7 +146,7 @@ module nvu_host_cfg (
   // Reset values
   localparam [NVU_PSR_W-1:0] PSR_RESET = 13'd64;
   localparam [NVU_GAIN_W-1:0] AGC_INIT_RESET = 5'd16;
-  localparam [NVU_AGC_LEVEL_W-1:0] AGC_HIGH_RESET = 7'h60;
+  localparam [NVU_AGC_LEVEL_W-1:0] AGC_HIGH_RESET = 7'h57;
   localparam [NVU_AGC_LEVEL_W-1:0] AGC_LOW_RESET = 7'h18;
   localparam [NVU_DC_SHIFT_W-1:0] DC_SHIFT_RESET = 4'd8;
   localparam [NVU_M_W-1:0] ACQ_M_RESET = 5'd8;

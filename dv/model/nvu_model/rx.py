@@ -29,6 +29,7 @@ CLIP_MAX = 65535
 ACQ_CORR_LAT = 68
 ACQ_DIRTY = 69
 ACQ_DET_LAT = 75
+ACQ_Q_MAX = 15
 NOISE_MAX = (1 << 24) - 1
 RESCALE = {-4: 128, -3: 181, -2: 256, -1: 362, 0: 512, 1: 724, 2: 1024, 3: 1448}
 
@@ -171,7 +172,7 @@ def code_elements(words, length):
 
 def requantize(values):
     values = np.asarray(values, dtype=np.int64)
-    return np.clip((values + 8) >> 4, -7, 7)
+    return np.clip((values + 8) >> 4, -ACQ_Q_MAX, ACQ_Q_MAX)
 
 
 def correlate(samples, code, spread, exact=True):
@@ -267,7 +268,7 @@ class Acquisition:
             dirty = any(lo <= last_cycle and first_cycle <= hi for lo, hi in dirty_cycles)
             peak = stats[r].max()
             slot = int(np.argmax(stats[r]))
-            total = stats[r].sum()
+            total = min(int(stats[r].sum()), NOISE_MAX) if exact else stats[r].sum()
             record = {"round": r, "peak": peak, "slot": slot, "sum": total,
                       "dirty": dirty, "noise": noise, "detect": False}
             passed = False
