@@ -373,9 +373,11 @@ that ends is handled as follows.
    detection is possible in this round.
 3. Otherwise, if the clean-round requirement is set, E is updated as in step 4 without a detection
    test, and the requirement is cleared.
-4. Otherwise the round is tested with the E of the previous rounds::
+4. Otherwise the round is tested with the E of the previous rounds, taken no lower than the
+   floor F::
 
-      detect  =  Lc x 16 x peak(r)  >  cfg_acq_cfar x E          (unsigned, strictly greater)
+      F       =  (M x N) >> 2
+      detect  =  Lc x 16 x peak(r)  >  cfg_acq_cfar x max(E, F)  (unsigned, strictly greater)
 
    and then E is updated::
 
@@ -398,11 +400,20 @@ again. No other input is needed for it.
 
 A single passing round is not enough, because the correlator looks N samples ahead. A round that
 ends less than N samples before the preamble starts holds only the partial correlations of the
-first preamble symbol, and their sidelobes can pass in the wrong slot when E is close to zero, as
-it is for a noise-free or nearly noise-free channel ahead of the preamble. The round after it
-holds the whole first symbol and passes in the true slot. A round that is dirty, that serves to
-set or refresh E, or whose test fails breaks the sequence, so its successor can only be the first
-of a new pair.
+first preamble symbol, and their sidelobes can pass in the wrong slot. The round after it holds
+the whole first symbol and passes in the true slot. A round that is dirty, that serves to set or
+refresh E, or whose test fails breaks the sequence, so its successor can only be the first of a
+new pair.
+
+The pair works only while the round before the partial one fails. In a quiet channel nearly every
+requantized sample is zero and E falls towards zero, so without a floor a single stray step of q
+would make that round pass and pair it with the partial round in the wrong slot. F is the E of a
+round whose correlator outputs have a mean magnitude of 1/4. At a CFAR factor of 4 a round tested
+against F needs a peak above M L, which a few stray steps cannot reach, while a round of the
+weakest preamble that still requantizes to a step exceeds it severalfold. With noise of 2 ADC
+steps RMS or more E stays above F and the floor has no effect. The pair is not required to agree
+in slot, because the pair of the partial round and the first whole round, which detects in the
+true slot, would then be refused and the detection would come a round later.
 
 3.6 Gain steps
 --------------
@@ -439,7 +450,7 @@ On a detection ``acq_detect`` is set for one cycle, and ``acq_slot``, ``acq_peak
 ``acq_slot`` is slot(r). ``acq_peak_time`` is the system time of the first sample of that slot in
 the last symbol of the round, ``{tag, lane, 7'b0}``, where tag and lane are those of that sample.
 The true peak lies within the L samples of the slot, up to the pulse spread. ``acq_noise`` is the E
-used in the test.
+of the test before the floor is applied.
 
 ``acq_detect`` is set ``NVU_ACQ_DET_LAT`` = 75 cycles after the selected ``rfe_cyc`` carried the
 tag of the correlator cycle that holds the last slot of the round, which is 7 cycles after that

@@ -297,7 +297,9 @@ module nvu_acq (
   ) u_det (
       .clk          (clk),
       .rst_n        (rst_n),
+      .cfg_prf      (cfg_prf),
       .cfg_code_len (cfg_code_len),
+      .cfg_acq_m    (cfg_acq_m),
       .cfg_acq_cfar (cfg_acq_cfar),
       .seq_phase    (seq_phase),
       .seq_rx_start (seq_rx_start),

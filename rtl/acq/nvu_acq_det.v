@@ -4,7 +4,9 @@
 module nvu_acq_det (
     clk,
     rst_n,
+    cfg_prf,
     cfg_code_len,
+    cfg_acq_m,
     cfg_acq_cfar,
     seq_phase,
     seq_rx_start,
@@ -38,10 +40,13 @@ module nvu_acq_det (
   localparam integer E_W = NVU_ACQ_NOISE_W;
   localparam integer PROD_W = E_W + NVU_ACQ_SCALE_W;
   localparam integer LC_W = NVU_ACQ_STAT_W + NVU_ACQ_SLOT_W;
+  localparam integer FLOOR_W = NVU_M_W + NVU_ACQ_SLOT_W;
 
   input wire clk;
   input wire rst_n;
+  input wire cfg_prf;
   input wire cfg_code_len;
+  input wire [NVU_M_W-1:0] cfg_acq_m;
   input wire [NVU_ACQ_CFAR_W-1:0] cfg_acq_cfar;
   input wire [NVU_PHASE_W-1:0] seq_phase;
   input wire seq_rx_start;
@@ -90,6 +95,24 @@ module nvu_acq_det (
   wire [LC_W-1:0] peak_x31 = (peak_wide << 5) - peak_wide;
   wire [LC_W-1:0] peak_lc = cfg_code_len ? peak_long : peak_x31;
 
+  // Noise floor F = (M N) >> 2
+  wire [FLOOR_W-1:0] m_wide = {{NVU_ACQ_SLOT_W{1'b0}}, cfg_acq_m};
+  wire [FLOOR_W-1:0] m_long = (m_wide << LONG_SHIFT) - m_wide;
+  wire [FLOOR_W-1:0] m_x31 = (m_wide << 5) - m_wide;
+  wire [FLOOR_W-1:0] m_lc = cfg_code_len ? m_long : m_x31;
+  reg [FLOOR_W-1:0] noise_floor;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      noise_floor <= {FLOOR_W{1'b0}};
+    end else begin
+      noise_floor <= cfg_prf ? {1'b0, m_lc[FLOOR_W-1:1]} : m_lc;
+    end
+  end
+
+  wire [E_W-1:0] noise_floor_wide = {{(E_W - FLOOR_W) {1'b0}}, noise_floor};
+  wire [E_W-1:0] noise_test = (noise < noise_floor_wide) ? noise_floor_wide : noise;
+
   reg [NVU_ACQ_LHS_W-1:0] lhs_s6;
   reg [NVU_ACQ_RHS_W-1:0] rhs_s6;
   // The bits below the shift are dropped by the floor
@@ -106,7 +129,7 @@ module nvu_acq_det (
 
   always @(posedge clk) begin
     lhs_s6    <= {peak_lc, 4'b0000};
-    rhs_s6    <= cfg_acq_cfar * noise;
+    rhs_s6    <= cfg_acq_cfar * noise_test;
     scaled_s6 <= noise * step_scale;
     sum_s6    <= res_sum;
     slot_s6   <= res_slot;
@@ -145,8 +168,9 @@ module nvu_acq_det (
 
   // A detection needs two passing rounds in a row and takes its timing from
   // the second, because a round that ends just ahead of the preamble sees only
-  // the correlator's look-ahead into it, whose sidelobes can pass against a
-  // noise-free estimate in the wrong slot.
+  // the correlator's look-ahead into it, whose sidelobes can pass in the wrong
+  // slot. The noise floor keeps the round before it from passing on a few stray
+  // requantizer steps when the channel is quiet.
   wire hit = pass && pending;
 
   always @(posedge clk or negedge rst_n) begin

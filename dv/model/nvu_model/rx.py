@@ -221,6 +221,7 @@ class Acquisition:
         self.symbol = self.length * spread
         self.combine = combine
         self.cfar = cfar
+        self.floor = combine * self.symbol >> 2
 
     def run(self, samples_i, samples_q, steps=(), exact=True):
         if exact:
@@ -282,9 +283,9 @@ class Acquisition:
                 need_clean = False
             else:
                 if exact:
-                    passed = self.length * 16 * int(peak) > self.cfar * noise
+                    passed = self.length * 16 * int(peak) > self.cfar * max(noise, self.floor)
                 else:
-                    passed = self.length * 16 * peak > self.cfar * noise
+                    passed = self.length * 16 * peak > self.cfar * max(noise, self.floor)
                 passed = passed and detection is None
                 hit = passed and pending
                 if hit:

@@ -14,6 +14,9 @@ from nvu_model import rx  # noqa: E402
 
 AGC_HIGH_MAX = 87
 Q_MAX = 15
+CFAR = 0x40
+COMBINE = 4
+AMPLITUDE = 80
 
 failures = []
 
@@ -21,6 +24,11 @@ failures = []
 def expect(what, condition, detail):
     if not condition:
         failures.append(f"{what}: {detail}")
+
+
+def legendre(length):
+    squares = {(i * i) % length for i in range(1, length)}
+    return [0] + [1 if i in squares else -1 for i in range(1, length)]
 
 
 def derotated(adc_i, adc_q, address):
@@ -72,6 +80,69 @@ code = [1] * 127
 full = rx.correlate(np.full(4 * 127 + 512, 15), code, 4)
 expect("correlator full scale", full.max() == 1905 and full.max() < 2048, f"{full.max()}")
 
+
+# ----------------------------------------------------------------------------
+# Quiet channel: one stray step, then the preamble just after a round ends
+# ----------------------------------------------------------------------------
+
+def quiet_frame(code, spread, start, stray, count):
+    symbol = len(code) * spread
+    samples_i = np.zeros(count, dtype=np.int64)
+    samples_q = np.zeros(count, dtype=np.int64)
+    position = start
+    while position + symbol <= count:
+        for i, element in enumerate(code):
+            samples_i[position + i * spread] += round(0.8 * AMPLITUDE) * element
+            samples_q[position + i * spread] += round(0.6 * AMPLITUDE) * element
+        position += symbol
+    # An ADC value of 10 is the half-step value 20, which requantizes to 1
+    samples_i[stray] += 20
+    return samples_i, samples_q
+
+
+for spread, length in ((4, 127), (2, 127), (4, 31), (2, 31)):
+    code = legendre(length)
+    symbol = length * spread
+    round_len = COMBINE * symbol
+    start = 3 * round_len + 1
+    stray = round_len + symbol + 10
+    samples_i, samples_q = quiet_frame(code, spread, start, stray, start + 16 * symbol)
+    mode = f"N = {symbol}"
+
+    acquisition = rx.Acquisition(code, spread, COMBINE, CFAR)
+    found, history, _ = acquisition.run(samples_i, samples_q)
+    expect(f"{mode}: quiet channel detects", found is not None, "no detection")
+    if found is not None:
+        expect(f"{mode}: detection slot", found["slot"] == 0, f"slot {found['slot']}")
+        expect(f"{mode}: detection round", found["round"] == 3, f"round {found['round']}")
+    expect(f"{mode}: E of the quiet rounds", history[1]["noise"] == 0,
+           f"E = {history[1]['noise']}")
+
+    # Without the floor the stray round and the partial round form the pair
+    acquisition.floor = 0
+    unfloored, _, _ = acquisition.run(samples_i, samples_q)
+    expect(f"{mode}: case reaches the wrong pair without the floor",
+           unfloored is not None and unfloored["slot"] != 0 and unfloored["round"] == 2,
+           f"{unfloored and (unfloored['round'], unfloored['slot'])}")
+
+# ----------------------------------------------------------------------------
+# Noisy channel: E stays above the floor, so the floor changes no round
+# ----------------------------------------------------------------------------
+
+rng = np.random.default_rng(11)
+for spread, length in ((4, 127), (2, 31)):
+    code = legendre(length)
+    symbol = length * spread
+    count = 12 * COMBINE * symbol
+    samples_i = np.round(rng.normal(0, 16, count)).astype(np.int64)
+    samples_q = np.round(rng.normal(0, 16, count)).astype(np.int64)
+    acquisition = rx.Acquisition(code, spread, COMBINE, 0x18)
+    _, floored, _ = acquisition.run(samples_i, samples_q)
+    acquisition.floor = 0
+    _, plain, _ = acquisition.run(samples_i, samples_q)
+    low = min(record["noise"] for record in floored if record["noise"] is not None)
+    expect(f"N = {symbol}: noise above the floor", low > COMBINE * symbol >> 2, f"E {low}")
+    expect(f"N = {symbol}: floor changes no round", floored == plain, "rounds differ")
 
 if failures:
     for failure in failures:
