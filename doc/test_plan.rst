@@ -1201,6 +1201,8 @@ data_dr4_r272_p40              The same at 27.2 Mb/s and 17.0 dB SNR (sigma 4)
 data_dr7_no_sts                A frame without STS with payload in each of the eight preamble modes,
                                and a frame with a wrong last SFD symbol that is cancelled with no
                                PHR decoded and the RX buffer unchanged (DR-7)
+data_acc_phr_fail_n508         A frame of 220 symbols received, then one of 64 lost by PHR_ERR:
+                               ACC_COUNT of the failed set at most 65
 =============================  ===================================================================
 
 8.5 Limits

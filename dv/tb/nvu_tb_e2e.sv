@@ -1127,6 +1127,7 @@ module nvu_tb_e2e;
     `include "nvu_tb_e2e_sfd.sv"
     `include "nvu_tb_e2e_stages.sv"
     `include "nvu_tb_e2e_guard.sv"
+    `include "nvu_tb_e2e_levels.sv"
   endclass
 
   e2e_tests tests = new;
@@ -1184,7 +1185,8 @@ module nvu_tb_e2e;
     rst_n[TAG] <= 1'b1;
     repeat (4) @(posedge clk);
 
-    tests.run_test(test_name);
+    if (test_name.substr(0, 6) == "levels_") tests.run_levels_test(test_name);
+    else tests.run_test(test_name);
 
     for (int d = 0; d < 2; d++) begin
       int errors;
