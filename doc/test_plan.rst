@@ -505,6 +505,9 @@ e2e_sfd_halfturn_*       CFO_CFG.HOLD with NCO_INIT set to turn the carrier by 0
                          between the middle of the template and the SFD, so the SFD arrives
                          inverted against the template, at N = 62 and 124. Each frame fails or is
                          received with RX_TS within one sample (RR-3)
+e2e_quiet_*              M = 4 and CFAR 4.0 at N = 508: no noise, one ADC sample of +10 in round 1
+                         and the preamble from one sample after round 2, and 24 random frames at
+                         1 LSB noise (also N = 254), each received with no abandon
 =======================  ==============================================================================
 
 7.4 Top-level checker

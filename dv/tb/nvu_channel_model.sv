@@ -41,6 +41,8 @@ module nvu_channel_model #(
   longint      sigma_start   = -1;
   real         sigma_level   = 0.0;
   longint      seed          = 1;
+  longint      spike_sample  = -1;
+  real         spike_level   = 0.0;
 
   // Synthetic preamble source
   bit          synth_on      = 1'b0;
@@ -123,6 +125,12 @@ module nvu_channel_model #(
   function automatic void set_noise_step(longint start_sample, real level);
     sigma_start = start_sample;
     sigma_level = level;
+  endfunction
+
+  // One output sample of antenna 0 gets level added to I
+  function automatic void set_spike(longint sample, real level);
+    spike_sample = sample;
+    spike_level  = level;
   endfunction
 
   // Code words use the CODE and SFD_TABLE register packing.
@@ -268,7 +276,8 @@ module nvu_channel_model #(
           pair  = (cycle + 1) * 16 + a * 8 + k;
           radius = $sqrt(-2.0 * $ln(uniform(splitmix(2 * pair))));
           ana_i[a][k] <= clean_i * $cos(angle) - clean_q * $sin(angle)
-              + level * radius * $cos(2.0 * PI * uniform(splitmix(2 * pair + 1)));
+              + level * radius * $cos(2.0 * PI * uniform(splitmix(2 * pair + 1)))
+              + ((a == 0 && n == spike_sample) ? spike_level : 0.0);
           ana_q[a][k] <= clean_i * $sin(angle) + clean_q * $cos(angle)
               + level * radius * $sin(2.0 * PI * uniform(splitmix(2 * pair + 1)));
         end

@@ -68,11 +68,174 @@ task automatic test_acc_phr_fail();
 endtask
 
 // ============================================================================
+// Acquisition rounds on a quiet channel
+// ============================================================================
+// Hunt sample m counts from lane 0 of the first hunting cycle H, as the
+// acquisition rounds do, so round r holds samples r M N to (r + 1) M N - 1.
+
+// Channel sample of antenna 0 that reaches the tag's ADC as hunt sample m
+function automatic longint hunt_sample(longint hunt, longint m);
+  return 8 * (hunt - rx_offset[TAG]) + m;
+endfunction
+
+function automatic int round_samples();
+  return acq_m * symbol();
+endfunction
+
+// Immediate RX at the tag, returning H
+task automatic start_hunt(output longint hunt);
+  rx_en_rise[TAG] = -1;
+  start_rx(TAG);
+  while (rx_en_rise[TAG] < 0) @(posedge clk);
+  hunt = rx_en_rise[TAG];
+endtask
+
+// Delayed TX from the anchor whose first preamble sample arrives over path 0
+// at hunt sample m plus the fraction of the path delay
+task automatic send_at_hunt_sample(longint hunt, longint m, output longint rmarker);
+  longint target;
+  longint trial;
+  longint first;
+  real    shift;
+  target = wrap(1024 * hunt + time_shift[TAG] + 128 * m);
+  trial  = wrap((now_units(ANCHOR) + 1024 * 64 + 128 * shr_samples()) & ~longint'(127));
+  shift  = -time_diff(arrival(ANCHOR, wrap(trial - 128 * shr_samples()), 0), target);
+  rmarker = wrap(trial + 128 * longint'($floor(shift / 128.0 + 0.5)));
+  first = wrap(rmarker - 128 * shr_samples());
+  check_true("bench schedule: first preamble sample 32 cycles after now or later",
+             signed_diff(first, now_units(ANCHOR)) > 1024 * 32,
+             $sformatf("%0d units ahead", signed_diff(first, now_units(ANCHOR))));
+  set_frame_reference(ANCHOR, rmarker);
+  wr(ANCHOR, NVU_REG_DX_TIME_LO, rmarker[31:0]);
+  wr(ANCHOR, NVU_REG_DX_TIME_HI, {24'd0, rmarker[39:32]});
+  wr(ANCHOR, NVU_REG_CTRL, 32'((1 << NVU_CTRL_COMMIT) | (1 << NVU_CTRL_TX_START)
+                              | (1 << NVU_CTRL_DELAYED)));
+endtask
+
+// No abandon by the detection check. The round that detected is
+// reported from the traced acq_detect, whose latency from the port cycle of
+// the round's last sample is NVU_RFE_LAT + NVU_ACQ_DET_LAT = 80 cycles.
+task automatic check_no_restart(rx_result_t r, longint hunt, longint start, string label);
+  logic [31:0] det_stat;
+  longint      round;
+  rd(TAG, NVU_REG_DET_STAT, det_stat);
+  check_eq({label, ": DET_STAT, no abandon"}, 0, longint'(det_stat[15:8]));
+  round = ((seq_detect_at[TAG] - hunt - 80) * 8 + 8) / round_samples() - 1;
+  trace($sformatf("#quiet %s done %0d events %0h det_stat %08h detect %0d round %0d start %0d",
+                  label, r.done, r.events, det_stat, seq_detect_at[TAG], round, start));
+  $display("%s: received %0d, DET_STAT 0x%04h, last detection in round %0d, preamble from hunt sample %0d (round %0d)",
+           label, r.done, det_stat[15:0], round, start, start / round_samples());
+endtask
+
+// No noise, one ADC sample of +10 in round 1, and the preamble starting
+// +after=N samples after round 2 ends. Round 1 passes on the single sample
+// and round 2 on the partial correlations of the first preamble symbol.
+task automatic test_quiet_spike();
+  rx_result_t r;
+  longint     rmarker;
+  longint     hunt;
+  int         spike;
+  int         after;
+  int         sfdto;
+  int         pto;
+
+  if (!$value$plusargs("after=%d", after)) after = 1;
+  if (!$value$plusargs("spike=%d", spike)) spike = round_samples() + round_samples() / 2;
+  noise_sigma = 0.0;
+  sfdto = frame_cycles() + 2000;
+  pto   = 3 * round_samples() / 8 + frame_cycles() + 3000;
+  pick_shift();
+  draw_antenna_delays();
+  for (int d = 0; d < 2; d++) begin
+    hw_tx[d]  = 128 * (hw_tx[d] / 128);
+    hw_rx[d]  = 128 * (hw_rx[d] / 128);
+    ant_tx[d] = hw_tx[d];
+    ant_rx[d] = hw_rx[d];
+  end
+  draw_channel(1, 0.0);
+  offset_ppm    = 0.0;
+  path_delay[0] = $floor(path_delay[0]);
+  apply_channel(ANCHOR);
+  apply_channel(TAG);
+  configure(ANCHOR);
+  configure(TAG, 0, pto, sfdto, 0);
+  wr(TAG, NVU_REG_SFD_CFG, 32'h6000_0040);
+  trace_channel("quiet");
+
+  start_hunt(hunt);
+  air[0].chan.set_spike(hunt_sample(hunt, longint'(spike)), 10.0);
+  send_at_hunt_sample(hunt, 3 * longint'(round_samples()) + after, rmarker);
+  trace($sformatf("#send quiet %0d hunt %0d spike %0d after %0d", rmarker, hunt, spike, after));
+  fork
+    check_tx(ANCHOR, rmarker);
+    collect_rx(TAG, pto + 2000, r);
+  join
+  air[0].chan.set_spike(-1, 0.0);
+  check_rx(TAG, ANCHOR, rmarker, r, "quiet");
+  check_no_restart(r, hunt, 3 * longint'(round_samples()) + after, "quiet");
+endtask
+
+// Random frames with noise of +sigma=N LSB and PSR 32 to 40. The preamble
+// starts less than one symbol after the end of hunt round 2 or 3, so that
+// round holds only partial correlations and follows a tested noise round.
+task automatic test_quiet_random();
+  rx_result_t r;
+  longint     rmarker;
+  longint     hunt;
+  longint     start;
+  int         frames;
+  int         sfdto;
+  int         received;
+
+  if (!$value$plusargs("frames=%d", frames)) frames = 10;
+  if (!$value$plusargs("sigma=%f", noise_sigma)) noise_sigma = 1.0;
+  received = 0;
+  for (int k = 0; k < frames; k++) begin
+    string label;
+    label = $sformatf("quiet%0d", k);
+    psr   = $urandom_range(40, 32);
+    mode_name = describe_mode();
+    sfdto = frame_cycles() + 2000;
+    pick_shift();
+    draw_antenna_delays();
+    draw_channel(1, 0.0);
+    offset_ppm = real'($urandom_range(20000)) / 1000.0 - 10.0;
+    apply_channel(ANCHOR);
+    apply_channel(TAG);
+    configure(ANCHOR);
+    configure(TAG, 0, 0, sfdto, 0);
+    wr(TAG, NVU_REG_SFD_CFG, 32'h6000_0040);
+    trace_channel(label);
+
+    start_hunt(hunt);
+    start = longint'($urandom_range(4, 3)) * round_samples() + $urandom_range(symbol() - 1, 1);
+    send_at_hunt_sample(hunt, start, rmarker);
+    trace($sformatf("#send %s %0d hunt %0d start %0d", label, rmarker, hunt, start));
+    fork
+      check_tx(ANCHOR, rmarker);
+      collect_rx(TAG, frame_cycles() + sfdto + 4000, r);
+    join
+    check_rx(TAG, ANCHOR, rmarker, r, label);
+    check_no_restart(r, hunt, start, label);
+    if (r.done) received++;
+    if (!r.done) begin
+      wr(TAG, NVU_REG_CTRL, 32'(1 << NVU_CTRL_ABORT));
+      repeat (20) @(posedge clk);
+    end
+    clear_events(TAG);
+    clear_events(ANCHOR);
+  end
+  $display("quiet: %0d of %0d frames received", received, frames);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_levels_test(string name);
   case (name)
     "levels_acc_phr": test_acc_phr_fail();
+    "levels_quiet":   test_quiet_spike();
+    "levels_quiet_random": test_quiet_random();
     default:          fail("test name", "a known test", name);
   endcase
 endtask
