@@ -1206,6 +1206,8 @@ data_dr7_no_sts                A frame without STS with payload in each of the e
                                PHR decoded and the RX buffer unchanged (DR-7)
 data_acc_phr_fail_n508         A frame of 220 symbols received, then one of 64 lost by PHR_ERR:
                                ACC_COUNT of the failed set at most 65
+data_level_n62_p69             40 frames of 39 octets at N = 62 and both rates, AGC off, preamble
+                               peak 92 to 96 ADC steps, noise a thirtieth of it: every payload
 =============================  ===================================================================
 
 8.5 Limits

@@ -229,6 +229,140 @@ task automatic test_quiet_random();
 endtask
 
 // ============================================================================
+// Signal level inside the AGC window
+// ============================================================================
+// Largest noise-free preamble sample for a path of unit amplitude, with the
+// pulses of one symbol and its neighbours offset by the fraction of the delay
+function automatic real preamble_peak(real fraction);
+  real best;
+  best = 0.0;
+  for (int n = 0; n < symbol(); n++) begin
+    real value;
+    value = 0.0;
+    for (int period = -1; period <= 1; period++)
+      for (int i = 0; i < lc(); i++) begin
+        int element;
+        element = (code_words[2*i+:2] == 2'b01) ? 1 : (code_words[2*i+:2] == 2'b11) ? -1 : 0;
+        if (element != 0)
+          value += real'(element) * air[0].chan.pulse_shape(real'(n) - fraction - real'(spread() * i)
+                                                            - real'(period * symbol()));
+      end
+    if (value < 0.0) value = -value;
+    if (value > best) best = value;
+  end
+  return best;
+endfunction
+
+// Peak level and clipped samples at the tag's ADC port over both chains,
+// until cycle last
+task automatic watch_levels(longint last, output int peak, output int clipped);
+  peak    = 0;
+  clipped = 0;
+  while (sys_cycle[TAG] < last) begin
+    @(negedge clk);
+    if (afe_rx_en[TAG] === 1'b1)
+      for (int lane = 0; lane < NVU_CHAINS * NVU_LANES; lane++) begin
+        int code_i;
+        int code_q;
+        code_i = int'($signed(adc_i[TAG][8*lane+:8]));
+        code_q = int'($signed(adc_q[TAG][8*lane+:8]));
+        if (code_i == 127 || code_i == -128 || code_q == 127 || code_q == -128) clipped++;
+        if (lane < NVU_LANES) begin
+          if (code_i < 0) code_i = -code_i;
+          if (code_q < 0) code_q = -code_q;
+          if (code_i > peak) peak = code_i;
+          if (code_q > peak) peak = code_q;
+        end
+      end
+  end
+endtask
+
+// AGC off at the reset gain, so that the level stays where the reset AGC,
+// which holds the window peak between LOW = 24 and HIGH = 96, would leave it.
+// The path amplitude makes the noise-free preamble peak of chain 0 a level
+// drawn from +lowlevel=N to +highlevel=N steps, with noise of a thirtieth of
+// it, and no sample of the preamble and SFD may clip. Frames alternate
+// between the two rates.
+task automatic test_level_payload();
+  data_result_t r;
+  longint       rmarker;
+  longint       shr_end;
+  logic [31:0]  clips;
+  int           frames;
+  int           octets;
+  int           low_level;
+  int           high_level;
+  int           received;
+  int           peak;
+  int           clipped;
+  real          level;
+  real          fraction;
+
+  if (!$value$plusargs("frames=%d", frames)) frames = 20;
+  if (!$value$plusargs("octets=%d", octets)) octets = 39;
+  if (!$value$plusargs("lowlevel=%d", low_level)) low_level = 92;
+  if (!$value$plusargs("highlevel=%d", high_level)) high_level = 96;
+  received = 0;
+  draw_payload(octets);
+  data_setup("level");
+  for (int k = 0; k < frames; k++) begin
+    string label;
+    label     = $sformatf("level%0d", k);
+    rate_high = k % 2;
+    draw_payload(octets);
+    mode_name = data_mode();
+
+    // channel of this frame
+    level = real'(low_level) + real'($urandom_range(1000)) / 1000.0
+            * real'(high_level - low_level);
+    noise_sigma = level / 30.0;
+    draw_channel(1, 0.0);
+    offset_ppm = real'($urandom_range(60000)) / 1000.0 - 30.0;
+    fraction   = path_delay[0] + link_hw(ANCHOR) / 128.0;
+    fraction   = fraction - $floor(fraction);
+    amplitude  = level / preamble_peak(fraction);
+    path_gain[0] = amplitude;
+    apply_channel(ANCHOR);
+    apply_channel(TAG);
+    pick_shift();
+    configure_data(ANCHOR);
+    configure_data(TAG);
+    wr(TAG, NVU_REG_SFD_CFG, 32'h6000_0040);
+    load_payload(ANCHOR);
+    trace_channel(label);
+    trace($sformatf("#level %s level %.3f amplitude %.3f sigma %.3f ppm %.3f rate %0d", label,
+                    level, amplitude, noise_sigma, offset_ppm, rate_high));
+
+    // frame, with the ADC port watched up to the RMARKER
+    start_rx(TAG);
+    send_frame(ANCHOR, data_lead(), rmarker);
+    trace($sformatf("#send %s %0d", label, rmarker));
+    shr_end = longint'($floor(arrival(ANCHOR, rmarker, 0) / 1024.0));
+    fork
+      check_data_tx(ANCHOR, rmarker, label);
+      collect_data(TAG, data_limit(), r);
+      watch_levels(shr_end, peak, clipped);
+    join
+    trace_rx(TAG, r, label);
+    check_rx_ts(r, rmarker, label);
+    check_data_rx(r, label);
+    check_eq({label, ": bench level, no ADC sample of the preamble and SFD clipped"}, 0, clipped);
+    rd(TAG, NVU_REG_CLIP_CNT, clips);
+    if (r.done && !r.events[NVU_EVT_PAY_ERR] && !r.events[NVU_EVT_PHR_ERR]) received++;
+    $display("%s: level %.1f (preamble peak %0d), amplitude %.1f, %.2f ppm, %s, events 0x%0h, RX_INFO 0x%08h, CLIP_CNT 0x%08h",
+             label, level, peak, amplitude, offset_ppm, rate_high ? "27.2 Mb/s" : "6.8 Mb/s",
+             r.events, r.rx_info, clips);
+    if (!r.done && (r.events & EVT_DATA_END) == 0) begin
+      wr(TAG, NVU_REG_CTRL, 32'(1 << NVU_CTRL_ABORT));
+      repeat (20) @(posedge clk);
+    end
+    clear_events(TAG);
+    clear_events(ANCHOR);
+  end
+  $display("level: %0d of %0d frames received with their payload", received, frames);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_levels_test(string name);
@@ -236,6 +370,7 @@ task automatic run_levels_test(string name);
     "levels_acc_phr": test_acc_phr_fail();
     "levels_quiet":   test_quiet_spike();
     "levels_quiet_random": test_quiet_random();
+    "levels_level":   test_level_payload();
     default:          fail("test name", "a known test", name);
   endcase
 endtask
