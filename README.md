@@ -307,7 +307,7 @@ was received.
 | Issue | Reason |
 |---|---|
 | Frames lost with 31-chip codes | on `fd416c5` `e2e_figures_n124` lost target17 (-5.7 ppm) by SFD_FAIL and `e2e_payload_n124` lost target4, target8 and target9 by PHR_ERR, each with a failed set and the receiver idle, so those runs stopped before their figures, and `check_lost` found every stage equal to the bit-exact model (`e2e_lost_n124_target17`, `e2e_lost_payload_n124`, commit `92781a9`). Both were limits of the receiver then specified. The payload losses came from fixed rake fingers, which the weight renewal now replaces: with the renewal wired by hand, all 20 frames of `e2e_payload_n124` were received with the payload sent, but the run has not been repeated on the current RTL. target17 was received in the traced run by hand on the merged RTL, with `check_sfd` and `check_lost` passing. Its path lay across window taps 19 and 20, half outside the DIFF taps 12 to 19, so the coarse word came out 25.6 ppm off. A model count over 3,000 frames (`dv/model/tests/cfo_diff_taps.py`) cuts the coarse words more than 20 ppm off from 7 to 1 at N = 124 and from 4 to 1 at N = 62 with the DIFF taps at 14 to 21. That mask is recommended and not built |
-| Frames and payloads at N = 254 at the target PNR | in `e2e_figures_n254` on `fd416c5` target18 (-27.4 ppm) was lost by SFDTO, because two acquisition rounds of noise passed the bench's CFAR factor of 1.625 and the receiver tracked noise. The detection check now abandons such a detection, and the noise-round study (`dv/model/tests/acq_noise_rounds.py 10000 500`) recommends ACQ_CFG factors of 1.625 at 62.4 MHz (no passing pair of noise rounds in 10,000, 500 of 500 genuine frames detected on the path) and 1.875 at 124.8 MHz (none in 10,000, single-round rate 6e-4 at N = 62 and 1.4e-3 at N = 254), against 1.3e-3 and 1.24e-2 per round at 1.625. The figure runs still use 1.625 and have not been repeated. In `e2e_payload_n254` on `1d55f23` 7 of 20 frames ended with PHR_ERR and 10 of the 13 received reported a payload error, every stage equal to the bit-exact model, at about 3.6 dB per information bit where a float receiver with the true channel fails 12.5 % of PHRs. With the weight renewal wired by hand, 10 of 20 were lost, on frames that differ after target8. The model's implementation loss of the renewed receiver at 10 % PHR failures is 0.72 dB against a float rake with the true channel at N = 124 and 2.66 dB at N = 254, against the 1 dB asked (`dv/model/tests/dem_impl_loss.py 400 124 --snr -8 -1 1 --soft`, `... 400 254 --snr -9 1 1`, 400 frames per point, +-40 ppm). At N = 254 the scan set combines the first PHR symbols before the first renewal is in force, and for a path on a sample three of the four fingers hold sidelobe taps. In the model, renewing from the PHR start and placing the fingers on the strongest tap and its neighbours bring the loss to 1.07 dB. The 1,023-octet payload tests at +-40 ppm within 1 dB of the float threshold are not written |
+| Frames and payloads at N = 254 at the target PNR | in `e2e_figures_n254` on `fd416c5` target18 (-27.4 ppm) was lost by SFDTO, because two acquisition rounds of noise passed the bench's CFAR factor of 1.625 and the receiver tracked noise. The detection check now abandons such a detection, and the noise-round study (`dv/model/tests/acq_noise_rounds.py 10000 500`) recommends ACQ_CFG factors of 1.625 at 62.4 MHz (no passing pair of noise rounds in 10,000, 500 of 500 genuine frames detected on the path) and 1.875 at 124.8 MHz (none in 10,000, single-round rate 6e-4 at N = 62 and 1.8e-3 at N = 254), against 1.3e-3 and 1.41e-2 per round at 1.625. The figure runs still use 1.625 and have not been repeated. In `e2e_payload_n254` on `1d55f23` 7 of 20 frames ended with PHR_ERR and 10 of the 13 received reported a payload error, every stage equal to the bit-exact model, at about 3.6 dB per information bit where a float receiver with the true channel fails 12.5 % of PHRs. With the weight renewal wired by hand, 10 of 20 were lost, on frames that differ after target8. The model's implementation loss of the renewed receiver at 10 % PHR failures is 0.72 dB against a float rake with the true channel at N = 124 and 2.66 dB at N = 254, against the 1 dB asked (`dv/model/tests/dem_impl_loss.py 400 124 --snr -8 -1 1 --soft`, `... 400 254 --snr -9 1 1`, 400 frames per point, +-40 ppm). At N = 254 the scan set combines the first PHR symbols before the first renewal is in force, and for a path on a sample three of the four fingers hold sidelobe taps. In the model, renewing from the PHR start and placing the fingers on the strongest tap and its neighbours bring the loss to 1.07 dB. The 1,023-octet payload tests at +-40 ppm within 1 dB of the float threshold are not written |
 | Clock offset in the target run | `e2e_target_summary` on `1356eeb` gives a clock-offset RMS error of 0.120 ppm against 0.1 ppm, where `fd416c5` gave 0.080 ppm. The frames of the two runs differ, because the bench's random draws follow the timing of earlier frames. The eight worst errors are 0.43 to 0.89 ppm, five of them at fractional delays of 0.74 to 0.96, the slot-edge case of `cfo_sts_slot_edge`, and without the three worst frames the RMS is 0.097 ppm. Whether the current RTL moved the fit (the offset tracker's restart, the detection check ahead of the preamble end) or the draws did is not traced. The shards pass, because they check each frame's own bound |
 | Offset pull-in at N = 62 | the float model misses the specification's limit of F within 1 ppm at the end of the preamble in every frame at N = 62 (`cfo_pull_in_model`, 89 of 400 frames without STS, worst 2.52 ppm, CFO_PPM 0.83 ppm RMS against 0.25), because after the detection, 12 DIFF projections and the settling time the template sees only about 28 preamble symbols. Even the true word as coarse word gives a worst F of 1.02 ppm there. `e2e_pullin_n62_neg40` ends 1.49 ppm off at -40 ppm. The receive-chain model gives the coarse word 8.5 ppm RMS error at N = 62 with the DIFF tap mask, and 5 of 200 frames beyond the pull-in range of about 20 ppm, which are expected to be lost (NVU-1 Offset Tracker Specification, section 7.1). Eight runs by hand at N = 62 before the mask gave coarse words near -15 ppm whatever the offset, with a negative DIFF sum in Q in every detection, and the cause of that bias has not been found |
 | Offset error of slot-edge frames in the model | `cfo_sts_slot_edge` replays the worst frame of the target run on `7065cfc` (CFO_PPM 1.24 ppm off) and runs model frames with its path 3.96 samples into the coarse slot of the STS partial sums, which carry almost no signal there yet steer the loop and enter the fit at full weight. It still fails as listed. The target run on `fd416c5` meets 0.1 ppm (0.080 ppm) with no frame past 1 ppm, and the model case has not been rerun against the fit load. Proposed fixes, not made: pool the two fit sources by the inverse of their residual variance (NVU-1 Offset Tracker Specification, section 6.4), or partial-sum taps that follow the path, which change `nvu_sts` |
