@@ -505,9 +505,7 @@ e2e_sfd_halfturn_*       CFO_CFG.HOLD with NCO_INIT set to turn the carrier by 0
                          between the middle of the template and the SFD, so the SFD arrives
                          inverted against the template, at N = 62 and 124. Each frame fails or is
                          received with RX_TS within one sample (RR-3)
-e2e_quiet_*              M = 4 and CFAR 4.0 at N = 508: no noise, one ADC sample of +10 in round 1
-                         and the preamble from one sample after round 2, and 24 random frames at
-                         1 LSB noise (also N = 254), each received with no abandon
+e2e_quiet_*              Quiet channel: no detection pair of a noise round and a partial round
 =======================  ==============================================================================
 
 7.4 Top-level checker
@@ -1204,10 +1202,8 @@ data_dr4_r272_p40              The same at 27.2 Mb/s and 17.0 dB SNR (sigma 4)
 data_dr7_no_sts                A frame without STS with payload in each of the eight preamble modes,
                                and a frame with a wrong last SFD symbol that is cancelled with no
                                PHR decoded and the RX buffer unchanged (DR-7)
-data_acc_phr_fail_n508         A frame of 220 symbols received, then one of 64 lost by PHR_ERR:
-                               ACC_COUNT of the failed set at most 65
-data_level_n62_p69             40 frames of 39 octets at N = 62 and both rates, AGC off, preamble
-                               peak 92 to 96 ADC steps, noise a thirtieth of it: every payload
+data_acc_phr_fail_n508         ACC_COUNT of a set lost by PHR_ERR after a longer frame is its own
+data_level_n62_p69             N = 62 payloads with the preamble at 92 to 96 ADC steps, AGC off
 =============================  ===================================================================
 
 8.5 Limits
