@@ -226,14 +226,8 @@ module nvu_acq (
           .tree_sum_s4(corr_q[lane*NVU_ACQ_SUM_W+:NVU_ACQ_SUM_W])
       );
 
-      assign acq_corr_i[lane*NVU_CORR_W+:NVU_CORR_W] = {
-        {(NVU_CORR_W - NVU_ACQ_SUM_W) {corr_i[lane*NVU_ACQ_SUM_W+NVU_ACQ_SUM_W-1]}},
-        corr_i[lane*NVU_ACQ_SUM_W+:NVU_ACQ_SUM_W]
-      };
-      assign acq_corr_q[lane*NVU_CORR_W+:NVU_CORR_W] = {
-        {(NVU_CORR_W - NVU_ACQ_SUM_W) {corr_q[lane*NVU_ACQ_SUM_W+NVU_ACQ_SUM_W-1]}},
-        corr_q[lane*NVU_ACQ_SUM_W+:NVU_ACQ_SUM_W]
-      };
+      assign acq_corr_i[lane*NVU_CORR_W+:NVU_CORR_W] = corr_i[lane*NVU_ACQ_SUM_W+:NVU_ACQ_SUM_W];
+      assign acq_corr_q[lane*NVU_CORR_W+:NVU_CORR_W] = corr_q[lane*NVU_ACQ_SUM_W+:NVU_ACQ_SUM_W];
     end
   endgenerate
 
@@ -303,7 +297,9 @@ module nvu_acq (
   ) u_det (
       .clk          (clk),
       .rst_n        (rst_n),
+      .cfg_prf      (cfg_prf),
       .cfg_code_len (cfg_code_len),
+      .cfg_acq_m    (cfg_acq_m),
       .cfg_acq_cfar (cfg_acq_cfar),
       .seq_phase    (seq_phase),
       .seq_rx_start (seq_rx_start),
