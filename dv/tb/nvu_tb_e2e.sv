@@ -146,7 +146,7 @@ module nvu_tb_e2e;
 
   function automatic void fail(string what, string expected, string seen);
     error_count++;
-    if (error_count <= 40)
+    if (error_count <= 400)
       $display("TEST FAILED: %s: %s, mode %s, seed %s, cycle %0d, expected %s, seen %s", test_name,
                what, mode_name, seed_name, abs_cycle, expected, seen);
   endfunction
