@@ -7,13 +7,14 @@ design has every feature and every unit that the requirements list, and is a rel
 not release 1.0. Its receive path now checks every detection and re-centres or abandons a false
 one, guards the SFD confirm against a commit a symbol off, refers both first paths to antenna 0
 on the programmed carrier, gives the STS timestamp its own drift term, rounds each timestamp once
-and renews the rake weights as the path drifts. On this RTL the 400-frame target run receives
-every frame and meets the first-path, bias, PDoA and latency targets but misses the clock-offset
-target (0.120 ppm RMS against 0.1 ppm), and the figure and payload runs, synthesis, the layout of
-every unit and the netlist checks have not been repeated (sections 4 and 5). Section 6 lists what
-stands against the release, first of all the clock-offset figure, those runs, the implementation
-loss of the data receiver at N = 254, the noise-free offset sweeps, the offset pull-in at N = 62
-and the units without a completed layout.
+and renews the rake weights as the path drifts. The 400-frame target run on the RTL before the
+receiver corrections of the current commit received every frame and met the first-path, bias,
+PDoA and latency targets but missed the clock-offset target (0.120 ppm RMS against 0.1 ppm). The
+target run, synthesis, the layout of every unit and the netlist checks have not been repeated on
+the current RTL (sections 4 and 5). Section 6 lists what stands against the release, first of all
+the payloads lost with preambles of 32 to 48 symbols at N = 62, the clock-offset figure, those
+runs, the implementation loss of the data receiver at N = 254, the noise-free offset sweeps, the
+offset pull-in at N = 62 and the units without a completed layout.
 
 ```
              APB4, irq
@@ -61,20 +62,20 @@ their commits in section 4. None of them ran on the current RTL.
 | Feature | Shown by |
 |---|---|
 | Run-time modes: mean PRF of 62.4 or 124.8 MHz, codes of 31 or 127, 32 to 4,096 preamble symbols, SFD of 8 or 16 symbols, STS in 0, 1, 2 or 4 segments, payload at 6.8 or 27.2 Mb/s or none | TX pulses equal to the model in every mode (`top_tx_pulse_*`, `top_tx_full`, `top_tx_data`), frames received end to end in every symbol length with both SFD lengths, 32 to 4,096 symbols (`e2e_mode_*`), payloads at both rates with every STS length (`data_mode_*`, `sts_s*`) |
-| `nvu_seq`: 40-bit system time, immediate and delayed TX and RX, late rule, preamble, SFD and frame timeouts, TX and RX antenna delay registers, abort, auto re-arm after a failed frame, frame state machine for every mode, the abandon of a false detection (abort first, then the timeouts, then the abandon, with the preamble-timeout expiry latched in every state) and the restart of the hunt | `top_phase_edges`, `top_late`, `top_abort`, `top_rx_timeout`, `e2e_sfdto_edge_n124` (timeout on the SFD's last symbol), `e2e_rearm_n124`, `top_commit_rearm`, `e2e_decoy_pto_n124` (timeout expiring around a false detection), `e2e_pto_next_n124`, `e2e_abort_sweep_n62` (an abort in each of 480 cycles after a false detection), the unbounded proofs `seq_abort` (with the abandon) and `seq_pto` (PTO below 8), the bounded proof `seq_ts` of the rounding and agreement |
+| `nvu_seq`: 40-bit system time, immediate and delayed TX and RX, late rule, preamble, SFD and frame timeouts, TX and RX antenna delay registers, abort, auto re-arm after a failed frame, frame state machine for every mode, the abandon of a false detection (abort first, then the timeouts, then the abandon, with the preamble-timeout expiry latched in every state) and the restart of the hunt | `top_phase_edges`, `top_late`, `top_abort`, `top_rx_timeout`, `e2e_sfdto_edge_n124` (timeout on the SFD's last symbol), `e2e_rearm_n124`, `top_commit_rearm`, `e2e_decoy_pto_n124` (timeout expiring around a false detection), `e2e_pto_next_n124`, `e2e_abort_sweep_n62` (an abort in each of 480 cycles after a false detection), the unbounded proofs `seq_abort` (with the abandon) and `seq_pto` (PTO below 8), the bounded proof `seq_ts` of the rounding and agreement, `e2e_restart_expiry_n124` (PTO and FTO expiring in every cycle around the restart of the hunt after an abandon), `top_fast_restart` (300 re-arms 20 cycles apart and 300 starts 7 cycles apart with every checker armed) |
 | `nvu_tx`: preamble, SFD, STS and payload pulses on the 8-lane pulse interface (`tx_pulse`), CRC-16, RS(63,55) and K = 7 rate-1/2 encoders, RMARKER at exactly the scheduled sample | `top_tx_pulse_*`, `top_tx_full`, `top_tx_data` (every sample against the model, each delayed frame placed from DX_TIME, so an RMARKER one sample off fails) |
 | TX timestamp equal to the scheduled time plus the TX antenna delay, exactly | `top_tx_ts`, `top_tx_pulse_*`, `e2e_wrap_n124` (40-bit wrap inside the frame) |
 | RX and STS timestamps from first paths and drift terms at 1/1024 sample, summed and rounded once to the time unit, corrected by the RX antenna delay, both referred to antenna 0 on the carrier that CFO_CFG.SCALE programs, the STS timestamp with the drift of its own accumulation | `e2e_slip_*`, `e2e_long_*`, `e2e_twr_angle_n508`, `e2e_twr_angle_c16_n508` (carrier of 16 sample rates), `sts_truth_s1_n254`, `_s2_n124`, `_s4_n508` (both timestamps within one sample of the truth at +40, -40 and 0 ppm), `e2e_wrap_n124`. The noise-free offset sweeps miss their 5 ps bound (section 6) |
 | `nvu_rfe` per chain: DC removal, digital AGC with the gain-step word, 24-bit NCO and 8-lane rotator, clip counters | `rx_agc_noise_*`, `rx_agc_preamble_*`, `rx_clip_p0`, `e2e_cir_exact_*` (front end bit-exact with the model) |
-| `nvu_acq`: matched correlator on the selected chain, noncoherent combining over 4 to 16 symbols, CFAR detection, coarse timing, rescaled noise after an AGC step | `rx_acq_*`, `rx_agc_preamble_*` (AGC step during acquisition) |
+| `nvu_acq`: matched correlator on the selected chain, noncoherent combining over 4 to 16 symbols, CFAR detection, coarse timing, rescaled noise after an AGC step | `rx_acq_*`, `rx_agc_preamble_*` (AGC step during acquisition), `data_level_n62_p69` (payloads at N = 62 with the preamble at 92 to 96 ADC steps, the correlator input unclipped for every level of the reset AGC window), `e2e_quiet_*` (quiet channel, no detection pair of a noise round and a partial round), the model test `test_acq` |
 | `nvu_cir` per chain: 512-tap coherent accumulation in eight two-port SRAM banks at 24 bits per I and Q with eight read-modify-writes per cycle, whole-sample slips on command, despreading, double-buffered result RAM, CIR readout window | `cir_*` (bit-exact with the model), `e2e_cir_exact_*`, `e2e_cir_hold_n124`, `e2e_cir_live_n124`, the bounded proof `cir_banks` |
-| `nvu_sfd`: tracking window, template, DIFF projections over the eight taps around the coarse peak, detection check with re-centre and abandon, preamble end, SFD detection by mismatch count or by soft correlation, commit ahead of the RMARKER, confirm guard on the last nonzero SFD element, the preamble symbol before the SFD and the alignments one symbol either way | `e2e_decoy_n62`, `e2e_decoy_n508` (false detections 1 to 16 slots ahead of the preamble, each frame received within one sample or failed), `e2e_sfd_guard_zero_*`, `e2e_sfd_guard_pair_*` (tables ending in 0 and in two equal elements, commits pushed a symbol early and late), `e2e_sfd_halfturn_n62`, `_n124` (loop half a turn off), `sfd_inverted_commit` (stored cases, model), `e2e_sfd_fail_*`, `e2e_sfd_slip_edge_*`, `e2e_sfd_clean_n508`, `e2e_sfd_burst_n508`, `data_dr7_no_sts`, `e2e_target_slice_soft`, and the SFD port check `check_sfd` in `e2e_sfd_last_n124`, `e2e_sfd_last_n62_s16`, `e2e_sfd_last_slip_n124` (+40 ppm, slips), `e2e_sfd_last_pnr30_n508` (30 dB PNR), `e2e_sfd_clean_trace_n508` and `e2e_sfd_burst_trace_n508`. The check runs the tracker model on the traced correlator stream and requires every projection (P >> 8, 24 bits), the detection-check verdicts, the CIR start, every freeze and resume, the commit cycle and its RMARKER, the confirm or cancel and the final RMARKER to equal the ports of `nvu_sfd`. The soft value and decision of each symbol are not compared (section 6). `e2e_sfd_guard_pair_n62` is a known issue for its offset figure (section 6) |
-| `nvu_cfo`: coarse estimate from 12, 6 or 4 DIFF projections by symbol length (4 below 64 preamble symbols), second-order loop on both NCOs through preamble, SFD, STS and payload with wide first updates in the 31-chip modes, least-squares clock offset (CFO_PPM) whose word is loaded into the loop after the preamble and at the close, centred slips with hysteresis, one symbol ring for the residual, time and slip sums, a weighted mean residual and a smear width from the residual variance for the preamble and for the STS accumulation, the live residual and the template's mean residual for the rake, drift terms at 1/1024 sample, restart on a re-centre | `cfo_unit_*` (bit-exact with the model, every NCO load of `cfo_unit_fit` and `cfo_unit_drift` against the loop model, `cfo_unit_widths` and `cfo_unit_restart` against the bench's own widths and restart, the live residual in every cycle), `e2e_pullin_n124_pos40` and `_neg40` (loop word at the SFD within 1 ppm at +-40 ppm and 12 dB per symbol), `e2e_mode_n62_s8_p32` (32-symbol preamble), `e2e_range_n508_pos50` and `_neg50` (ends of the +-50 ppm range at N = 508), `e2e_sts_phase_n508`, `data_dr4_*`, the coarse word after every detection against the rule of the NVU-1 Offset Tracker Specification, section 5.2 (`check_e2e --coarse`). The pull-in at N = 62 misses its figure (`cfo_pull_in_model`, `e2e_pullin_n62_neg40`, section 6) |
+| `nvu_sfd`: tracking window, template, DIFF projections over the eight taps around the coarse peak, detection check with re-centre and abandon, preamble end, SFD detection by mismatch count or by soft correlation, commit ahead of the RMARKER, confirm guard on the last nonzero SFD element, the preamble symbol before the SFD and the alignments one symbol either way | `e2e_decoy_n62`, `e2e_decoy_n508` (false detections 1 to 16 slots ahead of the preamble, each frame received within one sample or failed), `e2e_sfd_guard_zero_*`, `e2e_sfd_guard_pair_*` (tables ending in 0 and in two equal elements, commits pushed a symbol early and late), `e2e_sfd_halfturn_n62`, `_n124` (loop half a turn off), `sfd_inverted_commit` (stored cases, model), `e2e_sfd_fail_*`, `e2e_sfd_slip_edge_*`, `e2e_sfd_clean_n508`, `e2e_sfd_burst_n508`, `data_dr7_no_sts`, `e2e_target_slice_soft`, and the SFD port check `check_sfd` in `e2e_sfd_last_n124`, `e2e_sfd_last_n62_s16`, `e2e_sfd_last_slip_n124` (+40 ppm, slips), `e2e_sfd_last_pnr30_n508` (30 dB PNR), `e2e_sfd_clean_trace_n508` and `e2e_sfd_burst_trace_n508`. The check runs the tracker model on the traced correlator stream and requires every projection (P >> 8, 24 bits), the detection-check verdicts, the CIR start, every freeze and resume, the commit cycle and its RMARKER, the confirm or cancel and the final RMARKER to equal the ports of `nvu_sfd`. The soft value and decision of each symbol are not compared (section 6). `e2e_sfd_guard_pair_n62` is a known issue for its offset figure (section 6). The first window leads the path by the drift that NCO_INIT predicts, and the pass window and DIFF taps 14 to 21 sit on the peak slot: `range_preload_n508` (offsets 25 to 35 ppm beyond a preload of -390 to -410 ppm and their positive mirrors) |
+| `nvu_cfo`: coarse estimate from 12, 6 or 4 DIFF projections by symbol length (4 below 64 preamble symbols), second-order loop on both NCOs through preamble, SFD, STS and payload with wide first updates in the 31-chip modes, least-squares clock offset (CFO_PPM) whose word is loaded into the loop after the preamble and at the close, centred slips with hysteresis, one symbol ring for the residual, time and slip sums, a weighted mean residual and a smear width from the residual variance for the preamble and for the STS accumulation, the live residual and the template's mean residual for the rake, drift terms at 1/1024 sample, restart on a re-centre | `cfo_unit_*` (bit-exact with the model, every NCO load of `cfo_unit_fit` and `cfo_unit_drift` against the loop model, `cfo_unit_widths` and `cfo_unit_restart` against the bench's own widths and restart, the live residual in every cycle), `e2e_pullin_n124_pos40` and `_neg40` (loop word at the SFD within 1 ppm at +-40 ppm and 12 dB per symbol), `e2e_mode_n62_s8_p32` (32-symbol preamble), `e2e_range_n508_pos50` and `_neg50` (ends of the +-50 ppm range at N = 508), `e2e_sts_phase_n508`, `data_dr4_*`, the coarse word after every detection against the rule of the NVU-1 Offset Tracker Specification, section 5.2 (`check_e2e --coarse`). The pull-in at N = 62 misses its figure (`cfo_pull_in_model`, `e2e_pullin_n62_neg40`, section 6), `range_hold_after_loop_n62`, `_n254` (held frame after a closed-loop frame, drift term 0), `top_fast_restart` (lag queue of the fit under quick restarts) |
 | `nvu_fp`: noise floor, leading edge from the combined magnitude of both chains, refinement to 1/1024 sample interpolated in ratio and in smear width, quality figures (FP_AMP, PEAK_AMP, NOISE, ACC_COUNT), first path never past the peak, referral to antenna 0 on the programmed carrier, STS first path from both chains with the STS smear width and the same referral, STS trust from the peak against five STS noise floors and against the five smaller sidelobe taps above that floor | `fp_index` at 1/1024 sample, FP_INDEX, PDOA and the quality figures bit-exact with the model in every traced frame of the `e2e_*` tests of `make ci` (`e2e_weak_first_*` with the first path 20 dB below the strongest, `e2e_multipath_*`, `e2e_back2back_n124`, `e2e_half_sample_n508`), the STS first path and trust bit-exact in every frame of `e2e_target_slice_soft` and the `sts_*` tests that trace them, the model test `test_fp` (carriers of 13, 16 and 9 sample rates within 0.5 ps of each other), the assertions of `nvu_fp_chk` |
 | PDoA at the refined first path | PDOA bit-exact with the model in every frame of the `e2e_*` tests of `make ci`, 2.24 degrees RMS in the 400-frame target run on `fd416c5` |
-| `nvu_sts`: AES-128 counter-mode keystream, write-only key and IV, frame counter STS_FRAME, STS transmission, STS CIR per chain. The agreement of the STS and preamble arrival times and the ATTACK flag are formed by `nvu_seq` | `sts_unit_*` (bit-exact with the model, keystream from the cryptography package), `sts_*`, `sts_slip_40ppm` (slips inside an STS segment at +40 ppm), `sts_forged`, `sts_forged_p124`, `sts_early_preamble` (STS first path that disagrees), `sts_angle_c13`, `sts_angle_c16` (+-40 ppm, +-60 degrees, STS_CFG.MARGIN = 8, STS_VALID and no ATTACK), `sts_frame_counter` |
-| `nvu_dem`: rake combining over the strongest CIR taps with weights renewed from the template interpolated at the live residual whenever it has moved by 1/8 sample, each set tagged with its slip count, soft BPM-BPSK demodulation, K = 7 rate-1/2 Viterbi decoder (generators 133 and 171), RS(63,55) decoder over GF(2^6) with x^6 + x + 1, CRC-16 on PHR and payload, RX buffer, RS correction count | `data_*` (every RX buffer octet against the model), `dec_renew` (every renewal and weight against the bench's own implementation), `dec_*` (against independent reference coding in the bench), `data_dr4_*` (1,023 octets at +-40 ppm). The stage-by-stage check `data_stages_r68_s17` against the bit-exact model (section 6) |
-| `nvu_host`: APB4 slave, shadow, committed and active register sets (the active set loaded at every start and re-arm), 1 KiB TX and RX buffers, CIR window, numbered result set with results hold, per-frame offset, AGC, CIR and detection-check statistics (DET_STAT), 18 interrupt events, sticky error flags | `top_reg_*`, `top_busy`, `top_irq`, `host_*`, `data_irq_all` (every event at the top level), `data_rx_buffer`, `rx_*` (CLIP_CNT, AGC_STAT and ACQ_NOISE against the model) |
+| `nvu_sts`: AES-128 counter-mode keystream, write-only key and IV, frame counter STS_FRAME, STS transmission, STS CIR per chain. The agreement of the STS and preamble arrival times and the ATTACK flag are formed by `nvu_seq` | `sts_unit_*` (bit-exact with the model, keystream from the cryptography package), `sts_*`, `sts_slip_40ppm` (slips inside an STS segment at +40 ppm), `sts_forged`, `sts_forged_p124`, `sts_early_preamble` (STS first path that disagrees), `sts_angle_c13`, `sts_angle_c16` (+-40 ppm, +-60 degrees, STS_CFG.MARGIN = 8, STS_VALID and no ATTACK), `sts_frame_counter`, `sts_fto_edge_n62` (FTO expiring in every cycle around the end of the STS, no `sts_done` after the failure) |
+| `nvu_dem`: rake combining over the strongest CIR taps with weights renewed from the template interpolated at the live residual whenever it has moved by 1/8 sample, each set tagged with its slip count, soft BPM-BPSK demodulation, K = 7 rate-1/2 Viterbi decoder (generators 133 and 171), RS(63,55) decoder over GF(2^6) with x^6 + x + 1, CRC-16 on PHR and payload, RX buffer, RS correction count | `data_*` (every RX buffer octet against the model), `dec_renew` (every renewal and weight against the bench's own implementation), `dec_*` (against independent reference coding in the bench), `data_dr4_*` (1,023 octets at +-40 ppm). The stage-by-stage check `data_stages_r68_s17` against the bit-exact model (section 6). The PHR is scheduled from the RMARKER of the confirm: `range_slip_confirm_n508_r68`, `_r272`, `_s16` (slips between SFD commit and confirm at both rates and both SFD lengths) |
+| `nvu_host`: APB4 slave, shadow, committed and active register sets (the active set loaded at every start and re-arm), 1 KiB TX and RX buffers, CIR window, numbered result set with results hold, per-frame offset, AGC, CIR and detection-check statistics (DET_STAT), 18 interrupt events, sticky error flags | `top_reg_*`, `top_busy`, `top_irq`, `host_*`, `data_irq_all` (every event at the top level), `data_rx_buffer`, `rx_*` (CLIP_CNT, AGC_STAT and ACQ_NOISE against the model), `top_reg_unlisted` (unlisted bits of every register read zero), `data_acc_phr_fail_n508` (ACC_COUNT of a set lost by PHR_ERR is its own) |
 | Two-way ranging between two devices | `data_twr`, `e2e_twr_n124`, `e2e_twr_n508_s16`, `e2e_twr_angle_n508` |
 | One reset domain, reset in mid-traffic and an access in the first cycle after reset | `top_reset_traffic`, `top_reg_reset`, `e2e_reset_mid_n124`, `cir_reset_n508`, `sts_reset_mid` |
 
@@ -283,14 +284,14 @@ The netlist checks ran on the netlist of `make synth` on `1d55f23`, each unit ta
 
 ## 6 Known issues
 
-Failing tests are listed with their reasons in `dv/tests/known_issues.list`. The table below lists
+Failing tests are listed with their reasons in `dv/tests/known_issues.list`, each with the failure lines that it must print. A listed test that fails in any other way, by an assertion, a crash, a time-out or another failed check, fails the run like any test. The table below lists
 every known issue, and each test of that list is named in its row.
 
-The 400-frame target run on the current RTL misses the clock-offset target, and the runs that a
-release needs beyond it have not been repeated: the figure and payload runs of `make target`,
-`make synth`, the layout of every unit and the netlist checks. They stand against the release
-together with the implementation loss of the data
-receiver at N = 254, the noise-free offset sweeps, the offset pull-in at N = 62 and the units
+Preambles of 32 to 48 symbols at N = 62 lose payloads, and the 400-frame target run missed the
+clock-offset target on the RTL before the receiver corrections of the current commit. The runs that
+a release needs have not been repeated on the current RTL: the target run, `make synth`, the layout
+of every unit and the netlist checks. They stand against the release together with the
+implementation loss of the data receiver at N = 254, the noise-free offset sweeps, the offset pull-in at N = 62 and the units
 without a completed layout. The commit one or more symbols off the SFD that the earlier soft rule
 could confirm is now cancelled by the confirm guard (`sfd_inverted_commit`, `e2e_sfd_halfturn_*`),
 and a detection on noise ahead of the preamble is re-centred or abandoned (`e2e_decoy_*`).
@@ -306,19 +307,20 @@ was received.
 
 | Issue | Reason |
 |---|---|
-| Frames lost with 31-chip codes | on `fd416c5` `e2e_figures_n124` lost target17 (-5.7 ppm) by SFD_FAIL and `e2e_payload_n124` lost target4, target8 and target9 by PHR_ERR, each with a failed set and the receiver idle, so those runs stopped before their figures, and `check_lost` found every stage equal to the bit-exact model (`e2e_lost_n124_target17`, `e2e_lost_payload_n124`, commit `92781a9`). Both were limits of the receiver then specified. The payload losses came from fixed rake fingers, which the weight renewal now replaces: with the renewal wired by hand, all 20 frames of `e2e_payload_n124` were received with the payload sent, but the run has not been repeated on the current RTL. target17 was received in the traced run by hand on the merged RTL, with `check_sfd` and `check_lost` passing. Its path lay across window taps 19 and 20, half outside the DIFF taps 12 to 19 of that RTL, so the coarse word came out 25.6 ppm off. The DIFF taps are now 14 to 21, which in a model count over 3,000 frames (`dv/model/tests/cfo_diff_taps.py`) cuts the coarse words more than 20 ppm off from 7 to 1 at N = 124 and from 4 to 1 at N = 62 |
-| Frames and payloads at N = 254 at the target PNR | in `e2e_figures_n254` on `fd416c5` target18 (-27.4 ppm) was lost by SFDTO, because two acquisition rounds of noise passed the bench's CFAR factor of 1.625 and the receiver tracked noise. The detection check now abandons such a detection, and the noise-round study (`dv/model/tests/acq_noise_rounds.py 10000 500`) recommends ACQ_CFG factors of 1.625 at 62.4 MHz (no passing pair of noise rounds in 10,000, 500 of 500 genuine frames detected on the path) and 1.875 at 124.8 MHz (none in 10,000, single-round rate 6e-4 at N = 62 and 1.8e-3 at N = 254), against 1.3e-3 and 1.41e-2 per round at 1.625. The figure runs still use 1.625 and have not been repeated. In `e2e_payload_n254` on `1d55f23` 7 of 20 frames ended with PHR_ERR and 10 of the 13 received reported a payload error, every stage equal to the bit-exact model, at about 3.6 dB per information bit where a float receiver with the true channel fails 12.5 % of PHRs. With the weight renewal wired by hand, 10 of 20 were lost, on frames that differ after target8. The model's implementation loss of the renewed receiver at 10 % PHR failures is 0.72 dB against a float rake with the true channel at N = 124 and 2.66 dB at N = 254, against the 1 dB asked (`dv/model/tests/dem_impl_loss.py 400 124 --snr -8 -1 1 --soft`, `... 400 254 --snr -9 1 1`, 400 frames per point, +-40 ppm). At N = 254 the scan set combines the first PHR symbols before the first renewal is in force, and for a path on a sample three of the four fingers hold sidelobe taps. In the model, renewing from the PHR start and placing the fingers on the strongest tap and its neighbours bring the loss to 1.07 dB. The 1,023-octet payload tests at +-40 ppm within 1 dB of the float threshold are not written |
+| Frames lost with 31-chip codes | on `c68348b` `e2e_figures_n124` receives all 20 frames (first-path RMS 23.2 ps, bias -8.9 ps, PDoA 1.50 degrees, clock-offset RMS 0.039 ppm) and the traces `e2e_lost_n124_target17` and `e2e_lost_payload_n124` receive the frames that earlier RTL lost. `e2e_payload_n124` receives all 20 frames with the payload that was sent, but its post-check fails on the CIR shape of target17 (0.891 against the test plan's 0.9): that frame is detected in acquisition round 13, as the bit-exact acquisition model on its ADC samples also gives, so only 5 symbols are accumulated (20.9 dB PNR), and a float receiver with 5 accumulated symbols falls below 0.9 in 81 % of draws. The bound of the test plan assumes a full accumulation |
+| Frames and payloads at N = 254 at the target PNR | on `c68348b` `e2e_figures_n254` and the trace `e2e_lost_n254_target18` receive every frame (first-path RMS 29.1 ps, bias -3.2 ps, PDoA 1.91 degrees, clock-offset RMS 0.053 ppm). The noise-round study (`dv/model/tests/acq_noise_rounds.py 10000 500`) recommends ACQ_CFG factors of 1.625 at 62.4 MHz (no passing pair of noise rounds in 10,000, 500 of 500 genuine frames detected on the path) and 1.875 at 124.8 MHz (none in 10,000, single-round rate 6e-4 at N = 62 and 1.8e-3 at N = 254), against 1.3e-3 and 1.41e-2 per round at 1.625. In `e2e_payload_n254` on `c68348b` 6 of 20 frames end with PHR_ERR (target0, 3, 11, 12, 13 and 14), each with a failed set and the receiver idle, at about 3.6 dB per information bit where a float receiver with the true channel fails 12.5 % of PHRs. The model's implementation loss of the renewed receiver at 10 % PHR failures is 0.72 dB against a float rake with the true channel at N = 124 and 2.66 dB at N = 254, against the 1 dB asked (`dv/model/tests/dem_impl_loss.py 400 124 --snr -8 -1 1 --soft`, `... 400 254 --snr -9 1 1`, 400 frames per point, +-40 ppm). At N = 254 the scan set combines the first PHR symbols before the first renewal is in force, and for a path on a sample three of the four fingers hold sidelobe taps. In the model, renewing from the PHR start and placing the fingers on the strongest tap and its neighbours bring the loss to 1.07 dB. The 1,023-octet payload tests at +-40 ppm within 1 dB of the float threshold are not written |
+| Payloads lost with short preambles at N = 62 | with 32 to 48 preamble symbols at N = 62 detection after three rounds, the coarse estimate and the settling take about 42 symbols from the start of the hunt, so the template, the rake weights and the loop reference come from 2 to 6 symbols. `range_short_n62_p32` loses 9 of 21 frames at 0 ppm (3 by SFDTO with the preamble in the first three symbols of the hunt, 6 by PAY_ERR with CFO_PPM 3.4 to 5.8 ppm off), `_p40` 7 and `_p48` 2, each with a failed set or PAY_ERR and the receiver idle, against the payload and the 3 ppm bound of the NVU-1 Offset Tracker Specification. A proposed mend starts the template at the first window after detection and rotates the windows ahead of the coarse load by the coarse angle, which requires the template and the CIR to hold different symbols and the template-set rules to change. Not built |
 | Clock offset in the target run | `e2e_target_summary` on `1356eeb` gives a clock-offset RMS error of 0.120 ppm against 0.1 ppm, where `fd416c5` gave 0.080 ppm. The frames of the two runs differ, because the bench's random draws follow the timing of earlier frames. The eight worst errors are 0.43 to 0.89 ppm, five of them at fractional delays of 0.74 to 0.96, the slot-edge case of `cfo_sts_slot_edge`, and without the three worst frames the RMS is 0.097 ppm. Whether the current RTL moved the fit (the offset tracker's restart, the detection check ahead of the preamble end) or the draws did is not traced. The shards pass, because they check each frame's own bound |
-| Offset pull-in at N = 62 | the float model misses the specification's limit of F within 1 ppm at the end of the preamble in every frame at N = 62 (`cfo_pull_in_model`, 89 of 400 frames without STS, worst 2.52 ppm, CFO_PPM 0.83 ppm RMS against 0.25), because after the detection, 12 DIFF projections and the settling time the template sees only about 28 preamble symbols. Even the true word as coarse word gives a worst F of 1.02 ppm there. `e2e_pullin_n62_neg40` ends 1.49 ppm off at -40 ppm. The receive-chain model gives the coarse word 8.5 ppm RMS error at N = 62 with the DIFF tap mask, and 5 of 200 frames beyond the pull-in range of about 20 ppm, which are expected to be lost (NVU-1 Offset Tracker Specification, section 7.1). Eight runs by hand at N = 62 before the mask gave coarse words near -15 ppm whatever the offset, with a negative DIFF sum in Q in every detection, and the cause of that bias has not been found |
+| Offset pull-in at N = 62 | the float model misses the specification's limit of F within 1 ppm at the end of the preamble in every frame at N = 62 (`cfo_pull_in_model`, 89 of 400 frames without STS, worst 2.52 ppm, CFO_PPM 0.83 ppm RMS against 0.25), because after the detection, 12 DIFF projections and the settling time the template sees only about 28 preamble symbols. Even the true word as coarse word gives a worst F of 1.02 ppm there. In `e2e_pullin_n62_neg40` at -40 ppm the coarse word lies 27.8 ppm from the true word with the DIFF taps 14 to 21, equal to the model, and the frame is lost by SFDTO with a failed set. With the taps 12 to 19 the same frame was received 1.49 ppm off. `e2e_sfd_guard_pair_n62` ends 1.45 ppm off in frame late0. The receive-chain model gives the coarse word 8.5 ppm RMS error at N = 62 with the DIFF tap mask, and 5 of 200 frames beyond the pull-in range of about 20 ppm, which are expected to be lost (NVU-1 Offset Tracker Specification, section 7.1). Eight runs by hand at N = 62 before the mask gave coarse words near -15 ppm whatever the offset, with a negative DIFF sum in Q in every detection, and the cause of that bias has not been found |
 | Offset error of slot-edge frames in the model | `cfo_sts_slot_edge` replays the worst frame of the target run on `7065cfc` (CFO_PPM 1.24 ppm off) and runs model frames with its path 3.96 samples into the coarse slot of the STS partial sums, which carry almost no signal there yet steer the loop and enter the fit at full weight. It still fails as listed. The target run on `fd416c5` meets 0.1 ppm (0.080 ppm) with no frame past 1 ppm, and the model case has not been rerun against the fit load. Proposed fixes, not made: pool the two fit sources by the inverse of their residual variance (NVU-1 Offset Tracker Specification, section 6.4), or partial-sum taps that follow the path, which change `nvu_sts` |
 | RMARKER bound and the detection check | the target shards check the RMARKER against the bound that the NVU-1 Ranging Results Specification derives (section 6), and all sixteen pass under it on the RTL of `fd416c5`. A detection one slot off whose path stays within the check's pass window is kept without a re-centre, and its RMARKER can then lie up to L samples past that bound. No test of `make ci` forces that case at the top level. The sweep of host aborts over a false detection does not observe the cycle of the abandon itself, so covering every cycle of the abandon is not shown |
-| SFD mismatch rule at the target PNR | under the mismatch rule with ERRS = 2, `e2e_target_slice` on `191e411` loses one of its 32 frames (target26, +20.2 ppm) by SFD_FAIL 4,095 cycles after detection, with a failed set and the receiver idle, and `e2e_sfd_burst_hard_n508` on `1d55f23` receives 4 of its 8 noise-burst frames (burst2, burst4 and burst5 end by SFD_FAIL, and burst6 waits without an SFD timeout until the bench aborts it). The ports of `nvu_sfd` agree with the tracker model in all 8 frames of that run (`check_sfd` on the traced run). The soft rule, which the NVU-1 SFD Unit Specification recommends at this PNR, receives all 32 slice frames (`e2e_target_slice_soft`) and all 8 burst frames of `e2e_sfd_burst_n508`. A change in the timing of an earlier frame shifts the bench's random draws, so a lost frame is not the same frame in every run |
+| SFD mismatch rule at the target PNR | under the mismatch rule with ERRS = 2, `e2e_target_slice` loses one of its 32 frames by SFD_FAIL after detection, with a failed set and the receiver idle. `e2e_sfd_burst_hard_n508` receives all 8 noise-burst frames on `c68348b` (4 of 8 on `1d55f23`). The soft rule, which the NVU-1 SFD Unit Specification recommends at this PNR, receives all 32 slice frames (`e2e_target_slice_soft`) and all 8 burst frames of `e2e_sfd_burst_n508`. A change in the timing of an earlier frame shifts the bench's random draws, so a lost frame is not the same frame in every run |
 | STS trust rates from the model only | the reset PNR and MARGIN come from `test_sts_trust`, now with both chains: no genuine failure in 3,000 frames per segment count at the target PNR and MARGIN 8, which bounds the rate below 0.1 % at 95 % confidence. Its STS CIR has no loss of coherence and its preamble CIR no code sidelobes. At 6 dB below the target 0 of 150 genuine frames failed per case |
 | Noise-free offset sweeps | the timestamp is now rounded once from the first path and the drift term at 1/1024 sample, and the smear width of the first-path table is that of a box with the variance of the weighted residuals, the second design for this figure. `e2e_sweep_n508_f4` passes, and `e2e_sweep_n508_f1` and `_f7` still move up to 7.8 ps from their 0 ppm values, two of eight points each past the 5 ps bound. The bench averages four frames per point dithered by a quarter of the time unit, so a point's mean moves in steps of 3.9 ps. In the model (`dv/model/tests/rounding_sweep.py`) the worst move is 6.29 ps with four frames, 5.31 ps with sixteen and 4.66 ps with 64 frames over eight time units, and 3.36 ps before the rounding. The drift term, floored at 1/1024 sample and equal in every frame of a point, can move a point by 1.96 ps. Listed after two designs, with the best figure of 7.8 ps in the bench and 4.66 ps in the model |
 | STS smear split by a slip | slips are centred on the preamble's reference, so a slip inside the STS splits the STS smear into two lumps about a sample apart, and the box width of the STS refinement cannot fit both. In the model (`dv/model/tests/sts_smear_sweep.py`) the noise-free STS_TS moves by up to +-51 ps at -+10 ppm with one segment at N = 508, 26 of 54 points more than 5 ps from 0 ppm. It stays below the agreement margin, so STS_VALID is not affected. A smear histogram, or slips re-centred for the STS, would remove it |
 | SFD soft rule at the top level | `check_sfd` compares the ports of `nvu_sfd` with the tracker model of `nvu_model.sfd`, run on the traced correlator stream (section 1). The soft value y and the decision d of a symbol are not on the unit's ports, so they are checked only through the projections, which the port carries as P >> 8, and through the events that follow from them. The guard study of the model (`sfd_guard_study.py`) does not model a turn of the loop over the SFD itself, which the stored N = 124 case holds. The bound checker `nvu_sfd_chk` recomputes the soft test and the confirm guard from the unit's own values in every cycle. The second look of the detection check is not reached by a top-level test at low PNR |
 | Order of the first-path jobs | `nvu_fp` runs the preamble and STS refinements on one shared engine, so `sts_done` must not come before the preamble result is due and no `cir_dsp_done` may come during the STS job (NVU-1 First-Path Unit Specification, section 6). The order cannot arise in the block, because the despread ends within 1,100 cycles of `sfd_confirm` and the last STS window ends more than 4,000 cycles after the RMARKER, and `nvu_fp_chk` asserts both rules in every test. No test produces the early order, since no bench drives `nvu_fp` alone |
-| Layout incomplete | on the current RTL (`1356eeb`) `nvu_seq`, `nvu_host` and `nvu_tx` are routed and meet timing at both corners. On `135e128`, stale through the include files only, the reduced `nvu_sts` is routed and meets timing, and `nvu_rfe` is routed with 0 DRC but misses hold at the fast corner by 0.05 ns, and the reduced `nvu_acq` met timing on `1d55f23` (section 5). The reduced `nvu_cir` failed global routing twice (24 overflowed edges on a 2,600 um die at density 0.45), listed with that figure; a third run would give its macros the 80 um halos of `nvu_rfe`. `nvu_dem` has not been laid out, and `nvu_cfo`, `nvu_fp` and `nvu_sfd` have no size parameter, so they are to run sub-module by sub-module |
+| Layout incomplete | every layout of section 5 is stale against the current RTL. `nvu_acq`, `nvu_sfd`, `nvu_cfo`, `nvu_sts`, `nvu_fp`, `nvu_dem` and `nvu_host` changed with the receiver corrections, and `nvu_seq` and `nvu_tx` read changed include files. On `1356eeb` `nvu_seq`, `nvu_host` and `nvu_tx` were routed and met timing at both corners. On `135e128` the reduced `nvu_sts` was routed and met timing, `nvu_rfe` was routed with 0 DRC but missed hold at the fast corner by 0.05 ns, and the reduced `nvu_acq` met timing on `1d55f23`. The reduced `nvu_cir` failed global routing twice (24 overflowed edges on a 2,600 um die at density 0.45), listed with that figure; a third run would give its macros the 80 um halos of `nvu_rfe`. `nvu_dem` has not been laid out, and `nvu_cfo`, `nvu_fp` and `nvu_sfd` have no size parameter, so they are to run sub-module by sub-module. The new multiplexer between the residual ring and its rounding adder in `nvu_cfo_res` and the wider acquisition trees are not yet timed |
 | Whole netlist not simulated | the compile of the whole `nvu_top` netlist in Icarus ran out of memory at the 12 GB limit set beside the other runs of the machine, so it was not tried at the 24 GB of the requirement. The top-level test holds the `nvu_host`, `nvu_seq` and `nvu_tx` netlists inside the RTL top, and each of the eleven unit netlists is started from X on its own (section 5) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
 | Detection-check defaults from the model | DET_CFG.FACTOR = 13.0 and SYMS = 7 come from `sfd_det_check.py` (2,000 frames per symbol length at 30 dB PNR, every genuine detection passing with 0.70 dB margin, 7 of 8,000 forced noise detections finding a path). The RTL's check is run only on the top-level false-detection tests, which use the bench's noise |
@@ -328,3 +330,8 @@ was received.
 | Accumulation-bank saturation not exercised | it needs more than 16,384 accumulated symbols |
 | Bound checkers start after the first clock edge | flops behind the reset synchronizer keep their power-up state until then in simulation |
 | The top-level timestamp checker runs in the end-to-end bench only | it takes every TX_TS read as the stamp of a transmitted frame, which does not hold for the reset value read under results hold |
+| Gain step at the statistics take | the gain-step counts of AGC_STAT restart `NVU_HOST_STAT_DLY` cycles after every operation end, and a `rfe_gain_step` pulse in that cycle is counted in neither period, as the NVU-1 Interface Specification states. A hunt that fails on PTO while the AGC steps can reach it |
+| Drift lead of the first window | the lead assumes a 7-symbol template whatever DET_CFG.SYMS holds and covers only the offset that NCO_INIT preloads, so it relies on `seq_rx_start` reloading NCO_INIT before each hunt. No CI test runs `check_sfd` on a preloaded frame, so the lead is checked at the top level by the frame outcome of `range_preload_n508` only |
+| AGC window and DC offset | the reset AGC window keeps the correlator input unclipped at every phase up to a level of 87 (NVU-1 Receive Front-End Specification, section 3.2). A DC offset at the ADC input adds to the amplitude and is not covered, and a host that programs HIGH above 87 can clip the requantizer again |
+| Bench checks with known limits | `check_cir` takes the path profile of the first frame of a trace for every frame, which holds while every frame of a run has one path. The exact RMARKER rule of `check_adc` assumes that only the last slip follows the RMARKER, which a late detection breaks. The bench's check that SLIPS follow the drift counts the SHR only and fails above about 420 ppm, so `range_preload_n508` leaves it out. `data_acc_phr_fail_n508` checks ACC_COUNT against an upper bound only. A listed known issue whose signature uses `bench+:` accepts any number of losses of the listed kinds, and the two lines of `e2e_target_slice` need not name the same frame |
+| First-path unit after a timeout in RX_STS | `nvu_fp` is flushed by an abort only, so after an FTO failure inside the STS its preamble job can still finish in IDLE, where the sequencer ignores it |
