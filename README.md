@@ -54,10 +54,10 @@ offset pull-in at N = 62 and the units without a completed layout.
 
 The table lists the features of the current design with the tests that show them working. A
 feature is claimed only as far as those tests go, and a limit that they leave is given with it.
-Every test and proof of `make ci` named here passed in `bash .ci/run` on commit `edbebb9`, except
-those that the row names as known issues (section 6) and `cfo_unit_slip_sat`, which reached the
-wall-clock limit under load there and passed alone (section 4). The runs of `make target` are given with
-their commits in section 4. None of them ran on the current RTL.
+Every test and proof of `make ci` named here passed in `bash .ci/run` on commit `c68348b`, except
+those that the row names as known issues (section 6). The runs of `make target` are given with
+their commits in section 4. Of them only the figure and payload runs of the 31-chip modes at
+N = 124 and 254 ran on the current RTL.
 
 | Feature | Shown by |
 |---|---|
@@ -135,17 +135,16 @@ SG13G2 PDK (`PDK_ROOT`), and `make netlist` also needs Icarus Verilog.
 
 The figures below come from the make targets and commits named with them. The target column
 gives the requirement where one applies. Every test of `make test` named in the table also passed in
-`bash .ci/run` on `edbebb9` or in the reruns that the table names, except the known issues of
-section 6. A figure measured on an older
+`bash .ci/run` on `c68348b`, except the known issues of section 6. A figure measured on an older
 commit is a figure of the older RTL. The receive path changed since, so those figures are to be
 measured again before a release.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Lint, both builds | clean, every waiver with a reason | clean | `make lint` in `bash .ci/run`, commits `913a9f7` and `191e411` |
-| Elaboration, latches, loops, drivers | no unintended latch, combinational loop, undriven or multiply driven net | clean | `make elab` in `bash .ci/run`, commits `913a9f7` and `191e411` |
-| Abort to idle | idle within a bound after an abort, proved | within 8 cycles, unbounded proof | `make formal` (`seq_abort`) in `bash .ci/run`, commits `913a9f7` and `191e411` |
-| CIR bank arbitration loses no sample | proved | proved, bounded at 11 steps, small size | `make formal` (`cir_banks`) in `bash .ci/run`, commits `913a9f7` and `191e411` |
+| Lint, both builds | clean, every waiver with a reason | clean | `make lint` in `bash .ci/run`, commits `913a9f7`, `191e411` and `c68348b` |
+| Elaboration, latches, loops, drivers | no unintended latch, combinational loop, undriven or multiply driven net | clean | `make elab` in `bash .ci/run`, commits `913a9f7`, `191e411` and `c68348b` |
+| Abort to idle | idle within a bound after an abort, proved | within 8 cycles, unbounded proof | `make formal` (`seq_abort`) in `bash .ci/run`, commits `913a9f7`, `191e411` and `c68348b` |
+| CIR bank arbitration loses no sample | proved | proved, bounded at 11 steps, small size | `make formal` (`cir_banks`) in `bash .ci/run`, commits `913a9f7`, `191e411` and `c68348b` |
 | Despreading, largest mode | no requirement | within the 1,100-cycle budget of the specification | `make test` (`cir_mixed_n508`), commit `913a9f7` |
 | TX timestamp | scheduled time plus TX antenna delay, exactly | DX_TIME plus TX antenna delay, exact | `make test` (`top_tx_ts`), commit `913a9f7` |
 | TX pulses with STS, PHR and payload | no requirement | equal to the model in every PRF, rate and STS mode tested | `make test` (`top_tx_full`, `top_tx_data`, `sts_s*`), commit `913a9f7` |
@@ -169,10 +168,10 @@ measured again before a release.
 | Timestamps readable after the last STS pulse | at most 2,496 cycles | at most 312 cycles in 1, 2 and 4 segments at both PRFs, 313 cycles in the worst frame of the target run | `make test` (`sts_s*`) on commit `913a9f7`, `make target` on commits `7065cfc` and `fd416c5` |
 | Accuracy-review cases | no requirement | SFD at half and at a whole sample of drift at +40 and -40 ppm received, CFO_PPM within 0.1 ppm with the STS path at 0.45, -0.45 and 0.5 turn, RX_TS within 40 ps with the path half a sample past a tap, two-way ranging within 20 ps per timestamp at angles up to 60 degrees with the truth at antenna 0 | `make test` (`e2e_sfd_slip_edge_*`, `e2e_sts_phase_n508`, `e2e_half_sample_n508`, `e2e_twr_angle_n508`), commit `c1d7f76`, and passing on `913a9f7` and `191e411` |
 | CI slice of the target conditions, 32 frames | no requirement | at the soft SFD setting of the target run, 32 received and bit-exact with the model on both chains, every one with STS_VALID and no ATTACK, first-path RMS error 28.1 ps, bias +3.2 ps, PDoA RMS 2.14 degrees, clock-offset RMS 0.089 ppm, TS_READY at most 312 cycles after the last STS pulse. Not a measurement of the 400-frame targets. The same frames under ERRS = 2 (`e2e_target_slice`) lose one frame by SFD_FAIL (section 6) | `make test` (`e2e_target_slice_soft`, `e2e_target_slice`) in `bash .ci/run`, commit `b871f9d` |
-| Line and branch coverage of `rtl/` | 90 % of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | 99.1 % of line points (1,962 of 1,980) and 98.7 % of branch points (2,150 of 2,178), every test-plan cover point hit. In `bash .ci/run` on `edbebb9` the step failed because `cfo_unit_slip_sat` had timed out and left no data; with the offset-tracker unit list run again on the same build, `make coverage` passes with the figures given | `make coverage` after `make test` in `bash .ci/run`, commit `edbebb9`, and the rerun described |
-| Tests in CI | no requirement | 204 listed, 196 pass and 7 fail as listed known issues (`e2e_sweep_n508_f1`, `_f7`, `cfo_sts_slot_edge`, `cfo_pull_in_model`, `e2e_pullin_n62_neg40`, `e2e_sfd_guard_pair_n62`, `e2e_target_slice`). `cfo_unit_slip_sat` (8.5 million cycles) passed the 600 s wall-clock limit of the runner under a machine load of about 30 (three layout runs and the target run beside CI); alone it passes in 194 s with coverage, and the limit is now 1,200 s | `make test` in `bash .ci/run`, commit `edbebb9` |
-| Deliberate one-line faults | 30 drawn, each caught by its test or proved equivalent, at most 2 waived, each with a reason | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30). In `bash .ci/run` on `edbebb9` M27 and M28 reached the 300 s limit of a mutant run through the same slow test under load; run again alone (`mutants.py run --only M27,M28`) both are killed by `cfo_unit_slip_sat`, and the limit is now 900 s | `make mutants` in `bash .ci/run`, commit `edbebb9`, and the rerun described |
-| CI run | aims at half an hour | 223 checks passed, 121.1 CPU-minutes (user plus system) and 28.3 minutes on eight cores, with an empty home folder and `PATH` holding only the system folders. Restricted to two cores (`taskset -c 0,1`), 205 checks passed in 61.9 minutes and 113.4 CPU-minutes on `4a5bc8f`. On `fb32680`, beside a synthesis and two layout runs, 223 checks passed in 54.7 minutes and 133.1 CPU-minutes | `/usr/bin/time -v bash .ci/run` on clean clones of `191e411` and `fb32680` (`env -i HOME=<empty folder> PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin`); two cores on `4a5bc8f` |
+| Line and branch coverage of `rtl/` | 90 % of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | 99.2 % of line points (1,973 of 1,989) and 98.8 % of branch points (2,182 of 2,208), every test-plan cover point hit | `make coverage` after `make test` in `bash .ci/run`, commit `c68348b` |
+| Tests in CI | no requirement | 229 listed, 219 pass and 10 fail as listed known issues, each with exactly the failure lines of its entry (`e2e_sweep_n508_f1`, `_f7`, `cfo_sts_slot_edge`, `cfo_pull_in_model`, `e2e_pullin_n62_neg40`, `e2e_sfd_guard_pair_n62`, `e2e_target_slice`, `range_short_n62_p32`, `_p40`, `_p48`) | `make test` in `bash .ci/run`, commit `c68348b` |
+| Deliberate one-line faults | 30 drawn, each caught by its test or proved equivalent, at most 2 waived, each with a reason | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30) | `make mutants` in `bash .ci/run`, commit `c68348b` |
+| CI run | aims at half an hour | 265 checks passed, 85.0 CPU-minutes (user plus system) and 17.4 minutes on eight cores, with an empty home folder and `PATH` holding only the system folders. Restricted to two cores (`taskset -c 0,1`), 205 checks passed in 61.9 minutes and 113.4 CPU-minutes on `4a5bc8f` | `/usr/bin/time -v bash .ci/run` on a clean clone of `c68348b` (`env -i HOME=<empty folder> PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin`); two cores on `4a5bc8f` |
 | Two-device bench build | no requirement | Verilator peak memory 0.64 GB and 64 s, against 10.07 GB and 211 s before the test library moved into a class | the build step of `make test`, timed by hand with `/usr/bin/time -v` and coverage on, commits `ee7b91f` and `dd8718a` (NVU-1 Test Plan, section 11) |
 
 The accuracy targets were measured by the tests `e2e_target_0` to `e2e_target_15` and
@@ -221,6 +220,13 @@ runs was received with RX_TS more than 128 units from the truth, and the coarse 
 rule of the NVU-1 Offset Tracker Specification in every detection (`check_e2e --coarse`).
 `e2e_payload_n254` on `1d55f23` receives 13 of 20 frames (section 6), which give first-path RMS
 error 32.7 ps, bias +8.5 ps, PDoA RMS 2.71 degrees and clock-offset RMS 0.044 ppm.
+On `c68348b`, run through `dv/run_tests.py --list dv/tests/target.list` without coverage,
+`e2e_figures_n124` receives all 20 frames with first-path RMS error 23.2 ps, bias -8.9 ps, PDoA
+RMS 1.50 degrees and clock-offset RMS 0.039 ppm, and `e2e_figures_n254` all 20 with 29.1 ps,
+-3.2 ps, 1.91 degrees and 0.053 ppm, each with a worst TS_READY of 333 cycles. `e2e_payload_n124`
+receives all 20 frames with the payload that was sent and fails only its CIR shape check on one
+late detection, and `e2e_payload_n254` receives 14 of 20 (section 6). The N = 62 runs and the
+400-frame target run were not repeated.
 
 ## 5 Synthesis and layout
 
