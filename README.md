@@ -10,8 +10,8 @@ on the programmed carrier, gives the STS timestamp its own drift term, rounds ea
 and renews the rake weights as the path drifts. The 400-frame target run on the RTL before the
 receiver corrections of the current commit received every frame and met the first-path, bias,
 PDoA and latency targets but missed the clock-offset target (0.120 ppm RMS against 0.1 ppm). The
-target run, synthesis, the layout of every unit and the netlist checks have not been repeated on
-the current RTL (sections 4 and 5). Section 6 lists what stands against the release, first of all
+target run, synthesis, the layout of the changed units and the netlist checks have not been
+repeated on the current RTL (sections 4 and 5). Section 6 lists what stands against the release, first of all
 the payloads lost with preambles of 32 to 48 symbols at N = 62, the clock-offset figure, those
 runs, the implementation loss of the data receiver at N = 254, the noise-free offset sweeps, the
 offset pull-in at N = 62 and the units without a completed layout.
@@ -246,13 +246,16 @@ The design is far past the 40,000 cells that one layout run takes, so `make pnr`
 by unit from one `syn/config.mk` and one `syn/constraints.sdc`, whose ports all carry separate
 minimum and maximum delays and which holds no timing exception. Units past about 60,000 cells run
 at a reduced size set by their own parameters, never by cutting the eight lanes. The table below
-gives every unit that completed the flow, on the RTL of `1d55f23` or on the current RTL of
-`1356eeb`, with every signal net routed, no router DRC violation, both supplies connected and
+gives every unit that completed the flow, on the RTL of `1d55f23`, of `1356eeb` or of the
+current commit `7e1b44f`, with every signal net routed, no router DRC violation, both supplies connected and
 positive setup and hold slack at the slow and fast corners with extracted parasitics, as read from
-the flow's reports by `syn/pnr_report.py`. Only the runs on `1356eeb` are current.
+the flow's reports by `syn/pnr_report.py`. Only the runs on `7e1b44f` are current.
 
 | Unit | Size | Cells | Macros | Die, um | Nets routed | DRC | Setup slow, ns | Hold slow, ns | Setup fast, ns | Hold fast, ns | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|---|
+| `nvu_seq` | whole | 8,395 | 0 | 500 | 8,681 of 8,681 | 0 | +5.22 | +0.37 | +7.27 | +0.17 | `make pnr-nvu_seq`, `7e1b44f` |
+| `nvu_host` | whole | 16,859 | 2 | 1000 | 17,354 of 17,354 | 0 | +4.92 | +0.03 | +7.23 | +0.06 | `make pnr-nvu_host`, `7e1b44f` |
+| `nvu_tx` | whole | 6,547 | 0 | 500 | 6,874 of 6,874 | 0 | +7.39 | +0.43 | +10.03 | +0.15 | `make pnr-nvu_tx`, `7e1b44f` |
 | `nvu_seq` | whole | 8,395 | 0 | 500 | 8,681 of 8,681 | 0 | +5.22 | +0.37 | +7.27 | +0.17 | `make pnr-nvu_seq`, `1356eeb` |
 | `nvu_host` | whole | 16,585 | 2 | 1000 | 17,143 of 17,143 | 0 | +4.71 | +0.23 | +7.23 | +0.12 | `make pnr-nvu_host`, `1356eeb` |
 | `nvu_tx` | whole | 6,547 | 0 | 500 | 6,874 of 6,874 | 0 | +7.39 | +0.43 | +10.03 | +0.15 | `make pnr-nvu_tx`, `1356eeb` |
@@ -262,8 +265,9 @@ the flow's reports by `syn/pnr_report.py`. Only the runs on `1356eeb` are curren
 | `nvu_acq` | `LONG_CODE_LEN=31`, the 31-element code of the air format and the smallest setting that is still a mode of the unit | 48,583 | 0 | 1200 | 48,692 of 48,692 | 0 | +3.68 | +0.40 | +8.64 | +0.08 | `make pnr-nvu_acq`, `1d55f23` |
 
 `syn/pnr_report.py` marks a run stale when the unit's RTL (its folder, the include files it reads
-and the wrappers it names) differs from the release commit, and every run of the tables is stale
-against the current RTL, at least through `nvu_params.vh` and `nvu_regs.vh`. The other units have no
+and the wrappers it names) differs from the release commit, and every run of the tables other than
+those on `7e1b44f` is stale against the current RTL, at least through `nvu_params.vh` and
+`nvu_regs.vh`. The other units have no
 completed layout. Their state is given below. The cell
 counts of the reduced sizes come from the flow's synthesis step on the older RTL of `5734a35`
 (NVU-1 Synthesis and Layout Set-up, section 7.2), and the full-size counts from `make synth` on
@@ -296,7 +300,7 @@ every known issue, and each test of that list is named in its row.
 Preambles of 32 to 48 symbols at N = 62 lose payloads, and the 400-frame target run missed the
 clock-offset target on the RTL before the receiver corrections of the current commit. The runs that
 a release needs have not been repeated on the current RTL: the target run, `make synth`, the layout
-of every unit and the netlist checks. They stand against the release together with the
+of the changed units and the netlist checks. They stand against the release together with the
 implementation loss of the data receiver at N = 254, the noise-free offset sweeps, the offset pull-in at N = 62 and the units
 without a completed layout. The commit one or more symbols off the SFD that the earlier soft rule
 could confirm is now cancelled by the confirm guard (`sfd_inverted_commit`, `e2e_sfd_halfturn_*`),
@@ -326,7 +330,7 @@ was received.
 | STS smear split by a slip | slips are centred on the preamble's reference, so a slip inside the STS splits the STS smear into two lumps about a sample apart, and the box width of the STS refinement cannot fit both. In the model (`dv/model/tests/sts_smear_sweep.py`) the noise-free STS_TS moves by up to +-51 ps at -+10 ppm with one segment at N = 508, 26 of 54 points more than 5 ps from 0 ppm. It stays below the agreement margin, so STS_VALID is not affected. A smear histogram, or slips re-centred for the STS, would remove it |
 | SFD soft rule at the top level | `check_sfd` compares the ports of `nvu_sfd` with the tracker model of `nvu_model.sfd`, run on the traced correlator stream (section 1). The soft value y and the decision d of a symbol are not on the unit's ports, so they are checked only through the projections, which the port carries as P >> 8, and through the events that follow from them. The guard study of the model (`sfd_guard_study.py`) does not model a turn of the loop over the SFD itself, which the stored N = 124 case holds. The bound checker `nvu_sfd_chk` recomputes the soft test and the confirm guard from the unit's own values in every cycle. The second look of the detection check is not reached by a top-level test at low PNR |
 | Order of the first-path jobs | `nvu_fp` runs the preamble and STS refinements on one shared engine, so `sts_done` must not come before the preamble result is due and no `cir_dsp_done` may come during the STS job (NVU-1 First-Path Unit Specification, section 6). The order cannot arise in the block, because the despread ends within 1,100 cycles of `sfd_confirm` and the last STS window ends more than 4,000 cycles after the RMARKER, and `nvu_fp_chk` asserts both rules in every test. No test produces the early order, since no bench drives `nvu_fp` alone |
-| Layout incomplete | every layout of section 5 is stale against the current RTL. `nvu_acq`, `nvu_sfd`, `nvu_cfo`, `nvu_sts`, `nvu_fp`, `nvu_dem` and `nvu_host` changed with the receiver corrections, and `nvu_seq` and `nvu_tx` read changed include files. On `1356eeb` `nvu_seq`, `nvu_host` and `nvu_tx` were routed and met timing at both corners. On `135e128` the reduced `nvu_sts` was routed and met timing, `nvu_rfe` was routed with 0 DRC but missed hold at the fast corner by 0.05 ns, and the reduced `nvu_acq` met timing on `1d55f23`. The reduced `nvu_cir` failed global routing twice (24 overflowed edges on a 2,600 um die at density 0.45), listed with that figure; a third run would give its macros the 80 um halos of `nvu_rfe`. `nvu_dem` has not been laid out, and `nvu_cfo`, `nvu_fp` and `nvu_sfd` have no size parameter, so they are to run sub-module by sub-module. The new multiplexer between the residual ring and its rounding adder in `nvu_cfo_res` and the wider acquisition trees are not yet timed |
+| Layout incomplete | on the current commit `7e1b44f` `nvu_seq`, `nvu_tx` and `nvu_host` are routed and meet timing at both corners, `nvu_host` with hold slack of +0.03 ns at the slow corner. Every other layout of section 5 is stale, and `nvu_acq`, `nvu_sfd`, `nvu_cfo`, `nvu_sts`, `nvu_fp` and `nvu_dem` changed with the receiver corrections. On `135e128` the reduced `nvu_sts` was routed and met timing, `nvu_rfe` was routed with 0 DRC but missed hold at the fast corner by 0.05 ns, and the reduced `nvu_acq` met timing on `1d55f23`. The reduced `nvu_cir` failed global routing twice (24 overflowed edges on a 2,600 um die at density 0.45), listed with that figure; a third run would give its macros the 80 um halos of `nvu_rfe`. `nvu_dem` has not been laid out, and `nvu_cfo`, `nvu_fp` and `nvu_sfd` have no size parameter, so they are to run sub-module by sub-module. The new multiplexer between the residual ring and its rounding adder in `nvu_cfo_res` and the wider acquisition trees are not yet timed |
 | Whole netlist not simulated | the compile of the whole `nvu_top` netlist in Icarus ran out of memory at the 12 GB limit set beside the other runs of the machine, so it was not tried at the 24 GB of the requirement. The top-level test holds the `nvu_host`, `nvu_seq` and `nvu_tx` netlists inside the RTL top, and each of the eleven unit netlists is started from X on its own (section 5) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
 | Detection-check defaults from the model | DET_CFG.FACTOR = 13.0 and SYMS = 7 come from `sfd_det_check.py` (2,000 frames per symbol length at 30 dB PNR, every genuine detection passing with 0.70 dB margin, 7 of 8,000 forced noise detections finding a path). The RTL's check is run only on the top-level false-detection tests, which use the bench's noise |
