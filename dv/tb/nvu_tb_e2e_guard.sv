@@ -79,8 +79,8 @@ function automatic int guard_sfdto();
 endfunction
 
 // Abort a reception that is still running and clear both event sets
-task automatic guard_settle(rx_result_t r);
-  if (!r.done) begin
+task automatic settle_reception(bit done);
+  if (!done) begin
     wr(TAG, NVU_REG_CTRL, 32'(1 << NVU_CTRL_ABORT));
     repeat (20) @(posedge clk);
   end
@@ -145,7 +145,7 @@ task automatic test_decoy();
     join
     air[0].chan.stop_preamble();
     check_guarded(TAG, ANCHOR, rmarker, r, label);
-    guard_settle(r);
+    settle_reception(r.done);
   end
   $display("decoy: %0d received, %0d failed", guard_received, guard_failed);
 endtask
@@ -208,7 +208,7 @@ task automatic test_decoy_timeout();
     trace($sformatf("#rx %s device %0d src %0d done 0 events %0d failed 1", label, TAG, ANCHOR,
                     r.events));
     r.done = 1'b0;
-    guard_settle(r);
+    settle_reception(r.done);
   end
 endtask
 
@@ -326,7 +326,7 @@ task automatic guard_frame(string label, logic [31:0] rx_table, logic [31:0] tx_
   else check_guarded(TAG, ANCHOR, rmarker, r, label);
   $display("%s: RX table %08h, TX table %08h, events 0x%0h", label, rx_table, tx_table,
            r.events);
-  guard_settle(r);
+  settle_reception(r.done);
 endtask
 
 // Genuine frames on the table of +sfdtable=H, then frames whose SFD has one
@@ -406,7 +406,7 @@ task automatic test_sfd_halfturn();
                     offset_ppm));
     one_frame(label, rx_limit(), r, rmarker);
     check_guarded(TAG, ANCHOR, rmarker, r, label, 1'b1);
-    guard_settle(r);
+    settle_reception(r.done);
   end
   cfo_hold = kept_hold;
 endtask

@@ -218,12 +218,7 @@ task automatic test_quiet_random();
     check_rx(TAG, ANCHOR, rmarker, r, label);
     check_no_restart(r, hunt, start, label);
     if (r.done) received++;
-    if (!r.done) begin
-      wr(TAG, NVU_REG_CTRL, 32'(1 << NVU_CTRL_ABORT));
-      repeat (20) @(posedge clk);
-    end
-    clear_events(TAG);
-    clear_events(ANCHOR);
+    settle_reception(r.done);
   end
   $display("quiet: %0d of %0d frames received", received, frames);
 endtask

@@ -110,16 +110,6 @@ task automatic hunt_data_frame(string label, int early, output data_result_t d,
   trace_rx(TAG, d, label);
 endtask
 
-// Abort a reception left running and clear both event sets
-task automatic ranges_settle(bit done);
-  if (!done) begin
-    wr(TAG, NVU_REG_CTRL, 32'(1 << NVU_CTRL_ABORT));
-    repeat (20) @(posedge clk);
-  end
-  clear_events(TAG);
-  clear_events(ANCHOR);
-endtask
-
 // ============================================================================
 // Slip between commit and confirm
 // ============================================================================
@@ -153,7 +143,7 @@ task automatic test_slip_confirm();
     load_payload(ANCHOR);
     data_frame(label, d, rmarker);
     ranges_data_check(d, rmarker, label);
-    ranges_settle(d.done);
+    settle_reception(d.done);
   end
 endtask
 
@@ -197,7 +187,7 @@ task automatic test_hold_after_loop();
     one_frame(label, rx_limit(), r, rmarker);
     check_true({label, ": RX_DONE"}, r.done, $sformatf("events 0x%0h", r.events));
     if (r.done) check_rx_truth(TAG, ANCHOR, rmarker, r, label);
-    ranges_settle(r.done);
+    settle_reception(r.done);
 
     // held at NCO_INIT = 0
     label = $sformatf("held%0d", k);
@@ -210,7 +200,7 @@ task automatic test_hold_after_loop();
       check_eq({label, ": RX_TS = RMARKER + FP_INDEX - 128 PEAK_TAP - RX antenna delay"},
                wrap(longint'(r.rmarker) + longint'(r.fp_index[15:0]) - 128 * peak_tap
                     - ant_rx[TAG]), longint'(r.rx_ts));
-    ranges_settle(r.done);
+    settle_reception(r.done);
   end
   cfo_hold = 0;
 endtask
@@ -267,7 +257,7 @@ task automatic test_preload_offset();
     $display("%s: NCO_INIT %.3f ppm, channel %.3f ppm, events 0x%0h, CFO_PPM %.3f, DET_STAT 0x%04h",
              label, sign * preload, sign * (preload + beyond), r.events,
              real'($signed(r.cfo_ppm)) / 65536.0, det_stat[15:0]);
-    ranges_settle(r.done);
+    settle_reception(r.done);
   end
 endtask
 
@@ -302,7 +292,7 @@ task automatic test_short_preamble();
     load_payload(ANCHOR);
     hunt_data_frame(label, k * symbol() + $urandom_range(symbol() - 1), d, rmarker);
     ranges_data_check(d, rmarker, label);
-    ranges_settle(d.done);
+    settle_reception(d.done);
   end
 endtask
 
