@@ -406,7 +406,10 @@ verdict. The correlator stream is taken as traced, because acquisition is compar
 by ``check_e2e``. A trace cut short or without a detection that the unit accepts fails the check.
 
 The offset tracker's self-tests ``test_cfo`` and ``test_fit`` check the bit-exact coarse rule, the
-fit load, the loop and the fit against float values, and ``test_fit`` prints the per-mode figures
+fit load, the loop and the fit against float values. ``test_cfo`` also feeds the loop a data phase
+that arrives six updates late, starting 2 ppm off, and checks that the data shifts of the NVU-1
+Offset Tracker Specification, section 6.3, keep it within a quarter turn while the gears of the
+blocks let it slip. ``test_fit`` prints the per-mode figures
 of the NVU-1 Offset Tracker Specification, section 7.1, and fails when a mode that met the offset
 requirement there misses it. ``cfo_pull_in.py`` checks that requirement in every mode and runs as
 ``cfo_pull_in_model`` (section 7.7). The script ``cfo_coarse_chain.py`` measures the coarse error

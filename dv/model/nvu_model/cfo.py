@@ -44,6 +44,9 @@ MODES = {
 # Shifts (sp, si) of the first updates in the modes with wide first updates
 WIDE_SHIFTS = [(0, 0), (1, 2), (1, 2), (1, 2)]
 
+# Gear of sp = KP and si = KI, the only one of data phase updates
+GEAR_SETTLED = 2
+
 
 def signed(value, bits):
     value &= (1 << bits) - 1
@@ -142,11 +145,11 @@ class Loop:
         self.mean_magnitude = 0
         self.sts_reference = None
 
-    def update(self, angle, norm):
-        gear = min(self.updates >> 3, 2)
+    def update(self, angle, norm, settled=False):
+        gear = GEAR_SETTLED if settled else min(self.updates >> 3, GEAR_SETTLED)
         shift_p = self.kp - 2 + gear
         shift_i = self.ki - 4 + 2 * gear
-        if self.wide and self.updates < len(WIDE_SHIFTS):
+        if self.wide and not settled and self.updates < len(WIDE_SHIFTS):
             shift_p, shift_i = WIDE_SHIFTS[self.updates]
         error = (angle * norm) >> 16
         self.integral = signed(self.integral + round_shift(error, shift_i), 26)
@@ -173,6 +176,10 @@ class Loop:
             step = signed(size - self.mean_magnitude, 30) >> 3
             self.mean_magnitude = (self.mean_magnitude + step) & ((1 << 29) - 1)
         return self.update(angle, MODES[symbol][1])
+
+    def data(self, angle):
+        """One data phase error, at the settled shifts KP and KI whatever k."""
+        return self.update(angle, DATA_NORM, settled=True)
 
     def load_fit(self, reference, quotient):
         """F, W and I from a finished fit: reference word W_0 and quotient q."""

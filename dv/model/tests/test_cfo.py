@@ -118,6 +118,70 @@ for symbol in cfo.MODES:
                f"{loop.integral} against {narrow.integral}")
 
 # ----------------------------------------------------------------------------
+# Data phase errors at the settled shifts, counted towards k
+# ----------------------------------------------------------------------------
+for symbol in cfo.MODES:
+    loop = cfo.Loop(1000, wide=cfo.MODES[symbol][4])
+    steps = []
+    for angle in (900, -700, 500, -300, 200, -100, 60, -40):
+        error = (angle * cfo.DATA_NORM) >> 16
+        before = loop.integral
+        word = loop.data(angle)
+        steps.append((error, loop.integral - before, word - 1000 - loop.integral))
+    expect(f"data updates with si = KI from k = 0 at N={symbol}",
+           all(step == cfo.round_shift(error, cfo.KI_DEFAULT) for error, step, _ in steps),
+           f"{steps}")
+    expect(f"data updates with sp = KP from k = 0 at N={symbol}",
+           all(term == cfo.round_shift(error, cfo.KP_DEFAULT) for error, _, term in steps),
+           f"{steps}")
+    expect(f"data updates counted at N={symbol}", loop.updates == 8, f"{loop.updates}")
+    error = (3000 * cfo.MODES[symbol][1]) >> 16
+    before = loop.integral
+    loop.update(3000, cfo.MODES[symbol][1])
+    expect(f"block after eight data updates on gear 1 at N={symbol}",
+           loop.integral - before == cfo.round_shift(error, cfo.KI_DEFAULT - 2),
+           f"{loop.integral - before} for f = {error}")
+
+# The data phase of a block reaches the loop about six updates after the word that turned it,
+# and each 512-sample block advances it by 2 (T - W) in 2^-16 turn. From 2 ppm at k = 1 the
+# settled shifts pull it in within a quarter turn, past which the BPSK decisions of the data
+# slip by half a turn. The gears of the blocks, fed the same errors, run away.
+DATA_DELAY = 6
+DATA_UPDATES = 200
+QUARTER_TURN = 16384
+
+
+def data_loop(symbol, ppm, settled):
+    true_word = cfo.word_for_ppm(-7.0)
+    loop = cfo.Loop((true_word + cfo.word_for_ppm(ppm)) % cfo.NCO_MOD,
+                    wide=cfo.MODES[symbol][4])
+
+    # one block first, so the data start at k = 1
+    loop.update(0, cfo.MODES[symbol][1])
+    words = [loop.word]
+    phase = 0
+    peak = 0
+    for _ in range(DATA_UPDATES):
+        turned = words[max(len(words) - 1 - DATA_DELAY, 0)]
+        phase += 2 * cfo.signed(true_word - turned, 24)
+        peak = max(peak, abs(phase))
+        angle = (phase + QUARTER_TURN) % (2 * QUARTER_TURN) - QUARTER_TURN
+        words.append(loop.data(angle) if settled else loop.update(angle, cfo.DATA_NORM))
+    return peak, phase, cfo.signed(loop.frequency - true_word, 24)
+
+
+for symbol in cfo.MODES:
+    for ppm in (2.0, -2.0):
+        peak, phase, error = data_loop(symbol, ppm, True)
+        expect(f"delayed data phase within a quarter turn at N={symbol}, {ppm:+} ppm",
+               peak < QUARTER_TURN, f"peak {peak}")
+        expect(f"delayed data loop settled at N={symbol}, {ppm:+} ppm",
+               abs(phase) < 128 and abs(error) <= 8, f"phase {phase}, F off by {error} LSB")
+        peak, phase, error = data_loop(symbol, ppm, False)
+        expect(f"delayed data phase past a quarter turn on the block gears at N={symbol}, "
+               f"{ppm:+} ppm", peak >= QUARTER_TURN, f"peak {peak}, so the test sees nothing")
+
+# ----------------------------------------------------------------------------
 # Fit load: rounded word, and I against the coarse word
 # ----------------------------------------------------------------------------
 for quotient, expected in ((127, 1000), (128, 1001), (-128, 1000), (-129, 999), (-256 * 1000, 0),
