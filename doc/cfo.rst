@@ -142,8 +142,8 @@ value 0 is a working setting for a 6.4896 GHz carrier (13 times the sample rate)
 Bits     Field    Default   Meaning
 =======  =======  ========  ==================================================================
 [15:0]   SCALE    19231     ppm per frequency-word LSB, unsigned, in 2^-22 ppm
-[19:16]  KP       3         Proportional gain shift of the last gear
-[23:20]  KI       7         Integral gain shift of the last gear
+[19:16]  KP       3         Proportional gain shift of the last gear and the data updates
+[23:20]  KI       7         Integral gain shift of the last gear and the data updates
 [24]     HOLD     0         Open loop, W stays NCO_INIT for the whole frame
 =======  =======  ========  ==================================================================
 
@@ -329,7 +329,8 @@ table in section 5.2 for a projection block, 16384 (2^24 / 1,024) for the STS an
 
 The loop keeps an integral I (26 bits, signed), cleared at ``seq_rx_start`` and at ``acq_detect``.
 With k the number of updates before this one since ``cfo_coarse_done`` rose, the gear is
-g = min(k >>> 3, 2), and the shifts are sp = KP - 2 + g and si = KI - 4 + 2 g. The update is::
+g = min(k >>> 3, 2). A projection block or an STS partial sum takes the shifts sp = KP - 2 + g and
+si = KI - 4 + 2 g. A data update takes sp = KP and si = KI whatever k and the mode. The update is::
 
    I = I + (f >>> si)
    F = Wc + I                         (mod 2^24)
@@ -338,12 +339,13 @@ g = min(k >>> 3, 2), and the shifts are sp = KP - 2 + g and si = KI - 4 + 2 g. T
 with the new I on the right, and the load is issued with the new W. Both shifts round half up:
 for s > 0, f >>> s stands for (f + 2^(s-1)) >>> s on 21 bits, and f >>> 0 is f. A floored shift
 would settle the loop on a small positive phase error, whose proportional term keeps F several LSB
-below W. The shifts start wide so that the loop pulls in the coarse error within the first eight
-updates, and they reach KP and KI after 16. An update from any source counts towards k, except a
-dropped block and the first STS partial sum.
+below W. The shifts of the blocks start wide so that the loop pulls in the coarse error within
+the first eight updates, and they reach KP and KI after 16. An update from any source counts
+towards k, except a dropped block and the first STS partial sum.
 
 In the 31-chip modes (N = 62 and N = 124) the first four updates use fixed shifts in place of
-those of gear 0, independent of KP and KI.
+those of gear 0, independent of KP and KI, when they come from a projection block or an STS partial
+sum.
 
 =========  ====  ====
 k          sp    si
@@ -357,6 +359,12 @@ gain corrects most of its error before the projections have turned far against t
 the float model of section 7.1 this widens the pull-in range at N = 62 and 124 from about 15 to
 about 20 ppm. The same updates make the loop lose frames at N = 254 and 508, whose blocks hold
 only one or two symbols, so these modes keep gear 0.
+
+The data phase reaches the loop late. A data update measures samples that ran on a word loaded
+about three updates earlier in the PHR and about six in the payload, and at that delay the loop is
+stable with the default KP and KI but not with the shifts of gears 0 and 1 or the fixed first
+shifts. Data updates therefore never take the early shifts, which matters after a short preamble,
+whose few blocks leave the loop in its first gears at the SFD.
 
 The updates of each source reach W a fixed time after the source delivers. The table gives the
 cycles from the delivering input to the load.

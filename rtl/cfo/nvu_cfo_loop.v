@@ -407,8 +407,16 @@ module nvu_cfo_loop (
   // The first updates of the 31-chip modes take fixed shifts, whatever KP and KI
   wire upd_first = (upd_cnt_q == {NVU_CFO_UPD_W{1'b0}});
   wire wide = loop_wide & (upd_cnt_q < UPD_WIDE);
-  wire [NVU_CFO_SHIFT_W:0] sp = ~wide ? sp_gear : upd_first ? NVU_CFO_WIDE_SP0 : NVU_CFO_WIDE_SP;
-  wire [NVU_CFO_SHIFT_W:0] si = ~wide ? si_gear : upd_first ? NVU_CFO_WIDE_SI0 : NVU_CFO_WIDE_SI;
+  wire [NVU_CFO_SHIFT_W:0] sp_pilot =
+      ~wide ? sp_gear : upd_first ? NVU_CFO_WIDE_SP0 : NVU_CFO_WIDE_SP;
+  wire [NVU_CFO_SHIFT_W:0] si_pilot =
+      ~wide ? si_gear : upd_first ? NVU_CFO_WIDE_SI0 : NVU_CFO_WIDE_SI;
+
+  // Data updates always take KP and KI. The data phase reaches the loop three
+  // to six updates late, and the wider early shifts are unstable at that delay.
+  wire data_step = (prod_tag_q == TAG_DEM);
+  wire [NVU_CFO_SHIFT_W:0] sp = data_step ? {1'b0, loop_kp} : sp_pilot;
+  wire [NVU_CFO_SHIFT_W:0] si = data_step ? {1'b0, loop_ki} : si_pilot;
 
   // The 16 product bits below the error only carry into it
   /* verilator lint_off UNUSEDSIGNAL */
