@@ -265,32 +265,43 @@ endtask
 // Short preambles
 // ============================================================================
 // Frames with payload whose preamble reaches the ADC port k symbols and a
-// random part of a symbol after the hunt starts, one frame for each k from
-// +first=N to +last=N, so k = 0 puts the preamble start in the first symbol
-// of the hunt. Every frame must be received with its payload and the
-// offset within the bound of check_rx.
+// random part of a symbol after the hunt starts, for k from +first=N to
+// +last=N in steps of +step=N, so k = 0 puts the preamble start in the first
+// symbol of the hunt. The channel runs at +ppm=N (0 unless given) with
+// NCO_INIT = 0. Every frame must be received with its payload and the offset
+// within the bound of check_rx. +sfdtrace=1 traces the SFD ports and the
+// correlator stream of every frame.
 task automatic test_short_preamble();
   data_result_t d;
   longint       rmarker;
   int           first_symbol;
   int           last_symbol;
+  int           step;
   int           length;
+  int           sfd_trace;
+  real          ppm;
 
   if (!$value$plusargs("first=%d", first_symbol)) first_symbol = 0;
   if (!$value$plusargs("last=%d", last_symbol)) last_symbol = 20;
+  if (!$value$plusargs("step=%d", step)) step = 1;
   if (!$value$plusargs("sigma=%f", noise_sigma)) noise_sigma = 4.0;
   if (!$value$plusargs("rate=%d", rate_high)) rate_high = 0;
   if (!$value$plusargs("len=%d", length)) length = 20;
+  if (!$value$plusargs("ppm=%f", ppm)) ppm = 0.0;
+  if (!$value$plusargs("sfdtrace=%d", sfd_trace)) sfd_trace = 0;
+  if (step < 1) step = 1;
   draw_payload(length);
   data_setup("short_preamble", 0, 0, guard_sfdto());
 
-  for (int k = first_symbol; k <= last_symbol; k++) begin
+  for (int k = first_symbol; k <= last_symbol; k += step) begin
     string label;
     label = $sformatf("hunt%0d", k);
-    ranges_channel(0.0, label);
+    ranges_channel(ppm, label);
     draw_payload(payload_len);
     load_payload(ANCHOR);
+    if (sfd_trace != 0) sfd_trace_on(1'b1);
     hunt_data_frame(label, k * symbol() + $urandom_range(symbol() - 1), d, rmarker);
+    if (sfd_trace != 0) sfd_trace_on(1'b0);
     ranges_data_check(d, rmarker, label);
     settle_reception(d.done);
   end
