@@ -75,7 +75,7 @@ NVU_DIE_nvu_rfe             = 2100
 NVU_DIE_nvu_acq             = 1200
 NVU_DIE_nvu_sts             = 1500
 NVU_DIE_nvu_cir             = 2600
-NVU_DIE_nvu_dem             = 1900
+NVU_DIE_nvu_dem             = 2600
 
 # The core sits 20 um inside the die to leave room for the power ring.
 export DIE_AREA             := 0 0 $(NVU_DIE) $(NVU_DIE)
@@ -85,14 +85,18 @@ export PDN_TCL              = $(NVU_ROOT)/syn/pdn.tcl
 # the macro placer stacks them with 80 um channels, too narrow for the pin nets (global routing
 # overflow in every channel). Wider halos give those channels twice the tracks.
 NVU_HALO_nvu_rfe            = 80 80
+NVU_HALO_nvu_dem            = 80 80
 export MACRO_PLACE_HALO     = $(or $(NVU_HALO_$(NVU_TOP)),40 40)
 # Units whose detailed routing did not converge at 0.60 (nvu_rfe stopped at 5,484 violations after
 # three iterations, reduced nvu_sts began at 24,618) place at a lower density on a larger die.
 # The reduced nvu_cir still overflowed in global routing on a 2,100 um die at 0.50, because its 18
 # macros and their halos leave the cells at 54 % of the rest.
+# The reduced nvu_dem overflowed in global routing on a 1,900 um die at 0.60 (21 % of the tiles
+# overflowed at placement), with its ten macros and their halos covering half of the core.
 NVU_DENSITY_nvu_rfe         = 0.45
 NVU_DENSITY_nvu_sts         = 0.50
 NVU_DENSITY_nvu_cir         = 0.45
+NVU_DENSITY_nvu_dem         = 0.45
 export PLACE_DENSITY        = $(or $(NVU_DENSITY_$(NVU_TOP)),0.60)
 # One site of padding each side of every cell at detailed placement leaves room for the Metal2
 # pin-access vias of neighbouring cells, and global routing reserves Metal2 tracks for them.
