@@ -148,7 +148,10 @@ Bits     Field    Default   Meaning
 =======  =======  ========  ==================================================================
 
 For a carrier of C times the sample rate, SCALE = round(2^22 / (C x 2^24 x 10^-6)), so 19231 for
-C = 13 and 15625 for C = 16. KP and KI must be at least 2 and 4.
+C = 13 and 15625 for C = 16. KP and KI must be at least 2 and 4. The data updates of section 6.3
+are stable only with KP of at least 3 and KI of at least 7, because the data phase reaches the
+loop about six updates late. With smaller values the data phase can slip by half a turn during
+the payload.
 
 With HOLD set, ``acq_detect`` raises ``cfo_coarse_done`` in the next cycle, no coarse estimate is
 made and the loop never updates W, so the frame runs on NCO_INIT as a preloaded offset. The ppm
