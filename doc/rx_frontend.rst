@@ -374,8 +374,8 @@ that ends is handled as follows.
 
 1. A round marked dirty (section 3.6) is discarded. It changes neither E nor the detection state,
    and it sets the clean-round requirement.
-2. Otherwise, if E is invalid, E takes sum(r), E becomes valid and the requirement is cleared. No
-   detection is possible in this round.
+2. Otherwise, if E is invalid, the round is tested as in step 4 with sum(r) in place of E. E then
+   takes sum(r), E becomes valid and the requirement is cleared.
 3. Otherwise, if the clean-round requirement is set, E is updated as in step 4 without a detection
    test, and the requirement is cleared.
 4. Otherwise the round is tested with the E of the previous rounds, taken no lower than the
@@ -388,8 +388,8 @@ that ends is handled as follows.
 
       E = E + ((sum(r) - E) >>> 2)
 
-A round passes when the test of step 4 passes. A detection is made at the end of a round that
-passes when the round before it, in the order above, also passed, and all of these hold:
+A round passes when the test of step 2 or step 4 passes. A detection is made at the end of a round
+that passes when the round before it, in the order above, also passed, and all of these hold:
 
 * no detection has been made in the current operation,
 * ``seq_phase`` is RX_HUNT in the cycle before ``acq_detect`` is set,
@@ -406,9 +406,17 @@ again. No other input is needed for it.
 A single passing round is not enough, because the correlator looks N samples ahead. A round that
 ends less than N samples before the preamble starts holds only the partial correlations of the
 first preamble symbol, and their sidelobes can pass in the wrong slot. The round after it holds
-the whole first symbol and passes in the true slot. A round that is dirty, that serves to set or
-refresh E, or whose test fails breaks the sequence, so its successor can only be the first of a
-new pair.
+the whole first symbol and passes in the true slot. A round that is dirty, that serves to refresh
+E, or whose test fails breaks the sequence, so its successor can only be the first of a new pair.
+
+The first clean round of a run is tested against its own sum because the preamble can already be
+on the air when the hunt starts, as it is when a delayed receive is placed on an expected frame.
+A round that only set E would put the detection of such a preamble at the end of the third round,
+3M symbols into it, and at N = 62 with M = 4 the coarse estimate of the NVU-1 Offset Tracker
+Specification would then leave a 32-symbol preamble without template symbols. With the test the
+detection comes at the end of the second round. A round that holds the preamble passes against its
+own sum when its peak slot holds more than ``cfg_acq_cfar`` / (16 Lc) of the sum. In noise a round
+passes against its own sum about as often as against the E of earlier rounds.
 
 The pair works only while the round before the partial one fails. In a quiet channel nearly every
 requantized sample is zero and E falls towards zero, so without a floor a single stray step of q

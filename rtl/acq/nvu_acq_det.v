@@ -110,8 +110,10 @@ module nvu_acq_det (
     end
   end
 
+  // The first clean round of a run is tested against its own sum
+  wire [E_W-1:0] noise_ref = noise_valid ? noise : res_sum;
   wire [E_W-1:0] noise_floor_wide = {{(E_W - FLOOR_W) {1'b0}}, noise_floor};
-  wire [E_W-1:0] noise_test = (noise < noise_floor_wide) ? noise_floor_wide : noise;
+  wire [E_W-1:0] noise_test = (noise_ref < noise_floor_wide) ? noise_floor_wide : noise_ref;
 
   reg [NVU_ACQ_LHS_W-1:0] lhs_s6;
   reg [NVU_ACQ_RHS_W-1:0] rhs_s6;
@@ -161,7 +163,7 @@ module nvu_acq_det (
   wire signed [E_W:0] gap_step = gap >>> NVU_ACQ_EMA_SHIFT;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [E_W-1:0] ema = noise + gap_step[E_W-1:0];
-  wire testable = noise_valid && !need_clean && armed && !detected;
+  wire testable = (!noise_valid || !need_clean) && armed && !detected;
   wire [NVU_ACQ_RHS_W-1:0] lhs_wide = {{(NVU_ACQ_RHS_W - NVU_ACQ_LHS_W) {1'b0}}, lhs_s6};
   wire hunting = (seq_phase == NVU_PH_RX_HUNT);
   wire pass = end_s6 && !dirty_s6 && testable && hunting && (lhs_wide > rhs_s6);

@@ -276,17 +276,15 @@ class Acquisition:
             if dirty:
                 need_clean = True
             elif noise is None:
+                # the first clean round is tested against its own sum
+                passed = self.test(peak, total, exact) and detection is None
                 noise = int(total) if exact else total
                 need_clean = False
             elif need_clean:
                 noise = self.update(noise, total, exact)
                 need_clean = False
             else:
-                if exact:
-                    passed = self.length * 16 * int(peak) > self.cfar * max(noise, self.floor)
-                else:
-                    passed = self.length * 16 * peak > self.cfar * max(noise, self.floor)
-                passed = passed and detection is None
+                passed = self.test(peak, noise, exact) and detection is None
                 hit = passed and pending
                 if hit:
                     record["detect"] = True
@@ -298,6 +296,11 @@ class Acquisition:
             pending = passed and detection is None
             history.append(record)
         return detection, history, stats
+
+    def test(self, peak, noise, exact):
+        if exact:
+            return self.length * 16 * int(peak) > self.cfar * max(int(noise), self.floor)
+        return self.length * 16 * peak > self.cfar * max(noise, self.floor)
 
     @staticmethod
     def update(noise, total, exact):

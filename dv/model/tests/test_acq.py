@@ -96,7 +96,8 @@ def quiet_frame(code, spread, start, stray, count):
             samples_q[position + i * spread] += round(0.6 * AMPLITUDE) * element
         position += symbol
     # An ADC value of 10 is the half-step value 20, which requantizes to 1
-    samples_i[stray] += 20
+    if stray is not None:
+        samples_i[stray] += 20
     return samples_i, samples_q
 
 
@@ -124,6 +125,37 @@ for spread, length in ((4, 127), (2, 127), (4, 31), (2, 31)):
     expect(f"{mode}: case reaches the wrong pair without the floor",
            unfloored is not None and unfloored["slot"] != 0 and unfloored["round"] == 2,
            f"{unfloored and (unfloored['round'], unfloored['slot'])}")
+
+# ----------------------------------------------------------------------------
+# Preamble on the air when the hunt starts: the first round is tested
+# ----------------------------------------------------------------------------
+
+rng = np.random.default_rng(23)
+for spread, length in ((4, 127), (2, 127), (4, 31), (2, 31)):
+    code = legendre(length)
+    symbol = length * spread
+    round_len = COMBINE * symbol
+    mode = f"N = {symbol}"
+    # start, label and the rounds in which the detection may come
+    for start, label, rounds in ((0, "from the first sample", (1,)),
+                                 (5 * spread + 1, "in the first symbol", (1,)),
+                                 (round_len + 3, "just after round 0", (1, 2))):
+        count = start + 12 * round_len
+        samples_i, samples_q = quiet_frame(code, spread, start, None, count)
+        samples_i += np.round(rng.normal(0, 16, count)).astype(np.int64)
+        samples_q += np.round(rng.normal(0, 16, count)).astype(np.int64)
+        acquisition = rx.Acquisition(code, spread, COMBINE, CFAR)
+        found, history, _ = acquisition.run(samples_i, samples_q)
+        expect(f"{mode}, preamble {label}: detects", found is not None, "no detection")
+        if found is None:
+            continue
+        expect(f"{mode}, preamble {label}: detection round", found["round"] in rounds,
+               f"round {found['round']}")
+        expect(f"{mode}, preamble {label}: detection slot",
+               found["slot"] == (start % symbol) // spread, f"slot {found['slot']}")
+        expect(f"{mode}, preamble {label}: E from the first round",
+               history[1]["noise"] == history[0]["sum"],
+               f"E {history[1]['noise']}, sum {history[0]['sum']}")
 
 # ----------------------------------------------------------------------------
 # Noisy channel: E stays above the floor, so the floor changes no round
