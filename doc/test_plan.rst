@@ -1257,6 +1257,8 @@ data_dr7_no_sts                A frame without STS with payload in each of the e
                                PHR decoded and the RX buffer unchanged (DR-7)
 range_slip_confirm_*           Payload frames at offsets that slip between commit and confirm
 range_short_n62_*              PSR 32 to 48 at N = 62, preamble 0 to 20 symbols into the hunt
+range_hunt_*                   Preamble 0 to 2 symbols into the hunt, so that the first
+                               acquisition round holds it, N = 62 to 508, M = 4, 8 and 16
 data_acc_phr_fail_n508         ACC_COUNT of a set lost by PHR_ERR after a longer frame is its own
 data_level_n62_p69             N = 62 payloads with the preamble at 92 to 96 ADC steps, AGC off
 =============================  ===================================================================

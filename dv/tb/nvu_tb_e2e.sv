@@ -1175,7 +1175,7 @@ module nvu_tb_e2e;
       $display("TEST FAILED: cannot open %s/e2e_trace.txt", out_dir);
       $fatal(1, "trace");
     end
-    if (psr >= 1024) acq_m = 8;
+    if (!$value$plusargs("acqm=%d", acq_m) && psr >= 1024) acq_m = 8;
     pick_tables();
     mode_name = describe_mode();
     trace($sformatf("#test %s seed %s prf %0d code %0d sfd16 %0d psr %0d peak %0d chain %0d carrier %.3f",
