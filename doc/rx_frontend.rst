@@ -414,9 +414,10 @@ on the air when the hunt starts, as it is when a delayed receive is placed on an
 A round that only set E would put the detection of such a preamble at the end of the third round,
 3M symbols into it, and at N = 62 with M = 4 the coarse estimate of the NVU-1 Offset Tracker
 Specification would then leave a 32-symbol preamble without template symbols. With the test the
-detection comes at the end of the second round. A round that holds the preamble passes against its
-own sum when its peak slot holds more than ``cfg_acq_cfar`` / (16 Lc) of the sum. In noise a round
-passes against its own sum about as often as against the E of earlier rounds.
+first round can open the pair, and the detection comes at the end of the second round. A round
+passes against its own sum when its peak slot holds more than ``cfg_acq_cfar`` / (16 Lc) of the
+sum. In noise a round passes against its own sum about as often as against the E of earlier
+rounds.
 
 The pair works only while the round before the partial one fails. In a quiet channel nearly every
 requantized sample is zero and E falls towards zero, so without a floor a single stray step of q
