@@ -67,7 +67,7 @@ N = 124 and 254 ran on the current RTL.
 | TX timestamp equal to the scheduled time plus the TX antenna delay, exactly | `top_tx_ts`, `top_tx_pulse_*`, `e2e_wrap_n124` (40-bit wrap inside the frame) |
 | RX and STS timestamps from first paths and drift terms at 1/1024 sample, summed and rounded once to the time unit, corrected by the RX antenna delay, both referred to antenna 0 on the carrier that CFO_CFG.SCALE programs, the STS timestamp with the drift of its own accumulation | `e2e_slip_*`, `e2e_long_*`, `e2e_twr_angle_n508`, `e2e_twr_angle_c16_n508` (carrier of 16 sample rates), `sts_truth_s1_n254`, `_s2_n124`, `_s4_n508` (both timestamps within one sample of the truth at +40, -40 and 0 ppm), `e2e_wrap_n124`. The noise-free offset sweeps miss their 5 ps bound (section 6) |
 | `nvu_rfe` per chain: DC removal, digital AGC with the gain-step word, 24-bit NCO and 8-lane rotator, clip counters | `rx_agc_noise_*`, `rx_agc_preamble_*`, `rx_clip_p0`, `e2e_cir_exact_*` (front end bit-exact with the model) |
-| `nvu_acq`: matched correlator on the selected chain, noncoherent combining over 4 to 16 symbols, CFAR detection, coarse timing, rescaled noise after an AGC step | `rx_acq_*`, `rx_agc_preamble_*` (AGC step during acquisition), `data_level_n62_p69` (payloads at N = 62 with the preamble at 92 to 96 ADC steps, the correlator input unclipped for every level of the reset AGC window), `e2e_quiet_*` (quiet channel, no detection pair of a noise round and a partial round), the model test `test_acq` |
+| `nvu_acq`: matched correlator on the selected chain, noncoherent combining over 4 to 16 symbols, CFAR detection, coarse timing, rescaled noise after an AGC step | `rx_acq_*`, `rx_agc_preamble_*` (AGC step during acquisition), `data_level_n62_p69` (payloads at N = 62 with the preamble at 92 to 96 ADC steps, the correlator input unclipped for every level of the reset AGC window), `e2e_quiet_*` (quiet channel, no detection pair of a noise round and a partial round), `range_hunt_*` (preamble on the air when the hunt starts, detected after two rounds), the model test `test_acq` |
 | `nvu_cir` per chain: 512-tap coherent accumulation in eight two-port SRAM banks at 24 bits per I and Q with eight read-modify-writes per cycle, whole-sample slips on command, despreading, double-buffered result RAM, CIR readout window | `cir_*` (bit-exact with the model), `e2e_cir_exact_*`, `e2e_cir_hold_n124`, `e2e_cir_live_n124`, the bounded proof `cir_banks` |
 | `nvu_sfd`: tracking window, template, DIFF projections over the eight taps around the coarse peak, detection check with re-centre and abandon, preamble end, SFD detection by mismatch count or by soft correlation, commit ahead of the RMARKER, confirm guard on the last nonzero SFD element, the preamble symbol before the SFD and the alignments one symbol either way | `e2e_decoy_n62`, `e2e_decoy_n508` (false detections 1 to 16 slots ahead of the preamble, each frame received within one sample or failed), `e2e_sfd_guard_zero_*`, `e2e_sfd_guard_pair_*` (tables ending in 0 and in two equal elements, commits pushed a symbol early and late), `e2e_sfd_halfturn_n62`, `_n124` (loop half a turn off), `sfd_inverted_commit` (stored cases, model), `e2e_sfd_fail_*`, `e2e_sfd_slip_edge_*`, `e2e_sfd_clean_n508`, `e2e_sfd_burst_n508`, `data_dr7_no_sts`, `e2e_target_slice_soft`, and the SFD port check `check_sfd` in `e2e_sfd_last_n124`, `e2e_sfd_last_n62_s16`, `e2e_sfd_last_slip_n124` (+40 ppm, slips), `e2e_sfd_last_pnr30_n508` (30 dB PNR), `e2e_sfd_clean_trace_n508` and `e2e_sfd_burst_trace_n508`. The check runs the tracker model on the traced correlator stream and requires every projection (P >> 8, 24 bits), the detection-check verdicts, the CIR start, every freeze and resume, the commit cycle and its RMARKER, the confirm or cancel and the final RMARKER to equal the ports of `nvu_sfd`. The soft value and decision of each symbol are not compared (section 6). `e2e_sfd_guard_pair_n62` is a known issue for its offset figure (section 6). The first window leads the path by the drift that NCO_INIT predicts, and the pass window and DIFF taps 14 to 21 sit on the peak slot: `range_preload_n508` (offsets 25 to 35 ppm beyond a preload of -390 to -410 ppm and their positive mirrors) |
 | `nvu_cfo`: coarse estimate from 12, 6 or 4 DIFF projections by symbol length (4 below 64 preamble symbols), second-order loop on both NCOs through preamble, SFD, STS and payload with wide first updates in the 31-chip modes, least-squares clock offset (CFO_PPM) whose word is loaded into the loop after the preamble and at the close, centred slips with hysteresis, one symbol ring for the residual, time and slip sums, a weighted mean residual and a smear width from the residual variance for the preamble and for the STS accumulation, the live residual and the template's mean residual for the rake, drift terms at 1/1024 sample, restart on a re-centre | `cfo_unit_*` (bit-exact with the model, every NCO load of `cfo_unit_fit` and `cfo_unit_drift` against the loop model, `cfo_unit_widths` and `cfo_unit_restart` against the bench's own widths and restart, the live residual in every cycle), `e2e_pullin_n124_pos40` and `_neg40` (loop word at the SFD within 1 ppm at +-40 ppm and 12 dB per symbol), `e2e_mode_n62_s8_p32` (32-symbol preamble), `e2e_range_n508_pos50` and `_neg50` (ends of the +-50 ppm range at N = 508), `e2e_sts_phase_n508`, `data_dr4_*`, the coarse word after every detection against the rule of the NVU-1 Offset Tracker Specification, section 5.2 (`check_e2e --coarse`). The pull-in at N = 62 misses its figure (`cfo_pull_in_model`, `e2e_pullin_n62_neg40`, section 6), `range_hold_after_loop_n62`, `_n254` (held frame after a closed-loop frame, drift term 0), `top_fast_restart` (lag queue of the fit under quick restarts) |
@@ -319,7 +319,7 @@ was received.
 |---|---|
 | Frames lost with 31-chip codes | on `c68348b` `e2e_figures_n124` receives all 20 frames (first-path RMS 23.2 ps, bias -8.9 ps, PDoA 1.50 degrees, clock-offset RMS 0.039 ppm) and the traces `e2e_lost_n124_target17` and `e2e_lost_payload_n124` receive the frames that earlier RTL lost. `e2e_payload_n124` receives all 20 frames with the payload that was sent, but its post-check fails on the CIR shape of target17 (0.891 against the test plan's 0.9): that frame is detected in acquisition round 13, as the bit-exact acquisition model on its ADC samples also gives, so only 5 symbols are accumulated (20.9 dB PNR), and a float receiver with 5 accumulated symbols falls below 0.9 in 81 % of draws. The bound of the test plan assumes a full accumulation |
 | Frames and payloads at N = 254 at the target PNR | on `c68348b` `e2e_figures_n254` and the trace `e2e_lost_n254_target18` receive every frame (first-path RMS 29.1 ps, bias -3.2 ps, PDoA 1.91 degrees, clock-offset RMS 0.053 ppm). The noise-round study (`dv/model/tests/acq_noise_rounds.py 10000 500`) recommends ACQ_CFG factors of 1.625 at 62.4 MHz (no passing pair of noise rounds in 10,000, 500 of 500 genuine frames detected on the path) and 1.875 at 124.8 MHz (none in 10,000, single-round rate 6e-4 at N = 62 and 1.8e-3 at N = 254), against 1.3e-3 and 1.41e-2 per round at 1.625. In `e2e_payload_n254` on `c68348b` 6 of 20 frames end with PHR_ERR (target0, 3, 11, 12, 13 and 14), each with a failed set and the receiver idle, at about 3.6 dB per information bit where a float receiver with the true channel fails 12.5 % of PHRs. The model's implementation loss of the renewed receiver at 10 % PHR failures is 0.72 dB against a float rake with the true channel at N = 124 and 2.66 dB at N = 254, against the 1 dB asked (`dv/model/tests/dem_impl_loss.py 400 124 --snr -8 -1 1 --soft`, `... 400 254 --snr -9 1 1`, 400 frames per point, +-40 ppm). At N = 254 the scan set combines the first PHR symbols before the first renewal is in force, and for a path on a sample three of the four fingers hold sidelobe taps. In the model, renewing from the PHR start and placing the fingers on the strongest tap and its neighbours bring the loss to 1.07 dB. The 1,023-octet payload tests at +-40 ppm within 1 dB of the float threshold are not written |
-| Payloads lost with short preambles at N = 62 | with 32 to 48 preamble symbols at N = 62 detection after three rounds, the coarse estimate and the settling take about 42 symbols from the start of the hunt, so the template, the rake weights and the loop reference come from 2 to 6 symbols. `range_short_n62_p32` loses 9 of 21 frames at 0 ppm (3 by SFDTO with the preamble in the first three symbols of the hunt, 6 by PAY_ERR with CFO_PPM 3.4 to 5.8 ppm off), `_p40` 7 and `_p48` 2, each with a failed set or PAY_ERR and the receiver idle, against the payload and the 3 ppm bound of the NVU-1 Offset Tracker Specification. A proposed mend starts the template at the first window after detection and rotates the windows ahead of the coarse load by the coarse angle, which requires the template and the CIR to hold different symbols and the template-set rules to change. Not built |
+| Payloads lost with short preambles at N = 62 | with 32 to 48 preamble symbols at N = 62 detection after two or three rounds, the coarse estimate and the settling take 38 to 42 symbols from the start of the hunt, so the template, the rake weights and the loop reference come from 2 to 6 symbols. `range_short_n62_p32` loses 13 of 21 frames at 0 ppm by PAY_ERR with CFO_PPM 1.8 to 6.0 ppm off, `_p40` 13 and `_p48` 2, each with a failed set or PAY_ERR and the receiver idle, against the payload and the 3 ppm bound of the NVU-1 Offset Tracker Specification. A proposed mend starts the template at the first window after detection and rotates the windows ahead of the coarse load by the coarse angle, which requires the template and the CIR to hold different symbols and the template-set rules to change. Not built |
 | Clock offset in the target run | `e2e_target_summary` on `1356eeb` gives a clock-offset RMS error of 0.120 ppm against 0.1 ppm, where `fd416c5` gave 0.080 ppm. The frames of the two runs differ, because the bench's random draws follow the timing of earlier frames. The eight worst errors are 0.43 to 0.89 ppm, five of them at fractional delays of 0.74 to 0.96, the slot-edge case of `cfo_sts_slot_edge`, and without the three worst frames the RMS is 0.097 ppm. Whether the current RTL moved the fit (the offset tracker's restart, the detection check ahead of the preamble end) or the draws did is not traced. The shards pass, because they check each frame's own bound |
 | Offset pull-in at N = 62 | the float model misses the specification's limit of F within 1 ppm at the end of the preamble in every frame at N = 62 (`cfo_pull_in_model`, 89 of 400 frames without STS, worst 2.52 ppm, CFO_PPM 0.83 ppm RMS against 0.25), because after the detection, 12 DIFF projections and the settling time the template sees only about 28 preamble symbols. Even the true word as coarse word gives a worst F of 1.02 ppm there. In `e2e_pullin_n62_neg40` at -40 ppm the coarse word lies 27.8 ppm from the true word with the DIFF taps 14 to 21, equal to the model, and the frame is lost by SFDTO with a failed set. With the taps 12 to 19 the same frame was received 1.49 ppm off. `e2e_sfd_guard_pair_n62` ends 1.45 ppm off in frame late0. The receive-chain model gives the coarse word 8.5 ppm RMS error at N = 62 with the DIFF tap mask, and 5 of 200 frames beyond the pull-in range of about 20 ppm, which are expected to be lost (NVU-1 Offset Tracker Specification, section 7.1). Eight runs by hand at N = 62 before the mask gave coarse words near -15 ppm whatever the offset, with a negative DIFF sum in Q in every detection, and the cause of that bias has not been found |
 | Offset error of slot-edge frames in the model | `cfo_sts_slot_edge` replays the worst frame of the target run on `7065cfc` (CFO_PPM 1.24 ppm off) and runs model frames with its path 3.96 samples into the coarse slot of the STS partial sums, which carry almost no signal there yet steer the loop and enter the fit at full weight. It still fails as listed. The target run on `fd416c5` meets 0.1 ppm (0.080 ppm) with no frame past 1 ppm, and the model case has not been rerun against the fit load. Proposed fixes, not made: pool the two fit sources by the inverse of their residual variance (NVU-1 Offset Tracker Specification, section 6.4), or partial-sum taps that follow the path, which change `nvu_sts` |
