@@ -21,7 +21,13 @@ module nvu_tb_seq_trace (
   // Device index from the instance path, because one bind serves both devices
   int device_index = -1;
 
-  initial device_index = nvu_tb_e2e.device_of($sformatf("%m"));
+  // +looptrace keeps the verdicts in the trace for the whole test
+  bit loop_all = 1'b0;
+
+  initial begin
+    device_index = nvu_tb_e2e.device_of($sformatf("%m"));
+    loop_all     = $test$plusargs("looptrace");
+  end
 
   // Detection, a cancel that the sequencer takes, every hunting start, the
   // last sts_done and the frame end, each in the device's system cycle, for
@@ -42,7 +48,7 @@ module nvu_tb_seq_trace (
         nvu_tb_e2e.seq_end_phase[device_index]  = 32'(seq_phase);
         nvu_tb_e2e.seq_end_failed[device_index] = seq_res_failed;
       end
-      if (nvu_tb_e2e.dump_adc[device_index]
+      if ((loop_all || nvu_tb_e2e.dump_adc[device_index])
           && (acq_detect || sfd_commit || sfd_confirm || sfd_cancel || seq_frame_end))
         nvu_tb_e2e.trace($sformatf("S %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0h", device_index,
                                    cycle, seq_phase, acq_detect, sfd_commit, sfd_confirm,

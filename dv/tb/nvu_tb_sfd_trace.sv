@@ -52,9 +52,13 @@ module nvu_tb_sfd_trace (
   // The correlator stream is traced when the test sets sfd_stream or +sfdstream is given
   bit stream_all = 1'b0;
 
+  // +looptrace keeps the projections and events in the trace for the whole test
+  bit loop_all = 1'b0;
+
   initial begin
     device_index = nvu_tb_e2e.device_of($sformatf("%m"));
     stream_all   = $test$plusargs("sfdstream");
+    loop_all     = $test$plusargs("looptrace");
   end
 
   // Correlator stream from a detection in RX_HUNT until TAIL_CYC cycles after
@@ -71,7 +75,7 @@ module nvu_tb_sfd_trace (
   endfunction
 
   always @(negedge clk)
-    if (device_index >= 0 && nvu_tb_e2e.dump_adc[device_index]) begin
+    if (device_index >= 0 && (loop_all || nvu_tb_e2e.dump_adc[device_index])) begin
       string              line;
       logic signed [11:0] value_i;
       logic signed [11:0] value_q;

@@ -3,6 +3,7 @@
 # ============================================================================
 
 import cmath
+import copy
 import math
 import os
 import re
@@ -915,6 +916,7 @@ SETTLE_CYCLES = 80
 RESULT_CYCLES = 35
 FINISH_CYCLES = 56
 WORD_BOUND_PPM = 1.0
+DATA_LOAD_CYCLES = 4
 EVENT_ATTACK = 11
 
 
@@ -934,8 +936,8 @@ def traced_frames(folder, device=TAG):
             if words[0] == "#channel" and int(words[2]) == 1 - device:
                 fields = parse_fields(" ".join(words[3:]))
                 current = {"label": words[1], "ppm": float(fields["ppm"]), "loads": [],
-                           "verdicts": [], "projections": [], "events": None, "class": None,
-                           "end_word": None}
+                           "verdicts": [], "projections": [], "phases": [], "events": None,
+                           "class": None, "end_word": None}
                 frames.append(current)
             elif current is None:
                 continue
@@ -945,6 +947,8 @@ def traced_frames(folder, device=TAG):
                 current["verdicts"].append(tuple(int(v) for v in words[2:11]))
             elif words[0] == "Q" and int(words[1]) == device:
                 current["projections"].append(tuple(int(v) for v in words[2:6]))
+            elif words[0] == "FD" and int(words[1]) == device:
+                current["phases"].append((int(words[2]), int(words[3])))
             elif words[0] == "#target_rx":
                 current["events"] = int(parse_fields(" ".join(words[2:]))["events"])
             elif words[0] == "#rx" and words[1] == current["label"] and "cfo_nco" in words:
@@ -971,13 +975,16 @@ def loop_at_sfd(frame, symbol, psr):
     The loop starts from the traced coarse load, 22 cycles after the K-th DIFF
     projection that follows the last detection in RX_HUNT, because --coarse
     checks that word against its rule. Template projections from
-    cfo_coarse_done until sfd_confirm form blocks of B, each of which updates
-    the loop, unless its load would come after the frame end. Every accepted
-    block enters the fit in the cycle its angle leaves the CORDIC, with the
-    NCO phase of the traced loads. The preamble finish then gives the fit
-    word. Returns a dict with the loop, the block loads it expects by cycle,
-    the fit word or None, and the detection, coarse load, confirm and frame
-    end cycles, or None without a detection.
+    cfo_coarse_done on form blocks of B, each of which updates the loop,
+    unless its load would come after the frame end. They include the one
+    projection that can follow sfd_confirm (NVU-1 SFD Unit Specification,
+    section 5.2). Every accepted block enters the fit in the cycle its angle
+    leaves the CORDIC, with the NCO phase of the traced loads. The preamble
+    finish then gives the fit word. Returns a dict with the loop, the loop
+    before the fit load with the reference word and quotient of the finish,
+    the block loads it expects by cycle, the fit word or None, and the
+    detection, coarse load, confirm and frame end cycles, or None without a
+    detection.
     """
     detections = [row[0] for row in frame["verdicts"] if row[2] and row[1] == PHASE_HUNT]
     confirms = [row[0] for row in frame["verdicts"] if row[4]]
@@ -1015,8 +1022,6 @@ def loop_at_sfd(frame, symbol, psr):
     for cycle, template, value_i, value_q in later:
         if not template or cycle < coarse_at + SETTLE_CYCLES:
             continue
-        if confirm is not None and cycle > confirm:
-            continue
         # an update that would land after the frame end is never loaded
         if end is not None and cycle + LOAD_CYCLES > end:
             break
@@ -1033,6 +1038,7 @@ def loop_at_sfd(frame, symbol, psr):
                     cfo.block_weights(projections - size + 1, size))
         block = []
     loop_word = loop.frequency
+    blocks_only = copy.copy(loop)
 
     # preamble finish and its fit load
     quotient = fit.quotient() if confirm is not None else None
@@ -1040,7 +1046,24 @@ def loop_at_sfd(frame, symbol, psr):
     if quotient is not None:
         fit_word = loop.load_fit(fit.reference, quotient)
     return {"loop": loop, "expected": expected, "fit_word": fit_word, "loop_word": loop_word,
-            "detect": detect, "coarse_at": coarse_at, "confirm": confirm, "end": end}
+            "blocks_only": blocks_only, "fit": (fit.reference, quotient), "detect": detect,
+            "coarse_at": coarse_at, "confirm": confirm, "end": end}
+
+
+def check_block_loads(frame, result, report):
+    """Block loads of the model's loop against the traced NCO loads up to the last block."""
+    expected = result["expected"]
+    last = max(expected, default=result["coarse_at"])
+    seen = {cycle: word for cycle, word in frame["loads"] if result["coarse_at"] < cycle <= last}
+    for cycle in sorted(set(expected) | set(seen)):
+        report.expect(f"{frame['label']}: NCO load of the offset tracker model",
+                      expected.get(cycle, "no load"), seen.get(cycle, "no load"), cycle)
+    return last
+
+
+def fit_window(confirm):
+    """First and latest cycle of the fit load of the preamble finish in a frame without STS."""
+    return confirm + RESULT_CYCLES + 1, confirm + RESULT_CYCLES + FINISH_CYCLES + 1
 
 
 def check_sfd_word(folder, report, symbol, psr):
@@ -1065,20 +1088,14 @@ def check_sfd_word(folder, report, symbol, psr):
         loop, expected = result["loop"], result["expected"]
         coarse_at, confirm, end = result["coarse_at"], result["confirm"], result["end"]
 
-        # block loads
-        last = max(expected, default=coarse_at)
-        seen = {cycle: word for cycle, word in frame["loads"] if coarse_at < cycle <= last}
-        for cycle in sorted(set(expected) | set(seen)):
-            report.expect(f"{label}: NCO load of the offset tracker model",
-                          expected.get(cycle, "no load"), seen.get(cycle, "no load"), cycle)
+        check_block_loads(frame, result, report)
 
         # fit load of the preamble finish
         fit_word = result["fit_word"]
         frequency = loop.frequency
         fit_seen = "-"
         if fit_word is not None:
-            first = confirm + RESULT_CYCLES + 1
-            latest = confirm + RESULT_CYCLES + FINISH_CYCLES + 1
+            first, latest = fit_window(confirm)
             window = [word for cycle, word in frame["loads"] if first <= cycle <= latest]
             fit_seen = " ".join(str(cfo.signed(word, 24)) for word in window) or "none"
             if end is None or end > latest:
@@ -1108,6 +1125,98 @@ def check_sfd_word(folder, report, symbol, psr):
         checked += 1
     report.expect("frames with a traced loop", True, checked > 0)
     return checked
+
+
+def check_data_loop(folder, report, symbol, psr):
+    """Loads of the offset tracker after the preamble, replayed with the data rule.
+
+    The loop and fit of check_sfd_word give the state before the fit load: the
+    block loads must equal the traced loads, and the fit word of the preamble
+    finish must be among the traced loads of its window, which places it. From
+    there every traced data phase error whose load comes by the frame end
+    updates the loop at the data shifts, 4 cycles after its dem_phase_valid,
+    and one whose load meets the fit load is dropped. Every traced load after
+    the last block up to the frame end must be one that the model expects,
+    with its word, and CFO_NCO of a received frame must equal F at the frame
+    end. STS partial sums are not traced, so the replay holds for frames
+    without STS only. Returns the frames checked, how many of them had data
+    updates and how many had data updates at k < 16.
+    """
+    checked = with_data = early = 0
+    for frame in traced_frames(folder):
+        label = frame["label"]
+        result = loop_at_sfd(frame, symbol, psr)
+        if result is None or result["confirm"] is None:
+            if frame["phases"]:
+                report.expect(f"{label}: detection, coarse load and confirm before the data "
+                              "phase errors", "traced", "missing")
+            continue
+        confirm, end = result["confirm"], result["end"]
+        if end is None:
+            report.expect(f"{label}: frame end after the confirm", "traced", "missing", confirm)
+            continue
+        last = check_block_loads(frame, result, report)
+
+        # fit load of the preamble finish, placed by its traced cycle
+        fit_word = result["fit_word"]
+        fit_at = None
+        if fit_word is not None:
+            first, latest = fit_window(confirm)
+            window = [(cycle, word) for cycle, word in frame["loads"] if first <= cycle <= latest]
+            matches = [cycle for cycle, word in window if word == fit_word]
+            if matches:
+                fit_at = matches[0]
+            elif end > latest:
+                report.expect(f"{label}: fit load of the preamble finish among the NCO loads of "
+                              f"cycles {first} to {latest}", cfo.signed(fit_word, 24),
+                              "loads " + (" ".join(str(cfo.signed(word, 24))
+                                                   for _, word in window) or "none"), confirm)
+                continue
+
+        # data updates from the design's state at the first of them
+        loop = result["blocks_only"]
+        updates = sorted((cycle + DATA_LOAD_CYCLES, cycle, error)
+                         for cycle, error in frame["phases"] if cycle > confirm)
+        expected = {}
+        if fit_at is not None and fit_at <= end:
+            expected[fit_at] = (fit_word, "fit load")
+        fitted = False
+        counts = []
+        for load_at, cycle, error in updates:
+            if load_at > end:
+                break
+            if fit_at is not None and not fitted and fit_at <= load_at:
+                loop.load_fit(*result["fit"])
+                fitted = True
+            if load_at == fit_at:
+                continue
+            counts.append(loop.updates)
+            word = loop.data(error)
+            expected[load_at] = (word, f"data update k = {counts[-1]}, phase error {error} at "
+                                       f"cycle {cycle}")
+        if fit_at is not None and not fitted and fit_at <= end:
+            loop.load_fit(*result["fit"])
+
+        seen = {cycle: word for cycle, word in frame["loads"] if last < cycle <= end}
+        for cycle in sorted(set(expected) | set(seen)):
+            word, source = expected.get(cycle, ("no load", "no update"))
+            report.expect(f"{label}: NCO load after the preamble ({source})",
+                          cfo.signed(word, 24) if word != "no load" else word,
+                          cfo.signed(seen[cycle], 24) if cycle in seen else "no load", cycle)
+        if frame["end_word"] is not None:
+            report.expect(f"{label}: CFO_NCO against F of the model at the frame end",
+                          cfo.signed(loop.frequency, 24), frame["end_word"], end)
+        low = sum(1 for k in counts if k < 16)
+        print(f"{label}: {len(counts)} data updates from k = {counts[0] if counts else '-'}, "
+              f"{low} at k < 16, fit load {'at cycle ' + str(fit_at) if fit_at else 'none'}, "
+              f"{len(seen)} traced loads from cycle {last + 1} to the frame end {end}, F at the "
+              f"frame end {cfo.signed(loop.frequency, 24)}, CFO_NCO "
+              f"{frame['end_word'] if frame['end_word'] is not None else '-'}")
+        checked += 1
+        with_data += bool(counts)
+        early += low > 0
+    report.expect("frames with replayed data updates", True, with_data > 0)
+    return checked, with_data, early
 
 
 def check_attack(folder, report):
@@ -1183,7 +1292,7 @@ def check_slip_pairs(trace, folder, report):
 
 
 def main(folder, exact=False, pairs=False, coarse=False, sfd_word=False, attack=False,
-         allow_fail=False):
+         allow_fail=False, data_loop=False):
     seed_name = os.path.basename(os.path.normpath(folder))
     try:
         trace = load(folder)
@@ -1245,6 +1354,11 @@ def main(folder, exact=False, pairs=False, coarse=False, sfd_word=False, attack=
         checked = check_sfd_word(folder, report, symbol, psr)
         print(f"loop word at the SFD checked in {checked} frames")
 
+    if data_loop:
+        checked, with_data, early = check_data_loop(folder, report, symbol, psr)
+        print(f"data loop replayed in {checked} frames, {with_data} with data updates, {early} "
+              f"with data updates at k < 16")
+
     if attack:
         checked = check_attack(folder, report)
         print(f"attack flags checked in {checked} frames")
@@ -1272,4 +1386,5 @@ if __name__ == "__main__":
     sys.exit(main(arguments[0] if arguments else os.environ.get("OUT", "."),
                   "--cir-exact" in sys.argv[1:], "--slip-pairs" in sys.argv[1:],
                   "--coarse" in sys.argv[1:], "--sfd-word" in sys.argv[1:],
-                  "--no-attack" in sys.argv[1:], "--allow-fail" in sys.argv[1:]))
+                  "--no-attack" in sys.argv[1:], "--allow-fail" in sys.argv[1:],
+                  "--data-loop" in sys.argv[1:]))
