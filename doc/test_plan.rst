@@ -1262,6 +1262,19 @@ range_slip_confirm_*           Payload frames at offsets that slip between commi
 range_short_n62_*              PSR 32 to 48 at N = 62, preamble 0 to 20 symbols into the hunt,
                                and PSR 64 at noise 12 and 16, where the PHR and payload data
                                updates start in the early gears of the blocks
+data_loop_*                    Short preambles at N = 62 (PSR 40), 124 and 254 (PSR 32), whose
+                               data updates start at k < 16, and slips between commit and
+                               confirm at N = 508, with ``+looptrace``, which traces every
+                               projection, verdict and NCO load and the ``dem_phase_err`` of
+                               every ``dem_phase_valid``. ``check_e2e --data-loop`` runs the loop
+                               and fit of e2e_pullin_* up to the fit load, whose cycle it takes
+                               from the trace, and then every data update with the data shifts
+                               of the NVU-1 Offset Tracker Specification, section 6.3. Every NCO
+                               load from the last block to the frame end must equal the model's
+                               word in the model's cycle, 4 cycles after ``dem_phase_valid``, and
+                               CFO_NCO must equal the model's F at the frame end. The STS
+                               partial sums are not traced, so the check holds for frames
+                               without STS
 data_acc_phr_fail_n508         ACC_COUNT of a set lost by PHR_ERR after a longer frame is its own
 data_level_n62_p69             N = 62 payloads with the preamble at 92 to 96 ADC steps, AGC off
 =============================  ===================================================================
