@@ -30,8 +30,8 @@ BENCH_SUMMARY = re.compile(r"^TEST FAILED: .*?, (\d+) of \d+ checks failed\b")
 BENCH_FATAL = re.compile(r"^\[\d+\] %Fatal: \S+:(\d+): Assertion failed in \S+: failed$")
 BENCH_STOP = re.compile(r"^%Error: \S+:(\d+): Verilog \$stop$")
 POST_FAIL_PATTERN = re.compile(r"^(TEST FAILED|FAIL)\b")
-# Lists outside CI, run by their own make targets or by --list
-SEPARATE_LISTS = {"target.list", "short.list"}
+# Lists run by their own make targets, outside CI
+SEPARATE_LISTS = {"target.list"}
 
 
 def seed_of(name):

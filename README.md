@@ -108,7 +108,7 @@ package outside that environment. The make targets are listed below.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, register header check |
-| `make test` | every test in `dv/tests/*.list` except `target.list` and `short.list`, with assertions on and random initial state. The entries `cfo_sts_slot_edge`, `sfd_inverted_commit` and `cfo_pull_in_model` of `accuracy.list` send no frame and run a model script as their post-check, the first two on stored cases in `dv/tests/cases/`. The SFD tests `e2e_sfd_last_*` of `e2e.list` and `e2e_sfd_clean_trace_n508`, `e2e_sfd_burst_trace_n508` and `e2e_sfd_last_pnr30_n508` of `accuracy.list` trace the ports of `nvu_sfd` and add the post-check `check_sfd` |
+| `make test` | every test in `dv/tests/*.list` except `target.list`, with assertions on and random initial state. The entries `cfo_sts_slot_edge`, `sfd_inverted_commit` and `cfo_pull_in_model` of `accuracy.list` send no frame and run a model script as their post-check, the first two on stored cases in `dv/tests/cases/`. The SFD tests `e2e_sfd_last_*` of `e2e.list` and `e2e_sfd_clean_trace_n508`, `e2e_sfd_burst_trace_n508` and `e2e_sfd_last_pnr30_n508` of `accuracy.list` trace the ports of `nvu_sfd` and add the post-check `check_sfd` |
 | `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points, merged from the data of the last `make test` (NVU-1 Test Plan, section 10) |
 | `make elab` | Yosys `read_slang` of the whole design, latch, loop and driver checks |
 | `make formal` | SymbiYosys proofs in `dv/formal/` |
