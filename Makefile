@@ -86,7 +86,9 @@ synth:
 # Layout unit by unit, outside CI
 # ----------------------------------------------------------------------------
 PNR_DIR   ?= $(if $(filter /%,$(BUILD)),$(BUILD)/pnr,/tmp/nvu_pnr)
-PNR_UNITS ?= nvu_seq nvu_tx nvu_host nvu_rfe nvu_acq nvu_cir nvu_sts nvu_dem
+# nvu_fp by its sub-modules
+PNR_FP    := nvu_fp_refine nvu_fp_search nvu_fp_sts_search nvu_fp_chain nvu_fp_refer nvu_fp_trust
+PNR_UNITS ?= nvu_seq nvu_tx nvu_host nvu_rfe nvu_acq nvu_cir nvu_sts nvu_dem $(PNR_FP)
 PNR_CORES ?= 3
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
@@ -100,6 +102,7 @@ pnr-%:
 	mkdir -p $(PNR_DIR)/$*
 	git describe --always --dirty > $(PNR_DIR)/$*/commit
 	cd $(PNR_DIR)/$* && $(PNR_FLOW) -s print-VERILOG_TOP_PARAMS > size
+	cd $(PNR_DIR)/$* && $(PNR_FLOW) -s print-DESIGN_NAME > top
 	cd $(PNR_DIR)/$* && $(PNR_FLOW) NUM_CORES=$(PNR_CORES) finish
 
 # ----------------------------------------------------------------------------

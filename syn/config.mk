@@ -8,7 +8,11 @@ NVU_FLIST ?= rtl/nvu_top_ihp.f
 NVU_DIE   ?= $(or $(NVU_DIE_$(NVU_TOP)),3000)
 NVU_SRAM  := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 
-export DESIGN_NAME          = $(NVU_TOP)
+# Layouts of one instance under a name of its own, as module and then parameter pairs
+NVU_INSTANCE_nvu_fp_sts_search = nvu_fp_search WIN_PEAK 0
+NVU_MODULE = $(or $(firstword $(NVU_INSTANCE_$(NVU_TOP))),$(NVU_TOP))
+
+export DESIGN_NAME          = $(NVU_MODULE)
 export DESIGN_NICKNAME      = nvu
 export PLATFORM             = ihp-sg13g2
 
@@ -29,15 +33,16 @@ NVU_PARAMS_nvu_acq          = LONG_CODE_LEN 31
 NVU_PARAMS_nvu_cir          = LONG_CODE_LEN 31 MAX_SPREAD 2
 NVU_PARAMS_nvu_sts          = STS_TAPS 4
 NVU_PARAMS_nvu_dem          = FINGERS 1
-NVU_PARAMS ?= $(if $(filter 1,$(NVU_REDUCED)),$(NVU_PARAMS_$(NVU_TOP)))
+NVU_PARAMS ?= $(strip $(wordlist 2,99,$(NVU_INSTANCE_$(NVU_TOP))) \
+                $(if $(filter 1,$(NVU_REDUCED)),$(NVU_PARAMS_$(NVU_TOP))))
 export VERILOG_TOP_PARAMS   = $(NVU_PARAMS)
 
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
-# The largest array left to synthesis is the first-path template table (1,024 x 10 bits), a
+# The largest array left to synthesis is the first-path refinement table (2,048 x 20 bits), a
 # constant ROM that becomes logic. Every array that holds state sits behind a RAM wrapper or is
-# at most 1,088 bits, so the limit stays just above the table.
-export SYNTH_MEMORY_MAX_BITS = 10240
+# at most 1,088 bits, so the limit is set to the table.
+export SYNTH_MEMORY_MAX_BITS = 40960
 export CORNERS              = slow fast
 
 # ----------------------------------------------------------------------------
@@ -76,6 +81,12 @@ NVU_DIE_nvu_acq             = 1200
 NVU_DIE_nvu_sts             = 1500
 NVU_DIE_nvu_cir             = 2600
 NVU_DIE_nvu_dem             = 1900
+NVU_DIE_nvu_fp_refine       = 1100
+NVU_DIE_nvu_fp_search       = 850
+NVU_DIE_nvu_fp_sts_search   = 700
+NVU_DIE_nvu_fp_chain        = 800
+NVU_DIE_nvu_fp_refer        = 850
+NVU_DIE_nvu_fp_trust        = 650
 
 # The core sits 20 um inside the die to leave room for the power ring.
 export DIE_AREA             := 0 0 $(NVU_DIE) $(NVU_DIE)

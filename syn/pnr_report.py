@@ -13,7 +13,9 @@ CORNERS = ("slow", "fast")
 
 
 ROOT = Path(__file__).resolve().parent.parent
-LIB_MODULES = ("nvu_ram_1p", "nvu_ram_2p", "nvu_rst_sync")
+FLIST = "rtl/nvu_top_ihp.f"
+COMMENT = re.compile(r"//[^\n]*|/\*.*?\*/", re.DOTALL)
+INSTANCE = re.compile(r"^\s*(nvu_\w+)\s+(?:#|\w+\s*\()", re.MULTILINE)
 
 
 class ReportError(Exception):
@@ -30,29 +32,29 @@ def git(*args):
 # ----------------------------------------------------------------------------
 # RTL of a unit at a commit
 # ----------------------------------------------------------------------------
-def unit_sources(unit, commit):
-    """Files of the unit's folder, the include files they read and the wrappers they use."""
-    folder = "rtl/" + unit.split("_")[1]
-    listing = git("ls-tree", "-r", "--name-only", commit, folder).stdout.split()
-    sources = {name for name in listing if name.endswith((".v", ".vh"))}
-    if not sources:
-        raise ReportError(f"no RTL under {folder} at {commit}")
+def module_sources(top, commit):
+    """File of the top module, the modules it instantiates and the include files they read."""
+    listing = git("show", f"{commit}:{FLIST}").stdout
+    files = {Path(name).stem: name for name in re.findall(r"^\s*(rtl/\S+\.v)\s*$", listing, re.MULTILINE)}
+    if top not in files:
+        raise ReportError(f"no file of {top} in {FLIST} at {commit}")
 
-    pending = sorted(sources)
+    sources = {files[top]}
+    pending = [files[top]]
     while pending:
-        text = git("show", f"{commit}:{pending.pop()}").stdout
+        text = COMMENT.sub("", git("show", f"{commit}:{pending.pop()}").stdout)
         found = {f"rtl/include/{name}" for name in re.findall(r'`include\s+"([^"]+)"', text)}
-        found |= {f"rtl/lib/ihp/{name}.v" for name in LIB_MODULES if re.search(rf"\b{name}\b", text)}
+        found |= {files[name] for name in INSTANCE.findall(text) if name in files}
         for name in found - sources:
             sources.add(name)
             pending.append(name)
     return sorted(sources)
 
 
-def stale_files(unit, run_commit, release):
+def stale_files(top, run_commit, release):
     if run_commit.endswith("-dirty"):
         return ["the run's work tree was dirty"]
-    names = unit_sources(unit, release)
+    names = module_sources(top, release)
     done = git("diff", "--name-only", run_commit, release, "--", *names)
     if done.returncode:
         raise ReportError(f"git diff {run_commit} {release}: {done.stderr.strip()}")
@@ -83,6 +85,15 @@ def unit_figures(run):
     figures["commit"] = read(run / "commit").strip()
     if not figures["commit"]:
         raise ReportError(f"empty commit file in {run}")
+
+    # A sub-module layout may carry its own name, the flow prints the module
+    top_file = run / "top"
+    figures["top"] = run.name
+    if top_file.is_file():
+        text = top_file.read_text()
+        if not text.startswith("DESIGN_NAME:") or len(text.split()) != 2:
+            raise ReportError(f"no module name in {top_file}")
+        figures["top"] = text.split()[1]
 
     # The flow prints the top parameters as name and value pairs, none for a whole unit
     size_file = run / "size"
@@ -192,7 +203,7 @@ def main():
     for run in args.runs:
         try:
             figures = unit_figures(run)
-            figures["stale"] = stale_files(figures["unit"], figures["commit"], args.release)
+            figures["stale"] = stale_files(figures["top"], figures["commit"], args.release)
         except (ReportError, ValueError) as error:
             failed.append(f"{run.name}: {error}")
             continue
