@@ -421,9 +421,10 @@ rounds.
 
 The detection comes 2M to 3M symbols after the preamble starts, and the coarse estimate and
 settling of the NVU-1 Offset Tracker Specification, section 5.2, take about 18 symbols more at
-N = 62 and 11 at N = 124 before the template starts. A preamble of fewer than 48 symbols at N = 62
-therefore needs M = 4. With the reset value M = 8 a 32-symbol preamble at N = 62 leaves the
-template no preamble symbol and is lost.
+N = 62 and 11 at N = 124 before the template starts. A preamble keeps template symbols in every
+case only when it is longer than 3M + 18 symbols at N = 62 and 3M + 11 at N = 124, so preambles
+of 42 symbols or fewer at N = 62 need M = 4. With the reset value M = 8 a 32-symbol preamble at
+N = 62 leaves the template no preamble symbol and is lost.
 
 The pair works only while the round before the partial one fails. In a quiet channel nearly every
 requantized sample is zero and E falls towards zero, so without a floor a single stray step of q
