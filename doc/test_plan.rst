@@ -1260,8 +1260,11 @@ data_dr7_no_sts                A frame without STS with payload in each of the e
                                PHR decoded and the RX buffer unchanged (DR-7)
 range_slip_confirm_*           Payload frames at offsets that slip between commit and confirm
 range_short_n62_*              PSR 32 to 48 at N = 62, preamble 0 to 20 symbols into the hunt,
-                               and PSR 64 at noise 12 and 16, where the PHR and payload data
-                               updates start in the early gears of the blocks
+                               PSR 64 at noise 12 and 16, where the PHR and payload data
+                               updates start in the early gears of the blocks, PSR 32 at noise 8
+                               and 12 and with ACQ_CFG M = 8
+range_short_n*_p*_{neg,pos}*   PSR 32, 40 and 48 at N = 62 and 124, -40 to +40 ppm, four frames
+                               each (``short.list``)
 range_hunt_*                   Preamble 0 to 2 symbols into the hunt, so that the first
                                acquisition round holds it, N = 62 to 508, M = 4, 8 and 16
 data_loop_*                    Short preambles at N = 62 (PSR 40), 124 and 254 (PSR 32), whose
