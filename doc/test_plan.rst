@@ -561,7 +561,8 @@ The wrap test deposits into the time counter ``u_seq.cyc_q`` that the NVU-1 Fram
 Specification names, given to the bench as the define ``NVU_TB_TIME_PATH`` in its file list. The top-level checker takes the applied offset in its
 ``time_shift`` variable. The drift terms of
 ``nvu_cfo`` are not readable from the host, so RX_TS is checked against the formula only up to the
-drift term, which section 7.7 checks against CFO_PPM, and against the truth in the target run.
+drift term, which section 7.7 checks against CFO_PPM, or against the traced residuals in a frame
+without a fit slope, and against the truth in the target run.
 
 7.6 Target run
 --------------
@@ -833,6 +834,18 @@ and PEAK_TAP place, within one unit. It applies to frames whose window has no ga
 with slips only below 35 ppm and with at most the template's 64 accumulated symbols, because slip
 times are not in the frame record and a slip can fall inside a longer window. Slips inside the
 window are held bit-exact by ``cfo_unit_drift``.
+
+A frame whose fit cannot have a slope is checked against the residual fallback of the same section
+instead. For every frame the bench traces, at the ports of ``nvu_cfo`` from the detection to
+``cfo_drift_valid``, the template projections, the STS partial sums, ``cfo_res_mean``,
+``cfo_drift_rx`` and ``cfo_res_live`` in the delayed cycle of the RMARKER, which is r_m. A received
+frame without that line fails. A HOLD frame, or one with fewer than 2 B template projections (B of
+the NVU-1 Offset Tracker Specification, section 5.2) and at most one partial sum, has at most one
+point in each fit source, whatever the magnitude gate drops. In such a frame CFO_PPM must equal P
+of CFO_NCO (section 7.1), ``cfo_drift_rx`` must equal sat(8 (r_m - ``cfo_res_mean``)), and the RX_TS
+term must follow from it exactly. Every other frame keeps the check above with its tolerance of one
+unit, also when the gate has left it without a slope. The model self-test ``test_drift_check``
+feeds the check wrong terms, RX_TS values and CFO_PPM figures and expects each one to fail.
 
 The tests of this section, e2e_sfd_fail_n124, e2e_sfd_fail_n62_s16, e2e_sfdto_edge_n124,
 e2e_range_n508_pos50 and _neg50, the slice and the soft slice were also run by hand

@@ -23,6 +23,8 @@ SHAPE_MIN = 0.9
 TEMPLATE_SYMBOLS = 64
 TAG = 1
 
+DRIFT_FIELDS = ("cycle", "rmarker", "marker_seen", "res_marker", "res_mean", "res_sts", "drift_rx",
+                "drift_sts", "template_projections", "sts_parts")
 STS_RESULT_FIELDS = ("cycle", "fp_index", "fp_sts_index", "trust", "span", "span_sts", "chain",
                      "peak_tap", "fp_noise", "fp_peak", "sts_segs", "offset", "pnr", "scale")
 
@@ -38,7 +40,7 @@ def load(folder):
              "adc": {}, "cir": {}, "twr": None, "irq": {}, "rxcfg": None, "commands": {},
              "cir_commands": {}, "cir_reads": {}, "end": False, "frames": {}, "verdicts": {},
              "projections": {}, "sts_taps": {}, "sts_results": {}, "fp_pending": {},
-             "fp_of_label": {}, "fp_last": None}
+             "fp_of_label": {}, "fp_last": None, "drift": {}, "configs": {}}
     with open(os.path.join(folder, "e2e_trace.txt")) as handle:
         for line in handle:
             line = line.rstrip("\n")
@@ -64,6 +66,7 @@ def load(folder):
             elif line.startswith("#config "):
                 words = line.split()
                 trace["config"] = parse_fields(" ".join(words[2:]))
+                trace["configs"][words[1]] = trace["config"]
             elif line.startswith("#frame "):
                 words = line.split()
                 trace["frames"][words[1]] = parse_fields(" ".join(words[2:]))
@@ -117,6 +120,9 @@ def load(folder):
                 trace["sts_results"].setdefault(values[0], []).append(fields)
                 trace["fp_pending"][values[0]] = fields
                 trace["fp_last"] = values[0]
+            elif line.startswith("FR "):
+                values = [int(v) for v in line.split()[1:]]
+                trace["drift"].setdefault(values[0], []).append(dict(zip(DRIFT_FIELDS, values[1:])))
             elif line.startswith("K "):
                 values = tuple(int(v) for v in line.split()[1:])
                 trace["cir_commands"].setdefault(values[0], set()).add(values[1:])
@@ -311,10 +317,76 @@ def accumulated_cycles(record, elements, symbol):
     return cycles, weights, marker // 8
 
 
+def traced_drift(trace, record):
+    """The drift line of the frame's device whose RMARKER is the record's, or None."""
+    entries = [entry for entry in trace["drift"].get(int(record["device"]), [])
+               if entry["rmarker"] == int(record["rmarker"])]
+    return entries[-1] if entries else None
+
+
+def slope_absent(config, drift, symbol):
+    """Why the offset fit of the frame cannot have a slope, or None when it can.
+
+    A slope needs two points in one source. Source 0 has at most one point
+    per whole block of B template projections, whatever the magnitude gate
+    drops, and source 1 one per STS partial sum, so fewer than 2 B template
+    projections and at most one partial sum leave no slope. The counts are
+    taken at the ports from the detection to the drift terms. A frame with
+    more may still lose its slope to the gate and is then checked as fitted.
+    """
+    if int(config.get("hold", 0)):
+        return "HOLD"
+    if drift is None:
+        return None
+    block = cfo.MODES[symbol][2]
+    if drift["template_projections"] < 2 * block and drift["sts_parts"] <= 1:
+        return (f"{drift['template_projections']} template projections in blocks of {block}, "
+                f"{drift['sts_parts']} STS partial sums")
+    return None
+
+
+def term_in_record(record, term, peak_tap):
+    """RX_TS less the sequencer formula without the term, and its tolerance."""
+    traced = record.get("fp")
+    if traced is None:
+        # a whole number of units passes the single rounding unchanged
+        return term / 8, 0 if term % 8 == 0 else 1
+    index = traced["fp_index"]
+    return (seq.round_to_unit(seq.arrival_offset(index, term, peak_tap))
+            - seq.index_register(index) + ranging.UNITS_PER_SAMPLE * peak_tap), 0
+
+
+def check_drift_fallback(record, report, config, drift, reason):
+    """RX_TS drift term of a frame without a fit slope, from the residuals of F.
+
+    CFO_PPM is then P of F at the frame end, and the term is
+    sat(8 (r_m - cfo_res_mean)), both from the traced ports.
+    """
+    label = record["label"]
+    if drift is None or not drift["marker_seen"]:
+        report.expect(f"{label}: residual at the RMARKER and cfo_res_mean traced for the drift "
+                      f"fallback ({reason})", "traced", "missing")
+        return "fallback"
+    scale = int(config.get("scale", 0)) or cfo.SCALE_DEFAULT
+    report.expect(f"{label}: CFO_PPM is P of CFO_NCO in a frame without a fit slope ({reason})",
+                  cfo.ppm_fixed(int(record["cfo_nco"]), scale), int(record["cfo_ppm"]))
+    term = cfo.drift_fallback(drift["res_marker"], drift["res_mean"])
+    report.expect(f"{label}: cfo_drift_rx is 8 (r_m - cfo_res_mean) with r_m "
+                  f"{drift['res_marker']} and cfo_res_mean {drift['res_mean']} ({reason})",
+                  term, drift["drift_rx"])
+    expected, tolerance = term_in_record(record, term, int(record["peak_tap"]))
+    where = "single rounding of the traced fp_index" if record.get("fp") else "1/1024 sample over 8"
+    report.within(f"{label}: RX_TS drift term against the residual fallback of a frame without "
+                  f"a fit slope ({reason}, {where})", expected, int(record["residual"]),
+                  tolerance)
+    return "fallback"
+
+
 def check_drift_term(trace, record, report, symbol):
     """RX_TS drift term against the fitted offset over the accumulation geometry.
 
-    The term is RX_TS less the sequencer formula without it. The window and
+    The term is RX_TS less the sequencer formula without it. A frame whose fit
+    cannot have a slope goes to the residual fallback instead. The window and
     the RMARKER follow from ACC_COUNT, the SFD table and PEAK_TAP, so a frame
     whose skipped symbols are more than the SFD symbols frozen after the
     preamble end, which means a gap in the window, is left out; the rate comes
@@ -330,20 +402,31 @@ def check_drift_term(trace, record, report, symbol):
     the unit test cfo_unit_drift holds slips inside the window bit-exact.
     """
     label = record["label"]
+    if record.get("done") != "1":
+        return None
+    config = trace["configs"].get(label, trace["config"])
+    ports = traced_drift(trace, record)
+    if ports is None:
+        report.expect(f"{label}: drift terms and their inputs traced at the ports of nvu_cfo",
+                      "traced", "missing")
+    reason = slope_absent(config, ports, symbol)
+    if reason is not None:
+        return check_drift_fallback(record, report, config, ports, reason)
+
     setup = trace["frames"].get(label)
     slips = int(record.get("slips", 0))
-    if (record.get("done") != "1" or setup is None
+    if (setup is None
             or (slips and (abs(float(record.get("ppm", 0.0))) >= 35.0
                            or int(record["acc"]) > TEMPLATE_SYMBOLS))):
-        return False
+        return None
     sfd_count = 16 if int(trace["head"].get("sfd16", 0)) else 8
     elements = sfd_elements(int(setup["sfd"], 16), sfd_count)
     geometry = accumulated_cycles(record, elements, symbol)
     if geometry is None:
-        return False
+        return None
     first_end = next(j for j, e in enumerate(elements[:-1]) if e != 1)
     if int(record.get("skipped", 0)) > sfd_count - 1 - first_end:
-        return False
+        return None
     cycles, weights, rmarker = geometry
     sets = cfo.DriftSets(cycles[0], {})
     for cycle, weight in zip(cycles, weights):
@@ -368,7 +451,7 @@ def check_drift_term(trace, record, report, symbol):
     report.within(f"{label}: RX_TS drift term against CFO_PPM over the accumulation "
                   f"({sum(weights)} weighted cycles, RMARKER {rmarker - cycles[0]} cycles after "
                   f"the first, {slips} slips in the frame, {where})", nearest, seen, 1)
-    return True
+    return "fitted"
 
 
 def cir_taps(trace, label, chain, symbol):
@@ -1315,21 +1398,24 @@ def main(folder, exact=False, pairs=False, coarse=False, sfd_word=False, attack=
     combine = int(trace["config"]["acq_m"])
 
     exact_frames = 0
-    drift_checked = 0
+    drift_checked = {"fitted": 0, "fallback": 0}
     for record in trace["rx"]:
         link = check_rx_record(trace, record, report, allow_fail)
         if link is not None:
             if check_cir(trace, record, report, symbol, length):
                 exact_frames += 1
-            drift_checked += check_drift_term(trace, record, report, symbol)
+            kind = check_drift_term(trace, record, report, symbol)
+            if kind is not None:
+                drift_checked[kind] += 1
     received = {record["label"] for record in trace["rx"] if record.get("done") == "1"}
     for label in sorted(set(trace["cir_reads"]) - received):
         report.expect(f"{label}: CIR read-back of a frame without a received record", "record",
                       "none")
     if exact_frames:
         print(f"first path of {exact_frames} frames against the bit-exact model on both chains")
-    if trace["frames"]:
-        print(f"drift term checked in {drift_checked} of {len(trace['rx'])} frames")
+    if trace["frames"] or any(drift_checked.values()):
+        print(f"drift term checked in {sum(drift_checked.values())} of {len(trace['rx'])} frames, "
+              f"{drift_checked['fallback']} of them without a fit slope")
     sts_checked = check_sts_first_path(trace, report)
     if sts_checked:
         print(f"STS first path and trust of {sts_checked} frames against the bit-exact model")
