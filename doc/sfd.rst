@@ -160,7 +160,7 @@ preamble-end test arms at the default ARM of 8, even at N = 62, so a 32-symbol p
 detection passes the first look keeps the template symbols it had before the check was added.
 Such a preamble at N = 62 with ACQ_CFG M = 4 starts its template only 2 to 6 symbols before the
 SFD, so the check and the preamble-end test come on SFD symbols, and the SFD symbols up to the
-preamble end enter the template and the CIR.
+preamble end enter the template.
 
 The decisions and soft values of the symbols before the check passes are kept, and they enter the
 sums of later tests. A frame is lost to the SFD timeout only when the decision of its commit
