@@ -1375,7 +1375,7 @@ def check_slip_pairs(trace, folder, report):
 
 
 def main(folder, exact=False, pairs=False, coarse=False, sfd_word=False, attack=False,
-         allow_fail=False, data_loop=False):
+         allow_fail=False, data_loop=False, data_loop_early=False):
     seed_name = os.path.basename(os.path.normpath(folder))
     try:
         trace = load(folder)
@@ -1444,6 +1444,9 @@ def main(folder, exact=False, pairs=False, coarse=False, sfd_word=False, attack=
         checked, with_data, early = check_data_loop(folder, report, symbol, psr)
         print(f"data loop replayed in {checked} frames, {with_data} with data updates, {early} "
               f"with data updates at k < 16")
+        if data_loop_early:
+            report.expect("frames with data updates at k < 16, where the data shifts differ from "
+                          "the gears", True, early > 0)
 
     if attack:
         checked = check_attack(folder, report)
@@ -1473,4 +1476,5 @@ if __name__ == "__main__":
                   "--cir-exact" in sys.argv[1:], "--slip-pairs" in sys.argv[1:],
                   "--coarse" in sys.argv[1:], "--sfd-word" in sys.argv[1:],
                   "--no-attack" in sys.argv[1:], "--allow-fail" in sys.argv[1:],
-                  "--data-loop" in sys.argv[1:]))
+                  "--data-loop" in sys.argv[1:] or "--data-loop-early" in sys.argv[1:],
+                  "--data-loop-early" in sys.argv[1:]))
