@@ -149,9 +149,8 @@ Bits     Field    Default   Meaning
 
 For a carrier of C times the sample rate, SCALE = round(2^22 / (C x 2^24 x 10^-6)), so 19231 for
 C = 13 and 15625 for C = 16. KP and KI must be at least 2 and 4. The data updates of section 6.3
-are stable only with KP of at least 3 and KI of at least 7, because the data phase reaches the
-loop about six updates late. With smaller values the data phase can slip by half a turn during
-the payload.
+are shown stable at the default KP and KI (model test ``test_cfo``), and other values can let the
+data phase slip by half a turn during the payload.
 
 With HOLD set, ``acq_detect`` raises ``cfo_coarse_done`` in the next cycle, no coarse estimate is
 made and the loop never updates W, so the frame runs on NCO_INIT as a preloaded offset. The ppm
@@ -342,7 +341,7 @@ si = KI - 4 + 2 g. A data update takes sp = KP and si = KI whatever k and the mo
 with the new I on the right, and the load is issued with the new W. Both shifts round half up:
 for s > 0, f >>> s stands for (f + 2^(s-1)) >>> s on 21 bits, and f >>> 0 is f. A floored shift
 would settle the loop on a small positive phase error, whose proportional term keeps F several LSB
-below W. The shifts of the blocks start wide so that the loop pulls in the coarse error within
+below W. The shifts of the blocks and STS partial sums start wide so that the loop pulls in the coarse error within
 the first eight updates, and they reach KP and KI after 16. An update from any source counts
 towards k, except a dropped block and the first STS partial sum.
 
@@ -364,10 +363,10 @@ about 20 ppm. The same updates make the loop lose frames at N = 254 and 508, who
 only one or two symbols, so these modes keep gear 0.
 
 The data phase reaches the loop late. A data update measures samples that ran on a word loaded
-about three updates earlier in the PHR and about six in the payload, and at that delay the loop is
-stable with the default KP and KI but not with the shifts of gears 0 and 1 or the fixed first
-shifts. Data updates therefore never take the early shifts, which matters after a short preamble,
-whose few blocks leave the loop in its first gears at the SFD.
+about 125 cycles earlier in the PHR and 325 to 350 cycles earlier in the payload. At that delay
+the loop is stable with the default KP and KI but not with the shifts of gears 0 and 1 or the
+fixed first shifts. Data updates therefore never take the early shifts, which matters after a
+short preamble, whose few blocks leave the loop in its first gears at the SFD.
 
 The updates of each source reach W a fixed time after the source delivers. The table gives the
 cycles from the delivering input to the load.

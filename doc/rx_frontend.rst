@@ -411,20 +411,16 @@ E, or whose test fails breaks the sequence, so its successor can only be the fir
 
 The first clean round of a run is tested against its own sum because the preamble can already be
 on the air when the hunt starts, as it is when a delayed receive is placed on an expected frame.
-A round that only set E would put the detection of such a preamble at the end of the third round,
-3M symbols into it, and at N = 62 with M = 4 the coarse estimate of the NVU-1 Offset Tracker
-Specification would then leave a 32-symbol preamble without template symbols. With the test the
-first round can open the pair, and the detection comes at the end of the second round. A round
-passes against its own sum when its peak slot holds more than ``cfg_acq_cfar`` / (16 Lc) of the
-sum. In noise a round passes against its own sum about as often as against the E of earlier
-rounds.
+Such a preamble is detected at the end of the second round. A noise round passes against its own
+sum no more often than against the E of earlier rounds, because its own sum contains its peak.
 
-The detection comes 2M to 3M symbols after the preamble starts, and the coarse estimate and
-settling of the NVU-1 Offset Tracker Specification, section 5.2, take about 18 symbols more at
-N = 62 and 11 at N = 124 before the template starts. A preamble keeps template symbols in every
-case only when it is longer than 3M + 18 symbols at N = 62 and 3M + 11 at N = 124, so preambles
-of 42 symbols or fewer at N = 62 need M = 4. With the reset value M = 8 a 32-symbol preamble at
-N = 62 leaves the template no preamble symbol and is lost.
+The detection comes at most 3M symbols after the preamble starts, and about 2M symbols when the
+preamble stands well above the threshold, because the round in which it starts can then pass.
+The coarse estimate and the settling of the NVU-1 Offset Tracker Specification, section 5.2, then
+take five symbols and about 115 cycles before the template starts, which is about 20 symbols at
+N = 62, 12 at N = 124, 9 at N = 254 and 7 at N = 508. A preamble keeps template symbols only when
+it is longer than the detection time and this latency together. With the reset value M = 8 a
+32-symbol preamble at N = 62 is therefore lost, and such a preamble needs M = 4.
 
 The pair works only while the round before the partial one fails. In a quiet channel nearly every
 requantized sample is zero and E falls towards zero, so without a floor a single stray step of q

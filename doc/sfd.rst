@@ -158,9 +158,9 @@ path at the first look and 7 at either look of section 5.4. With SYMS = 6, a FAC
 starts to lose genuine detections. With SYMS at 7 or less the check passes before the
 preamble-end test arms at the default ARM of 8, even at N = 62, so a 32-symbol preamble whose
 detection passes the first look keeps the template symbols it had before the check was added.
-Such a preamble at N = 62 with ACQ_CFG M = 4 starts its template only 2 to 6 symbols before the
-SFD, so the check and the preamble-end test come on SFD symbols, and the SFD symbols up to the
-preamble end enter the template.
+Such a preamble at N = 62 with ACQ_CFG M = 4 starts its template only a few symbols before the
+SFD (NVU-1 Receive Front-End Specification, section 3.5), so the check and the preamble-end test
+come on SFD symbols, and the SFD symbols before the preamble end is found enter the template.
 
 The decisions and soft values of the symbols before the check passes are kept, and they enter the
 sums of later tests. A frame is lost to the SFD timeout only when the decision of its commit
