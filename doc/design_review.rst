@@ -147,7 +147,8 @@ in ``dv/tests/known_issues.list``, and its row says so.
    * - DR-11
      - medium
      - A +6 dB AGC step left the CFAR noise estimate 6 dB low and caused false detections.
-     - The noise estimate is rescaled by the known step and one clean round is required.
+     - The noise estimate is rescaled by the known step and one clean round is required after a
+       step with the estimate valid. The first clean round of a run is tested against its own sum.
      - ``rx_agc_noise_p0``, ``rx_agc_noise_p1`` (steps without a preamble),
        ``rx_agc_preamble_p0``, ``rx_agc_preamble_p1``. Pass.
    * - DR-12
@@ -386,3 +387,27 @@ in ``dv/tests/known_issues.list``, and its row says so.
        and ``test_sts_trust`` (no genuine failure in 3,000 frames per segment count). A slip
        inside the STS splits the STS smear, which moves the noise-free STS_TS by up to 51 ps
        (``sts_smear_sweep.py``, section 6 of the README).
+   * - RR-6
+     - high
+     - A preamble already on the air when the hunt starts (a delayed receive placed on an expected
+       frame) sets E from its own first round, which then cannot pass, so the detection comes a
+       round late. At N = 62 with 32 symbols and M = 4 the template then starts on the SFD and the
+       frame ends by SFDTO (preamble 0.4 to 2.3 symbols into the hunt, 3 of 3 lost).
+     - The first clean round of a run is tested against its own sum and can open the pair (NVU-1
+       Receive Front-End Specification, section 3.5). The same section gives the preamble length
+       that a round length M needs, and M = 8 remains too long for 32 symbols at N = 62.
+     - ``range_hunt_*`` (N = 62 to 508, M = 4, 8 and 16, preamble 0 to 2 symbols into the hunt),
+       ``test_acq``, ``range_short_n62_p32``. ``range_short_n62_p32_m8`` is a listed known issue
+       (README section 6).
+   * - RR-7
+     - high
+     - After a short preamble the carrier loop is still in its first gears when the PHR starts.
+       The data phase reaches the loop 125 to 350 cycles late, where those gears are unstable: in
+       32-symbol frames at N = 62 and 0 ppm the data phase error grows until the BPSK decision
+       slips half a turn (8 of 21 frames lost by PAY_ERR, CFO_PPM up to 5.8 ppm off).
+     - Every data-phase update takes the settled shifts KP and KI (NVU-1 Offset Tracker
+       Specification, section 6.3).
+     - ``range_short_n62_*``, the 24 tests of ``short.list`` (N = 62 and 124, PSR 32 to 48, -40 to
+       +40 ppm), ``data_loop_*`` (every data-phase load against the loop model), ``test_cfo``.
+       ``range_short_n62_p32_s12`` and ``range_short_n62_p64_s16`` are listed known issues
+       (README section 6).

@@ -843,7 +843,8 @@ frame without that line fails. A HOLD frame, or one with fewer than 2 B template
 the NVU-1 Offset Tracker Specification, section 5.2) and at most one partial sum, has at most one
 point in each fit source, whatever the magnitude gate drops. In such a frame CFO_PPM must equal P
 of CFO_NCO (section 7.1), ``cfo_drift_rx`` must equal sat(8 (r_m - ``cfo_res_mean``)), and the RX_TS
-term must follow from it exactly. Every other frame keeps the check above with its tolerance of one
+term must follow from it exactly when the frame's first path is traced, and within one unit
+otherwise. Every other frame keeps the check above with its tolerance of one
 unit, also when the gate has left it without a slope. The model self-test ``test_drift_check``
 feeds the check wrong terms, RX_TS values and CFO_PPM figures and expects each one to fail.
 

@@ -9,7 +9,8 @@ one, guards the SFD confirm against a commit a symbol off, refers both first pat
 on the programmed carrier, gives the STS timestamp its own drift term, rounds each timestamp once
 and renews the rake weights as the path drifts. Its data-phase updates run at the settled loop
 shifts, and the first acquisition round of a hunt can open a detection, so preambles of 32 to 48
-symbols at N = 62 and N = 124 are received with their payload across the offset range. The
+symbols at N = 62 and N = 124 are received with their payload from -40 to +40 ppm at the bench's
+noise of 4 LSB with ACQ_CFG M = 4 (`dv/tests/short.list`). The
 400-frame target run on `4cf4d59`, the RTL before those two changes, received every frame and met
 every accuracy target, the clock offset at 0.099 ppm RMS against 0.1 ppm (section 4). Synthesis,
 the layout of the changed units and the netlist checks have not been repeated on the current RTL
@@ -69,10 +70,10 @@ N = 124 and 254 ran on the current RTL.
 | TX timestamp equal to the scheduled time plus the TX antenna delay, exactly | `top_tx_ts`, `top_tx_pulse_*`, `e2e_wrap_n124` (40-bit wrap inside the frame) |
 | RX and STS timestamps from first paths and drift terms at 1/1024 sample, summed and rounded once to the time unit, corrected by the RX antenna delay, both referred to antenna 0 on the carrier that CFO_CFG.SCALE programs, the STS timestamp with the drift of its own accumulation | `e2e_slip_*`, `e2e_long_*`, `e2e_twr_angle_n508`, `e2e_twr_angle_c16_n508` (carrier of 16 sample rates), `sts_truth_s1_n254`, `_s2_n124`, `_s4_n508` (both timestamps within one sample of the truth at +40, -40 and 0 ppm), `e2e_wrap_n124`. The noise-free offset sweeps miss their 5 ps bound (section 6) |
 | `nvu_rfe` per chain: DC removal, digital AGC with the gain-step word, 24-bit NCO and 8-lane rotator, clip counters | `rx_agc_noise_*`, `rx_agc_preamble_*`, `rx_clip_p0`, `e2e_cir_exact_*` (front end bit-exact with the model) |
-| `nvu_acq`: matched correlator on the selected chain, noncoherent combining over 4 to 16 symbols, CFAR detection from the first clean round of a hunt on, coarse timing, rescaled noise after an AGC step | `rx_acq_*`, `range_hunt_*` (the preamble in the first round of the hunt, N = 62 to 508, M = 4, 8 and 16), `rx_agc_preamble_*` (AGC step during acquisition), `data_level_n62_p69` (payloads at N = 62 with the preamble at 92 to 96 ADC steps, the correlator input unclipped for every level of the reset AGC window), `e2e_quiet_*` (quiet channel, no detection pair of a noise round and a partial round), `range_hunt_*` (preamble on the air when the hunt starts, detected after two rounds), the model test `test_acq` |
+| `nvu_acq`: matched correlator on the selected chain, noncoherent combining over 4 to 16 symbols, CFAR detection from the first clean round of a hunt on, coarse timing, rescaled noise after an AGC step | `rx_acq_*`, `range_hunt_*` (the preamble in the first round of the hunt, N = 62 to 508, M = 4, 8 and 16), `rx_agc_preamble_*` (AGC step during acquisition), `data_level_n62_p69` (payloads at N = 62 with the preamble at 92 to 96 ADC steps, the correlator input unclipped for every level of the reset AGC window), `e2e_quiet_*` (quiet channel, no detection pair of a noise round and a partial round), the model test `test_acq` |
 | `nvu_cir` per chain: 512-tap coherent accumulation in eight two-port SRAM banks at 24 bits per I and Q with eight read-modify-writes per cycle, whole-sample slips on command, despreading, double-buffered result RAM, CIR readout window | `cir_*` (bit-exact with the model), `e2e_cir_exact_*`, `e2e_cir_hold_n124`, `e2e_cir_live_n124`, the bounded proof `cir_banks` |
 | `nvu_sfd`: tracking window, template, DIFF projections over the eight taps around the coarse peak, detection check with re-centre and abandon, preamble end, SFD detection by mismatch count or by soft correlation, commit ahead of the RMARKER, confirm guard on the last nonzero SFD element, the preamble symbol before the SFD and the alignments one symbol either way | `e2e_decoy_n62`, `e2e_decoy_n508` (false detections 1 to 16 slots ahead of the preamble, each frame received within one sample or failed), `e2e_sfd_guard_zero_*`, `e2e_sfd_guard_pair_*` (tables ending in 0 and in two equal elements, commits pushed a symbol early and late), `e2e_sfd_halfturn_n62`, `_n124` (loop half a turn off), `sfd_inverted_commit` (stored cases, model), `e2e_sfd_fail_*`, `e2e_sfd_slip_edge_*`, `e2e_sfd_clean_n508`, `e2e_sfd_burst_n508`, `data_dr7_no_sts`, `e2e_target_slice_soft`, and the SFD port check `check_sfd` in `e2e_sfd_last_n124`, `e2e_sfd_last_n62_s16`, `e2e_sfd_last_slip_n124` (+40 ppm, slips), `e2e_sfd_last_pnr30_n508` (30 dB PNR), `e2e_sfd_clean_trace_n508` and `e2e_sfd_burst_trace_n508`. The check runs the tracker model on the traced correlator stream and requires every projection (P >> 8, 24 bits), the detection-check verdicts, the CIR start, every freeze and resume, the commit cycle and its RMARKER, the confirm or cancel and the final RMARKER to equal the ports of `nvu_sfd`. The soft value and decision of each symbol are not compared (section 6). `e2e_sfd_guard_pair_n62` is a known issue for its offset figure (section 6). The first window leads the path by the drift that NCO_INIT predicts, and the pass window and DIFF taps 14 to 21 sit on the peak slot: `range_preload_n508` (offsets 25 to 35 ppm beyond a preload of -390 to -410 ppm and their positive mirrors) |
-| `nvu_cfo`: coarse estimate from 12, 6 or 4 DIFF projections by symbol length (4 below 64 preamble symbols), second-order loop on both NCOs through preamble, SFD, STS and payload with wide first updates in the 31-chip modes and the settled shifts for every data-phase update, least-squares clock offset (CFO_PPM) whose word is loaded into the loop after the preamble and at the close, centred slips with hysteresis, one symbol ring for the residual, time and slip sums, a weighted mean residual and a smear width from the residual variance for the preamble and for the STS accumulation, the live residual and the template's mean residual for the rake, drift terms at 1/1024 sample, restart on a re-centre | `data_loop_*` (every NCO load of the data-phase updates against the loop model, N = 62 to 508), `range_short_*` (payloads after 32 to 64 preamble symbols at N = 62 and 124, -40 to +40 ppm), `cfo_unit_*` (bit-exact with the model, every NCO load of `cfo_unit_fit` and `cfo_unit_drift` against the loop model, `cfo_unit_widths` and `cfo_unit_restart` against the bench's own widths and restart, the live residual in every cycle), `e2e_pullin_n124_pos40` and `_neg40` (loop word at the SFD within 1 ppm at +-40 ppm and 12 dB per symbol), `e2e_mode_n62_s8_p32` (32-symbol preamble), `e2e_range_n508_pos50` and `_neg50` (ends of the +-50 ppm range at N = 508), `e2e_sts_phase_n508`, `data_dr4_*`, the coarse word after every detection against the rule of the NVU-1 Offset Tracker Specification, section 5.2 (`check_e2e --coarse`). The pull-in at N = 62 misses its figure (`cfo_pull_in_model`, `e2e_pullin_n62_neg40`, section 6), `range_hold_after_loop_n62`, `_n254` (held frame after a closed-loop frame, drift term 0), `top_fast_restart` (lag queue of the fit under quick restarts) |
+| `nvu_cfo`: coarse estimate from 12, 6 or 4 DIFF projections by symbol length (4 below 64 preamble symbols), second-order loop on both NCOs through preamble, SFD, STS and payload with wide first updates in the 31-chip modes and the settled shifts for every data-phase update, least-squares clock offset (CFO_PPM) whose word is loaded into the loop after the preamble and at the close, centred slips with hysteresis, one symbol ring for the residual, time and slip sums, a weighted mean residual and a smear width from the residual variance for the preamble and for the STS accumulation, the live residual and the template's mean residual for the rake, drift terms at 1/1024 sample, restart on a re-centre | `data_loop_*` (every NCO load of the data-phase updates against the loop model, N = 62 to 508), `range_short_*` (payloads after 32 to 48 preamble symbols at N = 62 and 124 from -40 to +40 ppm, and after 64 at N = 62 with noise 12 and 16), `cfo_unit_*` (bit-exact with the model, every NCO load of `cfo_unit_fit` and `cfo_unit_drift` against the loop model, `cfo_unit_widths` and `cfo_unit_restart` against the bench's own widths and restart, the live residual in every cycle), `e2e_pullin_n124_pos40` and `_neg40` (loop word at the SFD within 1 ppm at +-40 ppm and 12 dB per symbol), `e2e_mode_n62_s8_p32` (32-symbol preamble), `e2e_range_n508_pos50` and `_neg50` (ends of the +-50 ppm range at N = 508), `e2e_sts_phase_n508`, `data_dr4_*`, the coarse word after every detection against the rule of the NVU-1 Offset Tracker Specification, section 5.2 (`check_e2e --coarse`). The pull-in at N = 62 misses its figure (`cfo_pull_in_model`, `e2e_pullin_n62_neg40`, section 6), `range_hold_after_loop_n62`, `_n254` (held frame after a closed-loop frame, drift term 0), `top_fast_restart` (lag queue of the fit under quick restarts) |
 | `nvu_fp`: noise floor, leading edge from the combined magnitude of both chains, refinement to 1/1024 sample interpolated in ratio and in smear width, quality figures (FP_AMP, PEAK_AMP, NOISE, ACC_COUNT), first path never past the peak, referral to antenna 0 on the programmed carrier, STS first path from both chains with the STS smear width and the same referral, STS trust from the peak against five STS noise floors and against the five smaller sidelobe taps above that floor | `fp_index` at 1/1024 sample, FP_INDEX, PDOA and the quality figures bit-exact with the model in every traced frame of the `e2e_*` tests of `make ci` (`e2e_weak_first_*` with the first path 20 dB below the strongest, `e2e_multipath_*`, `e2e_back2back_n124`, `e2e_half_sample_n508`), the STS first path and trust bit-exact in every frame of `e2e_target_slice_soft` and the `sts_*` tests that trace them, the model test `test_fp` (carriers of 13, 16 and 9 sample rates within 0.5 ps of each other), the assertions of `nvu_fp_chk` |
 | PDoA at the refined first path | PDOA bit-exact with the model in every frame of the `e2e_*` tests of `make ci`, 2.24 degrees RMS in the 400-frame target run on `fd416c5` |
 | `nvu_sts`: AES-128 counter-mode keystream, write-only key and IV, frame counter STS_FRAME, STS transmission, STS CIR per chain. The agreement of the STS and preamble arrival times and the ATTACK flag are formed by `nvu_seq` | `sts_unit_*` (bit-exact with the model, keystream from the cryptography package), `sts_*`, `sts_slip_40ppm` (slips inside an STS segment at +40 ppm), `sts_forged`, `sts_forged_p124`, `sts_early_preamble` (STS first path that disagrees), `sts_angle_c13`, `sts_angle_c16` (+-40 ppm, +-60 degrees, STS_CFG.MARGIN = 8, STS_VALID and no ATTACK), `sts_frame_counter`, `sts_fto_edge_n62` (FTO expiring in every cycle around the end of the STS, no `sts_done` after the failure) |
@@ -325,9 +326,9 @@ was received.
 |---|---|
 | Frames lost with 31-chip codes | on `c68348b` `e2e_figures_n124` receives all 20 frames (first-path RMS 23.2 ps, bias -8.9 ps, PDoA 1.50 degrees, clock-offset RMS 0.039 ppm) and the traces `e2e_lost_n124_target17` and `e2e_lost_payload_n124` receive the frames that earlier RTL lost. `e2e_payload_n124` receives all 20 frames with the payload that was sent, but its post-check fails on the CIR shape of target17 (0.891 against the test plan's 0.9): that frame is detected in acquisition round 13, as the bit-exact acquisition model on its ADC samples also gives, so only 5 symbols are accumulated (20.9 dB PNR), and a float receiver with 5 accumulated symbols falls below 0.9 in 81 % of draws. The bound of the test plan assumes a full accumulation |
 | Frames and payloads at N = 254 at the target PNR | on `c68348b` `e2e_figures_n254` and the trace `e2e_lost_n254_target18` receive every frame (first-path RMS 29.1 ps, bias -3.2 ps, PDoA 1.91 degrees, clock-offset RMS 0.053 ppm). The noise-round study (`dv/model/tests/acq_noise_rounds.py 10000 500`) recommends ACQ_CFG factors of 1.625 at 62.4 MHz (no passing pair of noise rounds in 10,000, 500 of 500 genuine frames detected on the path) and 1.875 at 124.8 MHz (none in 10,000, single-round rate 6e-4 at N = 62 and 1.8e-3 at N = 254), against 1.3e-3 and 1.41e-2 per round at 1.625. In `e2e_payload_n254` on `c68348b` 6 of 20 frames end with PHR_ERR (target0, 3, 11, 12, 13 and 14), each with a failed set and the receiver idle, at about 3.6 dB per information bit where a float receiver with the true channel fails 12.5 % of PHRs. The model's implementation loss of the renewed receiver at 10 % PHR failures is 0.72 dB against a float rake with the true channel at N = 124 and 2.66 dB at N = 254, against the 1 dB asked (`dv/model/tests/dem_impl_loss.py 400 124 --snr -8 -1 1 --soft`, `... 400 254 --snr -9 1 1`, 400 frames per point, +-40 ppm). At N = 254 the scan set combines the first PHR symbols before the first renewal is in force, and for a path on a sample three of the four fingers hold sidelobe taps. In the model, renewing from the PHR start and placing the fingers on the strongest tap and its neighbours bring the loss to 1.07 dB. The 1,023-octet payload tests at +-40 ppm within 1 dB of the float threshold are not written |
-| Short preambles at N = 62 below the bench's ratio or with the reset round length | with 32 symbols at N = 62 the template holds 2 to 6 preamble symbols and gives one projection block, so the offset fit has no slope and the PHR starts on the coarse word of four DIFF projections and one block update. At the bench's noise of 4 LSB every frame of `range_short_n62_p32`, `_p40`, `_p48` and of the 24 tests of `dv/tests/short.list` (N = 62 and 124, PSR 32 to 48, -40 to +40 ppm) is received with its payload. At noise 12 LSB `range_short_n62_p32_s12` loses 2 of 21 frames by PAY_ERR with CFO_PPM 4.1 and 7.4 ppm off, and at noise 16 with 64 symbols `range_short_n62_p64_s16` receives every payload but ends one frame with CFO_PPM 1.39 ppm off against the bench's 1 ppm (the limit that the NVU-1 Offset Tracker Specification, section 7.1, does not promise at N = 62). With the reset ACQ_CFG M = 8 a 32-symbol preamble at N = 62 is lost in every frame (`range_short_n62_p32_m8`), because two rounds and the coarse estimate take the whole preamble. The NVU-1 Receive Front-End Specification, section 3.5, asks for M = 4 up to 42 symbols at N = 62. A template started at the detection, with the windows ahead of the coarse load turned by the coarse angle, would remove these limits and is not built |
+| Short preambles at N = 62 below the bench's ratio or with the reset round length | with 32 symbols at N = 62 the template holds 2 to 6 preamble symbols and gives one projection block, so the offset fit has no slope and the PHR starts on the coarse word of four DIFF projections and one block update. At the bench's noise of 4 LSB every frame of `range_short_n62_p32`, `_p40`, `_p48` and of the 24 tests of `dv/tests/short.list` (N = 62 and 124, PSR 32 to 48, -40 to +40 ppm) is received with its payload. At noise 12 LSB `range_short_n62_p32_s12` loses 2 of 21 frames by PAY_ERR with CFO_PPM 4.1 and 7.4 ppm off, and at noise 16 with 64 symbols `range_short_n62_p64_s16` receives every payload but ends one frame with CFO_PPM 1.39 ppm off against the bench's 1 ppm (the limit that the NVU-1 Offset Tracker Specification, section 7.1, does not promise at N = 62). With the reset ACQ_CFG M = 8 a 32-symbol preamble at N = 62 is lost in every frame (`range_short_n62_p32_m8`), because two rounds and the coarse estimate take the whole preamble. The NVU-1 Receive Front-End Specification, section 3.5, gives the preamble length that each round length needs. A template started at the detection, with the windows ahead of the coarse load turned by the coarse angle, would remove these limits and is not built |
 | Clock offset in the target run | `e2e_target_summary` on `4cf4d59` meets the target at 0.099 ppm RMS against 0.1 ppm, with little margin. On `1356eeb` the same list gave 0.120 ppm and on `fd416c5` 0.080 ppm. The frames of the runs differ, because the bench's random draws follow the timing of earlier frames. On `1356eeb` the eight worst errors were 0.43 to 0.89 ppm, five of them at fractional delays of 0.74 to 0.96, the slot-edge case of `cfo_sts_slot_edge`. The shards check each frame's own bound |
-| Offset pull-in at N = 62 | the float model misses the specification's limit of F within 1 ppm at the end of the preamble in every frame at N = 62 (`cfo_pull_in_model`, 89 of 400 frames without STS, worst 2.52 ppm, CFO_PPM 0.83 ppm RMS against 0.25), because after the detection, 12 DIFF projections and the settling time the template sees only about 28 preamble symbols. Even the true word as coarse word gives a worst F of 1.02 ppm there. In `e2e_pullin_n62_neg40` at -40 ppm the coarse word lies 27.8 ppm from the true word with the DIFF taps 14 to 21, equal to the model, and the frame is lost by SFDTO with a failed set. With the taps 12 to 19 the same frame was received 1.49 ppm off. `e2e_sfd_guard_pair_n62` ends 1.45 ppm off in frame late0. The receive-chain model gives the coarse word 8.5 ppm RMS error at N = 62 with the DIFF tap mask, and 5 of 200 frames beyond the pull-in range of about 20 ppm, which are expected to be lost (NVU-1 Offset Tracker Specification, section 7.1). Eight runs by hand at N = 62 before the mask gave coarse words near -15 ppm whatever the offset, with a negative DIFF sum in Q in every detection. The model gives that sign and size when the term K/2 of section 5.2 is left out, which restores the half LSB that the projection output truncates, and the runs very likely predate that term. The old RTL was not rerun to confirm it. With the term the model's coarse word has a mean error within 0.3 ppm at 0 ppm and 0.8 ppm at +-20 ppm at the bench's ratio (`dv/model/tests/cfo_coarse_chain.py`, by hand) |
+| Offset pull-in at N = 62 | the float model misses the specification's limit of F within 1 ppm at the end of the preamble in every frame at N = 62 (`cfo_pull_in_model`, 89 of 400 frames without STS, worst 2.52 ppm, CFO_PPM 0.83 ppm RMS against 0.25), because after the detection, 12 DIFF projections and the settling time the template sees only about 28 preamble symbols. Even the true word as coarse word gives a worst F of 1.02 ppm there. In `e2e_pullin_n62_neg40` at -40 ppm the coarse word lies 27.8 ppm from the true word with the DIFF taps 14 to 21, equal to the model, and the frame is lost by SFDTO with a failed set. With the taps 12 to 19 the same frame was received 1.49 ppm off. `e2e_sfd_guard_pair_n62` ends 1.45 ppm off in frame late0. The receive-chain model gives the coarse word 8.5 ppm RMS error at N = 62 with the DIFF tap mask, and 5 of 200 frames beyond the pull-in range of about 20 ppm, which are expected to be lost (NVU-1 Offset Tracker Specification, section 7.1). Eight runs by hand at N = 62 before the mask gave coarse words near -15 ppm whatever the offset, with a negative DIFF sum in Q in every detection. The model gives that sign and size when the term K/2 of section 5.2 is left out, which restores the half LSB that the projection output truncates. With the term the model's coarse word has a mean error within 0.3 ppm at 0 ppm and 0.8 ppm at +-20 ppm at the bench's ratio (`dv/model/tests/cfo_coarse_chain.py`, by hand) |
 | Offset error of slot-edge frames in the model | `cfo_sts_slot_edge` replays the worst frame of the target run on `7065cfc` (CFO_PPM 1.24 ppm off) and runs model frames with its path 3.96 samples into the coarse slot of the STS partial sums, which carry almost no signal there yet steer the loop and enter the fit at full weight. It still fails as listed. The target run on `fd416c5` meets 0.1 ppm (0.080 ppm) with no frame past 1 ppm, and the model case has not been rerun against the fit load. Proposed fixes, not made: pool the two fit sources by the inverse of their residual variance (NVU-1 Offset Tracker Specification, section 6.4), or partial-sum taps that follow the path, which change `nvu_sts` |
 | RMARKER bound and the detection check | the target shards check the RMARKER against the bound that the NVU-1 Ranging Results Specification derives (section 6), and all sixteen pass under it on the RTL of `fd416c5`. A detection one slot off whose path stays within the check's pass window is kept without a re-centre, and its RMARKER can then lie up to L samples past that bound. No test of `make ci` forces that case at the top level. The sweep of host aborts over a false detection does not observe the cycle of the abandon itself, so covering every cycle of the abandon is not shown |
 | SFD mismatch rule at the target PNR | under the mismatch rule with ERRS = 2, `e2e_target_slice` loses one of its 32 frames by SFD_FAIL after detection, with a failed set and the receiver idle. `e2e_sfd_burst_hard_n508` receives all 8 noise-burst frames on `c68348b` (4 of 8 on `1d55f23`). The soft rule, which the NVU-1 SFD Unit Specification recommends at this PNR, receives all 32 slice frames (`e2e_target_slice_soft`) and all 8 burst frames of `e2e_sfd_burst_n508`. A change in the timing of an earlier frame shifts the bench's random draws, so a lost frame is not the same frame in every run |
@@ -352,4 +353,4 @@ was received.
 | Bench checks with known limits | `check_cir` takes the path profile of the first frame of a trace for every frame, which holds while every frame of a run has one path. The exact RMARKER rule of `check_adc` assumes that only the last slip follows the RMARKER, which a late detection breaks. The bench's check that SLIPS follow the drift counts the SHR only and fails above about 420 ppm, so `range_preload_n508` leaves it out. `data_acc_phr_fail_n508` checks ACC_COUNT against an upper bound only. A listed known issue whose signature uses `bench+:` accepts any number of losses of the listed kinds, and the two lines of `e2e_target_slice` need not name the same frame |
 | First-path unit after a timeout in RX_STS | `nvu_fp` is flushed by an abort only, so after an FTO failure inside the STS its preamble job can still finish in IDLE, where the sequencer ignores it |
 | Coarse angle of small sums | the CORDIC of `nvu_cfo` works on the unscaled DIFF sum, so for sums of a few hundred LSB its angle carries a mean error that depends on the angle, +0.7 ppm at N = 62 below a magnitude of 250 and up to about 7 ppm at a magnitude of 50 (model and design probes, by hand). Shifting x and y up to the CORDIC's 28-bit input removes it. Not changed |
-| Data loop gains | data-phase updates use KP and KI, and the loop is stable at the data delay only with KP of at least 3 and KI of at least 7 (NVU-1 Offset Tracker Specification, section 3). The register accepts KP from 2 and KI from 4. `check_e2e --data-loop` replays the data updates of frames without STS only, with KP and KI at their defaults |
+| Data loop gains | data-phase updates use KP and KI, and the loop is shown stable at the data delay only at the default KP and KI (model test `test_cfo`, NVU-1 Offset Tracker Specification, section 3). `check_e2e --data-loop` replays the data updates of frames without STS only, with KP and KI at their defaults, and the unit bench of `nvu_cfo` drives no data update |
