@@ -87,6 +87,12 @@ NVU_DIE_nvu_fp_sts_search   = 700
 NVU_DIE_nvu_fp_chain        = 800
 NVU_DIE_nvu_fp_refer        = 850
 NVU_DIE_nvu_fp_trust        = 650
+NVU_DIE_nvu_cfo_fit         = 950
+NVU_DIE_nvu_cfo_res         = 1050
+NVU_DIE_nvu_cfo_loop        = 950
+NVU_DIE_nvu_cfo_term        = 750
+NVU_DIE_nvu_cfo_drift       = 550
+NVU_DIE_nvu_cfo_time        = 500
 
 # The core sits 20 um inside the die to leave room for the power ring.
 export DIE_AREA             := 0 0 $(NVU_DIE) $(NVU_DIE)
