@@ -86,10 +86,11 @@ synth:
 # Layout unit by unit, outside CI
 # ----------------------------------------------------------------------------
 PNR_DIR   ?= $(if $(filter /%,$(BUILD)),$(BUILD)/pnr,/tmp/nvu_pnr)
-# nvu_fp and nvu_cfo by their sub-modules
+# nvu_fp, nvu_cfo and nvu_sfd by their sub-modules, except the template and projection of nvu_sfd
 PNR_FP    := nvu_fp_refine nvu_fp_search nvu_fp_sts_search nvu_fp_chain nvu_fp_refer nvu_fp_trust
 PNR_CFO   := nvu_cfo_fit nvu_cfo_res nvu_cfo_loop nvu_cfo_term nvu_cfo_drift nvu_cfo_time
-PNR_UNITS ?= nvu_seq nvu_tx nvu_host nvu_rfe nvu_acq nvu_cir nvu_sts nvu_dem $(PNR_FP) $(PNR_CFO)
+PNR_SFD   := nvu_sfd_det nvu_sfd_soft nvu_sfd_ctrl nvu_sfd_win nvu_sfd_rec nvu_sfd_lead
+PNR_UNITS ?= nvu_seq nvu_tx nvu_host nvu_rfe nvu_acq nvu_cir nvu_sts nvu_dem $(PNR_FP) $(PNR_CFO) $(PNR_SFD)
 PNR_CORES ?= 3
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))

@@ -93,6 +93,12 @@ NVU_DIE_nvu_cfo_loop        = 950
 NVU_DIE_nvu_cfo_term        = 750
 NVU_DIE_nvu_cfo_drift       = 550
 NVU_DIE_nvu_cfo_time        = 500
+NVU_DIE_nvu_sfd_det         = 900
+NVU_DIE_nvu_sfd_soft        = 700
+NVU_DIE_nvu_sfd_ctrl        = 550
+NVU_DIE_nvu_sfd_win         = 450
+NVU_DIE_nvu_sfd_rec         = 450
+NVU_DIE_nvu_sfd_lead        = 450
 
 # The core sits 20 um inside the die to leave room for the power ring.
 export DIE_AREA             := 0 0 $(NVU_DIE) $(NVU_DIE)
