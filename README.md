@@ -56,10 +56,10 @@ bench's ratio or with the reset round length.
 
 The table lists the features of the current design with the tests that show them working. A
 feature is claimed only as far as those tests go, and a limit that they leave is given with it.
-Every test and proof of `make ci` named here passed in `bash .ci/run` on commit `c68348b`, except
-those that the row names as known issues (section 6). The runs of `make target` are given with
-their commits in section 4. Of them only the figure and payload runs of the 31-chip modes at
-N = 124 and 254 ran on the current RTL.
+Every test and proof of `make ci` named here passed in `bash .ci/run` on commit `0bec8e7`, whose
+RTL is that of the current commit, except those that the row names as known issues (section 6).
+The runs of `make target` are given with their commits in section 4, the whole list on `e82e109`,
+whose RTL is that of the current commit.
 
 | Feature | Shown by |
 |---|---|
@@ -137,16 +137,15 @@ SG13G2 PDK (`PDK_ROOT`), and `make netlist` also needs Icarus Verilog.
 
 The figures below come from the make targets and commits named with them. The target column
 gives the requirement where one applies. Every test of `make test` named in the table also passed in
-`bash .ci/run` on `c68348b`, except the known issues of section 6. A figure measured on an older
-commit is a figure of the older RTL. The receive path changed since, so those figures are to be
-measured again before a release.
+`bash .ci/run` on `0bec8e7`, whose RTL is that of the current commit, except the known issues of
+section 6. A figure measured on an older commit is a figure of the older RTL.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Lint, both builds | clean, every waiver with a reason | clean | `make lint` in `bash .ci/run`, commits `913a9f7`, `191e411` and `c68348b` |
-| Elaboration, latches, loops, drivers | no unintended latch, combinational loop, undriven or multiply driven net | clean | `make elab` in `bash .ci/run`, commits `913a9f7`, `191e411` and `c68348b` |
-| Abort to idle | idle within a bound after an abort, proved | within 8 cycles, unbounded proof | `make formal` (`seq_abort`) in `bash .ci/run`, commits `913a9f7`, `191e411` and `c68348b` |
-| CIR bank arbitration loses no sample | proved | proved, bounded at 11 steps, small size | `make formal` (`cir_banks`) in `bash .ci/run`, commits `913a9f7`, `191e411` and `c68348b` |
+| Lint, both builds | clean, every waiver with a reason | clean | `make lint` in `bash .ci/run`, commits `913a9f7`, `191e411`, `c68348b` and `0bec8e7` |
+| Elaboration, latches, loops, drivers | no unintended latch, combinational loop, undriven or multiply driven net | clean | `make elab` in `bash .ci/run`, commits `913a9f7`, `191e411`, `c68348b` and `0bec8e7` |
+| Abort to idle | idle within a bound after an abort, proved | within 8 cycles, unbounded proof | `make formal` (`seq_abort`) in `bash .ci/run`, commits `913a9f7`, `191e411`, `c68348b` and `0bec8e7` |
+| CIR bank arbitration loses no sample | proved | proved, bounded at 11 steps, small size | `make formal` (`cir_banks`) in `bash .ci/run`, commits `913a9f7`, `191e411`, `c68348b` and `0bec8e7` |
 | Despreading, largest mode | no requirement | within the 1,100-cycle budget of the specification | `make test` (`cir_mixed_n508`), commit `913a9f7` |
 | TX timestamp | scheduled time plus TX antenna delay, exactly | DX_TIME plus TX antenna delay, exact | `make test` (`top_tx_ts`), commit `913a9f7` |
 | TX pulses with STS, PHR and payload | no requirement | equal to the model in every PRF, rate and STS mode tested | `make test` (`top_tx_full`, `top_tx_data`, `sts_s*`), commit `913a9f7` |
@@ -170,10 +169,10 @@ measured again before a release.
 | Timestamps readable after the last STS pulse | at most 2,496 cycles | at most 312 cycles in 1, 2 and 4 segments at both PRFs, 313 cycles in the worst frame of the target run | `make test` (`sts_s*`) on commit `913a9f7`, `make target` on commits `7065cfc` and `fd416c5` |
 | Accuracy-review cases | no requirement | SFD at half and at a whole sample of drift at +40 and -40 ppm received, CFO_PPM within 0.1 ppm with the STS path at 0.45, -0.45 and 0.5 turn, RX_TS within 40 ps with the path half a sample past a tap, two-way ranging within 20 ps per timestamp at angles up to 60 degrees with the truth at antenna 0 | `make test` (`e2e_sfd_slip_edge_*`, `e2e_sts_phase_n508`, `e2e_half_sample_n508`, `e2e_twr_angle_n508`), commit `c1d7f76`, and passing on `913a9f7` and `191e411` |
 | CI slice of the target conditions, 32 frames | no requirement | at the soft SFD setting of the target run, 32 received and bit-exact with the model on both chains, every one with STS_VALID and no ATTACK, first-path RMS error 28.1 ps, bias +3.2 ps, PDoA RMS 2.14 degrees, clock-offset RMS 0.089 ppm, TS_READY at most 312 cycles after the last STS pulse. Not a measurement of the 400-frame targets. The same frames under ERRS = 2 (`e2e_target_slice`) lose one frame by SFD_FAIL (section 6) | `make test` (`e2e_target_slice_soft`, `e2e_target_slice`) in `bash .ci/run`, commit `b871f9d` |
-| Line and branch coverage of `rtl/` | 90 % of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | 99.2 % of line points (1,973 of 1,989) and 98.8 % of branch points (2,182 of 2,208), every test-plan cover point hit | `make coverage` after `make test` in `bash .ci/run`, commit `c68348b` |
-| Tests in CI | no requirement | 229 listed, 219 pass and 10 fail as listed known issues, each with exactly the failure lines of its entry (`e2e_sweep_n508_f1`, `_f7`, `cfo_sts_slot_edge`, `cfo_pull_in_model`, `e2e_pullin_n62_neg40`, `e2e_sfd_guard_pair_n62`, `e2e_target_slice`, `range_short_n62_p32`, `_p40`, `_p48`) | `make test` in `bash .ci/run`, commit `c68348b` |
-| Deliberate one-line faults | 30 drawn, each caught by its test or proved equivalent, at most 2 waived, each with a reason | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30) | `make mutants` in `bash .ci/run`, commit `c68348b` |
-| CI run | aims at half an hour | 265 checks passed, 85.0 CPU-minutes (user plus system) and 17.4 minutes on eight cores, with an empty home folder and `PATH` holding only the system folders. Restricted to two cores (`taskset -c 0,1`), 205 checks passed in 61.9 minutes and 113.4 CPU-minutes on `4a5bc8f` | `/usr/bin/time -v bash .ci/run` on a clean clone of `c68348b` (`env -i HOME=<empty folder> PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin`); two cores on `4a5bc8f` |
+| Line and branch coverage of `rtl/` | 90 % of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | 99.2 % of line points (1,973 of 1,989) and 98.8 % of branch points (2,188 of 2,214), every test-plan cover point hit | `make coverage` after `make test` in `bash .ci/run`, commit `0bec8e7` |
+| Tests in CI | no requirement | 267 listed, 257 pass and 10 fail as listed known issues, each with exactly the failure lines of its entry (`e2e_sweep_n508_f1`, `_f7`, `cfo_sts_slot_edge`, `cfo_pull_in_model`, `e2e_pullin_n62_neg40`, `e2e_sfd_guard_pair_n62`, `e2e_target_slice`, `range_short_n62_p64_s16`, `range_short_n62_p32_s12`, `range_short_n62_p32_m8`) | `make test` in `bash .ci/run`, commit `0bec8e7` |
+| Deliberate one-line faults | 30 drawn, each caught by its test or proved equivalent, at most 2 waived, each with a reason | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30) | `make mutants` in `bash .ci/run`, commit `0bec8e7` |
+| CI run | aims at half an hour | 304 checks passed, 96.0 CPU-minutes (user plus system) and 23.7 minutes on eight cores while synthesis and two layout runs shared the machine, with an empty home folder and `PATH` holding only the system folders. On `c68348b`, with the machine otherwise idle, 17.4 minutes and 85.0 CPU-minutes. Restricted to two cores (`taskset -c 0,1`), 205 checks passed in 61.9 minutes and 113.4 CPU-minutes on `4a5bc8f` | `/usr/bin/time -v bash .ci/run` on a clean clone of `0bec8e7` and of `c68348b` (`env -i HOME=<empty folder> PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin`); two cores on `4a5bc8f` |
 | Two-device bench build | no requirement | Verilator peak memory 0.64 GB and 64 s, against 10.07 GB and 211 s before the test library moved into a class | the build step of `make test`, timed by hand with `/usr/bin/time -v` and coverage on, commits `ee7b91f` and `dd8718a` (NVU-1 Test Plan, section 11) |
 
 The accuracy targets were measured by the tests `e2e_target_0` to `e2e_target_15` and
@@ -237,66 +236,70 @@ was sent, and the N = 124 and N = 254 runs, the slip-pair frames, the traces of 
 
 ## 5 Synthesis and layout
 
-The RTL of commit `1d55f23`, the design before the receive-path changes of the current RTL, was
-synthesized whole by `make synth`, with the unit
-hierarchy kept, and timed before placement at 62.4 MHz. The figures are given below, and the
-figures per unit are in the NVU-1 Synthesis and Layout Set-up, section 6.
+The RTL of commit `0be306c`, that of the current commit, was synthesized whole by `make synth`,
+with the unit hierarchy kept, and timed before placement at 62.4 MHz. The figures are given below,
+and the figures per unit are in the NVU-1 Synthesis and Layout Set-up, section 6.
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Cells as synthesized | 1,735,331 cells, 80,041 flops and 61 SRAM macros, 24.85 mm2 of cells and macros: `u_sts` 371,447, `u_fp` 237,082, `u_sfd` 217,676, `u_dem` 198,172, each `u_cir` about 165,800, `u_acq` 163,125, `u_cfo` 96,297, each `u_rfe` 49,088, others below 10,000 | `make synth`, commit `1d55f23` |
-| SRAM macros | 61, every one provided by the PDK, no RAM built from flops | `make synth`, commit `1d55f23` |
-| Worst setup slack, slow corner | +3.62 ns at zero wire load, no failing endpoint. The worst path runs in the rake finger selection of `nvu_dem` (`sel_q_q` to `part_max_q`) | `make synth`, commit `1d55f23` |
-| Worst setup slack, fast corner | +10.68 ns at zero wire load, no failing endpoint, worst path from `pwdata` into the RX buffer of `nvu_host` | `make synth`, commit `1d55f23` |
+| Cells as synthesized | 1,802,155 cells, 86,211 flops and 61 SRAM macros, 25.78 mm2 of cells and macros: `u_sts` 365,619, `u_sfd` 261,506, `u_fp` 209,818, `u_dem` 202,147, `u_acq` 196,004, each `u_cir` about 167,000, `u_cfo` 111,909, each `u_rfe` 49,008, others below 10,000 | `make synth`, commit `0be306c` |
+| SRAM macros | 61, every one provided by the PDK, no RAM built from flops | `make synth`, commit `0be306c` |
+| Worst setup slack, slow corner | +3.06 ns at zero wire load, no failing endpoint. The worst path runs from a replay buffer macro of `nvu_dem` into its finger renewal (`renew_disp`) | `make synth`, commit `0be306c` |
+| Worst setup slack, fast corner | +10.55 ns at zero wire load, no failing endpoint, worst path in the rake finger selection of `nvu_dem` (`sel_i_q` to `part_max_q`) | `make synth`, commit `0be306c` |
 
 The design is far past the 40,000 cells that one layout run takes, so `make pnr` lays it out unit
 by unit from one `syn/config.mk` and one `syn/constraints.sdc`, whose ports all carry separate
 minimum and maximum delays and which holds no timing exception. Units past about 60,000 cells run
-at a reduced size set by their own parameters, never by cutting the eight lanes. The table below
-gives every unit that completed the flow, on the RTL of `1d55f23`, of `1356eeb` or of the
-current commit `7e1b44f`, with every signal net routed, no router DRC violation, both supplies connected and
-positive setup and hold slack at the slow and fast corners with extracted parasitics, as read from
-the flow's reports by `syn/pnr_report.py`. Only the runs on `7e1b44f` are current.
+at a reduced size set by their own parameters, never by cutting the eight lanes, and `nvu_fp`,
+`nvu_cfo` and `nvu_sfd`, which have no size parameter, are laid out as their sub-modules (NVU-1
+Synthesis and Layout Set-up, section 7.3). The table below gives every run on the RTL of the
+current commit. Each has every signal net routed, no router DRC violation, both supplies connected
+and positive setup and hold slack at the slow and fast corners with extracted parasitics, as read
+from the flow's reports by `syn/pnr_report.py`, which marks a run stale when the RTL of its module,
+of every module below it and of the include files they read differs from the release commit.
+Every run below is current against `0be306c`.
 
 | Unit | Size | Cells | Macros | Die, um | Nets routed | DRC | Setup slow, ns | Hold slow, ns | Setup fast, ns | Hold fast, ns | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `nvu_seq` | whole | 8,395 | 0 | 500 | 8,681 of 8,681 | 0 | +5.22 | +0.37 | +7.27 | +0.17 | `make pnr-nvu_seq`, `7e1b44f` |
-| `nvu_host` | whole | 16,859 | 2 | 1000 | 17,354 of 17,354 | 0 | +4.92 | +0.03 | +7.23 | +0.06 | `make pnr-nvu_host`, `7e1b44f` |
 | `nvu_tx` | whole | 6,547 | 0 | 500 | 6,874 of 6,874 | 0 | +7.39 | +0.43 | +10.03 | +0.15 | `make pnr-nvu_tx`, `7e1b44f` |
-| `nvu_seq` | whole | 8,395 | 0 | 500 | 8,681 of 8,681 | 0 | +5.22 | +0.37 | +7.27 | +0.17 | `make pnr-nvu_seq`, `1356eeb` |
-| `nvu_host` | whole | 16,585 | 2 | 1000 | 17,143 of 17,143 | 0 | +4.71 | +0.23 | +7.23 | +0.12 | `make pnr-nvu_host`, `1356eeb` |
-| `nvu_tx` | whole | 6,547 | 0 | 500 | 6,874 of 6,874 | 0 | +7.39 | +0.43 | +10.03 | +0.15 | `make pnr-nvu_tx`, `1356eeb` |
-| `nvu_seq` | whole | 7,473 | 0 | 500 | 7,752 of 7,752 | 0 | +5.51 | +0.37 | +7.21 | +0.14 | `make pnr-nvu_seq`, `1d55f23` |
-| `nvu_tx` | whole | 6,547 | 0 | 500 | 6,874 of 6,874 | 0 | +7.39 | +0.43 | +10.03 | +0.15 | `make pnr-nvu_tx`, `1d55f23` |
-| `nvu_host` | whole | 15,925 | 2 | 1000 | 16,429 of 16,429 | 0 | +5.06 | +0.18 | +6.87 | +0.12 | `make pnr-nvu_host`, `1d55f23` |
-| `nvu_acq` | `LONG_CODE_LEN=31`, the 31-element code of the air format and the smallest setting that is still a mode of the unit | 48,583 | 0 | 1200 | 48,692 of 48,692 | 0 | +3.68 | +0.40 | +8.64 | +0.08 | `make pnr-nvu_acq`, `1d55f23` |
+| `nvu_host` | whole | 16,859 | 2 | 1000 | 17,354 of 17,354 | 0 | +4.92 | +0.03 | +7.23 | +0.06 | `make pnr-nvu_host`, `7e1b44f` |
+| `nvu_acq` | `LONG_CODE_LEN=31`, the 31-element code of the air format and the smallest setting that is still a mode of the unit | 57,166 | 0 | 1200 | 57,118 of 57,118 | 0 | +0.55 | +0.47 | +7.53 | +0.12 | `make pnr-nvu_acq`, `0be306c` |
+| `nvu_sts` | `STS_TAPS=4` | 50,135 | 0 | 1500 | 50,591 of 50,591 | 0 | +2.13 | +0.57 | +6.98 | +0.12 | `make pnr-nvu_sts`, `4cf4d59` |
+| `nvu_dem` | `FINGERS=1`, the Viterbi and RS decoders whole | 82,955 | 10 | 2600 | 83,289 of 83,289 | 0 | +0.11 | +0.17 | +7.17 | +0.02 | `make pnr-nvu_dem`, `97684cb` |
+| `nvu_fp_refine` | sub-module of `nvu_fp` | 43,103 | 0 | 1100 | 43,178 of 43,178 | 0 | +1.79 | +0.53 | +7.92 | +0.12 | `make pnr-nvu_fp_refine`, `22b6b3f` |
+| `nvu_fp_search` | sub-module, preamble search | 24,479 | 0 | 850 | 25,944 of 25,944 | 0 | +2.74 | +0.45 | +8.28 | +0.15 | `make pnr-nvu_fp_search`, `22b6b3f` |
+| `nvu_fp_sts_search` | sub-module, STS search (`WIN_PEAK=0`) | 17,337 | 0 | 700 | 18,815 of 18,815 | 0 | +4.53 | +0.36 | +9.00 | +0.14 | `make pnr-nvu_fp_sts_search`, `22b6b3f` |
+| `nvu_fp_chain` | sub-module, one layout for its four instances | 18,565 | 0 | 800 | 18,496 of 18,496 | 0 | +6.10 | +0.41 | +9.59 | +0.12 | `make pnr-nvu_fp_chain`, `22b6b3f` |
+| `nvu_fp_refer` | sub-module | 23,943 | 0 | 850 | 24,151 of 24,151 | 0 | +4.93 | +0.40 | +9.18 | +0.14 | `make pnr-nvu_fp_refer`, `22b6b3f` |
+| `nvu_fp_trust` | sub-module | 10,433 | 0 | 650 | 10,446 of 10,446 | 0 | +2.98 | +0.34 | +8.40 | +0.13 | `make pnr-nvu_fp_trust`, `22b6b3f` |
+| `nvu_cfo_fit` | sub-module of `nvu_cfo` | 29,538 | 0 | 950 | 29,534 of 29,534 | 0 | +0.79 | +0.51 | +7.50 | +0.16 | `make pnr-nvu_cfo_fit`, `6cc07fc` |
+| `nvu_cfo_res` | sub-module, with its means, smear width and residual macro | 33,066 | 1 | 1050 | 33,046 of 33,046 | 0 | +2.55 | +0.26 | +5.72 | +0.02 | `make pnr-nvu_cfo_res`, `6cc07fc` |
+| `nvu_cfo_loop` | sub-module, with its CORDIC | 24,168 | 0 | 950 | 24,282 of 24,282 | 0 | +2.83 | +0.48 | +6.91 | +0.12 | `make pnr-nvu_cfo_loop`, `6cc07fc` |
+| `nvu_cfo_term` | sub-module | 16,946 | 0 | 750 | 17,200 of 17,200 | 0 | +3.81 | +0.46 | +8.70 | +0.15 | `make pnr-nvu_cfo_term`, `6cc07fc` |
+| `nvu_cfo_time` | sub-module | 2,020 | 0 | 500 | 2,026 of 2,026 | 0 | +7.06 | +0.47 | +9.96 | +0.17 | `make pnr-nvu_cfo_time`, `6cc07fc` |
+| `nvu_sfd_det` | sub-module of `nvu_sfd` | 28,351 | 0 | 900 | 28,520 of 28,520 | 0 | +2.72 | +0.43 | +8.27 | +0.17 | `make pnr-nvu_sfd_det`, `31bc60d` |
+| `nvu_sfd_soft` | sub-module | 16,753 | 0 | 700 | 16,863 of 16,863 | 0 | +0.73 | +0.45 | +5.03 | +0.17 | `make pnr-nvu_sfd_soft`, `31bc60d` |
 
-`syn/pnr_report.py` marks a run stale when the unit's RTL (its folder, the include files it reads
-and the wrappers it names) differs from the release commit, and every run of the tables other than
-those on `7e1b44f` is stale against the current RTL, at least through `nvu_params.vh` and
-`nvu_regs.vh`. The other units have no
-completed layout. Their state is given below. The cell
-counts of the reduced sizes come from the flow's synthesis step on the older RTL of `5734a35`
-(NVU-1 Synthesis and Layout Set-up, section 7.2), and the full-size counts from `make synth` on
-`1d55f23`.
+The sub-module layouts do not time the paths that cross from one sub-module to another, nor the
+own logic of `nvu_fp` (3,619 cells), `nvu_cfo` (304) and `nvu_sfd` (144). Those paths are timed
+by `make synth` before placement only. The state of the other units is given below.
 
 | Unit | Size | State |
 |---|---|---|
-| `nvu_rfe` | whole, 49,088 cells and 6 macros, 46,437 in the layout | routed on `135e128` (the RTL of `1d55f23`) on a 2,100 um die at placement density 0.45: 46,602 of 46,602 nets routed, 0 DRC after six detailed-routing iterations (19,502 at the first), setup +4.10 and +8.77 ns and hold +0.21 ns at the slow and fast corners, but hold -0.05 ns at the fast corner, so the run misses. Earlier runs: 40 um halos failed global routing (1,874 overflowed tracks, `bdacd46`), 80 um halos with the platform's routing set-up began detailed routing at 27,272 violations (`1943453`), and on `1d55f23` with the Metal2 reserve at density 0.60 detailed routing reached 5,484 violations and was stopped |
-| `nvu_sts` | `STS_TAPS=4`, 79,610 cells, 49,695 in the layout | routed on `135e128` on a 1,500 um die at placement density 0.50: 50,192 of 50,192 nets routed, 0 DRC after six detailed-routing iterations (25,357 at the first), setup +2.09 and +6.76 ns and hold +0.54 and +0.10 ns at the slow and fast corners. Stale against the current RTL through `nvu_params.vh` only, so it is to be repeated on the release RTL. On `1d55f23` at density 0.60 detailed routing began with 24,618 violations and was stopped |
-| `nvu_cir` | `LONG_CODE_LEN=31`, `MAX_SPREAD=2`, 107,414 cells and 18 macros, 51,441 after buffer removal | global routing failed twice, on `135e128` and `8f9f383`: on a 2,100 um die at density 0.50 it was stopped in its overflow iterations with the cells at 54 % of the area outside the macro halos, and on a 2,600 um die at density 0.45 it ended with 24 overflowed edges (12 on Metal3, 12 on Metal5) of 75,076 nets. The 18 macros keep the 40 um halos that were too narrow for the delay-line macros of `nvu_rfe` |
-| `nvu_dem` | `FINGERS=1`, 124,109 cells and 10 macros, 59,533 after buffer removal | not laid out. The Viterbi and RS decoders do not depend on the finger count |
-| `nvu_cfo` | no size parameter, 96,297 cells and 1 macro | not laid out |
-| `nvu_fp` | no size parameter, 237,082 cells | not laid out |
-| `nvu_sfd` | no size parameter, 217,676 cells | not laid out |
+| `nvu_rfe` | whole, 49,008 cells and 6 macros | routed on `135e128`, whose `nvu_rfe` RTL is that of the current commit but whose `nvu_params.vh` and `nvu_regs.vh` are older, on a 2,100 um die at placement density 0.45: 46,602 of 46,602 nets routed, 0 DRC after six detailed-routing iterations (19,502 at the first), setup +4.10 and +8.77 ns at the slow and fast corners and hold +0.21 ns at the slow corner, but hold -0.05 ns at the fast corner, so the run misses and is listed with that figure. Earlier runs: 40 um halos failed global routing (1,874 overflowed tracks, `bdacd46`), 80 um halos with the platform's routing set-up began detailed routing at 27,272 violations (`1943453`), and on `1d55f23` with the Metal2 reserve at density 0.60 detailed routing reached 5,484 violations and was stopped |
+| `nvu_cir` | `LONG_CODE_LEN=31`, `MAX_SPREAD=2`, 107,414 cells and 18 macros, 51,441 after buffer removal | global routing failed twice, on `135e128` and `8f9f383`: on a 2,100 um die at density 0.50 it was stopped in its overflow iterations with the cells at 54 % of the area outside the macro halos, and on a 2,600 um die at density 0.45 it ended with 24 overflowed edges (12 on Metal3, 12 on Metal5) of 75,076 nets. Listed with that figure after two attempts. A third run would give its macros the 80 um halos with which the reduced `nvu_dem` routed on a larger die at a lower density |
+| `nvu_sfd_proj` | sub-module of `nvu_sfd`, 188,445 cells | not laid out. It holds the 32-tap template, the window buffer and the products of the eight lanes, has no size parameter and is past what one run lays out |
+| `nvu_cfo_drift`, `nvu_sfd_ctrl` | sub-modules of `nvu_cfo` (6,363 cells) and `nvu_sfd` (9,467 cells) | `make pnr` was still in detailed routing when these figures were collected, so no result is claimed |
+| `nvu_sfd_win`, `nvu_sfd_rec`, `nvu_sfd_lead` | sub-modules of `nvu_sfd`, 4,538, 3,240 and 3,003 cells | set up in `syn/config.mk`, not run |
 
-The netlist checks ran on the netlist of `make synth` on `1d55f23`, each unit taken from it by
+The netlist checks ran on the netlist of `make synth` on `0be306c`, each unit taken from it by
 `make netlist NVU_NET_FROM=...` (NVU-1 Synthesis and Layout Set-up, section 8).
 
 | Check | Result | Measured by |
 |---|---|---|
-| Top-level test with the `nvu_host`, `nvu_seq` and `nvu_tx` netlists inside the RTL top, with the PDK cell and SRAM models in Icarus | `top_reg_access` (2,232 checks), `top_reg_shadow` (712 checks, 4 frames), `top_tx_full` (7,706 checks, 4 frames) and `top_tx_data` (17,661 checks, 14 frames) pass | `make netlist NVU_NET_STEPS=top`, netlist of `1d55f23` |
-| Every unit netlist started from X in Icarus | all eleven units (`nvu_host`, `nvu_seq`, `nvu_tx`, `nvu_rfe`, `nvu_acq`, `nvu_cir`, `nvu_dem`, `nvu_sts`, `nvu_cfo`, `nvu_fp`, `nvu_sfd`) leave reset with every control output known, and `nvu_host` with reset never asserted reports unknown outputs, as it must | `make netlist NVU_NET_STEPS=xstart`, netlist of `1d55f23` |
+| Top-level test with the `nvu_host`, `nvu_seq` and `nvu_tx` netlists inside the RTL top, with the PDK cell and SRAM models | `top_reg_access` (2,273 checks), `top_reg_shadow` (712 checks, 4 frames), `top_tx_full` (7,706 checks, 4 frames) and `top_tx_data` (16,920 checks, 14 frames) pass | `make netlist NVU_NET_STEPS=top`, netlist of `0be306c` |
+| Every unit netlist started from X in Icarus | all eleven units (`nvu_host`, `nvu_seq`, `nvu_tx`, `nvu_rfe`, `nvu_acq`, `nvu_cir`, `nvu_dem`, `nvu_sts`, `nvu_cfo`, `nvu_fp`, `nvu_sfd`) leave reset with every control output known, and `nvu_host` with reset never asserted reports unknown outputs, as it must | `make netlist NVU_NET_STEPS=xstart`, netlist of `0be306c` |
 | Whole `nvu_top` netlist in Icarus | not built. The compile of the netlist of `bdacd46` ran out of memory in code generation at the 12 GB limit set beside the other runs of the machine (11,432 MB peak after 162 s), so the top-level test holds unit netlists inside the RTL top | `make netlist NVU_NET_STEPS=xstart_top`, netlist of `bdacd46` |
 
 ## 6 Known issues
@@ -322,8 +325,8 @@ was received.
 
 | Issue | Reason |
 |---|---|
-| Frames lost with 31-chip codes | on `c68348b` `e2e_figures_n124` receives all 20 frames (first-path RMS 23.2 ps, bias -8.9 ps, PDoA 1.50 degrees, clock-offset RMS 0.039 ppm) and the traces `e2e_lost_n124_target17` and `e2e_lost_payload_n124` receive the frames that earlier RTL lost. `e2e_payload_n124` receives all 20 frames with the payload that was sent, but its post-check fails on the CIR shape of target17 (0.891 against the test plan's 0.9): that frame is detected in acquisition round 13, as the bit-exact acquisition model on its ADC samples also gives, so only 5 symbols are accumulated (20.9 dB PNR), and a float receiver with 5 accumulated symbols falls below 0.9 in 81 % of draws. The bound of the test plan assumes a full accumulation |
-| Frames and payloads at N = 254 at the target PNR | on `c68348b` `e2e_figures_n254` and the trace `e2e_lost_n254_target18` receive every frame (first-path RMS 29.1 ps, bias -3.2 ps, PDoA 1.91 degrees, clock-offset RMS 0.053 ppm). The noise-round study (`dv/model/tests/acq_noise_rounds.py 10000 500`) recommends ACQ_CFG factors of 1.625 at 62.4 MHz (no passing pair of noise rounds in 10,000, 500 of 500 genuine frames detected on the path) and 1.875 at 124.8 MHz (none in 10,000, single-round rate 6e-4 at N = 62 and 1.8e-3 at N = 254), against 1.3e-3 and 1.41e-2 per round at 1.625. In `e2e_payload_n254` on `c68348b` 6 of 20 frames end with PHR_ERR (target0, 3, 11, 12, 13 and 14), each with a failed set and the receiver idle, at about 3.6 dB per information bit where a float receiver with the true channel fails 12.5 % of PHRs. The model's implementation loss of the renewed receiver at 10 % PHR failures is 0.72 dB against a float rake with the true channel at N = 124 and 2.66 dB at N = 254, against the 1 dB asked (`dv/model/tests/dem_impl_loss.py 400 124 --snr -8 -1 1 --soft`, `... 400 254 --snr -9 1 1`, 400 frames per point, +-40 ppm). At N = 254 the scan set combines the first PHR symbols before the first renewal is in force, and for a path on a sample three of the four fingers hold sidelobe taps. In the model, renewing from the PHR start and placing the fingers on the strongest tap and its neighbours bring the loss to 1.07 dB. The 1,023-octet payload tests at +-40 ppm within 1 dB of the float threshold are not written |
+| Frames lost with 31-chip codes | on `e82e109` `e2e_figures_n124` receives all 20 frames (first-path RMS 23.2 ps, bias -8.9 ps, PDoA 1.50 degrees, clock-offset RMS 0.039 ppm) and the traces `e2e_lost_n124_target17` and `e2e_lost_payload_n124` receive the frames that earlier RTL lost. `e2e_payload_n124` receives all 20 frames with the payload that was sent, but its post-check fails on the CIR shape of target17 (0.891 against the test plan's 0.9): that frame is detected in acquisition round 13, as the bit-exact acquisition model on its ADC samples also gives, so only 5 symbols are accumulated (20.9 dB PNR), and a float receiver with 5 accumulated symbols falls below 0.9 in 81 % of draws. The bound of the test plan assumes a full accumulation |
+| Frames and payloads at N = 254 at the target PNR | on `e82e109` `e2e_figures_n254` and the trace `e2e_lost_n254_target18` receive every frame (first-path RMS 29.1 ps, bias -3.2 ps, PDoA 1.91 degrees, clock-offset RMS 0.053 ppm). The noise-round study (`dv/model/tests/acq_noise_rounds.py 10000 500`) recommends ACQ_CFG factors of 1.625 at 62.4 MHz (no passing pair of noise rounds in 10,000, 500 of 500 genuine frames detected on the path) and 1.875 at 124.8 MHz (none in 10,000, single-round rate 6e-4 at N = 62 and 1.8e-3 at N = 254), against 1.3e-3 and 1.41e-2 per round at 1.625. In `e2e_payload_n254` on `e82e109` 6 of 20 frames end with PHR_ERR (target0, 3, 11, 12, 13 and 14), each with a failed set and the receiver idle, at about 3.6 dB per information bit where a float receiver with the true channel fails 12.5 % of PHRs. The model's implementation loss of the renewed receiver at 10 % PHR failures is 0.72 dB against a float rake with the true channel at N = 124 and 2.66 dB at N = 254, against the 1 dB asked (`dv/model/tests/dem_impl_loss.py 400 124 --snr -8 -1 1 --soft`, `... 400 254 --snr -9 1 1`, 400 frames per point, +-40 ppm). At N = 254 the scan set combines the first PHR symbols before the first renewal is in force, and for a path on a sample three of the four fingers hold sidelobe taps. In the model, renewing from the PHR start and placing the fingers on the strongest tap and its neighbours bring the loss to 1.07 dB. The 1,023-octet payload tests at +-40 ppm within 1 dB of the float threshold are not written |
 | Short preambles at N = 62 below the bench's ratio or with the reset round length | with 32 symbols at N = 62 the accumulation holds 2 to 6 preamble symbols (ACC_COUNT in `range_short_n62_p32`) and the template gives one projection block, so the offset fit has no slope and the PHR starts on the coarse word of four DIFF projections and one block update. At the bench's noise of 4 LSB every frame of `range_short_n62_p32`, `_p40`, `_p48` and of the 24 tests of `dv/tests/short.list` (N = 62 and 124, PSR 32 to 48, -40 to +40 ppm) is received with its payload. At noise 12 LSB `range_short_n62_p32_s12` loses 2 of 21 frames by PAY_ERR with CFO_PPM 4.1 and 7.4 ppm off, and at noise 16 with 64 symbols `range_short_n62_p64_s16` receives every payload but ends one frame with CFO_PPM 1.39 ppm off against the bench's 1 ppm (the limit that the NVU-1 Offset Tracker Specification, section 7.1, does not promise at N = 62). With the reset ACQ_CFG M = 8 a 32-symbol preamble at N = 62 is lost in every frame (`range_short_n62_p32_m8`), because two rounds and the coarse estimate take the whole preamble. The NVU-1 Receive Front-End Specification, section 3.5, gives the preamble length that each round length needs. A template started at the detection, with the windows ahead of the coarse load turned by the coarse angle, would remove these limits and is not built |
 | Clock offset in the target run | `e2e_target_summary` on `e82e109` meets the target at 0.099 ppm RMS against 0.1 ppm, with little margin. On `1356eeb` the same list gave 0.120 ppm and on `fd416c5` 0.080 ppm. The frames of the runs differ, because the bench's random draws follow the timing of earlier frames. On `1356eeb` the eight worst errors were 0.43 to 0.89 ppm, five of them at fractional delays of 0.74 to 0.96, the slot-edge case of `cfo_sts_slot_edge`. The shards check each frame's own bound |
 | Offset pull-in at N = 62 | the float model misses the specification's limit of F within 1 ppm at the end of the preamble in every frame at N = 62 (`cfo_pull_in_model`, 89 of 400 frames without STS, worst 2.52 ppm, CFO_PPM 0.83 ppm RMS against 0.25), because after the detection, 12 DIFF projections and the settling time the template sees only about 28 preamble symbols. Even the true word as coarse word gives a worst F of 1.02 ppm there. In `e2e_pullin_n62_neg40` at -40 ppm the coarse word lies 27.8 ppm from the true word with the DIFF taps 14 to 21, equal to the model, and the frame is lost by SFDTO with a failed set. With the taps 12 to 19 the same frame was received 1.49 ppm off. `e2e_sfd_guard_pair_n62` ends 1.45 ppm off in frame late0. The receive-chain model gives the coarse word 8.5 ppm RMS error at N = 62 with the DIFF tap mask, and 5 of 200 frames beyond the pull-in range of about 20 ppm, which are expected to be lost (NVU-1 Offset Tracker Specification, section 7.1). Eight runs by hand at N = 62 before the mask gave coarse words near -15 ppm whatever the offset, with a negative DIFF sum in Q in every detection. The model gives that sign and size when the term K/2 of section 5.2 is left out, which restores the half LSB that the projection output truncates. With the term the model's coarse word has a mean error within 0.3 ppm at 0 ppm and 0.8 ppm at +-20 ppm at the bench's ratio (`dv/model/tests/cfo_coarse_chain.py`, by hand) |
@@ -335,7 +338,7 @@ was received.
 | STS smear split by a slip | slips are centred on the preamble's reference, so a slip inside the STS splits the STS smear into two lumps about a sample apart, and the box width of the STS refinement cannot fit both. In the model (`dv/model/tests/sts_smear_sweep.py`) the noise-free STS_TS moves by up to +-51 ps at -+10 ppm with one segment at N = 508, 26 of 54 points more than 5 ps from 0 ppm. It stays below the agreement margin, so STS_VALID is not affected. A smear histogram, or slips re-centred for the STS, would remove it |
 | SFD soft rule at the top level | `check_sfd` compares the ports of `nvu_sfd` with the tracker model of `nvu_model.sfd`, run on the traced correlator stream (section 1). The soft value y and the decision d of a symbol are not on the unit's ports, so they are checked only through the projections, which the port carries as P >> 8, and through the events that follow from them. The guard study of the model (`sfd_guard_study.py`) does not model a turn of the loop over the SFD itself, which the stored N = 124 case holds. The bound checker `nvu_sfd_chk` recomputes the soft test and the confirm guard from the unit's own values in every cycle. The second look of the detection check is not reached by a top-level test at low PNR |
 | Order of the first-path jobs | `nvu_fp` runs the preamble and STS refinements on one shared engine, so `sts_done` must not come before the preamble result is due and no `cir_dsp_done` may come during the STS job (NVU-1 First-Path Unit Specification, section 6). The order cannot arise in the block, because the despread ends within 1,100 cycles of `sfd_confirm` and the last STS window ends more than 4,000 cycles after the RMARKER, and `nvu_fp_chk` asserts both rules in every test. No test produces the early order, since no bench drives `nvu_fp` alone |
-| Layout incomplete | on the current commit `7e1b44f` `nvu_seq`, `nvu_tx` and `nvu_host` are routed and meet timing at both corners, `nvu_host` with hold slack of +0.03 ns at the slow corner. Every other layout of section 5 is stale, and `nvu_acq`, `nvu_sfd`, `nvu_cfo`, `nvu_sts`, `nvu_fp` and `nvu_dem` changed with the receiver corrections. On `135e128` the reduced `nvu_sts` was routed and met timing, `nvu_rfe` was routed with 0 DRC but missed hold at the fast corner by 0.05 ns, and the reduced `nvu_acq` met timing on `1d55f23`. The reduced `nvu_cir` failed global routing twice (24 overflowed edges on a 2,600 um die at density 0.45), listed with that figure; a third run would give its macros the 80 um halos of `nvu_rfe`. `nvu_dem` has not been laid out, and `nvu_cfo`, `nvu_fp` and `nvu_sfd` have no size parameter, so they are to run sub-module by sub-module. The new multiplexer between the residual ring and its rounding adder in `nvu_cfo_res` and the wider acquisition trees are not yet timed |
+| Layout incomplete | on the RTL of the current commit every unit and sub-module in the first table of section 5 is routed and meets setup and hold at both corners. `nvu_rfe` missed hold at the fast corner by 0.05 ns in its last run on `135e128` and is stale through its include files, the reduced `nvu_cir` failed global routing twice (24 overflowed edges on a 2,600 um die at density 0.45), and `nvu_sfd_proj`, the template and projection of `nvu_sfd` (188,445 cells, no size parameter), is not laid out. `nvu_cfo_drift` and `nvu_sfd_ctrl` had not finished, and `nvu_sfd_win`, `nvu_sfd_rec` and `nvu_sfd_lead` were not run. Paths between sub-modules and the own logic of `nvu_fp`, `nvu_cfo` and `nvu_sfd` are timed before placement only. The reduced `nvu_dem` meets setup at the slow corner by 0.11 ns and hold at the fast corner by 0.02 ns |
 | Whole netlist not simulated | the compile of the whole `nvu_top` netlist in Icarus ran out of memory at the 12 GB limit set beside the other runs of the machine, so it was not tried at the 24 GB of the requirement. The top-level test holds the `nvu_host`, `nvu_seq` and `nvu_tx` netlists inside the RTL top, and each of the eleven unit netlists is started from X on its own (section 5) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
 | Detection-check defaults from the model | DET_CFG.FACTOR = 13.0 and SYMS = 7 come from `sfd_det_check.py` (2,000 frames per symbol length at 30 dB PNR, every genuine detection passing with 0.70 dB margin, 7 of 8,000 forced noise detections finding a path). The RTL's check is run only on the top-level false-detection tests, which use the bench's noise |
