@@ -15,6 +15,8 @@ module nvu_dem_chk (
     input wire        sfd_confirm,
     input wire [39:0] sfd_rmarker,
     input wire [32:0] rmarker,
+    input wire        fingers_q,
+    input wire        confirmed_q,
     input wire        finger_done,
     input wire        sched_busy,
     input wire        sched_late,
@@ -57,6 +59,7 @@ module nvu_dem_chk (
   logic [ 5:0] scan_age;
   logic [10:0] rs_sum;
   logic [32:0] confirm_marker;
+  logic        own_confirm;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,6 +98,13 @@ module nvu_dem_chk (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) confirm_marker <= 33'd0;
     else if (sfd_confirm) confirm_marker <= sfd_rmarker[39:7];
+  end
+
+  // Confirm of the frame that the unit runs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) own_confirm <= 1'b0;
+    else if (go || flush) own_confirm <= 1'b0;
+    else if (sfd_confirm && state_q != NVU_DEM_ST_IDLE) own_confirm <= 1'b1;
   end
 
   // Corrected RS symbols of the frame
@@ -152,6 +162,18 @@ module nvu_dem_chk (
   a_phr_confirm_marker :
   assert property (@(posedge clk) disable iff (!rst_n)
       start_phr |-> rmarker == (sfd_confirm ? sfd_rmarker[39:7] : confirm_marker));
+
+  a_phr_own_confirm :
+  assert property (@(posedge clk) disable iff (!rst_n) start_phr |-> sfd_confirm || own_confirm);
+
+  // The commit leads the confirm by a symbol less two cycles and the scan takes 36 cycles, so
+  // neither can fall in the cycle of go, where the flags would miss them.
+  a_no_flag_at_go :
+  assert property (@(posedge clk) disable iff (!rst_n) go |-> !sfd_confirm && !finger_done);
+
+  a_idle_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == NVU_DEM_ST_IDLE |-> !fingers_q && !confirmed_q);
 
   a_phr_once :
   assert property (@(posedge clk) disable iff (!rst_n) start_phr |-> state_q == NVU_DEM_ST_SCAN);

@@ -131,11 +131,11 @@ module nvu_dem (
       (seq_phase == NVU_PH_RX_STS) || (seq_phase == NVU_PH_RX_PHR) ||
       (seq_phase == NVU_PH_RX_DATA) || (seq_phase == NVU_PH_RX_END);
   wire active = (state_q != NVU_DEM_ST_IDLE);
+  wire scan = (state_q == NVU_DEM_ST_SCAN);
   wire flush = active & (seq_abort | seq_rx_start | sfd_cancel | ~rx_phase |
       (frame_phr_done & ~frame_phr_ok) | frame_pay_done);
   wire go = ~active & sfd_commit & cfg_payload & rx_phase & ~seq_abort;
-  wire start_phr = (state_q == NVU_DEM_ST_SCAN) & ~flush & (fingers_q | finger_done) &
-      (confirmed_q | sfd_confirm);
+  wire start_phr = scan & ~flush & (fingers_q | finger_done) & (confirmed_q | sfd_confirm);
   wire start_pay = (state_q == NVU_DEM_ST_DECODE) & ~flush & frame_pay_ready;
 
   // A slip between commit and confirm can still move the RMARKER, and start_phr can fire in the
@@ -166,11 +166,13 @@ module nvu_dem (
       confirmed_q <= 1'b0;
       lag_q       <= NVU_DEM_LAG_PHR[NVU_DEM_BUF_AW-1:0];
     end else begin
-      if (finger_done) fingers_q <= 1'b1;
-      if (sfd_confirm) confirmed_q <= 1'b1;
-
-      if (sfd_confirm & (state_q == NVU_DEM_ST_SCAN))
-        rmarker_q <= sfd_rmarker[NVU_TIME_W-1:NVU_SUB_W];
+      // Only the frame's own scan and confirm count. A frame without payload is confirmed while
+      // the unit is idle, and that confirm must not start the PHR of the next frame.
+      if (finger_done & scan) fingers_q <= 1'b1;
+      if (sfd_confirm & scan) begin
+        confirmed_q <= 1'b1;
+        rmarker_q   <= sfd_rmarker[NVU_TIME_W-1:NVU_SUB_W];
+      end
 
       case (state_q)
         NVU_DEM_ST_IDLE: begin
