@@ -14,7 +14,9 @@ module nvu_dem_chk (
     input wire        start_pay,
     input wire        sfd_confirm,
     input wire [39:0] sfd_rmarker,
+    input wire        sfd_rmarker_skip,
     input wire [32:0] rmarker,
+    input wire [32:0] slip_bound,
     input wire        fingers_q,
     input wire        confirmed_q,
     input wire        finger_done,
@@ -59,6 +61,7 @@ module nvu_dem_chk (
   logic [ 5:0] scan_age;
   logic [10:0] rs_sum;
   logic [32:0] confirm_marker;
+  logic        confirm_skip;
   logic        own_confirm;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -94,10 +97,15 @@ module nvu_dem_chk (
     end
   end
 
-  // RMARKER at the confirm
+  // RMARKER and its skip bit at the confirm
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) confirm_marker <= 33'd0;
-    else if (sfd_confirm) confirm_marker <= sfd_rmarker[39:7];
+    if (!rst_n) begin
+      confirm_marker <= 33'd0;
+      confirm_skip   <= 1'b0;
+    end else if (sfd_confirm) begin
+      confirm_marker <= sfd_rmarker[39:7];
+      confirm_skip   <= sfd_rmarker_skip;
+    end
   end
 
   // Confirm of the frame that the unit runs
@@ -165,6 +173,11 @@ module nvu_dem_chk (
 
   a_phr_own_confirm :
   assert property (@(posedge clk) disable iff (!rst_n) start_phr |-> sfd_confirm || own_confirm);
+
+  a_phr_slip_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_phr |-> slip_bound == (sfd_confirm ? sfd_rmarker[39:7] + 33'(sfd_rmarker_skip) :
+                                                 confirm_marker + 33'(confirm_skip)));
 
   // The commit leads the confirm by a symbol less two cycles and the scan takes 36 cycles, so
   // neither can fall in the cycle of go, where the flags would miss them.

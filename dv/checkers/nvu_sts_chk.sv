@@ -175,3 +175,54 @@ bind nvu_sts nvu_sts_chk u_sts_chk (
     .track_valid      (rfe_dly_valid[0]),
     .track_cyc        (rfe_dly_cyc[NVU_CYC_W-1:0])
 );
+
+// ============================================================================
+// Slip boundary of the STS positions
+// ============================================================================
+module nvu_sts_track_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        sfd_confirm,
+    input wire [39:0] sfd_rmarker,
+    input wire        sfd_rmarker_skip,
+    input wire [ 2:0] state_q,
+    input wire        first_q,
+    input wire [ 2:0] seg_q,
+    input wire        in_valid,
+    input wire [29:0] in_cyc,
+    input wire        in_slip,
+    input wire [ 2:0] in_slip_lane,
+    input wire        slip_take
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "nvu_params.vh"
+  `include "nvu_sts_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // B as the unit samples it, NVU_STS_RM_WAIT cycles after the confirm
+  logic [NVU_STS_RM_WAIT-1:0] confirm_dly;
+  logic [               32:0] bound;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      confirm_dly <= '0;
+      bound       <= 33'd0;
+    end else begin
+      confirm_dly <= {confirm_dly[NVU_STS_RM_WAIT-2:0], sfd_confirm};
+      if (confirm_dly[NVU_STS_RM_WAIT-1]) bound <= sfd_rmarker[39:7] + 33'(sfd_rmarker_skip);
+    end
+  end
+
+  wire [32:0] slip_lead = {in_cyc, in_slip_lane} - bound;
+  wire        after_bound = !slip_lead[32] && slip_lead != 33'd0;
+
+  a_slip_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == NVU_STS_ST_TRACK && !first_q && in_valid && in_slip && seg_q == 3'd0 |->
+      slip_take == after_bound)
+  else $error("sts: slip at sample %0d taken %0d against the boundary %0d",
+              {in_cyc, in_slip_lane}, slip_take, bound);
+
+endmodule
+
+bind nvu_sts_track nvu_sts_track_chk u_sts_track_chk (.*);

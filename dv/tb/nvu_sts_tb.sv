@@ -43,6 +43,7 @@ module nvu_sts_tb;
   logic [NVU_CHAINS*NVU_LANE_W-1:0]      rfe_dly_slip_lane = '0;
   logic                                  sfd_confirm = 1'b0;
   logic [NVU_TIME_W-1:0]                 sfd_rmarker = '0;
+  logic                                  sfd_rmarker_skip = 1'b0;
 
   logic [1:0]                            sts_tx_bits;
   logic                                  sts_tx_valid;
@@ -87,6 +88,7 @@ module nvu_sts_tb;
       .rfe_dly_slip_lane(rfe_dly_slip_lane),
       .sfd_confirm      (sfd_confirm),
       .sfd_rmarker      (sfd_rmarker),
+      .sfd_rmarker_skip (sfd_rmarker_skip),
       .sts_cir_valid    (sts_cir_valid),
       .sts_cir_tap      (sts_cir_tap),
       .sts_cir_i        (sts_cir_i),
@@ -116,6 +118,7 @@ module nvu_sts_tb;
   int     amplitude = 60;
   int     noise = 40;
   int     slips = 1;
+  int     rmarker_skip = 0;
   longint watchdog = 400000;
 
   function automatic void fail(string what, string expected, string seen);
@@ -290,7 +293,7 @@ module nvu_sts_tb;
     next_slip = confirm_tag + LEAD_CYC + 30 + $urandom_range(200);
     slip_count = 0;
     if (fd != 0)
-      $fdisplay(fd, "#rx rmarker %0d", rmarker_sample);
+      $fdisplay(fd, "#rx rmarker %0d skip %0d", rmarker_sample, rmarker_skip);
 
     forever begin
       bit slip;
@@ -301,10 +304,18 @@ module nvu_sts_tb;
       slip_lane = 0;
 
       // one slip before the RMARKER, which the unit must leave to the SFD unit
-      if (tag == confirm_tag + LEAD_CYC - 6 && slips > 0) begin
+      if (tag == confirm_tag + LEAD_CYC - 6 && slips > 0 && rmarker_skip == 0) begin
         slip = 1'b1;
         slip_dir = $urandom_range(1);
         slip_lane = $urandom_range(7);
+      end
+
+      // or a SKIP at the RMARKER's own sample, which the SFD unit has folded into sfd_rmarker
+      if (rmarker_skip != 0 && 8 * tag + 7 >= rmarker_sample + 1 && 8 * tag <= rmarker_sample + 1)
+      begin
+        slip = 1'b1;
+        slip_dir = NVU_SLIP_SKIP;
+        slip_lane = int'((rmarker_sample + 1) % 8);
       end
       if (tag == next_slip && slip_count < slips) begin
         slip = 1'b1;
@@ -317,7 +328,8 @@ module nvu_sts_tb;
       drive_cycle(tag, slip, slip_dir, slip_lane);
       sfd_confirm <= (tag == confirm_tag);
       if (tag == confirm_tag) begin
-        sfd_rmarker <= NVU_TIME_W'(rmarker_sample * 128);
+        sfd_rmarker      <= NVU_TIME_W'(rmarker_sample * 128);
+        sfd_rmarker_skip <= 1'(rmarker_skip);
         seq_phase   <= NVU_PH_RX_SFD;
       end
       if (tag == confirm_tag + 3) seq_phase <= NVU_PH_RX_STS;
@@ -354,6 +366,7 @@ module nvu_sts_tb;
     void'($value$plusargs("amp=%d", amplitude));
     void'($value$plusargs("noise=%d", noise));
     void'($value$plusargs("slips=%d", slips));
+    void'($value$plusargs("rmskip=%d", rmarker_skip));
     cfg_prf        = prf[0];
     spacing        = prf ? 4 : 8;
     cfg_sts_segs   = (code == 4) ? NVU_STS_FOUR : NVU_STSSEG_W'(code);

@@ -23,6 +23,7 @@ module nvu_dem (
     sfd_confirm,
     sfd_cancel,
     sfd_rmarker,
+    sfd_rmarker_skip,
     cfo_res_live,
     cfo_res_tpl,
     cfo_res_valid,
@@ -85,6 +86,7 @@ module nvu_dem (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [NVU_TIME_W-1:0] sfd_rmarker;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire sfd_rmarker_skip;
   input wire [ResW-1:0] cfo_res_live;
   input wire [ResW-1:0] cfo_res_tpl;
   input wire cfo_res_valid;
@@ -110,6 +112,7 @@ module nvu_dem (
   reg fingers_q;
   reg confirmed_q;
   reg [NVU_SMPT_W-1:0] rmarker_q;
+  reg rmarker_skip_q;
   reg [NVU_DEM_BUF_AW-1:0] lag_q;
 
   wire finger_done;
@@ -139,8 +142,12 @@ module nvu_dem (
   wire start_pay = (state_q == NVU_DEM_ST_DECODE) & ~flush & frame_pay_ready;
 
   // A slip between commit and confirm can still move the RMARKER, and start_phr can fire in the
-  // confirm cycle itself, so that cycle takes sfd_rmarker directly.
+  // confirm cycle itself, so that cycle takes sfd_rmarker and its skip bit directly.
   wire [NVU_SMPT_W-1:0] rmarker = sfd_confirm ? sfd_rmarker[NVU_TIME_W-1:NVU_SUB_W] : rmarker_q;
+  wire rmarker_skip = sfd_confirm ? sfd_rmarker_skip : rmarker_skip_q;
+
+  // Slip boundary, slips up to it are already in sfd_rmarker
+  wire [NVU_SMPT_W-1:0] slip_bound = rmarker + {{(NVU_SMPT_W - 1) {1'b0}}, rmarker_skip};
 
   // STS length in samples, G segments and the final gap
   reg [NVU_SMPT_W-1:0] sts_span;
@@ -155,11 +162,12 @@ module nvu_dem (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q     <= NVU_DEM_ST_IDLE;
-      fingers_q   <= 1'b0;
-      confirmed_q <= 1'b0;
-      rmarker_q   <= {NVU_SMPT_W{1'b0}};
-      lag_q       <= NVU_DEM_LAG_PHR[NVU_DEM_BUF_AW-1:0];
+      state_q        <= NVU_DEM_ST_IDLE;
+      fingers_q      <= 1'b0;
+      confirmed_q    <= 1'b0;
+      rmarker_q      <= {NVU_SMPT_W{1'b0}};
+      rmarker_skip_q <= 1'b0;
+      lag_q          <= NVU_DEM_LAG_PHR[NVU_DEM_BUF_AW-1:0];
     end else if (flush) begin
       state_q     <= NVU_DEM_ST_IDLE;
       fingers_q   <= 1'b0;
@@ -170,8 +178,9 @@ module nvu_dem (
       // the unit is idle, and that confirm must not start the PHR of the next frame.
       if (finger_done & scan) fingers_q <= 1'b1;
       if (sfd_confirm & scan) begin
-        confirmed_q <= 1'b1;
-        rmarker_q   <= sfd_rmarker[NVU_TIME_W-1:NVU_SUB_W];
+        confirmed_q    <= 1'b1;
+        rmarker_q      <= sfd_rmarker[NVU_TIME_W-1:NVU_SUB_W];
+        rmarker_skip_q <= sfd_rmarker_skip;
       end
 
       case (state_q)
@@ -387,7 +396,7 @@ module nvu_dem (
       .start_phr    (start_phr),
       .start_pay    (start_pay),
       .phr_time     (rmarker + sts_span),
-      .slip_from    (rmarker),
+      .slip_from    (slip_bound),
       .pay_syms     (frame_pay_syms),
       .pay_rate     (frame_rate),
       .cfg_prf      (cfg_prf),

@@ -27,6 +27,7 @@ module nvu_sts (
     rfe_dly_slip_lane,
     sfd_confirm,
     sfd_rmarker,
+    sfd_rmarker_skip,
     fp_sts_rd,
     fp_sts_addr,
     sts_cir_valid,
@@ -94,6 +95,7 @@ module nvu_sts (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire sfd_confirm;
   input wire [NVU_TIME_W-1:0] sfd_rmarker;
+  input wire sfd_rmarker_skip;
 
   // First-path read port
   input wire fp_sts_rd;
@@ -195,37 +197,38 @@ module nvu_sts (
   nvu_sts_track #(
       .STS_TAPS(STS_TAPS)
   ) u_track (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .trk_stop     (seq_abort | phase_off),
-      .trk_p4       (p4_q),
-      .trk_segs     (segs_q),
-      .trk_offset   (offset_q),
-      .sfd_confirm  (sfd_confirm),
-      .sfd_rmarker  (sfd_rmarker),
-      .in_valid     (rfe_dly_valid[0]),
-      .in_cyc       (rfe_dly_cyc[NVU_CYC_W-1:0]),
-      .in_slip      (rfe_dly_slip[0]),
-      .in_slip_dir  (rfe_dly_slip_dir[0]),
-      .in_slip_lane (rfe_dly_slip_lane[NVU_LANE_W-1:0]),
-      .ks_bits      (ks_bits),
-      .ks_take      (rx_take),
-      .rt_enter     (rt_enter),
-      .rt_repeat    (rt_repeat),
-      .rt_skip      (rt_skip),
-      .rt_lane      (rt_lane),
-      .mid_en       (mid_en),
-      .acc_clear    (acc_clear),
-      .acc_en       (acc_en),
-      .acc_phase    (acc_phase),
-      .acc_win      (acc_win),
-      .part_report  (part_report),
-      .part_clear   (part_clear),
-      .out_valid    (out_valid),
-      .out_tap      (out_tap),
-      .out_done     (out_done),
-      .trk_busy     (trk_busy),
-      .trk_first_pos(trk_first_pos)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .trk_stop        (seq_abort | phase_off),
+      .trk_p4          (p4_q),
+      .trk_segs        (segs_q),
+      .trk_offset      (offset_q),
+      .sfd_confirm     (sfd_confirm),
+      .sfd_rmarker     (sfd_rmarker),
+      .sfd_rmarker_skip(sfd_rmarker_skip),
+      .in_valid        (rfe_dly_valid[0]),
+      .in_cyc          (rfe_dly_cyc[NVU_CYC_W-1:0]),
+      .in_slip         (rfe_dly_slip[0]),
+      .in_slip_dir     (rfe_dly_slip_dir[0]),
+      .in_slip_lane    (rfe_dly_slip_lane[NVU_LANE_W-1:0]),
+      .ks_bits         (ks_bits),
+      .ks_take         (rx_take),
+      .rt_enter        (rt_enter),
+      .rt_repeat       (rt_repeat),
+      .rt_skip         (rt_skip),
+      .rt_lane         (rt_lane),
+      .mid_en          (mid_en),
+      .acc_clear       (acc_clear),
+      .acc_en          (acc_en),
+      .acc_phase       (acc_phase),
+      .acc_win         (acc_win),
+      .part_report     (part_report),
+      .part_clear      (part_clear),
+      .out_valid       (out_valid),
+      .out_tap         (out_tap),
+      .out_done        (out_done),
+      .trk_busy        (trk_busy),
+      .trk_first_pos   (trk_first_pos)
   );
 
   // ==========================================================================

@@ -10,6 +10,7 @@ module nvu_sts_track (
     trk_offset,
     sfd_confirm,
     sfd_rmarker,
+    sfd_rmarker_skip,
     in_valid,
     in_cyc,
     in_slip,
@@ -50,6 +51,7 @@ module nvu_sts_track (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [NVU_TIME_W-1:0] sfd_rmarker;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire sfd_rmarker_skip;
   input wire in_valid;
   input wire [NVU_CYC_W-1:0] in_cyc;
   input wire in_slip;
@@ -114,6 +116,7 @@ module nvu_sts_track (
   reg [NVU_STS_ST_W-1:0] state_q;
   reg [1:0] wait_q;
   reg [NVU_SMPT_W-1:0] marker_q;
+  reg signed [PW-1:0] bound_lead_q;
   reg first_q;
   reg drain_q;
   reg [NVU_STS_SEG_CNT_W-1:0] seg_q;
@@ -136,8 +139,9 @@ module nvu_sts_track (
   // ==========================================================================
   // Input stage, slip and cycle base
   // ==========================================================================
-  // A slip counts only after the RMARKER, since nvu_sfd has folded earlier ones into it.
-  // rel_next_q is pos_next_q referred to the RMARKER and matters in segment 0 only.
+  // A slip counts only after the slip boundary B = RMARKER + sfd_rmarker_skip, because nvu_sfd
+  // has folded every slip up to B into sfd_rmarker. rel_next_q is pos_next_q referred to B and
+  // matters in segment 0 only.
   wire signed [PW-1:0] lane_ext = {{(PW - NVU_LANE_W) {1'b0}}, in_slip_lane};
   wire signed [PW-1:0] slip_pos = rel_next_q + lane_ext;
   wire slip_take = advance & in_slip & ((seg_q != 3'd0) | (slip_pos > 0));
@@ -249,6 +253,7 @@ module nvu_sts_track (
       state_q       <= NVU_STS_ST_IDLE;
       wait_q        <= 2'd0;
       marker_q      <= {NVU_SMPT_W{1'b0}};
+      bound_lead_q  <= {PW{1'b0}};
       first_q       <= 1'b0;
       drain_q       <= 1'b0;
       seg_q         <= {NVU_STS_SEG_CNT_W{1'b0}};
@@ -308,7 +313,8 @@ module nvu_sts_track (
           NVU_STS_ST_WAIT: begin
             wait_q <= wait_q + 1'b1;
             if (wait_q < NVU_STS_RM_WAIT[1:0]) begin
-              marker_q <= sfd_rmarker[NVU_TIME_W-1:NVU_SUB_W];
+              marker_q     <= sfd_rmarker[NVU_TIME_W-1:NVU_SUB_W];
+              bound_lead_q <= window_lead - {{(PW - 1) {1'b0}}, sfd_rmarker_skip};
             end else begin
               marker_q <= marker_q + lead_ext;
               state_q  <= NVU_STS_ST_TRACK;
@@ -322,7 +328,7 @@ module nvu_sts_track (
                 first_q       <= 1'b0;
                 seg_q         <= {NVU_STS_SEG_CNT_W{1'b0}};
                 pos_next_q    <= first_pos;
-                rel_next_q    <= first_pos + window_lead;
+                rel_next_q    <= first_pos + bound_lead_q;
                 trk_first_pos <= first_pos;
                 jidx_q        <= trk_p4 ? (first_pos >>> 2) : (first_pos >>> 3);
                 block_q       <= first_pos[PW-1:NVU_STS_PART_LEN_W];
