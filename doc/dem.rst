@@ -55,6 +55,7 @@ Port                     Dir  Width  Description
 ``sfd_confirm``          in   1      SFD confirmed
 ``sfd_cancel``           in   1      Frame cancelled
 ``sfd_rmarker``          in   40     RMARKER time
+``sfd_rmarker_skip``     in   1      ``sfd_rmarker`` holds a SKIP at the RMARKER's own sample
 ``cfo_res_live``         in   16     Residual of the delayed samples, 1/128 sample, signed
 ``cfo_res_tpl``          in   16     Mean residual of the SFD template, 1/128 sample, signed
 ``cfo_res_valid``        in   1      ``cfo_res_tpl`` valid, level
@@ -88,12 +89,19 @@ to RX_END. The PHR starts at sample::
 with L_sts = 0 without STS and G x 33,280 + 512 with G segments. Template tap t of the finger
 stands for the path at sample offset t - 16 from this position (NVU-1 SFD Unit Specification,
 section 11). The first PHR burst is scheduled once the finger scan of section 4 has finished and
-the SFD has been confirmed. P0 and the slip reference of section 3.3 are always formed from the
-``sfd_rmarker`` of the ``sfd_confirm`` cycle, because a slip that arrives between commit and
-confirm can still move the RMARKER (NVU-1 SFD Unit Specification, section 7.3). When the finger
-scan has finished before the confirmation, the schedule starts in the ``sfd_confirm`` cycle itself
-and takes ``sfd_rmarker`` of that cycle directly. Otherwise it uses the value registered at the
-confirmation.
+the SFD has been confirmed. P0 and the slip boundary B of section 3.3 are always formed from
+``sfd_rmarker`` and ``sfd_rmarker_skip`` of the ``sfd_confirm`` cycle, because a slip that arrives
+between commit and confirm can still move the RMARKER (NVU-1 SFD Unit Specification, section 7.3).
+When the finger scan has finished before the confirmation, the schedule starts in the
+``sfd_confirm`` cycle itself and takes both inputs of that cycle directly. Otherwise it uses the
+values registered at the confirmation.
+
+Both conditions belong to the frame that started the unit. The end of the finger scan and
+``sfd_confirm`` are registered only while the unit is in its scan state, and they are cleared when
+the unit returns to idle. A confirm that comes while the unit is idle, such as that of a frame
+without payload, is ignored, so it can never start the PHR of a later frame. The confirm follows the
+commit by about N/8 - 2 cycles, at least five, and the finger scan takes 36 cycles, so neither can
+come in the cycle of ``sfd_commit`` in which the unit starts.
 
 3.2 Replay buffer
 -----------------
@@ -115,9 +123,16 @@ it is ready after about 100 cycles.
 ---------
 
 A slip read from the buffer with sample time s = {tag, ``rfe_dly_slip_lane``} moves every burst
-that has not started and starts at or after s by +1 sample (REPEAT) or -1 sample (SKIP). Slips at or
-before the RMARKER are already counted in ``sfd_rmarker`` and are ignored, and so is every slip
-whose sample time is not after the last one taken, because the replay reads the same words twice.
+that has not started and starts at or after s by +1 sample (REPEAT) or -1 sample (SKIP). The slip
+boundary is::
+
+   B = sfd_rmarker[39:7] + sfd_rmarker_skip
+
+A slip with s at or before B is already counted in ``sfd_rmarker`` and is ignored. B lies one
+sample after ``sfd_rmarker`` only when ``nvu_sfd`` has folded a SKIP at the RMARKER's own sample
+into it, because that sample now lies at ``sfd_rmarker`` + 1 (NVU-1 SFD Unit Specification,
+section 7.3). Every slip whose sample time is not after the last one taken is ignored as well,
+because the replay reads the same words twice.
 Once every PHR symbol has been scheduled, a slip after the payload start is not taken from the PHR
 read but from the replay, so that it still moves the payload bursts. The fingers keep their
 offsets from the burst, and a burst that has started when a slip arrives keeps its position.

@@ -70,6 +70,7 @@ Port                    Dir  Width  Description
 ``rfe_dly_slip_lane``   in   6      First affected lane, per chain
 ``sfd_confirm``         in   1      SFD confirmed
 ``sfd_rmarker``         in   40     RMARKER time in CIR tap numbering
+``sfd_rmarker_skip``    in   1      ``sfd_rmarker`` holds a SKIP at the RMARKER's own sample
 ``fp_sts_rd``           in   1      STS CIR read request from ``nvu_fp``
 ``fp_sts_addr``         in   6      STS CIR read tap, 0 to 63
 ``sts_cir_valid``       out  1      STS CIR tap valid
@@ -129,18 +130,21 @@ bound checker asserts that no underrun occurs.
 --------------------
 
 In the cycle c in which ``sfd_confirm`` is high, the unit enters reception of the STS. It samples
-``sfd_rmarker`` in cycle c + 3, because a late slip can still move it by one sample two cycles
-after the confirm, and M = ``sfd_rmarker``[39:7] is the RMARKER sample time. The input cycle
-present in cycle c + 5 fixes the position count, and tracking starts with the input cycle present
-in cycle c + 6. The taps, ``sts_sat`` and the partial sums are cleared in cycle c + 6.
+``sfd_rmarker`` and ``sfd_rmarker_skip`` in cycle c + 3, because a late slip can still move them
+two cycles after the confirm. M = ``sfd_rmarker``[39:7] is the RMARKER sample time and
+B = M + ``sfd_rmarker_skip`` is the slip boundary. The input cycle present in cycle c + 5 fixes
+the position count, and tracking starts with the input cycle present in cycle c + 6. The taps,
+``sts_sat`` and the partial sums are cleared in cycle c + 6.
 
 Lane k of a tracked input cycle with tag X carries sample time u = 8X + k. The delayed stream must
 be valid in every cycle while the unit tracks, as it is for a whole reception. Its position is
 p(u) = u - M, corrected by the slips taken so far. A slip command at lane k is taken only when
-the position of lane k before the correction is greater than zero, because ``nvu_sfd`` already
-counts every slip at or before the RMARKER in ``sfd_rmarker``. A taken REPEAT subtracts one from
-the position of lane k and of every later sample, so two samples share one position. A taken SKIP
-adds one, so one position has no sample. The first tracked input cycle must lie before the RMARKER
+the position of lane k before the correction is greater than ``sfd_rmarker_skip``, that is when its
+sample lies after B, because ``nvu_sfd`` already counts every slip up to B in ``sfd_rmarker``. B
+lies one sample after M only when a SKIP at the RMARKER's own sample has moved ``sfd_rmarker``
+(NVU-1 SFD Unit Specification, section 7.3). A taken REPEAT subtracts one from the position of
+lane k and of every later sample, so two samples share one position. A taken SKIP adds one, so
+one position has no sample. The first tracked input cycle must lie before the RMARKER
 sample. In the shortest mode (N = 62) the delayed stream carries the RMARKER about 20 cycles after
 ``sfd_confirm``, and more in the other modes, so tracking always starts early enough.
 
@@ -270,6 +274,7 @@ a_stream_order          ``sts_cir_tap`` counts 0 to 63 in consecutive cycles
 a_done_after_stream     ``sts_done`` follows the last tap by one cycle
 a_abort_idle            The unit is idle one cycle after ``seq_abort``
 a_track_early           The first tracked input cycle lies before the RMARKER sample
+a_slip_bound            In segment 0 a slip is taken exactly when its sample lies after B
 a_key_stable            Key and IV do not change while ``sts_busy`` is set
 a_take_one_user         The transmitter takes no bits while the receiver tracks
 a_track_valid           The delayed stream stays valid while the unit tracks
