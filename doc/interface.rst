@@ -473,6 +473,15 @@ and every later sample. A REPEAT slip maps the first affected sample to the same
 before it. A SKIP slip leaves one tap without a sample. Slips are at least ``NVU_SLIP_MIN_CYC`` = 256
 cycles apart. Every unit that holds sample timing delays the command with its own sample pipeline.
 
+Let s be the sample time of the first affected sample, 8X + k. A slip with s at or before the
+RMARKER sample, as it stood before that slip, moves ``sfd_rmarker`` by one sample, -1 for SKIP and
++1 for REPEAT. ``sfd_rmarker_skip`` is 1 exactly when ``sfd_rmarker`` holds a SKIP whose s was the
+RMARKER sample itself. Every unit that relates slips to the RMARKER uses the boundary
+B = ``sfd_rmarker[39:7]`` + ``sfd_rmarker_skip`` (whole samples). A slip with s <= B lies inside
+the RMARKER and is already counted in ``sfd_rmarker``, and a slip with s > B lies after it. The
+drift terms of ``nvu_cfo`` count exactly the slips inside the RMARKER, so RX_TS does not depend on
+where a slip falls against it.
+
 5.2 Sequencer phase
 -------------------
 
@@ -584,6 +593,8 @@ Signal                      Width                       Destination   Meaning
 ``sfd_abandon``             1                           seq           No path, pulse: abandon request
 ``sfd_rmarker``             TIME_W                      seq, dem,     RMARKER sample time
                                                         sts, cfo
+``sfd_rmarker_skip``        1                           dem, sts,     ``sfd_rmarker`` holds a SKIP at its own
+                                                        cfo           sample, section 5.1
 ``sfd_proj_valid``          1                           cfo           Per-symbol projection valid
 ``sfd_proj_i``, ``_q``      24                          cfo           Projection onto the template
 ``dem_tpl_addr``            5                           sfd           Template read address

@@ -83,6 +83,7 @@ Port                    Dir  Width  Description
 ``sfd_confirm``         out  1      SFD confirmed, one cycle
 ``sfd_cancel``          out  1      Frame cancelled, one cycle
 ``sfd_rmarker``         out  40     RMARKER time at the ADC port, bits [6:0] zero
+``sfd_rmarker_skip``    out  1      ``sfd_rmarker`` holds a SKIP at its own sample (section 7.3)
 ``sfd_proj_valid``      out  1      Projection valid, one cycle per symbol
 ``sfd_proj_i``          out  24     Projection, real part
 ``sfd_proj_q``          out  24     Projection, imaginary part
@@ -207,7 +208,8 @@ The CIR start and the RMARKER follow the same windows. A slip that arrives two o
 before ``sfd_acc_start`` moves ``sfd_acc_time`` (section 8.1). A slip that arrives in the cycle
 before ``sfd_acc_start`` while the start lies ahead of the undelayed stream, or later with s at or
 before ``sfd_acc_time``, is dropped, because ``nvu_cir`` ignores it and the RMARKER must stay on
-the CIR tap grid. A slip at or before the RMARKER moves ``sfd_rmarker`` (section 7.3).
+the CIR tap grid. A slip at or before the RMARKER moves ``sfd_rmarker``, and a SKIP at the
+RMARKER's own sample also sets ``sfd_rmarker_skip`` (section 7.3).
 
 ``nvu_cir`` receives every slip ``NVU_RFE_DLY_CYC`` cycles after the unit, together with the
 delayed samples it refers to. The unit applies the same delay wherever it models the CIR symbol
@@ -547,7 +549,18 @@ so the RX timestamp is ``sfd_rmarker`` plus the first-path offset from CIR tap `
 w(u_s + S) is the window start that the tracker would use for that symbol, including the slips
 held or arriving up to the commit. A slip that arrives between commit and confirm with s at or
 before the RMARKER sample moves ``sfd_rmarker`` by one sample two cycles after its arrival.
-``sfd_rmarker`` holds its value until the next commit.
+Every slip is compared with the RMARKER as it stood before that slip, exactly as a window compares
+its tap 16 (section 4.2).
+
+A SKIP whose sample s is the RMARKER sample itself moves the marker to s - 1, and the moved marker
+alone cannot tell it from a SKIP one sample after an unmoved marker. ``sfd_rmarker_skip`` is
+therefore set, with ``sfd_rmarker``, when the marker holds a SKIP at its own sample, so that this
+sample lies at ``sfd_rmarker[39:7]`` + 1. It is set at the commit when the SKIP has already moved
+window u_s + S, is held, or arrives with the commit, and later when a SKIP that arrives between
+commit and confirm moves the marker from its own sample. It is cleared at every other commit.
+Both outputs hold their values until the next commit. The units that follow frame timing take
+the slip boundary B = ``sfd_rmarker[39:7]`` + ``sfd_rmarker_skip`` and treat a slip with s <= B
+as counted in ``sfd_rmarker`` (NVU-1 Interface Specification, section 5.1).
 
 7.4 SFD table rules
 -------------------
@@ -794,6 +807,8 @@ recomputed from the soft values, the table and SOFT
 A soft commit follows at least S template projections              ``a_soft_window``
 Every DIFF projection equals sat24(P >>> 8) over taps 14 to 21     ``a_diff_taps``
 of the previous and the current window
+``sfd_rmarker_skip`` rises or is set at a commit only when one of  ``a_rmarker_skip``
+the two latest slips was a SKIP at sample ``sfd_rmarker[39:7]`` + 1
 One check verdict at a time, only while a check is pending         ``a_check_verdict``
 ``sfd_check_pend`` only while the unit is active                   ``a_check_pend``
 No preamble end, commit or confirm while the check is pending      ``a_check_first``

@@ -14,6 +14,8 @@ module nvu_sfd_chk (
     input wire [32:0] next_start,
     input wire        slip_evt,
     input wire        slip_dir,
+    input wire [ 2:0] cfo_slip_lane,
+    input wire [29:0] acq_corr_cyc,
     input wire        chunk_valid,
     input wire [ 1:0] chunk_idx,
     input wire [95:0] chunk_i,
@@ -34,6 +36,8 @@ module nvu_sfd_chk (
     input wire        sfd_commit,
     input wire        sfd_confirm,
     input wire        sfd_cancel,
+    input wire [39:0] sfd_rmarker,
+    input wire        sfd_rmarker_skip,
     input wire        sfd_acc_wt,
     input wire [15:0] sfd_acc_neg,
     input wire [15:0] sfd_acc_zero,
@@ -61,6 +65,7 @@ module nvu_sfd_chk (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "nvu_params.vh"
+  `include "nvu_acq_defs.vh"
   `include "nvu_sfd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -158,6 +163,40 @@ module nvu_sfd_chk (
   a_one_start :
   assert property (@(posedge clk) disable iff (!rst_n) sfd_acc_start |-> !started)
   else $error("sfd: second accumulation start on one window grid");
+
+  // ==========================================================================
+  // RMARKER slip flag
+  // ==========================================================================
+  // The two latest accepted slips, stamped with the undelayed stream position
+  reg [32:0] slip_time[2];
+  reg slip_skip[2];
+  reg [1:0] slip_known;
+  wire [29:0] slip_cyc = acq_corr_cyc + 30'(NVU_ACQ_CORR_LAT);
+  wire [32:0] skip_sample = sfd_rmarker[39:7] + 33'd1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_known <= 2'b00;
+    end else if (slip_evt) begin
+      slip_time[1] <= slip_time[0];
+      slip_skip[1] <= slip_skip[0];
+      slip_time[0] <= {slip_cyc, cfo_slip_lane};
+      slip_skip[0] <= (slip_dir == NVU_SLIP_SKIP);
+      slip_known   <= {slip_known[0], 1'b1};
+    end
+  end
+
+  wire own_skip_seen = (slip_known[0] && slip_skip[0] && slip_time[0] == skip_sample) ||
+                       (slip_known[1] && slip_skip[1] && slip_time[1] == skip_sample);
+
+  a_rmarker_skip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sfd_rmarker_skip && (sfd_commit || !$past(sfd_rmarker_skip))) |-> own_skip_seen)
+  else $error("sfd: RMARKER skip flag at %0d without a SKIP at sample %0d", sfd_rmarker[39:7],
+              skip_sample);
+
+  c_rmarker_skip :
+  cover property (@(posedge clk) disable iff (!rst_n) sfd_rmarker_skip && !$past(sfd_rmarker_skip));
 
   // ==========================================================================
   // Detection check

@@ -27,6 +27,7 @@ module nvu_sfd_ctrl (
     hold_time,
     hold_dir,
     next_start,
+    next_skip,
     next_idx,
     win_gap,
     first_evt,
@@ -82,7 +83,8 @@ module nvu_sfd_ctrl (
     sfd_commit,
     sfd_confirm,
     sfd_cancel,
-    sfd_rmarker
+    sfd_rmarker,
+    sfd_rmarker_skip
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -131,6 +133,7 @@ module nvu_sfd_ctrl (
   input wire [NVU_SMPT_W-1:0] hold_time;
   input wire hold_dir;
   input wire [NVU_SMPT_W-1:0] next_start;
+  input wire next_skip;
   input wire [NVU_SFD_IDX_W-1:0] next_idx;
   input wire win_gap;
 
@@ -196,6 +199,7 @@ module nvu_sfd_ctrl (
   output reg sfd_confirm;
   output reg sfd_cancel;
   output reg [NVU_TIME_W-1:0] sfd_rmarker;
+  output reg sfd_rmarker_skip;
 
   integer k;
 
@@ -613,6 +617,7 @@ module nvu_sfd_ctrl (
   // RMARKER
   // ==========================================================================
   reg [NVU_SMPT_W-1:0] rm_base_q;
+  reg rm_base_skip_q;
   reg pend_v_q;
   reg [NVU_SMPT_W-1:0] pend_t_q;
   reg pend_d_q;
@@ -646,6 +651,26 @@ module nvu_sfd_ctrl (
   );
   wire [NVU_SMPT_W-1:0] rm_track_ext = {{(NVU_SMPT_W - 3) {rm_track[2]}}, rm_track};
 
+  // A SKIP at the marker's own sample, which then lies one after sfd_rmarker
+  function automatic own_skip;
+    input valid;
+    input [NVU_SMPT_W-1:0] time_at;
+    input dir;
+    input [NVU_SMPT_W-1:0] marker;
+    begin
+      own_skip = valid & (dir == NVU_SLIP_SKIP) & (time_at == marker);
+    end
+  endfunction
+
+  wire rm_skip = rm_base_skip_q | own_skip(
+      pend_v_q, pend_t_q, pend_d_q, rm_base_q
+  ) | own_skip(
+      slip_prev, slip_prev_time, slip_prev_dir, rm_base_q
+  );
+  wire rm_track_skip = own_skip(
+      slip_prev, slip_prev_time, slip_prev_dir, sfd_rmarker[NVU_TIME_W-1:NVU_SUB_W]
+  );
+
   // ==========================================================================
   // Sequencing
   // ==========================================================================
@@ -675,34 +700,36 @@ module nvu_sfd_ctrl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      st_q          <= NVU_SFD_ST_IDLE;
-      acc_open_q    <= 1'b0;
-      acc_started_q <= 1'b0;
-      tpl_frozen    <= 1'b0;
-      j_q           <= 4'd0;
-      hist_q        <= {(NVU_PULSE_W * HIST) {1'b0}};
-      tpl_decs_q    <= 5'd0;
-      commit_sym_q  <= {NVU_SFD_IDX_W{1'b0}};
-      srch_q        <= 1'b0;
-      acc_cand_q    <= {NVU_SMPT_W{1'b0}};
-      acc_idx_q     <= {NVU_SFD_IDX_W{1'b0}};
-      srch_adj_q    <= 3'sd0;
-      acc_sym       <= {NVU_SFD_IDX_W{1'b0}};
-      c4_q          <= 1'b0;
-      c5_q          <= 1'b0;
-      rm_base_q     <= {NVU_SMPT_W{1'b0}};
-      pend_v_q      <= 1'b0;
-      pend_t_q      <= {NVU_SMPT_W{1'b0}};
-      pend_d_q      <= 1'b0;
-      sfd_acc_start <= 1'b0;
-      sfd_acc_time  <= {NVU_SMPT_W{1'b0}};
-      cmd_freeze    <= 1'b0;
-      cmd_resume    <= 1'b0;
-      cmd_sym       <= {NVU_SFD_IDX_W{1'b0}};
-      sfd_commit    <= 1'b0;
-      sfd_confirm   <= 1'b0;
-      sfd_cancel    <= 1'b0;
-      sfd_rmarker   <= {NVU_TIME_W{1'b0}};
+      st_q             <= NVU_SFD_ST_IDLE;
+      acc_open_q       <= 1'b0;
+      acc_started_q    <= 1'b0;
+      tpl_frozen       <= 1'b0;
+      j_q              <= 4'd0;
+      hist_q           <= {(NVU_PULSE_W * HIST) {1'b0}};
+      tpl_decs_q       <= 5'd0;
+      commit_sym_q     <= {NVU_SFD_IDX_W{1'b0}};
+      srch_q           <= 1'b0;
+      acc_cand_q       <= {NVU_SMPT_W{1'b0}};
+      acc_idx_q        <= {NVU_SFD_IDX_W{1'b0}};
+      srch_adj_q       <= 3'sd0;
+      acc_sym          <= {NVU_SFD_IDX_W{1'b0}};
+      c4_q             <= 1'b0;
+      c5_q             <= 1'b0;
+      rm_base_q        <= {NVU_SMPT_W{1'b0}};
+      rm_base_skip_q   <= 1'b0;
+      pend_v_q         <= 1'b0;
+      pend_t_q         <= {NVU_SMPT_W{1'b0}};
+      pend_d_q         <= 1'b0;
+      sfd_acc_start    <= 1'b0;
+      sfd_acc_time     <= {NVU_SMPT_W{1'b0}};
+      cmd_freeze       <= 1'b0;
+      cmd_resume       <= 1'b0;
+      cmd_sym          <= {NVU_SFD_IDX_W{1'b0}};
+      sfd_commit       <= 1'b0;
+      sfd_confirm      <= 1'b0;
+      sfd_cancel       <= 1'b0;
+      sfd_rmarker      <= {NVU_TIME_W{1'b0}};
+      sfd_rmarker_skip <= 1'b0;
     end else begin
       sfd_acc_start <= 1'b0;
       cmd_freeze    <= 1'b0;
@@ -812,18 +839,21 @@ module nvu_sfd_ctrl (
 
         // RMARKER, base then slips
         if (c4_q) begin
-          c5_q      <= 1'b1;
-          rm_base_q <= rm_base;
-          pend_v_q  <= hold_valid;
-          pend_t_q  <= hold_time;
-          pend_d_q  <= hold_dir;
+          c5_q           <= 1'b1;
+          rm_base_q      <= rm_base;
+          rm_base_skip_q <= next_skip & (rm_ahead != 1);
+          pend_v_q       <= hold_valid;
+          pend_t_q       <= hold_time;
+          pend_d_q       <= hold_dir;
         end
         if (c5_q) begin
-          sfd_commit  <= 1'b1;
-          sfd_rmarker <= {rm_base_q + rm_adj_ext, {NVU_SUB_W{1'b0}}};
+          sfd_commit       <= 1'b1;
+          sfd_rmarker      <= {rm_base_q + rm_adj_ext, {NVU_SUB_W{1'b0}}};
+          sfd_rmarker_skip <= rm_skip;
         end else if (st_commit && !c4_q) begin
           // In the c4 cycle the registered slip is already in the held copy
           sfd_rmarker <= {sfd_rmarker[NVU_TIME_W-1:NVU_SUB_W] + rm_track_ext, {NVU_SUB_W{1'b0}}};
+          if (rm_track_skip) sfd_rmarker_skip <= 1'b1;
         end
       end
     end

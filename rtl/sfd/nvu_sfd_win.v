@@ -32,6 +32,7 @@ module nvu_sfd_win (
     hold_time,
     hold_dir,
     next_start,
+    next_skip,
     next_idx,
     win_track,
     win_gap,
@@ -89,6 +90,7 @@ module nvu_sfd_win (
   output reg hold_dir;
 
   output reg [NVU_SMPT_W-1:0] next_start;
+  output reg next_skip;
   output reg [NVU_SFD_IDX_W-1:0] next_idx;
   output reg win_track;
   output wire win_gap;
@@ -212,6 +214,7 @@ module nvu_sfd_win (
     if (!rst_n) begin
       win_track  <= 1'b0;
       next_start <= {NVU_SMPT_W{1'b0}};
+      next_skip  <= 1'b0;
       next_idx   <= {NVU_SFD_IDX_W{1'b0}};
       hold_valid <= 1'b0;
       hold_time  <= {NVU_SMPT_W{1'b0}};
@@ -221,6 +224,7 @@ module nvu_sfd_win (
       ofs_q      <= {NVU_LANE_W{1'b0}};
     end else if (win_clear) begin
       win_track  <= 1'b0;
+      next_skip  <= 1'b0;
       hold_valid <= 1'b0;
       busy_q     <= 1'b0;
     end else begin
@@ -228,12 +232,15 @@ module nvu_sfd_win (
       if (seek_done) begin
         win_track  <= 1'b1;
         next_start <= cand_q;
+        next_skip  <= 1'b0;
         if (!reseek_q) next_idx <= {NVU_SFD_IDX_W{1'b0}};
       end else if (start0) begin
         next_start <= next_start + sym_len_ext;
+        next_skip  <= 1'b0;
         next_idx   <= next_idx + 1'b1;
       end else if (hold_hit) begin
         next_start <= (hold_dir == NVU_SLIP_SKIP) ? next_start - 1'b1 : next_start + 1'b1;
+        next_skip  <= (hold_dir == NVU_SLIP_SKIP) & (hold_lead == {NVU_SMPT_W{1'b0}});
       end
 
       // Held slip
