@@ -412,11 +412,11 @@ module nvu_cfo_loop (
   wire [NVU_CFO_SHIFT_W:0] si_pilot =
       ~wide ? si_gear : upd_first ? NVU_CFO_WIDE_SI0 : NVU_CFO_WIDE_SI;
 
-  // Data updates always take KP and KI. The data phase reaches the loop three
-  // to six updates late, and the wider early shifts are unstable at that delay.
+  // Data updates take fixed shifts. The data phase reaches the loop 125 to 350
+  // cycles late, where smaller shifts, such as KP 2 and KI 4, are unstable.
   wire data_step = (prod_tag_q == TAG_DEM);
-  wire [NVU_CFO_SHIFT_W:0] sp = data_step ? {1'b0, loop_kp} : sp_pilot;
-  wire [NVU_CFO_SHIFT_W:0] si = data_step ? {1'b0, loop_ki} : si_pilot;
+  wire [NVU_CFO_SHIFT_W:0] sp = data_step ? NVU_CFO_DATA_SP : sp_pilot;
+  wire [NVU_CFO_SHIFT_W:0] si = data_step ? NVU_CFO_DATA_SI : si_pilot;
 
   // The 16 product bits below the error only carry into it
   /* verilator lint_off UNUSEDSIGNAL */

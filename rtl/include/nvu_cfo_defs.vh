@@ -38,6 +38,10 @@ localparam [4:0]   NVU_CFO_WIDE_SI0    = 5'd0;
 localparam [4:0]   NVU_CFO_WIDE_SP     = 5'd1;
 localparam [4:0]   NVU_CFO_WIDE_SI     = 5'd2;
 
+// Shifts of every data phase update, whatever KP and KI
+localparam [4:0]   NVU_CFO_DATA_SP     = 5'd3;
+localparam [4:0]   NVU_CFO_DATA_SI     = 5'd7;
+
 // Reciprocals of one symbol (RS) and one block (RB), round(2^24 / length)
 localparam [18:0]  NVU_CFO_RS_62       = 19'd270600;
 localparam [18:0]  NVU_CFO_RS_124      = 19'd135300;
