@@ -44,8 +44,12 @@ MODES = {
 # Shifts (sp, si) of the first updates in the modes with wide first updates
 WIDE_SHIFTS = [(0, 0), (1, 2), (1, 2), (1, 2)]
 
-# Gear of sp = KP and si = KI, the only one of data phase updates
+# Gear of sp = KP and si = KI
 GEAR_SETTLED = 2
+
+# Shifts of every data phase update, whatever KP and KI
+DATA_SHIFT_P = 3
+DATA_SHIFT_I = 7
 
 
 def signed(value, bits):
@@ -145,12 +149,14 @@ class Loop:
         self.mean_magnitude = 0
         self.sts_reference = None
 
-    def update(self, angle, norm, settled=False):
+    def update(self, angle, norm, settled=False, shifts=None):
         gear = GEAR_SETTLED if settled else min(self.updates >> 3, GEAR_SETTLED)
         shift_p = self.kp - 2 + gear
         shift_i = self.ki - 4 + 2 * gear
         if self.wide and not settled and self.updates < len(WIDE_SHIFTS):
             shift_p, shift_i = WIDE_SHIFTS[self.updates]
+        if shifts is not None:
+            shift_p, shift_i = shifts
         error = (angle * norm) >> 16
         self.integral = signed(self.integral + round_shift(error, shift_i), 26)
         self.frequency = (self.coarse + self.integral) % NCO_MOD
@@ -178,8 +184,8 @@ class Loop:
         return self.update(angle, MODES[symbol][1])
 
     def data(self, angle):
-        """One data phase error, at the settled shifts KP and KI whatever k."""
-        return self.update(angle, DATA_NORM, settled=True)
+        """One data phase error, at the fixed data shifts whatever k, KP and KI."""
+        return self.update(angle, DATA_NORM, shifts=(DATA_SHIFT_P, DATA_SHIFT_I))
 
     def load_fit(self, reference, quotient):
         """F, W and I from a finished fit: reference word W_0 and quotient q."""
@@ -363,6 +369,32 @@ class DriftSets:
                     if slip_cycle <= cycle - RFE_DLY_CYCLES)
         return signed(total, 16)
 
+    def slips_marker(self, cycle, lane=0, skip=0, lanes=None):
+        """K_m of the RMARKER capture in delayed cycle cycle, 16 bits wrapping.
+
+        lane is sfd_rmarker[9:7] and skip is sfd_rmarker_skip, so the slip
+        boundary B lies lane + skip samples after lane 0 of the capture cycle.
+        K_m counts exactly the slips whose first sample lies at or before B. A
+        slip applies from its lane (lanes maps a slip cycle to it, 0 when
+        absent) of the delayed cycle 96 cycles after cfo_slip.
+        """
+        lanes = lanes or {}
+        boundary = lane + skip
+        total = sum(sign for slip_cycle, sign in self.slip_cycles
+                    if 8 * (slip_cycle + RFE_DLY_CYCLES - cycle) + lanes.get(slip_cycle, 0)
+                    <= boundary)
+        return signed(total, 16)
+
+    def marker_step(self, cycle, lane=0, skip=0, lanes=None):
+        """Correction of R_d(cycle) to the residual at the RMARKER, 1/16 unit.
+
+        R_d of the capture cycle carries every slip of that cycle. The slips
+        that K_m counts and K_d(cycle) does not, or the reverse, move r_m by a
+        sample each, down for REPEAT and up for SKIP.
+        """
+        extra = (self.slips_marker(cycle, lane, skip, lanes) - self.slips_delayed(cycle))
+        return -signed(extra, 16) * (ONE_SAMPLE >> 16)
+
     def accumulate(self, cycle, weight=1):
         """A delayed cycle that entered the CIR with its symbol's weight (1, 0 or -1)."""
         self.count += weight
@@ -375,19 +407,24 @@ class DriftSets:
             self.sts_time_sum += self.time(cycle)
             self.sts_slip_sum += self.slips_delayed(cycle)
 
-    def exact_rx(self, ppm_fit, rmarker):
+    def exact_rx(self, ppm_fit, rmarker, lane=0, skip=0):
         """cfo_drift_rx before its floor, 1/1024 sample."""
         change = drift_change(fit_rate(ppm_fit), self.count, self.time_sum, self.slip_sum,
-                              self.time(rmarker), self.slips_delayed(rmarker))
+                              self.time(rmarker), self.slips_marker(rmarker, lane, skip))
         return change / (self.count << 17) if self.count > 0 else 0.0
 
-    def terms(self, ppm_fit, rmarker, res_rmarker=0, res_mean=0, res_sts=0):
-        """(cfo_drift_rx, cfo_drift_sts); ppm_fit None falls back to the residuals of F."""
+    def terms(self, ppm_fit, rmarker, res_rmarker=0, res_mean=0, res_sts=0, lane=0, skip=0,
+              lanes=None):
+        """(cfo_drift_rx, cfo_drift_sts); ppm_fit None falls back to the residuals of F.
+
+        rmarker is the delayed cycle of the RMARKER capture, and lane, skip and
+        lanes place the slip boundary as in slips_marker.
+        """
         if ppm_fit is None:
             return drift_fallback(res_rmarker, res_mean), drift_fallback(res_rmarker, res_sts)
         rate = fit_rate(ppm_fit)
         time_rmarker = self.time(rmarker)
-        slips_rmarker = self.slips_delayed(rmarker)
+        slips_rmarker = self.slips_marker(rmarker, lane, skip, lanes)
         return (drift_term(rate, self.count, self.time_sum, self.slip_sum, time_rmarker,
                            slips_rmarker),
                 drift_term(rate, self.sts_count, self.sts_time_sum, self.sts_slip_sum,

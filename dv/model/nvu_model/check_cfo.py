@@ -15,9 +15,12 @@ def frames(path):
     Drift records, all cycles of the unit clock:
       capture <cycle>                              reference capture
       acc <first> <last> <weight>                  delayed cycles entering the CIR, inclusive
-      slip <cycle> <sign>                          cfo_slip high, +1 REPEAT, -1 SKIP
-      rmarker <cycle> <segments> <r_m> <res_mean> <res_sts>
+      slip <cycle> <sign> [<lane>]                 cfo_slip high, +1 REPEAT, -1 SKIP
+      rmarker <cycle> <segments> <r_m> <res_mean> <res_sts> [<lane> <skip>]
       drift <valid> <cfo_drift_rx> <cfo_drift_sts>
+
+    The lane of a slip is cfo_slip_lane, and the lane and skip of the RMARKER
+    are sfd_rmarker[9:7] and sfd_rmarker_skip. Each is 0 when not traced.
     """
     out = []
     current = None
@@ -29,8 +32,8 @@ def frames(path):
             values = [int(v) for v in fields[1:]]
             if fields[0] == "begin":
                 current = {"begin": values, "loads": [], "takes": [], "result": None,
-                           "capture": None, "acc": [], "slips": {}, "rmarker": None,
-                           "drift": None}
+                           "capture": None, "acc": [], "slips": {}, "lanes": {},
+                           "rmarker": None, "drift": None}
                 out.append(current)
             elif fields[0] == "load" and current is not None:
                 current["loads"].append(values)
@@ -44,7 +47,10 @@ def frames(path):
                 current["acc"].append(values)
             elif fields[0] == "slip" and current is not None:
                 current["slips"][values[0]] = values[1]
-            elif fields[0] in ("rmarker", "drift") and current is not None:
+                current["lanes"][values[0]] = values[2] if len(values) > 2 else 0
+            elif fields[0] == "rmarker" and current is not None:
+                current["rmarker"] = values + [0, 0][len(values) - 5:]
+            elif fields[0] == "drift" and current is not None:
                 current[fields[0]] = values
             else:
                 raise ValueError(f"unparsed trace line: {line.strip()}")
@@ -71,9 +77,10 @@ def expected_drift(frame, ppm_fit):
     for first, last, weight in frame["acc"]:
         for cycle in range(first, last + 1):
             sets.accumulate(cycle, weight)
-    rmarker, segments, res_rmarker, res_mean, res_sts = frame["rmarker"]
+    rmarker, segments, res_rmarker, res_mean, res_sts, lane, skip = frame["rmarker"][:7]
     sets.sts_cycles(rmarker, segments)
-    return sets.terms(ppm_fit, rmarker, res_rmarker, res_mean, res_sts)
+    return sets.terms(ppm_fit, rmarker, res_rmarker, res_mean, res_sts, lane, skip,
+                      frame["lanes"])
 
 
 # The angle of an update leaves the CORDIC 19 cycles after its source and its load follows 22 cycles

@@ -118,42 +118,58 @@ for symbol in cfo.MODES:
                f"{loop.integral} against {narrow.integral}")
 
 # ----------------------------------------------------------------------------
-# Data phase errors at the settled shifts, counted towards k
+# Data phase errors at the fixed data shifts, counted towards k
 # ----------------------------------------------------------------------------
+# Every legal KP and KI, the field maxima included, leaves the data updates on
+# sp = 3 and si = 7, while the blocks of the last gear follow KP and KI.
+GAINS = [(cfo.KP_DEFAULT, cfo.KI_DEFAULT), (2, 4), (2, 5), (2, 6), (3, 5), (4, 8), (5, 9),
+         (6, 12), (15, 15)]
 for symbol in cfo.MODES:
-    loop = cfo.Loop(1000, wide=cfo.MODES[symbol][4])
-    steps = []
-    for angle in (900, -700, 500, -300, 200, -100, 60, -40):
-        error = (angle * cfo.DATA_NORM) >> 16
+    for kp, ki in GAINS:
+        loop = cfo.Loop(1000, kp=kp, ki=ki, wide=cfo.MODES[symbol][4])
+        steps = []
+        for angle in (900, -700, 500, -300, 200, -100, 60, -40):
+            error = (angle * cfo.DATA_NORM) >> 16
+            before = loop.integral
+            word = loop.data(angle)
+            steps.append((error, loop.integral - before, word - 1000 - loop.integral))
+        where = f"N={symbol}, KP {kp}, KI {ki}"
+        expect(f"data updates with si = 7 from k = 0 at {where}",
+               all(step == cfo.round_shift(error, cfo.DATA_SHIFT_I) for error, step, _ in steps),
+               f"{steps}")
+        expect(f"data updates with sp = 3 from k = 0 at {where}",
+               all(term == cfo.round_shift(error, cfo.DATA_SHIFT_P) for error, _, term in steps),
+               f"{steps}")
+        expect(f"data updates counted at {where}", loop.updates == 8, f"{loop.updates}")
+        error = (3000 * cfo.MODES[symbol][1]) >> 16
         before = loop.integral
-        word = loop.data(angle)
-        steps.append((error, loop.integral - before, word - 1000 - loop.integral))
-    expect(f"data updates with si = KI from k = 0 at N={symbol}",
-           all(step == cfo.round_shift(error, cfo.KI_DEFAULT) for error, step, _ in steps),
-           f"{steps}")
-    expect(f"data updates with sp = KP from k = 0 at N={symbol}",
-           all(term == cfo.round_shift(error, cfo.KP_DEFAULT) for error, _, term in steps),
-           f"{steps}")
-    expect(f"data updates counted at N={symbol}", loop.updates == 8, f"{loop.updates}")
-    error = (3000 * cfo.MODES[symbol][1]) >> 16
-    before = loop.integral
-    loop.update(3000, cfo.MODES[symbol][1])
-    expect(f"block after eight data updates on gear 1 at N={symbol}",
-           loop.integral - before == cfo.round_shift(error, cfo.KI_DEFAULT - 2),
-           f"{loop.integral - before} for f = {error}")
+        loop.update(3000, cfo.MODES[symbol][1])
+        expect(f"block after eight data updates on gear 1 at {where}",
+               loop.integral - before == cfo.round_shift(error, ki - 2),
+               f"{loop.integral - before} for f = {error}")
+        for _ in range(8):
+            loop.update(0, cfo.MODES[symbol][1])
+        before = loop.integral
+        loop.update(3000, cfo.MODES[symbol][1])
+        expect(f"block of the last gear with si = KI at {where}",
+               loop.integral - before == cfo.round_shift(error, ki),
+               f"{loop.integral - before} for f = {error}")
+expect("data shifts equal the defaults", (cfo.DATA_SHIFT_P, cfo.DATA_SHIFT_I)
+       == (cfo.KP_DEFAULT, cfo.KI_DEFAULT), f"{cfo.DATA_SHIFT_P} {cfo.DATA_SHIFT_I}")
 
 # The data phase of a block reaches the loop about six updates after the word that turned it,
 # and each 512-sample block advances it by 2 (T - W) in 2^-16 turn. From 2 ppm at k = 1 the
-# settled shifts pull it in within a quarter turn, past which the BPSK decisions of the data
-# slip by half a turn. The gears of the blocks, fed the same errors, run away.
+# data shifts pull it in within a quarter turn at every KP and KI, past which the BPSK decisions
+# of the data slip by half a turn. The gears of the blocks, fed the same errors, run away, and so
+# do data updates that take sp = KP and si = KI at legal values other than the defaults.
 DATA_DELAY = 6
 DATA_UPDATES = 200
 QUARTER_TURN = 16384
 
 
-def data_loop(symbol, ppm, settled):
+def data_loop(symbol, ppm, rule, kp=cfo.KP_DEFAULT, ki=cfo.KI_DEFAULT):
     true_word = cfo.word_for_ppm(-7.0)
-    loop = cfo.Loop((true_word + cfo.word_for_ppm(ppm)) % cfo.NCO_MOD,
+    loop = cfo.Loop((true_word + cfo.word_for_ppm(ppm)) % cfo.NCO_MOD, kp=kp, ki=ki,
                     wide=cfo.MODES[symbol][4])
 
     # one block first, so the data start at k = 1
@@ -166,20 +182,32 @@ def data_loop(symbol, ppm, settled):
         phase += 2 * cfo.signed(true_word - turned, 24)
         peak = max(peak, abs(phase))
         angle = (phase + QUARTER_TURN) % (2 * QUARTER_TURN) - QUARTER_TURN
-        words.append(loop.data(angle) if settled else loop.update(angle, cfo.DATA_NORM))
+        if rule == "data":
+            words.append(loop.data(angle))
+        elif rule == "gains":
+            words.append(loop.update(angle, cfo.DATA_NORM, shifts=(kp, ki)))
+        else:
+            words.append(loop.update(angle, cfo.DATA_NORM))
     return peak, phase, cfo.signed(loop.frequency - true_word, 24)
 
 
 for symbol in cfo.MODES:
     for ppm in (2.0, -2.0):
-        peak, phase, error = data_loop(symbol, ppm, True)
-        expect(f"delayed data phase within a quarter turn at N={symbol}, {ppm:+} ppm",
-               peak < QUARTER_TURN, f"peak {peak}")
-        expect(f"delayed data loop settled at N={symbol}, {ppm:+} ppm",
-               abs(phase) < 128 and abs(error) <= 8, f"phase {phase}, F off by {error} LSB")
-        peak, phase, error = data_loop(symbol, ppm, False)
+        for kp, ki in GAINS:
+            where = f"N={symbol}, {ppm:+} ppm, KP {kp}, KI {ki}"
+            peak, phase, error = data_loop(symbol, ppm, "data", kp, ki)
+            expect(f"delayed data phase within a quarter turn at {where}",
+                   peak < QUARTER_TURN, f"peak {peak}")
+            expect(f"delayed data loop settled at {where}",
+                   abs(phase) < 128 and abs(error) <= 8, f"phase {phase}, F off by {error} LSB")
+        peak, phase, error = data_loop(symbol, ppm, "gears")
         expect(f"delayed data phase past a quarter turn on the block gears at N={symbol}, "
                f"{ppm:+} ppm", peak >= QUARTER_TURN, f"peak {peak}, so the test sees nothing")
+        for kp, ki in ((2, 4), (2, 5), (2, 6), (3, 5), (6, 12), (15, 15)):
+            peak, phase, error = data_loop(symbol, ppm, "gains", kp, ki)
+            expect(f"delayed data phase past a quarter turn at sp = KP {kp}, si = KI {ki}, "
+                   f"N={symbol}, {ppm:+} ppm", peak >= QUARTER_TURN,
+                   f"peak {peak}, so the test sees nothing")
 
 # ----------------------------------------------------------------------------
 # Fit load: rounded word, and I against the coarse word
@@ -498,6 +526,65 @@ expect("rate from the fitted offset",
        cfo.fit_rate(40 << 16) == -((40 * 65536 * cfo.RATE_CONSTANT) >> 20),
        f"{cfo.fit_rate(40 << 16)}")
 expect("T saturates", cfo.DriftSets(0, {}).time(1 << 21) == cfo.DRIFT_TIME_MAX, "no saturation")
+
+# ----------------------------------------------------------------------------
+# Slip boundary of the RMARKER capture
+# ----------------------------------------------------------------------------
+# A slip of delayed cycle c at lane l has its first sample at s = 8 c + l. The
+# RMARKER of an unmoved sample m0 moves by the slip when s <= m0, and the bit
+# sfd_rmarker_skip marks a SKIP at m0 itself. With K_m counting exactly the
+# slips up to B, the marker plus the drift term does not depend on where the
+# slip fell, while K_d of the capture cycle counts a SKIP at lane 0 twice.
+ppm_word = cfo.ppm_fixed(cfo.word_for_ppm(30.24))
+capture = 1000
+accumulated = list(range(capture, capture + 3000))
+geometries = 0
+for sign in (-1, 1):
+    for slip_lane in (0, 3):
+        slip_cycle = accumulated[-1] + 400
+        slip_sample = 8 * (slip_cycle + cfo.RFE_DLY_CYCLES) + slip_lane
+        sets = cfo.DriftSets(capture, {slip_cycle: sign})
+        for cycle in accumulated:
+            sets.accumulate(cycle)
+        sums = {"rule": [], "per-cycle": []}
+        for unmoved in range(slip_sample - 12, slip_sample + 13):
+            moved = unmoved + sign if slip_sample <= unmoved else unmoved
+            skip = int(sign < 0 and slip_sample == unmoved)
+            geometries += skip
+            cycle, lane = moved // 8, moved % 8
+            rule, _ = sets.terms(ppm_word, cycle, lane=lane, skip=skip,
+                                 lanes={slip_cycle: slip_lane})
+            plain, _ = sets.terms(ppm_word, cycle)
+            sums["rule"].append(1024 * (moved - unmoved) + rule)
+            sums["per-cycle"].append(1024 * (moved - unmoved) + plain)
+            step = sets.marker_step(cycle, lane, skip, {slip_cycle: slip_lane})
+            extra = (sets.slips_marker(cycle, lane, skip, {slip_cycle: slip_lane})
+                     - sets.slips_delayed(cycle))
+            expect(f"r_m step of the boundary slip, sign {sign}, lane {slip_lane}, marker "
+                   f"{unmoved - slip_sample:+}", step == -2048 * extra, f"{step} for {extra}")
+        where = f"{'SKIP' if sign < 0 else 'REPEAT'} at lane {slip_lane}"
+        spread = max(sums["rule"]) - min(sums["rule"])
+        expect(f"marker and drift term agree around a {where}", spread <= 2,
+               f"spread {spread} of 1/1024 sample: {sums['rule']}")
+        spread = max(sums["per-cycle"]) - min(sums["per-cycle"])
+        if sign < 0 and slip_lane == 0:
+            expect(f"K_d of the capture cycle counts a {where} twice", spread >= 1000,
+                   f"spread {spread}, so the test sees nothing")
+expect("SKIP at the marker's own sample", geometries == 2, f"{geometries}")
+
+# The SKIP of the marker's own sample at lane 0 moves the marker to lane 7 of
+# the cycle before, and the capture adds it to K_m and to r_m.
+sets = cfo.DriftSets(0, {500: -1})
+marker = 8 * (500 + cfo.RFE_DLY_CYCLES) - 1
+expect("SKIP named by the bit counted", sets.slips_marker(marker // 8, 7, 1) == -1,
+       f"{sets.slips_marker(marker // 8, 7, 1)}")
+expect("SKIP after the marker not counted", sets.slips_marker(marker // 8, 7, 0) == 0,
+       f"{sets.slips_marker(marker // 8, 7, 0)}")
+expect("r_m of the SKIP named by the bit a sample up", sets.marker_step(marker // 8, 7, 1) == 2048,
+       f"{sets.marker_step(marker // 8, 7, 1)}")
+expect("slip of the capture cycle after the marker's lane removed",
+       cfo.DriftSets(0, {500: 1}).slips_marker(500 + cfo.RFE_DLY_CYCLES, 2, 0, {500: 5}) == 0,
+       "counted")
 
 # ----------------------------------------------------------------------------
 # Template and STS reports, live residual
