@@ -41,7 +41,11 @@ module nvu_cfo_chk (
     input wire        fit_take,
     input wire        wt_done,
     input wire [20:0] wt_cnt,
-    input wire [19:0] pre_cnt
+    input wire [19:0] pre_cnt,
+    input wire [39:0] sfd_rmarker,
+    input wire        sfd_rmarker_skip,
+    input wire        mark_take,
+    input wire [15:0] mark_slips
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -206,6 +210,18 @@ module nvu_cfo_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $rose(cfo_res_valid) |-> confirm_seen)
   else $error("cfo: mean residual without a confirmed SFD");
 
+  // A SKIP at the RMARKER's own sample starts at lane 0, so the moved RMARKER lies on lane 7
+  // and the SKIP reaches K in the cycle after the capture
+  a_mark_skip_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mark_take && sfd_rmarker_skip |-> sfd_rmarker[9:7] == 3'd7)
+  else $error("cfo: skip bit with the RMARKER on lane %0d", sfd_rmarker[9:7]);
+
+  a_mark_skip_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mark_take && sfd_rmarker_skip |=> mark_slips == $past(mark_slips) - 16'd1)
+  else $error("cfo: no SKIP in the cycle after an RMARKER with the skip bit");
+
   // A timeout can end the frame before the accumulations are over
   a_fit_at_end :
   assert property (@(posedge clk) disable iff (!rst_n) seq_frame_end && $past(
@@ -246,7 +262,9 @@ bind nvu_cfo nvu_cfo_chk u_cfo_chk (
     .width_sts (u_res.width_sts_q),
     .wt_done  (u_res.wt_done_q),
     .wt_cnt   (u_res.wt_cnt_q),
-    .pre_cnt  (u_res.pre_cnt_q)
+    .pre_cnt  (u_res.pre_cnt_q),
+    .mark_take (u_res.res_mark_take),
+    .mark_slips(u_time.slips_q)
 );
 
 // ============================================================================

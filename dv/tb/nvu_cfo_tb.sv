@@ -25,9 +25,14 @@ module nvu_cfo_tb;
   localparam integer WIDTH_CYC   = 97;
   localparam integer STS_WIDTH_CYC = 80;
   localparam integer DLY_BACK    = 98;
+  localparam integer SLIP_DELAY  = 96;
   localparam integer RING        = 16;
   localparam integer TPL_SYMS    = 64;
   localparam longint TERM_MAX    = 262143;
+  localparam longint STEP_RD     = 2048;
+  localparam integer MARK_PLAIN  = 0;
+  localparam integer MARK_OWN    = 1;
+  localparam integer MARK_BEFORE = 2;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -62,6 +67,7 @@ module nvu_cfo_tb;
   logic                   sfd_commit = 1'b0;
   logic                   sfd_restart = 1'b0;
   logic [NVU_TIME_W-1:0]  sfd_rmarker = '0;
+  logic                   sfd_rmarker_skip = 1'b0;
   logic                   sts_part_valid = 1'b0;
   logic [47:0]            sts_part_i = '0;
   logic [47:0]            sts_part_q = '0;
@@ -121,6 +127,7 @@ module nvu_cfo_tb;
       .sfd_cancel     (1'b0),
       .sfd_restart    (sfd_restart),
       .sfd_rmarker    (sfd_rmarker),
+      .sfd_rmarker_skip(sfd_rmarker_skip),
       .sts_part_valid (sts_part_valid),
       .sts_part_i     (sts_part_i),
       .sts_part_q     (sts_part_q),
@@ -259,6 +266,14 @@ module nvu_cfo_tb;
   longint mark_k = 0;
   longint mark_r = 0;
   longint mark_cycle = 0;
+  longint mark_bound = 0;
+  longint mark_lane = 0;
+  longint mark_skip = 0;
+  bit     mark_due = 1'b0;
+  longint slip_tags[$];
+  longint slip_signs[$];
+  longint mark_checks = 0;
+  longint mark_moved = 0;
   longint sts_n = 0;
   longint sts_tsum = 0;
   longint sts_ksum = 0;
@@ -281,6 +296,14 @@ module nvu_cfo_tb;
   function automatic longint slips_at(int back);
     if (k_values.size() < back) return 0;
     return k_values[k_values.size()-back];
+  endfunction
+
+  // Slips of the frame whose first sample lies at or before the whole sample bound
+  function automatic longint slips_inside(longint bound);
+    longint total;
+    total = 0;
+    foreach (slip_tags[i]) if (8 * slip_tags[i] <= bound) total += slip_signs[i];
+    return total;
   endfunction
 
   always @(posedge clk) begin
@@ -310,6 +333,12 @@ module nvu_cfo_tb;
       end
       if ($signed(cfo_slip_cnt) != model_count)
         fail("slip count", $sformatf("%0d", model_count), $sformatf("%0d", $signed(cfo_slip_cnt)));
+    end
+
+    // A slip applies from lane 0 of the delayed cycle that carries this cycle's samples
+    if (cfo_slip) begin
+      slip_tags.push_back(longint'(rfe_dly_cyc) + SLIP_DELAY);
+      slip_signs.push_back(cfo_slip_dir ? -1 : 1);
     end
 
     // One cycle of the rule; detection starts the model and the frame end stops it
@@ -480,8 +509,26 @@ module nvu_cfo_tb;
         mark_age = 0;
         mark_cycle = cycle;
         mark_t = t_now;
-        mark_k = slips_at(DLY_BACK - 1);
-        mark_r = (value_at(DLY_BACK - 1) + 8) >>> 4;
+        mark_lane = longint'(sfd_rmarker[9:7]);
+        mark_skip = longint'(sfd_rmarker_skip);
+        mark_bound = 8 * mark_tag + mark_lane + mark_skip;
+        mark_k = slips_inside(mark_bound);
+        if (slips_inside(8 * mark_tag + 7) != slips_at(DLY_BACK - 1))
+          fail("bench slip tags against K of the capture cycle",
+               $sformatf("%0d", slips_at(DLY_BACK - 1)), $sformatf("%0d", slips_inside(8 * mark_tag + 7)));
+        if (mark_k != slips_at(DLY_BACK - 1)) mark_moved++;
+        mark_r = (value_at(DLY_BACK - 1) - STEP_RD * (mark_k - slips_at(DLY_BACK - 1)) + 8) >>> 4;
+        mark_due = 1'b1;
+      end else if (mark_due) begin
+        // r_m and K_m are registered in the cycle after the capture
+        mark_due = 1'b0;
+        mark_checks++;
+        if (longint'($signed(dut.res_rmarker)) != mark_r)
+          fail("residual at the RMARKER", $sformatf("%0d", mark_r),
+               $sformatf("%0d", $signed(dut.res_rmarker)));
+        if (longint'($signed(dut.time_mark_slips)) != mark_k)
+          fail("slips inside the RMARKER", $sformatf("%0d", mark_k),
+               $sformatf("%0d", $signed(dut.time_mark_slips)));
       end
       if (fit_watch && m_ref_armed && !sfd_acc_start && !sfd_restart &&
           longint'(rfe_dly_cyc) == m_ref_tag)
@@ -546,6 +593,7 @@ module nvu_cfo_tb;
     model_count = 0;
     mark_armed  = 1'b0;
     mark_seen   = 1'b0;
+    mark_due    = 1'b0;
     sts_n       = 0;
     sts_tsum    = 0;
     sts_ksum    = 0;
@@ -566,6 +614,8 @@ module nvu_cfo_tb;
     m_hold      = 0;
     m_values.delete();
     k_values.delete();
+    slip_tags.delete();
+    slip_signs.delete();
     m_k = 0;
     t_prev = 0;
     t_run = 1'b0;
@@ -730,8 +780,8 @@ module nvu_cfo_tb;
         $fdisplay(trace_file, "acc %0d %0d %0d", sym_firsts[i], sym_lasts[i],
                   i < RING ? (neg[i] ? -1 : zero[i] ? 0 : 1) : 1);
     end
-    $fdisplay(trace_file, "rmarker %0d %0d %0d %0d %0d", mark_cycle, sts_n > 0 ? 1 : 0, mark_r,
-              $signed(cfo_res_mean), $signed(cfo_res_sts));
+    $fdisplay(trace_file, "rmarker %0d %0d %0d %0d %0d %0d %0d", mark_cycle, sts_n > 0 ? 1 : 0,
+              mark_r, $signed(cfo_res_mean), $signed(cfo_res_sts), mark_lane, mark_skip);
     $fdisplay(trace_file, "drift %0d %0d %0d", cfo_drift_valid, $signed(cfo_drift_rx),
               $signed(cfo_drift_sts));
     if (cfo_drift_valid !== 1'b1) fail("drift terms valid", "1", $sformatf("%b", cfo_drift_valid));
@@ -933,6 +983,7 @@ module nvu_cfo_tb;
     real value_i, value_q;
     sfd_commit <= 1'b1;
     sfd_rmarker <= {rfe_dly_cyc + NVU_CYC_W'(4), 10'd0};
+    sfd_rmarker_skip <= 1'b0;
     @(posedge clk);
     sfd_commit <= 1'b0;
     repeat (STS_LEAD) @(posedge clk);
@@ -995,7 +1046,7 @@ module nvu_cfo_tb;
 
   task automatic fit_frame(real ppm, real sigma, int symbols, real sts_channel = -1.0,
                            real init_ppm = 0.0, bit cir = 1'b0, logic [15:0] neg = '0,
-                           int restart_after = 0);
+                           int restart_after = 0, int mark_place = MARK_PLAIN);
     real prev_i, prev_q, win_i, win_q, tpl_i, tpl_q;
     int  symbol;
     int  count;
@@ -1089,9 +1140,12 @@ module nvu_cfo_tb;
     end
     if (sts_channel >= 0.0) begin
       sts_segment(sts_channel, sigma);
+    end else if (cir && mark_place != MARK_PLAIN) begin
+      commit_at_slip(mark_place);
     end else if (cir) begin
       sfd_commit <= 1'b1;
       sfd_rmarker <= {rfe_dly_cyc + NVU_CYC_W'(40), 10'd0};
+      sfd_rmarker_skip <= 1'b0;
       @(posedge clk);
       sfd_commit <= 1'b0;
     end
@@ -1122,18 +1176,46 @@ module nvu_cfo_tb;
     repeat (HOLD_CYC) @(posedge clk);
   endtask
 
+  // Commit in the cycle of the next slip, with the RMARKER where nvu_sfd leaves it: moved by a
+  // slip on its own sample (a SKIP leaves it on lane 7 of the cycle before, with the skip bit),
+  // or unmoved on lane 7 of the cycle before the slip
+  task automatic commit_at_slip(int place);
+    longint tag;
+    do begin
+      @(posedge clk);
+      #1;
+    end while (cfo_slip !== 1'b1);
+    tag = longint'(rfe_dly_cyc) + SLIP_DELAY;
+    sfd_commit <= 1'b1;
+    if (place == MARK_OWN && cfo_slip_dir == NVU_SLIP_REPEAT) begin
+      sfd_rmarker <= {NVU_CYC_W'(tag), 3'd1, 7'd0};
+      sfd_rmarker_skip <= 1'b0;
+    end else begin
+      sfd_rmarker <= {NVU_CYC_W'(tag - 1), 3'd7, 7'd0};
+      sfd_rmarker_skip <= (place == MARK_OWN);
+    end
+    @(posedge clk);
+    sfd_commit <= 1'b0;
+  endtask
+
   // Open-loop frame with the RMARKER and one STS segment, so the terms fall back to the residuals
-  task automatic hold_drift_frame(longint word, logic [15:0] neg, logic [15:0] zero);
+  task automatic hold_drift_frame(longint word, logic [15:0] neg, logic [15:0] zero,
+                                 int mark_place = MARK_PLAIN);
     cfg_sts_segs <= 2'd1;
     fit_watch = 1'b1;
     open_frame(word, 1'b1);
     start_accumulation();
     accumulate(ACC_SYMS);
     confirm(neg, zero);
-    sfd_commit <= 1'b1;
-    sfd_rmarker <= {rfe_dly_cyc + NVU_CYC_W'(40), 10'd0};
-    @(posedge clk);
-    sfd_commit <= 1'b0;
+    if (mark_place != MARK_PLAIN) begin
+      commit_at_slip(mark_place);
+    end else begin
+      sfd_commit <= 1'b1;
+      sfd_rmarker <= {rfe_dly_cyc + NVU_CYC_W'(40), 10'd0};
+      sfd_rmarker_skip <= 1'b0;
+      @(posedge clk);
+      sfd_commit <= 1'b0;
+    end
     repeat (4600) @(posedge clk);
     close_frame(1'b1);
     fit_watch = 1'b0;
@@ -1188,6 +1270,7 @@ module nvu_cfo_tb;
     confirm(neg, zero);
     sfd_commit <= 1'b1;
     sfd_rmarker <= {rfe_dly_cyc + NVU_CYC_W'(40), 10'd0};
+    sfd_rmarker_skip <= 1'b0;
     @(posedge clk);
     sfd_commit <= 1'b0;
     repeat (4600) @(posedge clk);
@@ -1277,6 +1360,21 @@ module nvu_cfo_tb;
         fit_frame(303.1, 0.0, 56, 0.2, 300.0, 1'b1, 16'h0002);
         fit_frame(-297.4, 250.0, 56, 0.45, -300.0, 1'b1, 16'h0000);
         fit_frame(21.3, 250.0, 56, -1.0, 0.0, 1'b1, 16'h0002);
+      end
+      "marker": begin
+        // The RMARKER on the first sample of a slip, and on the last lane before one. Open loop
+        // at 480 ppm and closed loop near 300 ppm, both slip directions.
+        hold_drift_frame(104690, 16'h0000, 16'h0000, MARK_OWN);
+        hold_drift_frame(-104690, 16'h0002, 16'h0000, MARK_OWN);
+        hold_drift_frame(104690, 16'h0000, 16'h0002, MARK_BEFORE);
+        fit_frame(303.1, 0.0, 56, -1.0, 300.0, 1'b1, 16'h0002, 0, MARK_OWN);
+        fit_frame(-297.4, 250.0, 56, -1.0, -300.0, 1'b1, 16'h0000, 0, MARK_OWN);
+        fit_frame(302.6, 0.0, 56, -1.0, 300.0, 1'b1, 16'h0000, 0, MARK_BEFORE);
+        if (mark_checks != 6 || mark_moved != 2)
+          fail("captures checked and captures with a SKIP in the next cycle", "6 and 2",
+               $sformatf("%0d and %0d", mark_checks, mark_moved));
+        $display("marker: %0d captures checked, %0d with a SKIP in the next cycle", mark_checks,
+                 mark_moved);
       end
       "long_tpl": begin
         // The template ends with symbol 64: marks on symbol 64 count in it, marks after it only
@@ -1383,7 +1481,7 @@ module nvu_cfo_tb;
       end
       default:
         fail("test name",
-             "hold_ppm, slip_sat, data_slips, fit, drift, weights, widths, hysteresis, restart or long_tpl",
+             "hold_ppm, slip_sat, data_slips, fit, drift, marker, weights, widths, hysteresis, restart or long_tpl",
              test_name);
     endcase
   endtask

@@ -32,6 +32,7 @@ module nvu_cfo (
     sfd_cancel,
     sfd_restart,
     sfd_rmarker,
+    sfd_rmarker_skip,
     sts_part_valid,
     sts_part_i,
     sts_part_q,
@@ -110,6 +111,7 @@ module nvu_cfo (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire sfd_restart;
   input wire [NVU_TIME_W-1:0] sfd_rmarker;
+  input wire sfd_rmarker_skip;
 
   // STS and data phase detectors
   input wire sts_part_valid;
@@ -274,6 +276,7 @@ module nvu_cfo (
   wire [NVU_CFO_REP_W-1:0] res_rmarker;
   wire res_ref_take;
   wire res_mark_take;
+  wire res_mark_skip;
   wire res_sts_clear;
   wire res_sts_take;
   wire [NVU_CFO_CNT_W:0] res_pre_count;
@@ -352,46 +355,48 @@ module nvu_cfo (
   );
 
   nvu_cfo_res u_res (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .res_begin      (frame_go),
-      .res_active     (active & ~go_idle),
-      .res_restart    (restart),
-      .drift_res      (drift_res),
-      .rfe_dly_cyc    (rfe_dly_cyc),
-      .sfd_acc_start  (sfd_acc_start),
-      .sfd_acc_time   (sfd_acc_time),
-      .sfd_acc_on     (sfd_acc_on),
-      .sfd_acc_sym    (sfd_acc_sym),
-      .sfd_acc_neg    (sfd_acc_neg),
-      .sfd_acc_zero   (sfd_acc_zero),
-      .sfd_acc_wt     (sfd_acc_wt),
-      .sfd_commit     (sfd_commit),
-      .sfd_confirm    (sfd_confirm),
-      .sfd_rmarker    (sfd_rmarker),
-      .cfg_sts_segs   (cfg_sts_segs),
-      .time_last      (time_last),
-      .slips_last     (slips_last),
-      .res_ref_load   (res_ref_load),
-      .res_ref_low    (res_ref_low),
-      .res_ref_high   (res_ref_high),
-      .cfo_res_rmarker(res_rmarker),
-      .cfo_res_mean   (cfo_res_mean),
-      .cfo_res_span   (cfo_res_span),
-      .cfo_res_sts    (cfo_res_sts),
-      .cfo_span_sts   (cfo_span_sts),
-      .cfo_res_tpl    (cfo_res_tpl),
-      .cfo_res_valid  (cfo_res_valid),
-      .cfo_res_live   (cfo_res_live),
-      .res_acc_over   (res_acc_over),
-      .res_ref_take   (res_ref_take),
-      .res_mark_take  (res_mark_take),
-      .res_sts_clear  (res_sts_clear),
-      .res_sts_take   (res_sts_take),
-      .res_pre_count  (res_pre_count),
-      .res_pre_time   (res_pre_time),
-      .res_pre_slips  (res_pre_slips),
-      .res_sts_count  (res_sts_count)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .res_begin       (frame_go),
+      .res_active      (active & ~go_idle),
+      .res_restart     (restart),
+      .drift_res       (drift_res),
+      .rfe_dly_cyc     (rfe_dly_cyc),
+      .sfd_acc_start   (sfd_acc_start),
+      .sfd_acc_time    (sfd_acc_time),
+      .sfd_acc_on      (sfd_acc_on),
+      .sfd_acc_sym     (sfd_acc_sym),
+      .sfd_acc_neg     (sfd_acc_neg),
+      .sfd_acc_zero    (sfd_acc_zero),
+      .sfd_acc_wt      (sfd_acc_wt),
+      .sfd_commit      (sfd_commit),
+      .sfd_confirm     (sfd_confirm),
+      .sfd_rmarker     (sfd_rmarker),
+      .sfd_rmarker_skip(sfd_rmarker_skip),
+      .cfg_sts_segs    (cfg_sts_segs),
+      .time_last       (time_last),
+      .slips_last      (slips_last),
+      .res_ref_load    (res_ref_load),
+      .res_ref_low     (res_ref_low),
+      .res_ref_high    (res_ref_high),
+      .cfo_res_rmarker (res_rmarker),
+      .cfo_res_mean    (cfo_res_mean),
+      .cfo_res_span    (cfo_res_span),
+      .cfo_res_sts     (cfo_res_sts),
+      .cfo_span_sts    (cfo_span_sts),
+      .cfo_res_tpl     (cfo_res_tpl),
+      .cfo_res_valid   (cfo_res_valid),
+      .cfo_res_live    (cfo_res_live),
+      .res_acc_over    (res_acc_over),
+      .res_ref_take    (res_ref_take),
+      .res_mark_take   (res_mark_take),
+      .res_mark_skip   (res_mark_skip),
+      .res_sts_clear   (res_sts_clear),
+      .res_sts_take    (res_sts_take),
+      .res_pre_count   (res_pre_count),
+      .res_pre_time    (res_pre_time),
+      .res_pre_slips   (res_pre_slips),
+      .res_sts_count   (res_sts_count)
   );
 
   wire [NVU_CFO_DRIFT_ST_W-1:0] time_sts_sum;
@@ -409,6 +414,7 @@ module nvu_cfo (
       .cfo_slip_dir   (cfo_slip_dir),
       .res_ref_take   (res_ref_take),
       .res_mark_take  (res_mark_take),
+      .res_mark_skip  (res_mark_skip),
       .res_sts_clear  (res_sts_clear),
       .res_sts_take   (res_sts_take),
       .time_last      (time_last),

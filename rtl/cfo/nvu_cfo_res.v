@@ -19,6 +19,7 @@ module nvu_cfo_res (
     sfd_commit,
     sfd_confirm,
     sfd_rmarker,
+    sfd_rmarker_skip,
     cfg_sts_segs,
     time_last,
     slips_last,
@@ -36,6 +37,7 @@ module nvu_cfo_res (
     res_acc_over,
     res_ref_take,
     res_mark_take,
+    res_mark_skip,
     res_sts_clear,
     res_sts_take,
     res_pre_count,
@@ -73,6 +75,8 @@ module nvu_cfo_res (
   localparam integer SYM_SQ_W = NVU_CFO_SYM_SQ_W;
   localparam integer STS_SQ_W = NVU_CFO_STS_SQ_W;
   localparam integer WT_SQ_W = NVU_CFO_WT_SQ_W;
+  localparam signed [VAL_W-1:0] ROUND_BIAS = 16'sd8;
+  localparam signed [VAL_W-1:0] MARK_SKIP_BIAS = $signed(NVU_CFO_SLIP_STEP) + ROUND_BIAS;
 
   input wire clk;
   input wire rst_n;
@@ -89,11 +93,12 @@ module nvu_cfo_res (
   input wire sfd_acc_wt;
   input wire sfd_commit;
   input wire sfd_confirm;
-  // Only the cycle tags of the start and the RMARKER are compared
+  // Only the cycle tag of the start and the whole sample of the RMARKER are used
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [NVU_SMPT_W-1:0] sfd_acc_time;
   input wire [NVU_TIME_W-1:0] sfd_rmarker;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire sfd_rmarker_skip;
   input wire [NVU_STSSEG_W-1:0] cfg_sts_segs;
   input wire [T_W-1:0] time_last;
   input wire [K_W-1:0] slips_last;
@@ -111,6 +116,7 @@ module nvu_cfo_res (
   output wire res_acc_over;
   output wire res_ref_take;
   output wire res_mark_take;
+  output wire res_mark_skip;
   output wire res_sts_clear;
   output wire res_sts_take;
   output wire [CNT_W:0] res_pre_count;
@@ -193,7 +199,6 @@ module nvu_cfo_res (
     dly_square_q <= dly_product[SQ_W-1:0];
   end
 
-  wire signed [VAL_W-1:0] dly_round = (dly_res + 16'sd8) >>> 4;
   wire signed [VAL_W-1:0] next_round = ($signed(ring_word) + 16'sd8) >>> 4;
 
   always @(posedge clk or negedge rst_n) begin
@@ -213,6 +218,13 @@ module nvu_cfo_res (
 
   wire ref_hit = ref_arm_q & (rfe_dly_cyc == start_cyc_q);
   wire mark_hit = mark_arm_q & (rfe_dly_cyc == sfd_rmarker[NVU_TIME_W-1:NVU_CYC_LSB]);
+
+  // Slips start at lane 0, so every slip of the RMARKER cycle lies inside the
+  // RMARKER. A SKIP at the RMARKER's own sample that left it on lane 7 lies in
+  // the next cycle, and its step of one sample is added here.
+  wire mark_skip = sfd_rmarker_skip & (sfd_rmarker[NVU_CYC_LSB-1:NVU_SUB_W] == {NVU_LANE_W{1'b1}});
+  wire signed [VAL_W-1:0] mark_bias = mark_skip ? MARK_SKIP_BIAS : ROUND_BIAS;
+  wire signed [VAL_W-1:0] mark_round = (dly_res + mark_bias) >>> 4;
 
   // A start in the cycle of a restart belongs to the new accumulation
   always @(posedge clk or negedge rst_n) begin
@@ -242,7 +254,7 @@ module nvu_cfo_res (
         mark_arm_q <= 1'b1;
       end else if (mark_hit) begin
         mark_arm_q      <= 1'b0;
-        cfo_res_rmarker <= dly_round;
+        cfo_res_rmarker <= mark_round;
       end
     end
   end
@@ -760,6 +772,7 @@ module nvu_cfo_res (
 
   assign res_ref_take  = run & ref_hit;
   assign res_mark_take = run & ~sfd_commit & mark_hit;
+  assign res_mark_skip = mark_skip;
   assign res_sts_clear = res_begin | res_restart | sfd_confirm;
   assign res_sts_take  = sts_take;
   assign res_pre_count = wt_cnt_q;

@@ -10,6 +10,7 @@ module nvu_cfo_time (
     cfo_slip_dir,
     res_ref_take,
     res_mark_take,
+    res_mark_skip,
     res_sts_clear,
     res_sts_take,
     time_last,
@@ -45,6 +46,7 @@ module nvu_cfo_time (
   input wire cfo_slip_dir;
   input wire res_ref_take;
   input wire res_mark_take;
+  input wire res_mark_skip;
   input wire res_sts_clear;
   input wire res_sts_take;
   output reg [T_W-1:0] time_last;
@@ -148,7 +150,7 @@ module nvu_cfo_time (
       time_mark_seen  <= 1'b0;
     end else if (res_mark_take) begin
       time_mark       <= time_now;
-      time_mark_slips <= slips_q;
+      time_mark_slips <= res_mark_skip ? slips_q - 1'b1 : slips_q;
       time_mark_seen  <= 1'b1;
     end
   end

@@ -103,6 +103,7 @@ localparam integer NVU_CFO_SUM_SQ_W    = 51;
 localparam integer NVU_CFO_SYM_SQ_W    = 37;
 localparam integer NVU_CFO_STS_SQ_W    = 45;
 localparam integer NVU_CFO_WT_SQ_W     = 52;
+localparam [15:0]  NVU_CFO_SLIP_STEP   = 16'd2048;
 localparam integer NVU_CFO_STS_GAP_CYC = NVU_STS_GAP / NVU_LANES;
 localparam integer NVU_CFO_STS_PERIOD_CYC = (NVU_STS_GAP + NVU_STS_ACTIVE) / NVU_LANES;
 
