@@ -95,6 +95,7 @@ Port                    Dir  Width  Description
 ``sfd_cancel``          in   1      Frame cancelled
 ``sfd_restart``         in   1      Detection check re-centres the frame, one cycle, section 9.2
 ``sfd_rmarker``         in   40     RMARKER time
+``sfd_rmarker_skip``    in   1      ``sfd_rmarker`` holds a SKIP at the RMARKER's own sample
 ``sts_part_valid``      in   1      STS partial sum valid
 ``sts_part_i``          in   48     STS partial sum, real part, chain 0 in [23:0]
 ``sts_part_q``          in   48     STS partial sum, imaginary part, same layout
@@ -142,15 +143,14 @@ value 0 is a working setting for a 6.4896 GHz carrier (13 times the sample rate)
 Bits     Field    Default   Meaning
 =======  =======  ========  ==================================================================
 [15:0]   SCALE    19231     ppm per frequency-word LSB, unsigned, in 2^-22 ppm
-[19:16]  KP       3         Proportional gain shift of the last gear and the data updates
-[23:20]  KI       7         Integral gain shift of the last gear and the data updates
+[19:16]  KP       3         Proportional gain shift of the last gear of blocks and STS sums
+[23:20]  KI       7         Integral gain shift of the last gear of blocks and STS sums
 [24]     HOLD     0         Open loop, W stays NCO_INIT for the whole frame
 =======  =======  ========  ==================================================================
 
 For a carrier of C times the sample rate, SCALE = round(2^22 / (C x 2^24 x 10^-6)), so 19231 for
-C = 13 and 15625 for C = 16. KP and KI must be at least 2 and 4. The data updates of section 6.3
-are shown stable at the default KP and KI (model test ``test_cfo``), and other values can let the
-data phase slip by half a turn during the payload.
+C = 13 and 15625 for C = 16. KP and KI must be at least 2 and 4. They do not apply to the data
+updates, which take fixed shifts (section 6.3).
 
 With HOLD set, ``acq_detect`` raises ``cfo_coarse_done`` in the next cycle, no coarse estimate is
 made and the loop never updates W, so the frame runs on NCO_INIT as a preloaded offset. The ppm
@@ -332,7 +332,8 @@ table in section 5.2 for a projection block, 16384 (2^24 / 1,024) for the STS an
 The loop keeps an integral I (26 bits, signed), cleared at ``seq_rx_start`` and at ``acq_detect``.
 With k the number of updates before this one since ``cfo_coarse_done`` rose, the gear is
 g = min(k >>> 3, 2). A projection block or an STS partial sum takes the shifts sp = KP - 2 + g and
-si = KI - 4 + 2 g. A data update takes sp = KP and si = KI whatever k and the mode. The update is::
+si = KI - 4 + 2 g. A data update takes sp = ``NVU_CFO_DATA_SP`` = 3 and si = ``NVU_CFO_DATA_SI`` = 7
+whatever k, the mode, KP and KI. The update is::
 
    I = I + (f >>> si)
    F = Wc + I                         (mod 2^24)
@@ -364,9 +365,27 @@ only one or two symbols, so these modes keep gear 0.
 
 The data phase reaches the loop late. A data update measures samples that ran on a word loaded
 about 125 cycles earlier in the PHR and 325 to 350 cycles earlier in the payload. At that delay
-the loop is stable with the default KP and KI but not with the shifts of gears 0 and 1 or the
-fixed first shifts. Data updates therefore never take the early shifts, which matters after a
-short preamble, whose few blocks leave the loop in its first gears at the SFD.
+the loop is unstable with the shifts of gears 0 and 1, with the fixed first shifts, and with many
+legal settings of KP and KI, so the data updates take fixed shifts that are stable at every delay
+of the data phase. A short preamble leaves the loop in its first gears at the SFD, and CFO_CFG
+can hold any legal KP and KI, but neither changes the data updates.
+
+The model test ``test_cfo_data_loop`` takes one data update every 64 cycles as a linear map, with
+the phase step of each update formed from the words in effect around a delay of 100 to 400
+cycles. The table gives the largest spectral radius over that range.
+
+==============================  ================
+Data shifts (sp, si)            Spectral radius
+==============================  ================
+3, 7 (the data updates)         0.966
+2, 4                            1.099
+2, 6                            1.026
+3, 5                            1.048
+==============================  ================
+
+With sp = 3 and si = 7 the radius is at least 0.902 over the range, and a residual offset of
+2.5 ppm at the start of the PHR turns the data phase by at most 10,525 of the 16,384 units of a
+quarter turn, past which the BPSK decisions would slip by half a turn.
 
 The updates of each source reach W a fixed time after the source delivers. The table gives the
 cycles from the delivering input to the load.
@@ -798,9 +817,24 @@ its cycles, its count n_s, and the sum S_Qs of R_d(t)^2 (45 bits, unsigned) for 
 Every cycle of the STS set has weight 1. The STS set is cleared at ``sfd_confirm``.
 
 The residual at the RMARKER is taken after ``sfd_commit``, in the first cycle t in which
-``rfe_dly_cyc`` equals ``sfd_rmarker[39:10]``, together with T_m = T(t) and K_m = K_d(t)::
+``rfe_dly_cyc`` equals ``sfd_rmarker[39:10]``, together with T_m = T(t) and the slip count K_m.
+``sfd_rmarker`` contains every slip whose first sample lies at or before the boundary sample::
 
-   r_m = (R_d(t) + 8) >>> 4
+   m_b = sfd_rmarker[39:7] + sfd_rmarker_skip          (whole samples)
+
+(NVU-1 SFD Unit Specification, section 4.2), and K_m and r_m count exactly these slips. Every slip
+applies from lane 0 of its cycle, so each slip of cycle t lies at or before m_b, and K_d(t) and
+R_d(t) contain it. A slip of cycle t + 1 lies at or before m_b only when ``sfd_rmarker_skip`` is
+set and ``sfd_rmarker`` lies on lane 7. That slip is the SKIP at the RMARKER's own sample, and the
+capture adds it with its step of one sample (2048 in R_d)::
+
+   c   = 1 when sfd_rmarker_skip = 1 and sfd_rmarker[9:7] = 7, otherwise 0
+   K_m = K_d(t) - c
+   r_m = (R_d(t) + 2048 c + 8) >>> 4
+
+A slip of a later cycle is counted neither in ``sfd_rmarker`` nor in K_m. Note that a SKIP one
+sample after an unmoved RMARKER on lane 7 gives the same ``sfd_rmarker`` as a SKIP at the RMARKER's
+own sample, and only ``sfd_rmarker_skip`` tells the two apart.
 
 The statistics of the preamble CIR are closed two cycles after ``sfd_confirm``. After the weighting
 walk::
@@ -837,7 +871,9 @@ first path to the RMARKER. Over the cycles from a sample to the RMARKER, R chang
 the drift rates minus 2^27 for every slip in between, so the difference holds the integral of F
 over 30 to 40 us, where 0.3 ppm of loop noise is worth about 10 ps. The unit therefore forms the
 drift terms with the fitted slope in place of F and counts the slips exactly. They replace
-r_m - ``cfo_res_mean`` and r_m - ``cfo_res_sts`` in the timestamps.
+r_m - ``cfo_res_mean`` and r_m - ``cfo_res_sts`` in the timestamps. K_m counts the same slips as
+``sfd_rmarker`` (section 8.2), so a slip at or before m_b moves ``sfd_rmarker`` and enters the
+term once with its step, and a later slip enters neither.
 
 The terms are formed once per frame, starting in the first cycle in which the fit result of
 section 6.4 is ready and r_m has been taken. When the fit has a slope, its drift rate is::
@@ -896,8 +932,8 @@ latest plus the engine, long before ``nvu_fp`` has despread the CIR.
 
 ``nvu_seq`` adds ``cfo_drift_rx`` to the RX timestamp and ``cfo_drift_sts`` to the STS timestamp
 at 1/1024 sample, and waits for ``cfo_drift_valid`` when it comes after ``fp_done`` (NVU-1 Frame
-Sequencer Specification, section 6). The whole slips up to the RMARKER are contained in
-``sfd_rmarker``. ``nvu_fp`` selects the smeared pulse template of the preamble lobe by
+Sequencer Specification, section 6). ``sfd_rmarker`` contains the slips at or before m_b of
+section 8.2, which are the slips that K_m counts. ``nvu_fp`` selects the smeared pulse template of the preamble lobe by
 ``cfo_res_span`` and that of the STS lobe by ``cfo_span_sts`` (section 8.5). ``nvu_dem`` follows the path between
 slips with ``cfo_res_live - cfo_res_tpl`` (section 8.1).
 
@@ -1063,6 +1099,9 @@ No load other than the start and no slip from an idle unit         ``a_idle_quie
 Idle, without ``cfo_coarse_done`` or slip, after ``seq_abort``      ``a_abort_quiet``
 The divider is never started while busy                            ``a_div_busy``
 ``cfo_res_valid`` rises only after a confirmed SFD                  ``a_mean_order``
+At the RMARKER capture, ``sfd_rmarker_skip`` comes only with       ``a_mark_skip_lane``,
+``sfd_rmarker`` on lane 7 and with a SKIP that reaches K in the    ``a_mark_skip_next``
+next cycle
 The width engine is never started while busy                       ``a_width_busy``
 A smear width changes only when the width engine writes it, at a   ``a_width_write``
 frame start or at a restart

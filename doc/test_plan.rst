@@ -1403,6 +1403,12 @@ cfo_unit_drift         Three open-loop frames at +-480 and +10 ppm with the RMAR
                        open-loop frame, where the form with the word's rate must agree within 2.
                        The NCO loads of the closed-loop frames are checked with ``--loop`` as in
                        ``cfo_unit_fit``.
+cfo_unit_marker        Three open-loop frames at +-480 ppm and three closed-loop frames near
+                       +-300 ppm, each committed with the RMARKER on the first sample of a slip
+                       (moved by it, a SKIP with ``sfd_rmarker_skip``) or on lane 7 before an
+                       unmoved SKIP. r_m and K_m after every capture of every test, and both
+                       drift terms, must count exactly the slips at or before the boundary of
+                       section 8.2 of the NVU-1 Offset Tracker Specification.
 cfo_unit_long_tpl      Accumulations of 64 to 90 symbols. ``cfo_res_tpl`` at every confirm equals
                        the bench's weighted mean over the symbols of the template.
 cfo_unit_restart       Open-loop restarts at +-480 ppm, a double restart and closed-loop restarts.
