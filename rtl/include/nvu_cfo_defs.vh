@@ -38,6 +38,10 @@ localparam [4:0]   NVU_CFO_WIDE_SI0    = 5'd0;
 localparam [4:0]   NVU_CFO_WIDE_SP     = 5'd1;
 localparam [4:0]   NVU_CFO_WIDE_SI     = 5'd2;
 
+// Shifts of every data phase update, whatever KP and KI
+localparam [4:0]   NVU_CFO_DATA_SP     = 5'd3;
+localparam [4:0]   NVU_CFO_DATA_SI     = 5'd7;
+
 // Reciprocals of one symbol (RS) and one block (RB), round(2^24 / length)
 localparam [18:0]  NVU_CFO_RS_62       = 19'd270600;
 localparam [18:0]  NVU_CFO_RS_124      = 19'd135300;
@@ -99,6 +103,7 @@ localparam integer NVU_CFO_SUM_SQ_W    = 51;
 localparam integer NVU_CFO_SYM_SQ_W    = 37;
 localparam integer NVU_CFO_STS_SQ_W    = 45;
 localparam integer NVU_CFO_WT_SQ_W     = 52;
+localparam [15:0]  NVU_CFO_SLIP_STEP   = 16'd2048;
 localparam integer NVU_CFO_STS_GAP_CYC = NVU_STS_GAP / NVU_LANES;
 localparam integer NVU_CFO_STS_PERIOD_CYC = (NVU_STS_GAP + NVU_STS_ACTIVE) / NVU_LANES;
 
