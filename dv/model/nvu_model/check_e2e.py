@@ -1020,7 +1020,8 @@ def traced_frames(folder, device=TAG):
                 fields = parse_fields(" ".join(words[3:]))
                 current = {"label": words[1], "ppm": float(fields["ppm"]), "loads": [],
                            "verdicts": [], "projections": [], "phases": [], "events": None,
-                           "class": None, "end_word": None}
+                           "class": None, "end_word": None,
+                           "gains": (cfo.KP_DEFAULT, cfo.KI_DEFAULT)}
                 frames.append(current)
             elif current is None:
                 continue
@@ -1038,6 +1039,9 @@ def traced_frames(folder, device=TAG):
                 current["end_word"] = int(words[words.index("cfo_nco") + 1])
             elif words[0] == "#class" and words[1] == current["label"]:
                 current["class"] = " ".join(words[2:])
+            elif words[0] == "#gains" and words[1] == current["label"]:
+                fields = parse_fields(" ".join(words[2:]))
+                current["gains"] = (int(fields["kp"]), int(fields["ki"]))
     return frames
 
 
@@ -1096,7 +1100,7 @@ def loop_at_sfd(frame, symbol, psr):
             words.load(cycle, word)
 
     # blocks, loop and fit
-    loop = cfo.Loop(coarse[0], wide=cfo.MODES[symbol][4])
+    loop = cfo.Loop(coarse[0], *frame["gains"], wide=cfo.MODES[symbol][4])
     fit = cfo.Fit()
     expected = {}
     size = cfo.MODES[symbol][2]
