@@ -1261,6 +1261,9 @@ task automatic run_test(string name);
     "sfd_halfturn": test_sfd_halfturn();
     "abort_sweep": test_abort_sweep();
     "restart_expiry": test_restart_expiry();
+    "loop_gains":   test_loop_gains();
+    "paths_fixed":  test_paths_fixed();
+    "paths_random": test_paths_random();
     default:      run_data_test(name);
   endcase
 endtask
