@@ -21,11 +21,11 @@ EXAMPLE_SFD16 = 0xD3C5C74F
 TARGET_SFD_CFG = 0x60000040
 
 # detection check and confirm guard, unsigned Q.8 where not stated
-DET_FACTOR_DEFAULT = 104
+DET_FACTOR_DEFAULT = 131
 DET_SYMS_DEFAULT = 7
 DET_SYMS_MAX = 64
 SECOND_LOOK_MAX = 32
-DET_SCALE = 248
+DET_SCALE = 240
 RECENTRE_MAX = 1
 CONF_FRAC = 32
 PRE_FRAC = 64
@@ -96,7 +96,8 @@ def check_template(template, energy, factor, spread):
     powers = [power(t) for t in template]
     top = max(powers)
     peak = powers.index(top)
-    if top == 0 or DET_SCALE * top < factor * (energy - top):
+    pair = max(powers[t] + powers[t + 1] for t in range(len(powers) - 1))
+    if pair == 0 or DET_SCALE * pair < factor * (energy - pair):
         return "abandon", peak
     if CENTRE_TAP - spread // 2 <= peak <= CENTRE_TAP + spread + spread // 2:
         return "pass", peak

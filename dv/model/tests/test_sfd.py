@@ -3,13 +3,15 @@
 # test_sfd.py : SFD decision model, soft and mismatch rules
 # ============================================================================
 
+import cmath
+import math
 import os
 import random
 import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
-from nvu_model import cfo, sfd  # noqa: E402
+from nvu_model import cfo, pulse, sfd  # noqa: E402
 
 failures = []
 HARD_ERRS2 = 2 << 16
@@ -243,7 +245,7 @@ expect("table of zeros", sfd.table_faults([0] * 8, 96) == ["no nonzero element"]
 # ----------------------------------------------------------------------------
 # Detection check
 # ----------------------------------------------------------------------------
-expect("DET_CFG defaults", sfd.det_fields(0) == (104, 7), f"{sfd.det_fields(0)}")
+expect("DET_CFG defaults", sfd.det_fields(0) == (131, 7), f"{sfd.det_fields(0)}")
 expect("DET_CFG fields", sfd.det_fields(0x0000_0C90) == (0x90, 12), f"{sfd.det_fields(0xC90)}")
 expect("DET_CFG SYMS limited to 64", sfd.det_fields(0x0000_FF01) == (1, 64),
        f"{sfd.det_fields(0xFF01)}")
@@ -254,7 +256,7 @@ looks = [sfd.second_look_count(d, n) for d, n in ((1, 62), (1, 124), (2, 62), (6
                                                    (32, 508), (4, None))]
 expect("template count at the second look", looks == [3, 2, 4, 12, 12, 64, 8], f"{looks}")
 
-# 248 M >= F (E - M): a peak of 31 against 31 others of 1 at F = 248 is exactly on the line
+# 240 S >= F (E - S): a peak of 31 beside 31 others of 1, with F placing it exactly on the line
 flat = [1 + 0j] * 32
 for peak, spread, verdict in ((16, 2, "pass"), (15, 2, "pass"), (14, 2, "restart"),
                               (19, 2, "pass"), (20, 2, "restart"), (14, 4, "pass"),
@@ -263,7 +265,7 @@ for peak, spread, verdict in ((16, 2, "pass"), (15, 2, "pass"), (14, 2, "restart
     template = list(flat)
     template[peak] = complex(31, 0)
     energy = sum(int(t.real) ** 2 + int(t.imag) ** 2 for t in template)
-    factor = (248 * 961) // (energy - 961)
+    factor = (240 * 962) // (energy - 962)
     got = sfd.check_template(template, energy, factor, spread)
     expect(f"check, peak on tap {peak}, L = {spread}", got == (verdict, peak), f"{got}")
     got = sfd.check_template(template, energy, factor + 1, spread)
@@ -273,6 +275,76 @@ template[9] = template[23] = complex(0, 40)
 energy = sum(int(t.real) ** 2 + int(t.imag) ** 2 for t in template)
 expect("check takes the lowest strongest tap", sfd.check_template(template, energy, 8, 4)[1] == 9,
        f"{sfd.check_template(template, energy, 8, 4)}")
+
+# The pair is the strongest sum of two adjacent tap powers, taps 0 and 31 pair only inwards,
+# and t_p stays the strongest single tap
+def pair_case(powers):
+    template = [complex(math.isqrt(p), 0) for p in powers]
+    energy = sum(int(t.real) ** 2 for t in template)
+    return template, energy
+
+
+template, energy = pair_case([0] * 14 + [900, 900] + [0] * 15 + [0])
+pair = 1800
+expect("pair on the line passes", sfd.check_template(template, energy + 30, 240 * pair // 30, 4)[0]
+       == "pass", f"{sfd.check_template(template, energy + 30, 240 * pair // 30, 4)}")
+expect("pair above the line abandons",
+       sfd.check_template(template, energy + 30, 240 * pair // 30 + 1, 4)[0] == "abandon", "")
+template, energy = pair_case([400] + [0] * 30 + [400])
+expect("taps 0 and 31 form no pair", sfd.check_template(template, energy, 241, 4)[0] == "abandon",
+       f"{sfd.check_template(template, energy, 241, 4)}")
+expect("a single tap pairs with a zero neighbour",
+       sfd.check_template(template, energy, 240, 4)[0] != "abandon", "")
+template, energy = pair_case([0] * 10 + [100] + [0] * 5 + [400, 0] + [0] * 4 + [300, 300] + [0] * 8)
+got = sfd.check_template(template, energy, 60, 4)
+expect("t_p the strongest tap outside the strongest pair", got == ("pass", 16), f"{got}")
+
+# Genuine templates of multipath channels, noise-free, pass at the default factor wherever the
+# strongest path lies between two taps, where the strongest tap alone failed at 104 (three paths
+# of 0.6, 1.0 and 0.5 at 0, 8.599 and 15.241 samples, and two more channels). The template is
+# rounded to integers of about 12 bits as the unit holds it.
+CHANNELS = [
+    [(0.6, 0.0, 0.96), (1.0, 8.599, 5.95), (0.5, 15.241, 5.70)],
+    [(0.5, 0.0, 2.10), (1.0, 4.300, 0.40), (0.45, 9.700, 4.00), (0.4, 14.100, 1.30)],
+    [(1.0, 0.0, 0.00), (0.9, 2.100, 3.00)],
+]
+factor = sfd.det_fields(0)[0]
+single_failed = 0
+for number, channel in enumerate(CHANNELS):
+    strongest = max(range(len(channel)), key=lambda p: channel[p][0])
+    for step in range(20):
+        fraction = step / 20
+        base = 16 + fraction - channel[strongest][1]
+        template = [sum(g * cmath.exp(1j * phase) * float(pulse.pulse(k - base - d))
+                        for g, d, phase in channel) for k in range(32)]
+        template = [complex(round(2048 * t.real), round(2048 * t.imag)) for t in template]
+        powers = [int(t.real) ** 2 + int(t.imag) ** 2 for t in template]
+        energy = sum(powers)
+        got = sfd.check_template(template, energy, factor, 2)
+        expect(f"multipath channel {number}, strongest at fraction {fraction:.2f}: path found",
+               got[0] != "abandon", f"{got}")
+        top = max(powers)
+        single_failed += 248 * top < 104 * (energy - top)
+expect("the strongest tap alone at FACTOR 104 fails some of these templates", single_failed >= 3,
+       f"{single_failed}, so the test sees nothing")
+
+# Noise templates: the sum of 7 windows of complex Gaussian taps finds a path at the default
+# factor about as often as the strongest tap did at 104 on the same draws
+generator = random.Random("det-pair-noise")
+found = {"pair": 0, "single": 0}
+DRAWS = 4000
+for _ in range(DRAWS):
+    template = [complex(sum(generator.gauss(0, 64) for _ in range(7)),
+                        sum(generator.gauss(0, 64) for _ in range(7))) for _ in range(32)]
+    template = [complex(round(t.real), round(t.imag)) for t in template]
+    powers = [int(t.real) ** 2 + int(t.imag) ** 2 for t in template]
+    energy = sum(powers)
+    found["pair"] += sfd.check_template(template, energy, factor, 2)[0] != "abandon"
+    top = max(powers)
+    found["single"] += 248 * top >= 104 * (energy - top)
+expect("noise templates finding a path with the pair",
+       0 < found["single"] and found["pair"] <= found["single"] + 2,
+       f"{found['pair']} of {DRAWS}, strongest tap at 104: {found['single']}")
 
 # first-window lead against the float drift of the NCO_INIT offset over (M + 7) N / 16 + 12 cycles
 for ppm in (-480.0, -430.0, -250.0, -50.0, 0.0, 35.0, 430.0, 480.0):
