@@ -91,11 +91,11 @@ endtask
 // Data loop at CFO_CFG gains other than the defaults
 // ============================================================================
 // Frames with a payload of +len=N octets (64 unless given) under the soft SFD
-// rule, at offsets drawn from +lo=N to +hi=N ppm, noise +sigma=N at amplitude 40 and one path. Frame
-// k runs with gain pair k of the table above, or every frame with +kp=N and
-// +ki=N. Every frame must be received with its payload and the timestamp and
-// offset of check_rx. A #gains line gives the pair of each frame to the
-// data-loop replay.
+// rule, at offsets drawn from +lo=N to +hi=N ppm, noise +sigma=N at amplitude
+// 40 and one path. Frame k runs with gain pair k of the table above, or every
+// frame with +kp=N and +ki=N. Every frame must be received with its payload
+// and the timestamp and offset of check_rx. A #gains line gives the pair of
+// each frame to the data-loop replay.
 task automatic test_loop_gains();
   data_result_t d;
   longint       rmarker;
