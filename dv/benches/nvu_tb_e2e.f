@@ -19,3 +19,4 @@ dv/tb/nvu_tb_seq_trace.sv
 dv/tb/nvu_tb_sfd_trace.sv
 dv/tb/nvu_tb_dem_trace.sv
 dv/tb/nvu_tb_fp_trace.sv
+dv/tb/nvu_tb_marker_trace.sv

@@ -1132,6 +1132,7 @@ module nvu_tb_e2e;
     `include "nvu_tb_e2e_expiry.sv"
     `include "nvu_tb_e2e_ranges.sv"
     `include "nvu_tb_e2e_levels.sv"
+    `include "nvu_tb_e2e_marker.sv"
   endclass
 
   e2e_tests tests = new;

@@ -1261,6 +1261,8 @@ task automatic run_test(string name);
     "sfd_halfturn": test_sfd_halfturn();
     "abort_sweep": test_abort_sweep();
     "restart_expiry": test_restart_expiry();
+    "payload_mix": test_payload_mix();
+    "marker_slip": test_marker_slip();
     default:      run_data_test(name);
   endcase
 endtask

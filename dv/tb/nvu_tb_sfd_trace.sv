@@ -33,6 +33,9 @@ module nvu_tb_sfd_trace (
     input logic        sfd_confirm,
     input logic        sfd_cancel,
     input logic [39:0] sfd_rmarker,
+`ifdef NVU_TB_RMARKER_SKIP
+    input logic        sfd_rmarker_skip,
+`endif
     input logic        sfd_proj_valid,
     input logic [23:0] sfd_proj_i,
     input logic [23:0] sfd_proj_q,
@@ -68,6 +71,24 @@ module nvu_tb_sfd_trace (
   logic        coarse_prev = 1'b0;
   logic [ 3:0] phase_prev  = NVU_PH_IDLE;
   logic [39:0] marker_prev = '0;
+  logic        skip_prev   = 1'b0;
+
+  // The marker events carry sfd_rmarker_skip where nvu_sfd has it
+  function automatic string marker_text();
+`ifdef NVU_TB_RMARKER_SKIP
+    return $sformatf("%0d %0d", sfd_rmarker, sfd_rmarker_skip);
+`else
+    return $sformatf("%0d", sfd_rmarker);
+`endif
+  endfunction
+
+  function automatic logic marker_skip();
+`ifdef NVU_TB_RMARKER_SKIP
+    return sfd_rmarker_skip;
+`else
+    return 1'b0;
+`endif
+  endfunction
 
   function automatic string event_head(string kind);
     return $sformatf("E %0d %0d %0d %s", device_index, nvu_tb_e2e.sys_cycle[device_index],
@@ -108,11 +129,11 @@ module nvu_tb_sfd_trace (
         nvu_tb_e2e.trace($sformatf("%s %0d", event_head("start"), sfd_acc_time));
       if (sfd_acc_freeze) nvu_tb_e2e.trace(event_head("freeze"));
       if (sfd_acc_resume) nvu_tb_e2e.trace(event_head("resume"));
-      if (sfd_commit) nvu_tb_e2e.trace($sformatf("%s %0d", event_head("commit"), sfd_rmarker));
-      if (sfd_confirm) nvu_tb_e2e.trace($sformatf("%s %0d", event_head("confirm"), sfd_rmarker));
-      if (sfd_cancel) nvu_tb_e2e.trace($sformatf("%s %0d", event_head("cancel"), sfd_rmarker));
-      if (sfd_rmarker != marker_prev)
-        nvu_tb_e2e.trace($sformatf("%s %0d", event_head("rmarker"), sfd_rmarker));
+      if (sfd_commit) nvu_tb_e2e.trace($sformatf("%s %s", event_head("commit"), marker_text()));
+      if (sfd_confirm) nvu_tb_e2e.trace($sformatf("%s %s", event_head("confirm"), marker_text()));
+      if (sfd_cancel) nvu_tb_e2e.trace($sformatf("%s %s", event_head("cancel"), marker_text()));
+      if (sfd_rmarker != marker_prev || marker_skip() != skip_prev)
+        nvu_tb_e2e.trace($sformatf("%s %s", event_head("rmarker"), marker_text()));
       if (seq_abort) nvu_tb_e2e.trace(event_head("abort"));
 
       // correlator stream
@@ -140,6 +161,7 @@ module nvu_tb_sfd_trace (
       coarse_prev = cfo_coarse_done;
       phase_prev  = seq_phase;
       marker_prev = sfd_rmarker;
+      skip_prev   = marker_skip();
     end
 
 endmodule

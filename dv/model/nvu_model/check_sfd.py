@@ -203,6 +203,8 @@ class Replay:
         A slip moves every window whose tap 16 lies at or after its sample time;
         until is the last arrival cycle of the slips taken, the run's end by default.
         A grid given by its start has the slips of applied in it already.
+        centre_skips holds, per window, whether a SKIP hit its own tap 16, which
+        is what sfd_rmarker_skip says of the window that gives the RMARKER.
         """
         if start is None:
             start = self.first_start()
@@ -213,12 +215,18 @@ class Replay:
                          if cycle <= last and (s, step, cycle) not in applied)
         done = set(applied)
         result = []
+        self.centre_skips = []
         while True:
+            centre_skip = False
             for slip in list(pending):
                 if signed(start + CENTRE_TAP - slip[0], SAMPLE_MOD) >= 0:
-                    start = (start + slip[1]) % SAMPLE_MOD
+                    centre, centre_skip = sfd.marker_after_slip(
+                        (start + CENTRE_TAP) % SAMPLE_MOD, centre_skip, slip[0], slip[1],
+                        SAMPLE_MOD)
+                    start = (centre - CENTRE_TAP) % SAMPLE_MOD
                     pending.remove(slip)
                     done.add(slip)
+            self.centre_skips.append(centre_skip)
             first_tag = start >> 3
             cycles = [self.cycle_of(first_tag + k) for k in range(5)]
             if any(c is None for c in cycles) or any(self.tag(c) is None for c in cycles):
@@ -394,7 +402,8 @@ def check_run(device_index, device, run, report):
     commit = next(((index, end) for kind, index, end in events if kind == "commit"), None)
     verdict = next(((kind, index, end) for kind, index, end in events
                     if kind in ("confirm", "cancel")), None)
-    traced_commit = [(cycle, values[0]) for cycle, _, kind, values, _ in device.events
+    traced_commit = [(cycle, values[0], values[1] if len(values) > 1 else None)
+                     for cycle, _, kind, values, _ in device.events
                      if kind == "commit" and run["detect"] < cycle <= run["end"]]
     traced_verdict = [(cycle, kind) for cycle, _, kind, _, _ in device.events
                       if kind in ("confirm", "cancel") and run["detect"] < cycle <= run["end"]]
@@ -405,14 +414,18 @@ def check_run(device_index, device, run, report):
                 f"{replay.count - 2} of a start at template symbol "
                 f"{committed - replay.count + 2})")
         report.expect(f"{where}, {name}", "sfd_commit cycle", [end + COMMIT_CYC],
-                      [cycle for cycle, _ in traced_commit])
+                      [cycle for cycle, _, _ in traced_commit])
         marker_index = index + 2
-        at_commit = marker_at(replay, marker_index, end + COMMIT_CYC, grid)
+        at_commit, skip_at_commit = marker_state_at(replay, marker_index, end + COMMIT_CYC,
+                                                    grid) or (None, None)
         if traced_commit:
             report.expect(f"{where}, {name}", "sfd_rmarker at the commit", at_commit,
                           traced_commit[0][1])
+            if traced_commit[0][2] is not None:
+                report.expect(f"{where}, {name}", "sfd_rmarker_skip at the commit",
+                              skip_at_commit, traced_commit[0][2])
     else:
-        report.expect(where, "sfd_commit cycles", [], [cycle for cycle, _ in traced_commit])
+        report.expect(where, "sfd_commit cycles", [], [cycle for cycle, _, _ in traced_commit])
 
     if verdict is not None and verdict[2] + VERDICT_CYC <= run["end"]:
         kind, index, end = verdict
@@ -420,9 +433,14 @@ def check_run(device_index, device, run, report):
         report.expect(f"{where}, {name}", "verdict", [(end + VERDICT_CYC, kind)],
                       traced_verdict)
         if kind == "confirm":
-            final = marker_at(replay, index + 1, end + VERDICT_CYC, grid)
+            final, final_skip = marker_state_at(replay, index + 1, end + VERDICT_CYC,
+                                                grid) or (None, None)
+            settled = end + VERDICT_CYC + RMARKER_MOVE_CYC
             report.expect(f"{where}, {name}", "sfd_rmarker after the confirmation", final,
-                          marker_after(device, end + VERDICT_CYC + RMARKER_MOVE_CYC))
+                          marker_after(device, settled))
+            if marker_after(device, settled, 1) is not None:
+                report.expect(f"{where}, {name}", "sfd_rmarker_skip after the confirmation",
+                              final_skip, marker_after(device, settled, 1))
     elif run["cause"] in ("confirm", "cancel"):
         report.expect(where, "verdict", "none before the run ends",
                       f"{run['cause']} in cycle {run['end']}")
@@ -476,21 +494,28 @@ def expected_start(replay, windows, first):
 def marker_at(replay, window_index, cycle, grid=(None, frozenset())):
     """RMARKER time from the window start of the symbol after the SFD, with the slips
     that arrived up to cycle, on the grid of the latest re-centre."""
+    state = marker_state_at(replay, window_index, cycle, grid)
+    return None if state is None else state[0]
+
+
+def marker_state_at(replay, window_index, cycle, grid=(None, frozenset())):
+    """sfd_rmarker and sfd_rmarker_skip as marker_at places them."""
     windows = replay.windows(until=cycle, start=grid[0], applied=grid[1])
     if window_index >= len(windows):
         return None
     start = windows[window_index][0]
-    return ((start + CENTRE_TAP) % SAMPLE_MOD) << 7
+    return ((start + CENTRE_TAP) % SAMPLE_MOD) << 7, int(replay.centre_skips[window_index])
 
 
-def marker_after(device, cycle):
-    """sfd_rmarker as it stands in the cycle."""
+def marker_after(device, cycle, field=0):
+    """sfd_rmarker as it stands in the cycle, or with field 1 sfd_rmarker_skip, which is
+    None when the trace does not carry it."""
     value = None
     for at, _, kind, values, _ in sorted(device.events, key=lambda e: e[0]):
         if at > cycle:
             break
         if kind in ("rmarker", "commit", "confirm", "cancel"):
-            value = values[0]
+            value = values[field] if field < len(values) else None
     return value
 
 

@@ -17,8 +17,9 @@ CIR_MIN = -2**23
 # Bit-exact STS CIR
 # ----------------------------------------------------------------------------
 
-def positions(cycles, rmarker):
-    """Sample positions of every lane after the slips, cycles as parsed."""
+def positions(cycles, rmarker, skip=0):
+    """Sample positions of every lane after the slips, cycles as parsed. A slip counts
+    only when its first sample lies after the boundary B = rmarker + skip."""
     correction = 0
     out = np.zeros((len(cycles), 8), dtype=np.int64)
     for index, cycle in enumerate(cycles):
@@ -26,7 +27,7 @@ def positions(cycles, rmarker):
         lanes = base + np.arange(8) + correction
         if cycle["slip"]:
             lane = cycle["lane"]
-            if lanes[lane] > 0:
+            if lanes[lane] > skip:
                 step = 1 if cycle["skip"] else -1
                 correction += step
                 lanes[lane:] += step
@@ -34,11 +35,11 @@ def positions(cycles, rmarker):
     return out
 
 
-def sts_cir(cycles, rmarker, prf, segments, offset, bits):
+def sts_cir(cycles, rmarker, prf, segments, offset, bits, skip=0):
     """Returns taps [64, chains] of I and Q and the saturation flag."""
     spacing = sts.SPACING[prf]
     per_segment = sts.pulses_per_segment(prf)
-    place = positions(cycles, rmarker)
+    place = positions(cycles, rmarker, skip)
     samples_i = np.array([c["i"] for c in cycles], dtype=np.int64)
     samples_q = np.array([c["q"] for c in cycles], dtype=np.int64)
     signs = 1 - 2 * bits.astype(np.int64)
@@ -95,7 +96,9 @@ def read_trace(path):
             keystream = np.array([int(c) for c in fields[1]] if len(fields) > 1 else [],
                                  dtype=np.uint8)
         elif fields[0] == "#rx":
-            sections.append({"rmarker": int(fields[2]), "cycles": [], "out": [],
+            values = dict(zip(fields[1::2], fields[2::2]))
+            sections.append({"rmarker": int(values["rmarker"]),
+                             "skip": int(values.get("skip", 0)), "cycles": [], "out": [],
                              "sat": None, "aborted": False})
         elif fields[0] == "S":
             values = [int(v) for v in fields[1:]]
@@ -142,7 +145,8 @@ def main(out):
                 failures.append(f"section {number}: taps streamed after an abort")
             continue
         tap_i, tap_q, saturated = sts_cir(section["cycles"], section["rmarker"], config["prf"],
-                                          config["segments"], config["offset"], bits)
+                                          config["segments"], config["offset"], bits,
+                                          section["skip"])
         seen = {row[0]: row[1:] for row in section["out"]}
         if sorted(seen) != list(range(sts.CIR_TAPS)):
             failures.append(f"section {number}: streamed taps {sorted(seen)[:8]}...")

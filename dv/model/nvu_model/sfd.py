@@ -211,6 +211,42 @@ def table_faults(elements, soft):
 
 
 # ----------------------------------------------------------------------------
+# RMARKER and slips
+# ----------------------------------------------------------------------------
+
+SAMPLE_MOD = 1 << 33
+
+
+def sample_offset(a, b, modulus=SAMPLE_MOD):
+    """a - b in whole samples, signed, for sample times modulo 2^33."""
+    value = (a - b) % modulus
+    return value - modulus if value >= modulus // 2 else value
+
+
+def marker_after_slip(marker, skip, sample, step, modulus=SAMPLE_MOD):
+    """sfd_rmarker in whole samples and sfd_rmarker_skip after one slip.
+
+    A slip whose first sample lies at or before the RMARKER moves it by step
+    (+1 REPEAT, -1 SKIP). The flag is set when a SKIP hits the RMARKER's own
+    sample, which then lies one sample after the moved marker. A later slip
+    leaves both as they are.
+    """
+    if sample_offset(sample, marker, modulus) > 0:
+        return marker, skip
+    return (marker + step) % modulus, step < 0 and sample % modulus == marker % modulus
+
+
+def slip_boundary(marker, skip, modulus=SAMPLE_MOD):
+    """B = sfd_rmarker[39:7] + sfd_rmarker_skip, the last sample of the RMARKER side."""
+    return (marker + int(bool(skip))) % modulus
+
+
+def slip_inside(sample, marker, skip, modulus=SAMPLE_MOD):
+    """A slip with first sample s <= B lies inside the RMARKER, every later one after it."""
+    return sample_offset(sample, slip_boundary(marker, skip, modulus), modulus) <= 0
+
+
+# ----------------------------------------------------------------------------
 # Symbol-level tracker
 # ----------------------------------------------------------------------------
 

@@ -388,6 +388,29 @@ expect("soft rule below the mismatch rule at 9 and 6 dB",
 print("frames lost of 400 (ratio per symbol, SFD_CFG): "
       + ", ".join(f"{k[0]:.0f} dB {k[1]:08x}: {v}" for k, v in sorted(lost.items())))
 
+# Slip boundary of the RMARKER: a SKIP at the marker's own sample and a SKIP one
+# sample after an unmoved marker leave the same marker and differ only in the flag
+marker = 548296
+cases = [
+    ("SKIP at the RMARKER sample", marker, -1, (marker - 1, True), True),
+    ("SKIP one sample after", marker + 1, -1, (marker, False), False),
+    ("SKIP one sample before", marker - 1, -1, (marker - 1, False), True),
+    ("REPEAT at the RMARKER sample", marker, 1, (marker + 1, False), True),
+    ("REPEAT one sample after", marker + 1, 1, (marker, False), False),
+    ("REPEAT across the time wrap", sfd.SAMPLE_MOD - 1, 1, (2, False), True),
+]
+for name, sample, step, moved, inside in cases:
+    start = 1 if name.endswith("wrap") else marker
+    seen = sfd.marker_after_slip(start, False, sample, step)
+    expect(f"slip rule, {name}: sfd_rmarker and sfd_rmarker_skip", seen == moved, f"{seen}")
+    expect(f"slip rule, {name}: inside the RMARKER", sfd.slip_inside(sample, *seen) == inside,
+           f"B {sfd.slip_boundary(*seen)}, slip at {sample}")
+wrapped = sfd.marker_after_slip(0, False, 0, -1)
+expect("slip rule: SKIP at sample 0 wraps the marker", wrapped == (sfd.SAMPLE_MOD - 1, True),
+       f"{wrapped}")
+expect("slip rule: the boundary of a wrapped marker", sfd.slip_boundary(*wrapped) == 0,
+       f"{sfd.slip_boundary(*wrapped)}")
+
 for line in failures:
     print(f"FAIL {line}")
 print(f"test_sfd: {len(failures)} failures")
