@@ -186,6 +186,17 @@ function automatic void marker_geometry(string label, output marker_geometry_t g
   end
 endfunction
 
+// Every slip of the tag's last reception as its sample less the marker, S or R
+function automatic string slip_offsets(longint marker);
+  string text;
+  text = "";
+  for (int i = 0; i < device[1].dut.u_marker_trace.slip_count; i++)
+    text = {text, (i == 0) ? "" : ",",
+            $sformatf("%0d%s", marker_diff(device[1].dut.u_marker_trace.slip_sample[i], marker),
+                      device[1].dut.u_marker_trace.slip_skip[i] ? "S" : "R")};
+  return (text == "") ? "-" : text;
+endfunction
+
 // ============================================================================
 // RMARKER lane
 // ============================================================================
@@ -250,14 +261,14 @@ endtask
 // ============================================================================
 // Frames with a 24-octet payload (+len=N) whose offset is aimed so that a
 // slip falls on or next to the RMARKER. The first frame of each sign runs at
-// +lo=N ppm; each later one moves the aim by the distance of the nearest
-// slip from the committed RMARKER of the last frame of its sign, over the
-// drift rate since the first CIR sample, with a dither of +-0.02 ppm. The
-// signs alternate while both have geometries still wanted; +sign=1 or -1
-// fixes one. The test stops once every wanted geometry has been hit, or
-// after +frames=N frames, and fails when a geometry was hit fewer times than
-// +need_<kind>=N asks. Every frame must be received with its payload, RX_TS
-// (and STS_TS) within +tol=N of the truth.
+// +lo=N ppm. Each later one moves the aim by 0.8 of the step that the
+// distance of the nearest slip from the committed RMARKER of the last frame
+// of its sign asks, at the drift rate since the first CIR sample, with a
+// dither of +-0.02 ppm. The signs alternate while both have geometries still
+// wanted, and +sign=1 or -1 fixes one. The test stops once every wanted
+// geometry has been hit, or after +frames=N frames, and fails when a
+// geometry was hit fewer times than +need_<kind>=N asks. Every frame must be
+// received with its payload, RX_TS (and STS_TS) within +tol=N of the truth.
 task automatic test_marker_slip();
   data_result_t     d;
   marker_geometry_t g;
@@ -339,16 +350,16 @@ task automatic test_marker_slip();
     if (hits.exists(g.kind)) hits[g.kind]++;
     if (device[1].dut.u_marker_trace.commit_seen)
       learn_marker_grid(device[1].dut.u_marker_trace.commit_marker, rmarker);
-    trace($sformatf("#marker %s kind %s ppm %.4f slip %0d skip %0d before %0d marker %0d arrive %0d distance %0d span %0d events %0h",
+    trace($sformatf("#marker %s kind %s ppm %.4f slip %0d skip %0d before %0d marker %0d arrive %0d distance %0d span %0d events %0h slips %s",
                     label, g.kind, ppm, g.sample, g.skip, g.prior, g.marker, g.arrive,
-                    g.near_distance, g.near_span, d.events));
+                    g.near_distance, g.near_span, d.events, slip_offsets(g.marker)));
     $display("%s: %.4f ppm, geometry %s, slip at %0d, RMARKER %0d before the slip and %0d at the confirm, nearest slip %0d samples from the commit value",
              label, ppm, g.kind, g.sample, g.prior, g.marker, g.near_distance);
 
     // the slip moves by the drift rate times the span per ppm
     if (g.near_found && g.near_span > 0) begin
       real step;
-      step = 0.5 * real'(g.near_distance - target) * magnitude / real'(g.near_span);
+      step = 0.8 * real'(g.near_distance - target) * magnitude / real'(g.near_span);
       if (step > 0.5) step = 0.5;
       if (step < -0.5) step = -0.5;
       aim[side] = magnitude + step;

@@ -11,7 +11,7 @@ import sys
 
 import numpy as np
 
-from . import cfo, cir, fp, ranging, rx, seq
+from . import cfo, cir, fp, ranging, rx, seq, sfd
 
 FP_NOISE = 0x40
 FP_PEAK = 0x40
@@ -40,7 +40,7 @@ def load(folder):
              "adc": {}, "cir": {}, "twr": None, "irq": {}, "rxcfg": None, "commands": {},
              "cir_commands": {}, "cir_reads": {}, "end": False, "frames": {}, "verdicts": {},
              "projections": {}, "sts_taps": {}, "sts_results": {}, "fp_pending": {},
-             "fp_of_label": {}, "fp_last": None, "drift": {}, "configs": {}}
+             "fp_of_label": {}, "fp_last": None, "drift": {}, "configs": {}, "markers": []}
     with open(os.path.join(folder, "e2e_trace.txt")) as handle:
         for line in handle:
             line = line.rstrip("\n")
@@ -91,6 +91,9 @@ def load(folder):
                     trace["fp_of_label"][words[1]] = trace["fp_pending"].pop(trace["fp_last"])
             elif line.startswith("#adcframe "):
                 trace["adc_label"] = line.split()[1]
+            elif line.startswith("#marker "):
+                words = line.split()
+                trace["markers"].append({"label": words[1], **parse_fields(" ".join(words[2:]))})
             elif line.startswith("#irq "):
                 words = line.split()
                 trace["irq"][int(words[1])] = int(words[2])
@@ -452,6 +455,32 @@ def check_drift_term(trace, record, report, symbol):
                   f"({sum(weights)} weighted cycles, RMARKER {rmarker - cycles[0]} cycles after "
                   f"the first, {slips} slips in the frame, {where})", nearest, seen, 1)
     return "fitted"
+
+
+def check_markers(trace, report):
+    """sfd_rmarker at the confirm against the slip rule of the RMARKER, for every frame
+    whose nearest slip arrived between commit and confirm. Returns the frames per
+    geometry that the bench named."""
+    kinds = {}
+    for entry in trace["markers"]:
+        kind = entry["kind"]
+        kinds[kind] = kinds.get(kind, 0) + 1
+        prior = int(entry["before"])
+        if prior < 0 or kind in ("none", "no_confirm", "before_commit"):
+            continue
+        step = -1 if int(entry["skip"]) else 1
+        slip = int(entry["slip"])
+        marker, skip = sfd.marker_after_slip(prior, False, slip, step)
+        report.expect(f"{entry['label']}: sfd_rmarker at the confirm after the slip at {slip} "
+                      f"({kind})", marker, int(entry["marker"]))
+        named = "at_marker" in kind
+        report.expect(f"{entry['label']}: geometry at_marker exactly when a SKIP or REPEAT hits "
+                      f"the RMARKER sample", sfd.sample_offset(slip, prior) == 0, named)
+        if skip:
+            boundary = sfd.slip_boundary(marker, skip)
+            report.expect(f"{entry['label']}: slip boundary B of the SKIP at the RMARKER",
+                          slip, boundary)
+    return kinds
 
 
 def cir_taps(trace, label, chain, symbol):
@@ -1427,6 +1456,11 @@ def main(folder, exact=False, pairs=False, coarse=False, sfd_word=False, attack=
         held = bool(int(trace["config"].get("hold", 0)))
         if held or exact:
             check_cir_exact(trace, sampled, report, symbol, spread, length, held)
+
+    if trace["markers"]:
+        kinds = check_markers(trace, report)
+        print("slip geometry at the RMARKER: "
+              + ", ".join(f"{kind} {count}" for kind, count in sorted(kinds.items())))
 
     if pairs:
         check_slip_pairs(trace, folder, report)

@@ -176,6 +176,21 @@ def test_bit_exact():
                                   prf, segments, offset, bits)
         check("slip before the RMARKER not taken", np.array_equal(early[0], tap_i), label)
 
+        # a SKIP on lane 0 after a marker on lane 7: after it unless sfd_rmarker_skip says
+        # that the SKIP hit the marker's own sample and moved it there
+        lane7 = 8 * (rmarker // 8) + 7
+        plain = check_sts.sts_cir(unit_cycles(samples, 0, {}), lane7, prf, segments, offset,
+                                  bits)
+        boundary = {lane7 // 8 + 1: (1, 0)}
+        inside = check_sts.sts_cir(unit_cycles(samples, 0, boundary), lane7, prf, segments,
+                                   offset, bits, skip=1)
+        after = check_sts.sts_cir(unit_cycles(samples, 0, boundary), lane7, prf, segments,
+                                  offset, bits, skip=0)
+        check("SKIP at the boundary B not taken with sfd_rmarker_skip",
+              np.array_equal(inside[0], plain[0]), label)
+        check("SKIP one sample after the marker taken without sfd_rmarker_skip",
+              not np.array_equal(after[0], plain[0]), label)
+
     # full-scale aligned pulses saturate at 2^23 - 1
     count = 4 * sts.pulses_per_segment(1)
     bits = sts.keystream(0x99, 0xAA, 0, count)
