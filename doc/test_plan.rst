@@ -1296,6 +1296,14 @@ data_loop_*                    Short preambles at N = 62 (PSR 40), 124 and 254 (
                                without STS
 data_acc_phr_fail_n508         ACC_COUNT of a set lost by PHR_ERR after a longer frame is its own
 data_level_n62_p69             N = 62 payloads with the preamble at 92 to 96 ADC steps, AGC off
+payload_mix_n*                 Receptions with and without payload in a random mix without a reset,
+                               a payload frame right after one without at least twice, at N = 62,
+                               124 and 508
+marker_slip_n508_*             Offsets aimed so that a slip falls on the RMARKER sample or in its
+                               cycle, the RMARKER lane steered by the path delay. The bench names
+                               each frame's geometry from the slips and ``sfd_rmarker`` at
+                               ``nvu_top`` and fails when a requested geometry is missing. Every
+                               frame is received with RX_TS (and STS_TS) within 32 units
 =============================  ===================================================================
 
 8.5 Limits

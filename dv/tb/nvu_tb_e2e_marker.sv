@@ -52,8 +52,8 @@ task automatic test_payload_mix();
     data_frame(label, d, rmarker);
     ranges_data_check(d, rmarker, label);
     if (with_payload && !previous) after_none++;
-    $display("%s: %s after %s", label, with_payload ? "payload" : "no payload",
-             previous ? "payload" : "no payload");
+    $display("%s: %s%s", label, with_payload ? "payload" : "no payload",
+             (k == 0) ? "" : (previous ? " after payload" : " after no payload"));
     previous = with_payload;
     settle_reception(d.done);
   end
