@@ -1264,6 +1264,8 @@ task automatic run_test(string name);
     "loop_gains":   test_loop_gains();
     "paths_fixed":  test_paths_fixed();
     "paths_random": test_paths_random();
+    "payload_mix": test_payload_mix();
+    "marker_slip": test_marker_slip();
     default:      run_data_test(name);
   endcase
 endtask
