@@ -405,9 +405,11 @@ in ``dv/tests/known_issues.list``, and its row says so.
        The data phase reaches the loop 125 to 350 cycles late, where those gears are unstable: in
        32-symbol frames at N = 62 and 0 ppm the data phase error grows until the BPSK decision
        slips half a turn (8 of 21 frames lost by PAY_ERR, CFO_PPM up to 5.8 ppm off).
-     - Every data-phase update takes the settled shifts KP and KI (NVU-1 Offset Tracker
-       Specification, section 6.3).
+     - Every data-phase update takes the fixed shifts sp = 3 and si = 7, whatever KP and KI,
+       because smaller legal shifts are unstable at that delay too (NVU-1 Offset Tracker
+       Specification, sections 3 and 6.3).
      - ``range_short_n62_*``, the 24 tests of ``short.list`` (N = 62 and 124, PSR 32 to 48, -40 to
-       +40 ppm), ``data_loop_*`` (every data-phase load against the loop model), ``test_cfo``.
-       ``range_short_n62_p32_s12`` and ``range_short_n62_p64_s16`` are listed known issues
+       +40 ppm), ``data_loop_*`` (every data-phase load against the loop model), ``gains_*``
+       and ``data_loop_gains_*`` (KP 2 to 15 and KI 4 to 15 at every N), ``test_cfo``,
+       ``test_cfo_data_loop``. ``range_short_n62_p32_s12`` and ``range_short_n62_p64_s16`` are listed known issues
        (README section 6).
