@@ -410,6 +410,6 @@ in ``dv/tests/known_issues.list``, and its row says so.
        Specification, sections 3 and 6.3).
      - ``range_short_n62_*``, the 24 tests of ``short.list`` (N = 62 and 124, PSR 32 to 48, -40 to
        +40 ppm), ``data_loop_*`` (every data-phase load against the loop model), ``gains_*``
-       and ``data_loop_gains_*`` (KP 2 to 15 and KI 4 to 15 at every N), ``test_cfo``,
+       and ``data_loop_gains_*`` (KP and KI of 2 and 4, 2 and 5, 2 and 6, 3 and 5, 6 and 12, 15 and 15 at every N), ``test_cfo``,
        ``test_cfo_data_loop``. ``range_short_n62_p32_s12`` and ``range_short_n62_p64_s16`` are listed known issues
        (README section 6).
