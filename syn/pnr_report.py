@@ -51,6 +51,33 @@ def module_sources(top, commit):
     return sorted(sources)
 
 
+LOCALPARAM = re.compile(r"^\s*localparam\b[^;]*?\b(\w+)\s*=([^;]*);", re.MULTILINE)
+IDENT = re.compile(r"\b[A-Za-z_]\w*\b")
+
+
+def constants(text):
+    """Localparams of an include file by name, and the text outside them."""
+    text = COMMENT.sub("", text)
+    table = {name: " ".join(value.split()) for name, value in LOCALPARAM.findall(text)}
+    rest = " ".join(LOCALPARAM.sub("", text).split())
+    return table, rest
+
+
+def changed_constants(path, run_commit, release):
+    """Names an include file defines differently at the two commits, None for any other change."""
+    old, old_rest = constants(git("show", f"{run_commit}:{path}").stdout)
+    new, new_rest = constants(git("show", f"{release}:{path}").stdout)
+    if old_rest != new_rest:
+        return None
+    changed = {name for name in old.keys() | new.keys() if old.get(name) != new.get(name)}
+    grown = True
+    while grown:
+        more = {name for name, value in new.items() if set(IDENT.findall(value)) & changed}
+        grown = bool(more - changed)
+        changed |= more
+    return changed
+
+
 def stale_files(top, run_commit, release):
     if run_commit.endswith("-dirty"):
         return ["the run's work tree was dirty"]
@@ -58,7 +85,23 @@ def stale_files(top, run_commit, release):
     done = git("diff", "--name-only", run_commit, release, "--", *names)
     if done.returncode:
         raise ReportError(f"git diff {run_commit} {release}: {done.stderr.strip()}")
-    return done.stdout.split()
+    stale = []
+    for path in done.stdout.split():
+        # An include file whose changed localparams no source of the unit names leaves its netlist alone
+        if path.startswith("rtl/include/") and git("cat-file", "-e", f"{run_commit}:{path}").returncode == 0:
+            changed = changed_constants(path, run_commit, release)
+            if changed is not None:
+                used = set()
+                for name in names:
+                    if name != path:
+                        text = COMMENT.sub("", git("show", f"{release}:{name}").stdout)
+                        if name.startswith("rtl/include/"):
+                            text = " ".join(value for _, value in LOCALPARAM.findall(text))
+                        used |= set(IDENT.findall(text))
+                if not changed & used:
+                    continue
+        stale.append(path)
+    return stale
 
 
 def read(path):
