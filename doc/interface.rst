@@ -195,8 +195,9 @@ Offset      Name         Access  Reset         Fields
 0x088       SFD_CFG      RW      0             [7:0] END, [15:8] TERN (unsigned Q0.8, 0 selects 0.5),
                                                [19:16] ERRS, [23:20] ARM (0 selects 8), [31:24] SOFT
                                                (unsigned Q0.8, 0 selects the mismatch count)
-0x08C       DET_CFG      RW      0             [7:0] FACTOR (detection check threshold against the
-                                               other template taps), [15:8] SYMS (template symbols at
+0x08C       DET_CFG      RW      0             [7:0] FACTOR (detection check threshold of the
+                                               strongest pair of adjacent template taps against the
+                                               other taps), [15:8] SYMS (template symbols at
                                                the check), 0 selects the default (NVU-1 SFD Unit
                                                Specification, section 3)
 ==========  ===========  ======  ============  ===========================================================

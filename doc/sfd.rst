@@ -20,9 +20,10 @@ counting wrong ternary decisions or by a soft correlation of their projections. 
 is committed after S-1 SFD symbols and confirmed or cancelled by the last one.
 
 A detection can come from noise, so the unit checks it on the template a few symbols after the
-template starts. A template whose strongest tap stands well above the other taps and lies near
-the window centre passes. A strong tap elsewhere in the window re-centres the unit on that tap,
-and the template and the CIR start again. A template without a strong tap is looked at once more
+template starts. A template whose strongest pair of adjacent taps stands well above the other
+taps, and whose strongest tap lies near the window centre, passes. A strong tap elsewhere in the
+window re-centres the unit on that tap, and the template and the CIR start again. A template
+without a strong pair is looked at once more
 after as many symbols again, and only a second miss makes the unit ask ``nvu_seq`` to abandon the
 frame. The preamble end and the SFD are sought only after the check has passed.
 
@@ -144,19 +145,15 @@ the Default column.
 =======  =======  ========  ==================================================================
 Bits     Field    Default   Meaning
 =======  =======  ========  ==================================================================
-[7:0]    FACTOR   104       Strongest template tap against the mean power of the other taps,
-                            unsigned Q5.3 (104 is 13.0)
+[7:0]    FACTOR   131       Strongest pair of adjacent template taps against the mean power of
+                            the other taps, unsigned Q5.3 (131 is 16.375)
 [15:8]   SYMS     7         Template symbols at the check, values above 64 act as 64
 [31:16]  --       0         Reserved
 =======  =======  ========  ==================================================================
 
 The defaults are ``NVU_SFD_DET_FACTOR_DEF`` and ``NVU_SFD_DET_SYMS_DEF``. They come from the
-distribution of template peaks in the model study ``sfd_det_check``, 2,000 frames per symbol
-length at the 30 dB PNR of the figure runs, with the acquisition CFAR of the NVU-1 Receive
-Front-End Specification. At the defaults every genuine detection of the study passes the first
-look, with 0.70 dB of margin on the weakest template. Of 8,000 forced noise detections, 3 find a
-path at the first look and 7 at either look of section 5.4. With SYMS = 6, a FACTOR of 112 or more
-starts to lose genuine detections. With SYMS at 7 or less the check passes before the
+study of section 5.4.
+With SYMS at 7 or less the check passes before the
 preamble-end test arms at the default ARM of 8, even at N = 62, so a 32-symbol preamble whose
 detection passes the first look keeps the template symbols it had before the check was added.
 Such a preamble at N = 62 with ACQ_CFG M = 4 starts its template only a few symbols before the
@@ -319,17 +316,25 @@ without rounding or saturation.
 Every accepted detection is checked once on the template, and again after each re-centre. The
 check window is the window whose update brings the template count n to D, where D is DET_CFG.SYMS
 after default substitution and limited to 64. With T and E taken after the update by the check
-window, the unit forms::
+window, the unit forms the tap powers and three figures from them::
 
-   M    = max over t of ( Re(T[t])^2 + Im(T[t])^2 )            (36 bits)
-   t_p  = the lowest t for which Re(T[t])^2 + Im(T[t])^2 = M
+   p_t  = Re(T[t])^2 + Im(T[t])^2                        t = 0 to 31    (36 bits)
+   M    = max over t of p_t
+   t_p  = the lowest t for which p_t = M
+   S    = max over t = 0 to 30 of ( p_t + p_(t+1) )                     (37 bits)
 
-and finds a path when M is not zero and::
+and finds a path when S is not zero and::
 
-   248 M >= F (E - M)
+   240 S >= F (E - S)
 
 where F is DET_CFG.FACTOR after default substitution. Because E is the exact sum of the tap powers,
-the test compares the strongest tap with F/8 times the mean power of the other 31 taps.
+the test compares the strongest pair of adjacent taps with F/8 times the mean power of the other
+30 taps. A path that falls between two taps shares its power between them, so the pair holds
+nearly all of it wherever the path lies, while the strongest tap alone can hold less than half.
+The position t_p of the verdict table below remains the strongest single tap. The pair need not
+contain t_p, and the taps 0 and 31 pair only with their inner neighbours. The unit scans the
+template in eight steps of four taps, and the pair across a step boundary takes the last tap of
+the previous step.
 
 When the first look finds no path and D is at most 32, the check takes a second look, by the same
 test. It is made on the first window that brings n to 2D or more among the windows whose update
@@ -340,6 +345,42 @@ second look also finds no path, the unit abandons. A genuine template gains abou
 doubled length, while the peak of a noise template does not grow. This keeps weak frames (9 dB per
 symbol) that miss the first look by noise alone. A path found off centre by either look re-centres
 at once.
+
+The default FACTOR comes from the distribution of template figures in the model study
+``dv/model/tests/sfd_det_check.py``, run with 2,000 frames per channel and 4,000 forced noise
+detections for each symbol length, at the 30 dB PNR of the figure runs and with the acquisition
+CFAR of the NVU-1 Receive Front-End Specification. The frames run through the model of the
+receive chain with a random fractional delay and offsets up to 40 ppm, over three channels: line
+of sight, the multipath channel of the testbench (a first path 3 to 6 dB below the strongest and up
+to two more paths of amplitude 0.2 to 0.5, all within 16 samples of the strongest) and a fixed
+channel of paths 0.6, 1.0 and 0.5 at 0, 8.599 and 15.241 samples. A detection counts as genuine
+when a path lies within taps 16 - L to 16 + 2L of its first window. FACTOR 131 is the lowest value
+at which the pair finds no more paths in the noise templates, at either look, than the strongest
+tap did at its former default of 104. The table below gives the results at the defaults, with those
+of the strongest tap at 104 for comparison.
+
+=====================================  ==============  ==============
+Templates at SYMS 7 and the second     Pair, FACTOR    Strongest tap,
+look, all symbol lengths               131             FACTOR 104
+=====================================  ==============  ==============
+Noise, path at the first look          8 of 16,000     7 of 16,000
+Noise, path at either look             16 of 16,000    18 of 16,000
+Line of sight, no path at either look  1 of 7,895      1 of 7,895
+Multipath, no path at either look      5 of 7,917      126 of 7,917
+Multipath, second look needed          14 of 7,917     184 of 7,917
+Fixed channel, no path at either look  0 of 1,975      116 of 1,975
+=====================================  ==============  ==============
+
+Four of the six genuine detections without a path are lost by every statistic of the study (the
+strongest tap, the strongest pair or three adjacent taps and the strongest two or three taps). In
+three of them the coarse word misses the offset by more than 20 ppm, so the template holds no
+path, and in the fourth the strongest path lies 15.6 samples after tap 16, at the window edge. The
+fifth, at N = 124, misses by 0.29 dB, with the strongest path split between two taps and two other
+paths of comparable power. With the coarse word within 20 ppm, the weakest line-of-sight template
+clears the first look by 4.6 dB, and every template of the fixed channel passes one of the looks
+with at least 1.1 dB of margin. The strongest two or three taps anywhere reach a slightly higher
+margin on multipath but need a factor near the top of the field and a sorting scan, so the
+adjacent pair is used.
 
 The verdict follows from the table below, where L is the spreading factor and R counts the
 re-centres since the detection.
@@ -809,6 +850,8 @@ Every DIFF projection equals sat24(P >>> 8) over taps 14 to 21     ``a_diff_taps
 of the previous and the current window
 ``sfd_rmarker_skip`` rises or is set at a commit only when one of  ``a_rmarker_skip``
 the two latest slips was a SKIP at sample ``sfd_rmarker[39:7]`` + 1
+Every look finds a path and places t_p as section 5.4 gives,        ``a_check_noise``
+recomputed from the template taps that the scan reads
 One check verdict at a time, only while a check is pending         ``a_check_verdict``
 ``sfd_check_pend`` only while the unit is active                   ``a_check_pend``
 No preamble end, commit or confirm while the check is pending      ``a_check_first``

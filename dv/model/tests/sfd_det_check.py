@@ -8,12 +8,20 @@
 Frames at the accumulated-CIR PNR of the figure runs (30 dB) go from the channel through the
 front end, acquisition, DIFF projections, coarse word and fine loop of the model, and the template
 of the tracking windows is kept after each of its first 16 symbols. The acquisition runs at the
-bench's CFAR factor of 0x1A unless --cfar gives one for a symbol length (ACQ_CFG format, hex). Noise frames run the same
-chain on noise alone with the detection forced on a random slot. For each template length the
-script prints the strongest tap against the template energy and against the taps away from it,
-over the genuine detections and over the noise detections, and where the strongest tap lies.
-The verdict table takes the second look at 2 SYMS (3 at N = 62 with SYMS 1) after a first look
-without a path, and marks the defaults of DET_CFG.
+bench's CFAR factor of 0x1A unless --cfar gives one for a symbol length (ACQ_CFG format, hex).
+Each symbol length runs three channels with a random fractional delay: line of sight, the
+multipath channel of the testbench (a first path 3 to 6 dB below the strongest, up to two more
+paths of 0.2 to 0.5, all within 16 samples of the strongest) and the fixed three-path channel of
+section 5.4 of the NVU-1 SFD Unit Specification. A detection is genuine when a path lies within
+taps 16 - L to 16 + 2L of its first window, that is in its peak slot or one tap either side.
+Noise frames run the same chain on noise alone with the detection forced on a random slot.
+
+For each candidate statistic (strongest tap, strongest adjacent pair, strongest three adjacent
+taps, strongest two and three taps anywhere) the script finds the lowest FACTOR at which the
+noise templates find no more paths than the strongest tap does at FACTOR 104, and counts the
+genuine detections that find no path at either look. For the statistic of the specification it
+then prints the ratio quantiles and the verdict table. The looks are at SYMS and at the second
+look count (14 at SYMS 7), and the defaults of DET_CFG are marked.
 """
 
 import math
@@ -43,9 +51,17 @@ SETTLE_CYC = 80
 PROJ_CYC = 7
 MODE_CYC = 3
 TEMPLATE_MAX = 16
-LENGTHS = (2, 4, 6, 7, 8, 12, 16)
+LENGTHS = (4, 6, 7, 8, 12, 14, 16)
 CHECK_SYMS = (6, 7, 8)
-FACTORS = (64, 88, 96, 104, 112, 120, 128)
+FACTORS = (104, 112, 120, 128, 136, 144, 152, 160)
+OLD_FACTOR = 104
+# coarse word error beyond which the template holds no path, in ppm
+COARSE_MISS = 20.0
+STATISTICS = ("tap", "pair", "triple", "top2", "top3")
+CHANNELS = ("los", "multipath", "fixed")
+
+# Fixed channel of the specification: (delay from the strongest path, amplitude, phase)
+FIXED_PATHS = ((-8.599, 0.6, 0.96), (0.0, 1.0, 5.95), (6.642, 0.5, 5.70))
 NCO_MOD = 1 << rx.NCO_BITS
 DC_SHIFT = 8
 
@@ -74,14 +90,15 @@ def code_words(length):
 # ----------------------------------------------------------------------------
 
 def render(link, stream, count):
-    """channel.render for one antenna and one path, with every pulse placed at once."""
+    """channel.render for one antenna, with every pulse of every path placed at once."""
     e = link["ppm"] * 1e-6
     origin = link["latency"] + link["reference"]
-    delay, gain = link["paths"][0]
     n = np.arange(count)
     signal = np.zeros(count, dtype=complex)
     marks = np.flatnonzero(stream)
-    if len(marks):
+    for delay, gain in link["paths"]:
+        if not len(marks):
+            break
         centres = origin + (marks - link["reference"]) / (1.0 + e) + delay
         offsets = np.arange(-pulse.SPAN, pulse.SPAN + 1)
         index = np.floor(centres)[:, None].astype(np.int64) + offsets[None, :]
@@ -167,17 +184,32 @@ def window_at(front, start, code, spread):
 # Frame
 # ----------------------------------------------------------------------------
 
-def frame(symbol, code, seed, rng, signal=True, cfar=ACQ_CFAR):
+def channel_paths(kind, rng):
+    """(delay from the strongest path, complex gain) of each path, the strongest of gain 1."""
+    if kind == "los":
+        return [(0.0, complex(math.cos(p), math.sin(p))) for p in [rng.uniform(0, 2 * math.pi)]]
+    if kind == "fixed":
+        return [(d, a * complex(math.cos(p), math.sin(p))) for d, a, p in FIXED_PATHS]
+    first = 10.0 ** (rng.uniform(-6.0, -3.0) / 20.0)
+    first_delay = -(2.0 + rng.uniform(0.0, 14.0))
+    paths = [(first_delay, first), (0.0, 1.0)]
+    for _ in range(rng.randrange(3)):
+        paths.append((first_delay + 2.0 + rng.uniform(0.0, 14.0), rng.uniform(0.2, 0.5)))
+    return [(d, a * complex(math.cos(p), math.sin(p)))
+            for (d, a), p in zip(paths, [rng.uniform(0, 2 * math.pi) for _ in paths])]
+
+
+def frame(symbol, code, seed, rng, signal=True, cfar=ACQ_CFAR, kind="los"):
     """Templates after 1 to TEMPLATE_MAX symbols of one frame, or None without a detection.
 
-    A signal frame carries the preamble after a random lead of noise and is detected by the
-    acquisition model. A noise frame has no preamble and its detection is forced on a
-    random slot after the same lead.
+    A signal frame carries the preamble after a random lead of noise over the channel kind
+    and is detected by the acquisition model. A noise frame has no preamble and its detection
+    is forced on a random slot after the same lead.
     """
     spread, length, sigma = MODES[symbol]
     ppm = rng.uniform(-40.0, 40.0)
-    delay = rng.uniform(5.0, 30.0)
-    phase = rng.uniform(0.0, 2 * math.pi)
+    delay = rng.uniform(21.0, 46.0)
+    shape = channel_paths(kind, rng)
     lead = 12 * symbol + rng.randrange(4 * symbol)
     config = {"prf": air.PRF_HIGH if spread == 2 else air.PRF_LOW, "code": code, "psr": PSR,
               "sfd": sfd.table_elements(sfd.EXAMPLE_SFD8, 8), "sts_segments": 0,
@@ -187,7 +219,7 @@ def frame(symbol, code, seed, rng, signal=True, cfar=ACQ_CFAR):
     if signal:
         stream[lead:] = header
     link = channel.default_channel()
-    link.update({"paths": [(delay, AMPLITUDE * complex(math.cos(phase), math.sin(phase)))],
+    link.update({"paths": [(delay + d, AMPLITUDE * g) for d, g in shape],
                  "ppm": ppm, "sigma": sigma, "seed": seed, "reference": lead})
     count = (len(stream) + 400) // 8 * 8
     adc_i, adc_q = channel.adc(render(link, stream, count), 0.0)
@@ -211,9 +243,11 @@ def frame(symbol, code, seed, rng, signal=True, cfar=ACQ_CFAR):
         k += 1
     first_start = peak - 16 + k * symbol
 
-    # path position in the window, from tap 16
-    offset = (arrival - (first_start + 16)) % symbol
-    offset = offset - symbol if offset > symbol / 2 else offset
+    # path positions in the window, from tap 16, the strongest path first
+    offsets = []
+    for relative in [0.0] + [d for d, _ in shape if d != 0.0]:
+        offset = (arrival + relative - (first_start + 16)) % symbol
+        offsets.append(offset - symbol if offset > symbol / 2 else offset)
 
     # DIFF windows, coarse word, then template windows with the fine loop
     count_diff = cfo.coarse_symbols(symbol)
@@ -257,7 +291,7 @@ def frame(symbol, code, seed, rng, signal=True, cfar=ACQ_CFAR):
                 values = []
         templates.append(template.copy())
     coarse_ppm = cfo.ppm_float(cfo.signed(loop.coarse, 24)) if loop else math.nan
-    return {"templates": np.array(templates), "offset": offset, "ppm": ppm,
+    return {"templates": np.array(templates), "offset": offsets[0], "offsets": offsets, "ppm": ppm,
             "coarse_error": coarse_ppm - ppm, "delay": delay, "first_symbol": first_symbol}
 
 
@@ -269,23 +303,49 @@ def sat24(value):
 # Figures
 # ----------------------------------------------------------------------------
 
-def check_terms(templates):
-    """M, t_p and E of the check of the NVU-1 SFD Unit Specification, section 5.4."""
+def tap_powers(templates):
     real = np.rint(templates.real).astype(np.int64)
     imag = np.rint(templates.imag).astype(np.int64)
-    power = real * real + imag * imag
+    return real * real + imag * imag
+
+
+def check_terms(templates, statistic="pair"):
+    """S, k, t_p and E of a candidate check statistic on every template length.
+
+    S is the power of the strongest tap, of the strongest pair or three of adjacent taps, or
+    of the strongest two or three taps anywhere, and k the number of taps that it holds.
+    """
+    power = tap_powers(templates)
     peak = np.argmax(power, axis=-1)
-    top = np.take_along_axis(power, peak[..., None], axis=-1)[..., 0]
-    return top, peak, power.sum(axis=-1)
+    if statistic == "tap":
+        top, taps = power.max(axis=-1), 1
+    elif statistic == "pair":
+        top, taps = (power[..., :-1] + power[..., 1:]).max(axis=-1), 2
+    elif statistic == "triple":
+        top, taps = (power[..., :-2] + power[..., 1:-1] + power[..., 2:]).max(axis=-1), 3
+    else:
+        taps = int(statistic[-1])
+        top = np.sort(power, axis=-1)[..., -taps:].sum(axis=-1)
+    return top, taps, peak, power.sum(axis=-1)
+
+
+def ratio(terms, n):
+    """(32 - k) S / (E - S) of the template of n symbols, a path when 8 times it reaches F."""
+    top, taps, _, energy = terms
+    top, energy = top[:, n - 1], energy[:, n - 1]
+    rest = np.maximum(energy - top, 1)
+    return (32 - taps) * top / rest
 
 
 def looks(terms, symbols, symbol, factor, spread):
     """Path and centred flags at the first look and at the second one."""
+    top, taps, peak, energy = terms
     flags = []
     for n in (symbols, sfd.second_look_count(symbols, symbol)):
-        top, peak, energy = (term[:, n - 1] for term in terms)
-        path = (top > 0) & (248 * top >= factor * (energy - top))
-        flags.append((path, np.abs(peak - 16) <= spread))
+        s, e, p = top[:, n - 1], energy[:, n - 1], peak[:, n - 1]
+        path = (s > 0) & (8 * (32 - taps) * s >= factor * (e - s))
+        centred = (p >= 16 - spread // 2) & (p <= 16 + spread + spread // 2)
+        flags.append((path, centred))
     return flags
 
 
@@ -299,74 +359,153 @@ def verdicts(terms, symbols, symbol, factor, spread):
                                                   ~path & ~again))
 
 
+def found(terms, symbols, symbol, factor, spread):
+    """Templates that find a path at the first look, and at either look."""
+    (path, _), (again, _) = looks(terms, symbols, symbol, factor, spread)
+    return int(np.sum(path)), int(np.sum(path | again))
+
+
 def quantiles(values, points):
     return [float(np.quantile(values, p)) for p in points]
 
 
-def report(symbol, genuine, false_detections, noise):
+def genuine_of(results, kind):
+    return results["genuine"][kind]
+
+
+def terms_of(frames, statistic):
+    return check_terms(np.array([f["templates"] for f in frames]), statistic)
+
+
+def compare(results):
+    """Candidate statistics at SYMS 7, each at the lowest FACTOR whose noise templates find no
+    more paths at either look than the strongest tap does at FACTOR 104."""
+    symbols = sfd.DET_SYMS_DEFAULT
+    modes = sorted(results)
+    print(f"\nCandidate statistics at SYMS {symbols}, looks at {symbols} and the second look, "
+          f"all symbol lengths pooled")
+    noise_total = sum(len(results[m]["noise"]) for m in modes)
+    limit = 0
+    for m in modes:
+        limit += found(terms_of(results[m]["noise"], "tap"), symbols, m, OLD_FACTOR,
+                       MODES[m][0])[1]
+    print(f"  noise templates: {noise_total}, of which the strongest tap at FACTOR "
+          f"{OLD_FACTOR} finds a path in {limit}")
+    counts = {kind: sum(len(genuine_of(results[m], kind)) for m in modes) for kind in CHANNELS}
+    header = "  ".join(f"{kind + ' /' + str(counts[kind]):>16}" for kind in CHANNELS)
+    print(f"  {'statistic':>9}  {'FACTOR':>6}  {'noise':>5}  {header}   no path at either look, "
+          f"of them with the coarse word {COARSE_MISS:.0f} ppm or more off, weakest margin of the "
+          f"others")
+    for statistic in STATISTICS:
+        noise_terms = {m: terms_of(results[m]["noise"], statistic) for m in modes}
+        chosen = 255
+        for factor in range(1, 256):
+            total = sum(found(noise_terms[m], symbols, m, factor, MODES[m][0])[1] for m in modes)
+            if total <= limit:
+                chosen = factor
+                break
+        noise_found = sum(found(noise_terms[m], symbols, m, chosen, MODES[m][0])[1]
+                          for m in modes)
+        cells = []
+        for kind in CHANNELS:
+            lost = 0
+            missed = 0
+            margin = math.inf
+            for m in modes:
+                frames = genuine_of(results[m], kind)
+                if not frames:
+                    continue
+                terms = terms_of(frames, statistic)
+                best = np.maximum(ratio(terms, symbols),
+                                  ratio(terms, sfd.second_look_count(symbols, m)))
+                miss = np.array([abs(f["coarse_error"]) > COARSE_MISS for f in frames])
+                lost += int(np.sum(8 * best < chosen))
+                missed += int(np.sum((8 * best < chosen) & miss))
+                if np.any(~miss):
+                    margin = min(margin, 10 * math.log10(8 * best[~miss].min() / chosen))
+            cells.append(f"{lost:4d} {missed:4d} {margin:+6.2f} dB")
+        print(f"  {statistic:>9}  {chosen:6d}  {noise_found:5d}  " + "  ".join(
+            f"{cell:>16}" for cell in cells))
+
+
+def report(symbol, results):
     spread = MODES[symbol][0]
-    print(f"\nN = {symbol}: {len(genuine)} genuine detections, {len(false_detections)} "
-          f"noise detections in signal frames, {len(noise)} forced noise detections")
-    if not genuine or not noise:
+    noise = results["noise"]
+    print(f"\nN = {symbol}: " + ", ".join(
+        f"{len(genuine_of(results, kind))} {kind}" for kind in CHANNELS)
+        + f" genuine detections, {len(results['elsewhere'])} detections without a path in the "
+        f"peak slot, {len(noise)} forced noise detections")
+    if not noise:
         return
-    real = check_terms(np.array([f["templates"] for f in genuine]))
-    empty = check_terms(np.array([f["templates"] for f in noise]))
-    offsets = np.array([f["offset"] for f in genuine])
-    coarse = np.array([f["coarse_error"] for f in genuine])
-    first = np.array([f["first_symbol"] for f in genuine])
-    print(f"  path {offsets.min():+.2f} to {offsets.max():+.2f} samples from tap 16, coarse "
-          f"error RMS {math.sqrt(np.mean(coarse ** 2)):.2f} ppm (worst {np.max(np.abs(coarse)):.1f}),"
-          f" template from preamble symbol {first.min()} to {first.max()} "
-          f"(median {int(np.median(first))})")
-    print(f"  R = 31 M / (E - M), a path when 8 R >= FACTOR; centred when t_p lies in "
-          f"{16 - spread} to {16 + spread}")
-    print(f"  {'SYMS':>4}  {'genuine min':>11}  {'0.1 %':>6}  {'1 %':>6}  {'median':>6}  "
-          f"{'t_p':>7}  {'noise med':>9}  {'99 %':>6}  {'99.9 %':>6}  {'max':>6}")
-    for n in LENGTHS:
-        top, peak, energy = (term[:, n - 1] for term in real)
-        good = 31 * top / (energy - top)
-        top, _, energy = (term[:, n - 1] for term in empty)
-        bad = 31 * top / (energy - top)
-        g = [good.min()] + quantiles(good, (0.001, 0.01, 0.5))
-        b = quantiles(bad, (0.5, 0.99, 0.999)) + [bad.max()]
-        print(f"  {n:4d}  {g[0]:11.2f}  {g[1]:6.2f}  {g[2]:6.2f}  {g[3]:6.2f}  "
-              f"{peak.min():3d} {peak.max():3d}  {b[0]:9.2f}  {b[1]:6.2f}  {b[2]:6.2f}  "
-              f"{b[3]:6.2f}")
+    empty = terms_of(noise, "pair")
+    print(f"  R = 30 S / (E - S) of the strongest adjacent pair, a path when 8 R >= FACTOR, "
+          f"centred when t_p lies in {16 - spread // 2} to {16 + spread + spread // 2}")
+    print(f"  {'channel':>9}  {'SYMS':>4}  {'genuine min':>11}  {'0.1 %':>6}  {'1 %':>6}  "
+          f"{'median':>6}  {'t_p':>7}  {'noise med':>9}  {'99 %':>6}  {'99.9 %':>6}  {'max':>6}")
+    for kind in CHANNELS:
+        frames = genuine_of(results, kind)
+        if not frames:
+            continue
+        offsets = np.array([f["offset"] for f in frames])
+        real = terms_of(frames, "pair")
+        for n in LENGTHS:
+            good = ratio(real, n)
+            bad = ratio(empty, n)
+            peak = real[2][:, n - 1]
+            g = [good.min()] + quantiles(good, (0.001, 0.01, 0.5))
+            b = quantiles(bad, (0.5, 0.99, 0.999)) + [bad.max()]
+            print(f"  {kind:>9}  {n:4d}  {g[0]:11.2f}  {g[1]:6.2f}  {g[2]:6.2f}  {g[3]:6.2f}  "
+                  f"{peak.min():3d} {peak.max():3d}  {b[0]:9.2f}  {b[1]:6.2f}  {b[2]:6.2f}  "
+                  f"{b[3]:6.2f}")
+        print(f"  {kind:>9}  strongest path {offsets.min():+.2f} to {offsets.max():+.2f} "
+              f"samples from tap 16")
     print("  verdicts (pass, re-centre) at the first look and at the second, then no path at both")
-    print(f"  {'SYMS':>4}  {'FACTOR':>6}  {'genuine':>17}  {'second look':>11}  {'abandon':>7}  "
-          f"{'noise':>12}  {'second look':>11}")
     defaults = sfd.det_fields(0)
-    for n in CHECK_SYMS:
-        for factor in FACTORS:
-            good = verdicts(real, n, symbol, factor, spread)
-            bad = verdicts(empty, n, symbol, factor, spread)
-            mark = "  default" if (factor, n) == defaults else ""
-            print(f"  {n:4d}  {factor:6d}  {good[0]:5d} {good[1]:4d} /{len(genuine):<5d}  "
-                  f"{good[2]:5d} {good[3]:5d}  {good[4]:7d}  {bad[0]:3d} {bad[1]:3d} "
-                  f"/{len(noise):<5d}  {bad[2]:5d} {bad[3]:5d}{mark}")
+    for kind in CHANNELS:
+        frames = genuine_of(results, kind)
+        if not frames:
+            continue
+        real = terms_of(frames, "pair")
+        print(f"  {kind}")
+        print(f"  {'SYMS':>4}  {'FACTOR':>6}  {'genuine':>17}  {'second look':>11}  "
+              f"{'abandon':>7}  {'noise':>12}  {'second look':>11}")
+        for n in CHECK_SYMS:
+            for factor in FACTORS:
+                good = verdicts(real, n, symbol, factor, spread)
+                bad = verdicts(empty, n, symbol, factor, spread)
+                mark = "  default" if (factor, n) == defaults else ""
+                print(f"  {n:4d}  {factor:6d}  {good[0]:5d} {good[1]:4d} /{len(frames):<5d}  "
+                      f"{good[2]:5d} {good[3]:5d}  {good[4]:7d}  {bad[0]:3d} {bad[1]:3d} "
+                      f"/{len(noise):<5d}  {bad[2]:5d} {bad[3]:5d}{mark}")
 
 
-def run_mode(symbol, frames, seed_name, cfar=ACQ_CFAR):
+def run_mode(symbol, frames, seed_name, cfar=ACQ_CFAR, noise_frames=None):
+    """Genuine detections of every channel kind, whose peak slot holds a path, the other
+    detections of signal frames, and forced noise detections."""
     spread, length, _ = MODES[symbol]
     code = rx.code_elements(code_words(length), length)
     rng = random.Random(f"{seed_name}-{symbol}")
-    genuine, false_detections, noise = [], [], []
+    results = {"genuine": {kind: [] for kind in CHANNELS}, "elsewhere": [], "noise": []}
     index = 0
-    while len(genuine) + len(false_detections) < frames:
-        index += 1
-        result = frame(symbol, code, 70000 + index, rng, cfar=cfar)
-        if result is None:
-            continue
-        if -spread <= result["offset"] <= 2 * spread:
-            genuine.append(result)
-        else:
-            false_detections.append(result)
-    while len(noise) < frames:
+    for kind in CHANNELS:
+        count = frames if kind != "fixed" else max(frames // 4, 1)
+        taken = 0
+        while taken < count:
+            index += 1
+            result = frame(symbol, code, 70000 + index, rng, cfar=cfar, kind=kind)
+            if result is None:
+                continue
+            taken += 1
+            if any(-spread <= offset <= 2 * spread for offset in result["offsets"]):
+                results["genuine"][kind].append(result)
+            else:
+                results["elsewhere"].append(result)
+    while len(results["noise"]) < (noise_frames or frames):
         index += 1
         result = frame(symbol, code, 70000 + index, rng, signal=False)
         if result is not None:
-            noise.append(result)
-    return genuine, false_detections, noise
+            results["noise"].append(result)
+    return results
 
 
 def main(argv):
@@ -374,6 +513,7 @@ def main(argv):
     loads = []
     factors = {}
     words = []
+    noise_frames = None
     arguments = iter(argv)
     for word in arguments:
         if word == "--save":
@@ -383,6 +523,8 @@ def main(argv):
         elif word == "--cfar":
             symbol, factor = next(arguments).split("=")
             factors[int(symbol)] = int(factor, 16)
+        elif word == "--noise":
+            noise_frames = int(next(arguments))
         else:
             words.append(word)
     frames = int(words[0]) if words else 200
@@ -395,12 +537,13 @@ def main(argv):
     else:
         for symbol in symbols:
             results[symbol] = run_mode(symbol, frames, "det-check",
-                                       factors.get(symbol, ACQ_CFAR))
+                                       factors.get(symbol, ACQ_CFAR), noise_frames)
         if save:
             with open(save, "wb") as handle:
                 pickle.dump(results, handle)
     for symbol in sorted(results):
-        report(symbol, *results[symbol])
+        report(symbol, results[symbol])
+    compare(results)
     return 0
 
 
