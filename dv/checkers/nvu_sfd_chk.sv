@@ -60,7 +60,15 @@ module nvu_sfd_chk (
     input wire        sfd_check_pass,
     input wire        sfd_restart,
     input wire        sfd_abandon,
-    input wire [ 6:0] det_syms
+    input wire [ 6:0] det_syms,
+    input wire [ 7:0] det_factor,
+    input wire        det_scan,
+    input wire [ 2:0] det_step,
+    input wire [71:0] det_tpl_i,
+    input wire [71:0] det_tpl_q,
+    input wire        det_verdict,
+    input wire        det_found,
+    input wire [ 4:0] det_tap
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -206,6 +214,43 @@ module nvu_sfd_chk (
     (sfd_check_pass || sfd_restart || sfd_abandon) |->
       sfd_check_pend && $onehot({sfd_check_pass, sfd_restart, sfd_abandon}))
   else $error("sfd: check verdict without a pending check or more than one");
+
+  // Noise test of every look, recomputed from the taps that the scan reads
+  longint scan_power[32];
+  longint scan_energy;
+  longint scan_pair;
+  int scan_peak;
+  bit scan_found;
+
+  always @(posedge clk) begin
+    if (det_scan) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        automatic longint re = longint'($signed(det_tpl_i[lane*18+:18]));
+        automatic longint im = longint'($signed(det_tpl_q[lane*18+:18]));
+        scan_power[4*det_step+lane] <= re * re + im * im;
+      end
+    end
+  end
+
+  always @(*) begin
+    scan_energy = 0;
+    scan_pair = 0;
+    scan_peak = 0;
+    for (int t = 0; t < 32; t++) begin
+      scan_energy += scan_power[t];
+      if (scan_power[t] > scan_power[scan_peak]) scan_peak = t;
+      if (t > 0 && scan_power[t-1] + scan_power[t] > scan_pair)
+        scan_pair = scan_power[t-1] + scan_power[t];
+    end
+    scan_found = scan_pair > 0 &&
+                 8 * NVU_SFD_DET_OTHERS * scan_pair >= longint'(det_factor) * (scan_energy - scan_pair);
+  end
+
+  a_check_noise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    det_verdict |-> det_found == scan_found && det_tap == 5'(scan_peak))
+  else $error("sfd: check found %0d at tap %0d, expected %0d at tap %0d (pair %0d, energy %0d)",
+              det_found, det_tap, scan_found, scan_peak, scan_pair, scan_energy);
 
   a_check_pend :
   assert property (@(posedge clk) disable iff (!rst_n) sfd_check_pend |-> sfd_active)
@@ -538,6 +583,10 @@ bind nvu_sfd nvu_sfd_chk u_sfd_chk (
     .*,
     .snap_hist (u_rec.snap_hist_q),
     .snap_cnt  (u_rec.snap_cnt_q),
-    .soft_field(u_ctrl.soft_q),
-    .tern_field(u_ctrl.thr_tern)
+    .soft_field (u_ctrl.soft_q),
+    .tern_field (u_ctrl.thr_tern),
+    .det_scan   (u_det.scan_q),
+    .det_verdict(u_det.verdict),
+    .det_found  (u_det.found),
+    .det_tap    (u_det.d_tap_q)
 );

@@ -84,15 +84,16 @@ localparam integer NVU_SFD_GAP_W      = 10;
 // ----------------------------------------------------------------------------
 // Detection check
 // ----------------------------------------------------------------------------
-localparam [7:0]   NVU_SFD_DET_FACTOR_DEF = 8'd104;
+localparam [7:0]   NVU_SFD_DET_FACTOR_DEF = 8'd131;
 localparam [7:0]   NVU_SFD_DET_SYMS_DEF   = 8'd7;
 localparam integer NVU_SFD_RECENTRE_MAX   = 1;
 localparam integer NVU_SFD_DET_AGAIN_MAX  = 32;
-localparam integer NVU_SFD_DET_OTHERS     = 31;
+localparam integer NVU_SFD_DET_OTHERS     = 30;
 localparam integer NVU_SFD_DET_LANES      = 4;
 localparam integer NVU_SFD_DET_STEPS      = 8;
 localparam integer NVU_SFD_DET_STEP_AW    = 3;
 localparam integer NVU_SFD_DET_POW_W      = 36;
+localparam integer NVU_SFD_DET_PAIR_W     = 37;
 localparam integer NVU_SFD_DET_CMP_W      = 50;
 
 // ----------------------------------------------------------------------------

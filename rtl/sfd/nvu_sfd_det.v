@@ -29,6 +29,7 @@ module nvu_sfd_det (
 
   localparam integer LANES = NVU_SFD_DET_LANES;
   localparam integer POW_W = NVU_SFD_DET_POW_W;
+  localparam integer PAIR_W = NVU_SFD_DET_PAIR_W;
   localparam integer CMP_W = NVU_SFD_DET_CMP_W;
   localparam integer STEP_AW = NVU_SFD_DET_STEP_AW;
   localparam integer STEP_LAST_I = NVU_SFD_DET_STEPS - 1;
@@ -187,7 +188,8 @@ module nvu_sfd_det (
     end
   end
 
-  // Stage C, running maximum, the lowest tap wins a tie
+  // Stage C, running maxima of the taps and of the adjacent pairs, the lowest
+  // tap wins a tie
   wire lo_pick = (b_pow_q[0] >= b_pow_q[1]);
   wire hi_pick = (b_pow_q[2] >= b_pow_q[3]);
   wire [POW_W-1:0] lo_max = lo_pick ? b_pow_q[0] : b_pow_q[1];
@@ -196,28 +198,44 @@ module nvu_sfd_det (
   wire [POW_W-1:0] step_max = pair_pick ? lo_max : hi_max;
   wire [1:0] step_lane = pair_pick ? {1'b0, ~lo_pick} : {1'b1, ~hi_pick};
 
+  // The pair across the step boundary takes the last tap of the previous step
+  reg [POW_W-1:0] last_pow_q;
+  wire first_step = (b_step_q == {STEP_AW{1'b0}});
+  wire [PAIR_W-1:0] pair_0 = first_step ? {PAIR_W{1'b0}} : last_pow_q + b_pow_q[0];
+  wire [PAIR_W-1:0] pair_1 = b_pow_q[0] + b_pow_q[1];
+  wire [PAIR_W-1:0] pair_2 = b_pow_q[1] + b_pow_q[2];
+  wire [PAIR_W-1:0] pair_3 = b_pow_q[2] + b_pow_q[3];
+  wire [PAIR_W-1:0] pair_lo = (pair_0 >= pair_1) ? pair_0 : pair_1;
+  wire [PAIR_W-1:0] pair_hi = (pair_2 >= pair_3) ? pair_2 : pair_3;
+  wire [PAIR_W-1:0] step_pair = (pair_lo >= pair_hi) ? pair_lo : pair_hi;
+
   reg c_done_q;
   reg [POW_W-1:0] peak_q;
   reg [NVU_SFD_TAP_AW-1:0] peak_tap_q;
+  reg [PAIR_W-1:0] pair_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       c_done_q   <= 1'b0;
       peak_q     <= {POW_W{1'b0}};
       peak_tap_q <= {NVU_SFD_TAP_AW{1'b0}};
+      last_pow_q <= {POW_W{1'b0}};
+      pair_q     <= {PAIR_W{1'b0}};
     end else begin
       c_done_q <= b_v_q & (b_step_q == STEP_LAST) & ~det_clear;
-      if (b_v_q && (b_step_q == {STEP_AW{1'b0}} || step_max > peak_q)) begin
+      if (b_v_q) last_pow_q <= b_pow_q[LANES-1];
+      if (b_v_q && (first_step || step_max > peak_q)) begin
         peak_q     <= step_max;
         peak_tap_q <= {b_step_q, step_lane};
       end
+      if (b_v_q && (first_step || step_pair > pair_q)) pair_q <= step_pair;
     end
   end
 
   // ==========================================================================
   // Noise and position tests
   // ==========================================================================
-  // 248 M >= F (E - M) is taken as (248 + F) M >= F E, so no subtraction
+  // 240 S >= F (E - S) is taken as (240 + F) S >= F E, so no subtraction
   // precedes the products.
   reg d_v_q;
   reg [CMP_W-1:0] lhs_q;
@@ -236,10 +254,10 @@ module nvu_sfd_det (
       d_zero_q <= 1'b1;
     end else begin
       d_v_q    <= c_done_q & ~det_clear;
-      lhs_q    <= factor_sum * peak_q;
+      lhs_q    <= factor_sum * pair_q;
       rhs_q    <= det_factor * energy_q;
       d_tap_q  <= peak_tap_q;
-      d_zero_q <= (peak_q == {POW_W{1'b0}});
+      d_zero_q <= (pair_q == {PAIR_W{1'b0}});
     end
   end
 
