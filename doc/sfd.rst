@@ -849,7 +849,7 @@ A soft commit follows at least S template projections              ``a_soft_wind
 Every DIFF projection equals sat24(P >>> 8) over taps 14 to 21     ``a_diff_taps``
 of the previous and the current window
 ``sfd_rmarker_skip`` rises or is set at a commit only when one of  ``a_rmarker_skip``
-the two latest slips was a SKIP at sample ``sfd_rmarker[39:7]`` + 1
+the two latest slips was a SKIP at ``sfd_rmarker[39:7]`` + 1
 Every look finds a path and places t_p as section 5.4 gives,        ``a_check_noise``
 recomputed from the template taps that the scan reads
 One check verdict at a time, only while a check is pending         ``a_check_verdict``
