@@ -219,6 +219,7 @@ module nvu_sfd_chk (
   longint scan_power[32];
   longint scan_energy;
   longint scan_pair;
+  int scan_start;
   int scan_peak;
   bit scan_found;
 
@@ -235,13 +236,15 @@ module nvu_sfd_chk (
   always @(*) begin
     scan_energy = 0;
     scan_pair = 0;
-    scan_peak = 0;
+    scan_start = 0;
     for (int t = 0; t < 32; t++) begin
       scan_energy += scan_power[t];
-      if (scan_power[t] > scan_power[scan_peak]) scan_peak = t;
-      if (t > 0 && scan_power[t-1] + scan_power[t] > scan_pair)
+      if (t > 0 && scan_power[t-1] + scan_power[t] > scan_pair) begin
         scan_pair = scan_power[t-1] + scan_power[t];
+        scan_start = t - 1;
+      end
     end
+    scan_peak = (scan_power[scan_start+1] > scan_power[scan_start]) ? scan_start + 1 : scan_start;
     scan_found = scan_pair > 0 &&
                  8 * NVU_SFD_DET_OTHERS * scan_pair >= longint'(det_factor) * (scan_energy - scan_pair);
   end
@@ -249,8 +252,8 @@ module nvu_sfd_chk (
   a_check_noise :
   assert property (@(posedge clk) disable iff (!rst_n)
     det_verdict |-> det_found == scan_found && det_tap == 5'(scan_peak))
-  else $error("sfd: check found %0d at tap %0d, expected %0d at tap %0d (pair %0d, energy %0d)",
-              det_found, det_tap, scan_found, scan_peak, scan_pair, scan_energy);
+  else $error("sfd: check found %0d at tap %0d, expected %0d at tap %0d (pair %0d at tap %0d, energy %0d)",
+              det_found, det_tap, scan_found, scan_peak, scan_pair, scan_start, scan_energy);
 
   a_check_pend :
   assert property (@(posedge clk) disable iff (!rst_n) sfd_check_pend |-> sfd_active)

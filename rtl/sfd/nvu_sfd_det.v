@@ -188,47 +188,77 @@ module nvu_sfd_det (
     end
   end
 
-  // Stage C, running maxima of the taps and of the adjacent pairs, the lowest
-  // tap wins a tie
-  wire lo_pick = (b_pow_q[0] >= b_pow_q[1]);
-  wire hi_pick = (b_pow_q[2] >= b_pow_q[3]);
-  wire [POW_W-1:0] lo_max = lo_pick ? b_pow_q[0] : b_pow_q[1];
-  wire [POW_W-1:0] hi_max = hi_pick ? b_pow_q[2] : b_pow_q[3];
-  wire pair_pick = (lo_max >= hi_max);
-  wire [POW_W-1:0] step_max = pair_pick ? lo_max : hi_max;
-  wire [1:0] step_lane = pair_pick ? {1'b0, ~lo_pick} : {1'b1, ~hi_pick};
-
-  // The pair across the step boundary takes the last tap of the previous step
-  reg [POW_W-1:0] last_pow_q;
-  wire first_step = (b_step_q == {STEP_AW{1'b0}});
-  wire [PAIR_W-1:0] pair_0 = first_step ? {PAIR_W{1'b0}} : last_pow_q + b_pow_q[0];
-  wire [PAIR_W-1:0] pair_1 = b_pow_q[0] + b_pow_q[1];
-  wire [PAIR_W-1:0] pair_2 = b_pow_q[1] + b_pow_q[2];
-  wire [PAIR_W-1:0] pair_3 = b_pow_q[2] + b_pow_q[3];
-  wire [PAIR_W-1:0] pair_lo = (pair_0 >= pair_1) ? pair_0 : pair_1;
-  wire [PAIR_W-1:0] pair_hi = (pair_2 >= pair_3) ? pair_2 : pair_3;
-  wire [PAIR_W-1:0] step_pair = (pair_lo >= pair_hi) ? pair_lo : pair_hi;
-
+  // Stage C, running maximum of the adjacent pairs
+  // Candidate k of step s pairs taps 4s + k - 1 and 4s + k, and the lowest
+  // pair wins a tie. Every candidate meets the held maximum and the other
+  // candidates in parallel, because a chain of compares behind the pair
+  // adders leaves no setup margin. Neighbouring candidates compare their
+  // outer taps alone.
   reg c_done_q;
-  reg [POW_W-1:0] peak_q;
-  reg [NVU_SFD_TAP_AW-1:0] peak_tap_q;
+  reg [POW_W-1:0] last_pow_q;
   reg [PAIR_W-1:0] pair_q;
+  reg [NVU_SFD_TAP_AW-1:0] pair_tap_q;
+  wire first_step = (b_step_q == {STEP_AW{1'b0}});
+
+  wire [POW_W-1:0] left_pow[0:LANES-1];
+  wire [PAIR_W-1:0] cand_sum[0:LANES-1];
+  wire [NVU_SFD_TAP_AW-1:0] cand_tap[0:LANES-1];
+  wire [LANES-1:0] cand_new;
+
+  genvar g;
+  generate
+    for (g = 0; g < LANES; g = g + 1) begin : g_cand
+      localparam [1:0] LANE = g;
+      wire [NVU_SFD_TAP_AW-1:0] right_tap = {b_step_q, LANE};
+      if (g == 0) begin : g_edge
+        assign left_pow[g] = last_pow_q;
+      end else begin : g_inner
+        assign left_pow[g] = b_pow_q[g-1];
+      end
+      assign cand_sum[g] = left_pow[g] + b_pow_q[g];
+      assign cand_tap[g] = (b_pow_q[g] > left_pow[g]) ? right_tap : right_tap - 1'b1;
+      assign cand_new[g] = first_step | (cand_sum[g] > pair_q);
+    end
+  endgenerate
+
+  wire ge_01 = (last_pow_q >= b_pow_q[1]);
+  wire ge_12 = (b_pow_q[0] >= b_pow_q[2]);
+  wire ge_23 = (b_pow_q[1] >= b_pow_q[3]);
+  wire ge_02 = (cand_sum[0] >= cand_sum[2]);
+  wire ge_03 = (cand_sum[0] >= cand_sum[3]);
+  wire ge_13 = (cand_sum[1] >= cand_sum[3]);
+
+  wire [LANES-1:0] win;
+  assign win[0] = ~first_step & cand_new[0] & ge_01 & ge_02 & ge_03;
+  assign win[1] = cand_new[1] & (first_step | ~ge_01) & ge_12 & ge_13;
+  assign win[2] = cand_new[2] & (first_step | ~ge_02) & ~ge_12 & ge_23;
+  assign win[3] = cand_new[3] & (first_step | ~ge_03) & ~ge_13 & ~ge_23;
+
+  reg [PAIR_W-1:0] win_sum;
+  reg [NVU_SFD_TAP_AW-1:0] win_tap;
+
+  always @(*) begin
+    win_sum = {PAIR_W{1'b0}};
+    win_tap = {NVU_SFD_TAP_AW{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      win_sum = win_sum | ({PAIR_W{win[k]}} & cand_sum[k]);
+      win_tap = win_tap | ({NVU_SFD_TAP_AW{win[k]}} & cand_tap[k]);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       c_done_q   <= 1'b0;
-      peak_q     <= {POW_W{1'b0}};
-      peak_tap_q <= {NVU_SFD_TAP_AW{1'b0}};
       last_pow_q <= {POW_W{1'b0}};
       pair_q     <= {PAIR_W{1'b0}};
+      pair_tap_q <= {NVU_SFD_TAP_AW{1'b0}};
     end else begin
       c_done_q <= b_v_q & (b_step_q == STEP_LAST) & ~det_clear;
       if (b_v_q) last_pow_q <= b_pow_q[LANES-1];
-      if (b_v_q && (first_step || step_max > peak_q)) begin
-        peak_q     <= step_max;
-        peak_tap_q <= {b_step_q, step_lane};
+      if (b_v_q && win != {LANES{1'b0}}) begin
+        pair_q     <= win_sum;
+        pair_tap_q <= win_tap;
       end
-      if (b_v_q && (first_step || step_pair > pair_q)) pair_q <= step_pair;
     end
   end
 
@@ -256,7 +286,7 @@ module nvu_sfd_det (
       d_v_q    <= c_done_q & ~det_clear;
       lhs_q    <= factor_sum * pair_q;
       rhs_q    <= det_factor * energy_q;
-      d_tap_q  <= peak_tap_q;
+      d_tap_q  <= pair_tap_q;
       d_zero_q <= (pair_q == {PAIR_W{1'b0}});
     end
   end
