@@ -21,8 +21,8 @@ is committed after S-1 SFD symbols and confirmed or cancelled by the last one.
 
 A detection can come from noise, so the unit checks it on the template a few symbols after the
 template starts. A template whose strongest pair of adjacent taps stands well above the other
-taps, and whose strongest tap lies near the window centre, passes. A strong tap elsewhere in the
-window re-centres the unit on that tap, and the template and the CIR start again. A template
+taps and lies near the window centre passes. A strong pair elsewhere in the window re-centres the
+unit on the stronger tap of that pair, and the template and the CIR start again. A template
 without a strong pair is looked at once more
 after as many symbols again, and only a second miss makes the unit ask ``nvu_seq`` to abandon the
 frame. The preamble end and the SFD are sought only after the check has passed.
@@ -319,9 +319,9 @@ after default substitution and limited to 64. With T and E taken after the updat
 window, the unit forms the tap powers and three figures from them::
 
    p_t  = Re(T[t])^2 + Im(T[t])^2                        t = 0 to 31    (36 bits)
-   M    = max over t of p_t
-   t_p  = the lowest t for which p_t = M
    S    = max over t = 0 to 30 of ( p_t + p_(t+1) )                     (37 bits)
+   t_s  = the lowest t for which p_t + p_(t+1) = S
+   t_p  = t_s + 1 when p_(t_s+1) > p_(t_s), otherwise t_s
 
 and finds a path when S is not zero and::
 
@@ -331,10 +331,12 @@ where F is DET_CFG.FACTOR after default substitution. Because E is the exact sum
 the test compares the strongest pair of adjacent taps with F/8 times the mean power of the other
 30 taps. A path that falls between two taps shares its power between them, so the pair holds
 nearly all of it wherever the path lies, while the strongest tap alone can hold less than half.
-The position t_p of the verdict table below remains the strongest single tap. The pair need not
-contain t_p, and the taps 0 and 31 pair only with their inner neighbours. The unit scans the
-template in eight steps of four taps, and the pair across a step boundary takes the last tap of
-the previous step.
+The position t_p is the stronger tap of that pair, because a weaker path that stays on one tap can
+outweigh each tap of a stronger path split between two, and a re-centre on the strongest single
+tap would then place the RMARKER on the weaker path. On a line-of-sight path t_p is the strongest
+single tap. The taps 0 and 31 pair only with their inner neighbours. The unit scans the template
+in eight steps of four taps, and the pair across a step boundary takes the last tap of the
+previous step.
 
 When the first look finds no path and D is at most 32, the check takes a second look, by the same
 test. It is made on the first window that brings n to 2D or more among the windows whose update
@@ -357,19 +359,28 @@ channel of paths 0.6, 1.0 and 0.5 at 0, 8.599 and 15.241 samples. A detection co
 when a path lies within taps 16 - L to 16 + 2L of its first window. FACTOR 131 is the lowest value
 at which the pair finds no more paths in the noise templates, at either look, than the strongest
 tap did at its former default of 104. The table below gives the results at the defaults, with those
-of the strongest tap at 104 for comparison.
+of the former check for comparison, which took the strongest tap at 104 and placed t_p on it. A
+t_p counts as off the strongest path when it lies more than one tap from that path at a first look
+that finds a path.
 
-=====================================  ==============  ==============
-Templates at SYMS 7 and the second     Pair, FACTOR    Strongest tap,
-look, all symbol lengths               131             FACTOR 104
-=====================================  ==============  ==============
-Noise, path at the first look          8 of 16,000     7 of 16,000
-Noise, path at either look             16 of 16,000    18 of 16,000
-Line of sight, no path at either look  1 of 7,895      1 of 7,895
-Multipath, no path at either look      5 of 7,917      126 of 7,917
-Multipath, second look needed          14 of 7,917     184 of 7,917
-Fixed channel, no path at either look  0 of 1,975      116 of 1,975
-=====================================  ==============  ==============
+=========================================  ==============  ==============
+Templates at SYMS 7 and the second         Pair, FACTOR    Strongest tap,
+look, all symbol lengths                   131             FACTOR 104
+=========================================  ==============  ==============
+Noise, path at the first look              8 of 16,000     7 of 16,000
+Noise, path at either look                 16 of 16,000    18 of 16,000
+Line of sight, no path at either look      1 of 7,895      1 of 7,895
+Line of sight, t_p off the path            0 of 7,895      0 of 7,895
+Multipath, no path at either look          5 of 7,917      126 of 7,917
+Multipath, second look needed              14 of 7,917     184 of 7,917
+Multipath, t_p off the strongest path      35 of 7,917     156 of 7,917
+Fixed channel, no path at either look      0 of 1,975      116 of 1,975
+Fixed channel, t_p off the strongest path  0 of 1,975      22 of 1,975
+=========================================  ==============  ==============
+
+With t_p at the strongest single tap, the pair test would leave t_p off the strongest path in 199
+multipath and 60 fixed-channel templates, and the first look would re-centre 301 multipath and 83
+fixed-channel templates instead of 168 and 37.
 
 Four of the six genuine detections without a path are lost by every statistic of the study (the
 strongest tap, the strongest pair or three adjacent taps and the strongest two or three taps). In

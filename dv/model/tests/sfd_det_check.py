@@ -20,7 +20,8 @@ For each candidate statistic (strongest tap, strongest adjacent pair, strongest 
 taps, strongest two and three taps anywhere) the script finds the lowest FACTOR at which the
 noise templates find no more paths than the strongest tap does at FACTOR 104, and counts the
 genuine detections that find no path at either look. For the statistic of the specification it
-then prints the ratio quantiles and the verdict table. The looks are at SYMS and at the second
+then prints the ratio quantiles and the verdict table, and it counts the first looks whose t_p
+lies more than one tap from the strongest path, with t_p by the pair and by the strongest tap. The looks are at SYMS and at the second
 look count (14 at SYMS 7), and the defaults of DET_CFG are marked.
 """
 
@@ -53,7 +54,7 @@ MODE_CYC = 3
 TEMPLATE_MAX = 16
 LENGTHS = (4, 6, 7, 8, 12, 14, 16)
 CHECK_SYMS = (6, 7, 8)
-FACTORS = (104, 112, 120, 128, 136, 144, 152, 160)
+FACTORS = (104, 112, 120, 128, 131, 136, 144, 152, 160)
 OLD_FACTOR = 104
 # coarse word error beyond which the template holds no path, in ppm
 COARSE_MISS = 20.0
@@ -309,14 +310,27 @@ def tap_powers(templates):
     return real * real + imag * imag
 
 
-def check_terms(templates, statistic="pair"):
+def pair_peak(power):
+    """Stronger tap of the lowest strongest adjacent pair, the lower tap on a tie."""
+    start = np.argmax(power[..., :-1] + power[..., 1:], axis=-1)
+    left = np.take_along_axis(power, start[..., None], axis=-1)[..., 0]
+    right = np.take_along_axis(power, start[..., None] + 1, axis=-1)[..., 0]
+    return start + (right > left)
+
+
+def check_terms(templates, statistic="pair", position=None):
     """S, k, t_p and E of a candidate check statistic on every template length.
 
     S is the power of the strongest tap, of the strongest pair or three of adjacent taps, or
-    of the strongest two or three taps anywhere, and k the number of taps that it holds.
+    of the strongest two or three taps anywhere, and k the number of taps that it holds. t_p is
+    the strongest tap (position "tap") or the stronger tap of the strongest adjacent pair
+    (position "pair", the default for the pair statistic).
     """
     power = tap_powers(templates)
-    peak = np.argmax(power, axis=-1)
+    if (position or ("pair" if statistic == "pair" else "tap")) == "pair":
+        peak = pair_peak(power)
+    else:
+        peak = np.argmax(power, axis=-1)
     if statistic == "tap":
         top, taps = power.max(axis=-1), 1
     elif statistic == "pair":
@@ -373,8 +387,8 @@ def genuine_of(results, kind):
     return results["genuine"][kind]
 
 
-def terms_of(frames, statistic):
-    return check_terms(np.array([f["templates"] for f in frames]), statistic)
+def terms_of(frames, statistic, position=None):
+    return check_terms(np.array([f["templates"] for f in frames]), statistic, position)
 
 
 def compare(results):
@@ -426,6 +440,32 @@ def compare(results):
             cells.append(f"{lost:4d} {missed:4d} {margin:+6.2f} dB")
         print(f"  {statistic:>9}  {chosen:6d}  {noise_found:5d}  " + "  ".join(
             f"{cell:>16}" for cell in cells))
+
+
+def placement(results):
+    """First looks at the defaults that find a path with t_p more than one tap from the strongest
+    path, and re-centres at the first look, for t_p by the pair and by the strongest tap."""
+    factor, symbols = sfd.det_fields(0)
+    modes = sorted(results)
+    print(f"\nt_p at SYMS {symbols}, first looks that find a path: t_p off the strongest path, "
+          f"re-centres")
+    for statistic, chosen, position in (("tap", OLD_FACTOR, "tap"), ("pair", factor, "tap"),
+                                        ("pair", factor, "pair")):
+        cells = []
+        for kind in CHANNELS:
+            off = moved = total = 0
+            for m in modes:
+                frames = genuine_of(results[m], kind)
+                if not frames:
+                    continue
+                terms = terms_of(frames, statistic, position)
+                (path, centred), _ = looks(terms, symbols, m, chosen, MODES[m][0])
+                strongest = np.array([f["offset"] for f in frames])
+                off += int(np.sum(path & (np.abs(terms[2][:, symbols - 1] - 16 - strongest) > 1)))
+                moved += int(np.sum(path & ~centred))
+                total += len(frames)
+            cells.append(f"{kind} {off} {moved} /{total}")
+        print(f"  {statistic:>4} {chosen:3d}, t_p by the {position:>4}: " + ",  ".join(cells))
 
 
 def report(symbol, results):
@@ -544,6 +584,7 @@ def main(argv):
     for symbol in sorted(results):
         report(symbol, results[symbol])
     compare(results)
+    placement(results)
     return 0
 
 
