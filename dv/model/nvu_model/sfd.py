@@ -94,9 +94,10 @@ def check_template(template, energy, factor, spread):
     re-centre limit into an abandon.
     """
     powers = [power(t) for t in template]
-    top = max(powers)
-    peak = powers.index(top)
-    pair = max(powers[t] + powers[t + 1] for t in range(len(powers) - 1))
+    sums = [powers[t] + powers[t + 1] for t in range(len(powers) - 1)]
+    pair = max(sums)
+    lower = sums.index(pair)
+    peak = lower + 1 if powers[lower + 1] > powers[lower] else lower
     if pair == 0 or DET_SCALE * pair < factor * (energy - pair):
         return "abandon", peak
     if CENTRE_TAP - spread // 2 <= peak <= CENTRE_TAP + spread + spread // 2:

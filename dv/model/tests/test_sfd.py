@@ -277,7 +277,7 @@ expect("check takes the lowest strongest tap", sfd.check_template(template, ener
        f"{sfd.check_template(template, energy, 8, 4)}")
 
 # The pair is the strongest sum of two adjacent tap powers, taps 0 and 31 pair only inwards,
-# and t_p stays the strongest single tap
+# and t_p is the stronger tap of the pair, the lower one on a tie
 def pair_case(powers):
     template = [complex(math.isqrt(p), 0) for p in powers]
     energy = sum(int(t.real) ** 2 for t in template)
@@ -297,7 +297,12 @@ expect("a single tap pairs with a zero neighbour",
        sfd.check_template(template, energy, 240, 4)[0] != "abandon", "")
 template, energy = pair_case([0] * 10 + [100] + [0] * 5 + [400, 0] + [0] * 4 + [300, 300] + [0] * 8)
 got = sfd.check_template(template, energy, 60, 4)
-expect("t_p the strongest tap outside the strongest pair", got == ("pass", 16), f"{got}")
+expect("t_p on the lower tap of an even strongest pair, not the strongest tap", got == ("pass", 22),
+       f"{got}")
+template, energy = pair_case([0] * 16 + [400, 0] + [0] * 4 + [250, 350] + [0] * 8)
+got = sfd.check_template(template, energy, 60, 4)
+expect("t_p on the upper tap of the strongest pair when it is the stronger",
+       got == ("restart", 23), f"{got}")
 
 # Genuine templates of multipath channels, noise-free, pass at the default factor wherever the
 # strongest path lies between two taps, where the strongest tap alone failed at 104 (three paths
