@@ -317,8 +317,9 @@ An STS partial sum covers the taps of the coarse peak slot (NVU-1 STS Unit Speci
 4.5), so it holds the signal wherever the path lies within that slot. Its phase is the channel phase
 at those taps, which has no relation to the phase of the SFD template. The first partial sum of a
 frame therefore only sets the reference r_s, and the fit of section 6.4 gives the STS its own
-intercept. A path that lies more than half a sample outside the slot taps leaves the partial sums
-with almost no signal, and their angles still update the loop and the fit (section 7.1).
+intercept. Between slips the path moves up to half a sample either way, so it can leave the slot
+taps. The partial sums then hold a sidelobe of the pulse, whose sign is opposite to the main lobe,
+and their angles near half a turn still update the loop and the fit (section 7.1).
 
 6.3 Loop filter
 ---------------
@@ -630,8 +631,8 @@ comes at the tenth symbol, and gives up to 0.78 ppm for both when it comes at th
 With 127-chip codes at the target ratio the remaining error comes from the STS source. The partial
 sums add the L = 4 slot taps of the coarse peak slot (NVU-1 STS Unit Specification, section 4.5).
 When the strongest path lies more than half a sample outside those taps, the partial sums carry
-almost no signal, yet they steer the loop at the full gain of section 6.3 and enter the fit of
-section 6.4 with the weight of a clean block. In the target run (``make target`` on commit 7065cfc)
+a weak or inverted sidelobe, yet they steer the loop at the full gain of section 6.3 and enter the
+fit of section 6.4 with the weight of a clean block. In the target run (``make target`` on commit 7065cfc)
 38 of the 400 frames are of this kind. They give 0.354 ppm RMS and 81 % of the squared error,
 against 0.056 ppm for the other 362 frames. They include the frame whose CFO_PPM is 1.24 ppm off
 and the four frames whose F ends more than 1 ppm off after moving during the STS updates. A replay

@@ -71,12 +71,12 @@ whose RTL is that of the current commit.
 | `nvu_rfe` per chain: DC removal, digital AGC with the gain-step word, 24-bit NCO and 8-lane rotator, clip counters | `rx_agc_noise_*`, `rx_agc_preamble_*`, `rx_clip_p0`, `e2e_cir_exact_*` (front end bit-exact with the model) |
 | `nvu_acq`: matched correlator on the selected chain, noncoherent combining over 4 to 16 symbols, CFAR detection from the first clean round of a hunt on, coarse timing, rescaled noise after an AGC step | `rx_acq_*`, `range_hunt_*` (the preamble in the first round of the hunt, N = 62 to 508, M = 4, 8 and 16), `rx_agc_preamble_*` (AGC step during acquisition), `data_level_n62_p69` (payloads at N = 62 with the preamble at 92 to 96 ADC steps, the correlator input unclipped for every level of the reset AGC window), `e2e_quiet_*` (quiet channel, no detection pair of a noise round and a partial round), the model test `test_acq` |
 | `nvu_cir` per chain: 512-tap coherent accumulation in eight two-port SRAM banks at 24 bits per I and Q with eight read-modify-writes per cycle, whole-sample slips on command, despreading, double-buffered result RAM, CIR readout window | `cir_*` (bit-exact with the model), `e2e_cir_exact_*`, `e2e_cir_hold_n124`, `e2e_cir_live_n124`, the bounded proof `cir_banks` |
-| `nvu_sfd`: tracking window, template, DIFF projections over the eight taps around the coarse peak, detection check with re-centre and abandon, preamble end, SFD detection by mismatch count or by soft correlation, commit ahead of the RMARKER, confirm guard on the last nonzero SFD element, the preamble symbol before the SFD and the alignments one symbol either way | `e2e_decoy_n62`, `e2e_decoy_n508` (false detections 1 to 16 slots ahead of the preamble, each frame received within one sample or failed), `e2e_sfd_guard_zero_*`, `e2e_sfd_guard_pair_*` (tables ending in 0 and in two equal elements, commits pushed a symbol early and late), `e2e_sfd_halfturn_n62`, `_n124` (loop half a turn off), `sfd_inverted_commit` (stored cases, model), `e2e_sfd_fail_*`, `e2e_sfd_slip_edge_*`, `e2e_sfd_clean_n508`, `e2e_sfd_burst_n508`, `data_dr7_no_sts`, `e2e_target_slice_soft`, and the SFD port check `check_sfd` in `e2e_sfd_last_n124`, `e2e_sfd_last_n62_s16`, `e2e_sfd_last_slip_n124` (+40 ppm, slips), `e2e_sfd_last_pnr30_n508` (30 dB PNR), `e2e_sfd_clean_trace_n508` and `e2e_sfd_burst_trace_n508`. The check runs the tracker model on the traced correlator stream and requires every projection (P >> 8, 24 bits), the detection-check verdicts, the CIR start, every freeze and resume, the commit cycle and its RMARKER, the confirm or cancel and the final RMARKER to equal the ports of `nvu_sfd`. The soft value and decision of each symbol are not compared (section 6). `e2e_sfd_guard_pair_n62` is a known issue for its offset figure (section 6). The first window leads the path by the drift that NCO_INIT predicts, and the pass window and DIFF taps 14 to 21 sit on the peak slot: `range_preload_n508` (offsets 25 to 35 ppm beyond a preload of -390 to -410 ppm and their positive mirrors) |
-| `nvu_cfo`: coarse estimate from 12, 6 or 4 DIFF projections by symbol length (4 below 64 preamble symbols), second-order loop on both NCOs through preamble, SFD, STS and payload with wide first updates in the 31-chip modes and the settled shifts for every data-phase update, least-squares clock offset (CFO_PPM) whose word is loaded into the loop after the preamble and at the close, centred slips with hysteresis, one symbol ring for the residual, time and slip sums, a weighted mean residual and a smear width from the residual variance for the preamble and for the STS accumulation, the live residual and the template's mean residual for the rake, drift terms at 1/1024 sample, restart on a re-centre | `data_loop_*` (every NCO load of the data-phase updates against the loop model, N = 62 to 508), `range_short_*` (payloads after 32 to 48 preamble symbols at N = 62 and 124 from -40 to +40 ppm, and after 64 at N = 62 with noise 12 and 16), `cfo_unit_*` (bit-exact with the model, every NCO load of `cfo_unit_fit` and `cfo_unit_drift` against the loop model, `cfo_unit_widths` and `cfo_unit_restart` against the bench's own widths and restart, the live residual in every cycle), `e2e_pullin_n124_pos40` and `_neg40` (loop word at the SFD within 1 ppm at +-40 ppm and 12 dB per symbol), `e2e_mode_n62_s8_p32` (32-symbol preamble), `e2e_range_n508_pos50` and `_neg50` (ends of the +-50 ppm range at N = 508), `e2e_sts_phase_n508`, `data_dr4_*`, the coarse word after every detection against the rule of the NVU-1 Offset Tracker Specification, section 5.2 (`check_e2e --coarse`). The pull-in at N = 62 misses its figure (`cfo_pull_in_model`, `e2e_pullin_n62_neg40`, section 6), `range_hold_after_loop_n62`, `_n254` (held frame after a closed-loop frame, drift term 0), `top_fast_restart` (lag queue of the fit under quick restarts) |
+| `nvu_sfd`: tracking window, template, DIFF projections over the eight taps around the coarse peak, detection check on the strongest pair of adjacent template taps with re-centre and abandon, preamble end, SFD detection by mismatch count or by soft correlation, commit ahead of the RMARKER, confirm guard on the last nonzero SFD element, the preamble symbol before the SFD and the alignments one symbol either way | `e2e_decoy_n62`, `e2e_decoy_n508` (false detections 1 to 16 slots ahead of the preamble, each frame received within one sample or failed), `e2e_sfd_guard_zero_*`, `e2e_sfd_guard_pair_*` (tables ending in 0 and in two equal elements, commits pushed a symbol early and late), `e2e_sfd_halfturn_n62`, `_n124` (loop half a turn off), `sfd_inverted_commit` (stored cases, model), `e2e_sfd_fail_*`, `e2e_sfd_slip_edge_*`, `e2e_sfd_clean_n508`, `e2e_sfd_burst_n508`, `data_dr7_no_sts`, `e2e_target_slice_soft`, and the SFD port check `check_sfd` in `e2e_sfd_last_n124`, `e2e_sfd_last_n62_s16`, `e2e_sfd_last_slip_n124` (+40 ppm, slips), `e2e_sfd_last_pnr30_n508` (30 dB PNR), `e2e_sfd_clean_trace_n508` and `e2e_sfd_burst_trace_n508`. The check runs the tracker model on the traced correlator stream and requires every projection (P >> 8, 24 bits), the detection-check verdicts, the CIR start, every freeze and resume, the commit cycle and its RMARKER, the confirm or cancel and the final RMARKER to equal the ports of `nvu_sfd`. The soft value and decision of each symbol are not compared (section 6). `e2e_sfd_guard_pair_n62` is a known issue for its offset figure (section 6). The first window leads the path by the drift that NCO_INIT predicts, and the pass window and DIFF taps 14 to 21 sit on the peak slot: `range_preload_n508` (offsets 25 to 35 ppm beyond a preload of -390 to -410 ppm and their positive mirrors). Multipath: `paths_held_*` and `paths_loop_*` (three paths with the strongest half a sample between two taps, every N, offset held at 0 ppm and loop closed, every frame received without an abandon and with the RMARKER on the strongest path), `paths_random_*` (random channels of 2 to 4 paths inside 16 samples, known issues for four comparable paths at N = 62 and 124 and for two paths 1 dB apart at N = 508, section 6), the model test `test_sfd`. The flag `sfd_rmarker_skip` of a SKIP at the RMARKER's own sample is compared by `check_sfd` at every commit and confirm |
+| `nvu_cfo`: coarse estimate from 12, 6 or 4 DIFF projections by symbol length (4 below 64 preamble symbols), second-order loop on both NCOs through preamble, SFD, STS and payload with wide first updates in the 31-chip modes and fixed shifts (3 and 7) for every data-phase update whatever KP and KI, least-squares clock offset (CFO_PPM) whose word is loaded into the loop after the preamble and at the close, centred slips with hysteresis, one symbol ring for the residual, time and slip sums, a weighted mean residual and a smear width from the residual variance for the preamble and for the STS accumulation, the live residual and the template's mean residual for the rake, drift terms at 1/1024 sample, restart on a re-centre | `data_loop_*` (every NCO load of the data-phase updates against the loop model, N = 62 to 508), `gains_*` and `data_loop_gains_*` (payloads and the replayed data-phase loads with KP and KI of 2 and 4, 2 and 5, 2 and 6, 3 and 5, 6 and 12, 15 and 15 at every N and both rates), `cfo_unit_marker` (r_m and K_m of the RMARKER capture with a SKIP at the RMARKER's own sample), `range_short_*` (payloads after 32 to 48 preamble symbols at N = 62 and 124 from -40 to +40 ppm, and after 64 at N = 62 with noise 12 and 16), `cfo_unit_*` (bit-exact with the model, every NCO load of `cfo_unit_fit` and `cfo_unit_drift` against the loop model, `cfo_unit_widths` and `cfo_unit_restart` against the bench's own widths and restart, the live residual in every cycle), `e2e_pullin_n124_pos40` and `_neg40` (loop word at the SFD within 1 ppm at +-40 ppm and 12 dB per symbol), `e2e_mode_n62_s8_p32` (32-symbol preamble), `e2e_range_n508_pos50` and `_neg50` (ends of the +-50 ppm range at N = 508), `e2e_sts_phase_n508`, `data_dr4_*`, the coarse word after every detection against the rule of the NVU-1 Offset Tracker Specification, section 5.2 (`check_e2e --coarse`). The pull-in at N = 62 misses its figure (`cfo_pull_in_model`, `e2e_pullin_n62_neg40`, section 6), `range_hold_after_loop_n62`, `_n254` (held frame after a closed-loop frame, drift term 0), `top_fast_restart` (lag queue of the fit under quick restarts) |
 | `nvu_fp`: noise floor, leading edge from the combined magnitude of both chains, refinement to 1/1024 sample interpolated in ratio and in smear width, quality figures (FP_AMP, PEAK_AMP, NOISE, ACC_COUNT), first path never past the peak, referral to antenna 0 on the programmed carrier, STS first path from both chains with the STS smear width and the same referral, STS trust from the peak against five STS noise floors and against the five smaller sidelobe taps above that floor | `fp_index` at 1/1024 sample, FP_INDEX, PDOA and the quality figures bit-exact with the model in every traced frame of the `e2e_*` tests of `make ci` (`e2e_weak_first_*` with the first path 20 dB below the strongest, `e2e_multipath_*`, `e2e_back2back_n124`, `e2e_half_sample_n508`), the STS first path and trust bit-exact in every frame of `e2e_target_slice_soft` and the `sts_*` tests that trace them, the model test `test_fp` (carriers of 13, 16 and 9 sample rates within 0.5 ps of each other), the assertions of `nvu_fp_chk` |
 | PDoA at the refined first path | PDOA bit-exact with the model in every frame of the `e2e_*` tests of `make ci`, 2.24 degrees RMS in the 400-frame target run on `fd416c5` |
 | `nvu_sts`: AES-128 counter-mode keystream, write-only key and IV, frame counter STS_FRAME, STS transmission, STS CIR per chain. The agreement of the STS and preamble arrival times and the ATTACK flag are formed by `nvu_seq` | `sts_unit_*` (bit-exact with the model, keystream from the cryptography package), `sts_*`, `sts_slip_40ppm` (slips inside an STS segment at +40 ppm), `sts_forged`, `sts_forged_p124`, `sts_early_preamble` (STS first path that disagrees), `sts_angle_c13`, `sts_angle_c16` (+-40 ppm, +-60 degrees, STS_CFG.MARGIN = 8, STS_VALID and no ATTACK), `sts_frame_counter`, `sts_fto_edge_n62` (FTO expiring in every cycle around the end of the STS, no `sts_done` after the failure) |
-| `nvu_dem`: rake combining over the strongest CIR taps with weights renewed from the template interpolated at the live residual whenever it has moved by 1/8 sample, each set tagged with its slip count, soft BPM-BPSK demodulation, K = 7 rate-1/2 Viterbi decoder (generators 133 and 171), RS(63,55) decoder over GF(2^6) with x^6 + x + 1, CRC-16 on PHR and payload, RX buffer, RS correction count | `data_*` (every RX buffer octet against the model), `dec_renew` (every renewal and weight against the bench's own implementation), `dec_*` (against independent reference coding in the bench), `data_dr4_*` (1,023 octets at +-40 ppm). The stage-by-stage check `data_stages_r68_s17` against the bit-exact model (section 6). The PHR is scheduled from the RMARKER of the confirm: `range_slip_confirm_n508_r68`, `_r272`, `_s16` (slips between SFD commit and confirm at both rates and both SFD lengths) |
+| `nvu_dem`: rake combining over the strongest CIR taps with weights renewed from the template interpolated at the live residual whenever it has moved by 1/8 sample, each set tagged with its slip count, soft BPM-BPSK demodulation, K = 7 rate-1/2 Viterbi decoder (generators 133 and 171), RS(63,55) decoder over GF(2^6) with x^6 + x + 1, CRC-16 on PHR and payload, RX buffer, RS correction count | `data_*` (every RX buffer octet against the model), `dec_renew` (every renewal and weight against the bench's own implementation), `dec_*` (against independent reference coding in the bench), `data_dr4_*` (1,023 octets at +-40 ppm). The stage-by-stage check `data_stages_r68_s17` against the bit-exact model (section 6). The PHR is scheduled from the RMARKER of the frame's own confirm: `range_slip_confirm_n508_r68`, `_r272`, `_s16` (slips between SFD commit and confirm at both rates and both SFD lengths), `payload_mix_n508`, `_n124`, `_n62` (receptions with payload after receptions without, no reset between). A slip inside the RMARKER is counted once by `nvu_sfd`, `nvu_dem`, `nvu_sts` and `nvu_cfo`: `marker_slip_n508_r68`, `_r272` (SKIP and REPEAT at the RMARKER sample and inside its cycle, RX_TS within 32 units and the payload received), `sts_unit_cir_p8_g1_rmskip`. `marker_slip_n508_sts1` is a known issue (section 6) |
 | `nvu_host`: APB4 slave, shadow, committed and active register sets (the active set loaded at every start and re-arm), 1 KiB TX and RX buffers, CIR window, numbered result set with results hold, per-frame offset, AGC, CIR and detection-check statistics (DET_STAT), 18 interrupt events, sticky error flags | `top_reg_*`, `top_busy`, `top_irq`, `host_*`, `data_irq_all` (every event at the top level), `data_rx_buffer`, `rx_*` (CLIP_CNT, AGC_STAT and ACQ_NOISE against the model), `top_reg_unlisted` (unlisted bits of every register read zero), `data_acc_phr_fail_n508` (ACC_COUNT of a set lost by PHR_ERR is its own) |
 | Two-way ranging between two devices | `data_twr`, `e2e_twr_n124`, `e2e_twr_n508_s16`, `e2e_twr_angle_n508` |
 | One reset domain, reset in mid-traffic and an access in the first cycle after reset | `top_reset_traffic`, `top_reg_reset`, `e2e_reset_mid_n124`, `cir_reset_n508`, `sts_reset_mid` |
