@@ -331,6 +331,8 @@ was received.
 | Clock offset in the target run | `e2e_target_summary` on `e82e109` meets the target at 0.099 ppm RMS against 0.1 ppm, with little margin. On `1356eeb` the same list gave 0.120 ppm and on `fd416c5` 0.080 ppm. The frames of the runs differ, because the bench's random draws follow the timing of earlier frames. On `1356eeb` the eight worst errors were 0.43 to 0.89 ppm, five of them at fractional delays of 0.74 to 0.96, the slot-edge case of `cfo_sts_slot_edge`. The shards check each frame's own bound |
 | Offset pull-in at N = 62 | the float model misses the specification's limit of F within 1 ppm at the end of the preamble in every frame at N = 62 (`cfo_pull_in_model`, 89 of 400 frames without STS, worst 2.52 ppm, CFO_PPM 0.83 ppm RMS against 0.25), because after the detection, 12 DIFF projections and the settling time the template sees only about 28 preamble symbols. Even the true word as coarse word gives a worst F of 1.02 ppm there. In `e2e_pullin_n62_neg40` at -40 ppm the coarse word lies 27.8 ppm from the true word with the DIFF taps 14 to 21, equal to the model, and the frame is lost by SFDTO with a failed set. With the taps 12 to 19 the same frame was received 1.49 ppm off. `e2e_sfd_guard_pair_n62` ends 1.45 ppm off in frame late0. The receive-chain model gives the coarse word 8.5 ppm RMS error at N = 62 with the DIFF tap mask, and 5 of 200 frames beyond the pull-in range of about 20 ppm, which are expected to be lost (NVU-1 Offset Tracker Specification, section 7.1). Eight runs by hand at N = 62 before the mask gave coarse words near -15 ppm whatever the offset, with a negative DIFF sum in Q in every detection. The model gives that sign and size when the term K/2 of section 5.2 is left out, which restores the half LSB that the projection output truncates. With the term the model's coarse word has a mean error within 0.3 ppm at 0 ppm and 0.8 ppm at +-20 ppm at the bench's ratio (`dv/model/tests/cfo_coarse_chain.py`, by hand) |
 | Offset error of slot-edge frames in the model | `cfo_sts_slot_edge` replays the worst frame of the target run on `7065cfc` (CFO_PPM 1.24 ppm off) and runs model frames with its path 3.96 samples into the coarse slot of the STS partial sums, which carry almost no signal there yet steer the loop and enter the fit at full weight. It still fails as listed. The target run on `fd416c5` meets 0.1 ppm (0.080 ppm) with no frame past 1 ppm, and the model case has not been rerun against the fit load. Proposed fixes, not made: pool the two fit sources by the inverse of their residual variance (NVU-1 Offset Tracker Specification, section 6.4), or partial-sum taps that follow the path, which change `nvu_sts` |
+| Multipath channels with several comparable paths | the detection check compares the strongest pair of adjacent taps with the other 30 taps, so a template whose power is spread over several comparable paths can fail it. In `paths_random_n62` two 4-path channels (multi1 and multi6, three paths of 0.3 to 0.9 of the strongest) are abandoned at every detection and end by FTO, and in `paths_random_n124` two channels are abandoned once and twice before a later detection passes. In `paths_random_n508` two channels of two paths about 1 dB apart place the RMARKER on the weaker path, 11.4 samples before the stronger, which section 5.4 of the NVU-1 SFD Unit Specification names as the exception. RX_TS is within one unit of the true first path in every received frame |
+| Carrier of STS frames with the path off the partial-sum slot | `marker_slip_n508_sts1` (one STS segment, N = 508, near -30 ppm) loses marker15 by PHR_ERR, and with these settings 2 to 5 of 36 frames end so, before and after the mends of the RMARKER rule. The STS partial sums add the L slot taps only, and between slips the path drifts up to half a sample out of them, so the sums hold the pulse's inverted sidelobe. Their angles near half a turn steer the loop at full gain, and the carrier is about 0.44 turn off at the PHR start, so every PHR decision is inverted. This is the mechanism of `cfo_sts_slot_edge`. Summing taps T_pk - 1 to T_pk + L in `nvu_sts_cir` received every frame of the test in a trial, which also needs the NVU-1 STS Unit Specification, section 4.5, changed. It is not made, and frames without STS are not affected |
 | RMARKER bound and the detection check | the target shards check the RMARKER against the bound that the NVU-1 Ranging Results Specification derives (section 6), and all sixteen pass under it on the RTL of `fd416c5`. A detection one slot off whose path stays within the check's pass window is kept without a re-centre, and its RMARKER can then lie up to L samples past that bound. No test of `make ci` forces that case at the top level. The sweep of host aborts over a false detection does not observe the cycle of the abandon itself, so covering every cycle of the abandon is not shown |
 | SFD mismatch rule at the target PNR | under the mismatch rule with ERRS = 2, `e2e_target_slice` loses one of its 32 frames by SFD_FAIL after detection, with a failed set and the receiver idle. `e2e_sfd_burst_hard_n508` receives all 8 noise-burst frames on `c68348b` (4 of 8 on `1d55f23`). The soft rule, which the NVU-1 SFD Unit Specification recommends at this PNR, receives all 32 slice frames (`e2e_target_slice_soft`) and all 8 burst frames of `e2e_sfd_burst_n508`. A change in the timing of an earlier frame shifts the bench's random draws, so a lost frame is not the same frame in every run |
 | STS trust rates from the model only | the reset PNR and MARGIN come from `test_sts_trust`, now with both chains: no genuine failure in 3,000 frames per segment count at the target PNR and MARGIN 8, which bounds the rate below 0.1 % at 95 % confidence. Its STS CIR has no loss of coherence and its preamble CIR no code sidelobes. At 6 dB below the target 0 of 150 genuine frames failed per case |
@@ -341,7 +343,7 @@ was received.
 | Layout incomplete | on the RTL of the current commit every unit and sub-module in the first table of section 5 is routed and meets setup and hold at both corners. `nvu_rfe` missed hold at the fast corner by 0.05 ns in its last run on `135e128` and is stale through its include files, the reduced `nvu_cir` failed global routing twice (24 overflowed edges on a 2,600 um die at density 0.45), and `nvu_sfd_proj`, the template and projection of `nvu_sfd` (188,445 cells, no size parameter), is not laid out. `nvu_cfo_drift` and `nvu_sfd_ctrl` had not finished, and `nvu_sfd_win`, `nvu_sfd_rec` and `nvu_sfd_lead` were not run. Paths between sub-modules and the own logic of `nvu_fp`, `nvu_cfo` and `nvu_sfd` are timed before placement only. The reduced `nvu_dem` meets setup at the slow corner by 0.11 ns and hold at the fast corner by 0.02 ns |
 | Whole netlist not simulated | the compile of the whole `nvu_top` netlist in Icarus ran out of memory at the 12 GB limit set beside the other runs of the machine, so it was not tried at the 24 GB of the requirement. The top-level test holds the `nvu_host`, `nvu_seq` and `nvu_tx` netlists inside the RTL top, and each of the eleven unit netlists is started from X on its own (section 5) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
-| Detection-check defaults from the model | DET_CFG.FACTOR = 13.0 and SYMS = 7 come from `sfd_det_check.py` (2,000 frames per symbol length at 30 dB PNR, every genuine detection passing with 0.70 dB margin, 7 of 8,000 forced noise detections finding a path). The RTL's check is run only on the top-level false-detection tests, which use the bench's noise |
+| Detection-check defaults from the model | DET_CFG.FACTOR = 16.375 (131) and SYMS = 7 come from `sfd_det_check.py` (2,000 frames per channel and 4,000 forced noise detections per symbol length at 30 dB PNR, over line of sight, the bench's multipath channel and the three-path channel with the strongest path between two taps). At these defaults 16 of 16,000 noise detections find a path at either look (18 for the former strongest-tap check at 13.0), and 1 of 7,895 line-of-sight and 5 of 7,917 multipath genuine detections find none (NVU-1 SFD Unit Specification, section 5.4). The RTL's check is run only on the top-level tests, which use the bench's noise |
 | Two chains fixed in `nvu_fp_refer` | the port widths use `NVU_CHAINS`, but the packing of the lobe taps, the chain sums and the weight of chain 1 are written out for two chains, as the architecture fixes |
 | Ports without a net type | `tap_base` and `peak_pos` of `nvu_fp_refine`, `den` of `nvu_fp_div` and `in_x` and `in_y` of `nvu_fp_cordic` are declared `input signed` without a separate `wire signed` declaration, unlike the other ports. They are nets by the default net type, so the build is unaffected |
 | Tests that stop through `$fatal` write no coverage data | so the known failures add nothing to the coverage figures |
@@ -351,7 +353,7 @@ was received.
 | Gain step at the statistics take | the gain-step counts of AGC_STAT restart `NVU_HOST_STAT_DLY` cycles after every operation end, and a `rfe_gain_step` pulse in that cycle is counted in neither period, as the NVU-1 Interface Specification states. A hunt that fails on PTO while the AGC steps can reach it |
 | Drift lead of the first window | the lead assumes a 7-symbol template whatever DET_CFG.SYMS holds and covers only the offset that NCO_INIT preloads, so it relies on `seq_rx_start` reloading NCO_INIT before each hunt. No CI test runs `check_sfd` on a preloaded frame, so the lead is checked at the top level by the frame outcome of `range_preload_n508` only |
 | AGC window and DC offset | the reset AGC window keeps the correlator input unclipped at every phase up to a level of 87 (NVU-1 Receive Front-End Specification, section 3.2). A DC offset at the ADC input adds to the amplitude and is not covered, and a host that programs HIGH above 87 can clip the requantizer again |
-| Bench checks with known limits | `check_cir` takes the path profile of the first frame of a trace for every frame, which holds while every frame of a run has one path. The exact RMARKER rule of `check_adc` assumes that only the last slip follows the RMARKER, which a late detection breaks. The bench's check that SLIPS follow the drift counts the SHR only and fails above about 420 ppm, so `range_preload_n508` leaves it out. `data_acc_phr_fail_n508` checks ACC_COUNT against an upper bound only. A listed known issue whose signature uses `bench+:` accepts any number of losses of the listed kinds, and the two lines of `e2e_target_slice` need not name the same frame |
+| Bench checks with known limits | `check_cir` takes the path profile of the first frame of a trace for every frame, which holds while every frame of a run has one path. The exact RMARKER rule of `check_adc` assumes that only the last slip follows the RMARKER, which a late detection breaks. The bench's check that SLIPS follow the drift counts the SHR only and fails above about 420 ppm, so `range_preload_n508` leaves it out. `data_acc_phr_fail_n508` checks ACC_COUNT against an upper bound only. A listed known issue whose signature uses `bench+:` accepts any number of losses of the listed kinds, and the two lines of `e2e_target_slice` need not name the same frame. The `ST` trace lines of `nvu_tb_fp_trace.sv` print the chain-0 partial sums unsigned (values above 2^24), which no check reads. The marker tests cannot reach a slip after the RMARKER inside its cycle, because every slip starts at lane 0, nor a SKIP one sample after an unmoved RMARKER, which needs the RMARKER on lane 7; they count both geometries and require neither |
 | First-path unit after a timeout in RX_STS | `nvu_fp` is flushed by an abort only, so after an FTO failure inside the STS its preamble job can still finish in IDLE, where the sequencer ignores it |
 | Coarse angle of small sums | the CORDIC of `nvu_cfo` works on the unscaled DIFF sum, so for sums of a few hundred LSB its angle carries a mean error that depends on the angle, +0.7 ppm at N = 62 below a magnitude of 250 and up to about 7 ppm at a magnitude of 50 (model and design probes, by hand). Shifting x and y up to the CORDIC's 28-bit input removes it. Not changed |
-| Data loop gains | data-phase updates use KP and KI, and the loop is shown stable at the data delay only at the default KP and KI (model test `test_cfo`, NVU-1 Offset Tracker Specification, section 3). `check_e2e --data-loop` replays the data updates of frames without STS only, with KP and KI at their defaults, and the unit bench of `nvu_cfo` drives no data update |
+| Data loop gains | every data-phase update takes the fixed shifts 3 and 7, whatever KP and KI, and the linear model of the loop gives a spectral radius of 0.902 to 0.966 over data delays of 100 to 400 cycles (`test_cfo_data_loop`). `check_e2e --data-loop` replays the data updates of frames without STS only, and the unit bench of `nvu_cfo` drives no data update |
