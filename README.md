@@ -7,10 +7,13 @@ design has every feature and every unit that the requirements list, and is a rel
 not release 1.0. Its receive path now checks every detection and re-centres or abandons a false
 one, guards the SFD confirm against a commit a symbol off, refers both first paths to antenna 0
 on the programmed carrier, gives the STS timestamp its own drift term, rounds each timestamp once
-and renews the rake weights as the path drifts. Its data-phase updates run at the settled loop
-shifts, and the first acquisition round of a hunt can open a detection, so preambles of 32 to 48
-symbols at N = 62 and N = 124 are received with their payload from -40 to +40 ppm at the bench's
-noise of 4 LSB with ACQ_CFG M = 4 (`dv/tests/short.list`). On the current RTL the 400-frame
+and renews the rake weights as the path drifts. Its data-phase updates run at fixed loop shifts
+whatever CFO_CFG holds, and the first acquisition round of a hunt can open a detection, so
+preambles of 32 to 48 symbols at N = 62 and N = 124 are received with their payload from -40 to
++40 ppm at the bench's noise of 4 LSB with ACQ_CFG M = 4 (`dv/tests/short.list`). The detection
+check tests the strongest pair of adjacent template taps, so a multipath template whose strongest
+path lies between two taps passes, and every unit that uses the RMARKER counts a slip at the
+RMARKER's own sample once. On the current RTL the 400-frame
 target run received every frame and met every accuracy target, the clock offset at 0.099 ppm RMS
 against 0.1 ppm (section 4), and the whole design was synthesized and timed at 62.4 MHz with
 positive slack at both corners (section 5). Section 6 lists what stands against the release: the
