@@ -1304,6 +1304,18 @@ marker_slip_n508_*             Offsets aimed so that a slip falls on the RMARKER
                                each frame's geometry from the slips and ``sfd_rmarker`` at
                                ``nvu_top`` and fails when a requested geometry is missing. Every
                                frame is received with RX_TS (and STS_TS) within 32 units
+gains_n*_r*                    Payload frames with CFO_CFG KP and KI of 2 and 4, 2 and 5, 2 and 6,
+                               3 and 5, 6 and 12, and 15 and 15 at every N and both rates, -27 to
+                               +37 ppm. Every frame is received with its payload
+data_loop_gains_n*             As gains_*, with ``+looptrace``: every data-phase NCO load against
+                               the loop model of ``check_e2e --data-loop`` at the frame's KP and KI
+paths_held_n*, paths_loop_n*   Three paths of 0.6, 1.0 and 0.5 at 0, 8.599 and 15.241 samples, the
+                               strongest half a sample between two taps, PSR 128, every N, the
+                               offset held at 0 ppm or the loop closed. Every frame is received
+                               without an abandon, with the RMARKER on the strongest path
+paths_random_n*                Random channels of 2 to 4 paths inside 16 samples with the
+                               strongest path at a random fraction, every N, judged as
+                               paths_held_*
 =============================  ===================================================================
 
 8.5 Limits
