@@ -59,7 +59,7 @@ bench's ratio or with the reset round length.
 
 The table lists the features of the current design with the tests that show them working. A
 feature is claimed only as far as those tests go, and a limit that they leave is given with it.
-Every test and proof of `make ci` named here passed in `bash .ci/run` on commit `0bec8e7`, whose
+Every test and proof of `make ci` named here passed in `bash .ci/run` on commit `14bc669`, whose
 RTL is that of the current commit, except those that the row names as known issues (section 6).
 The runs of `make target` are given with their commits in section 4, the whole list on `e82e109`,
 whose RTL is that of the current commit.
@@ -140,15 +140,15 @@ SG13G2 PDK (`PDK_ROOT`), and `make netlist` also needs Icarus Verilog.
 
 The figures below come from the make targets and commits named with them. The target column
 gives the requirement where one applies. Every test of `make test` named in the table also passed in
-`bash .ci/run` on `0bec8e7`, whose RTL is that of the current commit, except the known issues of
+`bash .ci/run` on `14bc669`, whose RTL is that of the current commit, except the known issues of
 section 6. A figure measured on an older commit is a figure of the older RTL.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Lint, both builds | clean, every waiver with a reason | clean | `make lint` in `bash .ci/run`, commits `913a9f7`, `191e411`, `c68348b` and `0bec8e7` |
-| Elaboration, latches, loops, drivers | no unintended latch, combinational loop, undriven or multiply driven net | clean | `make elab` in `bash .ci/run`, commits `913a9f7`, `191e411`, `c68348b` and `0bec8e7` |
-| Abort to idle | idle within a bound after an abort, proved | within 8 cycles, unbounded proof | `make formal` (`seq_abort`) in `bash .ci/run`, commits `913a9f7`, `191e411`, `c68348b` and `0bec8e7` |
-| CIR bank arbitration loses no sample | proved | proved, bounded at 11 steps, small size | `make formal` (`cir_banks`) in `bash .ci/run`, commits `913a9f7`, `191e411`, `c68348b` and `0bec8e7` |
+| Lint, both builds | clean, every waiver with a reason | clean | `make lint` in `bash .ci/run`, commits `913a9f7`, `191e411`, `c68348b`, `0bec8e7` and `14bc669` |
+| Elaboration, latches, loops, drivers | no unintended latch, combinational loop, undriven or multiply driven net | clean | `make elab` in `bash .ci/run`, commits `913a9f7`, `191e411`, `c68348b`, `0bec8e7` and `14bc669` |
+| Abort to idle | idle within a bound after an abort, proved | within 8 cycles, unbounded proof | `make formal` (`seq_abort`) in `bash .ci/run`, commits `913a9f7`, `191e411`, `c68348b`, `0bec8e7` and `14bc669` |
+| CIR bank arbitration loses no sample | proved | proved, bounded at 11 steps, small size | `make formal` (`cir_banks`) in `bash .ci/run`, commits `913a9f7`, `191e411`, `c68348b`, `0bec8e7` and `14bc669` |
 | Despreading, largest mode | no requirement | within the 1,100-cycle budget of the specification | `make test` (`cir_mixed_n508`), commit `913a9f7` |
 | TX timestamp | scheduled time plus TX antenna delay, exactly | DX_TIME plus TX antenna delay, exact | `make test` (`top_tx_ts`), commit `913a9f7` |
 | TX pulses with STS, PHR and payload | no requirement | equal to the model in every PRF, rate and STS mode tested | `make test` (`top_tx_full`, `top_tx_data`, `sts_s*`), commit `913a9f7` |
@@ -172,10 +172,10 @@ section 6. A figure measured on an older commit is a figure of the older RTL.
 | Timestamps readable after the last STS pulse | at most 2,496 cycles | at most 312 cycles in 1, 2 and 4 segments at both PRFs, 313 cycles in the worst frame of the target run | `make test` (`sts_s*`) on commit `913a9f7`, `make target` on commits `7065cfc` and `fd416c5` |
 | Accuracy-review cases | no requirement | SFD at half and at a whole sample of drift at +40 and -40 ppm received, CFO_PPM within 0.1 ppm with the STS path at 0.45, -0.45 and 0.5 turn, RX_TS within 40 ps with the path half a sample past a tap, two-way ranging within 20 ps per timestamp at angles up to 60 degrees with the truth at antenna 0 | `make test` (`e2e_sfd_slip_edge_*`, `e2e_sts_phase_n508`, `e2e_half_sample_n508`, `e2e_twr_angle_n508`), commit `c1d7f76`, and passing on `913a9f7` and `191e411` |
 | CI slice of the target conditions, 32 frames | no requirement | at the soft SFD setting of the target run, 32 received and bit-exact with the model on both chains, every one with STS_VALID and no ATTACK, first-path RMS error 28.1 ps, bias +3.2 ps, PDoA RMS 2.14 degrees, clock-offset RMS 0.089 ppm, TS_READY at most 312 cycles after the last STS pulse. Not a measurement of the 400-frame targets. The same frames under ERRS = 2 (`e2e_target_slice`) lose one frame by SFD_FAIL (section 6) | `make test` (`e2e_target_slice_soft`, `e2e_target_slice`) in `bash .ci/run`, commit `b871f9d` |
-| Line and branch coverage of `rtl/` | 90 % of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | 99.2 % of line points (1,973 of 1,989) and 98.8 % of branch points (2,188 of 2,214), every test-plan cover point hit | `make coverage` after `make test` in `bash .ci/run`, commit `0bec8e7` |
-| Tests in CI | no requirement | 267 listed, 257 pass and 10 fail as listed known issues, each with exactly the failure lines of its entry (`e2e_sweep_n508_f1`, `_f7`, `cfo_sts_slot_edge`, `cfo_pull_in_model`, `e2e_pullin_n62_neg40`, `e2e_sfd_guard_pair_n62`, `e2e_target_slice`, `range_short_n62_p64_s16`, `range_short_n62_p32_s12`, `range_short_n62_p32_m8`) | `make test` in `bash .ci/run`, commit `0bec8e7` |
-| Deliberate one-line faults | 30 drawn, each caught by its test or proved equivalent, at most 2 waived, each with a reason | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30) | `make mutants` in `bash .ci/run`, commit `0bec8e7` |
-| CI run | aims at half an hour | 304 checks passed, 96.0 CPU-minutes (user plus system) and 23.7 minutes on eight cores while synthesis and two layout runs shared the machine, with an empty home folder and `PATH` holding only the system folders. On `c68348b`, with the machine otherwise idle, 17.4 minutes and 85.0 CPU-minutes. Restricted to two cores (`taskset -c 0,1`), 205 checks passed in 61.9 minutes and 113.4 CPU-minutes on `4a5bc8f` | `/usr/bin/time -v bash .ci/run` on a clean clone of `0bec8e7` and of `c68348b` (`env -i HOME=<empty folder> PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin`); two cores on `4a5bc8f` |
+| Line and branch coverage of `rtl/` | 90 % of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | 99.2 % of line points (1,976 of 1,992) and 98.8 % of branch points (2,190 of 2,216), every test-plan cover point hit | `make coverage` after `make test` in `bash .ci/run`, commit `14bc669` |
+| Tests in CI | no requirement | 299 listed, 285 pass and 14 fail as listed known issues, each with exactly the failure lines of its entry (`e2e_sweep_n508_f1`, `_f7`, `cfo_sts_slot_edge`, `cfo_pull_in_model`, `e2e_pullin_n62_neg40`, `e2e_sfd_guard_pair_n62`, `e2e_target_slice`, `range_short_n62_p64_s16`, `range_short_n62_p32_s12`, `range_short_n62_p32_m8`, `marker_slip_n508_sts1`, `paths_random_n62`, `_n124`, `_n508`) | `make test` in `bash .ci/run`, commit `14bc669` |
+| Deliberate one-line faults | 30 drawn, each caught by its test or proved equivalent, at most 2 waived, each with a reason | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30) | `make mutants` in `bash .ci/run`, commit `14bc669` |
+| CI run | aims at half an hour | 333 checks passed, 0 failed, in 57.8 minutes and 189.9 CPU-minutes (user plus system) on eight cores, while two layout runs and `make target` (three to four busy cores each) shared the machine, with an empty home folder and `PATH` holding only the system folders. That CPU time is past the 150 CPU-minutes that the project allows itself, and the run was not repeated on an idle machine. The tests added since `0bec8e7` took 17.7 of the 104 test-minutes of a four-job `make test` on the same loaded machine. On `c68348b`, with the machine otherwise idle, 17.4 minutes and 85.0 CPU-minutes. Restricted to two cores (`taskset -c 0,1`), 205 checks passed in 61.9 minutes and 113.4 CPU-minutes on `4a5bc8f` | `/usr/bin/time -v bash .ci/run` on a clean clone of `14bc669` and of `c68348b` (`env -i HOME=<empty folder> PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin`); two cores on `4a5bc8f` |
 | Two-device bench build | no requirement | Verilator peak memory 0.64 GB and 64 s, against 10.07 GB and 211 s before the test library moved into a class | the build step of `make test`, timed by hand with `/usr/bin/time -v` and coverage on, commits `ee7b91f` and `dd8718a` (NVU-1 Test Plan, section 11) |
 
 The accuracy targets were measured by the tests `e2e_target_0` to `e2e_target_15` and
