@@ -175,7 +175,7 @@ section 6. A figure measured on an older commit is a figure of the older RTL.
 | Line and branch coverage of `rtl/` | 90 % of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | 99.2 % of line points (1,976 of 1,992) and 98.8 % of branch points (2,190 of 2,216), every test-plan cover point hit | `make coverage` after `make test` in `bash .ci/run`, commit `14bc669` |
 | Tests in CI | no requirement | 299 listed, 285 pass and 14 fail as listed known issues, each with exactly the failure lines of its entry (`e2e_sweep_n508_f1`, `_f7`, `cfo_sts_slot_edge`, `cfo_pull_in_model`, `e2e_pullin_n62_neg40`, `e2e_sfd_guard_pair_n62`, `e2e_target_slice`, `range_short_n62_p64_s16`, `range_short_n62_p32_s12`, `range_short_n62_p32_m8`, `marker_slip_n508_sts1`, `paths_random_n62`, `_n124`, `_n508`) | `make test` in `bash .ci/run`, commit `14bc669` |
 | Deliberate one-line faults | 30 drawn, each caught by its test or proved equivalent, at most 2 waived, each with a reason | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30) | `make mutants` in `bash .ci/run`, commit `14bc669` |
-| CI run | aims at half an hour | 333 checks passed, 0 failed, in 57.8 minutes and 189.9 CPU-minutes (user plus system) on eight cores, while two layout runs and `make target` (three to four busy cores each) shared the machine, with an empty home folder and `PATH` holding only the system folders. That CPU time is past the 150 CPU-minutes that the project allows itself, and the run was not repeated on an idle machine. The tests added since `0bec8e7` took 17.7 of the 104 test-minutes of a four-job `make test` on the same loaded machine. On `c68348b`, with the machine otherwise idle, 17.4 minutes and 85.0 CPU-minutes. Restricted to two cores (`taskset -c 0,1`), 205 checks passed in 61.9 minutes and 113.4 CPU-minutes on `4a5bc8f` | `/usr/bin/time -v bash .ci/run` on a clean clone of `14bc669` and of `c68348b` (`env -i HOME=<empty folder> PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin`); two cores on `4a5bc8f` |
+| CI run | aims at half an hour | 333 checks passed, 0 failed, in 57.8 minutes and 189.9 CPU-minutes (user plus system) on eight cores, while two layout runs and `make target` (three to four busy cores each) shared the machine, with an empty home folder and `PATH` holding only the system folders. That CPU time is past the 150 CPU-minutes that the project allows itself, and the run was not repeated on an idle machine. The new marker, payload-mix, loop-gain and multipath tests took 17.7 of the 104 test-minutes of a four-job `make test` of the same RTL on the same loaded machine. On `c68348b`, with the machine otherwise idle, 17.4 minutes and 85.0 CPU-minutes. Restricted to two cores (`taskset -c 0,1`), 205 checks passed in 61.9 minutes and 113.4 CPU-minutes on `4a5bc8f` | `/usr/bin/time -v bash .ci/run` on a clean clone of `14bc669` and of `c68348b` (`env -i HOME=<empty folder> PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin`); two cores on `4a5bc8f` |
 | Two-device bench build | no requirement | Verilator peak memory 0.64 GB and 64 s, against 10.07 GB and 211 s before the test library moved into a class | the build step of `make test`, timed by hand with `/usr/bin/time -v` and coverage on, commits `ee7b91f` and `dd8718a` (NVU-1 Test Plan, section 11) |
 
 The accuracy targets were measured by the tests `e2e_target_0` to `e2e_target_15` and
