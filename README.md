@@ -15,8 +15,9 @@ check tests the strongest pair of adjacent template taps, so a multipath templat
 path lies between two taps passes, and every unit that uses the RMARKER counts a slip at the
 RMARKER's own sample once. On the current RTL the 400-frame
 target run received every frame and met every accuracy target, the clock offset at 0.099 ppm RMS
-against 0.1 ppm (section 4), and the whole design was synthesized and timed at 62.4 MHz with
-positive slack at both corners (section 5). Section 6 lists what stands against the release: the
+against 0.1 ppm (section 4). The whole design was synthesized and timed at 62.4 MHz with positive
+slack at both corners on the RTL before these receive-path mends, and every unit that they changed
+was laid out again on the current RTL (section 5). Section 6 lists what stands against the release: the
 units without a completed layout, the implementation loss of the data receiver at N = 254, the
 noise-free offset sweeps, the offset pull-in at N = 62, and short preambles at N = 62 below the
 bench's ratio or with the reset round length.
@@ -180,7 +181,9 @@ section 6. A figure measured on an older commit is a figure of the older RTL.
 
 The accuracy targets were measured by the tests `e2e_target_0` to `e2e_target_15` and
 `e2e_target_summary` of `make target` (list `dv/tests/target.list`, run through `dv/run_tests.py`
-without coverage) on commit `e82e109`, whose RTL is that of the current commit, and on `1356eeb`,
+without coverage) on commit `538f937`, whose RTL is that of the current commit, on `e82e109`, the
+RTL before the RMARKER slip rule, the fixed data-phase shifts and the pair test of the detection
+check, which gave the same figures in every row, and on `1356eeb`,
 whose RTL is that of the CI run on `edbebb9`, over 400 frames at 62.4 MHz PRF, Lc = 127, SFD 8, 64 preamble symbols
 and one STS segment, line of sight, random fractional delay, a random offset
 within +-40 ppm, angles of arrival within +-60 degrees with the truth at antenna 0, NCO_INIT = 0,
@@ -194,7 +197,7 @@ trust rule of the current design, and on `4a5bc8f`, before the two-chain first p
 commit and the drift terms from the fitted slope, with SFD_CFG.ERRS = 2. The results are given
 below.
 
-| Figure | Target | Measured, `e82e109` | Measured, `1356eeb` | Measured, `fd416c5` | Measured, `7065cfc` | Measured, `4a5bc8f` |
+| Figure | Target | Measured, `538f937` and `e82e109` | Measured, `1356eeb` | Measured, `fd416c5` | Measured, `7065cfc` | Measured, `4a5bc8f` |
 |---|---|---|---|---|---|---|
 | Frames received | no requirement | 400, every frame detected, none with ATTACK | 400, every frame detected, none with ATTACK | 400, every frame detected, none with ATTACK | 400, every frame detected | 384, 16 lost at the SFD |
 | First-path RMS error against the true delay | at most 40 ps | 25.5 ps | 27.1 ps | 26.9 ps | 27.4 ps | 35.3 ps |
@@ -235,12 +238,17 @@ ran. `e2e_figures_n62` receives all 20 frames with first-path RMS error 24.6 ps,
 RMS 1.99 degrees and clock-offset RMS 0.013 ppm, `e2e_payload_n62` all 20 with the payload that
 was sent, and the N = 124 and N = 254 runs, the slip-pair frames, the traces of the lost frames and
 `e2e_sfd_burst_hard_n508` give the results above, `e2e_payload_n254` again losing target0, 3, 11,
-12, 13 and 14 by PHR_ERR.
+12, 13 and 14 by PHR_ERR. On `538f937` the whole list ran again (29 passed, the two payload runs
+failing as listed) and gave the same figures for N = 62, 124 and 254, the same lost frames of
+`e2e_payload_n254` and the same CIR shape of target17 in `e2e_payload_n124`.
 
 ## 5 Synthesis and layout
 
-The RTL of commit `0be306c`, that of the current commit, was synthesized whole by `make synth`,
-with the unit hierarchy kept, and timed before placement at 62.4 MHz. The figures are given below,
+The RTL of commit `0be306c` was synthesized whole by `make synth`, with the unit hierarchy kept,
+and timed before placement at 62.4 MHz. That RTL precedes the RMARKER slip rule, the fixed
+data-phase shifts and the pair test of the detection check, which change `nvu_sfd`, `nvu_dem`,
+`nvu_sts` and `nvu_cfo`, and the whole design was not synthesized again. Those units were laid out
+again on the current RTL (table below). The figures are given below,
 and the figures per unit are in the NVU-1 Synthesis and Layout Set-up, section 6.
 
 | Figure | Result | Measured by |
@@ -260,7 +268,7 @@ current commit. Each has every signal net routed, no router DRC violation, both 
 and positive setup and hold slack at the slow and fast corners with extracted parasitics, as read
 from the flow's reports by `syn/pnr_report.py`, which marks a run stale when the RTL of its module,
 of every module below it and of the include files they read differs from the release commit.
-Every run below is current against `0be306c`.
+Every run below is current against the current commit. An include file counts for a unit only through the localparams that the unit names (NVU-1 Synthesis and Layout Set-up, section 7.1), so the runs of `5854304`, whose `nvu_sfd_defs.vh` lacks the detection-check constants of the pair test, are current for `nvu_dem`, `nvu_sts` and `nvu_cfo_res`.
 
 | Unit | Size | Cells | Macros | Die, um | Nets routed | DRC | Setup slow, ns | Hold slow, ns | Setup fast, ns | Hold fast, ns | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -268,8 +276,8 @@ Every run below is current against `0be306c`.
 | `nvu_tx` | whole | 6,547 | 0 | 500 | 6,874 of 6,874 | 0 | +7.39 | +0.43 | +10.03 | +0.15 | `make pnr-nvu_tx`, `7e1b44f` |
 | `nvu_host` | whole | 16,859 | 2 | 1000 | 17,354 of 17,354 | 0 | +4.92 | +0.03 | +7.23 | +0.06 | `make pnr-nvu_host`, `7e1b44f` |
 | `nvu_acq` | `LONG_CODE_LEN=31`, the 31-element code of the air format and the smallest setting that is still a mode of the unit | 57,166 | 0 | 1200 | 57,118 of 57,118 | 0 | +0.55 | +0.47 | +7.53 | +0.12 | `make pnr-nvu_acq`, `0be306c` |
-| `nvu_sts` | `STS_TAPS=4` | 50,135 | 0 | 1500 | 50,591 of 50,591 | 0 | +2.13 | +0.57 | +6.98 | +0.12 | `make pnr-nvu_sts`, `4cf4d59` |
-| `nvu_dem` | `FINGERS=1`, the Viterbi and RS decoders whole | 82,955 | 10 | 2600 | 83,289 of 83,289 | 0 | +0.11 | +0.17 | +7.17 | +0.02 | `make pnr-nvu_dem`, `97684cb` |
+| `nvu_sts` | `STS_TAPS=4` | 49,913 | 0 | 1500 | 50,384 of 50,384 | 0 | +2.55 | +0.59 | +6.78 | +0.13 | `make pnr-nvu_sts`, `5854304` |
+| `nvu_dem` | `FINGERS=1`, the Viterbi and RS decoders whole | 83,598 | 10 | 2600 | 83,948 of 83,948 | 0 | +0.34 | +0.58 | +7.36 | +0.12 | `make pnr-nvu_dem`, `5854304` |
 | `nvu_fp_refine` | sub-module of `nvu_fp` | 43,103 | 0 | 1100 | 43,178 of 43,178 | 0 | +1.79 | +0.53 | +7.92 | +0.12 | `make pnr-nvu_fp_refine`, `22b6b3f` |
 | `nvu_fp_search` | sub-module, preamble search | 24,479 | 0 | 850 | 25,944 of 25,944 | 0 | +2.74 | +0.45 | +8.28 | +0.15 | `make pnr-nvu_fp_search`, `22b6b3f` |
 | `nvu_fp_sts_search` | sub-module, STS search (`WIN_PEAK=0`) | 17,337 | 0 | 700 | 18,815 of 18,815 | 0 | +4.53 | +0.36 | +9.00 | +0.14 | `make pnr-nvu_fp_sts_search`, `22b6b3f` |
@@ -277,12 +285,13 @@ Every run below is current against `0be306c`.
 | `nvu_fp_refer` | sub-module | 23,943 | 0 | 850 | 24,151 of 24,151 | 0 | +4.93 | +0.40 | +9.18 | +0.14 | `make pnr-nvu_fp_refer`, `22b6b3f` |
 | `nvu_fp_trust` | sub-module | 10,433 | 0 | 650 | 10,446 of 10,446 | 0 | +2.98 | +0.34 | +8.40 | +0.13 | `make pnr-nvu_fp_trust`, `22b6b3f` |
 | `nvu_cfo_fit` | sub-module of `nvu_cfo` | 29,538 | 0 | 950 | 29,534 of 29,534 | 0 | +0.79 | +0.51 | +7.50 | +0.16 | `make pnr-nvu_cfo_fit`, `6cc07fc` |
-| `nvu_cfo_res` | sub-module, with its means, smear width and residual macro | 33,066 | 1 | 1050 | 33,046 of 33,046 | 0 | +2.55 | +0.26 | +5.72 | +0.02 | `make pnr-nvu_cfo_res`, `6cc07fc` |
+| `nvu_cfo_res` | sub-module, with its means, smear width and residual macro | 32,799 | 1 | 1050 | 32,811 of 32,811 | 0 | +2.81 | +0.30 | +6.46 | +0.04 | `make pnr-nvu_cfo_res`, `5854304` |
 | `nvu_cfo_loop` | sub-module, with its CORDIC | 24,168 | 0 | 950 | 24,282 of 24,282 | 0 | +2.83 | +0.48 | +6.91 | +0.12 | `make pnr-nvu_cfo_loop`, `6cc07fc` |
 | `nvu_cfo_term` | sub-module | 16,946 | 0 | 750 | 17,200 of 17,200 | 0 | +3.81 | +0.46 | +8.70 | +0.15 | `make pnr-nvu_cfo_term`, `6cc07fc` |
-| `nvu_cfo_time` | sub-module | 2,020 | 0 | 500 | 2,026 of 2,026 | 0 | +7.06 | +0.47 | +9.96 | +0.17 | `make pnr-nvu_cfo_time`, `6cc07fc` |
-| `nvu_sfd_det` | sub-module of `nvu_sfd` | 28,351 | 0 | 900 | 28,520 of 28,520 | 0 | +2.72 | +0.43 | +8.27 | +0.17 | `make pnr-nvu_sfd_det`, `31bc60d` |
+| `nvu_cfo_time` | sub-module | 1,956 | 0 | 500 | 1,964 of 1,964 | 0 | +7.14 | +0.46 | +9.96 | +0.17 | `make pnr-nvu_cfo_time`, `538f937` |
+| `nvu_sfd_det` | sub-module of `nvu_sfd` | 30,402 | 0 | 900 | 30,561 of 30,561 | 0 | +2.61 | +0.32 | +8.27 | +0.15 | `make pnr-nvu_sfd_det`, `538f937` |
 | `nvu_sfd_soft` | sub-module | 16,753 | 0 | 700 | 16,863 of 16,863 | 0 | +0.73 | +0.45 | +5.03 | +0.17 | `make pnr-nvu_sfd_soft`, `31bc60d` |
+| `nvu_sfd_win` | sub-module | 5,881 | 0 | 450 | 6,198 of 6,198 | 0 | +4.60 | +0.27 | +6.54 | +0.18 | `make pnr-nvu_sfd_win`, `538f937` |
 
 The sub-module layouts do not time the paths that cross from one sub-module to another, nor the
 own logic of `nvu_fp` (3,619 cells), `nvu_cfo` (304) and `nvu_sfd` (144). Those paths are timed
