@@ -299,7 +299,7 @@ by `make synth` before placement only. The state of the other units is given bel
 
 | Unit | Size | State |
 |---|---|---|
-| `nvu_rfe` | whole, 49,008 cells and 6 macros | routed on `135e128`, whose `nvu_rfe` RTL is that of the current commit but whose `nvu_params.vh` and `nvu_regs.vh` are older, on a 2,100 um die at placement density 0.45: 46,602 of 46,602 nets routed, 0 DRC after six detailed-routing iterations (19,502 at the first), setup +4.10 and +8.77 ns at the slow and fast corners and hold +0.21 ns at the slow corner, but hold -0.05 ns at the fast corner, so the run misses and is listed with that figure. Earlier runs: 40 um halos failed global routing (1,874 overflowed tracks, `bdacd46`), 80 um halos with the platform's routing set-up began detailed routing at 27,272 violations (`1943453`), and on `1d55f23` with the Metal2 reserve at density 0.60 detailed routing reached 5,484 violations and was stopped |
+| `nvu_rfe` | whole, 49,008 cells and 6 macros | routed on `135e128`, whose RTL is that of the current commit (its `nvu_params.vh` and `nvu_regs.vh` differ only in localparams that `nvu_rfe` does not name), on a 2,100 um die at placement density 0.45: 46,602 of 46,602 nets routed, 0 DRC after six detailed-routing iterations (19,502 at the first), setup +4.10 and +8.77 ns at the slow and fast corners and hold +0.21 ns at the slow corner, but hold -0.05 ns at the fast corner, so the run misses and is listed with that figure. Earlier runs: 40 um halos failed global routing (1,874 overflowed tracks, `bdacd46`), 80 um halos with the platform's routing set-up began detailed routing at 27,272 violations (`1943453`), and on `1d55f23` with the Metal2 reserve at density 0.60 detailed routing reached 5,484 violations and was stopped |
 | `nvu_cir` | `LONG_CODE_LEN=31`, `MAX_SPREAD=2`, 107,414 cells and 18 macros, 51,441 after buffer removal | global routing failed twice, on `135e128` and `8f9f383`: on a 2,100 um die at density 0.50 it was stopped in its overflow iterations with the cells at 54 % of the area outside the macro halos, and on a 2,600 um die at density 0.45 it ended with 24 overflowed edges (12 on Metal3, 12 on Metal5) of 75,076 nets. Listed with that figure after two attempts. A third run would give its macros the 80 um halos with which the reduced `nvu_dem` routed on a larger die at a lower density |
 | `nvu_sfd_proj` | sub-module of `nvu_sfd`, 188,445 cells | not laid out. It holds the 32-tap template, the window buffer and the products of the eight lanes, has no size parameter and is past what one run lays out |
 | `nvu_cfo_drift`, `nvu_sfd_ctrl` | sub-modules of `nvu_cfo` (6,363 cells) and `nvu_sfd` (9,467 cells) | `make pnr` was still in detailed routing when these figures were collected, so no result is claimed |
