@@ -312,17 +312,20 @@ in ``dv/tests/known_issues.list``, and its row says so.
        are placed from the false peak, so a weak first path can be missed and a late timestamp
        reported as good.
      - The detection check of ``nvu_sfd`` (NVU-1 SFD Unit Specification, sections 5.4 to 5.6)
-       compares the template's strongest tap with the noise of the other taps (DET_CFG.FACTOR,
-       default 13.0) after DET_CFG.SYMS symbols (default 7), and looks once more at twice that
+       compares the strongest pair of adjacent template taps with the noise of the other taps
+       (DET_CFG.FACTOR, default 16.375) after DET_CFG.SYMS symbols (default 7), and looks once
+       more at twice that
        before it abandons. A path within one code slot of the window centre passes, a path
        elsewhere re-centres the frame through ``sfd_restart`` (coarse timing from the template
        peak, NCO word kept, template, CIR, slips, residuals and fit restarted), and no path
        abandons it. DET_STAT counts re-centres and abandons.
      - ``e2e_decoy_n62`` and ``e2e_decoy_n508`` (a false detection on three rounds of the code
        ending 1 to 16 slots before the real preamble, every frame received within one sample of
-       the truth or failed) pass. The model study ``sfd_det_check.py`` passes every genuine
-       detection of 2,000 frames per symbol length at 30 dB PNR at the defaults, with 0.70 dB
-       margin, and finds a path in 7 of 8,000 forced noise detections.
+       the truth or failed) pass. The model study ``sfd_det_check.py`` finds a path in 16 of
+       16,000 forced noise detections at either look and misses it in 1 of 7,895 line-of-sight
+       and 5 of 7,917 multipath genuine detections at 30 dB PNR. ``paths_held_*`` and
+       ``paths_loop_*`` receive a three-path channel with the strongest path between two taps
+       at every N.
    * - RR-2
      - high
      - A false detection two symbols before the preamble timeout: the check runs past the
