@@ -333,6 +333,11 @@ endfunction
 task automatic data_frame(string label, output data_result_t r, output longint rmarker);
   start_rx(TAG);
   send_frame(ANCHOR, data_lead(), rmarker);
+  finish_data_frame(label, rmarker, r);
+endtask
+
+// Transmit check, reception and RX_TS of a frame already sent
+task automatic finish_data_frame(string label, longint rmarker, output data_result_t r);
   trace($sformatf("#send %s %0d", label, rmarker));
   fork
     check_data_tx(ANCHOR, rmarker, label);

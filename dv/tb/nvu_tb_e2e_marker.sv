@@ -247,13 +247,7 @@ task automatic marker_frame(string label, int want_lane, output data_result_t r,
       trace($sformatf("#steer %s delay0 %.9g", label, path_delay[0]));
     end
   end
-  trace($sformatf("#send %s %0d", label, rmarker));
-  fork
-    check_data_tx(ANCHOR, rmarker, label);
-    collect_data(TAG, data_limit(), r);
-  join
-  trace_rx(TAG, r, label);
-  check_rx_ts(r, rmarker, label);
+  finish_data_frame(label, rmarker, r);
 endtask
 
 // ============================================================================
