@@ -34,6 +34,7 @@ localparam integer NVU_SFD_CSQ_W      = 27;
 localparam integer NVU_SFD_P_W        = 36;
 localparam integer NVU_SFD_WSQ_W      = 29;
 localparam integer NVU_SFD_E_W        = 41;
+localparam integer NVU_SFD_Q_W        = 35;
 localparam integer NVU_SFD_NP_W       = 43;
 localparam integer NVU_SFD_Z_W        = 52;
 localparam integer NVU_SFD_THR_W      = 49;
@@ -86,15 +87,17 @@ localparam integer NVU_SFD_GAP_W      = 10;
 // ----------------------------------------------------------------------------
 localparam [7:0]   NVU_SFD_DET_FACTOR_DEF = 8'd131;
 localparam [7:0]   NVU_SFD_DET_SYMS_DEF   = 8'd7;
+localparam [7:0]   NVU_SFD_DET_SYMS_MIN   = 8'd2;
 localparam integer NVU_SFD_RECENTRE_MAX   = 1;
 localparam integer NVU_SFD_DET_AGAIN_MAX  = 32;
-localparam integer NVU_SFD_DET_OTHERS     = 30;
 localparam integer NVU_SFD_DET_LANES      = 4;
 localparam integer NVU_SFD_DET_STEPS      = 8;
 localparam integer NVU_SFD_DET_STEP_AW    = 3;
 localparam integer NVU_SFD_DET_POW_W      = 36;
 localparam integer NVU_SFD_DET_PAIR_W     = 37;
-localparam integer NVU_SFD_DET_CMP_W      = 50;
+localparam integer NVU_SFD_DET_V_W        = 42;
+localparam integer NVU_SFD_DET_FV_W       = 50;
+localparam integer NVU_SFD_DET_CMP_W      = 52;
 
 // ----------------------------------------------------------------------------
 // SFD_CFG defaults, used where the field is zero

@@ -261,7 +261,8 @@ module nvu_sfd_ctrl (
 
   wire [7:0] syms_field = cfg_det[NVU_DET_SYMS_LSB+:NVU_DET_SYMS_W];
   wire [7:0] factor_field = cfg_det[NVU_DET_FACTOR_LSB+:NVU_DET_FACTOR_W];
-  wire [7:0] syms_eff = (syms_field == 8'd0) ? NVU_SFD_DET_SYMS_DEF : syms_field;
+  wire [7:0] syms_eff = (syms_field == 8'd0) ? NVU_SFD_DET_SYMS_DEF :
+                        (syms_field < NVU_SFD_DET_SYMS_MIN) ? NVU_SFD_DET_SYMS_MIN : syms_field;
   localparam [7:0] SYMS_CAP = NVU_SFD_TPL_MAX[7:0];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [NVU_APB_DW-1:0] cfg_det_unused = cfg_det;

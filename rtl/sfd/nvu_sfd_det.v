@@ -12,6 +12,7 @@ module nvu_sfd_det (
     tpl_wr_first,
     tpl_wr_count,
     tpl_energy,
+    tpl_window_power,
     det_step,
     det_tpl_i,
     det_tpl_q,
@@ -30,13 +31,15 @@ module nvu_sfd_det (
   localparam integer LANES = NVU_SFD_DET_LANES;
   localparam integer POW_W = NVU_SFD_DET_POW_W;
   localparam integer PAIR_W = NVU_SFD_DET_PAIR_W;
+  localparam integer V_W = NVU_SFD_DET_V_W;
+  localparam integer FV_W = NVU_SFD_DET_FV_W;
   localparam integer CMP_W = NVU_SFD_DET_CMP_W;
   localparam integer STEP_AW = NVU_SFD_DET_STEP_AW;
   localparam integer STEP_LAST_I = NVU_SFD_DET_STEPS - 1;
-  localparam integer OTHERS_X8_I = 8 * NVU_SFD_DET_OTHERS;
   localparam [STEP_AW-1:0] STEP_LAST = STEP_LAST_I[STEP_AW-1:0];
   localparam [STEP_AW-1:0] STEP_ENERGY = 4;
-  localparam [8:0] OTHERS_X8 = OTHERS_X8_I[8:0];
+  localparam [STEP_AW-1:0] STEP_PRODUCT = 5;
+  localparam [STEP_AW-1:0] STEP_SCATTER = 6;
   localparam [NVU_SFD_TAP_AW-1:0] CENTRE = NVU_SFD_PRE[NVU_SFD_TAP_AW-1:0];
   localparam [1:0] RECENTRE_MAX = NVU_SFD_RECENTRE_MAX[1:0];
   localparam [NVU_SFD_CNT_W-1:0] AGAIN_MAX = NVU_SFD_DET_AGAIN_MAX[NVU_SFD_CNT_W-1:0];
@@ -55,6 +58,7 @@ module nvu_sfd_det (
   input wire tpl_wr_first;
   input wire [NVU_SFD_CNT_W-1:0] tpl_wr_count;
   input wire [NVU_SFD_E_W-1:0] tpl_energy;
+  input wire [NVU_SFD_Q_W-1:0] tpl_window_power;
   output reg [STEP_AW-1:0] det_step;
   input wire [NVU_SFD_TPL_W*LANES-1:0] det_tpl_i;
   input wire [NVU_SFD_TPL_W*LANES-1:0] det_tpl_q;
@@ -76,9 +80,8 @@ module nvu_sfd_det (
   reg scan_q;
   wire again;
 
-  // The second look takes the first update at or past 2 SYMS, because at
-  // N = 62 with SYMS = 1 the update to a count of 2 starts before the first
-  // verdict.
+  // The second look also takes an update past 2 SYMS, so a late rearm
+  // still gets its look.
   wire [NVU_SFD_CNT_W-1:0] again_count = {det_syms[NVU_SFD_CNT_W-2:0], 1'b0};
   wire look_due = second_q ? (tpl_wr_count >= again_count) : (tpl_wr_count == det_syms);
   wire trigger = sfd_check_pend & armed_q & tpl_wr_first & look_due & ~det_clear;
@@ -115,24 +118,60 @@ module nvu_sfd_det (
   // The scan starts the cycle after the first chunk is written and keeps
   // ahead of the next window, which rewrites chunk c at the earliest seven
   // cycles after this one.
-  reg [NVU_SFD_E_W-1:0] energy_q;
+  reg [NVU_SFD_CNT_W-1:0] count_q;
+  reg [  NVU_SFD_E_W-1:0] energy_q;
+  reg [  NVU_SFD_Q_W-1:0] window_power_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_q   <= 1'b0;
-      det_step <= {STEP_AW{1'b0}};
-      energy_q <= {NVU_SFD_E_W{1'b0}};
+      scan_q         <= 1'b0;
+      det_step       <= {STEP_AW{1'b0}};
+      count_q        <= {NVU_SFD_CNT_W{1'b0}};
+      energy_q       <= {NVU_SFD_E_W{1'b0}};
+      window_power_q <= {NVU_SFD_Q_W{1'b0}};
     end else if (det_clear) begin
       scan_q   <= 1'b0;
       det_step <= {STEP_AW{1'b0}};
     end else if (trigger) begin
       scan_q   <= 1'b1;
       det_step <= {STEP_AW{1'b0}};
+      count_q  <= tpl_wr_count;
     end else if (scan_q) begin
       det_step <= det_step + 1'b1;
       if (det_step == STEP_LAST) scan_q <= 1'b0;
-      // The decision of the check window has updated the energy by now
-      if (det_step == STEP_ENERGY) energy_q <= tpl_energy;
+      // The decision of the check window has updated E and Q by now
+      if (det_step == STEP_ENERGY) begin
+        energy_q       <= tpl_energy;
+        window_power_q <= tpl_window_power;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Scatter of the windows, V = n Q - E, and F V
+  // ==========================================================================
+  // One step each while the scan runs. V is never negative, because it is
+  // the scatter of the windows about their mean.
+  reg [V_W-1:0] count_power_q;
+  reg [V_W-1:0] scatter_q;
+  reg [NVU_SFD_CNT_W-1:0] scatter_count_q;
+  reg [FV_W-1:0] noise_q;
+
+  wire [V_W-1:0] energy_ext = {{(V_W - NVU_SFD_E_W) {1'b0}}, energy_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_power_q   <= {V_W{1'b0}};
+      scatter_q       <= {V_W{1'b0}};
+      scatter_count_q <= {NVU_SFD_CNT_W{1'b0}};
+      noise_q         <= {FV_W{1'b0}};
+    end else if (scan_q) begin
+      if (det_step == STEP_PRODUCT) begin
+        count_power_q   <= count_q * window_power_q;
+        scatter_count_q <= count_q - 1'b1;
+      end
+      if (det_step == STEP_SCATTER) scatter_q <= count_power_q - energy_ext;
+      if (det_step == STEP_LAST) noise_q <= det_factor * scatter_q;
     end
   end
 
@@ -265,33 +304,30 @@ module nvu_sfd_det (
   // ==========================================================================
   // Noise and position tests
   // ==========================================================================
-  // 240 S >= F (E - S) is taken as (240 + F) S >= F E, so no subtraction
-  // precedes the products.
   reg d_v_q;
   reg [CMP_W-1:0] lhs_q;
-  reg [CMP_W-1:0] rhs_q;
   reg [NVU_SFD_TAP_AW-1:0] d_tap_q;
   reg d_zero_q;
 
-  wire [8:0] factor_sum = OTHERS_X8 + {1'b0, det_factor};
+  wire [CMP_W-9:0] pair_scaled = scatter_count_q * pair_q;
+  wire [CMP_W-1:0] rhs = {{(CMP_W - FV_W) {1'b0}}, noise_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d_v_q    <= 1'b0;
       lhs_q    <= {CMP_W{1'b0}};
-      rhs_q    <= {CMP_W{1'b0}};
       d_tap_q  <= {NVU_SFD_TAP_AW{1'b0}};
       d_zero_q <= 1'b1;
     end else begin
       d_v_q    <= c_done_q & ~det_clear;
-      lhs_q    <= factor_sum * pair_q;
-      rhs_q    <= det_factor * energy_q;
+      lhs_q    <= {pair_scaled, 8'd0};
       d_tap_q  <= pair_tap_q;
       d_zero_q <= (pair_q == {PAIR_W{1'b0}});
     end
   end
 
-  wire found = (lhs_q >= rhs_q) & ~d_zero_q;
+  // 256 (n - 1) S >= F V
+  wire found = (lhs_q >= rhs) & ~d_zero_q;
   // The pass window runs from L/2 taps before to 3L/2 taps after tap 16,
   // because the path can lie anywhere in the peak slot of taps 16 to 15 + L.
   wire [NVU_SFD_TAP_AW-1:0] pass_lo = det_spread_l2 ? CENTRE - 5'd1 : CENTRE - 5'd2;

@@ -38,6 +38,7 @@ module nvu_sfd_proj (
     tpl_wr_first,
     tpl_wr_count,
     tpl_energy,
+    tpl_window_power,
     det_step,
     det_tpl_i,
     det_tpl_q
@@ -105,6 +106,7 @@ module nvu_sfd_proj (
   output wire tpl_wr_first;
   output wire [NVU_SFD_CNT_W-1:0] tpl_wr_count;
   output wire [NVU_SFD_E_W-1:0] tpl_energy;
+  output wire [NVU_SFD_Q_W-1:0] tpl_window_power;
   input wire [NVU_SFD_DET_STEP_AW-1:0] det_step;
   output reg [NVU_SFD_TPL_W*NVU_SFD_DET_LANES-1:0] det_tpl_i;
   output reg [NVU_SFD_TPL_W*NVU_SFD_DET_LANES-1:0] det_tpl_q;
@@ -123,6 +125,7 @@ module nvu_sfd_proj (
   reg tpl_on_q;
   reg [NVU_SFD_CNT_W-1:0] cnt_q;
   reg [NVU_SFD_E_W-1:0] energy_q;
+  reg [NVU_SFD_Q_W-1:0] window_power_q;
   reg [NVU_SFD_MODE_W-1:0] mode_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -531,24 +534,26 @@ module nvu_sfd_proj (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dec_valid  <= 1'b0;
-      dec_sym    <= {NVU_SFD_IDX_W{1'b0}};
-      dec_tpl    <= 1'b0;
-      dec_cnt    <= {NVU_SFD_CNT_W{1'b0}};
-      dec_depart <= 1'b0;
-      dec_tern   <= NVU_TERN_ZERO;
-      dec_y      <= {NVU_SFD_NP_W{1'b0}};
-      dec_soft   <= 1'b0;
-      dec_ysum   <= {NVU_SFD_YSUM_W{1'b0}};
-      dec_energy <= {NVU_SFD_E_W{1'b0}};
-      tpl_on_q   <= 1'b0;
-      cnt_q      <= {NVU_SFD_CNT_W{1'b0}};
-      energy_q   <= {NVU_SFD_E_W{1'b0}};
+      dec_valid      <= 1'b0;
+      dec_sym        <= {NVU_SFD_IDX_W{1'b0}};
+      dec_tpl        <= 1'b0;
+      dec_cnt        <= {NVU_SFD_CNT_W{1'b0}};
+      dec_depart     <= 1'b0;
+      dec_tern       <= NVU_TERN_ZERO;
+      dec_y          <= {NVU_SFD_NP_W{1'b0}};
+      dec_soft       <= 1'b0;
+      dec_ysum       <= {NVU_SFD_YSUM_W{1'b0}};
+      dec_energy     <= {NVU_SFD_E_W{1'b0}};
+      tpl_on_q       <= 1'b0;
+      cnt_q          <= {NVU_SFD_CNT_W{1'b0}};
+      energy_q       <= {NVU_SFD_E_W{1'b0}};
+      window_power_q <= {NVU_SFD_Q_W{1'b0}};
     end else if (proj_clear) begin
-      dec_valid <= 1'b0;
-      tpl_on_q  <= 1'b0;
-      cnt_q     <= {NVU_SFD_CNT_W{1'b0}};
-      energy_q  <= {NVU_SFD_E_W{1'b0}};
+      dec_valid      <= 1'b0;
+      tpl_on_q       <= 1'b0;
+      cnt_q          <= {NVU_SFD_CNT_W{1'b0}};
+      energy_q       <= {NVU_SFD_E_W{1'b0}};
+      window_power_q <= {NVU_SFD_Q_W{1'b0}};
     end else begin
       dec_valid <= d1_valid_q;
       if (d1_valid_q) begin
@@ -569,15 +574,18 @@ module nvu_sfd_proj (
             tpl_on_q <= 1'b0;
             cnt_q    <= {{(NVU_SFD_CNT_W - 1) {1'b0}}, 1'b1};
             energy_q <= {{(NVU_SFD_E_W - NVU_SFD_WSQ_W) {1'b0}}, d1_sq_q};
+            window_power_q <= {{(NVU_SFD_Q_W - NVU_SFD_WSQ_W) {1'b0}}, d1_sq_q};
           end
           NVU_SFD_MODE_FIRST: begin
             tpl_on_q <= 1'b1;
             cnt_q    <= {{(NVU_SFD_CNT_W - 1) {1'b0}}, 1'b1};
             energy_q <= {{(NVU_SFD_E_W - NVU_SFD_WSQ_W) {1'b0}}, d1_sq_q};
+            window_power_q <= {{(NVU_SFD_Q_W - NVU_SFD_WSQ_W) {1'b0}}, d1_sq_q};
           end
           NVU_SFD_MODE_ADD: begin
             cnt_q    <= cnt_q + 1'b1;
             energy_q <= esum_e;
+            window_power_q <= window_power_q + {{(NVU_SFD_Q_W - NVU_SFD_WSQ_W) {1'b0}}, d1_sq_q};
           end
           default: begin
           end
@@ -590,6 +598,7 @@ module nvu_sfd_proj (
   // Template read ports
   // ==========================================================================
   assign tpl_energy = energy_q;
+  assign tpl_window_power = window_power_q;
 
   always @(*) begin
     for (k = 0; k < NVU_SFD_DET_LANES; k = k + 1) begin
