@@ -199,9 +199,9 @@ Offset      Name         Access  Reset         Fields
                                                (unsigned Q0.8, 0 selects the mismatch count)
 0x08C       DET_CFG      RW      0             [7:0] FACTOR (detection check threshold of the
                                                strongest pair of adjacent template taps against the
-                                               other taps), [15:8] SYMS (template symbols at
-                                               the check), 0 selects the default (NVU-1 SFD Unit
-                                               Specification, section 3)
+                                               template noise), [15:8] SYMS (template symbols at
+                                               the check, 1 acts as 2), 0 selects the default
+                                               (NVU-1 SFD Unit Specification, section 3)
 ==========  ===========  ======  ============  ===========================================================
 
 3.3 Idle-only tables

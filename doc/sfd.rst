@@ -145,9 +145,10 @@ the Default column.
 =======  =======  ========  ==================================================================
 Bits     Field    Default   Meaning
 =======  =======  ========  ==================================================================
-[7:0]    FACTOR   131       Strongest pair of adjacent template taps against the mean power of
-                            the other taps, unsigned Q5.3 (131 is 16.375)
-[15:8]   SYMS     7         Template symbols at the check, values above 64 act as 64
+[7:0]    FACTOR   131       Strongest pair of adjacent template taps against the mean noise
+                            power of one template tap, unsigned Q5.3 (131 is 16.375)
+[15:8]   SYMS     7         Template symbols at the check, values of 1 act as 2 and values above
+                            64 as 64
 [31:16]  --       0         Reserved
 =======  =======  ========  ==================================================================
 
@@ -281,7 +282,14 @@ Tracker Specification, section 7.1).
 
 The template energy ``E = sum over t of |T[t]|^2`` (41 bits) is kept alongside T. It is updated
 exactly, without squaring the template, to ``E + 2 Re(P_u) + |w_u|^2`` for ADD and to ``|w_u|^2``
-for DIFF and FIRST.
+for DIFF and FIRST, where::
+
+   |w_u|^2 = sum over t of ( Re(w_u[t])^2 + Im(w_u[t])^2 )                    (29 bits)
+
+The window power sum Q, the sum of ``|w_u|^2`` over the windows of the template (35 bits), is kept
+beside E for the detection check of section 5.4. It is set to ``|w_u|^2`` for DIFF and FIRST and to
+``Q + |w_u|^2`` for ADD. HOLD leaves n, E and Q unchanged, and a detection, a re-centre, an abandon
+or the return to idle sets all three to 0.
 
 ``sfd_proj_valid`` is set for one cycle for every window captured while n is at least 1, with::
 
@@ -315,38 +323,43 @@ without rounding or saturation.
 
 Every accepted detection is checked once on the template, and again after each re-centre. The
 check window is the window whose update brings the template count n to D, where D is DET_CFG.SYMS
-after default substitution and limited to 64. With T and E taken after the update by the check
-window, the unit forms the tap powers and three figures from them::
+after default substitution and limited to 2 to 64. With T, n, E and Q taken after the update by the
+check window, the unit forms the figures below::
 
    p_t  = Re(T[t])^2 + Im(T[t])^2                        t = 0 to 31    (36 bits)
    S    = max over t = 0 to 30 of ( p_t + p_(t+1) )                     (37 bits)
    t_s  = the lowest t for which p_t + p_(t+1) = S
    t_p  = t_s + 1 when p_(t_s+1) > p_(t_s), otherwise t_s
+   V    = n Q - E                                                       (42 bits)
 
 and finds a path when S is not zero and::
 
-   240 S >= F (E - S)
+   256 (n - 1) S >= F V
 
-where F is DET_CFG.FACTOR after default substitution. Because E is the exact sum of the tap powers,
-the test compares the strongest pair of adjacent taps with F/8 times the mean power of the other
-30 taps. A path that falls between two taps shares its power between them, so the pair holds
-nearly all of it wherever the path lies, while the strongest tap alone can hold less than half.
-The position t_p is the stronger tap of that pair, because a weaker path that stays on one tap can
-outweigh each tap of a stronger path split between two, and a re-centre on the strongest single
-tap would then place the RMARKER on the weaker path. On a line-of-sight path t_p is the strongest
-single tap. The taps 0 and 31 pair only with their inner neighbours. The unit scans the template
-in eight steps of four taps, and the pair across a step boundary takes the last tap of the
-previous step.
+where F is DET_CFG.FACTOR after default substitution. The comparison is made on exact integers. V
+equals the sum over the taps t and over the pairs of windows u < v of ``|w_u[t] - w_v[t]|^2``, the
+scatter of the windows about their mean, and is never negative. A path that stays in place is the
+same in every window and cancels, so V holds noise only, however much power the other paths of the
+channel put into the template. The mean noise power of one template tap is V / (32 (n - 1)), and the
+test compares the strongest pair of adjacent taps with F/8 times that power. A template of one
+window has no scatter, which is why D is at least 2.
+
+A path that falls between two taps shares its power between them, so the pair holds nearly all of it
+wherever the path lies, while the strongest tap alone can hold less than half. The position t_p is
+the stronger tap of that pair, because a weaker path that stays on one tap can outweigh each tap of
+a stronger path split between two, and a re-centre on the strongest single tap would then place the
+RMARKER on the weaker path. On a line-of-sight path t_p is the strongest single tap. The taps 0 and
+31 pair only with their inner neighbours. The unit scans the template in eight steps of four taps,
+and the pair across a step boundary takes the last tap of the previous step.
 
 When the first look finds no path and D is at most 32, the check takes a second look, by the same
-test. It is made on the first window that brings n to 2D or more among the windows whose update
-mode is chosen 16 or more cycles after the window end cycle of the first look. That window brings
-n to 2D in every case except N = 62 with D = 1, where it brings n to 3. Nothing is output after
-the first look, and the template, the CIR and the histories carry on. When D is above 32, or the
-second look also finds no path, the unit abandons. A genuine template gains about 3 dB of peak against noise from the
-doubled length, while the peak of a noise template does not grow. This keeps weak frames (9 dB per
-symbol) that miss the first look by noise alone. A path found off centre by either look re-centres
-at once.
+test. It is made on the first window that brings n to 2D or more among the windows whose update mode
+is chosen 16 or more cycles after the window end cycle of the first look. That window brings n to 2D
+in every mode. Nothing is output after the first look, and the template, the CIR and the histories
+carry on. When D is above 32, or the second look also finds no path, the unit abandons. A genuine
+template gains about 3 dB of peak against noise from the doubled length, while the peak of a noise
+template does not grow. This keeps weak frames (9 dB per symbol) that miss the first look by noise
+alone. A path found off centre by either look re-centres at once.
 
 The default FACTOR comes from the distribution of template figures in the model study
 ``dv/model/tests/sfd_det_check.py``, run with 2,000 frames per channel and 4,000 forced noise
@@ -861,8 +874,12 @@ Every DIFF projection equals sat24(P >>> 8) over taps 14 to 21     ``a_diff_taps
 of the previous and the current window
 ``sfd_rmarker_skip`` rises or is set at a commit only when one of  ``a_rmarker_skip``
 the two latest slips was a SKIP at ``sfd_rmarker[39:7]`` + 1
-Every look finds a path and places t_p as section 5.4 gives,        ``a_check_noise``
-recomputed from the template taps that the scan reads
+Every look finds a path and places t_p as section 5.4 gives,       ``a_check_noise``
+recomputed from the template taps that the scan reads and the
+unit's own n and Q
+E of every look equals the sum of its tap powers, and V is never   ``a_check_energy``
+negative
+Every look has n of at least 2 and at least D                      ``a_check_count``
 One check verdict at a time, only while a check is pending         ``a_check_verdict``
 ``sfd_check_pend`` only while the unit is active                   ``a_check_pend``
 No preamble end, commit or confirm while the check is pending      ``a_check_first``
