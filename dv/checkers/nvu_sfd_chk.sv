@@ -68,7 +68,10 @@ module nvu_sfd_chk (
     input wire [71:0] det_tpl_q,
     input wire        det_verdict,
     input wire        det_found,
-    input wire [ 4:0] det_tap
+    input wire [ 4:0] det_tap,
+    input wire [ 6:0] det_count,
+    input wire [40:0] det_energy,
+    input wire [34:0] det_window_power
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -215,10 +218,13 @@ module nvu_sfd_chk (
       sfd_check_pend && $onehot({sfd_check_pass, sfd_restart, sfd_abandon}))
   else $error("sfd: check verdict without a pending check or more than one");
 
-  // Noise test of every look, recomputed from the taps that the scan reads
+  // Noise test of every look, recomputed from the taps that the scan reads.
+  // The count n and the window power sum Q are the unit's own, because the
+  // taps alone do not give Q.
   longint scan_power[32];
   longint scan_energy;
   longint scan_pair;
+  longint scan_scatter;
   int scan_start;
   int scan_peak;
   bit scan_found;
@@ -245,15 +251,28 @@ module nvu_sfd_chk (
       end
     end
     scan_peak = (scan_power[scan_start+1] > scan_power[scan_start]) ? scan_start + 1 : scan_start;
+    scan_scatter = longint'(det_count) * longint'(det_window_power) - scan_energy;
     scan_found = scan_pair > 0 &&
-                 8 * NVU_SFD_DET_OTHERS * scan_pair >= longint'(det_factor) * (scan_energy - scan_pair);
+                 256 * (longint'(det_count) - 1) * scan_pair >= longint'(det_factor) * scan_scatter;
   end
 
   a_check_noise :
   assert property (@(posedge clk) disable iff (!rst_n)
     det_verdict |-> det_found == scan_found && det_tap == 5'(scan_peak))
-  else $error("sfd: check found %0d at tap %0d, expected %0d at tap %0d (pair %0d at tap %0d, energy %0d)",
-              det_found, det_tap, scan_found, scan_peak, scan_pair, scan_start, scan_energy);
+  else $error("sfd: check found %0d at tap %0d, expected %0d at tap %0d (pair %0d at tap %0d, n %0d, scatter %0d)",
+              det_found, det_tap, scan_found, scan_peak, scan_pair, scan_start, det_count, scan_scatter);
+
+  // Energy of the look and sign of V
+  a_check_energy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    det_verdict |-> longint'(det_energy) == scan_energy && scan_scatter >= 0)
+  else $error("sfd: check energy %0d, taps give %0d, scatter %0d", det_energy, scan_energy,
+              scan_scatter);
+
+  a_check_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    det_verdict |-> det_count >= 7'(NVU_SFD_DET_SYMS_MIN) && det_count >= det_syms)
+  else $error("sfd: look at a template of %0d windows with SYMS %0d", det_count, det_syms);
 
   a_check_pend :
   assert property (@(posedge clk) disable iff (!rst_n) sfd_check_pend |-> sfd_active)
@@ -591,5 +610,8 @@ bind nvu_sfd nvu_sfd_chk u_sfd_chk (
     .det_scan   (u_det.scan_q),
     .det_verdict(u_det.verdict),
     .det_found  (u_det.found),
-    .det_tap    (u_det.d_tap_q)
+    .det_tap    (u_det.d_tap_q),
+    .det_count  (u_det.count_q),
+    .det_energy (u_det.energy_q),
+    .det_window_power(u_det.window_power_q)
 );
