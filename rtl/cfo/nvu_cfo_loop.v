@@ -398,11 +398,32 @@ module nvu_cfo_loop (
   // Gear and shifted terms
   // ==========================================================================
   reg [NVU_CFO_UPD_W-1:0] upd_cnt_q;
+  reg [NVU_CFO_SHIFT_W-1:0] last_sp_q;
+  reg [NVU_CFO_SHIFT_W-1:0] last_si_q;
+
+  // The last gear keeps sp at least two below si. Blocks and STS sums reach
+  // the NCO 74 to 193 cycles late, where a smaller gap leaves the loop undamped.
+  wire [NVU_CFO_SHIFT_W-1:0] last_si = (loop_ki < NVU_CFO_LAST_SI_MIN) ? NVU_CFO_LAST_SI_MIN : loop_ki;
+  wire [NVU_CFO_SHIFT_W-1:0] last_sp_top = last_si - NVU_CFO_LAST_GAP;
+  wire [NVU_CFO_SHIFT_W-1:0] last_sp_low = (loop_kp < NVU_CFO_LAST_SP_MIN) ? NVU_CFO_LAST_SP_MIN : loop_kp;
+  wire [NVU_CFO_SHIFT_W-1:0] last_sp = (last_sp_low > last_sp_top) ? last_sp_top : last_sp_low;
+
+  // KP and KI are stable through an operation, so one register stage costs nothing
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_sp_q <= NVU_CFO_KP_DEF;
+      last_si_q <= NVU_CFO_KI_DEF;
+    end else begin
+      last_sp_q <= last_sp;
+      last_si_q <= last_si;
+    end
+  end
+
   wire [1:0] gear = (upd_cnt_q >= UPD_MAX) ? 2'd2 : (upd_cnt_q >= UPD_GEAR) ? 2'd1 : 2'd0;
-  wire [NVU_CFO_SHIFT_W:0] kp_gear = {1'b0, loop_kp} + {3'b000, gear};
-  wire [NVU_CFO_SHIFT_W:0] ki_gear = {1'b0, loop_ki} + {2'b00, gear, 1'b0};
-  wire [NVU_CFO_SHIFT_W:0] sp_gear = (kp_gear < 5'd2) ? 5'd0 : kp_gear - 5'd2;
-  wire [NVU_CFO_SHIFT_W:0] si_gear = (ki_gear < 5'd4) ? 5'd0 : ki_gear - 5'd4;
+  wire [NVU_CFO_SHIFT_W:0] sp_gear = (gear == 2'd2) ? {1'b0, last_sp_q} :
+                                     (gear == 2'd1) ? NVU_CFO_GEAR1_SP : NVU_CFO_GEAR0_SP;
+  wire [NVU_CFO_SHIFT_W:0] si_gear = (gear == 2'd2) ? {1'b0, last_si_q} :
+                                     (gear == 2'd1) ? NVU_CFO_GEAR1_SI : NVU_CFO_GEAR0_SI;
 
   // The first updates of the 31-chip modes take fixed shifts, whatever KP and KI
   wire upd_first = (upd_cnt_q == {NVU_CFO_UPD_W{1'b0}});

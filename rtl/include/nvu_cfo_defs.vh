@@ -38,6 +38,17 @@ localparam [4:0]   NVU_CFO_WIDE_SI0    = 5'd0;
 localparam [4:0]   NVU_CFO_WIDE_SP     = 5'd1;
 localparam [4:0]   NVU_CFO_WIDE_SI     = 5'd2;
 
+// Fixed shifts of gears 0 and 1 of blocks and STS sums
+localparam [4:0]   NVU_CFO_GEAR0_SP    = 5'd1;
+localparam [4:0]   NVU_CFO_GEAR0_SI    = 5'd3;
+localparam [4:0]   NVU_CFO_GEAR1_SP    = 5'd2;
+localparam [4:0]   NVU_CFO_GEAR1_SI    = 5'd5;
+
+// Bounds of the last gear, taken from KP and KI
+localparam [3:0]   NVU_CFO_LAST_SP_MIN = 4'd2;
+localparam [3:0]   NVU_CFO_LAST_SI_MIN = 4'd4;
+localparam [3:0]   NVU_CFO_LAST_GAP    = 4'd2;
+
 // Shifts of every data phase update, whatever KP and KI
 localparam [4:0]   NVU_CFO_DATA_SP     = 5'd3;
 localparam [4:0]   NVU_CFO_DATA_SI     = 5'd7;
