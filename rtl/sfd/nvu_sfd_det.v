@@ -34,6 +34,8 @@ module nvu_sfd_det (
   localparam integer V_W = NVU_SFD_DET_V_W;
   localparam integer FV_W = NVU_SFD_DET_FV_W;
   localparam integer CMP_W = NVU_SFD_DET_CMP_W;
+  localparam integer SHARE_W = NVU_SFD_E_W + 1;
+  localparam [2:0] SHARE = NVU_SFD_DET_SHARE[2:0];
   localparam integer STEP_AW = NVU_SFD_DET_STEP_AW;
   localparam integer STEP_LAST_I = NVU_SFD_DET_STEPS - 1;
   localparam [STEP_AW-1:0] STEP_LAST = STEP_LAST_I[STEP_AW-1:0];
@@ -308,9 +310,16 @@ module nvu_sfd_det (
   reg [CMP_W-1:0] lhs_q;
   reg [NVU_SFD_TAP_AW-1:0] d_tap_q;
   reg d_zero_q;
+  reg d_share_q;
 
   wire [CMP_W-9:0] pair_scaled = scatter_count_q * pair_q;
   wire [CMP_W-1:0] rhs = {{(CMP_W - FV_W) {1'b0}}, noise_q};
+
+  // The pair must also hold a share of E. V cancels every stationary
+  // content, so a window that holds only the code sidelobes of a path
+  // outside it passes the noise test and is turned away here.
+  wire [SHARE_W-1:0] pair_share = SHARE * pair_q;
+  wire [SHARE_W-1:0] energy_share = {{(SHARE_W - NVU_SFD_E_W) {1'b0}}, energy_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -318,16 +327,18 @@ module nvu_sfd_det (
       lhs_q    <= {CMP_W{1'b0}};
       d_tap_q  <= {NVU_SFD_TAP_AW{1'b0}};
       d_zero_q <= 1'b1;
+      d_share_q <= 1'b0;
     end else begin
-      d_v_q    <= c_done_q & ~det_clear;
-      lhs_q    <= {pair_scaled, 8'd0};
-      d_tap_q  <= pair_tap_q;
-      d_zero_q <= (pair_q == {PAIR_W{1'b0}});
+      d_v_q     <= c_done_q & ~det_clear;
+      lhs_q     <= {pair_scaled, 8'd0};
+      d_tap_q   <= pair_tap_q;
+      d_zero_q  <= (pair_q == {PAIR_W{1'b0}});
+      d_share_q <= (pair_share >= energy_share);
     end
   end
 
-  // 256 (n - 1) S >= F V
-  wire found = (lhs_q >= rhs) & ~d_zero_q;
+  // 256 (n - 1) S >= F V and SHARE S >= E
+  wire found = (lhs_q >= rhs) & d_share_q & ~d_zero_q;
   // The pass window runs from L/2 taps before to 3L/2 taps after tap 16,
   // because the path can lie anywhere in the peak slot of taps 16 to 15 + L.
   wire [NVU_SFD_TAP_AW-1:0] pass_lo = det_spread_l2 ? CENTRE - 5'd1 : CENTRE - 5'd2;
