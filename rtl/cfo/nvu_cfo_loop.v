@@ -53,7 +53,7 @@ module nvu_cfo_loop (
   localparam [TAG_W-1:0] TAG_DEM = 2'd3;
   localparam integer EXT_W = NVU_CFO_PROJ_W + 1;
   localparam [NVU_CFO_MAG_W-1:0] COARSE_MIN_MAG = NVU_CFO_COARSE_MIN[NVU_CFO_MAG_W-1:0];
-  localparam integer UPD_TOP = NVU_CFO_GEAR_UPD * NVU_CFO_GEARS;
+  localparam integer UPD_TOP = NVU_CFO_GEAR_UPD * (2 ** (NVU_CFO_GEAR_MAX - 1));
   localparam [NVU_CFO_UPD_W-1:0] UPD_MAX = UPD_TOP[NVU_CFO_UPD_W-1:0];
   localparam [NVU_CFO_UPD_W-1:0] UPD_GEAR = NVU_CFO_GEAR_UPD[NVU_CFO_UPD_W-1:0];
   localparam [NVU_CFO_UPD_W-1:0] UPD_WIDE = NVU_CFO_WIDE_UPD[NVU_CFO_UPD_W-1:0];
@@ -398,8 +398,11 @@ module nvu_cfo_loop (
   // Gear and shifted terms
   // ==========================================================================
   reg [NVU_CFO_UPD_W-1:0] upd_cnt_q;
+  reg [NVU_CFO_GEAR_W-1:0] gear_q;
   reg [NVU_CFO_SHIFT_W-1:0] last_sp_q;
   reg [NVU_CFO_SHIFT_W-1:0] last_si_q;
+  reg [NVU_CFO_SHIFT_W:0] gear_sp_q;
+  reg [NVU_CFO_SHIFT_W:0] gear_si_q;
 
   // The last gear keeps sp at least two below si. Blocks and STS sums reach
   // the NCO 74 to 193 cycles late, where a smaller gap leaves the loop undamped.
@@ -419,19 +422,13 @@ module nvu_cfo_loop (
     end
   end
 
-  wire [1:0] gear = (upd_cnt_q >= UPD_MAX) ? 2'd2 : (upd_cnt_q >= UPD_GEAR) ? 2'd1 : 2'd0;
-  wire [NVU_CFO_SHIFT_W:0] sp_gear = (gear == 2'd2) ? {1'b0, last_sp_q} :
-                                     (gear == 2'd1) ? NVU_CFO_GEAR1_SP : NVU_CFO_GEAR0_SP;
-  wire [NVU_CFO_SHIFT_W:0] si_gear = (gear == 2'd2) ? {1'b0, last_si_q} :
-                                     (gear == 2'd1) ? NVU_CFO_GEAR1_SI : NVU_CFO_GEAR0_SI;
-
   // The first updates of the 31-chip modes take fixed shifts, whatever KP and KI
   wire upd_first = (upd_cnt_q == {NVU_CFO_UPD_W{1'b0}});
   wire wide = loop_wide & (upd_cnt_q < UPD_WIDE);
   wire [NVU_CFO_SHIFT_W:0] sp_pilot =
-      ~wide ? sp_gear : upd_first ? NVU_CFO_WIDE_SP0 : NVU_CFO_WIDE_SP;
+      ~wide ? gear_sp_q : upd_first ? NVU_CFO_WIDE_SP0 : NVU_CFO_WIDE_SP;
   wire [NVU_CFO_SHIFT_W:0] si_pilot =
-      ~wide ? si_gear : upd_first ? NVU_CFO_WIDE_SI0 : NVU_CFO_WIDE_SI;
+      ~wide ? gear_si_q : upd_first ? NVU_CFO_WIDE_SI0 : NVU_CFO_WIDE_SI;
 
   // Data updates take fixed shifts. The data phase reaches the loop 125 to 350
   // cycles late, where smaller shifts, such as KP 2 and KI 4, are unstable.
@@ -505,6 +502,34 @@ module nvu_cfo_loop (
   };
   wire fit_apply = fit_load & loop_track;
 
+  // Gear g >= 1 starts at update 2^(g+2), so every gear lasts twice as long as
+  // the one before, as does the settling of its shifts. With a fixed length
+  // per gear, the slow last gears of a large KI cannot hold what is left.
+  wire upd_take = step_fine & ~fit_apply & ~loop_flush;
+  wire upd_count = upd_take & (upd_cnt_q != UPD_MAX);
+  wire [NVU_CFO_UPD_W-1:0] upd_next = upd_cnt_q + 1'b1;
+  wire gear_up = upd_count & ((upd_next & upd_cnt_q) == {NVU_CFO_UPD_W{1'b0}}) & (upd_next >= UPD_GEAR);
+  wire gear_clear = seq_rx_start | loop_begin;
+  wire [NVU_CFO_GEAR_W-1:0] gear_next = gear_clear ? {NVU_CFO_GEAR_W{1'b0}} : gear_q + {{(NVU_CFO_GEAR_W - 1) {1'b0}}, gear_up};
+  wire [NVU_CFO_SHIFT_W:0] gear_sp_raw = NVU_CFO_GEAR0_SP + NVU_CFO_GEAR_SP_UP * {1'b0, gear_next};
+  wire [NVU_CFO_SHIFT_W:0] gear_si_raw = NVU_CFO_GEAR0_SI + NVU_CFO_GEAR_SI_UP * {1'b0, gear_next};
+  wire [NVU_CFO_SHIFT_W:0] gear_sp_next = (gear_sp_raw > {1'b0, last_sp_q}) ? {1'b0, last_sp_q} : gear_sp_raw;
+  wire [NVU_CFO_SHIFT_W:0] gear_si_next = (gear_si_raw > {1'b0, last_si_q}) ? {1'b0, last_si_q} : gear_si_raw;
+
+  // The shifts of the gear are registered with the count, so the shift
+  // selection below starts from flops.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gear_q    <= {NVU_CFO_GEAR_W{1'b0}};
+      gear_sp_q <= NVU_CFO_GEAR0_SP;
+      gear_si_q <= NVU_CFO_GEAR0_SI;
+    end else begin
+      gear_q    <= gear_next;
+      gear_sp_q <= gear_sp_next;
+      gear_si_q <= gear_si_next;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_q           <= {NVU_NCO_W{1'b0}};
@@ -549,7 +574,7 @@ module nvu_cfo_loop (
         loop_word_f <= freq_next;
         word_q      <= freq_next + step_p_ext;
         load_q      <= 1'b1;
-        if (upd_cnt_q != UPD_MAX) upd_cnt_q <= upd_cnt_q + 1'b1;
+        if (upd_count) upd_cnt_q <= upd_next;
       end
     end
   end

@@ -27,8 +27,9 @@ localparam integer NVU_CFO_PROD_W      = NVU_CFO_ANG_W + NVU_CFO_RECIP_W + 1;
 localparam integer NVU_CFO_FERR_W      = NVU_CFO_PROD_W - 16;
 localparam integer NVU_CFO_INT_W       = 26;
 localparam integer NVU_CFO_GEAR_UPD    = 8;
-localparam integer NVU_CFO_GEARS       = 2;
-localparam integer NVU_CFO_UPD_W       = 5;
+localparam integer NVU_CFO_GEAR_MAX    = 12;
+localparam integer NVU_CFO_GEAR_W      = 4;
+localparam integer NVU_CFO_UPD_W       = 15;
 localparam integer NVU_CFO_BLK_W       = 4;
 
 // Fixed shifts of the first updates in the 31-chip modes
@@ -38,11 +39,11 @@ localparam [4:0]   NVU_CFO_WIDE_SI0    = 5'd0;
 localparam [4:0]   NVU_CFO_WIDE_SP     = 5'd1;
 localparam [4:0]   NVU_CFO_WIDE_SI     = 5'd2;
 
-// Fixed shifts of gears 0 and 1 of blocks and STS sums
+// Gear ladder of blocks and STS sums, shifts of gear 0 and steps per gear
 localparam [4:0]   NVU_CFO_GEAR0_SP    = 5'd1;
 localparam [4:0]   NVU_CFO_GEAR0_SI    = 5'd3;
-localparam [4:0]   NVU_CFO_GEAR1_SP    = 5'd2;
-localparam [4:0]   NVU_CFO_GEAR1_SI    = 5'd5;
+localparam [4:0]   NVU_CFO_GEAR_SP_UP  = 5'd1;
+localparam [4:0]   NVU_CFO_GEAR_SI_UP  = 5'd2;
 
 // Bounds of the last gear, taken from KP and KI
 localparam [3:0]   NVU_CFO_LAST_SP_MIN = 4'd2;
