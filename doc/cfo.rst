@@ -150,9 +150,9 @@ Bits     Field    Default   Meaning
 
 For a carrier of C times the sample rate, SCALE = round(2^22 / (C x 2^24 x 10^-6)), so 19231 for
 C = 13 and 15625 for C = 16. KP and KI must be at least 2 and 4, and a smaller nonzero value acts
-as 2 or 4. They set only the last gear of section 6.3, whose proportional shift is at most KI - 2,
-so a pair with KI below KP + 2 runs with sp = KI - 2. The first gears and the data updates take
-fixed shifts.
+as 2 or 4. They set only where the gear ladder of section 6.3 stops, and its proportional shift is
+at most KI - 2, so a pair with KI below KP + 2 ends at sp = KI - 2. The first gears and the data
+updates take fixed shifts.
 
 With HOLD set, ``acq_detect`` raises ``cfo_coarse_done`` in the next cycle, no coarse estimate is
 made and the loop never updates W, so the frame runs on NCO_INIT as a preloaded offset. The ppm
@@ -333,22 +333,41 @@ table in section 5.2 for a projection block, 16384 (2^24 / 1,024) for the STS an
    f = (e x R_e) >>> 16
 
 The loop keeps an integral I (26 bits, signed), cleared at ``seq_rx_start`` and at ``acq_detect``.
-With k the number of updates before this one since ``cfo_coarse_done`` rose, the gear is
-g = min(k >>> 3, 2). An update from any source counts towards k, except a dropped block and the
-first STS partial sum. A projection block or an STS partial sum takes the shifts of its gear from
-the table below, where KP and KI are the fields of CFO_CFG after a zero field has selected its
-default. A data update takes sp = ``NVU_CFO_DATA_SP`` = 3 and si = ``NVU_CFO_DATA_SI`` = 7
-whatever k, the mode, KP and KI.
+Let k be the number of updates before this one since ``cfo_coarse_done`` rose, held at 16,384 once
+it gets there. An update from any source counts towards k, except a dropped block, the first STS
+partial sum and an update that meets a fit load. The gear g is 0 for k below 8, and gear g from 1
+on starts at k = 2^(g+2), so g = floor(log2 k) - 2 and at most 12. A projection block or an STS
+partial sum takes the shifts of its gear::
 
-====  =============  ===============================  ==============
-g     k              sp                               si
-====  =============  ===============================  ==============
-0     0 to 7         1                                3
-1     8 to 15        2                                5
-2     16 and later   min(max(KP, 2), si - 2)          max(KI, 4)
-====  =============  ===============================  ==============
+   SI_LAST = max(KI, 4)
+   SP_LAST = min(max(KP, 2), SI_LAST - 2)
+   sp      = min(1 + g, SP_LAST)
+   si      = min(3 + 2g, SI_LAST)
 
-For every legal pair this gives si = KI and sp = min(KP, KI - 2). The update is::
+where KP and KI are the fields of CFO_CFG after a zero field has selected its default. For every
+legal pair the ladder ends at si = KI and sp = min(KP, KI - 2). A data update takes
+sp = ``NVU_CFO_DATA_SP`` = 3 and si = ``NVU_CFO_DATA_SI`` = 7 whatever k, the mode, KP and KI.
+The table below lists the gears with the shifts of the default pair and of the slowest legal pair.
+
+====  ================  ==============  ================
+g     k                 KP 3, KI 7      KP 13, KI 15
+====  ================  ==============  ================
+0     0 to 7            1, 3            1, 3
+1     8 to 15           2, 5            2, 5
+2     16 to 31          3, 7            3, 7
+3     32 to 63          3, 7            4, 9
+4     64 to 127         3, 7            5, 11
+5     128 to 255        3, 7            6, 13
+6     256 to 511        3, 7            7, 15
+7     512 to 1,023      3, 7            8, 15
+8     1,024 to 2,047    3, 7            9, 15
+9     2,048 to 4,095    3, 7            10, 15
+10    4,096 to 8,191    3, 7            11, 15
+11    8,192 to 16,383   3, 7            12, 15
+12    16,384            3, 7            13, 15
+====  ================  ==============  ================
+
+Shifts are given as sp, si. The update is::
 
    I = I + (f >>> si)
    F = Wc + I                         (mod 2^24)
@@ -359,43 +378,66 @@ for s > 0, f >>> s stands for (f + 2^(s-1)) >>> s on 21 bits, and f >>> 0 is f. 
 would settle the loop on a small positive phase error, whose proportional term keeps F several LSB
 below W.
 
-Gears 0 and 1 pull in the coarse error within the first 16 updates with shifts that do not depend
-on KP and KI, so no setting of the last gear can slow or unsettle the pull-in. The last gear keeps
-sp at least two below si because of the delay of its sources. A block or a partial sum reaches the
-NCO late, from the centre of the samples it measures to the first sample that runs on its load,
-by 1.2 to 2.1 update periods (table below). At that delay the proportional gain must be at least
-four times the integral gain, or it cannot damp the loop. With sp = KP and si = KI, 78 of
-the 168 legal pairs would be unstable at N = 62 and 66 at N = 508, among them KP 15 with KI 4
-(spectral radius 1.045) and KP 8 with KI 8 (1.001). A gap of one shift is not enough, because it
-leaves a radius of 0.999994 at N = 62, which passes 1 at 16 cycles more delay.
+The ladder starts from the shifts of the default pair, so gears 0 and 1 pull in the coarse error
+whatever KP and KI, except that KI 4 gives si = 4 in gear 1. Each later gear adds one to sp and two
+to si, which halves the proportional gain, quarters the integral gain and keeps the damping of the
+default pair, so the settling time of the loop doubles from gear to gear. Each gear lasts twice as
+long as the one before for that reason, and every gear settles to the same degree before the next
+one narrows the loop. Gears of a fixed eight updates hand a slow gear, such as sp = 8 and si = 15, a
+residual that drives the phase past a quarter turn. KP and KI only stop the ladder, and a pair whose
+last gear comes late in the preamble runs on an earlier gear until then.
+
+Every gear keeps sp at least two below si because of the delay of its sources. A block or a
+partial sum reaches the NCO late, from the centre of the samples it measures to the first sample
+that runs on its load, by 1.2 to 2.1 update periods (table below). At that delay the proportional
+gain must be at least four times the integral gain, or it cannot damp the loop. With sp = KP and
+si = KI, 78 of the 168 legal pairs would be unstable at N = 62 and 66 at N = 508, among them KP 15
+with KI 4 (spectral radius 1.045) and KP 8 with KI 8 (1.001). A gap of one shift is not enough,
+because it leaves a radius of 0.999994 at N = 62, which passes 1 at 16 cycles more delay.
 
 The model test ``test_cfo_gear_loop`` takes one update of each source as a linear map, as the data
 test below does, with the phase measured against a fixed reference, as the SFD template is from
-its 64th window on. The table gives the update period, the delay, the spectral radius of gears 0
-and 1 at that delay, and the largest radius of the last gear over every value of the KP and KI
-fields and over delays up to 32 cycles beyond the one given.
+its 64th window on. The table gives the update period, the delay, the spectral radius of gear 0
+at that delay, and the largest radius of the 78 other gears that any value of the KP and KI fields
+can reach, over delays up to 32 cycles beyond the one given.
 
-=========  ======  =======  ======  ======  =========
-Source     Period  Delay    Gear 0  Gear 1  Last gear
-=========  ======  =======  ======  ======  =========
-N = 62     62      128.5    0.9975  0.8045  0.999971
-N = 124    62      120.9    0.9720  0.7941  0.999969
-N = 254    63.5    105.2    0.8969  0.8132  0.999964
-N = 508    63.5    73.6     0.7063  0.8449  0.999956
-STS        128     193.0    0.8494  0.8255  0.999958
-=========  ======  =======  ======  ======  =========
+=========  ======  =======  ======  ===========
+Source     Period  Delay    Gear 0  Later gears
+=========  ======  =======  ======  ===========
+N = 62     62      128.5    0.9975  0.999971
+N = 124    62      120.9    0.9720  0.999969
+N = 254    63.5    105.2    0.8969  0.999964
+N = 508    63.5    73.6     0.7063  0.999956
+STS        128     193.0    0.8494  0.999958
+=========  ======  =======  ======  ===========
 
-Periods and delays are in cycles. The largest radius of the last gear comes from sp = 13 and
+Periods and delays are in cycles. The largest radius of the later gears comes from sp = 13 and
 si = 15 at every source, where the gains are so small that the loop only just moves, and KP 3 with
 KI 7 gives 0.926 to 0.932. Gear 0 is close to 1 at N = 62, where it follows the wide first updates
-below for four updates only. The same test also runs the gear sequence window by window, with the
-template adding every window up to 64, from the coarse error that 1 frame in 400 exceeds (section
-5.2) and from 2.5 ppm for the STS partial sums. At KP 3 and KI 7 the largest angle of a projection
-is 11,732 of the 16,384 units of a quarter turn at N = 62, 8,581 at N = 124, 7,056 at N = 254 and
-3,168 at N = 508, and that of a partial sum 5,886. Note that a large KP with a large KI makes the
-last gear too slow to hold the residual that gear 1 leaves. In the same run 35 legal pairs at
-N = 62 and 22 at N = 254, each with KP of at least 7 and KI of at least 12, let the angle pass a
-quarter turn within 80 updates.
+below for four updates only.
+
+The same test runs the gear sequence window by window, with the template adding every window up to
+64, from the coarse error that 1 frame in 400 exceeds (section 5.2) and from 2.5 ppm for the STS
+partial sums. It covers 4,096 symbols at N = 62 and the same time at the other sources, which is
+512 updates at N = 62 and 124, 500 at N = 254 and 508 and 248 STS partial sums. The table gives the
+largest angle of a projection or partial sum over every legal pair, in units of 2^-16 turn, against
+the 16,384 units of a quarter turn, and the number of legal pairs that pass a quarter turn with
+the ladder and with three gears of eight updates each ((1, 3), (2, 5), then the last gear).
+
+=========  ===========  =============  ===========  ===========
+Source     Offset, ppm  Largest angle  Ladder       Three gears
+=========  ===========  =============  ===========  ===========
+N = 62     15.7         11,732         0            36
+N = 124    13.9         8,581          0            0
+N = 254    10.4         7,056          0            35
+N = 508    5.0          3,168          0            15
+STS        2.5          5,886          0            7
+=========  ===========  =============  ===========  ===========
+
+With the ladder the largest angle of every legal pair is that of gears 0 and 1, as for KP 3 and
+KI 7. Three gears let it pass a quarter turn for pairs with KP of at least 6 and KI of at least
+12, up to 61,647 units at N = 62 for KP 13 and KI 15. The same ladder with eight updates per gear
+still leaves 14, 21 and 5 legal pairs past a quarter turn at N = 62, 254 and 508.
 
 In the 31-chip modes (N = 62 and N = 124) the first four updates use fixed shifts in place of
 those of gear 0, independent of KP and KI, when they come from a projection block or an STS partial

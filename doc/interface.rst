@@ -190,12 +190,12 @@ Offset      Name         Access  Reset         Fields
 0x07C       STS_FRAME    RW      0             STS frame counter value loaded at every start and re-arm
 0x080       TX_LEN       RW      0             [9:0] payload length in octets
 0x084       CFO_CFG      RW      0             [15:0] SCALE (2^-22 ppm per NCO LSB, 0 selects 19231),
-                                               [19:16] KP, [23:20] KI (gain shifts of the last loop
-                                               gear for the preamble, SFD and STS updates, 0 selects
-                                               3 and 7, KP 1 acts as 2 and KI 1 to 3 as 4, the gear
-                                               takes min(KP, KI - 2) as its proportional shift; PHR and
-                                               payload updates always take 3 and 7), [24] HOLD
-                                               (open loop)
+                                               [19:16] KP, [23:20] KI (gain shifts at which the gear
+                                               ladder of the preamble, SFD and STS updates stops,
+                                               0 selects 3 and 7, KP 1 acts as 2 and KI 1 to 3 as 4,
+                                               the last gear takes min(KP, KI - 2) as its proportional
+                                               shift; PHR and payload updates always take 3 and 7),
+                                               [24] HOLD (open loop)
 0x088       SFD_CFG      RW      0             [7:0] END, [15:8] TERN (unsigned Q0.8, 0 selects 0.5),
                                                [19:16] ERRS, [23:20] ARM (0 selects 8), [31:24] SOFT
                                                (unsigned Q0.8, 0 selects the mismatch count)

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# test_cfo_gear_loop.py : stability of the gears of blocks and STS sums
+# test_cfo_gear_loop.py : gear ladder of blocks and STS sums
 # ============================================================================
 
 import sys
@@ -17,23 +17,27 @@ NCO_LAT = 1
 DELAY_CYCLES = 96
 STS_LAT = 5
 
-# Fixed gears and the wide first updates of the 31-chip modes
+# Gear ladder and the wide first updates of the 31-chip modes
 GEAR0 = (1, 3)
-GEAR1 = (2, 5)
+GEAR_STEP = (1, 2)
 GEAR_UPDATES = 8
+GEAR_MAX = 12
+COUNT_MAX = 16384
 WIDE_FIRST = (0, 0)
 WIDE_NEXT = (1, 2)
 WIDE_UPDATES = 4
 
-# Extra delay over which the last gear must stay stable
+# Extra delay over which every gear after gear 0 must stay stable
 MARGIN_CYCLES = 32
 DELAY_STEP = 16
 
 QUARTER_TURN = 16384
 WORDS_PER_PPM = 2 ** 22 / 19231
 TEMPLATE_MAX = 64
-SEQUENCE_UPDATES = 80
 STS_RESIDUAL_PPM = 2.5
+
+# Pull-in checked over 4,096 symbols at N = 62 and the same time at every source
+PREAMBLE_SAMPLES = 4096 * 62
 
 LEGAL = [(kp, ki) for kp in range(2, 16) for ki in range(4, 16)]
 REGISTER = [(kp, ki) for kp in range(16) for ki in range(16)]
@@ -45,6 +49,27 @@ def last_gear(kp, ki):
     ki = ki or 7
     si = max(ki, 4)
     return min(max(kp, 2), si - 2), si
+
+
+def gear(update):
+    """Gear of the update counted k from 0: gear g >= 1 starts at update 2^(g+2)."""
+    return min((min(update, COUNT_MAX) >> 3).bit_length(), GEAR_MAX)
+
+
+def ladder(kp, ki, update):
+    last_p, last_i = last_gear(kp, ki)
+    step = gear(update)
+    return (min(GEAR0[0] + GEAR_STEP[0] * step, last_p),
+            min(GEAR0[1] + GEAR_STEP[1] * step, last_i))
+
+
+def three_gears(kp, ki, update):
+    """Three gears for comparison: (1, 3) and (2, 5) for eight updates each, then the last gear."""
+    if update < GEAR_UPDATES:
+        return GEAR0
+    if update < 2 * GEAR_UPDATES:
+        return (2, 5)
+    return last_gear(kp, ki)
 
 
 class Source:
@@ -60,6 +85,7 @@ class Source:
         self.recip = recip
         self.coarse_ppm = coarse_ppm
         self.wide = symbol in (62, 124)
+        self.updates = -(-PREAMBLE_SAMPLES // period)
         lowest = 8 * (LOAD_LAT + NCO_LAT) + period // 2
         self.delays = list(range(lowest, delay + 8 * MARGIN_CYCLES + 1, DELAY_STEP))
         if delay not in self.delays:
@@ -134,45 +160,46 @@ def radius(source, shifts, weights):
 # ----------------------------------------------------------------------------
 # Gear sequence with the SFD template, window by window
 # ----------------------------------------------------------------------------
-def sequence(source, last):
+def sequence(source, rule, kp, ki):
     shifts = []
-    for update in range(SEQUENCE_UPDATES):
+    for update in range(source.updates):
         if source.wide and update < WIDE_UPDATES:
             shifts.append(WIDE_FIRST if update == 0 else WIDE_NEXT)
-        elif update < GEAR_UPDATES:
-            shifts.append(GEAR0)
-        elif update < 2 * GEAR_UPDATES:
-            shifts.append(GEAR1)
         else:
-            shifts.append(last)
-    return shifts
+            shifts.append(rule(kp, ki, update))
+    return tuple(shifts)
 
 
-def pull_in(source, last):
+def pull_in(source, shifts):
     """Largest angle of a projection or partial sum of each update while the gears pull in an offset.
 
     The template adds every window until it holds 64, so a projection is taken
     against the mean phase of the windows before it. A partial sum is taken
     against the first one. The load of an update reaches the NCO at the delay
-    of its source after the centre of what it measured.
+    of its source after the centre of what it measured, which is always after
+    the last sample of that update, so the phase is extended update by update.
     """
     offset = source.coarse_ppm * WORDS_PER_PPM
     span = source.symbol or source.period
     per_update = source.block
-    windows = SEQUENCE_UPDATES * per_update + 1
-    length = windows * span + source.delay + span
+    windows = len(shifts) * per_update + 1
+    length = windows * span + source.lag + source.delay + span
     words = np.full(length, offset)
+    phase = np.zeros(length + 1)
+    known = 0
     integral = offset
     gain = source.recip / 65536
     phases = []
     peaks = []
-    for update, (shift_p, shift_i) in enumerate(sequence(source, last)):
-        phase = -np.concatenate(([0.0], np.cumsum(words))) / 256
+    for update, (shift_p, shift_i) in enumerate(shifts):
         first = 1 + update * per_update
-        angles = []
+        end = (first + per_update) * span + source.lag
+        phase[known + 1:end + 1] = phase[known] - np.cumsum(words[known:end]) / 256
+        known = end
         for window in range(len(phases), first + per_update):
             start = window * span + source.lag
             phases.append(float(np.mean(phase[start:start + span])))
+        angles = []
         for window in range(first, first + per_update):
             if source.symbol:
                 reference = float(np.mean(phases[:min(window, TEMPLATE_MAX)]))
@@ -187,64 +214,98 @@ def pull_in(source, last):
     return np.array(peaks)
 
 
+def drifting(source, rule):
+    """Legal pairs whose angle passes a quarter turn, and the largest angle of each pair."""
+    peaks = {}
+    cache = {}
+    for pair in LEGAL:
+        shifts = sequence(source, rule, *pair)
+        if shifts not in cache:
+            cache[shifts] = float(max(pull_in(source, shifts)))
+        peaks[pair] = cache[shifts]
+    return [pair for pair in LEGAL if peaks[pair] >= QUARTER_TURN], peaks
+
+
 failures = []
 
 # ----------------------------------------------------------------------------
-# Spectral radius of every gear at the delay of every source
+# Ladder rules
 # ----------------------------------------------------------------------------
-print("source    period  delay  gear 0  gear 1  last gear, worst legal pair       "
-      "register  former rule")
+starts = [next(k for k in range(COUNT_MAX + 1) if gear(k) == step) for step in range(GEAR_MAX + 1)]
+print("gear starts at update " + ", ".join(str(start) for start in starts))
+defaults = [ladder(0, 0, update) for update in (0, 7, 8, 15, 16, 31, 32, COUNT_MAX)]
+if defaults != [(1, 3), (1, 3), (2, 5), (2, 5), (3, 7), (3, 7), (3, 7), (3, 7)]:
+    failures.append(f"default KP and KI give {defaults}, not (1, 3), (2, 5) and (3, 7)")
+
+rungs = {}
+for kp, ki in REGISTER:
+    for update in starts:
+        shifts = ladder(kp, ki, update)
+        rungs.setdefault(shifts, gear(update))
+        if shifts[1] - shifts[0] < 2:
+            failures.append(f"KP {kp}, KI {ki}: gear {gear(update)} has sp, si = {shifts}")
+    if ladder(kp, ki, COUNT_MAX) != last_gear(kp, ki):
+        failures.append(f"KP {kp}, KI {ki}: the ladder does not end at the last gear")
+
+# ----------------------------------------------------------------------------
+# Spectral radius of every rung at the delay of every source
+# ----------------------------------------------------------------------------
+# Gear 0 is checked at the nominal delay, every later rung also up to the margin.
+print(f"{len(rungs)} rungs in the register field")
+print("source    period  delay  gear 0  worst later rung              KP and KI as they stand")
 for source in SOURCES:
     weights = {delay: step_weights(source.period, delay) for delay in source.delays}
     nominal = weights[source.delay]
 
-    gears = [radius(source, GEAR0, nominal), radius(source, GEAR1, nominal)]
-    for name, value in zip(("gear 0", "gear 1"), gears):
-        if value >= 1.0:
-            failures.append(f"{source.name}: {name} spectral radius {value:.4f}")
+    first = radius(source, GEAR0, nominal)
+    if first >= 1.0:
+        failures.append(f"{source.name}: gear 0 spectral radius {first:.4f}")
 
-    mapped = {last_gear(kp, ki) for kp, ki in LEGAL}
-    registers = {last_gear(kp, ki) for kp, ki in REGISTER}
     values = {}
-    for shifts in registers:
+    for shifts, step in rungs.items():
+        if step == 0:
+            continue
         values[shifts] = max(radius(source, shifts, weights[delay]) for delay in source.delays)
-    worst = max(mapped, key=lambda shifts: values[shifts])
-    worst_register = max(values.values())
-    for shifts, value in values.items():
-        if value >= 1.0:
-            failures.append(f"{source.name}: last gear {shifts} spectral radius {value:.6f}")
+        if values[shifts] >= 1.0:
+            failures.append(f"{source.name}: rung {shifts} spectral radius {values[shifts]:.6f}")
+    worst = max(values, key=values.get)
 
     former = sum(1 for pair in LEGAL if radius(source, pair, nominal) >= 1.0)
 
-    print(f"{source.name:8}  {source.period / 8:6.1f}  {source.delay / 8:5.1f}  {gears[0]:6.4f}  "
-          f"{gears[1]:6.4f}  {values[worst]:.6f} at sp, si = {worst[0]:2}, {worst[1]:2}  "
-          f"{worst_register:.6f}  {former:3} of {len(LEGAL)} unstable")
+    print(f"{source.name:8}  {source.period / 8:6.1f}  {source.delay / 8:5.1f}  {first:6.4f}  "
+          f"{values[worst]:.6f} at sp, si = {worst[0]:2}, {worst[1]:2}  "
+          f"{former:3} of {len(LEGAL)} unstable")
 
-# The rule must also be needed: the former rule has unstable legal pairs
+# The gap must also be needed: KP and KI taken as they stand have unstable legal pairs
 if not any(radius(SOURCES[0], pair, step_weights(SOURCES[0].period, SOURCES[0].delay)) >= 1.0
            for pair in [(15, 4), (8, 8)]):
     failures.append("KP 15, KI 4 and KP 8, KI 8 stable at N = 62, so the model sees nothing")
 
 changed = sum(1 for kp, ki in LEGAL if last_gear(kp, ki) != (kp, ki))
-print(f"the rule changes {changed} of {len(LEGAL)} legal pairs; delays from the measured centre "
-      f"to the NCO, last gear checked up to {MARGIN_CYCLES} cycles beyond")
+print(f"the gap changes the last gear of {changed} of {len(LEGAL)} legal pairs; delays from the "
+      f"measured centre to the NCO, later rungs checked up to {MARGIN_CYCLES} cycles beyond")
 
 # ----------------------------------------------------------------------------
 # Gear sequence from the coarse error, template included
 # ----------------------------------------------------------------------------
-print("source    offset, ppm  peak angle, gears 0 and 1  peak angle, default  "
-      "legal pairs past a quarter turn")
+print("source    offset, ppm  updates  peak angle, ladder  worst pair  "
+      "past a quarter turn, ladder  three gears")
+former_drift = 0
 for source in SOURCES:
-    default = pull_in(source, last_gear(0, 0))
-    gears = float(max(default[:2 * GEAR_UPDATES]))
-    peaks = {shifts: max(pull_in(source, shifts)) for shifts in {last_gear(*pair) for pair in LEGAL}}
-    drifting = [pair for pair in LEGAL if peaks[last_gear(*pair)] >= QUARTER_TURN]
-    print(f"{source.name:8}  {source.coarse_ppm:11.1f}  {gears:24.0f}  {max(default):19.0f}  "
-          f"{len(drifting):3} of {len(LEGAL)}")
-    if gears >= QUARTER_TURN:
-        failures.append(f"{source.name}: angle {gears:.0f} in gears 0 and 1")
-    if max(default) >= QUARTER_TURN:
-        failures.append(f"{source.name}: angle {max(default):.0f} at the default KP and KI")
+    drift, peaks = drifting(source, ladder)
+    worst = max(peaks, key=peaks.get)
+    former, _ = drifting(source, three_gears)
+    former_drift += len(former)
+    print(f"{source.name:8}  {source.coarse_ppm:11.1f}  {source.updates:7}  {peaks[worst]:18.0f}  "
+          f"{worst[0]:4}, {worst[1]:2}  {len(drift):14} of {len(LEGAL)}  "
+          f"{len(former):6} of {len(LEGAL)}")
+    for kp, ki in drift:
+        failures.append(f"{source.name}: KP {kp}, KI {ki} angle {peaks[(kp, ki)]:.0f} "
+                        f"passes a quarter turn")
+
+# The check must also see the drift of three gears with a slow last gear
+if former_drift == 0:
+    failures.append("three gears hold every legal pair, so the pull-in check sees nothing")
 
 for failure in failures:
     print(f"FAIL {failure}")
