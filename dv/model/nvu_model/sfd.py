@@ -21,11 +21,12 @@ EXAMPLE_SFD16 = 0xD3C5C74F
 TARGET_SFD_CFG = 0x60000040
 
 # detection check and confirm guard, unsigned Q.8 where not stated
-DET_FACTOR_DEFAULT = 131
+DET_FACTOR_DEFAULT = 110
 DET_SYMS_DEFAULT = 7
+DET_SYMS_MIN = 2
 DET_SYMS_MAX = 64
 SECOND_LOOK_MAX = 32
-DET_SCALE = 240
+DET_SCALE = 256
 RECENTRE_MAX = 1
 CONF_FRAC = 32
 PRE_FRAC = 64
@@ -53,10 +54,11 @@ def config_fields(word):
 
 
 def det_fields(word):
-    """FACTOR (Q5.3) and SYMS of DET_CFG, zero fields selecting the defaults."""
+    """FACTOR (Q5.3) and SYMS of DET_CFG, zero fields selecting the defaults. SYMS acts as
+    2 to 64, because one window leaves no scatter to measure the noise by."""
     factor = word & 0xFF or DET_FACTOR_DEFAULT
     syms = (word >> 8) & 0xFF or DET_SYMS_DEFAULT
-    return factor, min(syms, DET_SYMS_MAX)
+    return factor, max(DET_SYMS_MIN, min(syms, DET_SYMS_MAX))
 
 
 def untested_after_check(symbol):
@@ -87,18 +89,20 @@ def second_look_count(symbols, symbol):
     return max(2 * symbols, symbols + later)
 
 
-def check_template(template, energy, factor, spread):
-    """Verdict of the detection check on T and E after the check window.
+def check_template(template, energy, windows, count, factor, spread):
+    """Verdict of the detection check on T, E and Q after the check window of count n.
 
-    Returns ("pass" | "restart" | "abandon", t_p). The caller turns a restart at the
-    re-centre limit into an abandon.
+    V = n Q - E is the scatter of the windows about their mean, which a steady path leaves
+    out, and a path is found when 256 (n - 1) S >= F V. Returns ("pass" | "restart" |
+    "abandon", t_p). The caller turns a restart at the re-centre limit into an abandon.
     """
     powers = [power(t) for t in template]
     sums = [powers[t] + powers[t + 1] for t in range(len(powers) - 1)]
     pair = max(sums)
     lower = sums.index(pair)
     peak = lower + 1 if powers[lower + 1] > powers[lower] else lower
-    if pair == 0 or DET_SCALE * pair < factor * (energy - pair):
+    scatter = count * windows - energy
+    if pair == 0 or DET_SCALE * (count - 1) * pair < factor * scatter:
         return "abandon", peak
     if CENTRE_TAP - spread // 2 <= peak <= CENTRE_TAP + spread + spread // 2:
         return "pass", peak
@@ -281,6 +285,7 @@ class Tracker:
         self.diff = True
         self.taps = 1
         self.energy = sum(power(v) for v in previous)
+        self.windows = self.energy
         self.first_end = next((j for j, e in enumerate(self.elements[:-1]) if e != 1), None)
         self.symbol = -1
         self.frozen = False
@@ -348,21 +353,25 @@ class Tracker:
         self.energies.append(energy)
 
         # template update chosen by the state of the previous decision
+        window_power = sum(power(v) for v in window)
         if u == 0:
             self.silent_first = n == 0
             self.template = list(window)
             self.diff = False
             self.taps = 1
-            self.energy = sum(power(v) for v in window)
+            self.energy = window_power
+            self.windows = window_power
         elif not self.frozen and self.taps < TEMPLATE_MAX:
             self.template = [t + w for t, w in zip(self.template, window)]
-            self.energy = energy + 2 * projection_re + sum(power(v) for v in window)
+            self.energy = energy + 2 * projection_re + window_power
+            self.windows += window_power
             self.taps = n + 1
 
         # detection check on the window that brings the count to SYMS, and a second look
         # on the one that brings it to 2 SYMS when no path was found
         if self.check is None and self.taps == self.look_at:
-            verdict, peak = check_template(self.template, self.energy, self.factor,
+            verdict, peak = check_template(self.template, self.energy, self.windows, self.taps,
+                                           self.factor,
                                            self.spread if self.spread is not None else 2)
             self.looks.append((u, verdict, peak))
             if verdict == "abandon" and len(self.looks) == 1 \

@@ -2,30 +2,39 @@
 # ============================================================================
 # sfd_det_check.py : template peaks against noise for the detection check
 # ============================================================================
-"""Usage: python3 dv/model/tests/sfd_det_check.py [frames] [N ...] [--cfar N=FACTOR ...]
-                                                  [--save FILE] [--load FILE ...]
+"""Usage: python3 dv/model/tests/sfd_det_check.py [frames] [N ...] [--noise N] [--jobs N]
+                                                  [--cfar N=FACTOR ...] [--save FILE]
+                                                  [--load FILE ...]
 
 Frames at the accumulated-CIR PNR of the figure runs (30 dB) go from the channel through the
 front end, acquisition, DIFF projections, coarse word and fine loop of the model, and the template
-of the tracking windows is kept after each of its first 16 symbols. The acquisition runs at the
-bench's CFAR factor of 0x1A unless --cfar gives one for a symbol length (ACQ_CFG format, hex).
-Each symbol length runs three channels with a random fractional delay: line of sight, the
-multipath channel of the testbench (a first path 3 to 6 dB below the strongest, up to two more
-paths of 0.2 to 0.5, all within 16 samples of the strongest) and the fixed three-path channel of
-section 5.4 of the NVU-1 SFD Unit Specification. A detection is genuine when a path lies within
-taps 16 - L to 16 + 2L of its first window, that is in its peak slot or one tap either side.
-Noise frames run the same chain on noise alone with the detection forced on a random slot.
+of the tracking windows is kept after each of its first 16 symbols, with the sum of the window
+powers. The acquisition runs at the bench's CFAR factor of 0x1A unless --cfar gives one for a
+symbol length (ACQ_CFG format, hex). Each symbol length runs these channels with a random
+fractional delay: line of sight, the multipath channel of the testbench (a first path 3 to 6 dB
+below the strongest, up to two more paths of 0.2 to 0.5, all within 16 samples of the strongest),
+the fixed three-path channel of section 5.4 of the NVU-1 SFD Unit Specification, three fixed
+channels of comparable paths and random channels of comparable paths (2 to 4 paths within 16
+samples, at least 2 samples apart, the first at 0.5 to 0.9 of the strongest when it is not the
+strongest, the others at 0.3 to 0.9). The fixed channels get a quarter of the frames. A detection
+is genuine when a path lies within taps 16 - L to 16 + 2L of its first window, that is in its
+peak slot or one tap either side. Noise frames run the same chain on noise alone with the
+detection forced on a random slot.
 
-For each candidate statistic (strongest tap, strongest adjacent pair, strongest three adjacent
-taps, strongest two and three taps anywhere) the script finds the lowest FACTOR at which the
-noise templates find no more paths than the strongest tap does at FACTOR 104, and counts the
+The statistic of the specification is the strongest adjacent pair S against the scatter of the
+windows V = n Q - E, a path when 256 (n - 1) S >= F V. For it and the candidates below (the pair
+and the strongest tap against the other taps, the former checks, and the strongest three adjacent
+taps and two or three taps anywhere against the other taps) the script finds the lowest FACTOR at
+which the noise templates find a path at either look in no more than 1 of 1,000, and counts the
 genuine detections that find no path at either look. For the statistic of the specification it
-then prints the ratio quantiles and the verdict table, and it counts the first looks whose t_p
-lies more than one tap from the strongest path, with t_p by the pair and by the strongest tap. The looks are at SYMS and at the second
-look count (14 at SYMS 7), and the defaults of DET_CFG are marked.
+then prints the ratio quantiles, the verdicts per symbol length and the table of section 5.4 next
+to that of the pair against the other taps at FACTOR 131. The looks are at SYMS and at the second
+look count (14 at SYMS 7), and the defaults of DET_CFG are marked. --jobs (3 unless given) sets
+the worker processes.
 """
 
 import math
+import multiprocessing
 import os
 import pickle
 import random
@@ -54,15 +63,25 @@ MODE_CYC = 3
 TEMPLATE_MAX = 16
 LENGTHS = (4, 6, 7, 8, 12, 14, 16)
 CHECK_SYMS = (6, 7, 8)
-FACTORS = (104, 112, 120, 128, 131, 136, 144, 152, 160)
-OLD_FACTOR = 104
+FACTORS = (96, 104, 108, 110, 112, 116, 120, 128, 136)
+OLD_FACTOR = 131
+# noise templates allowed to find a path at either look
+NOISE_RATE = 1e-3
 # coarse word error beyond which the template holds no path, in ppm
 COARSE_MISS = 20.0
-STATISTICS = ("tap", "pair", "triple", "top2", "top3")
-CHANNELS = ("los", "multipath", "fixed")
+STATISTICS = ("noise", "pair", "tap", "triple", "top2", "top3")
+CHANNELS = ("los", "multipath", "fixed", "three", "four", "close", "comparable")
+FIXED_KINDS = ("fixed", "three", "four", "close")
+JOBS = 3
 
-# Fixed channel of the specification: (delay from the strongest path, amplitude, phase)
-FIXED_PATHS = ((-8.599, 0.6, 0.96), (0.0, 1.0, 5.95), (6.642, 0.5, 5.70))
+# Fixed channels: (delay from the first path, amplitude), and the phases of the first one.
+# Channel three has its strongest path half a sample between taps at the detection check.
+FIXED_PATHS = {"fixed": ((0.0, 0.6), (8.599, 1.0), (15.241, 0.5)),
+               "three": ((0.0, 0.796), (5.607, 1.0), (15.928, 0.846)),
+               "four": ((0.0, 0.580), (3.884, 0.852), (6.385, 0.855), (11.628, 1.0)),
+               "close": ((0.0, 0.817), (4.400, 0.720), (7.203, 1.0), (9.797, 0.651))}
+FIXED_PHASES = (0.96, 5.95, 5.70)
+HALF_SAMPLE = {"three"}
 NCO_MOD = 1 << rx.NCO_BITS
 DC_SHIFT = 8
 
@@ -189,8 +208,28 @@ def channel_paths(kind, rng):
     """(delay from the strongest path, complex gain) of each path, the strongest of gain 1."""
     if kind == "los":
         return [(0.0, complex(math.cos(p), math.sin(p))) for p in [rng.uniform(0, 2 * math.pi)]]
-    if kind == "fixed":
-        return [(d, a * complex(math.cos(p), math.sin(p))) for d, a, p in FIXED_PATHS]
+    if kind in FIXED_PATHS:
+        paths = FIXED_PATHS[kind]
+        strongest = max(paths, key=lambda path: path[1])[0]
+        if kind == "fixed":
+            phases = FIXED_PHASES
+        else:
+            phases = [rng.uniform(0, 2 * math.pi) for _ in paths]
+        return [(d - strongest, a * complex(math.cos(p), math.sin(p)))
+                for (d, a), p in zip(paths, phases)]
+    if kind == "comparable":
+        count = rng.randrange(2, 5)
+        delays = [0.0]
+        for p in range(1, count):
+            room = 16.0 - delays[-1] - 2.0 * (count - p)
+            delays.append(delays[-1] + 2.0 + room * rng.uniform(0.0, 1.0) / (count - p))
+        strongest = rng.randrange(count)
+        gains = [rng.uniform(0.3, 0.9) for _ in range(count)]
+        if strongest != 0:
+            gains[0] = rng.uniform(0.5, 0.9)
+        gains[strongest] = 1.0
+        return [(d - delays[strongest], a * complex(math.cos(p), math.sin(p)))
+                for d, a, p in zip(delays, gains, [rng.uniform(0, 2 * math.pi) for _ in delays])]
     first = 10.0 ** (rng.uniform(-6.0, -3.0) / 20.0)
     first_delay = -(2.0 + rng.uniform(0.0, 14.0))
     paths = [(first_delay, first), (0.0, 1.0)]
@@ -198,6 +237,13 @@ def channel_paths(kind, rng):
         paths.append((first_delay + 2.0 + rng.uniform(0.0, 14.0), rng.uniform(0.2, 0.5)))
     return [(d, a * complex(math.cos(p), math.sin(p)))
             for (d, a), p in zip(paths, [rng.uniform(0, 2 * math.pi) for _ in paths])]
+
+
+def check_samples(symbol):
+    """Samples from the preamble start to the check window at SYMS 7, about: one and a half
+    acquisition rounds, the coarse symbols, the load and settling time and 7 template symbols."""
+    return ((3 * ACQ_M // 2 + cfo.coarse_symbols(symbol) + 7) * symbol
+            + 8 * (LOAD_CYC + SETTLE_CYC))
 
 
 def frame(symbol, code, seed, rng, signal=True, cfar=ACQ_CFAR, kind="los"):
@@ -210,6 +256,9 @@ def frame(symbol, code, seed, rng, signal=True, cfar=ACQ_CFAR, kind="los"):
     spread, length, sigma = MODES[symbol]
     ppm = rng.uniform(-40.0, 40.0)
     delay = rng.uniform(21.0, 46.0)
+    if kind in HALF_SAMPLE:
+        # the drift to the check moves the path by about ppm x 1e-6 x check_samples
+        delay = math.floor(delay) + 0.5 + ppm * 1e-6 * check_samples(symbol)
     shape = channel_paths(kind, rng)
     lead = 12 * symbol + rng.randrange(4 * symbol)
     config = {"prf": air.PRF_HIGH if spread == 2 else air.PRF_LOW, "code": code, "psr": PSR,
@@ -259,6 +308,7 @@ def frame(symbol, code, seed, rng, signal=True, cfar=ACQ_CFAR, kind="los"):
     loop = None
     template = None
     templates = []
+    squares = []
     values = []
     u = 0
     while len(templates) < TEMPLATE_MAX:
@@ -280,6 +330,9 @@ def frame(symbol, code, seed, rng, signal=True, cfar=ACQ_CFAR, kind="los"):
                     loop = cfo.Loop(word, wide=cfo.MODES[symbol][4])
             previous = window
             continue
+        real = window.real.astype(np.int64)
+        imag = window.imag.astype(np.int64)
+        squares.append(int(np.sum(real * real + imag * imag)) + (squares[-1] if squares else 0))
         if template is None:
             template = window.copy()
             first_symbol = round((start + 16 - arrival) / symbol)
@@ -292,7 +345,8 @@ def frame(symbol, code, seed, rng, signal=True, cfar=ACQ_CFAR, kind="los"):
                 values = []
         templates.append(template.copy())
     coarse_ppm = cfo.ppm_float(cfo.signed(loop.coarse, 24)) if loop else math.nan
-    return {"templates": np.array(templates), "offset": offsets[0], "offsets": offsets, "ppm": ppm,
+    return {"templates": np.array(templates), "squares": np.array(squares, dtype=np.int64),
+            "offset": offsets[0], "offsets": offsets, "ppm": ppm,
             "coarse_error": coarse_ppm - ppm, "delay": delay, "first_symbol": first_symbol}
 
 
@@ -318,48 +372,57 @@ def pair_peak(power):
     return start + (right > left)
 
 
-def check_terms(templates, statistic="pair", position=None):
-    """S, k, t_p and E of a candidate check statistic on every template length.
+class Terms:
+    """S, t_p and the noise term of a check statistic on every template length n = 1 to 16.
 
-    S is the power of the strongest tap, of the strongest pair or three of adjacent taps, or
-    of the strongest two or three taps anywhere, and k the number of taps that it holds. t_p is
-    the strongest tap (position "tap") or the stronger tap of the strongest adjacent pair
-    (position "pair", the default for the pair statistic).
+    For the statistic "noise" S is the strongest adjacent pair and the noise term the scatter
+    V = n Q - E, a path when 256 (n - 1) S >= F V. For the others S is the power of the strongest
+    tap, of the strongest pair or three of adjacent taps, or of the strongest two or three taps
+    anywhere, k the taps that it holds and the noise term E - S, a path when
+    8 (32 - k) S >= F (E - S). t_p is the stronger tap of the strongest adjacent pair for the
+    pair statistics and the strongest tap for the others.
     """
-    power = tap_powers(templates)
-    if (position or ("pair" if statistic == "pair" else "tap")) == "pair":
-        peak = pair_peak(power)
-    else:
-        peak = np.argmax(power, axis=-1)
-    if statistic == "tap":
-        top, taps = power.max(axis=-1), 1
-    elif statistic == "pair":
-        top, taps = (power[..., :-1] + power[..., 1:]).max(axis=-1), 2
-    elif statistic == "triple":
-        top, taps = (power[..., :-2] + power[..., 1:-1] + power[..., 2:]).max(axis=-1), 3
-    else:
-        taps = int(statistic[-1])
-        top = np.sort(power, axis=-1)[..., -taps:].sum(axis=-1)
-    return top, taps, peak, power.sum(axis=-1)
 
+    def __init__(self, frames, statistic):
+        templates = np.array([f["templates"] for f in frames])
+        power = tap_powers(templates)
+        energy = power.sum(axis=-1)
+        pair = statistic in ("noise", "pair")
+        self.peak = pair_peak(power) if pair else np.argmax(power, axis=-1)
+        if pair:
+            self.top, taps = (power[..., :-1] + power[..., 1:]).max(axis=-1), 2
+        elif statistic == "tap":
+            self.top, taps = power.max(axis=-1), 1
+        elif statistic == "triple":
+            self.top, taps = (power[..., :-2] + power[..., 1:-1] + power[..., 2:]).max(axis=-1), 3
+        else:
+            taps = int(statistic[-1])
+            self.top = np.sort(power, axis=-1)[..., -taps:].sum(axis=-1)
+        if statistic == "noise":
+            count = np.arange(1, TEMPLATE_MAX + 1)
+            squares = np.array([f["squares"] for f in frames])
+            self.rest = count * squares - energy
+            self.scale = 256 * (count - 1)
+        else:
+            self.rest = energy - self.top
+            self.scale = np.full(TEMPLATE_MAX, 8 * (32 - taps))
 
-def ratio(terms, n):
-    """(32 - k) S / (E - S) of the template of n symbols, a path when 8 times it reaches F."""
-    top, taps, _, energy = terms
-    top, energy = top[:, n - 1], energy[:, n - 1]
-    rest = np.maximum(energy - top, 1)
-    return (32 - taps) * top / rest
+    def ratio(self, n):
+        """FACTOR on the line of the template of n symbols, a path when it reaches F."""
+        return self.scale[n - 1] * self.top[:, n - 1] / np.maximum(self.rest[:, n - 1], 1)
+
+    def path(self, n, factor):
+        s = self.top[:, n - 1]
+        return (s > 0) & (self.scale[n - 1] * s >= factor * self.rest[:, n - 1])
 
 
 def looks(terms, symbols, symbol, factor, spread):
     """Path and centred flags at the first look and at the second one."""
-    top, taps, peak, energy = terms
     flags = []
     for n in (symbols, sfd.second_look_count(symbols, symbol)):
-        s, e, p = top[:, n - 1], energy[:, n - 1], peak[:, n - 1]
-        path = (s > 0) & (8 * (32 - taps) * s >= factor * (e - s))
+        p = terms.peak[:, n - 1]
         centred = (p >= 16 - spread // 2) & (p <= 16 + spread + spread // 2)
-        flags.append((path, centred))
+        flags.append((terms.path(n, factor), centred))
     return flags
 
 
@@ -387,85 +450,112 @@ def genuine_of(results, kind):
     return results["genuine"][kind]
 
 
-def terms_of(frames, statistic, position=None):
-    return check_terms(np.array([f["templates"] for f in frames]), statistic, position)
+def noise_limit(results):
+    return int(NOISE_RATE * sum(len(results[m]["noise"]) for m in results))
+
+
+def lowest_factor(results, statistic, symbols):
+    """Lowest FACTOR whose noise templates find a path at either look no more often than
+    the limit, pooled over the symbol lengths."""
+    terms = {m: Terms(results[m]["noise"], statistic) for m in results}
+    limit = noise_limit(results)
+    for factor in range(1, 256):
+        total = sum(found(terms[m], symbols, m, factor, MODES[m][0])[1] for m in results)
+        if total <= limit:
+            return factor
+    return 255
 
 
 def compare(results):
-    """Candidate statistics at SYMS 7, each at the lowest FACTOR whose noise templates find no
-    more paths at either look than the strongest tap does at FACTOR 104."""
+    """Candidate statistics at SYMS 7, each at the lowest FACTOR whose noise templates find a
+    path at either look in no more than NOISE_RATE of them."""
     symbols = sfd.DET_SYMS_DEFAULT
     modes = sorted(results)
-    print(f"\nCandidate statistics at SYMS {symbols}, looks at {symbols} and the second look, "
-          f"all symbol lengths pooled")
     noise_total = sum(len(results[m]["noise"]) for m in modes)
-    limit = 0
-    for m in modes:
-        limit += found(terms_of(results[m]["noise"], "tap"), symbols, m, OLD_FACTOR,
-                       MODES[m][0])[1]
-    print(f"  noise templates: {noise_total}, of which the strongest tap at FACTOR "
-          f"{OLD_FACTOR} finds a path in {limit}")
+    print(f"\nCandidate statistics at SYMS {symbols}, looks at {symbols} and the second look, "
+          f"all symbol lengths pooled, {noise_total} noise templates, at most "
+          f"{noise_limit(results)} finding a path")
     counts = {kind: sum(len(genuine_of(results[m], kind)) for m in modes) for kind in CHANNELS}
     header = "  ".join(f"{kind + ' /' + str(counts[kind]):>16}" for kind in CHANNELS)
-    print(f"  {'statistic':>9}  {'FACTOR':>6}  {'noise':>5}  {header}   no path at either look, "
-          f"of them with the coarse word {COARSE_MISS:.0f} ppm or more off, weakest margin of the "
-          f"others")
+    print(f"  {'statistic':>9}  {'FACTOR':>6}  {'noise':>5}  {header}")
+    print(f"  {'':>9}  {'':>6}  {'':>5}  no path at either look, of them with the coarse word "
+          f"{COARSE_MISS:.0f} ppm or more off, weakest margin of the others")
+    chosen = {}
     for statistic in STATISTICS:
-        noise_terms = {m: terms_of(results[m]["noise"], statistic) for m in modes}
-        chosen = 255
-        for factor in range(1, 256):
-            total = sum(found(noise_terms[m], symbols, m, factor, MODES[m][0])[1] for m in modes)
-            if total <= limit:
-                chosen = factor
-                break
-        noise_found = sum(found(noise_terms[m], symbols, m, chosen, MODES[m][0])[1]
-                          for m in modes)
+        chosen[statistic] = lowest_factor(results, statistic, symbols)
+        factor = chosen[statistic]
+        noise_found = sum(found(Terms(results[m]["noise"], statistic), symbols, m, factor,
+                                MODES[m][0])[1] for m in modes)
         cells = []
         for kind in CHANNELS:
-            lost = 0
-            missed = 0
+            lost = missed = 0
             margin = math.inf
             for m in modes:
                 frames = genuine_of(results[m], kind)
                 if not frames:
                     continue
-                terms = terms_of(frames, statistic)
-                best = np.maximum(ratio(terms, symbols),
-                                  ratio(terms, sfd.second_look_count(symbols, m)))
+                terms = Terms(frames, statistic)
+                best = np.maximum(terms.ratio(symbols),
+                                  terms.ratio(sfd.second_look_count(symbols, m)))
                 miss = np.array([abs(f["coarse_error"]) > COARSE_MISS for f in frames])
-                lost += int(np.sum(8 * best < chosen))
-                missed += int(np.sum((8 * best < chosen) & miss))
+                lost += int(np.sum(best < factor))
+                missed += int(np.sum((best < factor) & miss))
                 if np.any(~miss):
-                    margin = min(margin, 10 * math.log10(8 * best[~miss].min() / chosen))
+                    margin = min(margin, 10 * math.log10(best[~miss].min() / factor))
             cells.append(f"{lost:4d} {missed:4d} {margin:+6.2f} dB")
-        print(f"  {statistic:>9}  {chosen:6d}  {noise_found:5d}  " + "  ".join(
+        print(f"  {statistic:>9}  {factor:6d}  {noise_found:5d}  " + "  ".join(
             f"{cell:>16}" for cell in cells))
+    return chosen
 
 
-def placement(results):
-    """First looks at the defaults that find a path with t_p more than one tap from the strongest
-    path, and re-centres at the first look, for t_p by the pair and by the strongest tap."""
-    factor, symbols = sfd.det_fields(0)
+def table(results, rules):
+    """The table of section 5.4 for each (statistic, FACTOR) at SYMS 7."""
+    symbols = sfd.DET_SYMS_DEFAULT
     modes = sorted(results)
-    print(f"\nt_p at SYMS {symbols}, first looks that find a path: t_p off the strongest path, "
-          f"re-centres")
-    for statistic, chosen, position in (("tap", OLD_FACTOR, "tap"), ("pair", factor, "tap"),
-                                        ("pair", factor, "pair")):
-        cells = []
-        for kind in CHANNELS:
-            off = moved = total = 0
+    rows = []
+    total = sum(len(results[m]["noise"]) for m in modes)
+    counts = []
+    for statistic, factor in rules:
+        first = either = 0
+        for m in modes:
+            one, two = found(Terms(results[m]["noise"], statistic), symbols, m, factor,
+                             MODES[m][0])
+            first += one
+            either += two
+        counts.append((first, either))
+    rows.append(("Noise, path at the first look", [f"{c[0]} of {total:,}" for c in counts]))
+    rows.append(("Noise, path at either look", [f"{c[1]} of {total:,}" for c in counts]))
+    names = {"los": "Line of sight", "multipath": "Multipath", "fixed": "Fixed channel",
+             "three": "Three comparable paths", "four": "Four paths, strongest last",
+             "close": "Four close paths", "comparable": "Random comparable paths"}
+    for kind in CHANNELS:
+        cells = {"none": [], "second": [], "off": []}
+        for statistic, factor in rules:
+            none = second = off = size = 0
             for m in modes:
                 frames = genuine_of(results[m], kind)
                 if not frames:
                     continue
-                terms = terms_of(frames, statistic, position)
-                (path, centred), _ = looks(terms, symbols, m, chosen, MODES[m][0])
+                terms = Terms(frames, statistic)
+                (path, _), (again, _) = looks(terms, symbols, m, factor, MODES[m][0])
                 strongest = np.array([f["offset"] for f in frames])
-                off += int(np.sum(path & (np.abs(terms[2][:, symbols - 1] - 16 - strongest) > 1)))
-                moved += int(np.sum(path & ~centred))
-                total += len(frames)
-            cells.append(f"{kind} {off} {moved} /{total}")
-        print(f"  {statistic:>4} {chosen:3d}, t_p by the {position:>4}: " + ",  ".join(cells))
+                none += int(np.sum(~path & ~again))
+                second += int(np.sum(~path & again))
+                off += int(np.sum(path & (np.abs(terms.peak[:, symbols - 1] - 16 - strongest)
+                                          > 1)))
+                size += len(frames)
+            cells["none"].append(f"{none} of {size:,}")
+            cells["second"].append(f"{second} of {size:,}")
+            cells["off"].append(f"{off} of {size:,}")
+        rows.append((f"{names[kind]}, no path at either look", cells["none"]))
+        rows.append((f"{names[kind]}, second look needed", cells["second"]))
+        rows.append((f"{names[kind]}, t_p off the strongest path", cells["off"]))
+    width = max(len(r[0]) for r in rows)
+    heads = [f"{'Noise' if s == 'noise' else 'Other taps'}, F {f}" for s, f in rules]
+    print(f"\nTemplates at SYMS {symbols} and the second look, all symbol lengths")
+    print(f"  {'':<{width}}  " + "  ".join(f"{h:>16}" for h in heads))
+    for name, cells in rows:
+        print(f"  {name:<{width}}  " + "  ".join(f"{c:>16}" for c in cells))
 
 
 def report(symbol, results):
@@ -477,27 +567,29 @@ def report(symbol, results):
         f"peak slot, {len(noise)} forced noise detections")
     if not noise:
         return
-    empty = terms_of(noise, "pair")
-    print(f"  R = 30 S / (E - S) of the strongest adjacent pair, a path when 8 R >= FACTOR, "
+    empty = Terms(noise, "noise")
+    print(f"  R = 256 (n - 1) S / V of the strongest adjacent pair, a path when R >= FACTOR, "
           f"centred when t_p lies in {16 - spread // 2} to {16 + spread + spread // 2}")
-    print(f"  {'channel':>9}  {'SYMS':>4}  {'genuine min':>11}  {'0.1 %':>6}  {'1 %':>6}  "
+    print(f"  {'channel':>10}  {'SYMS':>4}  {'genuine min':>11}  {'0.1 %':>6}  {'1 %':>6}  "
           f"{'median':>6}  {'t_p':>7}  {'noise med':>9}  {'99 %':>6}  {'99.9 %':>6}  {'max':>6}")
     for kind in CHANNELS:
         frames = genuine_of(results, kind)
         if not frames:
             continue
         offsets = np.array([f["offset"] for f in frames])
-        real = terms_of(frames, "pair")
+        real = Terms(frames, "noise")
         for n in LENGTHS:
-            good = ratio(real, n)
-            bad = ratio(empty, n)
-            peak = real[2][:, n - 1]
+            if n < 2:
+                continue
+            good = real.ratio(n)
+            bad = empty.ratio(n)
+            peak = real.peak[:, n - 1]
             g = [good.min()] + quantiles(good, (0.001, 0.01, 0.5))
             b = quantiles(bad, (0.5, 0.99, 0.999)) + [bad.max()]
-            print(f"  {kind:>9}  {n:4d}  {g[0]:11.2f}  {g[1]:6.2f}  {g[2]:6.2f}  {g[3]:6.2f}  "
+            print(f"  {kind:>10}  {n:4d}  {g[0]:11.2f}  {g[1]:6.2f}  {g[2]:6.2f}  {g[3]:6.2f}  "
                   f"{peak.min():3d} {peak.max():3d}  {b[0]:9.2f}  {b[1]:6.2f}  {b[2]:6.2f}  "
                   f"{b[3]:6.2f}")
-        print(f"  {kind:>9}  strongest path {offsets.min():+.2f} to {offsets.max():+.2f} "
+        print(f"  {kind:>10}  strongest path {offsets.min():+.2f} to {offsets.max():+.2f} "
               f"samples from tap 16")
     print("  verdicts (pass, re-centre) at the first look and at the second, then no path at both")
     defaults = sfd.det_fields(0)
@@ -505,7 +597,7 @@ def report(symbol, results):
         frames = genuine_of(results, kind)
         if not frames:
             continue
-        real = terms_of(frames, "pair")
+        real = Terms(frames, "noise")
         print(f"  {kind}")
         print(f"  {'SYMS':>4}  {'FACTOR':>6}  {'genuine':>17}  {'second look':>11}  "
               f"{'abandon':>7}  {'noise':>12}  {'second look':>11}")
@@ -519,32 +611,64 @@ def report(symbol, results):
                       f"/{len(noise):<5d}  {bad[2]:5d} {bad[3]:5d}{mark}")
 
 
-def run_mode(symbol, frames, seed_name, cfar=ACQ_CFAR, noise_frames=None):
-    """Genuine detections of every channel kind, whose peak slot holds a path, the other
-    detections of signal frames, and forced noise detections."""
+# ----------------------------------------------------------------------------
+# Runs
+# ----------------------------------------------------------------------------
+
+def run_part(part):
+    """Frames of one channel kind (or noise) of one symbol length, each part with its own
+    random draws. Signal frames are sorted into genuine detections, whose peak slot holds a
+    path, and the others."""
+    symbol, kind, count, seed_name, cfar = part
     spread, length, _ = MODES[symbol]
     code = rx.code_elements(code_words(length), length)
-    rng = random.Random(f"{seed_name}-{symbol}")
-    results = {"genuine": {kind: [] for kind in CHANNELS}, "elsewhere": [], "noise": []}
+    rng = random.Random(f"{seed_name}-{symbol}-{kind}")
+    base = 100000 * (1 + CHANNELS.index(kind) if kind in CHANNELS else 1 + len(CHANNELS)
+                     + int(kind[5:]))
+    results = {"genuine": {k: [] for k in CHANNELS}, "elsewhere": [], "noise": []}
     index = 0
-    for kind in CHANNELS:
-        count = frames if kind != "fixed" else max(frames // 4, 1)
-        taken = 0
-        while taken < count:
-            index += 1
-            result = frame(symbol, code, 70000 + index, rng, cfar=cfar, kind=kind)
-            if result is None:
-                continue
-            taken += 1
-            if any(-spread <= offset <= 2 * spread for offset in result["offsets"]):
-                results["genuine"][kind].append(result)
-            else:
-                results["elsewhere"].append(result)
-    while len(results["noise"]) < (noise_frames or frames):
+    taken = 0
+    while taken < count:
         index += 1
-        result = frame(symbol, code, 70000 + index, rng, signal=False)
-        if result is not None:
+        if kind.startswith("noise"):
+            result = frame(symbol, code, base + index, rng, signal=False)
+        else:
+            result = frame(symbol, code, base + index, rng, cfar=cfar, kind=kind)
+        if result is None:
+            continue
+        taken += 1
+        if kind.startswith("noise"):
             results["noise"].append(result)
+        elif any(-spread <= offset <= 2 * spread for offset in result["offsets"]):
+            results["genuine"][kind].append(result)
+        else:
+            results["elsewhere"].append(result)
+    return symbol, results
+
+
+def run_modes(symbols, frames, noise_frames, factors, jobs):
+    """Every part of every symbol length over the worker processes, merged per symbol length.
+    The noise frames of a symbol length run in four parts."""
+    parts = []
+    for symbol in symbols:
+        cfar = factors.get(symbol, ACQ_CFAR)
+        for kind in CHANNELS:
+            count = max(frames // 4, 1) if kind in FIXED_KINDS else frames
+            parts.append((symbol, kind, count, "det-check", cfar))
+        for quarter in range(4):
+            parts.append((symbol, f"noise{quarter}", (noise_frames + 3 - quarter) // 4,
+                          "det-check", cfar))
+    # the longest parts first
+    parts.sort(key=lambda p: -p[0] * p[2])
+    results = {symbol: {"genuine": {k: [] for k in CHANNELS}, "elsewhere": [], "noise": []}
+               for symbol in symbols}
+    with multiprocessing.Pool(jobs) as pool:
+        for symbol, part in pool.imap_unordered(run_part, parts):
+            merged = results[symbol]
+            for kind in CHANNELS:
+                merged["genuine"][kind] += part["genuine"][kind]
+            merged["elsewhere"] += part["elsewhere"]
+            merged["noise"] += part["noise"]
     return results
 
 
@@ -554,6 +678,7 @@ def main(argv):
     factors = {}
     words = []
     noise_frames = None
+    jobs = JOBS
     arguments = iter(argv)
     for word in arguments:
         if word == "--save":
@@ -565,6 +690,8 @@ def main(argv):
             factors[int(symbol)] = int(factor, 16)
         elif word == "--noise":
             noise_frames = int(next(arguments))
+        elif word == "--jobs":
+            jobs = int(next(arguments))
         else:
             words.append(word)
     frames = int(words[0]) if words else 200
@@ -575,16 +702,17 @@ def main(argv):
             with open(path, "rb") as handle:
                 results.update(pickle.load(handle))
     else:
-        for symbol in symbols:
-            results[symbol] = run_mode(symbol, frames, "det-check",
-                                       factors.get(symbol, ACQ_CFAR), noise_frames)
+        results = run_modes(symbols, frames, noise_frames or frames, factors, jobs)
         if save:
             with open(save, "wb") as handle:
                 pickle.dump(results, handle)
     for symbol in sorted(results):
         report(symbol, results[symbol])
-    compare(results)
-    placement(results)
+    chosen = compare(results)
+    rules = [("noise", chosen["noise"]), ("pair", OLD_FACTOR)]
+    if sfd.det_fields(0)[0] != chosen["noise"]:
+        rules.insert(1, ("noise", sfd.det_fields(0)[0]))
+    table(results, rules)
     return 0
 
 

@@ -245,111 +245,206 @@ expect("table of zeros", sfd.table_faults([0] * 8, 96) == ["no nonzero element"]
 # ----------------------------------------------------------------------------
 # Detection check
 # ----------------------------------------------------------------------------
-expect("DET_CFG defaults", sfd.det_fields(0) == (131, 7), f"{sfd.det_fields(0)}")
+DEFAULT_FACTOR = 110
+expect("DET_CFG defaults", sfd.det_fields(0) == (DEFAULT_FACTOR, 7), f"{sfd.det_fields(0)}")
 expect("DET_CFG fields", sfd.det_fields(0x0000_0C90) == (0x90, 12), f"{sfd.det_fields(0xC90)}")
 expect("DET_CFG SYMS limited to 64", sfd.det_fields(0x0000_FF01) == (1, 64),
        f"{sfd.det_fields(0xFF01)}")
+expect("DET_CFG SYMS 1 acts as 2", sfd.det_fields(0x0000_0101) == (1, 2),
+       f"{sfd.det_fields(0x0101)}")
+expect("DET_CFG SYMS 2", sfd.det_fields(0x0000_0200) == (DEFAULT_FACTOR, 2),
+       f"{sfd.det_fields(0x0200)}")
 expect("windows untested after the check", [sfd.untested_after_check(n)
                                              for n in (62, 124, 254, 508)] == [1, 0, 0, 0],
        f"{[sfd.untested_after_check(n) for n in (62, 124, 254, 508)]}")
-looks = [sfd.second_look_count(d, n) for d, n in ((1, 62), (1, 124), (2, 62), (6, 62), (6, 254),
-                                                   (32, 508), (4, None))]
-expect("template count at the second look", looks == [3, 2, 4, 12, 12, 64, 8], f"{looks}")
+looks = [sfd.second_look_count(d, n) for d, n in ((2, 62), (2, 124), (2, 254), (6, 62),
+                                                   (6, 254), (7, 62), (32, 508), (4, None))]
+expect("template count at the second look", looks == [4, 4, 4, 12, 12, 14, 64, 8], f"{looks}")
 
-# 240 S >= F (E - S): a peak of 31 beside 31 others of 1, with F placing it exactly on the line
-flat = [1 + 0j] * 32
+
+def scatter(windows):
+    """Sum over taps and pairs of windows of |w_u[t] - w_v[t]|^2, the noise of the rule."""
+    total = 0
+    for u in range(len(windows)):
+        for v in range(u + 1, len(windows)):
+            total += sum(int((a - b).real) ** 2 + int((a - b).imag) ** 2
+                         for a, b in zip(windows[u], windows[v]))
+    return total
+
+
+def sums_of(windows):
+    """T, E and Q of a list of integer windows."""
+    template = [sum((w[t] for w in windows), 0j) for t in range(sfd.WINDOW_TAPS)]
+    energy = sum(int(t.real) ** 2 + int(t.imag) ** 2 for t in template)
+    squares = sum(int(v.real) ** 2 + int(v.imag) ** 2 for w in windows for v in w)
+    return template, energy, squares
+
+
+def pair_of(template):
+    powers = [int(t.real) ** 2 + int(t.imag) ** 2 for t in template]
+    return max(powers[t] + powers[t + 1] for t in range(len(powers) - 1))
+
+
+def noise_windows(generator, count, sigma):
+    return [[complex(round(generator.gauss(0, sigma)), round(generator.gauss(0, sigma)))
+             for _ in range(sfd.WINDOW_TAPS)] for _ in range(count)]
+
+
+# V = n Q - E is the scatter of the windows, and a steady path leaves it unchanged
+generator = random.Random("det-scatter")
+noise = noise_windows(generator, 7, 40)
+path = [complex(generator.randint(-3000, 3000), generator.randint(-3000, 3000))
+        if t in (9, 16, 17, 25) else 0j for t in range(sfd.WINDOW_TAPS)]
+with_path = [[a + b for a, b in zip(w, path)] for w in noise]
+for name, windows in (("noise", noise), ("noise and a steady path", with_path)):
+    _, energy, squares = sums_of(windows)
+    expect(f"n Q - E of {name} is the scatter of the windows",
+           7 * squares - energy == scatter(windows),
+           f"{7 * squares - energy} against {scatter(windows)}")
+expect("a steady path leaves the scatter as it is", scatter(with_path) == scatter(noise), "")
+
+
+def line_case(peak, spread, seed):
+    """Windows of a path on one tap in noise, with the F that puts 256 (n - 1) S = F V on
+    or just above the line. Returns the windows and that F."""
+    generator = random.Random(seed)
+    noise = noise_windows(generator, 5, 30)
+    for gain in range(20, 4000):
+        windows = [[v + (gain if t == peak else 0) for t, v in enumerate(w)] for w in noise]
+        template, energy, squares = sums_of(windows)
+        line = 256 * 4 * pair_of(template) / (5 * squares - energy)
+        if 200 <= line <= 250:
+            return windows, int(line)
+    raise ValueError("no gain on the line")
+
+
+# verdicts on the line, FACTOR one above it abandons
 for peak, spread, verdict in ((16, 2, "pass"), (15, 2, "pass"), (14, 2, "restart"),
                               (19, 2, "pass"), (20, 2, "restart"), (14, 4, "pass"),
                               (13, 4, "restart"), (22, 4, "pass"), (23, 4, "restart"),
                               (3, 4, "restart")):
-    template = list(flat)
-    template[peak] = complex(31, 0)
-    energy = sum(int(t.real) ** 2 + int(t.imag) ** 2 for t in template)
-    factor = (240 * 962) // (energy - 962)
-    got = sfd.check_template(template, energy, factor, spread)
+    windows, factor = line_case(peak, spread, f"det-line-{peak}-{spread}")
+    template, energy, squares = sums_of(windows)
+    got = sfd.check_template(template, energy, squares, 5, factor, spread)
     expect(f"check, peak on tap {peak}, L = {spread}", got == (verdict, peak), f"{got}")
-    got = sfd.check_template(template, energy, factor + 1, spread)
-    expect(f"check, peak on tap {peak}, FACTOR one above", got == ("abandon", peak), f"{got}")
-template = list(flat)
-template[9] = template[23] = complex(0, 40)
-energy = sum(int(t.real) ** 2 + int(t.imag) ** 2 for t in template)
-expect("check takes the lowest strongest tap", sfd.check_template(template, energy, 8, 4)[1] == 9,
-       f"{sfd.check_template(template, energy, 8, 4)}")
+    exact = 256 * 4 * pair_of(template) == factor * (5 * squares - energy)
+    got = sfd.check_template(template, energy, squares, 5, factor + 1, spread)
+    expect(f"check, peak on tap {peak}, FACTOR one above", exact or got == ("abandon", peak),
+           f"{got}")
+
+
+def pair_case(powers, scatter_value=512):
+    """T of the given tap powers, with Q set for n = 2 and V = scatter_value, so a path is
+    found when S >= F scatter_value / 256."""
+    template = [complex(math.isqrt(p), 0) for p in powers]
+    energy = sum(int(t.real) ** 2 for t in template)
+    return template, energy, (energy + scatter_value) // 2
+
 
 # The pair is the strongest sum of two adjacent tap powers, taps 0 and 31 pair only inwards,
 # and t_p is the stronger tap of the pair, the lower one on a tie
-def pair_case(powers):
-    template = [complex(math.isqrt(p), 0) for p in powers]
-    energy = sum(int(t.real) ** 2 for t in template)
-    return template, energy
-
-
-template, energy = pair_case([0] * 14 + [900, 900] + [0] * 15 + [0])
-pair = 1800
-expect("pair on the line passes", sfd.check_template(template, energy + 30, 240 * pair // 30, 4)[0]
-       == "pass", f"{sfd.check_template(template, energy + 30, 240 * pair // 30, 4)}")
-expect("pair above the line abandons",
-       sfd.check_template(template, energy + 30, 240 * pair // 30 + 1, 4)[0] == "abandon", "")
-template, energy = pair_case([400] + [0] * 30 + [400])
-expect("taps 0 and 31 form no pair", sfd.check_template(template, energy, 241, 4)[0] == "abandon",
-       f"{sfd.check_template(template, energy, 241, 4)}")
+template, energy, squares = pair_case([0] * 14 + [900, 900] + [0] * 16)
+expect("pair on the line passes", sfd.check_template(template, energy, squares, 2, 255, 4)[0]
+       == "pass", f"{sfd.check_template(template, energy, squares, 2, 255, 4)}")
+template, energy, squares = pair_case([0] * 14 + [900, 900] + [0] * 16, 2 * 1800 + 2)
+expect("pair one below the line abandons",
+       sfd.check_template(template, energy, squares, 2, 128, 4)[0] == "abandon", "")
+expect("pair on the line at FACTOR 127 passes",
+       sfd.check_template(template, energy, squares, 2, 127, 4)[0] == "pass", "")
+template, energy, squares = pair_case([400] + [0] * 30 + [400])
+expect("taps 0 and 31 form no pair",
+       sfd.check_template(template, energy, squares, 2, 201, 4)[0] == "abandon",
+       f"{sfd.check_template(template, energy, squares, 2, 201, 4)}")
 expect("a single tap pairs with a zero neighbour",
-       sfd.check_template(template, energy, 240, 4)[0] != "abandon", "")
-template, energy = pair_case([0] * 10 + [100] + [0] * 5 + [400, 0] + [0] * 4 + [300, 300] + [0] * 8)
-got = sfd.check_template(template, energy, 60, 4)
+       sfd.check_template(template, energy, squares, 2, 200, 4)[0] != "abandon", "")
+template, energy, squares = pair_case([0] * 32)
+expect("an empty template finds no path",
+       sfd.check_template(template, energy, energy // 2, 2, 1, 4)[0] == "abandon", "")
+template, energy, squares = pair_case([0] * 10 + [100] + [0] * 5 + [400, 0] + [0] * 4
+                                      + [300, 300] + [0] * 8)
+got = sfd.check_template(template, energy, squares, 2, 60, 4)
 expect("t_p on the lower tap of an even strongest pair, not the strongest tap", got == ("pass", 22),
        f"{got}")
-template, energy = pair_case([0] * 16 + [400, 0] + [0] * 4 + [250, 350] + [0] * 8)
-got = sfd.check_template(template, energy, 60, 4)
+template, energy, squares = pair_case([0] * 16 + [400, 0] + [0] * 4 + [250, 350] + [0] * 8)
+got = sfd.check_template(template, energy, squares, 2, 60, 4)
 expect("t_p on the upper tap of the strongest pair when it is the stronger",
        got == ("restart", 23), f"{got}")
+template, energy, squares = pair_case([1] * 9 + [1600] + [1] * 13 + [1600] + [1] * 8)
+expect("check takes the lowest strongest pair",
+       sfd.check_template(template, energy, squares, 2, 8, 4)[1] == 9,
+       f"{sfd.check_template(template, energy, squares, 2, 8, 4)}")
 
-# Genuine templates of multipath channels, noise-free, pass at the default factor wherever the
-# strongest path lies between two taps, where the strongest tap alone failed at 104 (three paths
-# of 0.6, 1.0 and 0.5 at 0, 8.599 and 15.241 samples, and two more channels). The template is
-# rounded to integers of about 12 bits as the unit holds it.
+# The tracker keeps Q through FIRST and ADD and looks with n, E and Q after the check window:
+# at SYMS 4 the first look takes windows 0 to 3, the DIFF window before them left out
+generator = random.Random("det-tracker")
+previous = noise_windows(generator, 1, 3000)[0]
+for seed in range(6):
+    windows, factor = line_case(16, 4, f"det-tracker-{seed}")
+    windows = windows[:4] + [[v + 7 * (t == 16) for t, v in enumerate(w)] for w in windows[4:]]
+    template, energy, squares = sums_of(windows[:4])
+    line = 256 * 3 * pair_of(template)
+    scatter_value = scatter(windows[:4])
+    factor = max(1, min(255, line // max(scatter_value, 1)))
+    for det_factor, found_path in ((factor, line >= factor * scatter_value),
+                                   (factor + 1, line >= (factor + 1) * scatter_value)):
+        if det_factor > 255:
+            continue
+        tracker = sfd.Tracker(sfd.EXAMPLE_SFD8, 8, sfd.TARGET_SFD_CFG, previous,
+                              det=0x0400 | det_factor, symbol=124)
+        for window in windows[:4]:
+            tracker.step(window)
+        expect(f"tracker look {seed}, FACTOR {det_factor}: energy and window powers",
+               (tracker.taps, tracker.energy, tracker.windows) == (4, energy, squares),
+               f"{(tracker.taps, tracker.energy, tracker.windows)} against {(4, energy, squares)}")
+        verdict = tracker.looks[0][1] if tracker.looks else None
+        expect(f"tracker look {seed}, FACTOR {det_factor}: path found {found_path}",
+               tracker.looks and (verdict != "abandon") == found_path,
+               f"looks {tracker.looks}")
+
+# Comparable paths with the strongest between two taps: the pair against the noise finds the
+# path at the default factor on every fraction, where the pair against the other taps at 131
+# fails. Seven windows of about 12 dB per symbol, the paths as (amplitude, delay, phase).
 CHANNELS = [
     [(0.6, 0.0, 0.96), (1.0, 8.599, 5.95), (0.5, 15.241, 5.70)],
-    [(0.5, 0.0, 2.10), (1.0, 4.300, 0.40), (0.45, 9.700, 4.00), (0.4, 14.100, 1.30)],
-    [(1.0, 0.0, 0.00), (0.9, 2.100, 3.00)],
+    [(0.796, 0.0, 1.30), (1.0, 5.607, 4.10), (0.846, 15.928, 2.60)],
+    [(0.580, 0.0, 0.40), (0.852, 3.884, 2.90), (0.855, 6.385, 5.10), (1.0, 11.628, 1.70)],
+    [(0.817, 0.0, 3.60), (0.720, 4.400, 0.20), (1.0, 7.203, 4.80), (0.651, 9.797, 2.20)],
 ]
 factor = sfd.det_fields(0)[0]
-single_failed = 0
+generator = random.Random("det-comparable")
+old_failed = 0
 for number, channel in enumerate(CHANNELS):
     strongest = max(range(len(channel)), key=lambda p: channel[p][0])
-    for step in range(20):
-        fraction = step / 20
+    for step in range(10):
+        fraction = step / 10
         base = 16 + fraction - channel[strongest][1]
-        template = [sum(g * cmath.exp(1j * phase) * float(pulse.pulse(k - base - d))
-                        for g, d, phase in channel) for k in range(32)]
-        template = [complex(round(2048 * t.real), round(2048 * t.imag)) for t in template]
-        powers = [int(t.real) ** 2 + int(t.imag) ** 2 for t in template]
-        energy = sum(powers)
-        got = sfd.check_template(template, energy, factor, 2)
-        expect(f"multipath channel {number}, strongest at fraction {fraction:.2f}: path found",
+        shape = [sum(g * cmath.exp(1j * phase) * float(pulse.pulse(k - base - d))
+                     for g, d, phase in channel) for k in range(32)]
+        windows = [[complex(round(256 * s.real + generator.gauss(0, 45)),
+                            round(256 * s.imag + generator.gauss(0, 45))) for s in shape]
+                   for _ in range(7)]
+        template, energy, squares = sums_of(windows)
+        got = sfd.check_template(template, energy, squares, 7, factor, 2)
+        expect(f"comparable channel {number}, strongest at fraction {fraction:.1f}: path found",
                got[0] != "abandon", f"{got}")
-        top = max(powers)
-        single_failed += 248 * top < 104 * (energy - top)
-expect("the strongest tap alone at FACTOR 104 fails some of these templates", single_failed >= 3,
-       f"{single_failed}, so the test sees nothing")
+        pair = pair_of(template)
+        old_failed += 240 * pair < 131 * (energy - pair)
+expect("the pair against the other taps at 131 fails some of these templates", old_failed >= 10,
+       f"{old_failed} of 40, so the test sees nothing")
 
-# Noise templates: the sum of 7 windows of complex Gaussian taps finds a path at the default
-# factor about as often as the strongest tap did at 104 on the same draws
-generator = random.Random("det-pair-noise")
-found = {"pair": 0, "single": 0}
+# White noise templates of 7 windows find a path at FACTOR 104 in about 1.3e-3 of the looks,
+# and no more often at the default factor
+found = {104: 0, factor: 0}
 DRAWS = 4000
 for _ in range(DRAWS):
-    template = [complex(sum(generator.gauss(0, 64) for _ in range(7)),
-                        sum(generator.gauss(0, 64) for _ in range(7))) for _ in range(32)]
-    template = [complex(round(t.real), round(t.imag)) for t in template]
-    powers = [int(t.real) ** 2 + int(t.imag) ** 2 for t in template]
-    energy = sum(powers)
-    found["pair"] += sfd.check_template(template, energy, factor, 2)[0] != "abandon"
-    top = max(powers)
-    found["single"] += 248 * top >= 104 * (energy - top)
-expect("noise templates finding a path with the pair",
-       0 < found["single"] and found["pair"] <= found["single"] + 2,
-       f"{found['pair']} of {DRAWS}, strongest tap at 104: {found['single']}")
+    windows = noise_windows(generator, 7, 64)
+    template, energy, squares = sums_of(windows)
+    for f in found:
+        found[f] += sfd.check_template(template, energy, squares, 7, f, 2)[0] != "abandon"
+expect("white noise templates finding a path at 104", 1 <= found[104] <= 12,
+       f"{found[104]} of {DRAWS}")
+expect("white noise templates finding a path at the default factor", found[factor] <= found[104],
+       f"{found[factor]} of {DRAWS}")
 
 # first-window lead against the float drift of the NCO_INIT offset over (M + 7) N / 16 + 12 cycles
 for ppm in (-480.0, -430.0, -250.0, -50.0, 0.0, 35.0, 430.0, 480.0):
@@ -393,10 +488,11 @@ for u in range(8):
 expect("noise template finds no centred path in two looks", outcome is not None
        and outcome[0] in ("abandon", "restart"), f"{outcome}, looks {tracker.looks}")
 
-# an empty template has no path, and the second look comes at 2 SYMS, or 3 at N = 62 and SYMS 1
+# an empty template has no path, the second look comes at 2 SYMS, and SYMS 1 acts as 2
 zero = [0j] * 32
-for det, symbol, looked in ((0x0000_0400, 124, [3, 7]), (0x0000_0100, 62, [0, 2]),
-                            (0x0000_0100, 254, [0, 1]), (0x0000_2100, 124, [32])):
+for det, symbol, looked in ((0x0000_0400, 124, [3, 7]), (0x0000_0100, 62, [1, 3]),
+                            (0x0000_0100, 254, [1, 3]), (0x0000_0200, 508, [1, 3]),
+                            (0x0000_2100, 124, [32])):
     tracker = sfd.Tracker(sfd.EXAMPLE_SFD8, 8, sfd.TARGET_SFD_CFG, zero, det=det, symbol=symbol)
     for u in range(80):
         outcome = tracker.step(list(zero))
