@@ -141,26 +141,75 @@ task automatic test_loop_gains();
 endtask
 
 // ============================================================================
-// Three paths with the strongest between two taps
+// Fixed multipath channels
 // ============================================================================
-// Paths of amplitude 0.6, 1.0 and 0.5 of 40 LSB at 0, 8.599 and 15.241
-// samples, phases 0.96, 5.95 and 5.70 rad, noise 0.5 LSB, all moved so that
-// the strongest lies at fraction +fraction=N (0.5 unless given) of a sample
-// at the detection check.
+// Paths of a fixed channel, from 2.0 samples on, amplitudes of the strongest
+// path's 40 LSB. Channel fixed has the phases 0.96, 5.95 and 5.70 rad, the
+// others random phases.
+//   fixed  0.6, 1.0 and 0.5 at 0, 8.599 and 15.241 samples
+//   three  0.796, 1.0 and 0.846 at 0, 5.607 and 15.928 samples
+//   four   0.580, 0.852, 0.855 and 1.0 at 0, 3.884, 6.385 and 11.628 samples
+//   close  0.817, 0.720, 1.0 and 0.651 at 0, 4.400, 7.203 and 9.797 samples
+function automatic void fixed_paths(string name);
+  real delays[4];
+  real gains[4];
+  case (name)
+    "three": begin
+      path_count = 3;
+      delays     = '{0.0, 5.607, 15.928, 0.0};
+      gains      = '{0.796, 1.0, 0.846, 0.0};
+    end
+    "four": begin
+      path_count = 4;
+      delays     = '{0.0, 3.884, 6.385, 11.628};
+      gains      = '{0.580, 0.852, 0.855, 1.0};
+    end
+    "close": begin
+      path_count = 4;
+      delays     = '{0.0, 4.400, 7.203, 9.797};
+      gains      = '{0.817, 0.720, 1.0, 0.651};
+    end
+    "fixed": begin
+      path_count = 3;
+      delays     = '{0.0, 8.599, 15.241, 0.0};
+      gains      = '{0.6, 1.0, 0.5, 0.0};
+    end
+    default: $fatal(1, "paths_fixed: no channel %s", name);
+  endcase
+  for (int p = 0; p < path_count; p++) begin
+    path_delay[p] = 2.0 + delays[p];
+    path_gain[p]  = gains[p] * amplitude;
+    if (name != "fixed") path_phase[p] = 6.2831853 * real'($urandom_range(999)) / 1000.0;
+  end
+  if (name == "fixed") begin
+    path_phase[0] = 0.96;
+    path_phase[1] = 5.95;
+    path_phase[2] = 5.70;
+  end
+endfunction
+
+// The fixed channel +channel=NAME (fixed unless given), noise 0.5 LSB, all
+// paths moved so that the strongest lies at fraction +fraction=N of a sample
+// at the detection check, 0.5 unless given, or a random fraction in every
+// frame with a negative N.
 // With +held=1 CFO_CFG.HOLD keeps the NCO at 0 on a channel at 0 ppm,
 // otherwise the loop runs on a channel at +ppm=N. +frames=N frames, each
 // with new antenna phases and delays. Every frame must be received without
-// an abandon.
+// an abandon. +sfdtrace=1 traces the SFD ports and the correlator stream.
 task automatic test_paths_fixed();
-  int  frames;
-  int  held;
-  real fraction;
-  real ppm;
+  int    frames;
+  int    held;
+  int    sfd_trace;
+  real   fraction;
+  real   ppm;
+  string name;
 
   if (!$value$plusargs("frames=%d", frames)) frames = 2;
   if (!$value$plusargs("held=%d", held)) held = 0;
   if (!$value$plusargs("fraction=%f", fraction)) fraction = 0.5;
   if (!$value$plusargs("ppm=%f", ppm)) ppm = 0.0;
+  if (!$value$plusargs("channel=%s", name)) name = "fixed";
+  if (!$value$plusargs("sfdtrace=%d", sfd_trace)) sfd_trace = 0;
   if (held != 0) ppm = 0.0;
   noise_sigma = 0.5;
   pick_shift();
@@ -171,26 +220,21 @@ task automatic test_paths_fixed();
 
   for (int k = 0; k < frames; k++) begin
     string label;
+    real   placed;
     label = $sformatf("paths%0d", k);
     if (k > 0) draw_antenna_delays();
-    offset_ppm    = ppm;
-    path_count    = 3;
-    path_delay[0] = 2.0;
-    path_delay[1] = 2.0 + 8.599;
-    path_delay[2] = 2.0 + 15.241;
-    path_gain[0]  = 0.6 * amplitude;
-    path_gain[1]  = amplitude;
-    path_gain[2]  = 0.5 * amplitude;
-    path_phase[0] = 0.96;
-    path_phase[1] = 5.95;
-    path_phase[2] = 5.70;
-    place_path(1, fraction);
+    offset_ppm = ppm;
+    fixed_paths(name);
+    placed = (fraction < 0.0) ? real'($urandom_range(999)) / 1000.0 : fraction;
+    place_path(strongest_path(), placed);
     if (k > 0) paths_setup(held);
     apply_channel(ANCHOR);
     apply_channel(TAG);
     set_frame_reference(TAG, now_units(TAG));
     trace_channel(label);
+    if (sfd_trace != 0) sfd_trace_on(1'b1);
     paths_frame(label);
+    if (sfd_trace != 0) sfd_trace_on(1'b0);
   end
   cfo_hold = 0;
 endtask
