@@ -263,6 +263,7 @@ def check_run(device_index, device, run, report):
     expected = []
     checks = []
     grid = (None, frozenset())
+    grid_cycle = run["detect"]
     recentres = 0
     previous = None
     while True:
@@ -322,6 +323,7 @@ def check_run(device_index, device, run, report):
         if start is None:
             break
         grid = (start, applied)
+        grid_cycle = restart["cycle"]
         windows = replay.windows(start=start, applied=applied, with_slips=True)
         recentres += 1
         previous = None
@@ -361,8 +363,9 @@ def check_run(device_index, device, run, report):
     traced = [(cycle, kind) for cycle, _, kind, _, _ in device.events
               if kind in ("freeze", "resume") and run["detect"] < cycle <= run["end"]]
     model = [(kind, index, end) for kind, index, end in events if kind in ("freeze", "resume")]
+    # the CIR start of the last window grid, after the latest re-centre
     start_event = next(((cycle, values[0]) for cycle, _, kind, values, _ in device.events
-                        if kind == "start" and run["detect"] < cycle <= run["end"]), None)
+                        if kind == "start" and grid_cycle < cycle <= run["end"]), None)
     # a verdict empties the command queue, and the trace ends with the run
     cutoff = verdict_cycle if verdict_cycle is not None else run["end"] + 1
     issues = [command_cycle(replay, start_event, windows, index, end)
