@@ -248,13 +248,16 @@ endtask
 // lies at a random fraction of a sample at the detection check, exactly 0.5
 // in every other frame.
 // Noise 0.5 LSB, closed loop at offsets within +-+span=N ppm (20 unless
-// given). Every frame must be received without an abandon.
+// given). Every frame must be received without an abandon. +sfdtrace=1
+// traces the SFD ports and the correlator stream.
 task automatic test_paths_random();
   int  frames;
+  int  sfd_trace;
   real span;
 
   if (!$value$plusargs("frames=%d", frames)) frames = 4;
   if (!$value$plusargs("span=%f", span)) span = 20.0;
+  if (!$value$plusargs("sfdtrace=%d", sfd_trace)) sfd_trace = 0;
   noise_sigma = 0.5;
   pick_shift();
   draw_antenna_delays();
@@ -289,6 +292,8 @@ task automatic test_paths_random();
     apply_channel(TAG);
     set_frame_reference(TAG, now_units(TAG));
     trace_channel(label);
+    if (sfd_trace != 0) sfd_trace_on(1'b1);
     paths_frame(label);
+    if (sfd_trace != 0) sfd_trace_on(1'b0);
   end
 endtask
