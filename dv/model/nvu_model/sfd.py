@@ -27,6 +27,7 @@ DET_SYMS_MIN = 2
 DET_SYMS_MAX = 64
 SECOND_LOOK_MAX = 32
 DET_SCALE = 256
+DET_SHARE = 5
 RECENTRE_MAX = 1
 CONF_FRAC = 32
 PRE_FRAC = 64
@@ -93,8 +94,10 @@ def check_template(template, energy, windows, count, factor, spread):
     """Verdict of the detection check on T, E and Q after the check window of count n.
 
     V = n Q - E is the scatter of the windows about their mean, which a steady path leaves
-    out, and a path is found when 256 (n - 1) S >= F V. Returns ("pass" | "restart" |
-    "abandon", t_p). The caller turns a restart at the re-centre limit into an abandon.
+    out, and a path is found when 256 (n - 1) S >= F V and the pair holds a fifth of E, so
+    that steady code sidelobes spread over the window do not count. Returns ("pass" |
+    "restart" | "abandon", t_p). The caller turns a restart at the re-centre limit into an
+    abandon.
     """
     powers = [power(t) for t in template]
     sums = [powers[t] + powers[t + 1] for t in range(len(powers) - 1)]
@@ -102,7 +105,8 @@ def check_template(template, energy, windows, count, factor, spread):
     lower = sums.index(pair)
     peak = lower + 1 if powers[lower + 1] > powers[lower] else lower
     scatter = count * windows - energy
-    if pair == 0 or DET_SCALE * (count - 1) * pair < factor * scatter:
+    if pair == 0 or DET_SCALE * (count - 1) * pair < factor * scatter \
+            or DET_SHARE * pair < energy:
         return "abandon", peak
     if CENTRE_TAP - spread // 2 <= peak <= CENTRE_TAP + spread + spread // 2:
         return "pass", peak

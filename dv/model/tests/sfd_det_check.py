@@ -28,7 +28,8 @@ taps and two or three taps anywhere against the other taps) the script finds the
 which the noise templates find a path at either look in no more than 1 of 1,000, and counts the
 genuine detections that find no path at either look. For the statistic of the specification it
 then prints the ratio quantiles, the verdicts per symbol length and the table of section 5.4 next
-to that of the pair against the other taps at FACTOR 131. The looks are at SYMS and at the second
+to that of the pair against the other taps at FACTOR 131. The statistic of the specification also
+needs the pair to hold a fifth of E, which turns away steady code sidelobes spread over the window. The looks are at SYMS and at the second
 look count (14 at SYMS 7), and the defaults of DET_CFG are marked. --jobs (3 unless given) sets
 the worker processes.
 """
@@ -69,7 +70,7 @@ OLD_FACTOR = 131
 NOISE_RATE = 1e-3
 # coarse word error beyond which the template holds no path, in ppm
 COARSE_MISS = 20.0
-STATISTICS = ("noise", "pair", "tap", "triple", "top2", "top3")
+STATISTICS = ("noise", "scatter", "pair", "tap", "triple", "top2", "top3")
 CHANNELS = ("los", "multipath", "fixed", "three", "four", "close", "comparable")
 FIXED_KINDS = ("fixed", "three", "four", "close")
 JOBS = 3
@@ -376,7 +377,8 @@ class Terms:
     """S, t_p and the noise term of a check statistic on every template length n = 1 to 16.
 
     For the statistic "noise" S is the strongest adjacent pair and the noise term the scatter
-    V = n Q - E, a path when 256 (n - 1) S >= F V. For the others S is the power of the strongest
+    V = n Q - E, a path when 256 (n - 1) S >= F V and 5 S >= E. "scatter" is the same without
+    the share of E. For the others S is the power of the strongest
     tap, of the strongest pair or three of adjacent taps, or of the strongest two or three taps
     anywhere, k the taps that it holds and the noise term E - S, a path when
     8 (32 - k) S >= F (E - S). t_p is the stronger tap of the strongest adjacent pair for the
@@ -387,7 +389,9 @@ class Terms:
         templates = np.array([f["templates"] for f in frames])
         power = tap_powers(templates)
         energy = power.sum(axis=-1)
-        pair = statistic in ("noise", "pair")
+        pair = statistic in ("noise", "scatter", "pair")
+        self.energy = energy
+        self.share = statistic == "noise"
         self.peak = pair_peak(power) if pair else np.argmax(power, axis=-1)
         if pair:
             self.top, taps = (power[..., :-1] + power[..., 1:]).max(axis=-1), 2
@@ -398,7 +402,7 @@ class Terms:
         else:
             taps = int(statistic[-1])
             self.top = np.sort(power, axis=-1)[..., -taps:].sum(axis=-1)
-        if statistic == "noise":
+        if statistic in ("noise", "scatter"):
             count = np.arange(1, TEMPLATE_MAX + 1)
             squares = np.array([f["squares"] for f in frames])
             self.rest = count * squares - energy
@@ -413,7 +417,10 @@ class Terms:
 
     def path(self, n, factor):
         s = self.top[:, n - 1]
-        return (s > 0) & (self.scale[n - 1] * s >= factor * self.rest[:, n - 1])
+        found = (s > 0) & (self.scale[n - 1] * s >= factor * self.rest[:, n - 1])
+        if self.share:
+            found &= sfd.DET_SHARE * s >= self.energy[:, n - 1]
+        return found
 
 
 def looks(terms, symbols, symbol, factor, spread):
@@ -495,16 +502,34 @@ def compare(results):
                 if not frames:
                     continue
                 terms = Terms(frames, statistic)
-                best = np.maximum(terms.ratio(symbols),
-                                  terms.ratio(sfd.second_look_count(symbols, m)))
+                again = sfd.second_look_count(symbols, m)
+                best = np.maximum(terms.ratio(symbols), terms.ratio(again))
                 miss = np.array([abs(f["coarse_error"]) > COARSE_MISS for f in frames])
-                lost += int(np.sum(best < factor))
-                missed += int(np.sum((best < factor) & miss))
+                none = ~terms.path(symbols, factor) & ~terms.path(again, factor)
+                lost += int(np.sum(none))
+                missed += int(np.sum(none & miss))
                 if np.any(~miss):
                     margin = min(margin, 10 * math.log10(best[~miss].min() / factor))
             cells.append(f"{lost:4d} {missed:4d} {margin:+6.2f} dB")
         print(f"  {statistic:>9}  {factor:6d}  {noise_found:5d}  " + "  ".join(
             f"{cell:>16}" for cell in cells))
+
+    # share of E in the pair at the better look, against the floor of 1/DET_SHARE
+    cells = []
+    for kind in CHANNELS:
+        margin = math.inf
+        for m in modes:
+            frames = [f for f in genuine_of(results[m], kind)
+                      if abs(f["coarse_error"]) <= COARSE_MISS]
+            if not frames:
+                continue
+            terms = Terms(frames, "noise")
+            share = np.maximum(*(terms.top[:, n - 1] / np.maximum(terms.energy[:, n - 1], 1)
+                                 for n in (symbols, sfd.second_look_count(symbols, m))))
+            margin = min(margin, 10 * math.log10(sfd.DET_SHARE * share.min()))
+        cells.append(f"{margin:+6.2f} dB")
+    print(f"  {'share':>9}  {'1/' + str(sfd.DET_SHARE):>6}  {'':>5}  " + "  ".join(
+        f"{cell:>16}" for cell in cells) + "   weakest share of E in the pair")
     return chosen
 
 

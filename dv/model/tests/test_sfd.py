@@ -374,6 +374,34 @@ expect("check takes the lowest strongest pair",
        sfd.check_template(template, energy, squares, 2, 8, 4)[1] == 9,
        f"{sfd.check_template(template, energy, squares, 2, 8, 4)}")
 
+# The pair must also hold a fifth of E: on the line with 5 S = E, one unit of E more abandons
+powers = [400] * 14 + [0, 900, 900, 0] + [400] * 4 + [0] * 10
+template, energy, squares = pair_case(powers, 2)
+expect("share test setup", energy == 9000 and pair_of(template) == 1800, f"E {energy}")
+expect("pair of exactly a fifth of E passes",
+       sfd.check_template(template, energy, squares, 2, 1, 4)[0] == "pass",
+       f"{sfd.check_template(template, energy, squares, 2, 1, 4)}")
+powers[30] = 1
+template, energy, squares = pair_case(powers, 2)
+expect("pair one below a fifth of E abandons",
+       sfd.check_template(template, energy, squares, 2, 1, 4)[0] == "abandon",
+       f"{sfd.check_template(template, energy, squares, 2, 1, 4)}")
+
+# Steady code sidelobes spread over the window cancel in V, so they pass the noise test, but
+# their strongest pair holds far less than a fifth of E
+generator = random.Random("det-sidelobes")
+floor = [complex(generator.randint(-20, 20), generator.randint(-20, 20)) for _ in range(32)]
+windows = [[v + complex(generator.randint(-2, 2), generator.randint(-2, 2)) for v in floor]
+           for _ in range(7)]
+template, energy, squares = sums_of(windows)
+pair = pair_of(template)
+expect("sidelobe floor passes the noise test", 256 * 6 * pair >= 255 * (7 * squares - energy),
+       f"S {pair}, V {7 * squares - energy}")
+expect("sidelobe floor holds less than a fifth of E", 5 * pair < energy, f"S {pair}, E {energy}")
+expect("sidelobe floor finds no path",
+       sfd.check_template(template, energy, squares, 7, 110, 2)[0] == "abandon",
+       f"{sfd.check_template(template, energy, squares, 7, 110, 2)}")
+
 # The tracker keeps Q through FIRST and ADD and looks with n, E and Q after the check window:
 # at SYMS 4 the first look takes windows 0 to 3, the DIFF window before them left out
 generator = random.Random("det-tracker")
