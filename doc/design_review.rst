@@ -311,21 +311,32 @@ in ``dv/tests/known_issues.list``, and its row says so.
        only asks whether a path shows passes, and the CIR start, noise floor and first-path window
        are placed from the false peak, so a weak first path can be missed and a late timestamp
        reported as good.
-     - The detection check of ``nvu_sfd`` (NVU-1 SFD Unit Specification, sections 5.4 to 5.6)
-       compares the strongest pair of adjacent template taps with the noise of the other taps
-       (DET_CFG.FACTOR, default 16.375) after DET_CFG.SYMS symbols (default 7), and looks once
-       more at twice that
-       before it abandons. A path within one code slot of the window centre passes, a path
-       elsewhere re-centres the frame through ``sfd_restart`` (coarse timing from the template
-       peak, NCO word kept, template, CIR, slips, residuals and fit restarted), and no path
-       abandons it. DET_STAT counts re-centres and abandons.
+     - The detection check of ``nvu_sfd`` (NVU-1 SFD Unit Specification, sections 5.4 to 5.6) runs
+       after DET_CFG.SYMS template symbols (default 7) and looks once more at twice that before it
+       abandons. It finds a path when the strongest pair of adjacent template taps holds at least
+       DET_CFG.FACTOR (default 13.75) times the mean noise power of one template tap and at least
+       a fifth of the template energy. The noise is taken from the scatter of the windows about
+       their mean, in which every path that stays in place cancels, so the other paths of a
+       multipath channel do not count as noise. The share floor turns away a template of the
+       steady code sidelobes of a path just outside the window, which the scatter also cancels. A
+       path within one code slot of the window centre passes, a path elsewhere re-centres the
+       frame through ``sfd_restart`` (coarse timing from the template peak, NCO word kept,
+       template, CIR, slips, residuals and fit restarted), and no path abandons it. DET_STAT
+       counts re-centres and abandons.
      - ``e2e_decoy_n62`` and ``e2e_decoy_n508`` (a false detection on three rounds of the code
        ending 1 to 16 slots before the real preamble, every frame received within one sample of
-       the truth or failed) pass. The model study ``sfd_det_check.py`` finds a path in 16 of
-       16,000 forced noise detections at either look and misses it in 1 of 7,895 line-of-sight
-       and 5 of 7,917 multipath genuine detections at 30 dB PNR. ``paths_held_*`` and
-       ``paths_loop_*`` receive a three-path channel with the strongest path between two taps
-       at every N.
+       the truth or failed), ``paths_held_*`` and ``paths_loop_*`` (a three-path channel with the
+       strongest path between two taps, every N) and ``paths_comparable_a_n124``,
+       ``paths_comparable_b_n124`` and ``paths_comparable_c_n508`` (three and four comparable
+       paths whose other paths hold more power than the strongest, every frame received without an
+       abandon and the SFD ports against the tracker model) pass on ``f457218``. The model study
+       ``sfd_det_check.py`` finds a path in 14 of 16,000 forced noise detections at either look
+       and misses it in 1 of 7,915 line-of-sight and 2 of 7,921 multipath genuine detections at
+       30 dB PNR, all three with the coarse word 80 to 136 ppm off, and in none of 13,842 detections
+       on channels of comparable paths. On the same commit ``paths_random_n254`` passes and
+       ``paths_random_*`` at N = 62, 124 and 508 fail as listed known issues, in which the RMARKER
+       of one or two channels lies 5.7 to 11.4 samples before the strongest path (NVU-1 SFD Unit
+       Specification, section 5.4) with RX_TS within one unit.
    * - RR-2
      - high
      - A false detection two symbols before the preamble timeout: the check runs past the

@@ -201,9 +201,10 @@ Offset      Name         Access  Reset         Fields
                                                (unsigned Q0.8, 0 selects the mismatch count)
 0x08C       DET_CFG      RW      0             [7:0] FACTOR (detection check threshold of the
                                                strongest pair of adjacent template taps against the
-                                               template noise), [15:8] SYMS (template symbols at
-                                               the check, 1 acts as 2), 0 selects the default
-                                               (NVU-1 SFD Unit Specification, section 3)
+                                               mean noise power of one template tap, unsigned Q5.3,
+                                               0 selects 13.75), [15:8] SYMS (template symbols at
+                                               the check, 0 selects 7, 1 acts as 2), see the NVU-1
+                                               SFD Unit Specification, section 3
 ==========  ===========  ======  ============  ===========================================================
 
 3.3 Idle-only tables
@@ -340,13 +341,14 @@ to the end of the frame. A failure raises its event (PTO, SFDTO, FTO or SFD_FAIL
 statistics with RES_FRAME.FAILED, and ends the reception, or, with MODE.AUTO_REARM set in the
 active set, re-arms it.
 
-Every detection is checked by ``nvu_sfd`` within DET_CFG.SYMS symbols of the start of its template.
-A path away from the window centre re-centres the receiver, and no path at all abandons the
-detection. After an abandon the receiver hunts again without software action, under the same
-active set, with the NCO at NCO_INIT and the AGC hunting, and PTO and FTO keep running from the first
-hunting cycle. A detection check that passes ends the hold of PTO over the reception. An abandon
-raises no event and ends no operation. The NVU-1 Frame Sequencer Specification, section 4.5, gives
-the cycles, and the NVU-1 SFD Unit Specification the check.
+Every detection is checked by ``nvu_sfd`` when its template holds DET_CFG.SYMS symbols and, when no
+path is found and SYMS is at most 32, once more at twice that. A path away from the window centre
+re-centres the receiver, and a detection without a path is abandoned. After an abandon the receiver
+hunts again without software action, under the same active set, with the NCO at NCO_INIT and the AGC
+hunting, and PTO and FTO keep running from the first hunting cycle. A detection check that passes
+ends the hold of PTO over the reception. An abandon raises no event and ends no operation. The NVU-1
+Frame Sequencer Specification, section 4.5, gives the cycles, and the NVU-1 SFD Unit Specification
+the check.
 
 4.4 Auto re-arm and abort
 -------------------------

@@ -20,10 +20,10 @@ counting wrong ternary decisions or by a soft correlation of their projections. 
 is committed after S-1 SFD symbols and confirmed or cancelled by the last one.
 
 A detection can come from noise, so the unit checks it on the template a few symbols after the
-template starts. A template whose strongest pair of adjacent taps stands well above the other
-taps and lies near the window centre passes. A strong pair elsewhere in the window re-centres the
-unit on the stronger tap of that pair, and the template and the CIR start again. A template
-without a strong pair is looked at once more
+template starts. A template passes when its strongest pair of adjacent taps stands well above the
+noise of the template, holds a fair share of the template energy and lies near the window centre.
+A strong pair elsewhere in the window re-centres the unit on the stronger tap of that pair, and
+the template and the CIR start again. A template without a strong pair is looked at once more
 after as many symbols again, and only a second miss makes the unit ask ``nvu_seq`` to abandon the
 frame. The preamble end and the SFD are sought only after the check has passed.
 
@@ -145,20 +145,21 @@ the Default column.
 =======  =======  ========  ==================================================================
 Bits     Field    Default   Meaning
 =======  =======  ========  ==================================================================
-[7:0]    FACTOR   131       Strongest pair of adjacent template taps against the mean noise
-                            power of one template tap, unsigned Q5.3 (131 is 16.375)
-[15:8]   SYMS     7         Template symbols at the check, values of 1 act as 2 and values above
-                            64 as 64
+[7:0]    FACTOR   110       Strongest pair of adjacent template taps against the mean noise
+                            power of one template tap, unsigned Q5.3 (110 is 13.75)
+[15:8]   SYMS     7         Template symbols at the check. A value of 1 acts as 2, because a
+                            template of one window has no scatter, and values above 64 act as 64
 [31:16]  --       0         Reserved
 =======  =======  ========  ==================================================================
 
-The defaults are ``NVU_SFD_DET_FACTOR_DEF`` and ``NVU_SFD_DET_SYMS_DEF``. They come from the
-study of section 5.4.
-With SYMS at 7 or less the check passes before the
-preamble-end test arms at the default ARM of 8, even at N = 62, so a 32-symbol preamble whose
-detection passes the first look keeps the template symbols it had before the check was added.
-Such a preamble at N = 62 with ACQ_CFG M = 4 starts its template only a few symbols before the
-SFD (NVU-1 Receive Front-End Specification, section 3.5), so the check and the preamble-end test
+The defaults are ``NVU_SFD_DET_FACTOR_DEF`` and ``NVU_SFD_DET_SYMS_DEF``. They come from the study
+of section 5.4. A FACTOR of F asks the pair for F/8 times the mean noise power of one template tap,
+so the default of 13.75 sets it about 11.4 dB above that power. The share floor of the check, a
+fifth of the template energy, is fixed. With SYMS at 7 or less the check passes before the
+preamble-end test arms at the default ARM of 8, even at N = 62, so the check does not delay the
+preamble-end test of a detection that passes the first look, which matters most in a 32-symbol
+preamble. Such a preamble at N = 62 with ACQ_CFG M = 4 starts its template only a few symbols before
+the SFD (NVU-1 Receive Front-End Specification, section 3.5), so the check and the preamble-end test
 come on SFD symbols, and the SFD symbols before the preamble end is found enter the template.
 
 The decisions and soft values of the symbols before the check passes are kept, and they enter the
@@ -332,17 +333,30 @@ check window, the unit forms the figures below::
    t_p  = t_s + 1 when p_(t_s+1) > p_(t_s), otherwise t_s
    V    = n Q - E                                                       (42 bits)
 
-and finds a path when S is not zero and::
+and finds a path when S is not zero and both tests below hold::
 
-   256 (n - 1) S >= F V
+   256 (n - 1) S >= F V                                          (noise test)
+   5 S           >= E                                            (share floor)
 
-where F is DET_CFG.FACTOR after default substitution. The comparison is made on exact integers. V
-equals the sum over the taps t and over the pairs of windows u < v of ``|w_u[t] - w_v[t]|^2``, the
-scatter of the windows about their mean, and is never negative. A path that stays in place is the
-same in every window and cancels, so V holds noise only, however much power the other paths of the
-channel put into the template. The mean noise power of one template tap is V / (32 (n - 1)), and the
-test compares the strongest pair of adjacent taps with F/8 times that power. A template of one
-window has no scatter, which is why D is at least 2.
+where F is DET_CFG.FACTOR after default substitution and 5 is ``NVU_SFD_DET_SHARE``. Both
+comparisons are made on exact integers.
+
+The noise test measures the pair against the noise of the template. V equals the sum over the taps
+t and over the pairs of windows u < v of ``|w_u[t] - w_v[t]|^2``, the scatter of the windows about
+their mean, and is never negative. A path that stays in place is the same in every window and
+cancels, so V holds noise only, however much power the other paths of the channel put into the
+template. The mean noise power of one template tap is V / (32 (n - 1)), and the test compares the
+strongest pair of adjacent taps with F/8 times that power. A template of one window has no
+scatter, which is why D is at least 2.
+
+The share floor asks the pair to hold at least a fifth of the template energy. It is needed
+because V cancels everything that is the same in every window, not only the paths in it. A
+detection a few code slots ahead of the preamble places the window just before the real path, and
+the template then holds the steady code sidelobes of that path, spread over the window. Such a
+template passes the noise test, while its pair holds only 0.10 to 0.12 of E (S = 1,366,
+E = 11,288 and V = 10,174 at n = 7 in a frame of ``e2e_decoy_n62``). A genuine template keeps
+about a quarter of E or more in its pair even when three or four comparable paths share the
+window.
 
 A path that falls between two taps shares its power between them, so the pair holds nearly all of it
 wherever the path lies, while the strongest tap alone can hold less than half. The position t_p is
@@ -353,58 +367,108 @@ RMARKER on the weaker path. On a line-of-sight path t_p is the strongest single 
 and the pair across a step boundary takes the last tap of the previous step.
 
 When the first look finds no path and D is at most 32, the check takes a second look, by the same
-test. It is made on the first window that brings n to 2D or more among the windows whose update mode
-is chosen 16 or more cycles after the window end cycle of the first look. That window brings n to 2D
-in every mode. Nothing is output after the first look, and the template, the CIR and the histories
-carry on. When D is above 32, or the second look also finds no path, the unit abandons. A genuine
-template gains about 3 dB of peak against noise from the doubled length, while the peak of a noise
-template does not grow. This keeps weak frames (9 dB per symbol) that miss the first look by noise
-alone. A path found off centre by either look re-centres at once.
+tests. It is made on the first window that brings n to 2D or more among the windows whose update
+mode is chosen 16 or more cycles after the window end cycle of the first look. That window brings n
+to 2D in every mode. Nothing is output after the first look, and the template, the CIR and the
+histories carry on. When D is above 32, or the second look also finds no path, the unit abandons. A
+genuine template gains about 3 dB of peak against noise from the doubled length, while the peak of a
+noise template does not grow. This keeps weak frames (9 dB per symbol) that miss the first look by
+noise alone. A path found off centre by either look re-centres at once.
 
-The default FACTOR comes from the distribution of template figures in the model study
-``dv/model/tests/sfd_det_check.py``, run with 2,000 frames per channel and 4,000 forced noise
-detections for each symbol length, at the 30 dB PNR of the figure runs and with the acquisition
-CFAR of the NVU-1 Receive Front-End Specification. The frames run through the model of the
-receive chain with a random fractional delay and offsets up to 40 ppm, over three channels: line
-of sight, the multipath channel of the testbench (a first path 3 to 6 dB below the strongest and up
-to two more paths of amplitude 0.2 to 0.5, all within 16 samples of the strongest) and a fixed
-channel of paths 0.6, 1.0 and 0.5 at 0, 8.599 and 15.241 samples. A detection counts as genuine
-when a path lies within taps 16 - L to 16 + 2L of its first window. FACTOR 131 is the lowest value
-at which the pair finds no more paths in the noise templates, at either look, than the strongest
-tap did at its former default of 104. The table below gives the results at the defaults, with those
-of the former check for comparison, which took the strongest tap at 104 and placed t_p on it. A
-t_p counts as off the strongest path when it lies more than one tap from that path at a first look
-that finds a path.
+The defaults come from the model study ``dv/model/tests/sfd_det_check.py``, run as
+``sfd_det_check.py 2000 --noise 4000``. Its frames run through the model of the receive chain at
+the 30 dB PNR of the figure runs and the acquisition CFAR factor of 1.625, with a random fractional
+delay and an offset up to 40 ppm, and their templates are kept after each of the first 16 symbols.
+Each symbol length (N = 62, 124, 254 and 508) runs 4,000 forced noise detections and the channels
+of the table below, whose amplitudes are given against the strongest path.
 
-=========================================  ==============  ==============
-Templates at SYMS 7 and the second         Pair, FACTOR    Strongest tap,
-look, all symbol lengths                   131             FACTOR 104
-=========================================  ==============  ==============
-Noise, path at the first look              8 of 16,000     7 of 16,000
-Noise, path at either look                 16 of 16,000    18 of 16,000
-Line of sight, no path at either look      1 of 7,895      1 of 7,895
-Line of sight, t_p off the path            0 of 7,895      0 of 7,895
-Multipath, no path at either look          5 of 7,917      126 of 7,917
-Multipath, second look needed              14 of 7,917     184 of 7,917
-Multipath, t_p off the strongest path      35 of 7,917     156 of 7,917
-Fixed channel, no path at either look      0 of 1,975      116 of 1,975
-Fixed channel, t_p off the strongest path  0 of 1,975      22 of 1,975
-=========================================  ==============  ==============
+=================  ======================================================================  ======
+Channel            Paths                                                                   Frames
+=================  ======================================================================  ======
+Line of sight      One path                                                                2,000
+Multipath          The multipath channel of the testbench: a first path 3 to 6 dB below    2,000
+                   the strongest and up to two more paths of 0.2 to 0.5, all within 16
+                   samples of the strongest
+Fixed              0.6, 1.0 and 0.5 at 0, 8.599 and 15.241 samples, with fixed phases      500
+(a)                0.796, 1.0 and 0.846 at 0, 5.607 and 15.928 samples, the strongest      500
+                   half a sample between two taps at the check
+(b)                0.580, 0.852, 0.855 and 1.0 at 0, 3.884, 6.385 and 11.628 samples       500
+(c)                0.817, 0.720, 1.0 and 0.651 at 0, 4.400, 7.203 and 9.797 samples        500
+Random comparable  2 to 4 paths within 16 samples and at least 2 samples apart, the        2,000
+                   first at 0.5 to 0.9 when it is not the strongest and the others at
+                   0.3 to 0.9
+=================  ======================================================================  ======
 
-With t_p at the strongest single tap, the pair test would leave t_p off the strongest path in 199
-multipath and 60 fixed-channel templates, and the first look would re-centre 301 multipath and 83
-fixed-channel templates instead of 168 and 37.
+Every channel other than the fixed one takes random path phases, and every channel other than (a)
+places its strongest path at a random fraction of a sample. In channels (a) to (c) the other paths
+together hold more power than the strongest. A detection counts as genuine when a path lies within
+taps 16 - L to 16 + 2L of its first window. FACTOR 110 is the lowest value at which the noise
+templates find a path at either look in no more than 16 of 16,000, a rate of 1e-3. FACTOR 109
+gives 17 and 116 gives 7, and white noise alone gives a rate near 1e-3 per look at about 104.
 
-Four of the six genuine detections without a path are lost by every statistic of the study (the
-strongest tap, the strongest pair or three adjacent taps and the strongest two or three taps). In
-three of them the coarse word misses the offset by more than 20 ppm, so the template holds no
-path, and in the fourth the strongest path lies 15.6 samples after tap 16, at the window edge. The
-fifth, at N = 124, misses by 0.29 dB, with the strongest path split between two taps and two other
-paths of comparable power. With the coarse word within 20 ppm, the weakest line-of-sight template
-clears the first look by 4.6 dB, and every template of the fixed channel passes one of the looks
-with at least 1.1 dB of margin. The strongest two or three taps anywhere reach a slightly higher
-margin on multipath but need a factor near the top of the field and a sorting scan, so the
-adjacent pair is used.
+The table below gives the results at the defaults, SYMS 7 with the second look at 14, over all
+symbol lengths. For comparison it also gives a test of the same pair against the other 30 taps,
+240 S >= F (E - S), at FACTOR 131, where its noise templates find about as many paths. A t_p counts
+as off the strongest path when it lies more than one tap from that path at a first look that
+finds a path.
+
+===================================================  ================  ================
+Templates at SYMS 7 and the second look,             Noise test and    Other taps,
+all symbol lengths                                   share floor,      FACTOR 131
+                                                     FACTOR 110
+===================================================  ================  ================
+Noise, path at the first look                        10 of 16,000      6 of 16,000
+Noise, path at either look                           14 of 16,000      16 of 16,000
+Line of sight, no path at either look                1 of 7,915        1 of 7,915
+Line of sight, second look needed                    0 of 7,915        0 of 7,915
+Line of sight, t_p off the path                      0 of 7,915        0 of 7,915
+Multipath, no path at either look                    2 of 7,921        6 of 7,921
+Multipath, second look needed                        0 of 7,921        11 of 7,921
+Multipath, t_p off the strongest path                53 of 7,921       47 of 7,921
+Fixed, no path at either look                        0 of 1,978        0 of 1,978
+Fixed, second look needed                            0 of 1,978        2 of 1,978
+Fixed, t_p off the strongest path                    1 of 1,978        0 of 1,978
+(a), no path at either look                          0 of 1,983        888 of 1,983
+(a), second look needed                              0 of 1,983        278 of 1,983
+(a), t_p off the strongest path                      728 of 1,983      175 of 1,983
+(b), no path at either look                          0 of 1,984        1,181 of 1,984
+(b), second look needed                              0 of 1,984        211 of 1,984
+(b), t_p off the strongest path                      442 of 1,984      16 of 1,984
+(c), no path at either look                          0 of 1,973        794 of 1,973
+(c), second look needed                              0 of 1,973        270 of 1,973
+(c), t_p off the strongest path                      103 of 1,973      1 of 1,973
+Random comparable, no path at either look            0 of 7,902        436 of 7,902
+Random comparable, second look needed                0 of 7,902        268 of 7,902
+Random comparable, t_p off the strongest path        384 of 7,902      235 of 7,902
+===================================================  ================  ================
+
+The share floor changes none of these counts, and the noise templates that find a path at FACTOR 104
+to 113 are the same with and without it. The test against the other taps fails a genuine template
+whose other taps hold more than 240/131, about 1.8 times, the power of the pair, as the other paths
+of channels (a) to (c) often do, while the noise test does not see those paths. The three genuine
+detections without a path under the noise test, one on line of sight and two on multipath, all at
+N = 254, have coarse words 80 to 136 ppm off the offset, so their templates hold no path and every
+statistic of the study loses them.
+
+The weakest margins among the genuine templates whose coarse word lies within 20 ppm of the offset
+are given below in dB, at the better of the two looks. The margin of a test is its left side over
+its right side, and that of the share floor is 5 S over E.
+
+=================  ================  ================  ================
+Channel            Noise test,       Other taps,       Share floor
+                   FACTOR 110        FACTOR 131
+=================  ================  ================  ================
+Line of sight      +8.4              +7.3              +5.7
+Multipath          +5.2              -0.8              +2.0
+Fixed              +8.4              +1.1              +3.2
+(a)                +8.3              -0.9              +1.9
+(b)                +9.1              -1.7              +1.3
+(c)                +10.2             -1.7              +1.3
+Random comparable  +7.2              -1.8              +1.2
+=================  ================  ================  ================
+
+At the first look alone the lowest share of E in the pair of such a template is 0.245, 0.9 dB over
+the floor.
 
 The verdict follows from the table below, where L is the spreading factor and R counts the
 re-centres since the detection.
@@ -423,9 +487,18 @@ The pass window holds 2L + 1 taps, from L/2 taps before the peak slot to L/2 tap
 that follows it, because a path anywhere in the slot can put its strongest tap one tap past the
 slot. The output is set for one cycle, 16 cycles after the window end cycle of the window of the
 look that gives it. With ``NVU_SFD_RECENTRE_MAX`` = 1 a second off-centre peak abandons the frame,
-because a genuine path lands within one sample of tap 16 after a re-centre. Two paths of comparable
-strength more than L taps apart are the exception. The re-centre can land on one of them and the
-next look find the other, so the detection is abandoned and the hunt restarts.
+because a genuine path lands within one sample of tap 16 after a re-centre.
+
+Paths of comparable strength are the exception. The strongest pair can then lie on a path other than
+the strongest, because the pair of each path depends on its fraction of a sample and on the phases
+of the paths next to it. The position t_p follows that pair. The results of the study count such
+first looks as t_p off the strongest path, 37 % of the templates of channel (a) and 22 % of channel
+(b). The test against the other taps shows fewer only because it finds fewer paths at the first
+look. The look passes when t_p lies in the pass window and re-centres on it otherwise, so the
+RMARKER and the CIR can be placed on a path several samples from the strongest. RX_TS is not
+affected, because the first path is measured in the CIR from the RMARKER (section 7.3). When the
+look after a re-centre finds the pair off centre again, the detection is abandoned and the hunt
+restarts.
 
 ``sfd_check_pend`` is high from the cycle after an accepted ``acq_detect`` up to and including the
 cycle of ``sfd_check_pass`` or ``sfd_abandon``, and low whenever the unit is idle. A re-centre
@@ -874,9 +947,9 @@ Every DIFF projection equals sat24(P >>> 8) over taps 14 to 21     ``a_diff_taps
 of the previous and the current window
 ``sfd_rmarker_skip`` rises or is set at a commit only when one of  ``a_rmarker_skip``
 the two latest slips was a SKIP at ``sfd_rmarker[39:7]`` + 1
-Every look finds a path and places t_p as section 5.4 gives,       ``a_check_noise``
-recomputed from the template taps that the scan reads and the
-unit's own n and Q
+Every look finds a path by the noise test and the share floor      ``a_check_noise``
+and places t_p as section 5.4 gives, recomputed from the
+template taps that the scan reads and the unit's own n and Q
 E of every look equals the sum of its tap powers, and V is never   ``a_check_energy``
 negative
 Every look has n of at least 2 and at least D                      ``a_check_count``

@@ -1203,7 +1203,7 @@ First-Path Unit Specification, section 6).
 ---------
 
 The unit tests are listed in ``dv/tests/sts_unit.list`` and the top-level tests in
-``dv/tests/sts.list`` and ``dv/tests/data.list``.
+``dv/tests/sts.list``, ``dv/tests/data.list`` and ``dv/tests/paths.list``.
 
 =============================  ===================================================================
 Test                           Checks
@@ -1315,7 +1315,25 @@ paths_held_n*, paths_loop_n*   Three paths of 0.6, 1.0 and 0.5 at 0, 8.599 and 1
                                without an abandon, with the RMARKER on the strongest path
 paths_random_n*                Random channels of 2 to 4 paths inside 16 samples with the
                                strongest path at a random fraction, every N, judged as
-                               paths_held_*
+                               paths_held_*. Fails at N = 62, 124 and 508, known issue: in one
+                               or two channels of each the RMARKER lies 5.7 to 11.4 samples
+                               before the strongest path, on a comparable path (NVU-1 SFD Unit
+                               Specification, section 5.4) or, at N = 124, on the coarse slot
+                               of the first path with t_p at the last tap of the pass window.
+                               RX_TS is within one unit in every frame
+paths_comparable_a_n124        Comparable paths whose other paths together hold more power than
+                               the strongest, random phases, PSR 128, four frames. Every frame is
+                               received without an abandon and judged as paths_held_*, and
+                               ``check_sfd`` compares the traced SFD ports with the tracker
+                               model. Three paths of 0.796, 1.0 and 0.846 at 0, 5.607 and 15.928
+                               samples, the strongest half a sample between two taps at the
+                               detection check, N = 124, the offset held at 0 ppm
+paths_comparable_b_n124        As paths_comparable_a_n124 with four paths of 0.580, 0.852, 0.855
+                               and 1.0 at 0, 3.884, 6.385 and 11.628 samples, the strongest at a
+                               random fraction, N = 124, the loop closed at +13.69 ppm
+paths_comparable_c_n508        As paths_comparable_a_n124 with four paths of 0.817, 0.720, 1.0
+                               and 0.651 at 0, 4.400, 7.203 and 9.797 samples, the strongest at a
+                               random fraction, N = 508, the offset held at 0 ppm
 =============================  ===================================================================
 
 8.5 Limits
