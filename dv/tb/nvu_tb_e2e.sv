@@ -1134,6 +1134,7 @@ module nvu_tb_e2e;
     `include "nvu_tb_e2e_levels.sv"
     `include "nvu_tb_e2e_paths.sv"
     `include "nvu_tb_e2e_marker.sv"
+    `include "nvu_tb_e2e_gears.sv"
   endclass
 
   e2e_tests tests = new;

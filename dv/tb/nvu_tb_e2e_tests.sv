@@ -1266,6 +1266,7 @@ task automatic run_test(string name);
     "paths_random": test_paths_random();
     "payload_mix": test_payload_mix();
     "marker_slip": test_marker_slip();
+    "loop_gears": test_loop_gears();
     default:      run_data_test(name);
   endcase
 endtask
