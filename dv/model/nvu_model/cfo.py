@@ -44,8 +44,12 @@ MODES = {
 # Shifts (sp, si) of the first updates in the modes with wide first updates
 WIDE_SHIFTS = [(0, 0), (1, 2), (1, 2), (1, 2)]
 
-# Gear of sp = KP and si = KI
+# Shifts (sp, si) of gears 0 and 1, whatever KP and KI, and the last gear, set by KP and KI
+FIRST_GEARS = [(1, 3), (2, 5)]
 GEAR_SETTLED = 2
+KP_MIN = 2
+KI_MIN = 4
+LAST_GEAR_GAP = 2
 
 # Shifts of every data phase update, whatever KP and KI
 DATA_SHIFT_P = 3
@@ -127,6 +131,15 @@ def fit_word(reference, quotient):
     return (reference + ((quotient + 128) >> 8)) % NCO_MOD
 
 
+def gear_shifts(gear, kp=KP_DEFAULT, ki=KI_DEFAULT):
+    """(sp, si) of a projection block or STS partial sum in its gear, KP and KI as CFO_CFG holds
+    them after the zero fields have selected the defaults."""
+    if gear < GEAR_SETTLED:
+        return FIRST_GEARS[gear]
+    shift_i = max(ki, KI_MIN)
+    return min(max(kp, KP_MIN), shift_i - LAST_GEAR_GAP), shift_i
+
+
 def round_shift(value, shift):
     """Shift that rounds half up, formed on 21 bits."""
     if shift == 0:
@@ -151,8 +164,7 @@ class Loop:
 
     def update(self, angle, norm, settled=False, shifts=None):
         gear = GEAR_SETTLED if settled else min(self.updates >> 3, GEAR_SETTLED)
-        shift_p = self.kp - 2 + gear
-        shift_i = self.ki - 4 + 2 * gear
+        shift_p, shift_i = gear_shifts(gear, self.kp, self.ki)
         if self.wide and not settled and self.updates < len(WIDE_SHIFTS):
             shift_p, shift_i = WIDE_SHIFTS[self.updates]
         if shifts is not None:

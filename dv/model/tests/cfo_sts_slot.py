@@ -122,9 +122,7 @@ def replay(case):
     template_count = 0
     previous = None
     for index, (cycle, word) in enumerate(updates):
-        gear = min(index >> 3, 2)
-        shift_p = cfo.KP_DEFAULT - 2 + gear
-        shift_i = cfo.KI_DEFAULT - 4 + 2 * gear
+        shift_p, shift_i = cfo.gear_shifts(min(index >> 3, cfo.GEAR_SETTLED))
         target = cfo.signed(word - coarse - integral, 24)
         interval = error_interval(target, shift_i, shift_p)
         if interval is None:

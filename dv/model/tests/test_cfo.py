@@ -111,11 +111,66 @@ for symbol in cfo.MODES:
                f"{steps[0]}")
         expect(f"updates 1 to 3 with si = 2 at N={symbol}",
                all(step == cfo.round_shift(error, 2) for error, step in steps[1:4]), f"{steps}")
-        expect(f"update 4 back on the first gear at N={symbol}",
-               steps[4][1] == cfo.round_shift(steps[4][0], cfo.KI_DEFAULT - 4), f"{steps[4]}")
+        expect(f"update 4 back on gear 0 at N={symbol}",
+               steps[4][1] == cfo.round_shift(steps[4][0], 3), f"{steps[4]}")
     else:
         expect(f"no wide updates at N={symbol}", loop.integral == narrow.integral,
                f"{loop.integral} against {narrow.integral}")
+
+# ----------------------------------------------------------------------------
+# Gears of the blocks and STS partial sums over the CFO_CFG field
+# ----------------------------------------------------------------------------
+# Gear 0 takes sp 1 and si 3, gear 1 sp 2 and si 5, whatever KP and KI. The
+# last gear takes si = KI and sp = min(KP, KI - 2), KP 1 acting as 2 and KI 1
+# to 3 as 4. The 31-chip modes replace the first four updates of gear 0 with
+# their wide shifts. Each update is judged by its integral step and by the
+# proportional term of W beside F.
+def expected_shifts(k, kp, ki, wide):
+    if wide and k < 4:
+        return (0, 0) if k == 0 else (1, 2)
+    if k < 8:
+        return 1, 3
+    if k < 16:
+        return 2, 5
+    shift_i = max(ki, 4)
+    return min(max(kp, 2), shift_i - 2), shift_i
+
+
+FIELD_PAIRS = [(kp, ki) for kp in range(1, 16) for ki in range(1, 16)]
+ANGLES = (5000, -3100, 2200, -1700, 1300, -900, 700, -500, 411, -333, 257, -199, 151, -97, 75, -53,
+          3001, -2999, 1025, -1023)
+for symbol in cfo.MODES:
+    wide = cfo.MODES[symbol][4]
+    wrong = []
+    for kp, ki in FIELD_PAIRS:
+        for source in ("block", "sts"):
+            loop = cfo.Loop(1000, kp=kp, ki=ki, wide=wide)
+            norm = cfo.MODES[symbol][1] if source == "block" else cfo.STS_NORM
+            if source == "sts":
+                loop.sts(3_000_000, 0)
+            for k, angle in enumerate(ANGLES):
+                error = (angle * norm) >> 16
+                before = loop.integral
+                if source == "block":
+                    word = loop.update(angle, norm)
+                else:
+                    value = cmath.exp(2j * math.pi * angle / 65536) * 3_000_000
+                    word = loop.sts(int(value.real), int(value.imag))
+                    error = (cfo.cordic_angle(int(value.real), int(value.imag)) * norm) >> 16
+                shift_p, shift_i = expected_shifts(k, kp, ki, wide)
+                step = loop.integral - before
+                term = cfo.signed(word - loop.frequency, 24)
+                if (step, term) != (cfo.round_shift(error, shift_i),
+                                    cfo.round_shift(error, shift_p)):
+                    wrong.append(f"{source} KP {kp} KI {ki} k {k}: step {step}, term {term} "
+                                 f"for f = {error}, sp {shift_p}, si {shift_i}")
+    expect(f"gear shifts of every KP and KI field value at N={symbol}", not wrong,
+           f"{len(wrong)} updates, first {wrong[:2]}")
+
+# the last gear differs from sp = KP, si = KI in the 90 legal pairs with KI < KP + 2
+changed = sum(1 for kp in range(2, 16) for ki in range(4, 16)
+              if cfo.gear_shifts(cfo.GEAR_SETTLED, kp, ki) != (kp, ki))
+expect("legal pairs whose last gear is not sp = KP, si = KI", changed == 90, f"{changed}")
 
 # ----------------------------------------------------------------------------
 # Data phase errors at the fixed data shifts, counted towards k
@@ -145,15 +200,18 @@ for symbol in cfo.MODES:
         before = loop.integral
         loop.update(3000, cfo.MODES[symbol][1])
         expect(f"block after eight data updates on gear 1 at {where}",
-               loop.integral - before == cfo.round_shift(error, ki - 2),
+               loop.integral - before == cfo.round_shift(error, 5),
                f"{loop.integral - before} for f = {error}")
         for _ in range(8):
             loop.update(0, cfo.MODES[symbol][1])
         before = loop.integral
-        loop.update(3000, cfo.MODES[symbol][1])
+        word = loop.update(3000, cfo.MODES[symbol][1])
         expect(f"block of the last gear with si = KI at {where}",
                loop.integral - before == cfo.round_shift(error, ki),
                f"{loop.integral - before} for f = {error}")
+        expect(f"block of the last gear with sp = min(KP, KI - 2) at {where}",
+               cfo.signed(word - loop.frequency, 24) == cfo.round_shift(error, min(kp, ki - 2)),
+               f"{cfo.signed(word - loop.frequency, 24)} for f = {error}")
 expect("data shifts equal the defaults", (cfo.DATA_SHIFT_P, cfo.DATA_SHIFT_I)
        == (cfo.KP_DEFAULT, cfo.KI_DEFAULT), f"{cfo.DATA_SHIFT_P} {cfo.DATA_SHIFT_I}")
 
