@@ -1309,12 +1309,15 @@ gains_n*_r*                    Payload frames with CFO_CFG KP and KI of 2 and 4,
                                +37 ppm. Every frame is received with its payload
 data_loop_gains_n*             As gains_*, with ``+looptrace``: every data-phase NCO load against
                                the loop model of ``check_e2e --data-loop`` at the frame's KP and KI
-gears_*                        Payload frames of 68 to 100 octets, PSR 64, the soft SFD rule, no
+gears_*                        Payload frames of 68 to 100 octets, the soft SFD rule, no
                                SFDTO and a frame timeout: KI 4 with KP 2, 8, 11 and 15 at fixed
-                               offsets at N = 254 and 508, and ten pairs from the corners of the
-                               CFO_CFG field at every N and both rates within 40 ppm. Every frame
-                               is received with its payload and RX_TS, and every NCO load after
-                               the coarse word equals the loop model at the frame's KP and KI
+                               offsets at N = 254 and 508, ten pairs from the corners of the
+                               CFO_CFG field at every N and both rates within 40 ppm (PSR 64),
+                               and eight pairs, large KP and KI among them, after 256 preamble
+                               symbols at N = 62 and 124, so that the blocks reach the last gear.
+                               Every frame is received with its payload and RX_TS, and every NCO
+                               load after the coarse word equals the loop model at the frame's KP
+                               and KI
 paths_held_n*, paths_loop_n*   Three paths of 0.6, 1.0 and 0.5 at 0, 8.599 and 15.241 samples, the
                                strongest half a sample between two taps, PSR 128, every N, the
                                offset held at 0 ppm or the loop closed. Every frame is received
