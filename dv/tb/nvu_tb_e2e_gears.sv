@@ -13,7 +13,8 @@ typedef struct {
 } gear_case_t;
 
 // Pairs of +pairs=KP:KI[:PPM],... in order, an offset given only where it is
-// fixed, or the corners of the legal field without the argument
+// fixed, or the corners of the legal field without the argument. Field values
+// 1 to 15 are accepted, so the mapping of KP 1 and KI 1 to 3 can be run.
 function automatic void gear_cases(output gear_case_t cases[$]);
   string text;
   int    start;
@@ -36,9 +37,9 @@ function automatic void gear_cases(output gear_case_t cases[$]);
     item.fixed = (colons == 2);
     if (item.fixed) count = $sscanf(field, "%d:%d:%f", item.kp, item.ki, item.ppm);
     else count = $sscanf(field, "%d:%d", item.kp, item.ki);
-    check_true({"loop_gears: legal pair in +pairs ", field},
-               count == colons + 1 && count >= 2 && item.kp >= 2 && item.kp <= 15
-               && item.ki >= 4 && item.ki <= 15, $sformatf("%0d fields", count));
+    check_true({"loop_gears: nonzero field values in +pairs ", field},
+               count == colons + 1 && count >= 2 && item.kp >= 1 && item.kp <= 15
+               && item.ki >= 1 && item.ki <= 15, $sformatf("%0d fields", count));
     if (count == colons + 1 && count >= 2) cases.push_back(item);
   end
 endfunction
