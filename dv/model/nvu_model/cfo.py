@@ -44,9 +44,12 @@ MODES = {
 # Shifts (sp, si) of the first updates in the modes with wide first updates
 WIDE_SHIFTS = [(0, 0), (1, 2), (1, 2), (1, 2)]
 
-# Shifts (sp, si) of gears 0 and 1, whatever KP and KI, and the last gear, set by KP and KI
-FIRST_GEARS = [(1, 3), (2, 5)]
-GEAR_SETTLED = 2
+# Gear ladder of blocks and STS partial sums: gear g >= 1 starts at update 2^(g + 2) and takes
+# one more proportional and two more integral shifts than gear g - 1, up to the last shifts that
+# KP and KI set, which keep sp two below si
+GEAR_FIRST_SP = 1
+GEAR_FIRST_SI = 3
+GEAR_SETTLED = 12
 KP_MIN = 2
 KI_MIN = 4
 LAST_GEAR_GAP = 2
@@ -131,13 +134,22 @@ def fit_word(reference, quotient):
     return (reference + ((quotient + 128) >> 8)) % NCO_MOD
 
 
-def gear_shifts(gear, kp=KP_DEFAULT, ki=KI_DEFAULT):
-    """(sp, si) of a projection block or STS partial sum in its gear, KP and KI as CFO_CFG holds
-    them after the zero fields have selected the defaults."""
-    if gear < GEAR_SETTLED:
-        return FIRST_GEARS[gear]
+def last_shifts(kp=KP_DEFAULT, ki=KI_DEFAULT):
+    """(sp, si) at the top of the gear ladder, KP and KI as CFO_CFG holds them after the zero
+    fields have selected the defaults."""
     shift_i = max(ki, KI_MIN)
     return min(max(kp, KP_MIN), shift_i - LAST_GEAR_GAP), shift_i
+
+
+def gear_of(updates):
+    """Gear after k updates: 0 below 8, then one more at every power of two."""
+    return min((updates >> 3).bit_length(), GEAR_SETTLED)
+
+
+def gear_shifts(gear, kp=KP_DEFAULT, ki=KI_DEFAULT):
+    """(sp, si) of a projection block or STS partial sum in its gear."""
+    last_p, last_i = last_shifts(kp, ki)
+    return min(GEAR_FIRST_SP + gear, last_p), min(GEAR_FIRST_SI + 2 * gear, last_i)
 
 
 def round_shift(value, shift):
@@ -163,7 +175,7 @@ class Loop:
         self.sts_reference = None
 
     def update(self, angle, norm, settled=False, shifts=None):
-        gear = GEAR_SETTLED if settled else min(self.updates >> 3, GEAR_SETTLED)
+        gear = GEAR_SETTLED if settled else gear_of(self.updates)
         shift_p, shift_i = gear_shifts(gear, self.kp, self.ki)
         if self.wide and not settled and self.updates < len(WIDE_SHIFTS):
             shift_p, shift_i = WIDE_SHIFTS[self.updates]

@@ -122,7 +122,7 @@ def replay(case):
     template_count = 0
     previous = None
     for index, (cycle, word) in enumerate(updates):
-        shift_p, shift_i = cfo.gear_shifts(min(index >> 3, cfo.GEAR_SETTLED))
+        shift_p, shift_i = cfo.gear_shifts(cfo.gear_of(index))
         target = cfo.signed(word - coarse - integral, 24)
         interval = error_interval(target, shift_i, shift_p)
         if interval is None:

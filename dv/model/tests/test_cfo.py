@@ -118,65 +118,80 @@ for symbol in cfo.MODES:
                f"{loop.integral} against {narrow.integral}")
 
 # ----------------------------------------------------------------------------
-# Gears of the blocks and STS partial sums over the CFO_CFG field
+# Gear ladder of the blocks and STS partial sums over the CFO_CFG field
 # ----------------------------------------------------------------------------
-# Gear 0 takes sp 1 and si 3, gear 1 sp 2 and si 5, whatever KP and KI. The
-# last gear takes si = KI and sp = min(KP, KI - 2), KP 1 acting as 2 and KI 1
-# to 3 as 4. The 31-chip modes replace the first four updates of gear 0 with
-# their wide shifts. Each update is judged by its integral step and by the
+# Gear 0 (k below 8) takes sp 1 and si 3, and gear g = floor(log2 k) - 2 from
+# k = 8 on takes sp = min(1 + g, SP_LAST) and si = min(3 + 2 g, SI_LAST), with
+# SI_LAST = KI and SP_LAST = min(KP, KI - 2), KP 1 acting as 2 and KI 1 to 3
+# as 4. The 31-chip modes replace the first four updates of gear 0 with their
+# wide shifts. Each update is judged by its integral step and by the
 # proportional term of W beside F.
 def expected_shifts(k, kp, ki, wide):
     if wide and k < 4:
         return (0, 0) if k == 0 else (1, 2)
-    if k < 8:
-        return 1, 3
-    if k < 16:
-        return 2, 5
-    shift_i = max(ki, 4)
-    return min(max(kp, 2), shift_i - 2), shift_i
+    gear = 0 if k < 8 else min(int(math.log2(k)) - 2, 12)
+    last_i = max(ki, 4)
+    last_p = min(max(kp, 2), last_i - 2)
+    return min(1 + gear, last_p), min(3 + 2 * gear, last_i)
 
 
-FIELD_PAIRS = [(kp, ki) for kp in range(1, 16) for ki in range(1, 16)]
 ANGLES = (5000, -3100, 2200, -1700, 1300, -900, 700, -500, 411, -333, 257, -199, 151, -97, 75, -53,
           3001, -2999, 1025, -1023)
-for symbol in cfo.MODES:
+
+
+def ladder_errors(symbol, source, kp, ki, count):
+    """Updates of one source whose shifts differ from the ladder, over count updates."""
     wide = cfo.MODES[symbol][4]
+    loop = cfo.Loop(1000, kp=kp, ki=ki, wide=wide)
+    norm = cfo.MODES[symbol][1] if source == "block" else cfo.STS_NORM
+    if source == "sts":
+        loop.sts(3_000_000, 0)
+    wrong = []
+    for k in range(count):
+        angle = ANGLES[k % len(ANGLES)]
+        error = (angle * norm) >> 16
+        before = loop.integral
+        if source == "block":
+            word = loop.update(angle, norm)
+        else:
+            value = cmath.exp(2j * math.pi * angle / 65536) * 3_000_000
+            word = loop.sts(int(value.real), int(value.imag))
+            error = (cfo.cordic_angle(int(value.real), int(value.imag)) * norm) >> 16
+        shift_p, shift_i = expected_shifts(k, kp, ki, wide)
+        step = loop.integral - before
+        term = cfo.signed(word - loop.frequency, 24)
+        if (step, term) != (cfo.round_shift(error, shift_i), cfo.round_shift(error, shift_p)):
+            wrong.append(f"{source} KP {kp} KI {ki} k {k}: step {step}, term {term} "
+                         f"for f = {error}, sp {shift_p}, si {shift_i}")
+    return wrong
+
+
+# gears 0 to 4 of every field value pair at every N
+FIELD_PAIRS = [(kp, ki) for kp in range(1, 16) for ki in range(1, 16)]
+for symbol in cfo.MODES:
     wrong = []
     for kp, ki in FIELD_PAIRS:
         for source in ("block", "sts"):
-            loop = cfo.Loop(1000, kp=kp, ki=ki, wide=wide)
-            norm = cfo.MODES[symbol][1] if source == "block" else cfo.STS_NORM
-            if source == "sts":
-                loop.sts(3_000_000, 0)
-            for k, angle in enumerate(ANGLES):
-                error = (angle * norm) >> 16
-                before = loop.integral
-                if source == "block":
-                    word = loop.update(angle, norm)
-                else:
-                    value = cmath.exp(2j * math.pi * angle / 65536) * 3_000_000
-                    word = loop.sts(int(value.real), int(value.imag))
-                    error = (cfo.cordic_angle(int(value.real), int(value.imag)) * norm) >> 16
-                shift_p, shift_i = expected_shifts(k, kp, ki, wide)
-                step = loop.integral - before
-                term = cfo.signed(word - loop.frequency, 24)
-                if (step, term) != (cfo.round_shift(error, shift_i),
-                                    cfo.round_shift(error, shift_p)):
-                    wrong.append(f"{source} KP {kp} KI {ki} k {k}: step {step}, term {term} "
-                                 f"for f = {error}, sp {shift_p}, si {shift_i}")
-    expect(f"gear shifts of every KP and KI field value at N={symbol}", not wrong,
+            wrong += ladder_errors(symbol, source, kp, ki, 70)
+    expect(f"gears 0 to 4 of every KP and KI field value at N={symbol}", not wrong,
            f"{len(wrong)} updates, first {wrong[:2]}")
 
-# the last gear differs from sp = KP, si = KI in the 90 legal pairs with KI < KP + 2
-changed = sum(1 for kp in range(2, 16) for ki in range(4, 16)
-              if cfo.gear_shifts(cfo.GEAR_SETTLED, kp, ki) != (kp, ki))
-expect("legal pairs whose last gear is not sp = KP, si = KI", changed == 90, f"{changed}")
+# the whole ladder up to the held count of 16384, where sp reaches 13
+for kp, ki in ((15, 15), (13, 15), (9, 15), (15, 10), (2, 4), (3, 7), (1, 1)):
+    for symbol, source in ((508, "block"), (62, "block"), (254, "sts")):
+        wrong = ladder_errors(symbol, source, kp, ki, 16400)
+        expect(f"gear ladder to k = 16400 at KP {kp}, KI {ki}, N={symbol}, {source}", not wrong,
+               f"{len(wrong)} updates, first {wrong[:2]}")
+
+# the top of the ladder differs from sp = KP, si = KI in the 90 legal pairs with KI < KP + 2
+changed = sum(1 for kp in range(2, 16) for ki in range(4, 16) if cfo.last_shifts(kp, ki) != (kp, ki))
+expect("legal pairs whose last shifts are not sp = KP, si = KI", changed == 90, f"{changed}")
 
 # ----------------------------------------------------------------------------
 # Data phase errors at the fixed data shifts, counted towards k
 # ----------------------------------------------------------------------------
 # Every legal KP and KI, the field maxima included, leaves the data updates on
-# sp = 3 and si = 7, while the blocks of the last gear follow KP and KI.
+# sp = 3 and si = 7, while the blocks climb the gear ladder towards KP and KI.
 GAINS = [(cfo.KP_DEFAULT, cfo.KI_DEFAULT), (2, 4), (2, 5), (2, 6), (3, 5), (4, 8), (5, 9),
          (6, 12), (15, 15)]
 for symbol in cfo.MODES:
@@ -200,17 +215,17 @@ for symbol in cfo.MODES:
         before = loop.integral
         loop.update(3000, cfo.MODES[symbol][1])
         expect(f"block after eight data updates on gear 1 at {where}",
-               loop.integral - before == cfo.round_shift(error, 5),
+               loop.integral - before == cfo.round_shift(error, min(5, ki)),
                f"{loop.integral - before} for f = {error}")
         for _ in range(8):
             loop.update(0, cfo.MODES[symbol][1])
         before = loop.integral
         word = loop.update(3000, cfo.MODES[symbol][1])
-        expect(f"block of the last gear with si = KI at {where}",
-               loop.integral - before == cfo.round_shift(error, ki),
+        expect(f"block of gear 2 with si = min(7, KI) at {where}",
+               loop.integral - before == cfo.round_shift(error, min(7, ki)),
                f"{loop.integral - before} for f = {error}")
-        expect(f"block of the last gear with sp = min(KP, KI - 2) at {where}",
-               cfo.signed(word - loop.frequency, 24) == cfo.round_shift(error, min(kp, ki - 2)),
+        expect(f"block of gear 2 with sp = min(3, KP, KI - 2) at {where}",
+               cfo.signed(word - loop.frequency, 24) == cfo.round_shift(error, min(3, kp, ki - 2)),
                f"{cfo.signed(word - loop.frequency, 24)} for f = {error}")
 expect("data shifts equal the defaults", (cfo.DATA_SHIFT_P, cfo.DATA_SHIFT_I)
        == (cfo.KP_DEFAULT, cfo.KI_DEFAULT), f"{cfo.DATA_SHIFT_P} {cfo.DATA_SHIFT_I}")
