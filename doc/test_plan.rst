@@ -1313,11 +1313,12 @@ gears_*                        Payload frames of 68 to 100 octets, the soft SFD 
                                SFDTO and a frame timeout: KI 4 with KP 2, 8, 11 and 15 at fixed
                                offsets at N = 254 and 508, ten pairs from the corners of the
                                CFO_CFG field at every N and both rates within 40 ppm (PSR 64),
-                               and eight pairs, large KP and KI among them, after 256 preamble
-                               symbols at N = 62 and 124, so that the blocks reach the last gear,
-                               and field values of KP 1 and KI 1 to 3 at N = 508. Every frame is
-                               received with its payload and RX_TS, and every NCO load after the
-                               coarse word equals the loop model at the frame's KP and KI
+                               eight pairs, large KP and KI among them, after 4,096 to 512
+                               preamble symbols at N = 62 to 508, about 500 blocks that climb the
+                               gear ladder to gear 6, and field values of KP 1 and KI 1 to 3 at
+                               N = 508. Every frame is received with its payload and RX_TS, and
+                               every NCO load after the coarse word equals the loop model at the
+                               frame's KP and KI
 paths_held_n*, paths_loop_n*   Three paths of 0.6, 1.0 and 0.5 at 0, 8.599 and 15.241 samples, the
                                strongest half a sample between two taps, PSR 128, every N, the
                                offset held at 0 ppm or the loop closed. Every frame is received
