@@ -571,20 +571,20 @@ module nvu_sfd_proj (
 
         case (mode_q)
           NVU_SFD_MODE_DIFF: begin
-            tpl_on_q <= 1'b0;
-            cnt_q    <= {{(NVU_SFD_CNT_W - 1) {1'b0}}, 1'b1};
-            energy_q <= {{(NVU_SFD_E_W - NVU_SFD_WSQ_W) {1'b0}}, d1_sq_q};
+            tpl_on_q       <= 1'b0;
+            cnt_q          <= {{(NVU_SFD_CNT_W - 1) {1'b0}}, 1'b1};
+            energy_q       <= {{(NVU_SFD_E_W - NVU_SFD_WSQ_W) {1'b0}}, d1_sq_q};
             window_power_q <= {{(NVU_SFD_Q_W - NVU_SFD_WSQ_W) {1'b0}}, d1_sq_q};
           end
           NVU_SFD_MODE_FIRST: begin
-            tpl_on_q <= 1'b1;
-            cnt_q    <= {{(NVU_SFD_CNT_W - 1) {1'b0}}, 1'b1};
-            energy_q <= {{(NVU_SFD_E_W - NVU_SFD_WSQ_W) {1'b0}}, d1_sq_q};
+            tpl_on_q       <= 1'b1;
+            cnt_q          <= {{(NVU_SFD_CNT_W - 1) {1'b0}}, 1'b1};
+            energy_q       <= {{(NVU_SFD_E_W - NVU_SFD_WSQ_W) {1'b0}}, d1_sq_q};
             window_power_q <= {{(NVU_SFD_Q_W - NVU_SFD_WSQ_W) {1'b0}}, d1_sq_q};
           end
           NVU_SFD_MODE_ADD: begin
-            cnt_q    <= cnt_q + 1'b1;
-            energy_q <= esum_e;
+            cnt_q          <= cnt_q + 1'b1;
+            energy_q       <= esum_e;
             window_power_q <= window_power_q + {{(NVU_SFD_Q_W - NVU_SFD_WSQ_W) {1'b0}}, d1_sq_q};
           end
           default: begin
