@@ -253,7 +253,8 @@ module nvu_sfd_chk (
     scan_peak = (scan_power[scan_start+1] > scan_power[scan_start]) ? scan_start + 1 : scan_start;
     scan_scatter = longint'(det_count) * longint'(det_window_power) - scan_energy;
     scan_found = scan_pair > 0 &&
-                 256 * (longint'(det_count) - 1) * scan_pair >= longint'(det_factor) * scan_scatter &&
+                 (256 * (longint'(det_count) - 1) * scan_pair >= longint'(det_factor) * scan_scatter ||
+                  240 * scan_pair >= longint'(det_factor) * (scan_energy - scan_pair)) &&
                  NVU_SFD_DET_SHARE * scan_pair >= scan_energy;
   end
 

@@ -89,6 +89,7 @@ localparam [7:0]   NVU_SFD_DET_FACTOR_DEF = 8'd131;
 localparam [7:0]   NVU_SFD_DET_SYMS_DEF   = 8'd7;
 localparam [7:0]   NVU_SFD_DET_SYMS_MIN   = 8'd2;
 localparam integer NVU_SFD_DET_SHARE      = 5;
+localparam integer NVU_SFD_DET_OTHERS     = 30;
 localparam integer NVU_SFD_RECENTRE_MAX   = 1;
 localparam integer NVU_SFD_DET_AGAIN_MAX  = 32;
 localparam integer NVU_SFD_DET_LANES      = 4;

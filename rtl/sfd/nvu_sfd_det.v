@@ -42,6 +42,8 @@ module nvu_sfd_det (
   localparam [STEP_AW-1:0] STEP_ENERGY = 4;
   localparam [STEP_AW-1:0] STEP_PRODUCT = 5;
   localparam [STEP_AW-1:0] STEP_SCATTER = 6;
+  localparam integer OTHERS_X8_I = 8 * NVU_SFD_DET_OTHERS;
+  localparam [8:0] OTHERS_X8 = OTHERS_X8_I[8:0];
   localparam [NVU_SFD_TAP_AW-1:0] CENTRE = NVU_SFD_PRE[NVU_SFD_TAP_AW-1:0];
   localparam [1:0] RECENTRE_MAX = NVU_SFD_RECENTRE_MAX[1:0];
   localparam [NVU_SFD_CNT_W-1:0] AGAIN_MAX = NVU_SFD_DET_AGAIN_MAX[NVU_SFD_CNT_W-1:0];
@@ -150,7 +152,7 @@ module nvu_sfd_det (
   end
 
   // ==========================================================================
-  // Scatter of the windows, V = n Q - E, and F V
+  // Scatter of the windows, V = n Q - E, F V and F E
   // ==========================================================================
   // One step each while the scan runs. V is never negative, because it is
   // the scatter of the windows about their mean.
@@ -158,6 +160,7 @@ module nvu_sfd_det (
   reg [V_W-1:0] scatter_q;
   reg [NVU_SFD_CNT_W-1:0] scatter_count_q;
   reg [FV_W-1:0] noise_q;
+  reg [FV_W-1:0] factor_energy_q;
 
   wire [V_W-1:0] energy_ext = {{(V_W - NVU_SFD_E_W) {1'b0}}, energy_q};
 
@@ -167,10 +170,12 @@ module nvu_sfd_det (
       scatter_q       <= {V_W{1'b0}};
       scatter_count_q <= {NVU_SFD_CNT_W{1'b0}};
       noise_q         <= {FV_W{1'b0}};
+      factor_energy_q <= {FV_W{1'b0}};
     end else if (scan_q) begin
       if (det_step == STEP_PRODUCT) begin
         count_power_q   <= count_q * window_power_q;
         scatter_count_q <= count_q - 1'b1;
+        factor_energy_q <= det_factor * energy_q;
       end
       if (det_step == STEP_SCATTER) scatter_q <= count_power_q - energy_ext;
       if (det_step == STEP_LAST) noise_q <= det_factor * scatter_q;
@@ -308,12 +313,17 @@ module nvu_sfd_det (
   // ==========================================================================
   reg d_v_q;
   reg [CMP_W-1:0] lhs_q;
+  reg [FV_W-1:0] others_lhs_q;
   reg [NVU_SFD_TAP_AW-1:0] d_tap_q;
   reg d_zero_q;
   reg d_share_q;
 
   wire [CMP_W-9:0] pair_scaled = scatter_count_q * pair_q;
   wire [CMP_W-1:0] rhs = {{(CMP_W - FV_W) {1'b0}}, noise_q};
+
+  // The other taps give the second noise figure, 240 S >= F (E - S), taken
+  // as (240 + F) S >= F E so that no subtraction precedes the products.
+  wire [8:0] factor_sum = OTHERS_X8 + {1'b0, det_factor};
 
   // The pair must also hold a share of E. V cancels every stationary
   // content, so a window that holds only the code sidelobes of a path
@@ -328,17 +338,25 @@ module nvu_sfd_det (
       d_tap_q  <= {NVU_SFD_TAP_AW{1'b0}};
       d_zero_q <= 1'b1;
       d_share_q <= 1'b0;
+      others_lhs_q <= {FV_W{1'b0}};
     end else begin
-      d_v_q     <= c_done_q & ~det_clear;
-      lhs_q     <= {pair_scaled, 8'd0};
-      d_tap_q   <= pair_tap_q;
-      d_zero_q  <= (pair_q == {PAIR_W{1'b0}});
-      d_share_q <= (pair_share >= energy_share);
+      d_v_q        <= c_done_q & ~det_clear;
+      lhs_q        <= {pair_scaled, 8'd0};
+      others_lhs_q <= factor_sum * pair_q;
+      d_tap_q      <= pair_tap_q;
+      d_zero_q     <= (pair_q == {PAIR_W{1'b0}});
+      d_share_q    <= (pair_share >= energy_share);
     end
   end
 
-  // 256 (n - 1) S >= F V and SHARE S >= E
-  wire found = (lhs_q >= rhs) & d_share_q & ~d_zero_q;
+  // The pair must stand above either noise figure. The scatter also takes
+  // every change between windows, such as the SFD symbols that enter the
+  // template of a short preamble, and the other taps also take the other
+  // paths of a multipath channel, so each covers the case that the other
+  // overstates.
+  wire above_scatter = (lhs_q >= rhs);
+  wire above_others = (others_lhs_q >= factor_energy_q);
+  wire found = (above_scatter | above_others) & d_share_q & ~d_zero_q;
   // The pass window runs from L/2 taps before to 3L/2 taps after tap 16,
   // because the path can lie anywhere in the peak slot of taps 16 to 15 + L.
   wire [NVU_SFD_TAP_AW-1:0] pass_lo = det_spread_l2 ? CENTRE - 5'd1 : CENTRE - 5'd2;
