@@ -85,7 +85,7 @@ localparam integer NVU_SFD_GAP_W      = 10;
 // ----------------------------------------------------------------------------
 // Detection check
 // ----------------------------------------------------------------------------
-localparam [7:0]   NVU_SFD_DET_FACTOR_DEF = 8'd110;
+localparam [7:0]   NVU_SFD_DET_FACTOR_DEF = 8'd131;
 localparam [7:0]   NVU_SFD_DET_SYMS_DEF   = 8'd7;
 localparam [7:0]   NVU_SFD_DET_SYMS_MIN   = 8'd2;
 localparam integer NVU_SFD_DET_SHARE      = 5;
