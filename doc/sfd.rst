@@ -333,27 +333,33 @@ check window, the unit forms the figures below::
    t_p  = t_s + 1 when p_(t_s+1) > p_(t_s), otherwise t_s
    V    = n Q - E                                                       (42 bits)
 
-and finds a path when S is not zero and both tests below hold::
+and finds a path when S is not zero, the share floor holds and the pair passes either noise test::
 
-   256 (n - 1) S >= F V                                          (noise test)
+   256 (n - 1) S >= F V                                          (scatter test)
+   240 S         >= F (E - S)                                    (other-taps test)
    5 S           >= E                                            (share floor)
 
-where F is DET_CFG.FACTOR after default substitution and 5 is ``NVU_SFD_DET_SHARE``. Both
-comparisons are made on exact integers.
+where F is DET_CFG.FACTOR after default substitution and 5 is ``NVU_SFD_DET_SHARE``. Every
+comparison is made on exact integers.
 
-The noise test measures the pair against the noise of the template. V equals the sum over the taps
-t and over the pairs of windows u < v of ``|w_u[t] - w_v[t]|^2``, the scatter of the windows about
-their mean, and is never negative. A path that stays in place is the same in every window and
-cancels, so V holds noise only, however much power the other paths of the channel put into the
-template. The mean noise power of one template tap is V / (32 (n - 1)), and the test compares the
-strongest pair of adjacent taps with F/8 times that power. A template of one window has no
-scatter, which is why D is at least 2.
+The two noise tests measure the pair against two estimates of the noise power of one template tap,
+V / (32 (n - 1)) and (E - S) / 30, and pass when the pair exceeds F/8 times either of them, that is
+the smaller one. V equals the sum over the taps t and over the pairs of windows u < v of
+``|w_u[t] - w_v[t]|^2``, the scatter of the windows about their mean, and is never negative. A path
+that stays in place is the same in every window and cancels, so V holds no power of the channel's
+paths, however many share the window. It does hold every change between windows. In a short
+preamble the template starts a few symbols before the SFD (section 3), and SFD symbols of polarity
+-1 and 0 then enter the check window, cancel part of the template and raise V far above the noise.
+The other 30 taps hold no such change on a line-of-sight channel but do hold the other paths of a
+multipath channel. Each estimate is therefore high in the case where the other is right, and the
+smaller one follows the noise in both. A template of one window has no scatter, which is why D is
+at least 2.
 
 The share floor asks the pair to hold at least a fifth of the template energy. It is needed
 because V cancels everything that is the same in every window, not only the paths in it. A
 detection a few code slots ahead of the preamble places the window just before the real path, and
 the template then holds the steady code sidelobes of that path, spread over the window. Such a
-template passes the noise test, while its pair holds only 0.10 to 0.12 of E (S = 1,366,
+template passes the scatter test, while its pair holds only 0.10 to 0.12 of E (S = 1,366,
 E = 11,288 and V = 10,174 at n = 7 in a frame of ``e2e_decoy_n62``). A genuine template keeps
 about a quarter of E or more in its pair even when three or four comparable paths share the
 window.
