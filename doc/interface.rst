@@ -200,11 +200,11 @@ Offset      Name         Access  Reset         Fields
                                                [19:16] ERRS, [23:20] ARM (0 selects 8), [31:24] SOFT
                                                (unsigned Q0.8, 0 selects the mismatch count)
 0x08C       DET_CFG      RW      0             [7:0] FACTOR (detection check threshold of the
-                                               strongest pair of adjacent template taps against the
-                                               mean noise power of one template tap, unsigned Q5.3,
-                                               0 selects 13.75), [15:8] SYMS (template symbols at
-                                               the check, 0 selects 7, 1 acts as 2), see the NVU-1
-                                               SFD Unit Specification, section 3
+                                               strongest pair of adjacent template taps against
+                                               either noise figure of one template tap, unsigned
+                                               Q5.3, 0 selects 16.375), [15:8] SYMS (template
+                                               symbols at the check, 0 selects 7, 1 acts as 2), see
+                                               the NVU-1 SFD Unit Specification, section 3
 ==========  ===========  ======  ============  ===========================================================
 
 3.3 Idle-only tables

@@ -145,22 +145,23 @@ the Default column.
 =======  =======  ========  ==================================================================
 Bits     Field    Default   Meaning
 =======  =======  ========  ==================================================================
-[7:0]    FACTOR   110       Strongest pair of adjacent template taps against the mean noise
-                            power of one template tap, unsigned Q5.3 (110 is 13.75)
+[7:0]    FACTOR   131       Strongest pair of adjacent template taps against either noise
+                            figure of one template tap, unsigned Q5.3 (131 is 16.375)
 [15:8]   SYMS     7         Template symbols at the check. A value of 1 acts as 2, because a
                             template of one window has no scatter, and values above 64 act as 64
 [31:16]  --       0         Reserved
 =======  =======  ========  ==================================================================
 
 The defaults are ``NVU_SFD_DET_FACTOR_DEF`` and ``NVU_SFD_DET_SYMS_DEF``. They come from the study
-of section 5.4. A FACTOR of F asks the pair for F/8 times the mean noise power of one template tap,
-so the default of 13.75 sets it about 11.4 dB above that power. The share floor of the check, a
-fifth of the template energy, is fixed. With SYMS at 7 or less the check passes before the
-preamble-end test arms at the default ARM of 8, even at N = 62, so the check does not delay the
-preamble-end test of a detection that passes the first look, which matters most in a 32-symbol
-preamble. Such a preamble at N = 62 with ACQ_CFG M = 4 starts its template only a few symbols before
-the SFD (NVU-1 Receive Front-End Specification, section 3.5), so the check and the preamble-end test
-come on SFD symbols, and the SFD symbols before the preamble end is found enter the template.
+of section 5.4. A FACTOR of F asks the pair for F/8 times the noise power of one template tap,
+taken as the smaller of the two figures of section 5.4, so the default of 16.375 sets the threshold
+about 12.1 dB above that figure. The share floor of the check, a fifth of the template energy, is
+fixed. With SYMS at 7 or less the check passes before the preamble-end test arms at the default
+ARM of 8, even at N = 62, so the check does not delay the preamble-end test of a detection that
+passes the first look, which matters most in a 32-symbol preamble. Such a preamble at N = 62 with
+ACQ_CFG M = 4 starts its template only a few symbols before the SFD (NVU-1 Receive Front-End
+Specification, section 3.5), so the check and the preamble-end test come on SFD symbols, and the
+SFD symbols before the preamble end is found enter the template.
 
 The decisions and soft values of the symbols before the check passes are kept, and they enter the
 sums of later tests. A frame is lost to the SFD timeout only when the decision of its commit
@@ -343,8 +344,8 @@ where F is DET_CFG.FACTOR after default substitution and 5 is ``NVU_SFD_DET_SHAR
 comparison is made on exact integers.
 
 The two noise tests measure the pair against two estimates of the noise power of one template tap,
-V / (32 (n - 1)) and (E - S) / 30, and pass when the pair exceeds F/8 times either of them, that is
-the smaller one. V equals the sum over the taps t and over the pairs of windows u < v of
+V / (32 (n - 1)) and (E - S) / 30, and pass when the pair is at least F/8 times either of them,
+that is the smaller one. V equals the sum over the taps t and over the pairs of windows u < v of
 ``|w_u[t] - w_v[t]|^2``, the scatter of the windows about their mean, and is never negative. A path
 that stays in place is the same in every window and cancels, so V holds no power of the channel's
 paths, however many share the window. It does hold every change between windows. In a short
@@ -360,9 +361,9 @@ because V cancels everything that is the same in every window, not only the path
 detection a few code slots ahead of the preamble places the window just before the real path, and
 the template then holds the steady code sidelobes of that path, spread over the window. Such a
 template passes the scatter test, while its pair holds only 0.10 to 0.12 of E (S = 1,366,
-E = 11,288 and V = 10,174 at n = 7 in a frame of ``e2e_decoy_n62``). A genuine template keeps
-about a quarter of E or more in its pair even when three or four comparable paths share the
-window.
+E = 11,288 and V = 10,174 at n = 7 in a frame of ``e2e_decoy_n62``). A genuine template whose
+windows all hold preamble symbols keeps about a quarter of E or more in its pair even when three or
+four comparable paths share the window.
 
 A path that falls between two taps shares its power between them, so the pair holds nearly all of it
 wherever the path lies, while the strongest tap alone can hold less than half. The position t_p is
@@ -386,7 +387,8 @@ The defaults come from the model study ``dv/model/tests/sfd_det_check.py``, run 
 the 30 dB PNR of the figure runs and the acquisition CFAR factor of 1.625, with a random fractional
 delay and an offset up to 40 ppm, and their templates are kept after each of the first 16 symbols.
 Each symbol length (N = 62, 124, 254 and 508) runs 4,000 forced noise detections and the channels
-of the table below, whose amplitudes are given against the strongest path.
+of the table below, whose amplitudes are given against the strongest path. The short-preamble
+channel runs at N = 62 only.
 
 =================  ======================================================================  ======
 Channel            Paths                                                                   Frames
@@ -403,28 +405,54 @@ Fixed              0.6, 1.0 and 0.5 at 0, 8.599 and 15.241 samples, with fixed p
 Random comparable  2 to 4 paths within 16 samples and at least 2 samples apart, the        2,000
                    first at 0.5 to 0.9 when it is not the strongest and the others at
                    0.3 to 0.9
+Short preamble     One path at N = 62, the template starting 3, 4, 5 or 6 symbols before   2,000
+                   the SFD
 =================  ======================================================================  ======
 
 Every channel other than the fixed one takes random path phases, and every channel other than (a)
 places its strongest path at a random fraction of a sample. In channels (a) to (c) the other paths
-together hold more power than the strongest. A detection counts as genuine when a path lies within
-taps 16 - L to 16 + 2L of its first window. FACTOR 110 is the lowest value at which the noise
-templates find a path at either look in no more than 16 of 16,000, a rate of 1e-3. FACTOR 109
-gives 17 and 116 gives 7, and white noise alone gives a rate near 1e-3 per look at about 104.
+together hold more power than the strongest. The short-preamble frames use ACQ_CFG M = 4 and the
+example 8-symbol SFD table of the NVU-1 Air Format Specification, appendix A.1, and a quarter of
+them start the template at each of the four distances, so the first look holds 4, 3, 2 or 1 SFD
+symbols and the second look the whole SFD. The model starts the template of a 32-symbol preamble
+at symbol 30 to 37, so each such frame first runs with a long preamble to find the start of its
+template and then runs the same draws with the SFD placed that many symbols later. A detection
+counts as genuine when a path lies within taps 16 - L to 16 + 2L of its first window.
+
+FACTOR 131 is the lowest value at which the noise templates find a path at either look in no more
+than 16 of 16,000, a rate of 1e-3. The table below gives the noise templates that find a path,
+pooled over the symbol lengths, for the check and for each of its noise tests alone with the share
+floor.
+
+======  ==================  ==================  ==================
+FACTOR  Either figure,      Scatter alone,      Other taps alone,
+        first / either      first / either      first / either
+        look                look                look
+======  ==================  ==================  ==================
+110     70 / 132            10 / 14             64 / 125
+124     22 / 41             1 / 2               22 / 40
+127     13 / 29             0 / 0               13 / 29
+130     6 / 17              0 / 0               6 / 17
+131     6 / 16              0 / 0               6 / 16
+132     5 / 15              0 / 0               5 / 15
+======  ==================  ==================  ==================
+
+From FACTOR 127 up the scatter test passes no noise template, so the noise rate of the check is
+that of the other-taps test alone. At 131 it equals that of the former check, the other-taps test
+without the share floor, at the same FACTOR. At the default 3, 4, 5 and 4 of 4,000 noise templates
+find a path at N = 62, 124, 254 and 508.
 
 The table below gives the results at the defaults, SYMS 7 with the second look at 14, over all
-symbol lengths. For comparison it also gives a test of the same pair against the other 30 taps,
-240 S >= F (E - S), at FACTOR 131, where its noise templates find about as many paths. A t_p counts
-as off the strongest path when it lies more than one tap from that path at a first look that
-finds a path.
+symbol lengths. For comparison it also gives the former check at the same FACTOR. A t_p counts as
+off the strongest path when it lies more than one tap from that path at a first look that finds a
+path.
 
 ===================================================  ================  ================
-Templates at SYMS 7 and the second look,             Noise test and    Other taps,
-all symbol lengths                                   share floor,      FACTOR 131
-                                                     FACTOR 110
+Templates at SYMS 7 and the second look,             Either figure,    Former,
+all symbol lengths                                   F 131             F 131
 ===================================================  ================  ================
-Noise, path at the first look                        10 of 16,000      6 of 16,000
-Noise, path at either look                           14 of 16,000      16 of 16,000
+Noise, path at the first look                        6 of 16,000       6 of 16,000
+Noise, path at either look                           16 of 16,000      16 of 16,000
 Line of sight, no path at either look                1 of 7,915        1 of 7,915
 Line of sight, second look needed                    0 of 7,915        0 of 7,915
 Line of sight, t_p off the path                      0 of 7,915        0 of 7,915
@@ -446,35 +474,68 @@ Fixed, t_p off the strongest path                    1 of 1,978        0 of 1,97
 Random comparable, no path at either look            0 of 7,902        436 of 7,902
 Random comparable, second look needed                0 of 7,902        268 of 7,902
 Random comparable, t_p off the strongest path        384 of 7,902      235 of 7,902
+Short preamble, no path at either look               397 of 1,981      397 of 1,981
+Short preamble, second look needed                   4 of 1,981        4 of 1,981
+Short preamble, t_p off the path                     1 of 1,981        1 of 1,981
 ===================================================  ================  ================
 
-The share floor changes none of these counts, and the noise templates that find a path at FACTOR 104
-to 113 are the same with and without it. The test against the other taps fails a genuine template
-whose other taps hold more than 240/131, about 1.8 times, the power of the pair, as the other paths
-of channels (a) to (c) often do, while the noise test does not see those paths. The three genuine
-detections without a path under the noise test, one on line of sight and two on multipath, all at
-N = 254, have coarse words 80 to 136 ppm off the offset, so their templates hold no path and every
-statistic of the study loses them.
+The former check fails a genuine template whose other taps hold more than 240/131, about 1.8
+times, the power of the pair, as the other paths of channels (a) to (c) often do. The scatter test
+does not see those paths, so the check finds a path on every template of comparable paths, and
+on the short preamble it keeps the result of the other-taps test. The three genuine long-preamble
+detections without a path, one on line of sight and two on multipath, all at N = 254, have coarse
+words 80 to 136 ppm off the offset, so their templates hold no path and every statistic of the
+study loses them.
+
+The short-preamble templates without a path at either look are given below by the SFD symbols in
+the first look, at FACTOR 131 with the share floor. The net path of a look adds the table elements
+of its windows, a preamble window counting +1.
+
+=====================  ==========  ======  ============  ===============  ============
+SFD symbols in the     Net path    Frames  Scatter       Other taps       Either
+first look                                 alone         alone            figure
+=====================  ==========  ======  ============  ===============  ============
+4                      2 of 7      495     486           194              194
+3                      2 of 7      493     476           203              203
+2                      4 of 7      496     0             0                0
+1                      5 of 7      497     0             0                0
+=====================  ==========  ======  ============  ===============  ============
+
+With 3 or 4 SFD symbols in the first look the check windows hold a net path of only 2 windows of
+7. The check and the former check lose about 40 % of these templates, and the scatter test alone
+nearly all of them. A second look cannot keep a frame whose first look holds SFD symbols, because
+the decision of its commit symbol u_s + S - 2 comes before that verdict (section 3).
+
+With 2 SFD symbols in the first look, the case of the frame hunt12 of ``range_short_n62_p32_s12``,
+every template of the study also passes the scatter test, with V at most 8.9 times S and a weakest
+margin of +1.2 dB. The testbench frame reaches V = 14.4 S (S = 71,797, E = 108,451 and
+V = 1,033,326 at n = 7) and passes by the other-taps test alone. That difference between the model
+and the testbench is not traced.
 
 The weakest margins among the genuine templates whose coarse word lies within 20 ppm of the offset
 are given below in dB, at the better of the two looks. The margin of a test is its left side over
-its right side, and that of the share floor is 5 S over E.
+its right side. That of the check's noise tests is the larger margin of the two, and that of the
+share floor is 5 S over E.
 
-=================  ================  ================  ================
-Channel            Noise test,       Other taps,       Share floor
-                   FACTOR 110        FACTOR 131
-=================  ================  ================  ================
-Line of sight      +8.4              +7.3              +5.7
-Multipath          +5.2              -0.8              +2.0
-Fixed              +8.4              +1.1              +3.2
-(a)                +8.3              -0.9              +1.9
-(b)                +9.1              -1.7              +1.3
-(c)                +10.2             -1.7              +1.3
-Random comparable  +7.2              -1.8              +1.2
-=================  ================  ================  ================
+======================  ================  ================  ================
+Channel                 Either figure,    Former,           Share floor
+                        F 131             F 131
+======================  ================  ================  ================
+Line of sight           +7.6              +7.3              +5.7
+Multipath               +4.5              -0.8              +2.0
+Fixed                   +7.7              +1.1              +3.2
+(a)                     +7.5              -0.9              +1.9
+(b)                     +8.3              -1.7              +1.3
+(c)                     +9.4              -1.7              +1.3
+Random comparable       +6.5              -1.8              +1.2
+Short, 1 SFD symbol     +3.9              +3.8              +4.5
+Short, 2 SFD symbols    +2.4              +2.4              +3.9
+Short, 3 SFD symbols    -4.3              -4.3              -0.7
+Short, 4 SFD symbols    -5.1              -5.1              -1.4
+======================  ================  ================  ================
 
-At the first look alone the lowest share of E in the pair of such a template is 0.245, 0.9 dB over
-the floor.
+On the long preambles the lowest share of E in the pair at the first look alone is 0.245, 0.9 dB
+over the floor.
 
 The verdict follows from the table below, where L is the spreading factor and R counts the
 re-centres since the detection.
@@ -499,12 +560,11 @@ Paths of comparable strength are the exception. The strongest pair can then lie 
 the strongest, because the pair of each path depends on its fraction of a sample and on the phases
 of the paths next to it. The position t_p follows that pair. The results of the study count such
 first looks as t_p off the strongest path, 37 % of the templates of channel (a) and 22 % of channel
-(b). The test against the other taps shows fewer only because it finds fewer paths at the first
-look. The look passes when t_p lies in the pass window and re-centres on it otherwise, so the
-RMARKER and the CIR can be placed on a path several samples from the strongest. RX_TS is not
-affected, because the first path is measured in the CIR from the RMARKER (section 7.3). When the
-look after a re-centre finds the pair off centre again, the detection is abandoned and the hunt
-restarts.
+(b). The former check shows fewer only because it finds fewer paths at the first look. The look
+passes when t_p lies in the pass window and re-centres on it otherwise, so the RMARKER and the CIR
+can be placed on a path several samples from the strongest. RX_TS is not affected, because the
+first path is measured in the CIR from the RMARKER (section 7.3). When the look after a re-centre
+finds the pair off centre again, the detection is abandoned and the hunt restarts.
 
 ``sfd_check_pend`` is high from the cycle after an accepted ``acq_detect`` up to and including the
 cycle of ``sfd_check_pass`` or ``sfd_abandon``, and low whenever the unit is idle. A re-centre
@@ -953,7 +1013,7 @@ Every DIFF projection equals sat24(P >>> 8) over taps 14 to 21     ``a_diff_taps
 of the previous and the current window
 ``sfd_rmarker_skip`` rises or is set at a commit only when one of  ``a_rmarker_skip``
 the two latest slips was a SKIP at ``sfd_rmarker[39:7]`` + 1
-Every look finds a path by the noise test and the share floor      ``a_check_noise``
+Every look finds a path by the share floor and either noise test   ``a_check_noise``
 and places t_p as section 5.4 gives, recomputed from the
 template taps that the scan reads and the unit's own n and Q
 E of every look equals the sum of its tap powers, and V is never   ``a_check_energy``
