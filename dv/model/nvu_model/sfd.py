@@ -21,13 +21,14 @@ EXAMPLE_SFD16 = 0xD3C5C74F
 TARGET_SFD_CFG = 0x60000040
 
 # detection check and confirm guard, unsigned Q.8 where not stated
-DET_FACTOR_DEFAULT = 110
+DET_FACTOR_DEFAULT = 131
 DET_SYMS_DEFAULT = 7
 DET_SYMS_MIN = 2
 DET_SYMS_MAX = 64
 SECOND_LOOK_MAX = 32
 DET_SCALE = 256
 DET_SHARE = 5
+DET_OTHERS = 30
 RECENTRE_MAX = 1
 CONF_FRAC = 32
 PRE_FRAC = 64
@@ -93,9 +94,10 @@ def second_look_count(symbols, symbol):
 def check_template(template, energy, windows, count, factor, spread):
     """Verdict of the detection check on T, E and Q after the check window of count n.
 
-    V = n Q - E is the scatter of the windows about their mean, which a steady path leaves
-    out, and a path is found when 256 (n - 1) S >= F V and the pair holds a fifth of E, so
-    that steady code sidelobes spread over the window do not count. Returns ("pass" |
+    A path is found when the strongest adjacent pair S holds a fifth of E and stands above
+    either noise figure: the scatter of the windows, 256 (n - 1) S >= F V with V = n Q - E,
+    or the other 30 taps, 240 S >= F (E - S). The scatter leaves out every steady path but
+    takes every change between windows, the other taps the reverse. Returns ("pass" |
     "restart" | "abandon", t_p). The caller turns a restart at the re-centre limit into an
     abandon.
     """
@@ -105,8 +107,9 @@ def check_template(template, energy, windows, count, factor, spread):
     lower = sums.index(pair)
     peak = lower + 1 if powers[lower + 1] > powers[lower] else lower
     scatter = count * windows - energy
-    if pair == 0 or DET_SCALE * (count - 1) * pair < factor * scatter \
-            or DET_SHARE * pair < energy:
+    above_scatter = DET_SCALE * (count - 1) * pair >= factor * scatter
+    above_others = 8 * DET_OTHERS * pair >= factor * (energy - pair)
+    if pair == 0 or DET_SHARE * pair < energy or not (above_scatter or above_others):
         return "abandon", peak
     if CENTRE_TAP - spread // 2 <= peak <= CENTRE_TAP + spread + spread // 2:
         return "pass", peak

@@ -16,22 +16,26 @@ below the strongest, up to two more paths of 0.2 to 0.5, all within 16 samples o
 the fixed three-path channel of section 5.4 of the NVU-1 SFD Unit Specification, three fixed
 channels of comparable paths and random channels of comparable paths (2 to 4 paths within 16
 samples, at least 2 samples apart, the first at 0.5 to 0.9 of the strongest when it is not the
-strongest, the others at 0.3 to 0.9). The fixed channels get a quarter of the frames. A detection
+strongest, the others at 0.3 to 0.9). The fixed channels get a quarter of the frames. At N = 62
+two short-preamble channels run line-of-sight frames of the example 8-symbol SFD table whose
+template starts 3 to 6 symbols before the SFD, so that its looks hold SFD symbols, one at the
+noise of the other channels and one at the level of the bench's short-preamble tests. A detection
 is genuine when a path lies within taps 16 - L to 16 + 2L of its first window, that is in its
 peak slot or one tap either side. Noise frames run the same chain on noise alone with the
 detection forced on a random slot.
 
-The statistic of the specification is the strongest adjacent pair S against the scatter of the
-windows V = n Q - E, a path when 256 (n - 1) S >= F V. For it and the candidates below (the pair
-and the strongest tap against the other taps, the former checks, and the strongest three adjacent
-taps and two or three taps anywhere against the other taps) the script finds the lowest FACTOR at
-which the noise templates find a path at either look in no more than 1 of 1,000, and counts the
-genuine detections that find no path at either look. For the statistic of the specification it
-then prints the ratio quantiles, the verdicts per symbol length and the table of section 5.4 next
-to that of the pair against the other taps at FACTOR 131. The statistic of the specification also
-needs the pair to hold a fifth of E, which turns away steady code sidelobes spread over the window. The looks are at SYMS and at the second
-look count (14 at SYMS 7), and the defaults of DET_CFG are marked. --jobs (3 unless given) sets
-the worker processes.
+The statistic of the specification finds a path when the strongest adjacent pair S holds a fifth
+of E and stands above either noise figure: the scatter of the windows, 256 (n - 1) S >= F V with
+V = n Q - E, or the other taps, 240 S >= F (E - S). For it, for each figure alone and for the
+candidates below (the pair and the strongest tap against the other taps without the share of E,
+the strongest three adjacent taps and two or three taps anywhere against the other taps) the
+script finds the lowest FACTOR at which the noise templates find a path at either look in no more
+than 1 of 1,000, and counts the genuine detections that find no path at either look. For the
+statistic of the specification it then prints the ratio quantiles, the verdicts per symbol length,
+the table of section 5.4 next to the scatter alone and the pair against the other taps at FACTOR
+131, and the short-preamble frames without a path by the SFD symbols in their first look. The
+looks are at SYMS and at the second look count (14 at SYMS 7), and the defaults of DET_CFG are
+marked. --jobs (3 unless given) sets the worker processes.
 """
 
 import math
@@ -55,6 +59,13 @@ from nvu_model import air, cfo, channel, pulse, rx, sfd  # noqa: E402
 
 AMPLITUDE = 16.0
 PSR = 64
+SHORT_SYMBOL = 62
+SHORT_TAIL = 24
+# template windows ahead of the SFD in the short-preamble frames
+SHORT_BEFORE = (3, 4, 5, 6)
+# noise of the short frames at the level of range_short_n62_p32_s12 (sigma 12 at amplitude 40)
+BENCH_SIGMA = 12.0 * AMPLITUDE / 40.0
+SHORT_KINDS = ("short", "short_bench")
 ACQ_M = 4
 ACQ_CFAR = 0x1A
 LOAD_CYC = 22
@@ -70,10 +81,14 @@ OLD_FACTOR = 131
 NOISE_RATE = 1e-3
 # coarse word error beyond which the template holds no path, in ppm
 COARSE_MISS = 20.0
-STATISTICS = ("noise", "scatter", "pair", "tap", "triple", "top2", "top3")
-CHANNELS = ("los", "multipath", "fixed", "three", "four", "close", "comparable")
+STATISTICS = ("union", "noise", "others", "scatter", "pair", "tap", "triple", "top2", "top3")
+PAIR_STATISTICS = ("union", "noise", "others", "scatter", "pair")
+CHANNELS = ("los", "multipath", "fixed", "three", "four", "close", "comparable", "short",
+            "short_bench")
 FIXED_KINDS = ("fixed", "three", "four", "close")
 JOBS = 3
+HEADS = {"union": "Either", "noise": "Scatter", "others": "Other taps", "pair": "Former",
+         "scatter": "Scatter alone"}
 
 # Fixed channels: (delay from the first path, amplitude), and the phases of the first one.
 # Channel three has its strongest path half a sample between taps at the detection check.
@@ -207,7 +222,7 @@ def window_at(front, start, code, spread):
 
 def channel_paths(kind, rng):
     """(delay from the strongest path, complex gain) of each path, the strongest of gain 1."""
-    if kind == "los":
+    if kind in ("los",) + SHORT_KINDS:
         return [(0.0, complex(math.cos(p), math.sin(p))) for p in [rng.uniform(0, 2 * math.pi)]]
     if kind in FIXED_PATHS:
         paths = FIXED_PATHS[kind]
@@ -247,14 +262,17 @@ def check_samples(symbol):
             + 8 * (LOAD_CYC + SETTLE_CYC))
 
 
-def frame(symbol, code, seed, rng, signal=True, cfar=ACQ_CFAR, kind="los"):
+def frame(symbol, code, seed, rng, signal=True, cfar=ACQ_CFAR, kind="los", sfd_at=None):
     """Templates after 1 to TEMPLATE_MAX symbols of one frame, or None without a detection.
 
     A signal frame carries the preamble after a random lead of noise over the channel kind
     and is detected by the acquisition model. A noise frame has no preamble and its detection
-    is forced on a random slot after the same lead.
+    is forced on a random slot after the same lead. The short kinds are lines of sight whose
+    preamble of sfd_at symbols is followed by the SFD and noise alone.
     """
     spread, length, sigma = MODES[symbol]
+    if kind == "short_bench":
+        sigma = BENCH_SIGMA
     ppm = rng.uniform(-40.0, 40.0)
     delay = rng.uniform(21.0, 46.0)
     if kind in HALF_SAMPLE:
@@ -265,7 +283,11 @@ def frame(symbol, code, seed, rng, signal=True, cfar=ACQ_CFAR, kind="los"):
     config = {"prf": air.PRF_HIGH if spread == 2 else air.PRF_LOW, "code": code, "psr": PSR,
               "sfd": sfd.table_elements(sfd.EXAMPLE_SFD8, 8), "sts_segments": 0,
               "rate": air.RATE_LOW, "payload": None}
-    header = air.shr(config)[:PSR * symbol]
+    if sfd_at is not None:
+        config["psr"] = sfd_at
+        header = np.concatenate([air.shr(config), np.zeros(SHORT_TAIL * symbol)])
+    else:
+        header = air.shr(config)[:PSR * symbol]
     stream = np.zeros(lead + len(header), dtype=float)
     if signal:
         stream[lead:] = header
@@ -374,24 +396,26 @@ def pair_peak(power):
 
 
 class Terms:
-    """S, t_p and the noise term of a check statistic on every template length n = 1 to 16.
+    """S, t_p and the noise figures of a check statistic on every template length n = 1 to 16.
 
-    For the statistic "noise" S is the strongest adjacent pair and the noise term the scatter
-    V = n Q - E, a path when 256 (n - 1) S >= F V and 5 S >= E. "scatter" is the same without
-    the share of E. For the others S is the power of the strongest
-    tap, of the strongest pair or three of adjacent taps, or of the strongest two or three taps
-    anywhere, k the taps that it holds and the noise term E - S, a path when
-    8 (32 - k) S >= F (E - S). t_p is the stronger tap of the strongest adjacent pair for the
-    pair statistics and the strongest tap for the others.
+    For the pair statistics S is the strongest adjacent pair. "union", the statistic of the
+    specification, finds a path when 5 S >= E and S stands above either the scatter of the
+    windows V = n Q - E, 256 (n - 1) S >= F V, or the other taps, 240 S >= F (E - S).
+    "noise" is the scatter test with the share of E, "others" the test against the other taps
+    with it, and "scatter" and "pair" are these two without the share. For the others S is the
+    power of the strongest tap, of the strongest three adjacent taps, or of the strongest two or
+    three taps anywhere, k the taps that it holds, a path when 8 (32 - k) S >= F (E - S). t_p
+    is the stronger tap of the strongest adjacent pair for the pair statistics and the
+    strongest tap for the others.
     """
 
     def __init__(self, frames, statistic):
         templates = np.array([f["templates"] for f in frames])
         power = tap_powers(templates)
         energy = power.sum(axis=-1)
-        pair = statistic in ("noise", "scatter", "pair")
+        pair = statistic in PAIR_STATISTICS
         self.energy = energy
-        self.share = statistic == "noise"
+        self.share = statistic in ("union", "noise", "others")
         self.peak = pair_peak(power) if pair else np.argmax(power, axis=-1)
         if pair:
             self.top, taps = (power[..., :-1] + power[..., 1:]).max(axis=-1), 2
@@ -402,22 +426,27 @@ class Terms:
         else:
             taps = int(statistic[-1])
             self.top = np.sort(power, axis=-1)[..., -taps:].sum(axis=-1)
-        if statistic in ("noise", "scatter"):
+
+        # (scale, noise term) of each figure, a path above any of them
+        self.figures = []
+        if statistic in ("union", "noise", "scatter"):
             count = np.arange(1, TEMPLATE_MAX + 1)
             squares = np.array([f["squares"] for f in frames])
-            self.rest = count * squares - energy
-            self.scale = 256 * (count - 1)
-        else:
-            self.rest = energy - self.top
-            self.scale = np.full(TEMPLATE_MAX, 8 * (32 - taps))
+            self.figures.append((256 * (count - 1), count * squares - energy))
+        if statistic not in ("noise", "scatter"):
+            self.figures.append((np.full(TEMPLATE_MAX, 8 * (32 - taps)), energy - self.top))
 
     def ratio(self, n):
         """FACTOR on the line of the template of n symbols, a path when it reaches F."""
-        return self.scale[n - 1] * self.top[:, n - 1] / np.maximum(self.rest[:, n - 1], 1)
+        return np.max([scale[n - 1] * self.top[:, n - 1] / np.maximum(rest[:, n - 1], 1)
+                       for scale, rest in self.figures], axis=0)
 
     def path(self, n, factor):
         s = self.top[:, n - 1]
-        found = (s > 0) & (self.scale[n - 1] * s >= factor * self.rest[:, n - 1])
+        above = np.zeros(len(s), dtype=bool)
+        for scale, rest in self.figures:
+            above |= scale[n - 1] * s >= factor * rest[:, n - 1]
+        found = (s > 0) & above
         if self.share:
             found &= sfd.DET_SHARE * s >= self.energy[:, n - 1]
         return found
@@ -523,7 +552,7 @@ def compare(results):
                       if abs(f["coarse_error"]) <= COARSE_MISS]
             if not frames:
                 continue
-            terms = Terms(frames, "noise")
+            terms = Terms(frames, "union")
             share = np.maximum(*(terms.top[:, n - 1] / np.maximum(terms.energy[:, n - 1], 1)
                                  for n in (symbols, sfd.second_look_count(symbols, m))))
             margin = min(margin, 10 * math.log10(sfd.DET_SHARE * share.min()))
@@ -552,7 +581,8 @@ def table(results, rules):
     rows.append(("Noise, path at either look", [f"{c[1]} of {total:,}" for c in counts]))
     names = {"los": "Line of sight", "multipath": "Multipath", "fixed": "Fixed channel",
              "three": "Three comparable paths", "four": "Four paths, strongest last",
-             "close": "Four close paths", "comparable": "Random comparable paths"}
+             "close": "Four close paths", "comparable": "Random comparable paths",
+             "short": "Short preamble", "short_bench": "Short preamble, bench level"}
     for kind in CHANNELS:
         cells = {"none": [], "second": [], "off": []}
         for statistic, factor in rules:
@@ -576,11 +606,38 @@ def table(results, rules):
         rows.append((f"{names[kind]}, second look needed", cells["second"]))
         rows.append((f"{names[kind]}, t_p off the strongest path", cells["off"]))
     width = max(len(r[0]) for r in rows)
-    heads = [f"{'Noise' if s == 'noise' else 'Other taps'}, F {f}" for s, f in rules]
+    heads = [f"{HEADS[s]}, F {f}" for s, f in rules]
     print(f"\nTemplates at SYMS {symbols} and the second look, all symbol lengths")
     print(f"  {'':<{width}}  " + "  ".join(f"{h:>16}" for h in heads))
     for name, cells in rows:
         print(f"  {name:<{width}}  " + "  ".join(f"{c:>16}" for c in cells))
+
+
+def short_report(results, factor, kind):
+    """Short-preamble templates without a path, by the SFD symbols in the first look."""
+    symbols = sfd.DET_SYMS_DEFAULT
+    rules = [("noise", factor), ("others", factor), ("union", factor), ("pair", OLD_FACTOR)]
+    if SHORT_SYMBOL not in results:
+        return
+    frames = genuine_of(results[SHORT_SYMBOL], kind)
+    if not frames:
+        return
+    spread = MODES[SHORT_SYMBOL][0]
+    level = "noise sigma %.2f" % (BENCH_SIGMA if kind == "short_bench" else MODES[SHORT_SYMBOL][2])
+    print(f"\nShort preamble at N = {SHORT_SYMBOL}, {level}, template starting 3 to 6 symbols "
+          f"before the SFD, no path at the first look / at either look")
+    print(f"  {'SFD symbols in the first look':>29}  " + "  ".join(
+        f"{HEADS[s] + ', F ' + str(f):>22}" for s, f in rules))
+    for before in SHORT_BEFORE + (None,):
+        chosen = [f for f in frames if before is None or f["before"] == before]
+        cells = []
+        for statistic, rule_factor in rules:
+            (path, _), (again, _) = looks(Terms(chosen, statistic), symbols, SHORT_SYMBOL,
+                                          rule_factor, spread)
+            cells.append(f"{int(np.sum(~path))} / {int(np.sum(~path & ~again))} of "
+                         f"{len(chosen):,}")
+        label = "all" if before is None else str(symbols - before)
+        print(f"  {label:>29}  " + "  ".join(f"{c:>22}" for c in cells))
 
 
 def report(symbol, results):
@@ -592,8 +649,9 @@ def report(symbol, results):
         f"peak slot, {len(noise)} forced noise detections")
     if not noise:
         return
-    empty = Terms(noise, "noise")
-    print(f"  R = 256 (n - 1) S / V of the strongest adjacent pair, a path when R >= FACTOR, "
+    empty = Terms(noise, "union")
+    print(f"  R = max(256 (n - 1) S / V, 240 S / (E - S)) of the strongest adjacent pair, a path "
+          f"when R >= FACTOR and 5 S >= E, "
           f"centred when t_p lies in {16 - spread // 2} to {16 + spread + spread // 2}")
     print(f"  {'channel':>10}  {'SYMS':>4}  {'genuine min':>11}  {'0.1 %':>6}  {'1 %':>6}  "
           f"{'median':>6}  {'t_p':>7}  {'noise med':>9}  {'99 %':>6}  {'99.9 %':>6}  {'max':>6}")
@@ -602,7 +660,7 @@ def report(symbol, results):
         if not frames:
             continue
         offsets = np.array([f["offset"] for f in frames])
-        real = Terms(frames, "noise")
+        real = Terms(frames, "union")
         for n in LENGTHS:
             if n < 2:
                 continue
@@ -622,7 +680,7 @@ def report(symbol, results):
         frames = genuine_of(results, kind)
         if not frames:
             continue
-        real = Terms(frames, "noise")
+        real = Terms(frames, "union")
         print(f"  {kind}")
         print(f"  {'SYMS':>4}  {'FACTOR':>6}  {'genuine':>17}  {'second look':>11}  "
               f"{'abandon':>7}  {'noise':>12}  {'second look':>11}")
@@ -640,6 +698,29 @@ def report(symbol, results):
 # Runs
 # ----------------------------------------------------------------------------
 
+def short_frame(symbol, code, seed, rng, cfar, before, kind):
+    """Frame whose template starts the given number of symbols before the SFD.
+
+    A first run with a long preamble finds the symbol of the first template window, and the
+    same draws then run with the SFD placed that many symbols later. Acquisition and the
+    coarse word end before the SFD, so both runs share their windows up to the one before
+    the SFD, whose late taps already correlate with the first SFD symbol.
+    """
+    state = rng.getstate()
+    probe = frame(symbol, code, seed, rng, cfar=cfar, kind=kind)
+    if probe is None:
+        return None
+    rng.setstate(state)
+    result = frame(symbol, code, seed, rng, cfar=cfar, kind=kind,
+                   sfd_at=probe["first_symbol"] + before)
+    if result is None or result["first_symbol"] != probe["first_symbol"] \
+            or not np.array_equal(result["templates"][:before - 1],
+                                  probe["templates"][:before - 1]):
+        raise RuntimeError(f"short frame {seed}: the runs differ ahead of the SFD")
+    result["before"] = before
+    return result
+
+
 def run_part(part):
     """Frames of one channel kind (or noise) of one symbol length, each part with its own
     random draws. Signal frames are sorted into genuine detections, whose peak slot holds a
@@ -648,8 +729,16 @@ def run_part(part):
     spread, length, _ = MODES[symbol]
     code = rx.code_elements(code_words(length), length)
     rng = random.Random(f"{seed_name}-{symbol}-{kind}")
-    base = 100000 * (1 + CHANNELS.index(kind) if kind in CHANNELS else 1 + len(CHANNELS)
-                     + int(kind[5:]))
+
+    # noise seeds follow the channels before the short frames, the short frames the noise
+    short = CHANNELS.index("short")
+    if kind.startswith("noise"):
+        slot = 1 + short + int(kind[5:])
+    elif kind in SHORT_KINDS:
+        slot = 5 + short + SHORT_KINDS.index(kind)
+    else:
+        slot = 1 + CHANNELS.index(kind)
+    base = 100000 * slot
     results = {"genuine": {k: [] for k in CHANNELS}, "elsewhere": [], "noise": []}
     index = 0
     taken = 0
@@ -657,6 +746,9 @@ def run_part(part):
         index += 1
         if kind.startswith("noise"):
             result = frame(symbol, code, base + index, rng, signal=False)
+        elif kind in SHORT_KINDS:
+            result = short_frame(symbol, code, base + index, rng, cfar,
+                                 SHORT_BEFORE[taken % len(SHORT_BEFORE)], kind)
         else:
             result = frame(symbol, code, base + index, rng, cfar=cfar, kind=kind)
         if result is None:
@@ -678,6 +770,8 @@ def run_modes(symbols, frames, noise_frames, factors, jobs):
     for symbol in symbols:
         cfar = factors.get(symbol, ACQ_CFAR)
         for kind in CHANNELS:
+            if kind in SHORT_KINDS and symbol != SHORT_SYMBOL:
+                continue
             count = max(frames // 4, 1) if kind in FIXED_KINDS else frames
             parts.append((symbol, kind, count, "det-check", cfar))
         for quarter in range(4):
@@ -734,10 +828,15 @@ def main(argv):
     for symbol in sorted(results):
         report(symbol, results[symbol])
     chosen = compare(results)
-    rules = [("noise", chosen["noise"]), ("pair", OLD_FACTOR)]
-    if sfd.det_fields(0)[0] != chosen["noise"]:
-        rules.insert(1, ("noise", sfd.det_fields(0)[0]))
+    default = sfd.det_fields(0)[0]
+    rules = [("union", chosen["union"]), ("noise", chosen["union"]), ("pair", OLD_FACTOR)]
+    if default != chosen["union"]:
+        rules.insert(1, ("union", default))
     table(results, rules)
+    for kind in SHORT_KINDS:
+        short_report(results, chosen["union"], kind)
+        if default != chosen["union"]:
+            short_report(results, default, kind)
     return 0
 
 

@@ -245,7 +245,7 @@ expect("table of zeros", sfd.table_faults([0] * 8, 96) == ["no nonzero element"]
 # ----------------------------------------------------------------------------
 # Detection check
 # ----------------------------------------------------------------------------
-DEFAULT_FACTOR = 110
+DEFAULT_FACTOR = 131
 expect("DET_CFG defaults", sfd.det_fields(0) == (DEFAULT_FACTOR, 7), f"{sfd.det_fields(0)}")
 expect("DET_CFG fields", sfd.det_fields(0x0000_0C90) == (0x90, 12), f"{sfd.det_fields(0xC90)}")
 expect("DET_CFG SYMS limited to 64", sfd.det_fields(0x0000_FF01) == (1, 64),
@@ -304,33 +304,65 @@ for name, windows in (("noise", noise), ("noise and a steady path", with_path)):
 expect("a steady path leaves the scatter as it is", scatter(with_path) == scatter(noise), "")
 
 
-def line_case(peak, spread, seed):
-    """Windows of a path on one tap in noise, with the F that puts 256 (n - 1) S = F V on
-    or just above the line. Returns the windows and that F."""
+def figures(windows):
+    """S, E and the two noise figures of a list of windows: 256 (n - 1) S against the pairwise
+    scatter, and 240 S against E - S. A path is found at F when S > 0, 5 S >= E and either
+    left side reaches F times its right side."""
+    template, energy, _ = sums_of(windows)
+    pair = pair_of(template)
+    return (pair, energy, (256 * (len(windows) - 1) * pair, scatter(windows)),
+            (240 * pair, energy - pair))
+
+
+def path_expected(windows, factor):
+    pair, energy, (left, right), (left_others, right_others) = figures(windows)
+    return pair > 0 and 5 * pair >= energy and (left >= factor * right
+                                                 or left_others >= factor * right_others)
+
+
+def line_case(peak, spread, seed, figure):
+    """Windows of a path on one tap in noise, with the F that puts the given figure on or just
+    above the line and the other figure below it. Steady paths on other taps hold the test
+    against the other taps down, and a tap that alternates between windows and sums to zero
+    holds the scatter down. Returns the windows and that F."""
     generator = random.Random(seed)
     noise = noise_windows(generator, 5, 30)
+    far = [(peak + step) % sfd.WINDOW_TAPS for step in (6, 9, 12, 20, 23, 26)]
+    signs = (1, -1, 1, -1, 0)
     for gain in range(20, 4000):
-        windows = [[v + (gain if t == peak else 0) for t, v in enumerate(w)] for w in noise]
-        template, energy, squares = sums_of(windows)
-        line = 256 * 4 * pair_of(template) / (5 * squares - energy)
-        if 200 <= line <= 250:
+        windows = []
+        for u, w in enumerate(noise):
+            window = [v + (gain if t == peak else 0) for t, v in enumerate(w)]
+            if figure == "scatter":
+                window = [v + (round(0.5 * gain) if t in far else 0) for t, v in enumerate(window)]
+            else:
+                window = [v + (3000 * signs[u] if t == far[0] else 0)
+                          for t, v in enumerate(window)]
+            windows.append(window)
+        pair, energy, scatter_figure, others_figure = figures(windows)
+        used, other = (scatter_figure, others_figure) if figure == "scatter" \
+            else (others_figure, scatter_figure)
+        line = used[0] / used[1]
+        if 200 <= line <= 250 and other[0] < 200 * other[1] and 5 * pair >= energy:
             return windows, int(line)
     raise ValueError("no gain on the line")
 
 
-# verdicts on the line, FACTOR one above it abandons
-for peak, spread, verdict in ((16, 2, "pass"), (15, 2, "pass"), (14, 2, "restart"),
-                              (19, 2, "pass"), (20, 2, "restart"), (14, 4, "pass"),
-                              (13, 4, "restart"), (22, 4, "pass"), (23, 4, "restart"),
-                              (3, 4, "restart")):
-    windows, factor = line_case(peak, spread, f"det-line-{peak}-{spread}")
-    template, energy, squares = sums_of(windows)
-    got = sfd.check_template(template, energy, squares, 5, factor, spread)
-    expect(f"check, peak on tap {peak}, L = {spread}", got == (verdict, peak), f"{got}")
-    exact = 256 * 4 * pair_of(template) == factor * (5 * squares - energy)
-    got = sfd.check_template(template, energy, squares, 5, factor + 1, spread)
-    expect(f"check, peak on tap {peak}, FACTOR one above", exact or got == ("abandon", peak),
-           f"{got}")
+# verdicts on the line of each figure, FACTOR one above it abandons
+for figure in ("scatter", "others"):
+    for peak, spread, verdict in ((16, 2, "pass"), (15, 2, "pass"), (14, 2, "restart"),
+                                  (19, 2, "pass"), (20, 2, "restart"), (14, 4, "pass"),
+                                  (13, 4, "restart"), (22, 4, "pass"), (23, 4, "restart"),
+                                  (3, 4, "restart")):
+        windows, factor = line_case(peak, spread, f"det-line-{peak}-{spread}-{figure}", figure)
+        template, energy, squares = sums_of(windows)
+        name = f"check on the {figure} line, peak on tap {peak}, L = {spread}"
+        got = sfd.check_template(template, energy, squares, 5, factor, spread)
+        expect(name, path_expected(windows, factor) and got == (verdict, peak), f"{got}")
+        got = sfd.check_template(template, energy, squares, 5, factor + 1, spread)
+        expect(f"{name}, FACTOR one above",
+               got == ("abandon" if not path_expected(windows, factor + 1) else verdict, peak),
+               f"{got}")
 
 
 def pair_case(powers, scatter_value=512):
@@ -342,21 +374,34 @@ def pair_case(powers, scatter_value=512):
 
 
 # The pair is the strongest sum of two adjacent tap powers, taps 0 and 31 pair only inwards,
-# and t_p is the stronger tap of the pair, the lower one on a tie
-template, energy, squares = pair_case([0] * 14 + [900, 900] + [0] * 16)
-expect("pair on the line passes", sfd.check_template(template, energy, squares, 2, 255, 4)[0]
-       == "pass", f"{sfd.check_template(template, energy, squares, 2, 255, 4)}")
-template, energy, squares = pair_case([0] * 14 + [900, 900] + [0] * 16, 2 * 1800 + 2)
-expect("pair one below the line abandons",
+# and t_p is the stronger tap of the pair, the lower one on a tie. Twelve lone taps of 400 hold
+# the test against the other taps below F 128, a scatter of 10^9 holds the scatter test down.
+lone = [400 if t % 2 == 0 else 0 for t in range(14)] + [900, 900] \
+    + [0, 0, 0] + [400 if t % 2 == 0 else 0 for t in range(10)] + [0, 0, 0]
+template, energy, squares = pair_case(lone)
+expect("pair test setup", energy == 6600 and pair_of(template) == 1800, f"E {energy}")
+expect("pair on the scatter line passes",
+       sfd.check_template(template, energy, squares, 2, 255, 4)[0] == "pass",
+       f"{sfd.check_template(template, energy, squares, 2, 255, 4)}")
+template, energy, squares = pair_case(lone, 2 * 1800 + 2)
+expect("pair one below the scatter line abandons",
        sfd.check_template(template, energy, squares, 2, 128, 4)[0] == "abandon", "")
-expect("pair on the line at FACTOR 127 passes",
+expect("pair on the scatter line at FACTOR 127 passes",
        sfd.check_template(template, energy, squares, 2, 127, 4)[0] == "pass", "")
-template, energy, squares = pair_case([400] + [0] * 30 + [400])
+nine = [400, 0] * 4 + [0] * 6 + [900, 900] + [0, 0] + [400, 0] * 5 + [0] * 4
+template, energy, squares = pair_case(nine, 10 ** 9)
+expect("other-taps test setup", energy - pair_of(template) == 3600, f"E {energy}")
+expect("pair on the other-taps line at FACTOR 120 passes",
+       sfd.check_template(template, energy, squares, 2, 120, 4)[0] == "pass",
+       f"{sfd.check_template(template, energy, squares, 2, 120, 4)}")
+expect("pair one below the other-taps line abandons",
+       sfd.check_template(template, energy, squares, 2, 121, 4)[0] == "abandon", "")
+template, energy, squares = pair_case([400] + [0] * 30 + [400], 10 ** 9)
 expect("taps 0 and 31 form no pair",
-       sfd.check_template(template, energy, squares, 2, 201, 4)[0] == "abandon",
-       f"{sfd.check_template(template, energy, squares, 2, 201, 4)}")
+       sfd.check_template(template, energy, squares, 2, 241, 4)[0] == "abandon",
+       f"{sfd.check_template(template, energy, squares, 2, 241, 4)}")
 expect("a single tap pairs with a zero neighbour",
-       sfd.check_template(template, energy, squares, 2, 200, 4)[0] != "abandon", "")
+       sfd.check_template(template, energy, squares, 2, 240, 4)[0] != "abandon", "")
 template, energy, squares = pair_case([0] * 32)
 expect("an empty template finds no path",
        sfd.check_template(template, energy, energy // 2, 2, 1, 4)[0] == "abandon", "")
@@ -407,31 +452,33 @@ expect("sidelobe floor finds no path",
 generator = random.Random("det-tracker")
 previous = noise_windows(generator, 1, 3000)[0]
 for seed in range(6):
-    windows, factor = line_case(16, 4, f"det-tracker-{seed}")
+    figure = "scatter" if seed < 3 else "others"
+    windows, factor = line_case(16, 4, f"det-tracker-{seed}", figure)
     windows = windows[:4] + [[v + 7 * (t == 16) for t, v in enumerate(w)] for w in windows[4:]]
     template, energy, squares = sums_of(windows[:4])
-    line = 256 * 3 * pair_of(template)
-    scatter_value = scatter(windows[:4])
-    factor = max(1, min(255, line // max(scatter_value, 1)))
-    for det_factor, found_path in ((factor, line >= factor * scatter_value),
-                                   (factor + 1, line >= (factor + 1) * scatter_value)):
+    _, _, (left, right), (left_others, right_others) = figures(windows[:4])
+    factor = max(1, min(255, max(left // max(right, 1), left_others // max(right_others, 1))))
+    for det_factor in (factor, factor + 1):
+        found_path = path_expected(windows[:4], det_factor)
         if det_factor > 255:
             continue
         tracker = sfd.Tracker(sfd.EXAMPLE_SFD8, 8, sfd.TARGET_SFD_CFG, previous,
                               det=0x0400 | det_factor, symbol=124)
         for window in windows[:4]:
             tracker.step(window)
-        expect(f"tracker look {seed}, FACTOR {det_factor}: energy and window powers",
+        expect(f"tracker look {seed} on the {figure} line, FACTOR {det_factor}: energy and "
+               f"window powers",
                (tracker.taps, tracker.energy, tracker.windows) == (4, energy, squares),
                f"{(tracker.taps, tracker.energy, tracker.windows)} against {(4, energy, squares)}")
         verdict = tracker.looks[0][1] if tracker.looks else None
-        expect(f"tracker look {seed}, FACTOR {det_factor}: path found {found_path}",
+        expect(f"tracker look {seed} on the {figure} line, FACTOR {det_factor}: path found "
+               f"{found_path}",
                tracker.looks and (verdict != "abandon") == found_path,
                f"looks {tracker.looks}")
 
-# Comparable paths with the strongest between two taps: the pair against the noise finds the
-# path at the default factor on every fraction, where the pair against the other taps at 131
-# fails. Seven windows of about 12 dB per symbol, the paths as (amplitude, delay, phase).
+# Comparable paths with the strongest between two taps: the check finds the path at the default
+# factor on every fraction through the scatter, where the other taps alone at 131 fail. Seven
+# windows of about 12 dB per symbol, the paths as (amplitude, delay, phase).
 CHANNELS = [
     [(0.6, 0.0, 0.96), (1.0, 8.599, 5.95), (0.5, 15.241, 5.70)],
     [(0.796, 0.0, 1.30), (1.0, 5.607, 4.10), (0.846, 15.928, 2.60)],
@@ -460,8 +507,26 @@ for number, channel in enumerate(CHANNELS):
 expect("the pair against the other taps at 131 fails some of these templates", old_failed >= 10,
        f"{old_failed} of 40, so the test sees nothing")
 
-# White noise templates of 7 windows find a path at FACTOR 104 in about 1.3e-3 of the looks,
-# and no more often at the default factor
+# A template of a short preamble at N = 62 that holds SFD symbols of polarity -1 and 0: they
+# inflate the scatter (S 71,797, E 108,451, V 1,033,326 at n = 7), and the other taps find it
+others = [complex(55, 5)] * 7 + [complex(54, 12)] + [complex(55, 6)] * 4
+template = [0j] * 32
+for t, value in zip((0, 2, 4, 6, 8, 10, 12, 20, 22, 24, 26, 28), others):
+    template[t] = value
+template[16] = complex(266, 4)
+template[17] = complex(32, 1)
+energy = sum(int(t.real) ** 2 + int(t.imag) ** 2 for t in template)
+pair = pair_of(template)
+squares = 163111
+expect("SFD template setup", (pair, energy, 7 * squares - energy) == (71797, 108451, 1033326),
+       f"S {pair}, E {energy}, V {7 * squares - energy}")
+expect("SFD template fails the scatter at the default factor",
+       256 * 6 * pair < factor * (7 * squares - energy), "")
+got = sfd.check_template(template, energy, squares, 7, factor, 2)
+expect("SFD template finds its path through the other taps", got == ("pass", 16), f"{got}")
+
+# White noise templates of 7 windows find a path at FACTOR 104 in about 6e-3 of the looks and
+# at the default in about 7e-4, nearly all through the other taps
 found = {104: 0, factor: 0}
 DRAWS = 4000
 for _ in range(DRAWS):
@@ -469,10 +534,10 @@ for _ in range(DRAWS):
     template, energy, squares = sums_of(windows)
     for f in found:
         found[f] += sfd.check_template(template, energy, squares, 7, f, 2)[0] != "abandon"
-expect("white noise templates finding a path at 104", 1 <= found[104] <= 12,
+expect("white noise templates finding a path at 104", 10 <= found[104] <= 40,
        f"{found[104]} of {DRAWS}")
-expect("white noise templates finding a path at the default factor", found[factor] <= found[104],
-       f"{found[factor]} of {DRAWS}")
+expect("white noise templates finding a path at the default factor",
+       found[factor] <= 9 and found[factor] < found[104], f"{found[factor]} of {DRAWS}")
 
 # first-window lead against the float drift of the NCO_INIT offset over (M + 7) N / 16 + 12 cycles
 for ppm in (-480.0, -430.0, -250.0, -50.0, 0.0, 35.0, 430.0, 480.0):
