@@ -325,20 +325,20 @@ module nvu_sfd_det (
   // as (240 + F) S >= F E so that no subtraction precedes the products.
   wire [8:0] factor_sum = OTHERS_X8 + {1'b0, det_factor};
 
-  // The pair must also hold a share of E. V cancels every stationary
-  // content, so a window that holds only the code sidelobes of a path
-  // outside it passes the noise test and is turned away here.
+  // The pair must also hold a fifth of E. V cancels everything that is the
+  // same in every window, so a template of the code sidelobes of a path just
+  // outside the window passes the scatter test and is turned away here.
   wire [SHARE_W-1:0] pair_share = SHARE * pair_q;
   wire [SHARE_W-1:0] energy_share = {{(SHARE_W - NVU_SFD_E_W) {1'b0}}, energy_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      d_v_q    <= 1'b0;
-      lhs_q    <= {CMP_W{1'b0}};
-      d_tap_q  <= {NVU_SFD_TAP_AW{1'b0}};
-      d_zero_q <= 1'b1;
-      d_share_q <= 1'b0;
+      d_v_q        <= 1'b0;
+      lhs_q        <= {CMP_W{1'b0}};
       others_lhs_q <= {FV_W{1'b0}};
+      d_tap_q      <= {NVU_SFD_TAP_AW{1'b0}};
+      d_zero_q     <= 1'b1;
+      d_share_q    <= 1'b0;
     end else begin
       d_v_q        <= c_done_q & ~det_clear;
       lhs_q        <= {pair_scaled, 8'd0};
