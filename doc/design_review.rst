@@ -434,3 +434,19 @@ in ``dv/tests/known_issues.list``, and its row says so.
        and ``data_loop_gains_*`` (KP and KI of 2 and 4, 2 and 5, 2 and 6, 3 and 5, 6 and 12, 15 and 15 at every N), ``test_cfo``,
        ``test_cfo_data_loop``. ``range_short_n62_p32_s12`` and ``range_short_n62_p64_s16`` are listed known issues
        (README section 6).
+   * - RR-8
+     - high
+     - The first gears of projection blocks and STS partial sums followed KP and KI, so KI = 4 gave
+       an integral shift of 0 in gear 0 and KP = 2 a proportional shift of 0. At N = 254 and 508
+       the block angles grew through those gears and no SFD was committed (4 of 36 frames at
+       KI = 4 lost). A last gear with sp = KP and si = KI is also undamped at the delay of its
+       source for 78 of the 168 legal pairs, and a slow last gear reached after sixteen updates
+       lets the phase pass a quarter turn over a long preamble.
+     - Blocks and STS partial sums climb a ladder of gears from the shifts 1 and 3, one and two
+       shifts more per gear, each gear twice as long as the one before, up to si = KI and
+       sp = min(KP, KI - 2) (NVU-1 Offset Tracker Specification, sections 3 and 6.3).
+     - ``gears_ki4_n508_r68``, ``gears_ki4_n254_r272`` (KI 4 with KP 2, 8, 11 and 15, lost
+       frames before the mend), ``gears_corners_*``, ``gears_long_*`` (512 to 4,096 symbols up the
+       ladder), ``gears_fields_n508``, every NCO load replayed against the loop model, and the
+       model tests ``test_cfo_gear_loop`` (every reachable gear stable at the delay of its source,
+       no legal pair past a quarter turn over 4,096 symbols) and ``test_cfo``.
