@@ -63,7 +63,7 @@ bench's ratio or with the reset round length.
 
 The table lists the features of the current design with the tests that show them working. A
 feature is claimed only as far as those tests go, and a limit that they leave is given with it.
-Every test and proof of `make ci` named here passed in `bash .ci/run` on commit `14bc669`, whose
+Every test and proof of `make ci` named here passed in `bash .ci/run` on commit `a0d43ab`, whose
 RTL is that of the current commit, except those that the row names as known issues (section 6).
 The runs of `make target` are given with their commits in section 4, the whole list on `e82e109`,
 whose RTL is that of the current commit.
@@ -144,15 +144,15 @@ SG13G2 PDK (`PDK_ROOT`), and `make netlist` also needs Icarus Verilog.
 
 The figures below come from the make targets and commits named with them. The target column
 gives the requirement where one applies. Every test of `make test` named in the table also passed in
-`bash .ci/run` on `14bc669`, whose RTL is that of the current commit, except the known issues of
+`bash .ci/run` on `a0d43ab`, whose RTL is that of the current commit, except the known issues of
 section 6. A figure measured on an older commit is a figure of the older RTL.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Lint, both builds | clean, every waiver with a reason | clean | `make lint` in `bash .ci/run`, commits `913a9f7`, `191e411`, `c68348b`, `0bec8e7` and `14bc669` |
-| Elaboration, latches, loops, drivers | no unintended latch, combinational loop, undriven or multiply driven net | clean | `make elab` in `bash .ci/run`, commits `913a9f7`, `191e411`, `c68348b`, `0bec8e7` and `14bc669` |
-| Abort to idle | idle within a bound after an abort, proved | within 8 cycles, unbounded proof | `make formal` (`seq_abort`) in `bash .ci/run`, commits `913a9f7`, `191e411`, `c68348b`, `0bec8e7` and `14bc669` |
-| CIR bank arbitration loses no sample | proved | proved, bounded at 11 steps, small size | `make formal` (`cir_banks`) in `bash .ci/run`, commits `913a9f7`, `191e411`, `c68348b`, `0bec8e7` and `14bc669` |
+| Lint, both builds | clean, every waiver with a reason | clean | `make lint` in `bash .ci/run`, commits `913a9f7`, `191e411`, `c68348b`, `0bec8e7`, `14bc669` and `a0d43ab` |
+| Elaboration, latches, loops, drivers | no unintended latch, combinational loop, undriven or multiply driven net | clean | `make elab` in `bash .ci/run`, commits `913a9f7`, `191e411`, `c68348b`, `0bec8e7`, `14bc669` and `a0d43ab` |
+| Abort to idle | idle within a bound after an abort, proved | within 8 cycles, unbounded proof | `make formal` (`seq_abort`) in `bash .ci/run`, commits `913a9f7`, `191e411`, `c68348b`, `0bec8e7`, `14bc669` and `a0d43ab` |
+| CIR bank arbitration loses no sample | proved | proved, bounded at 11 steps, small size | `make formal` (`cir_banks`) in `bash .ci/run`, commits `913a9f7`, `191e411`, `c68348b`, `0bec8e7`, `14bc669` and `a0d43ab` |
 | Despreading, largest mode | no requirement | within the 1,100-cycle budget of the specification | `make test` (`cir_mixed_n508`), commit `913a9f7` |
 | TX timestamp | scheduled time plus TX antenna delay, exactly | DX_TIME plus TX antenna delay, exact | `make test` (`top_tx_ts`), commit `913a9f7` |
 | TX pulses with STS, PHR and payload | no requirement | equal to the model in every PRF, rate and STS mode tested | `make test` (`top_tx_full`, `top_tx_data`, `sts_s*`), commit `913a9f7` |
@@ -176,17 +176,18 @@ section 6. A figure measured on an older commit is a figure of the older RTL.
 | Timestamps readable after the last STS pulse | at most 2,496 cycles | at most 312 cycles in 1, 2 and 4 segments at both PRFs, 313 cycles in the worst frame of the target run | `make test` (`sts_s*`) on commit `913a9f7`, `make target` on commits `7065cfc` and `fd416c5` |
 | Accuracy-review cases | no requirement | SFD at half and at a whole sample of drift at +40 and -40 ppm received, CFO_PPM within 0.1 ppm with the STS path at 0.45, -0.45 and 0.5 turn, RX_TS within 40 ps with the path half a sample past a tap, two-way ranging within 20 ps per timestamp at angles up to 60 degrees with the truth at antenna 0 | `make test` (`e2e_sfd_slip_edge_*`, `e2e_sts_phase_n508`, `e2e_half_sample_n508`, `e2e_twr_angle_n508`), commit `c1d7f76`, and passing on `913a9f7` and `191e411` |
 | CI slice of the target conditions, 32 frames | no requirement | at the soft SFD setting of the target run, 32 received and bit-exact with the model on both chains, every one with STS_VALID and no ATTACK, first-path RMS error 28.1 ps, bias +3.2 ps, PDoA RMS 2.14 degrees, clock-offset RMS 0.089 ppm, TS_READY at most 312 cycles after the last STS pulse. Not a measurement of the 400-frame targets. The same frames under ERRS = 2 (`e2e_target_slice`) lose one frame by SFD_FAIL (section 6) | `make test` (`e2e_target_slice_soft`, `e2e_target_slice`) in `bash .ci/run`, commit `b871f9d` |
-| Line and branch coverage of `rtl/` | 90 % of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | 99.2 % of line points (1,976 of 1,992) and 98.8 % of branch points (2,190 of 2,216), every test-plan cover point hit | `make coverage` after `make test` in `bash .ci/run`, commit `14bc669` |
-| Tests in CI | no requirement | 299 listed, 285 pass and 14 fail as listed known issues, each with exactly the failure lines of its entry (`e2e_sweep_n508_f1`, `_f7`, `cfo_sts_slot_edge`, `cfo_pull_in_model`, `e2e_pullin_n62_neg40`, `e2e_sfd_guard_pair_n62`, `e2e_target_slice`, `range_short_n62_p64_s16`, `range_short_n62_p32_s12`, `range_short_n62_p32_m8`, `marker_slip_n508_sts1`, `paths_random_n62`, `_n124`, `_n508`) | `make test` in `bash .ci/run`, commit `14bc669` |
-| Deliberate one-line faults | 30 drawn, each caught by its test or proved equivalent, at most 2 waived, each with a reason | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30) | `make mutants` in `bash .ci/run`, commit `14bc669` |
-| CI run | aims at half an hour | 333 checks passed, 0 failed, in 57.8 minutes and 189.9 CPU-minutes (user plus system) on eight cores, while two layout runs and `make target` (three to four busy cores each) shared the machine, with an empty home folder and `PATH` holding only the system folders. That CPU time is past the 150 CPU-minutes that the project allows itself, and the run was not repeated on an idle machine. The new marker, payload-mix, loop-gain and multipath tests took 17.7 of the 104 test-minutes of a four-job `make test` of the same RTL on the same loaded machine. On `c68348b`, with the machine otherwise idle, 17.4 minutes and 85.0 CPU-minutes. Restricted to two cores (`taskset -c 0,1`), 205 checks passed in 61.9 minutes and 113.4 CPU-minutes on `4a5bc8f` | `/usr/bin/time -v bash .ci/run` on a clean clone of `14bc669` and of `c68348b` (`env -i HOME=<empty folder> PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin`); two cores on `4a5bc8f` |
+| Line and branch coverage of `rtl/` | 90 % of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | 99.2 % of line points (1,980 of 1,996) and 98.8 % of branch points (2,207 of 2,234), every test-plan cover point hit | `make coverage` after `make test` in `bash .ci/run`, commit `a0d43ab` |
+| Tests in CI | no requirement | 313 listed, 299 pass and 14 fail as listed known issues, each with exactly the failure lines of its entry (`e2e_sweep_n508_f1`, `_f7`, `cfo_sts_slot_edge`, `cfo_pull_in_model`, `e2e_pullin_n62_neg40`, `e2e_sfd_guard_pair_n62`, `e2e_target_slice`, `range_short_n62_p64_s16`, `range_short_n62_p32_s12`, `range_short_n62_p32_m8`, `marker_slip_n508_sts1`, `paths_random_n62`, `_n124`, `_n508`) | `make test` in `bash .ci/run`, commit `a0d43ab` |
+| Deliberate one-line faults | 30 drawn, each caught by its test or proved equivalent, at most 2 waived, each with a reason | 27 caught by their tests, M19 and M29 proved equivalent by unbounded SymbiYosys miters, 1 survivor waived as equivalent in every reachable state (M30) | `make mutants` in `bash .ci/run`, commit `a0d43ab` |
+| CI run | aims at half an hour | 348 checks passed, 0 failed, in 27.7 minutes and 122.2 CPU-minutes (user plus system) on eight cores, while a layout run (two busy cores) and the synthesis (one) shared the machine, with an empty home folder and `PATH` holding only the system folders and `/usr/local/bin`. The new gear and comparable-path tests took 20.5 of the test-minutes of that run. On `c68348b`, with the machine otherwise idle, 17.4 minutes and 85.0 CPU-minutes. Restricted to two cores (`taskset -c 0,1`), 205 checks passed in 61.9 minutes and 113.4 CPU-minutes on `4a5bc8f` | `/usr/bin/time -v bash .ci/run` on a clean clone of `a0d43ab` and of `c68348b` (`env -i HOME=<empty folder> CI=true PATH=/usr/local/bin:/usr/bin:/bin`); two cores on `4a5bc8f` |
 | Two-device bench build | no requirement | Verilator peak memory 0.64 GB and 64 s, against 10.07 GB and 211 s before the test library moved into a class | the build step of `make test`, timed by hand with `/usr/bin/time -v` and coverage on, commits `ee7b91f` and `dd8718a` (NVU-1 Test Plan, section 11) |
 
 The accuracy targets were measured by the tests `e2e_target_0` to `e2e_target_15` and
 `e2e_target_summary` of `make target` (list `dv/tests/target.list`, run through `dv/run_tests.py`
-without coverage) on commit `538f937`, whose RTL is that of the current commit, on `e82e109`, the
-RTL before the RMARKER slip rule, the fixed data-phase shifts and the pair test of the detection
-check, which gave the same figures in every row, and on `1356eeb`,
+without coverage) on commit `f2e1db2`, whose RTL is that of the current commit, on `538f937`, the
+RTL before the two noise figures of the detection check and the gear ladder of the carrier loop,
+and on `e82e109`, the RTL before the RMARKER slip rule, the fixed data-phase shifts and the pair
+test of the detection check, which gave the same figures in every row, and on `1356eeb`,
 whose RTL is that of the CI run on `edbebb9`, over 400 frames at 62.4 MHz PRF, Lc = 127, SFD 8, 64 preamble symbols
 and one STS segment, line of sight, random fractional delay, a random offset
 within +-40 ppm, angles of arrival within +-60 degrees with the truth at antenna 0, NCO_INIT = 0,
@@ -200,7 +201,7 @@ trust rule of the current design, and on `4a5bc8f`, before the two-chain first p
 commit and the drift terms from the fitted slope, with SFD_CFG.ERRS = 2. The results are given
 below.
 
-| Figure | Target | Measured, `538f937` and `e82e109` | Measured, `1356eeb` | Measured, `fd416c5` | Measured, `7065cfc` | Measured, `4a5bc8f` |
+| Figure | Target | Measured, `f2e1db2`, `538f937` and `e82e109` | Measured, `1356eeb` | Measured, `fd416c5` | Measured, `7065cfc` | Measured, `4a5bc8f` |
 |---|---|---|---|---|---|---|
 | Frames received | no requirement | 400, every frame detected, none with ATTACK | 400, every frame detected, none with ATTACK | 400, every frame detected, none with ATTACK | 400, every frame detected | 384, 16 lost at the SFD |
 | First-path RMS error against the true delay | at most 40 ps | 25.5 ps | 27.1 ps | 26.9 ps | 27.4 ps | 35.3 ps |
@@ -241,7 +242,7 @@ ran. `e2e_figures_n62` receives all 20 frames with first-path RMS error 24.6 ps,
 RMS 1.99 degrees and clock-offset RMS 0.013 ppm, `e2e_payload_n62` all 20 with the payload that
 was sent, and the N = 124 and N = 254 runs, the slip-pair frames, the traces of the lost frames and
 `e2e_sfd_burst_hard_n508` give the results above, `e2e_payload_n254` again losing target0, 3, 11,
-12, 13 and 14 by PHR_ERR. On `538f937` the whole list ran again (29 passed, the two payload runs
+12, 13 and 14 by PHR_ERR. On `538f937` and on `f2e1db2` the whole list ran again (29 passed, the two payload runs
 failing as listed) and gave the same figures for N = 62, 124 and 254, the same lost frames of
 `e2e_payload_n254` and the same CIR shape of target17 in `e2e_payload_n124`.
 
@@ -289,14 +290,14 @@ Every run below is current against the current commit. An include file counts fo
 | `nvu_fp_trust` | sub-module | 10,433 | 0 | 650 | 10,446 of 10,446 | 0 | +2.98 | +0.34 | +8.40 | +0.13 | `make pnr-nvu_fp_trust`, `22b6b3f` |
 | `nvu_cfo_fit` | sub-module of `nvu_cfo` | 29,538 | 0 | 950 | 29,534 of 29,534 | 0 | +0.79 | +0.51 | +7.50 | +0.16 | `make pnr-nvu_cfo_fit`, `6cc07fc` |
 | `nvu_cfo_res` | sub-module, with its means, smear width and residual macro | 32,799 | 1 | 1050 | 32,811 of 32,811 | 0 | +2.81 | +0.30 | +6.46 | +0.04 | `make pnr-nvu_cfo_res`, `5854304` |
-| `nvu_cfo_loop` | sub-module, with its CORDIC | 23,990 | 0 | 950 | 24,083 of 24,083 | 0 | +2.22 | +0.42 | +7.09 | +0.12 | `make pnr-nvu_cfo_loop`, `538f937` |
+| `nvu_cfo_loop` | sub-module, with its CORDIC | 24,442 | 0 | 950 | 24,542 of 24,542 | 0 | +2.65 | +0.42 | +7.05 | +0.14 | `make pnr-nvu_cfo_loop`, `1162c96` |
 | `nvu_cfo_term` | sub-module | 16,946 | 0 | 750 | 17,200 of 17,200 | 0 | +3.81 | +0.46 | +8.70 | +0.15 | `make pnr-nvu_cfo_term`, `6cc07fc` |
 | `nvu_cfo_drift` | sub-module | 6,618 | 0 | 550 | 6,686 of 6,686 | 0 | +3.83 | +0.50 | +8.71 | +0.18 | `make pnr-nvu_cfo_drift`, `538f937` |
 | `nvu_cfo_time` | sub-module | 1,956 | 0 | 500 | 1,964 of 1,964 | 0 | +7.14 | +0.46 | +9.96 | +0.17 | `make pnr-nvu_cfo_time`, `538f937` |
 | `nvu_sfd_det` | sub-module of `nvu_sfd` | 30,402 | 0 | 900 | 30,561 of 30,561 | 0 | +2.61 | +0.32 | +8.27 | +0.15 | `make pnr-nvu_sfd_det`, `538f937` |
 | `nvu_sfd_soft` | sub-module | 16,753 | 0 | 700 | 16,863 of 16,863 | 0 | +0.73 | +0.45 | +5.03 | +0.17 | `make pnr-nvu_sfd_soft`, `31bc60d` |
 | `nvu_sfd_win` | sub-module | 5,881 | 0 | 450 | 6,198 of 6,198 | 0 | +4.60 | +0.27 | +6.54 | +0.18 | `make pnr-nvu_sfd_win`, `538f937` |
-| `nvu_sfd_ctrl` | sub-module | 10,958 | 0 | 550 | 11,466 of 11,466 | 0 | +3.38 | +0.33 | +6.06 | +0.14 | `make pnr-nvu_sfd_ctrl`, `538f937` |
+| `nvu_sfd_ctrl` | sub-module | 10,822 | 0 | 550 | 11,323 of 11,323 | 0 | +3.50 | +0.30 | +6.13 | +0.17 | `make pnr-nvu_sfd_ctrl`, `08ad0ec` |
 | `nvu_sfd_rec` | sub-module | 3,776 | 0 | 450 | 3,922 of 3,922 | 0 | +4.42 | +0.50 | +6.49 | +0.17 | `make pnr-nvu_sfd_rec`, `538f937` |
 | `nvu_sfd_lead` | sub-module | 2,932 | 0 | 450 | 2,954 of 2,954 | 0 | +5.12 | +0.79 | +9.20 | +0.30 | `make pnr-nvu_sfd_lead`, `538f937` |
 
