@@ -19,8 +19,8 @@ narrows through a ladder of gears to the shifts that CFO_CFG sets, stable at eve
 KI. On the current RTL the 400-frame
 target run received every frame and met every accuracy target, the clock offset at 0.099 ppm RMS
 against 0.1 ppm (section 4). The whole design was synthesized and timed at 62.4 MHz with positive
-slack at both corners on the RTL before these receive-path mends, and every unit that they changed
-was laid out again on the current RTL (section 5). Section 6 lists what stands against the release: the
+slack at both corners on the current RTL, and every unit that the receive-path mends changed was
+laid out again on it (section 5). Section 6 lists what stands against the release: the
 units without a completed layout, the implementation loss of the data receiver at N = 254, the
 noise-free offset sweeps, the offset pull-in at N = 62, and short preambles at N = 62 below the
 bench's ratio or with the reset round length.
@@ -248,19 +248,16 @@ failing as listed) and gave the same figures for N = 62, 124 and 254, the same l
 
 ## 5 Synthesis and layout
 
-The RTL of commit `0be306c` was synthesized whole by `make synth`, with the unit hierarchy kept,
-and timed before placement at 62.4 MHz. That RTL precedes the RMARKER slip rule, the fixed
-data-phase shifts and the pair test of the detection check, which change `nvu_sfd`, `nvu_dem`,
-`nvu_sts` and `nvu_cfo`, and the whole design was not synthesized again. Those units were laid out
-again on the current RTL (table below). The figures are given below,
+The RTL of commit `f2e1db2`, that of the current commit, was synthesized whole by `make synth`,
+with the unit hierarchy kept, and timed before placement at 62.4 MHz. The figures are given below,
 and the figures per unit are in the NVU-1 Synthesis and Layout Set-up, section 6.
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Cells as synthesized | 1,802,155 cells, 86,211 flops and 61 SRAM macros, 25.78 mm2 of cells and macros: `u_sts` 365,619, `u_sfd` 261,506, `u_fp` 209,818, `u_dem` 202,147, `u_acq` 196,004, each `u_cir` about 167,000, `u_cfo` 111,909, each `u_rfe` 49,008, others below 10,000 | `make synth`, commit `0be306c` |
-| SRAM macros | 61, every one provided by the PDK, no RAM built from flops | `make synth`, commit `0be306c` |
-| Worst setup slack, slow corner | +3.06 ns at zero wire load, no failing endpoint. The worst path runs from a replay buffer macro of `nvu_dem` into its finger renewal (`renew_disp`) | `make synth`, commit `0be306c` |
-| Worst setup slack, fast corner | +10.55 ns at zero wire load, no failing endpoint, worst path in the rake finger selection of `nvu_dem` (`sel_i_q` to `part_max_q`) | `make synth`, commit `0be306c` |
+| Cells as synthesized | 1,835,864 cells, 86,560 flops and 61 SRAM macros, 26.15 mm2 of cells and macros: `u_sts` 370,243, `u_sfd` 297,050, `u_fp` 209,780, `u_dem` 202,675, `u_acq` 191,612, each `u_cir` about 166,000, `u_cfo` 111,502, each `u_rfe` 49,024, others below 10,000 | `make synth`, commit `f2e1db2` |
+| SRAM macros | 61, every one provided by the PDK, no RAM built from flops | `make synth`, commit `f2e1db2` |
+| Worst setup slack, slow corner | +3.06 ns at zero wire load, no failing endpoint. The worst path runs from a replay buffer macro of `nvu_dem` into its finger renewal (`renew_disp`) | `make synth`, commit `f2e1db2` |
+| Worst setup slack, fast corner | +10.55 ns at zero wire load, no failing endpoint, worst path in the rake finger selection of `nvu_dem` (`sel_i_q` to `part_max_q`) | `make synth`, commit `f2e1db2` |
 
 The design is far past the 40,000 cells that one layout run takes, so `make pnr` lays it out unit
 by unit from one `syn/config.mk` and one `syn/constraints.sdc`, whose ports all carry separate
@@ -272,7 +269,7 @@ current commit. Each has every signal net routed, no router DRC violation, both 
 and positive setup and hold slack at the slow and fast corners with extracted parasitics, as read
 from the flow's reports by `syn/pnr_report.py`, which marks a run stale when the RTL of its module,
 of every module below it and of the include files they read differs from the release commit.
-Every run below is current against the current commit. An include file counts for a unit only through the localparams that the unit names (NVU-1 Synthesis and Layout Set-up, section 7.1), so the runs of `5854304`, whose `nvu_sfd_defs.vh` lacks the detection-check constants of the pair test, are current for `nvu_dem`, `nvu_sts` and `nvu_cfo_res`.
+Every run below is current against the current commit. An include file counts for a unit only through the localparams that the unit names (NVU-1 Synthesis and Layout Set-up, section 7.1), so the runs of `5854304`, whose `nvu_sfd_defs.vh` lacks the detection-check constants of the pair test, are current for `nvu_dem`, `nvu_sts` and `nvu_cfo_res`, and the include files of the current commit change only localparams that `nvu_cfo_loop`, `nvu_sfd_det` and `nvu_sfd_ctrl` name, whose runs are of the current RTL.
 
 | Unit | Size | Cells | Macros | Die, um | Nets routed | DRC | Setup slow, ns | Hold slow, ns | Setup fast, ns | Hold fast, ns | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -294,7 +291,7 @@ Every run below is current against the current commit. An include file counts fo
 | `nvu_cfo_term` | sub-module | 16,946 | 0 | 750 | 17,200 of 17,200 | 0 | +3.81 | +0.46 | +8.70 | +0.15 | `make pnr-nvu_cfo_term`, `6cc07fc` |
 | `nvu_cfo_drift` | sub-module | 6,618 | 0 | 550 | 6,686 of 6,686 | 0 | +3.83 | +0.50 | +8.71 | +0.18 | `make pnr-nvu_cfo_drift`, `538f937` |
 | `nvu_cfo_time` | sub-module | 1,956 | 0 | 500 | 1,964 of 1,964 | 0 | +7.14 | +0.46 | +9.96 | +0.17 | `make pnr-nvu_cfo_time`, `538f937` |
-| `nvu_sfd_det` | sub-module of `nvu_sfd` | 30,402 | 0 | 900 | 30,561 of 30,561 | 0 | +2.61 | +0.32 | +8.27 | +0.15 | `make pnr-nvu_sfd_det`, `538f937` |
+| `nvu_sfd_det` | sub-module of `nvu_sfd` | 38,403 | 0 | 900 | 38,604 of 38,604 | 0 | +1.87 | +0.44 | +7.91 | +0.13 | `make pnr-nvu_sfd_det`, `f2e1db2` |
 | `nvu_sfd_soft` | sub-module | 16,753 | 0 | 700 | 16,863 of 16,863 | 0 | +0.73 | +0.45 | +5.03 | +0.17 | `make pnr-nvu_sfd_soft`, `31bc60d` |
 | `nvu_sfd_win` | sub-module | 5,881 | 0 | 450 | 6,198 of 6,198 | 0 | +4.60 | +0.27 | +6.54 | +0.18 | `make pnr-nvu_sfd_win`, `538f937` |
 | `nvu_sfd_ctrl` | sub-module | 10,822 | 0 | 550 | 11,323 of 11,323 | 0 | +3.50 | +0.30 | +6.13 | +0.17 | `make pnr-nvu_sfd_ctrl`, `08ad0ec` |
@@ -311,13 +308,13 @@ by `make synth` before placement only. The state of the other units is given bel
 | `nvu_cir` | `LONG_CODE_LEN=31`, `MAX_SPREAD=2`, 107,414 cells and 18 macros, 51,441 after buffer removal | global routing failed twice, on `135e128` and `8f9f383`: on a 2,100 um die at density 0.50 it was stopped in its overflow iterations with the cells at 54 % of the area outside the macro halos, and on a 2,600 um die at density 0.45 it ended with 24 overflowed edges (12 on Metal3, 12 on Metal5) of 75,076 nets. Listed with that figure after two attempts. A third run would give its macros the 80 um halos with which the reduced `nvu_dem` routed on a larger die at a lower density |
 | `nvu_sfd_proj` | sub-module of `nvu_sfd`, 188,445 cells | not laid out. It holds the 32-tap template, the window buffer and the products of the eight lanes, has no size parameter and is past what one run lays out |
 
-The netlist checks ran on the netlist of `make synth` on `0be306c`, each unit taken from it by
+The netlist checks ran on the netlist of `make synth` on `f2e1db2`, each unit taken from it by
 `make netlist NVU_NET_FROM=...` (NVU-1 Synthesis and Layout Set-up, section 8).
 
 | Check | Result | Measured by |
 |---|---|---|
-| Top-level test with the `nvu_host`, `nvu_seq` and `nvu_tx` netlists inside the RTL top, with the PDK cell and SRAM models | `top_reg_access` (2,273 checks), `top_reg_shadow` (712 checks, 4 frames), `top_tx_full` (7,706 checks, 4 frames) and `top_tx_data` (16,920 checks, 14 frames) pass | `make netlist NVU_NET_STEPS=top`, netlist of `0be306c` |
-| Every unit netlist started from X in Icarus | all eleven units (`nvu_host`, `nvu_seq`, `nvu_tx`, `nvu_rfe`, `nvu_acq`, `nvu_cir`, `nvu_dem`, `nvu_sts`, `nvu_cfo`, `nvu_fp`, `nvu_sfd`) leave reset with every control output known, and `nvu_host` with reset never asserted reports unknown outputs, as it must | `make netlist NVU_NET_STEPS=xstart`, netlist of `0be306c` |
+| Top-level test with the `nvu_host`, `nvu_seq` and `nvu_tx` netlists inside the RTL top, with the PDK cell and SRAM models | `top_reg_access` (2,273 checks), `top_reg_shadow` (712 checks, 4 frames), `top_tx_full` (7,706 checks, 4 frames) and `top_tx_data` (16,920 checks, 14 frames) pass | `make netlist NVU_NET_STEPS=top`, netlist of `f2e1db2` |
+| Every unit netlist started from X in Icarus | all eleven units (`nvu_host`, `nvu_seq`, `nvu_tx`, `nvu_rfe`, `nvu_acq`, `nvu_cir`, `nvu_dem`, `nvu_sts`, `nvu_cfo`, `nvu_fp`, `nvu_sfd`) leave reset with every control output known, and `nvu_host` with reset never asserted reports unknown outputs, as it must | `make netlist NVU_NET_STEPS=xstart`, netlist of `f2e1db2` |
 | Whole `nvu_top` netlist in Icarus | not built. The compile of the netlist of `bdacd46` ran out of memory in code generation at the 12 GB limit set beside the other runs of the machine (11,432 MB peak after 162 s), so the top-level test holds unit netlists inside the RTL top | `make netlist NVU_NET_STEPS=xstart_top`, netlist of `bdacd46` |
 
 ## 6 Known issues
@@ -358,7 +355,7 @@ was received.
 | STS smear split by a slip | slips are centred on the preamble's reference, so a slip inside the STS splits the STS smear into two lumps about a sample apart, and the box width of the STS refinement cannot fit both. In the model (`dv/model/tests/sts_smear_sweep.py`) the noise-free STS_TS moves by up to +-51 ps at -+10 ppm with one segment at N = 508, 26 of 54 points more than 5 ps from 0 ppm. It stays below the agreement margin, so STS_VALID is not affected. A smear histogram, or slips re-centred for the STS, would remove it |
 | SFD soft rule at the top level | `check_sfd` compares the ports of `nvu_sfd` with the tracker model of `nvu_model.sfd`, run on the traced correlator stream (section 1). The soft value y and the decision d of a symbol are not on the unit's ports, so they are checked only through the projections, which the port carries as P >> 8, and through the events that follow from them. The guard study of the model (`sfd_guard_study.py`) does not model a turn of the loop over the SFD itself, which the stored N = 124 case holds. The bound checker `nvu_sfd_chk` recomputes the soft test and the confirm guard from the unit's own values in every cycle. The second look of the detection check is not reached by a top-level test at low PNR |
 | Order of the first-path jobs | `nvu_fp` runs the preamble and STS refinements on one shared engine, so `sts_done` must not come before the preamble result is due and no `cir_dsp_done` may come during the STS job (NVU-1 First-Path Unit Specification, section 6). The order cannot arise in the block, because the despread ends within 1,100 cycles of `sfd_confirm` and the last STS window ends more than 4,000 cycles after the RMARKER, and `nvu_fp_chk` asserts both rules in every test. No test produces the early order, since no bench drives `nvu_fp` alone |
-| Layout incomplete | on the RTL of the current commit every unit and sub-module in the first table of section 5 is routed and meets setup and hold at both corners. `nvu_rfe` missed hold at the fast corner by 0.05 ns in its last run on `135e128`, whose RTL is that of the current commit, the reduced `nvu_cir` failed global routing twice (24 overflowed edges on a 2,600 um die at density 0.45), and `nvu_sfd_proj`, the template and projection of `nvu_sfd` (188,445 cells, no size parameter), is not laid out. Every sub-module of `nvu_cfo` and every one of `nvu_sfd` except `nvu_sfd_proj` is laid out. Paths between sub-modules and the own logic of `nvu_fp`, `nvu_cfo` and `nvu_sfd` are timed before placement only, and the whole design was last synthesized on `0be306c`, before the current receive-path mends. The reduced `nvu_dem` meets setup at the slow corner by 0.34 ns |
+| Layout incomplete | on the RTL of the current commit every unit and sub-module in the first table of section 5 is routed and meets setup and hold at both corners. `nvu_rfe` missed hold at the fast corner by 0.05 ns in its last run on `135e128`, whose RTL is that of the current commit, the reduced `nvu_cir` failed global routing twice (24 overflowed edges on a 2,600 um die at density 0.45), and `nvu_sfd_proj`, the template and projection of `nvu_sfd` (188,445 cells, no size parameter), is not laid out. Every sub-module of `nvu_cfo` and every one of `nvu_sfd` except `nvu_sfd_proj` is laid out. Paths between sub-modules and the own logic of `nvu_fp`, `nvu_cfo` and `nvu_sfd` are timed before placement only, and the whole design was synthesized and timed on `f2e1db2`, the current RTL. The reduced `nvu_dem` meets setup at the slow corner by 0.34 ns |
 | Whole netlist not simulated | the compile of the whole `nvu_top` netlist in Icarus ran out of memory at the 12 GB limit set beside the other runs of the machine, so it was not tried at the 24 GB of the requirement. The top-level test holds the `nvu_host`, `nvu_seq` and `nvu_tx` netlists inside the RTL top, and each of the eleven unit netlists is started from X on its own (section 5) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
 | Detection-check defaults from the model | DET_CFG.FACTOR = 16.375 (131) and SYMS = 7 come from `sfd_det_check.py` (2,000 frames per random channel, 500 per fixed channel and 4,000 forced noise detections per symbol length at 30 dB PNR, over line of sight, the bench's multipath channel, the fixed three-path channel, three channels of three and four comparable paths, random channels of 2 to 4 comparable paths and short preambles at N = 62 whose template holds SFD symbols). At these defaults 16 of 16,000 noise detections find a path at either look, as for the former test against the other taps alone, 1 of 7,915 line-of-sight and 2 of 7,921 multipath genuine detections find none, each with a coarse word 80 to 136 ppm off, and none of 13,842 templates of comparable paths finds none (3,299 with the former test). Of 1,981 short-preamble templates 397 find no path, all with 3 or 4 SFD symbols among the 7 windows of the first look, as with the former test. The share floor of a fifth of the template energy has the smallest margin on multipath, 1.2 to 2.0 dB. The RTL's check is run only on the top-level tests, which use the bench's noise |
