@@ -79,7 +79,7 @@ NVU_DIE_nvu_host            = 1000
 NVU_DIE_nvu_rfe             = 2100
 NVU_DIE_nvu_acq             = 1200
 NVU_DIE_nvu_sts             = 1500
-NVU_DIE_nvu_cir             = 2600
+NVU_DIE_nvu_cir             = 2900
 NVU_DIE_nvu_dem             = 2600
 NVU_DIE_nvu_fp_refine       = 1100
 NVU_DIE_nvu_fp_search       = 850
@@ -99,6 +99,7 @@ NVU_DIE_nvu_sfd_ctrl        = 550
 NVU_DIE_nvu_sfd_win         = 450
 NVU_DIE_nvu_sfd_rec         = 450
 NVU_DIE_nvu_sfd_lead        = 450
+NVU_DIE_nvu_sfd_proj        = 1900
 
 # The core sits 20 um inside the die to leave room for the power ring.
 export DIE_AREA             := 0 0 $(NVU_DIE) $(NVU_DIE)
@@ -109,11 +110,14 @@ export PDN_TCL              = $(NVU_ROOT)/syn/pdn.tcl
 # overflow in every channel). Wider halos give those channels twice the tracks.
 NVU_HALO_nvu_rfe            = 80 80
 NVU_HALO_nvu_dem            = 80 80
+NVU_HALO_nvu_cir            = 80 80
 export MACRO_PLACE_HALO     = $(or $(NVU_HALO_$(NVU_TOP)),40 40)
 # Units whose detailed routing did not converge at 0.60 (nvu_rfe stopped at 5,484 violations after
 # three iterations, reduced nvu_sts began at 24,618) place at a lower density on a larger die.
-# The reduced nvu_cir still overflowed in global routing on a 2,100 um die at 0.50, because its 18
-# macros and their halos leave the cells at 54 % of the rest.
+# The reduced nvu_cir overflowed in global routing on a 2,100 um die at 0.50, because its 18
+# macros and their halos leave the cells at 54 % of the rest, and again on a 2,600 um die at 0.45
+# with 40 um halos, in the channels between its two-port macros, which have pins on both long
+# edges. It takes the 80 um halos of nvu_rfe on a 2,900 um die.
 # The reduced nvu_dem overflowed in global routing on a 1,900 um die at 0.60 (21 % of the tiles
 # overflowed at placement), with its ten macros and their halos covering half of the core.
 NVU_DENSITY_nvu_rfe         = 0.45
@@ -127,7 +131,10 @@ export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 export FASTROUTE_TCL        = $(NVU_ROOT)/syn/fastroute.tcl
 export TNS_END_PERCENT      = 100
-export HOLD_SLACK_MARGIN    = 0.2
+# nvu_rfe, on a 2,100 um die, ended 0.05 ns short of hold at the fast corner with the routed
+# parasitics after repair to 0.2 ns on the estimated ones, so it repairs to a wider margin.
+NVU_HOLD_MARGIN_nvu_rfe     = 0.4
+export HOLD_SLACK_MARGIN    = $(or $(NVU_HOLD_MARGIN_$(NVU_TOP)),0.2)
 # ABC leaves buffer chains on wide nets, about half the cells of nvu_rfe.
 # They are removed at floorplan, and placement repair buffers what needs it.
 export REMOVE_ABC_BUFFERS   = 1
