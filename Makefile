@@ -86,26 +86,36 @@ synth:
 # Layout unit by unit, outside CI
 # ----------------------------------------------------------------------------
 PNR_DIR   ?= $(if $(filter /%,$(BUILD)),$(BUILD)/pnr,/tmp/nvu_pnr)
-# nvu_fp, nvu_cfo and nvu_sfd by their sub-modules, except the template and projection of nvu_sfd
-PNR_FP    := nvu_fp_refine nvu_fp_search nvu_fp_sts_search nvu_fp_chain nvu_fp_refer nvu_fp_trust
-PNR_CFO   := nvu_cfo_fit nvu_cfo_res nvu_cfo_loop nvu_cfo_term nvu_cfo_drift nvu_cfo_time
-PNR_SFD   := nvu_sfd_det nvu_sfd_soft nvu_sfd_ctrl nvu_sfd_win nvu_sfd_rec nvu_sfd_lead
-PNR_UNITS ?= nvu_seq nvu_tx nvu_host nvu_rfe nvu_acq nvu_cir nvu_sts nvu_dem $(PNR_FP) $(PNR_CFO) $(PNR_SFD)
-PNR_CORES ?= 3
+# Largest first, so the parallel runs end together. nvu_fp, nvu_cfo and nvu_sfd by their sub-modules.
+PNR_UNITS ?= nvu_cir nvu_dem nvu_sfd_proj nvu_sts nvu_rfe nvu_acq nvu_fp_refine nvu_sfd_det \
+             nvu_cfo_res nvu_cfo_fit nvu_fp_search nvu_cfo_loop nvu_fp_refer nvu_fp_chain \
+             nvu_fp_sts_search nvu_cfo_term nvu_host nvu_sfd_soft nvu_sfd_ctrl nvu_fp_trust \
+             nvu_seq nvu_cfo_drift nvu_tx nvu_sfd_win nvu_sfd_rec nvu_sfd_lead nvu_cfo_time
+PNR_JOBS  ?= $(shell n=$$(nproc); echo $$(( (n + 2) / 3 )))
+PNR_CORES ?= $(shell n=$$(( $$(nproc) / $(PNR_JOBS) )); echo $$(( n > 0 ? n : 1 )))
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+# The runs go on past a failed one, and the report reads every folder. The flow status is kept
+# in a file, because a failed recipe line would stop make before the report.
+pnr:
+	mkdir -p $(PNR_DIR)
+	rm -f $(PNR_DIR)/flow_failed
+	$(MAKE) -k -j $(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || touch $(PNR_DIR)/flow_failed
 	$(PYTHON) syn/pnr_report.py --out $(PNR_DIR)/layout.rst $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
+	test ! -e $(PNR_DIR)/flow_failed
 
 # Units with a reduced size in config.mk run at that size
 PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk NVU_TOP=$* NVU_REDUCED=1
 
+# The commit goes into the folder only once the flow has finished, so an unfinished run has none
 pnr-%:
 	mkdir -p $(PNR_DIR)/$*
-	git describe --always --dirty > $(PNR_DIR)/$*/commit
+	rm -f $(PNR_DIR)/$*/commit
+	git describe --always --dirty > $(PNR_DIR)/$*/commit.start
 	cd $(PNR_DIR)/$* && $(PNR_FLOW) -s print-VERILOG_TOP_PARAMS > size
 	cd $(PNR_DIR)/$* && $(PNR_FLOW) -s print-DESIGN_NAME > top
 	cd $(PNR_DIR)/$* && $(PNR_FLOW) NUM_CORES=$(PNR_CORES) finish
+	mv $(PNR_DIR)/$*/commit.start $(PNR_DIR)/$*/commit
 
 # ----------------------------------------------------------------------------
 # Unit netlists in a top-level test and from X, outside CI

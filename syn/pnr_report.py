@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 # ============================================================================
-# pnr_report.py : layout figures per unit into a table
+# pnr_report.py : layout figures per unit and coverage of the block
 # ============================================================================
 import argparse
+import functools
 import re
 import subprocess
 import sys
@@ -29,20 +30,30 @@ def git(*args):
     return done
 
 
+@functools.lru_cache(maxsize=None)
+def show(commit, path):
+    return git("show", f"{commit}:{path}").stdout
+
+
+@functools.lru_cache(maxsize=None)
+def module_files(commit):
+    listing = show(commit, FLIST)
+    return {Path(name).stem: name for name in re.findall(r"^\s*(rtl/\S+\.v)\s*$", listing, re.MULTILINE)}
+
+
 # ----------------------------------------------------------------------------
 # RTL of a unit at a commit
 # ----------------------------------------------------------------------------
 def module_sources(top, commit):
     """File of the top module, the modules it instantiates and the include files they read."""
-    listing = git("show", f"{commit}:{FLIST}").stdout
-    files = {Path(name).stem: name for name in re.findall(r"^\s*(rtl/\S+\.v)\s*$", listing, re.MULTILINE)}
+    files = module_files(commit)
     if top not in files:
         raise ReportError(f"no file of {top} in {FLIST} at {commit}")
 
     sources = {files[top]}
     pending = [files[top]]
     while pending:
-        text = COMMENT.sub("", git("show", f"{commit}:{pending.pop()}").stdout)
+        text = COMMENT.sub("", show(commit, pending.pop()))
         found = {f"rtl/include/{name}" for name in re.findall(r'`include\s+"([^"]+)"', text)}
         found |= {files[name] for name in INSTANCE.findall(text) if name in files}
         for name in found - sources:
@@ -125,6 +136,12 @@ def unit_figures(run):
     reports = run / "reports" / FLOW_PATH
     figures = {"unit": run.name}
 
+    if not run.is_dir():
+        raise ReportError(f"no run folder {run}")
+
+    # The commit is written once the flow has finished
+    if not (run / "commit").is_file():
+        raise ReportError(f"no commit file in {run}, the flow did not finish")
     figures["commit"] = read(run / "commit").strip()
     if not figures["commit"]:
         raise ReportError(f"empty commit file in {run}")
@@ -146,8 +163,8 @@ def unit_figures(run):
     words = text.split(":", 1)[1].split()
     if len(words) % 2:
         raise ReportError(f"odd parameter list in {size_file}")
-    pairs = [f"{name}={value}" for name, value in zip(words[0::2], words[1::2])]
-    figures["size"] = ", ".join(pairs) if pairs else "Whole"
+    figures["pairs"] = list(zip(words[0::2], words[1::2]))
+    figures["size"] = ", ".join(f"{name}={value}" for name, value in figures["pairs"]) or "Whole"
 
     route_log = logs / "5_2_route.log"
     text = read(route_log)
@@ -200,6 +217,222 @@ def misses(figures):
 
 
 # ----------------------------------------------------------------------------
+# Hierarchy of the block at a commit
+# ----------------------------------------------------------------------------
+TOP = "nvu_top"
+LIBRARY = "rtl/lib/"
+INSTANCE_HEAD = re.compile(r"^\s*(nvu_\w+)\s*(?:(#)\s*\(|(\w+)\s*\()", re.MULTILINE)
+NAMED = re.compile(r"\.\s*(\w+)\s*\(")
+PARAMETER = re.compile(r"\bparameter\b(?:\s+(?:integer|signed)|\s*\[[^\]]*\])*\s+(\w+)\s*=")
+SIZED = re.compile(r"\d*\s*'[sS]?([bBoOdDhH])\s*([0-9a-fA-F_]+)")
+BASES = {"b": 2, "o": 8, "d": 10, "h": 16}
+
+
+def closing(text, start):
+    """Index after the parenthesis that closes the one at start."""
+    depth = 0
+    for index in range(start, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index + 1
+    raise ReportError(f"unbalanced parentheses after '{' '.join(text[start:start + 60].split())}'")
+
+
+def expression_end(text, start):
+    depth = 0
+    for index in range(start, len(text)):
+        if text[index] in "([{":
+            depth += 1
+        elif text[index] in ")]}" and depth:
+            depth -= 1
+        elif text[index] in ",;)":
+            return index
+    return len(text)
+
+
+def value(text):
+    """A parameter value, as an integer where it is a literal."""
+    text = " ".join(text.split())
+    if re.fullmatch(r"\d[\d_]*", text):
+        return int(text.replace("_", ""))
+    sized = SIZED.fullmatch(text)
+    if sized:
+        return int(sized.group(2).replace("_", ""), BASES[sized.group(1).lower()])
+    return text
+
+
+def named(text):
+    pairs = {}
+    position = 0
+    while match := NAMED.search(text, position):
+        position = closing(text, match.end() - 1)
+        pairs[match.group(1)] = value(text[match.end():position - 1])
+    if text.strip() and not pairs:
+        raise ReportError(f"parameters not given by name: {' '.join(text.split())}")
+    return pairs
+
+
+def instances(text):
+    """Module, instance name and parameter overrides of every instance in a module."""
+    found = []
+    for match in INSTANCE_HEAD.finditer(text):
+        module, name, given = match.group(1), match.group(3), {}
+        if match.group(2):
+            end = closing(text, match.end() - 1)
+            given = named(text[match.end():end - 1])
+            after = re.match(r"\s*(\w+)\s*\(", text[end:])
+            if not after:
+                raise ReportError(f"no instance name after the parameters of {module}")
+            name = after.group(1)
+        found.append((module, name, given))
+    return found
+
+
+class Design:
+    """Modules of the IHP file list at a commit, with their parameters and instances."""
+
+    def __init__(self, commit):
+        self.commit = commit
+        self.files = module_files(commit)
+        self.parsed = {}
+
+    def module(self, name):
+        if name not in self.files:
+            raise ReportError(f"no file of {name} in {FLIST} at {self.commit}")
+        if name not in self.parsed:
+            text = COMMENT.sub("", show(self.commit, self.files[name]))
+            defaults = {}
+            for match in PARAMETER.finditer(text):
+                defaults[match.group(1)] = value(text[match.end():expression_end(text, match.end())])
+            self.parsed[name] = (defaults, instances(text))
+        return self.parsed[name]
+
+    def library(self, name):
+        return self.files.get(name, "").startswith(LIBRARY)
+
+    def children(self, name):
+        return [child for child in self.module(name)[1] if not self.library(child[0])]
+
+    def parameters(self, name, given):
+        defaults = self.module(name)[0]
+        unknown = sorted(set(given) - set(defaults))
+        if unknown:
+            raise ReportError(f"{name} has no parameter {', '.join(unknown)}")
+        return {**defaults, **given}
+
+    def distinct(self):
+        """Per module, the parameters in which its instances differ."""
+        sets = {}
+        reached = {TOP}
+        pending = [TOP]
+        while pending:
+            for module, _, given in self.children(pending.pop()):
+                sets.setdefault(module, []).append(self.parameters(module, given))
+                if module not in reached:
+                    reached.add(module)
+                    pending.append(module)
+        return {
+            module: {name for name in found[0] if any(other[name] != found[0][name] for other in found[1:])}
+            for module, found in sets.items()
+        }
+
+
+# ----------------------------------------------------------------------------
+# Coverage of the block by the layouts
+# ----------------------------------------------------------------------------
+def pairs_text(params):
+    return ", ".join(f"{name}={params[name]}" for name in sorted(params))
+
+
+class Coverage:
+    def __init__(self, design, rows):
+        self.design = design
+        self.distinct = design.distinct()
+        self.layouts = []
+        self.failures = []
+        for figures in rows:
+            given = {name: value(text) for name, text in figures["pairs"]}
+            try:
+                params = design.parameters(figures["top"], given)
+            except ReportError as error:
+                self.failures.append(f"{figures['unit']}: {error}")
+                continue
+            self.layouts.append((figures["unit"], figures["top"], given, params))
+
+    def label(self, path, module, params):
+        keys = {name: params[name] for name in self.distinct.get(module, ())}
+        if path == module and not keys:
+            return module
+        return f"{path} ({', '.join([module] + ([pairs_text(keys)] if keys else []))})"
+
+    def cover(self, path, module, given):
+        """How one instance is laid out, the runs that do it, the parts left out and the failures."""
+        params = self.design.parameters(module, given)
+        keys = self.distinct.get(module, set())
+        label = self.label(path, module, params)
+
+        # A layout of the module whose parameters match wherever its instances differ
+        matching = [
+            layout for layout in self.layouts
+            if layout[1] == module and all(layout[3][name] == params[name] for name in keys)
+        ]
+        if matching:
+            whole = [layout for layout in matching if set(layout[2]) <= keys]
+            if whole:
+                return "Whole", [layout[0] for layout in whole], [], []
+            reduced = {name: text for name, text in matching[0][2].items() if name not in keys}
+            return f"Reduced, {pairs_text(reduced)}", [layout[0] for layout in matching], [], []
+
+        # Otherwise by its sub-modules, which leaves its own logic without a layout
+        children = self.design.children(module)
+        if not children:
+            return "None", [], [label], [f"{label} not laid out"]
+        runs = []
+        missing = [f"own logic of {label}"]
+        failures = [f"own logic of {label} not laid out"]
+        for child, name, child_given in children:
+            _, child_runs, child_missing, child_failures = self.cover(f"{path}.{name}", child, child_given)
+            runs += [run for run in child_runs if run not in runs]
+            missing += [part for part in child_missing if part not in missing]
+            failures += [line for line in child_failures if line not in failures]
+        if not runs:
+            return "None", [], [label], [f"{label} not laid out"]
+        return "Sub-modules", runs, missing, failures
+
+    def units(self):
+        """One row per unit of the top, and the failure lines."""
+        if any(layout[1] == TOP for layout in self.layouts):
+            how, runs, missing, failures = self.cover(TOP, TOP, {})
+            return [(TOP, how, runs, missing)], failures
+        rows = []
+        failures = []
+        for module, _, given in self.design.children(TOP):
+            how, runs, missing, unit_failures = self.cover(module, module, given)
+            label = self.label(module, module, self.design.parameters(module, given))
+            if label in (row[0] for row in rows):
+                continue
+            rows.append((label, how, runs, [self.relative(part, module, label) for part in missing]))
+            failures += unit_failures
+        return rows, failures
+
+    @staticmethod
+    def relative(part, module, label):
+        """A part left out, named from within its unit."""
+        if part == label:
+            return "all"
+        if part == f"own logic of {label}":
+            return "own logic"
+        prefix = "own logic of " if part.startswith("own logic of ") else ""
+        return prefix + part[len(prefix):].removeprefix(f"{module}.")
+
+    def wrappers(self):
+        return sorted({module for module, _, _ in self.design.module(TOP)[1] if self.design.library(module)})
+
+
+# ----------------------------------------------------------------------------
 # Table
 # ----------------------------------------------------------------------------
 COLUMNS = (
@@ -220,10 +453,18 @@ COLUMNS = (
 )
 
 
-def table(rows):
-    cells = [[title for title, _ in COLUMNS]]
-    cells += [[cell(figures) for _, cell in COLUMNS] for figures in rows]
-    widths = [max(len(row[i]) for row in cells) for i in range(len(COLUMNS))]
+COVER_COLUMNS = (
+    ("Unit", lambda row: f"``{row[0]}``"),
+    ("Layout", lambda row: row[1]),
+    ("Runs", lambda row: ", ".join(f"``{run}``" for run in row[2])),
+    ("Not laid out", lambda row: ", ".join(row[3])),
+)
+
+
+def table(columns, rows):
+    cells = [[title for title, _ in columns]]
+    cells += [[cell(row) for _, cell in columns] for row in rows]
+    widths = [max(len(row[i]) for row in cells) for i in range(len(columns))]
     rule = "  ".join("=" * width for width in widths)
     lines = [rule]
     for index, row in enumerate(cells):
@@ -252,8 +493,24 @@ def main():
             continue
         rows.append(figures)
         failed += [f"{run.name}: {miss}" for miss in misses(figures)]
+    text = table(COLUMNS, rows)
 
-    text = table(rows)
+    # Coverage of the block
+    try:
+        coverage = Coverage(Design(args.release), rows)
+        units, missed = coverage.units()
+        failed += coverage.failures + missed
+        if not units:
+            raise ReportError(f"no unit instances in {TOP}")
+        text += "\n" + table(COVER_COLUMNS, units)
+        if units[0][0] != TOP:
+            wrappers = ", ".join(coverage.wrappers())
+            included = f" ({wrappers} included)" if wrappers else ""
+            text += f"\nThe own logic of {TOP}{included} is outside this check, because the block is laid out unit by unit.\n"
+    except (ReportError, ValueError) as error:
+        failed.append(f"coverage: {error}")
+        text += f"\nCoverage not checked: {error}\n"
+
     sys.stdout.write(text)
     if args.out:
         args.out.write_text(text)
