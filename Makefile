@@ -79,8 +79,8 @@ synth:
 	DESIGN_NAME=nvu_top NVU_NETLIST=$(SYN_OUT)/1_2_yosys.v NVU_SDC=$(CURDIR)/syn/constraints.sdc \
 	  NVU_PLATFORM_DIR=$(FLOW_HOME)/platforms/ihp-sg13g2 \
 	  NVU_SRAM_DIR=$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib \
-	  openroad -no_splash -exit syn/sta.tcl > $(SYN_DIR)/synth_report.txt
-	grep -v '^\[INFO' $(SYN_DIR)/synth_report.txt
+	  openroad -no_splash -exit syn/sta.tcl > $(SYN_DIR)/synth_report.txt; \
+	  status=$$?; grep -v '^\[INFO' $(SYN_DIR)/synth_report.txt; exit $$status
 
 # ----------------------------------------------------------------------------
 # Layout unit by unit, outside CI

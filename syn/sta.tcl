@@ -101,6 +101,7 @@ array set unit_ends {}
 foreach pin $ends { lappend unit_ends([unit_of_pin [get_full_name $pin]]) $pin }
 
 # Each path search frees the paths of the one before, so every list is read before the next.
+set failing_total 0
 foreach corner {slow fast} {
   set worst [find_timing_paths -corner $corner -path_delay max -to $ends]
   if {[llength $worst] != 1} { error "no setup path at the $corner corner" }
@@ -111,6 +112,7 @@ foreach corner {slow fast} {
 
   puts "== Corner $corner"
   puts [format "Worst setup slack %.3f ns, %d failing endpoints" $worst_slack [llength $paths]]
+  incr failing_total [llength $paths]
 
   array unset fails
   foreach path $paths {
@@ -136,4 +138,9 @@ foreach corner {slow fast} {
 
   report_checks -corner $corner -path_delay max -to $ends -format full -digits 3 \
     -fields {fanout}
+}
+
+if {$failing_total > 0} {
+  puts "Setup timing fails at $failing_total endpoints"
+  exit 1
 }
