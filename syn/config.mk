@@ -79,7 +79,7 @@ NVU_DIE_nvu_host            = 1000
 NVU_DIE_nvu_rfe             = 2100
 NVU_DIE_nvu_acq             = 1200
 NVU_DIE_nvu_sts             = 1500
-NVU_DIE_nvu_cir             = 2900
+NVU_DIE_nvu_cir             = 3200
 NVU_DIE_nvu_dem             = 2600
 NVU_DIE_nvu_fp_refine       = 1100
 NVU_DIE_nvu_fp_search       = 850
@@ -105,21 +105,18 @@ NVU_DIE_nvu_sfd_proj        = 1900
 export DIE_AREA             := 0 0 $(NVU_DIE) $(NVU_DIE)
 export CORE_AREA            := 20 20 $(shell expr $(NVU_DIE) - 20) $(shell expr $(NVU_DIE) - 20)
 export PDN_TCL              = $(NVU_ROOT)/syn/pdn.tcl
-# The six delay-line macros of nvu_rfe have their pins along one long edge, and with 40 um halos
-# the macro placer stacks them with 80 um channels, too narrow for the pin nets (global routing
-# overflow in every channel). Wider halos give those channels twice the tracks.
+# Macros with pins on a long edge need wide channels between them: the six delay-line macros of
+# nvu_rfe (pins on one edge), the ten of nvu_dem and the eighteen two-port macros of nvu_cir (pins
+# on both long edges). With 40 um halos the macro placer stacks them 80 um apart, too narrow for
+# the pin nets, so these units take 80 um halos.
 NVU_HALO_nvu_rfe            = 80 80
 NVU_HALO_nvu_dem            = 80 80
 NVU_HALO_nvu_cir            = 80 80
 export MACRO_PLACE_HALO     = $(or $(NVU_HALO_$(NVU_TOP)),40 40)
-# Units whose detailed routing did not converge at 0.60 (nvu_rfe stopped at 5,484 violations after
-# three iterations, reduced nvu_sts began at 24,618) place at a lower density on a larger die.
-# The reduced nvu_cir overflowed in global routing on a 2,100 um die at 0.50, because its 18
-# macros and their halos leave the cells at 54 % of the rest, and again on a 2,600 um die at 0.45
-# with 40 um halos, in the channels between its two-port macros, which have pins on both long
-# edges. It takes the 80 um halos of nvu_rfe on a 2,900 um die.
-# The reduced nvu_dem overflowed in global routing on a 1,900 um die at 0.60 (21 % of the tiles
-# overflowed at placement), with its ten macros and their halos covering half of the core.
+# Units whose detailed routing does not converge at 0.60, or whose macros and halos cover about
+# half of the core, place at a lower density on a larger die. The global routing of nvu_cir on a
+# 2,900 um die ends without overflow only after 16 rip-up iterations, and its incremental reroute
+# after the repair that follows stops in the maze router (GRT-0183), so nvu_cir has 3,200 um.
 NVU_DENSITY_nvu_rfe         = 0.45
 NVU_DENSITY_nvu_sts         = 0.50
 NVU_DENSITY_nvu_cir         = 0.45
