@@ -225,6 +225,7 @@ module nvu_sfd_chk (
   longint scan_energy;
   longint scan_pair;
   longint scan_scatter;
+  longint scan_quiet;
   int scan_start;
   int scan_peak;
   bit scan_found;
@@ -243,6 +244,7 @@ module nvu_sfd_chk (
     scan_energy = 0;
     scan_pair = 0;
     scan_start = 0;
+    scan_quiet = 0;
     for (int t = 0; t < 32; t++) begin
       scan_energy += scan_power[t];
       if (t > 0 && scan_power[t-1] + scan_power[t] > scan_pair) begin
@@ -250,19 +252,25 @@ module nvu_sfd_chk (
         scan_start = t - 1;
       end
     end
+    for (int group = 0; group < 8; group++) begin
+      automatic longint sum = scan_power[4*group] + scan_power[4*group+1] + scan_power[4*group+2]
+                              + scan_power[4*group+3];
+      if (group == 0 || sum < scan_quiet) scan_quiet = sum;
+    end
     scan_peak = (scan_power[scan_start+1] > scan_power[scan_start]) ? scan_start + 1 : scan_start;
     scan_scatter = longint'(det_count) * longint'(det_window_power) - scan_energy;
     scan_found = scan_pair > 0 &&
                  (256 * (longint'(det_count) - 1) * scan_pair >= longint'(det_factor) * scan_scatter ||
                   240 * scan_pair >= longint'(det_factor) * (scan_energy - scan_pair)) &&
-                 NVU_SFD_DET_SHARE * scan_pair >= scan_energy;
+                 NVU_SFD_DET_QUIET * scan_quiet <= scan_pair;
   end
 
   a_check_noise :
   assert property (@(posedge clk) disable iff (!rst_n)
     det_verdict |-> det_found == scan_found && det_tap == 5'(scan_peak))
-  else $error("sfd: check found %0d at tap %0d, expected %0d at tap %0d (pair %0d at tap %0d, n %0d, scatter %0d)",
-              det_found, det_tap, scan_found, scan_peak, scan_pair, scan_start, det_count, scan_scatter);
+  else $error("sfd: check found %0d at tap %0d, expected %0d at tap %0d (pair %0d at tap %0d, n %0d, scatter %0d, quiet group %0d)",
+              det_found, det_tap, scan_found, scan_peak, scan_pair, scan_start, det_count, scan_scatter,
+              scan_quiet);
 
   // Energy of the look and sign of V
   a_check_energy :

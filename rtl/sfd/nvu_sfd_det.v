@@ -34,8 +34,9 @@ module nvu_sfd_det (
   localparam integer V_W = NVU_SFD_DET_V_W;
   localparam integer FV_W = NVU_SFD_DET_FV_W;
   localparam integer CMP_W = NVU_SFD_DET_CMP_W;
-  localparam integer SHARE_W = NVU_SFD_E_W + 1;
-  localparam [2:0] SHARE = NVU_SFD_DET_SHARE[2:0];
+  localparam integer GROUP_W = POW_W + 2;
+  localparam integer QUIET_W = GROUP_W + 3;
+  localparam [2:0] QUIET = NVU_SFD_DET_QUIET[2:0];
   localparam integer STEP_AW = NVU_SFD_DET_STEP_AW;
   localparam integer STEP_LAST_I = NVU_SFD_DET_STEPS - 1;
   localparam [STEP_AW-1:0] STEP_LAST = STEP_LAST_I[STEP_AW-1:0];
@@ -292,19 +293,45 @@ module nvu_sfd_det (
     end
   end
 
+  // Power of the step's aligned group of four taps
+  reg c_v_q;
+  reg c_first_q;
+  reg [GROUP_W-1:0] group_q;
+
+  wire [GROUP_W-1:0] group_sum = ({2'b00, b_pow_q[0]} + {2'b00, b_pow_q[1]})
+                               + ({2'b00, b_pow_q[2]} + {2'b00, b_pow_q[3]});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       c_done_q   <= 1'b0;
+      c_v_q      <= 1'b0;
+      c_first_q  <= 1'b0;
       last_pow_q <= {POW_W{1'b0}};
       pair_q     <= {PAIR_W{1'b0}};
       pair_tap_q <= {NVU_SFD_TAP_AW{1'b0}};
+      group_q    <= {GROUP_W{1'b0}};
     end else begin
-      c_done_q <= b_v_q & (b_step_q == STEP_LAST) & ~det_clear;
+      c_done_q  <= b_v_q & (b_step_q == STEP_LAST) & ~det_clear;
+      c_v_q     <= b_v_q & ~det_clear;
+      c_first_q <= first_step;
+      group_q   <= group_sum;
       if (b_v_q) last_pow_q <= b_pow_q[LANES-1];
       if (b_v_q && win != {LANES{1'b0}}) begin
         pair_q     <= win_sum;
         pair_tap_q <= win_tap;
       end
+    end
+  end
+
+  // Running minimum of the groups, one step behind. The last group meets
+  // the verdict stage directly, so the verdict keeps its cycle.
+  reg [GROUP_W-1:0] quiet_min_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_min_q <= {GROUP_W{1'b0}};
+    end else if (c_v_q && (c_first_q || group_q < quiet_min_q)) begin
+      quiet_min_q <= group_q;
     end
   end
 
@@ -316,7 +343,7 @@ module nvu_sfd_det (
   reg [FV_W-1:0] others_lhs_q;
   reg [NVU_SFD_TAP_AW-1:0] d_tap_q;
   reg d_zero_q;
-  reg d_share_q;
+  reg d_quiet_q;
 
   wire [CMP_W-9:0] pair_scaled = scatter_count_q * pair_q;
   wire [CMP_W-1:0] rhs = {{(CMP_W - FV_W) {1'b0}}, noise_q};
@@ -325,11 +352,14 @@ module nvu_sfd_det (
   // as (240 + F) S >= F E so that no subtraction precedes the products.
   wire [8:0] factor_sum = OTHERS_X8 + {1'b0, det_factor};
 
-  // The pair must also hold a fifth of E. V cancels everything that is the
-  // same in every window, so a template of the code sidelobes of a path just
-  // outside the window passes the scatter test and is turned away here.
-  wire [SHARE_W-1:0] pair_share = SHARE * pair_q;
-  wire [SHARE_W-1:0] energy_share = {{(SHARE_W - NVU_SFD_E_W) {1'b0}}, energy_q};
+  // Some aligned group of four taps must also stay quiet, at most S / QUIET.
+  // V cancels everything that is the same in every window, so a template of
+  // the code sidelobes of a path just outside the window passes the scatter
+  // test. Sidelobes fill every group, while paths within 16 samples leave
+  // the far side of the window clear.
+  wire [QUIET_W-1:0] pair_ext = {{(QUIET_W - PAIR_W) {1'b0}}, pair_q};
+  wire [QUIET_W-1:0] quiet_held = QUIET * quiet_min_q;
+  wire [QUIET_W-1:0] quiet_last = QUIET * group_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -338,14 +368,14 @@ module nvu_sfd_det (
       others_lhs_q <= {FV_W{1'b0}};
       d_tap_q      <= {NVU_SFD_TAP_AW{1'b0}};
       d_zero_q     <= 1'b1;
-      d_share_q    <= 1'b0;
+      d_quiet_q    <= 1'b0;
     end else begin
       d_v_q        <= c_done_q & ~det_clear;
       lhs_q        <= {pair_scaled, 8'd0};
       others_lhs_q <= factor_sum * pair_q;
       d_tap_q      <= pair_tap_q;
       d_zero_q     <= (pair_q == {PAIR_W{1'b0}});
-      d_share_q    <= (pair_share >= energy_share);
+      d_quiet_q    <= (quiet_held <= pair_ext) | (quiet_last <= pair_ext);
     end
   end
 
@@ -356,7 +386,7 @@ module nvu_sfd_det (
   // overstates.
   wire above_scatter = (lhs_q >= rhs);
   wire above_others = (others_lhs_q >= factor_energy_q);
-  wire found = (above_scatter | above_others) & d_share_q & ~d_zero_q;
+  wire found = (above_scatter | above_others) & d_quiet_q & ~d_zero_q;
   // The pass window runs from L/2 taps before to 3L/2 taps after tap 16,
   // because the path can lie anywhere in the peak slot of taps 16 to 15 + L.
   wire [NVU_SFD_TAP_AW-1:0] pass_lo = det_spread_l2 ? CENTRE - 5'd1 : CENTRE - 5'd2;

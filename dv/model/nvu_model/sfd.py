@@ -27,7 +27,8 @@ DET_SYMS_MIN = 2
 DET_SYMS_MAX = 64
 SECOND_LOOK_MAX = 32
 DET_SCALE = 256
-DET_SHARE = 5
+DET_QUIET = 4
+DET_GROUP = 4
 DET_OTHERS = 30
 RECENTRE_MAX = 1
 CONF_FRAC = 32
@@ -91,13 +92,19 @@ def second_look_count(symbols, symbol):
     return max(2 * symbols, symbols + later)
 
 
+def quiet_group(powers):
+    """G, the power of the weakest of the aligned groups of DET_GROUP taps."""
+    return min(sum(powers[t:t + DET_GROUP]) for t in range(0, len(powers), DET_GROUP))
+
+
 def check_template(template, energy, windows, count, factor, spread):
     """Verdict of the detection check on T, E and Q after the check window of count n.
 
-    A path is found when the strongest adjacent pair S holds a fifth of E and stands above
-    either noise figure: the scatter of the windows, 256 (n - 1) S >= F V with V = n Q - E,
-    or the other 30 taps, 240 S >= F (E - S). The scatter leaves out every steady path but
-    takes every change between windows, the other taps the reverse. Returns ("pass" |
+    A path is found when the strongest adjacent pair S stands above either noise figure, the
+    scatter of the windows, 256 (n - 1) S >= F V with V = n Q - E, or the other 30 taps,
+    240 S >= F (E - S), and the weakest aligned group of four taps G holds no more than a
+    quarter of it, 4 G <= S. The scatter leaves out every steady path but takes every change
+    between windows, the other taps the reverse. Returns ("pass" |
     "restart" | "abandon", t_p). The caller turns a restart at the re-centre limit into an
     abandon.
     """
@@ -106,10 +113,11 @@ def check_template(template, energy, windows, count, factor, spread):
     pair = max(sums)
     lower = sums.index(pair)
     peak = lower + 1 if powers[lower + 1] > powers[lower] else lower
+    quiet = quiet_group(powers)
     scatter = count * windows - energy
     above_scatter = DET_SCALE * (count - 1) * pair >= factor * scatter
     above_others = 8 * DET_OTHERS * pair >= factor * (energy - pair)
-    if pair == 0 or DET_SHARE * pair < energy or not (above_scatter or above_others):
+    if pair == 0 or DET_QUIET * quiet > pair or not (above_scatter or above_others):
         return "abandon", peak
     if CENTRE_TAP - spread // 2 <= peak <= CENTRE_TAP + spread + spread // 2:
         return "pass", peak

@@ -285,6 +285,11 @@ def pair_of(template):
     return max(powers[t] + powers[t + 1] for t in range(len(powers) - 1))
 
 
+def quiet_of(template):
+    powers = [int(t.real) ** 2 + int(t.imag) ** 2 for t in template]
+    return min(sum(powers[4 * g:4 * g + 4]) for g in range(8))
+
+
 def noise_windows(generator, count, sigma):
     return [[complex(round(generator.gauss(0, sigma)), round(generator.gauss(0, sigma)))
              for _ in range(sfd.WINDOW_TAPS)] for _ in range(count)]
@@ -306,8 +311,9 @@ expect("a steady path leaves the scatter as it is", scatter(with_path) == scatte
 
 def figures(windows):
     """S, E and the two noise figures of a list of windows: 256 (n - 1) S against the pairwise
-    scatter, and 240 S against E - S. A path is found at F when S > 0, 5 S >= E and either
-    left side reaches F times its right side."""
+    scatter, and 240 S against E - S. A path is found at F when S > 0, 4 G <= S for the
+    weakest aligned group G of four taps, and either left side reaches F times its right
+    side."""
     template, energy, _ = sums_of(windows)
     pair = pair_of(template)
     return (pair, energy, (256 * (len(windows) - 1) * pair, scatter(windows)),
@@ -315,9 +321,10 @@ def figures(windows):
 
 
 def path_expected(windows, factor):
-    pair, energy, (left, right), (left_others, right_others) = figures(windows)
-    return pair > 0 and 5 * pair >= energy and (left >= factor * right
-                                                 or left_others >= factor * right_others)
+    pair, _, (left, right), (left_others, right_others) = figures(windows)
+    quiet = quiet_of(sums_of(windows)[0])
+    return pair > 0 and 4 * quiet <= pair and (left >= factor * right
+                                                or left_others >= factor * right_others)
 
 
 def line_case(peak, spread, seed, figure):
@@ -343,7 +350,8 @@ def line_case(peak, spread, seed, figure):
         used, other = (scatter_figure, others_figure) if figure == "scatter" \
             else (others_figure, scatter_figure)
         line = used[0] / used[1]
-        if 200 <= line <= 250 and other[0] < 200 * other[1] and 5 * pair >= energy:
+        if 200 <= line <= 250 and other[0] < 200 * other[1] \
+                and 4 * quiet_of(sums_of(windows)[0]) <= pair:
             return windows, int(line)
     raise ValueError("no gain on the line")
 
@@ -419,21 +427,37 @@ expect("check takes the lowest strongest pair",
        sfd.check_template(template, energy, squares, 2, 8, 4)[1] == 9,
        f"{sfd.check_template(template, energy, squares, 2, 8, 4)}")
 
-# The pair must also hold a fifth of E: on the line with 5 S = E, one unit of E more abandons
-powers = [400] * 14 + [0, 900, 900, 0] + [400] * 4 + [0] * 10
+# Some aligned group of four taps must hold at most a quarter of the pair: on the line with
+# 4 G = S, one unit more in the weakest group abandons
+powers = [400] * 14 + [0, 900, 900, 0] + [400] * 4 + [0, 0] + [225, 100, 100, 25] + [400] * 4
 template, energy, squares = pair_case(powers, 2)
-expect("share test setup", energy == 9000 and pair_of(template) == 1800, f"E {energy}")
-expect("pair of exactly a fifth of E passes",
+expect("quiet group test setup", quiet_of(template) == 450 and pair_of(template) == 1800,
+       f"G {quiet_of(template)}")
+expect("pair of exactly four times the weakest group passes",
        sfd.check_template(template, energy, squares, 2, 1, 4)[0] == "pass",
        f"{sfd.check_template(template, energy, squares, 2, 1, 4)}")
-powers[30] = 1
+powers[27] = 36
 template, energy, squares = pair_case(powers, 2)
-expect("pair one below a fifth of E abandons",
+expect("weakest group above a quarter of the pair abandons",
        sfd.check_template(template, energy, squares, 2, 1, 4)[0] == "abandon",
        f"{sfd.check_template(template, energy, squares, 2, 1, 4)}")
 
+# Seven comparable steady paths within 16 samples leave the pair less than a fifth of E, and
+# the far groups quiet
+generator = random.Random("det-seven-paths")
+paths = {9: 0.9, 11: 0.85, 13: 0.95, 16: 1.0, 19: 0.9, 21: 0.8, 24: 0.9}
+steady = [complex(2000 * paths.get(t, 0.0), 0) for t in range(sfd.WINDOW_TAPS)]
+windows = [[v + complex(round(generator.gauss(0, 40)), round(generator.gauss(0, 40)))
+            for v in steady] for _ in range(7)]
+template, energy, squares = sums_of(windows)
+pair = pair_of(template)
+expect("seven-path template holds less than a fifth of E in its pair", 5 * pair < energy,
+       f"S {pair}, E {energy}")
+got = sfd.check_template(template, energy, squares, 7, 131, 2)
+expect("seven-path template with quiet far groups passes", got[0] == "pass", f"{got}")
+
 # Steady code sidelobes spread over the window cancel in V, so they pass the noise test, but
-# their strongest pair holds far less than a fifth of E
+# they fill every group of four taps
 generator = random.Random("det-sidelobes")
 floor = [complex(generator.randint(-20, 20), generator.randint(-20, 20)) for _ in range(32)]
 windows = [[v + complex(generator.randint(-2, 2), generator.randint(-2, 2)) for v in floor]
@@ -442,7 +466,8 @@ template, energy, squares = sums_of(windows)
 pair = pair_of(template)
 expect("sidelobe floor passes the noise test", 256 * 6 * pair >= 255 * (7 * squares - energy),
        f"S {pair}, V {7 * squares - energy}")
-expect("sidelobe floor holds less than a fifth of E", 5 * pair < energy, f"S {pair}, E {energy}")
+expect("sidelobe floor leaves no group of four taps at a quarter of the pair",
+       4 * quiet_of(template) > pair, f"S {pair}, G {quiet_of(template)}")
 expect("sidelobe floor finds no path",
        sfd.check_template(template, energy, squares, 7, 110, 2)[0] == "abandon",
        f"{sfd.check_template(template, energy, squares, 7, 110, 2)}")
