@@ -406,6 +406,8 @@ module nvu_tb_e2e;
   int          fp_peak    = 'h40;
   real         path_gap   = 2.0;
   real         ts_tolerance = 128.0;
+  // With comparable paths the RMARKER may lie on a path other than the strongest
+  bit          rmarker_any_path = 1'b0;
   int          cir_shift  = 0;
   int          ant_tx [2] = '{0, 0};
   int          ant_rx [2] = '{0, 0};
@@ -892,6 +894,8 @@ module nvu_tb_e2e;
     int     strongest;
     real    rmarker_error;
     real    rmarker_slack;
+    real    rmarker_low;
+    real    rmarker_high;
 
     trace($sformatf("#frame %s sfd %08h", label, rx_sfd_table));
     check_true({label, ": RX_DONE"}, r.done, $sformatf("events 0x%0h", r.events));
@@ -965,13 +969,32 @@ module nvu_tb_e2e;
     // RMARKER against the strongest path, within the coarse slot and the residual
     rmarker_error = -time_diff(strong_arrival, longint'(r.rmarker));
     rmarker_slack = rmarker_residual(link_ppm(src));
-    check_true({label, ": RMARKER within the coarse slot and the residual of the strongest path"},
-               rmarker_error >= -128.0 * (real'(spread()) + PULSE_SPREAD + rmarker_slack)
-               && rmarker_error <= 128.0 * (PULSE_SPREAD + rmarker_slack),
-               $sformatf("RMARKER %0d, strongest path arrival %.1f, difference %.1f units, bound %.1f to %.1f",
-                         r.rmarker, strong_arrival, rmarker_error,
-                         -128.0 * (real'(spread()) + PULSE_SPREAD + rmarker_slack),
-                         128.0 * (PULSE_SPREAD + rmarker_slack)));
+    rmarker_low   = -128.0 * (real'(spread()) + PULSE_SPREAD + rmarker_slack);
+    rmarker_high  = 128.0 * (PULSE_SPREAD + rmarker_slack);
+    if (!rmarker_any_path)
+      check_true({label, ": RMARKER within the coarse slot and the residual of the strongest path"},
+                 rmarker_error >= rmarker_low && rmarker_error <= rmarker_high,
+                 $sformatf("RMARKER %0d, strongest path arrival %.1f, difference %.1f units, bound %.1f to %.1f",
+                           r.rmarker, strong_arrival, rmarker_error, rmarker_low, rmarker_high));
+    else begin
+      int held_by;
+      held_by = -1;
+      for (int p = 0; p < path_count; p++) begin
+        real path_error;
+        path_error = -time_diff(arrival(src, tx_rmarker, p), longint'(r.rmarker));
+        if (path_error >= rmarker_low && path_error <= rmarker_high
+            && (held_by < 0 || p == strongest))
+          held_by = p;
+      end
+      check_true({label, ": RMARKER within the coarse slot and the residual of a path"},
+                 held_by >= 0,
+                 $sformatf("RMARKER %0d, strongest path arrival %.1f, difference %.1f units, bound %.1f to %.1f about each of %0d paths",
+                           r.rmarker, strong_arrival, rmarker_error, rmarker_low, rmarker_high,
+                           path_count));
+      if (held_by >= 0 && held_by != strongest)
+        $display("%s: RMARKER on path %0d, %.2f samples from the strongest", label, held_by,
+                 path_delay[held_by] - path_delay[strongest]);
+    end
 
     trace($sformatf("#rx %s device %0d src %0d done 1 tx_rmarker %0d rx_ts %0d rmarker %0d fp_index %0d fp_amp %0d peak_amp %0d noise %0d acc %0d skipped %0d first %.3f strongest %.3f error %.2f delay0 %.9g delay_strong %.9g ant_rx %0d peak_tap %0d tx_offset %0d rx_offset %0d hw %.1f ppm %.6f pdoa %0d cfo_ppm %0d cfo_nco %0d slips %0d residual %0d tx_shift %0d rx_shift %0d",
                     label, d, src, tx_rmarker, r.rx_ts, r.rmarker, r.fp_index[15:0], r.fp_amp,

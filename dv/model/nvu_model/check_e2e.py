@@ -246,7 +246,7 @@ def rmarker_bounds(trace, record):
     return -units * (spread + PULSE_SPREAD + slack), units * (PULSE_SPREAD + slack)
 
 
-def check_rx_record(trace, record, report, allow_fail=False):
+def check_rx_record(trace, record, report, allow_fail=False, any_path=False):
     if record.get("done") != "1" and allow_fail and record.get("failed") == "1":
         report.checks += 1
         return None
@@ -280,13 +280,26 @@ def check_rx_record(trace, record, report, allow_fail=False):
 
     if "strongest" in record and trace["config"] is not None:
         low, high = rmarker_bounds(trace, record)
-        distance = ranging.signed_difference(rmarker, int(float(record["strongest"]))) \
-            - (float(record["strongest"]) - int(float(record["strongest"])))
+        strongest = float(record["strongest"])
+        distance = ranging.signed_difference(rmarker, int(strongest)) \
+            - (strongest - int(strongest))
         report.checks += 1
-        if not low <= distance <= high:
+        if not any_path and not low <= distance <= high:
             report.errors.append(f"TEST FAILED: {report.prefix}, {label}: RMARKER against the "
                                  f"strongest path: expected {low:.1f} to {high:.1f} units, "
                                  f"seen {distance:.1f}")
+        # any path of the frame's channel, with comparable paths
+        if any_path:
+            shifts = [ranging.UNITS_PER_SAMPLE * (delay - float(record["delay_strong"]))
+                      for delay, _ in trace["paths"].get(label, [])]
+            if not shifts:
+                report.errors.append(f"TEST FAILED: {report.prefix}, {label}: channel paths "
+                                     f"of the frame: expected present, seen missing")
+            elif not any(low <= distance - shift <= high for shift in shifts):
+                report.errors.append(f"TEST FAILED: {report.prefix}, {label}: RMARKER against "
+                                     f"every path of the channel: expected {low:.1f} to "
+                                     f"{high:.1f} units from one of them, seen "
+                                     f"{distance:.1f} from the strongest")
     return link
 
 
@@ -1408,7 +1421,7 @@ def check_slip_pairs(trace, folder, report):
 
 
 def main(folder, exact=False, pairs=False, coarse=False, sfd_word=False, attack=False,
-         allow_fail=False, data_loop=False, data_loop_early=False):
+         allow_fail=False, data_loop=False, data_loop_early=False, any_path=False):
     seed_name = os.path.basename(os.path.normpath(folder))
     try:
         trace = load(folder)
@@ -1433,7 +1446,7 @@ def main(folder, exact=False, pairs=False, coarse=False, sfd_word=False, attack=
     exact_frames = 0
     drift_checked = {"fitted": 0, "fallback": 0}
     for record in trace["rx"]:
-        link = check_rx_record(trace, record, report, allow_fail)
+        link = check_rx_record(trace, record, report, allow_fail, any_path)
         if link is not None:
             if check_cir(trace, record, report, symbol, length):
                 exact_frames += 1
@@ -1515,4 +1528,4 @@ if __name__ == "__main__":
                   "--coarse" in sys.argv[1:], "--sfd-word" in sys.argv[1:],
                   "--no-attack" in sys.argv[1:], "--allow-fail" in sys.argv[1:],
                   "--data-loop" in sys.argv[1:] or "--data-loop-early" in sys.argv[1:],
-                  "--data-loop-early" in sys.argv[1:]))
+                  "--data-loop-early" in sys.argv[1:], "--any-path" in sys.argv[1:]))
