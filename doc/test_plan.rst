@@ -1344,6 +1344,29 @@ paths_comparable_b_n124        As paths_comparable_a_n124 with four paths of 0.5
 paths_comparable_c_n508        As paths_comparable_a_n124 with four paths of 0.817, 0.720, 1.0
                                and 0.651 at 0, 4.400, 7.203 and 9.797 samples, the strongest at a
                                random fraction, N = 508, the offset held at 0 ppm
+paths_comparable_six_n124      Six paths of 1.000, 0.865, 0.749, 0.954, 0.863 and 0.789 at 0,
+                               2.413, 5.132, 7.291, 10.319 and 15.501 samples, the strongest half
+                               a sample between two taps at the detection check, N = 124, the loop
+                               closed at -5.44 ppm, four frames. Random phases, a noise-free
+                               preamble peak of 70 LSB with noise of 1 LSB, ACQ_CFG at reset, PSR
+                               128, the soft SFD rule, DET_CFG 0, the preamble one acquisition
+                               round plus 60 to 100 cycles after the receive start and angles of
+                               arrival within 10 degrees. Every frame is received with RX_TS on
+                               the first path, and ``check_sfd`` compares the SFD ports with the
+                               tracker model. The RMARKER may lie on any path of the channel and
+                               an abandon only at the re-centre limit (DET_STAT abandons no more
+                               than re-centres), the exceptions of comparable paths in the NVU-1
+                               SFD Unit Specification, section 5.4
+paths_comparable_seven_n508    As paths_comparable_six_n124 with seven paths of 0.693, 0.807,
+                               0.689, 0.801, 1.000, 0.725 and 0.885 at 0, 2.142, 4.525, 7.300,
+                               9.674, 11.725 and 14.769 samples, N = 508, the offset held at 0 ppm
+paths_many_n*                  Random channels of 5 to 7 paths within 16 samples and at least 2
+                               samples apart, every path at 0.6 to 1.0 of the strongest, judged
+                               as paths_comparable_six_n124 without the port trace. Two channels
+                               at every N, the first held at 0 ppm with the strongest path at
+                               fraction 0.5, the second in the loop within 20 ppm at a random
+                               fraction, starting at 7, 6, 5 and 7 paths at N = 62 to 508 and one
+                               path fewer in the second channel
 =============================  ===================================================================
 
 8.5 Limits
