@@ -3,7 +3,7 @@
 # sfd_det_check.py : template peaks against noise for the detection check
 # ============================================================================
 """Usage: python3 dv/model/tests/sfd_det_check.py [frames] [N ...] [--noise N] [--jobs N]
-                                                  [--cfar N=FACTOR ...] [--save FILE]
+                                                  [--pnr DB] [--cfar N=FACTOR ...] [--save FILE]
                                                   [--load FILE ...]
 
 Frames at the accumulated-CIR PNR of the figure runs (30 dB) go from the channel through the
@@ -14,28 +14,35 @@ symbol length (ACQ_CFG format, hex). Each symbol length runs these channels with
 fractional delay: line of sight, the multipath channel of the testbench (a first path 3 to 6 dB
 below the strongest, up to two more paths of 0.2 to 0.5, all within 16 samples of the strongest),
 the fixed three-path channel of section 5.4 of the NVU-1 SFD Unit Specification, three fixed
-channels of comparable paths and random channels of comparable paths (2 to 4 paths within 16
-samples, at least 2 samples apart, the first at 0.5 to 0.9 of the strongest when it is not the
-strongest, the others at 0.3 to 0.9). The fixed channels get a quarter of the frames. At N = 62
-two short-preamble channels run line-of-sight frames of the example 8-symbol SFD table whose
-template starts 3 to 6 symbols before the SFD, so that its looks hold SFD symbols, one at the
-noise of the other channels and one at the level of the bench's short-preamble tests. A detection
-is genuine when a path lies within taps 16 - L to 16 + 2L of its first window, that is in its
-peak slot or one tap either side. Noise frames run the same chain on noise alone with the
-detection forced on a random slot.
+channels of comparable paths, the six- and seven-path channels of the paths tests, random
+channels of comparable paths (2 to 4 paths within 16 samples, at least 2 samples apart, the first
+at 0.5 to 0.9 of the strongest when it is not the strongest, the others at 0.3 to 0.9) and random
+channels of 5 to 7 paths of 0.6 to 1.0 under the same spacing. The fixed channels get a quarter of
+the frames. At N = 62 two short-preamble channels run line-of-sight frames of the example 8-symbol
+SFD table whose template starts 3 to 6 symbols before the SFD, so that its looks hold SFD
+symbols, one at the noise of the other channels and one at the level of the bench's
+short-preamble tests. A detection is genuine when a path lies within taps 16 - L to 16 + 2L of
+its first window, that is in its peak slot or one tap either side. Noise frames run the same chain
+on noise alone with the detection forced on a random slot. Decoy frames (a quarter of the frames)
+carry a line of sight 20 dB above the noise of the other channels, and their detection is moved
+whole slots ahead so that the window ends 20 or more samples before the path.
 
-The statistic of the specification finds a path when the strongest adjacent pair S holds a fifth
-of E and stands above either noise figure: the scatter of the windows, 256 (n - 1) S >= F V with
-V = n Q - E, or the other taps, 240 S >= F (E - S). For it, for each figure alone and for the
-candidates below (the pair and the strongest tap against the other taps without the share of E,
-the strongest three adjacent taps and two or three taps anywhere against the other taps) the
-script finds the lowest FACTOR at which the noise templates find a path at either look in no more
-than 1 of 1,000, and counts the genuine detections that find no path at either look. For the
-statistic of the specification it then prints the ratio quantiles, the verdicts per symbol length,
-the table of section 5.4 next to the scatter alone and the pair against the other taps at FACTOR
-131, and the short-preamble frames without a path by the SFD symbols in their first look. The
-looks are at SYMS and at the second look count (14 at SYMS 7), and the defaults of DET_CFG are
-marked. --jobs (3 unless given) sets the worker processes.
+The statistic of the specification finds a path when the strongest adjacent pair S stands above
+either noise figure, the scatter of the windows, 256 (n - 1) S >= F V with V = n Q - E, or the
+other taps, 240 S >= F (E - S), and the weakest aligned group of four taps G holds at most a
+quarter of S. The former check, either figure with the share floor 5 S >= E in place of the quiet
+group, runs as the column "Former", and either figure with neither as "Noise tests". For these, for each figure alone and for the candidates below
+(the pair and the strongest tap against the other taps without the quiet group, the strongest
+three adjacent taps and two or three taps anywhere against the other taps) the script finds the
+lowest FACTOR at which the noise templates find a path at either look in no more than 1 of 1,000,
+and counts the genuine detections that find no path at either look. It then prints the ratio
+quantiles and the verdicts per symbol length, the noise templates that find a path by FACTOR, the
+table of section 5.4 at the lowest FACTOR and at the default of 131 next to the scatter alone and
+the former check, the weakest margins, the decoys that find a path and the short-preamble frames
+without a path by the SFD symbols in their first look. The looks are at SYMS and at the second
+look count (14 at SYMS 7), and the defaults of DET_CFG are marked. --jobs (3 unless given) sets
+the worker processes, --pnr (30 unless given) raises the noise of every frame by 30 - PNR dB, and
+--save and --load keep the templates of a run for a later report.
 """
 
 import math
@@ -66,6 +73,10 @@ SHORT_BEFORE = (3, 4, 5, 6)
 # noise of the short frames at the level of range_short_n62_p32_s12 (sigma 12 at amplitude 40)
 BENCH_SIGMA = 12.0 * AMPLITUDE / 40.0
 SHORT_KINDS = ("short", "short_bench")
+# decoy frames: a line of sight 20 dB above the other channels, the detection moved whole
+# slots ahead so that the window ends before the path and its pulse
+DECOY_NOISE = 0.1
+DECOY_CLEAR = 20
 ACQ_M = 4
 ACQ_CFAR = 0x1A
 LOAD_CYC = 22
@@ -77,27 +88,40 @@ LENGTHS = (4, 6, 7, 8, 12, 14, 16)
 CHECK_SYMS = (6, 7, 8)
 FACTORS = (96, 104, 108, 110, 112, 116, 120, 128, 136)
 OLD_FACTOR = 131
+# accumulated-CIR PNR of MODES, in dB
+PNR = 30.0
 # noise templates allowed to find a path at either look
 NOISE_RATE = 1e-3
 # coarse word error beyond which the template holds no path, in ppm
 COARSE_MISS = 20.0
-STATISTICS = ("union", "noise", "others", "scatter", "pair", "tap", "triple", "top2", "top3")
-PAIR_STATISTICS = ("union", "noise", "others", "scatter", "pair")
-CHANNELS = ("los", "multipath", "fixed", "three", "four", "close", "comparable", "short",
-            "short_bench")
-FIXED_KINDS = ("fixed", "three", "four", "close")
+STATISTICS = ("union", "noise", "others", "scatter", "pair", "floor", "plain", "tap", "triple",
+              "top2", "top3")
+PAIR_STATISTICS = ("union", "noise", "others", "scatter", "pair", "floor", "plain")
+QUIET_STATISTICS = ("union", "noise", "others")
+# share floor of the former check, 5 S >= E
+FLOOR = 5
+CHANNELS = ("los", "multipath", "fixed", "three", "four", "close", "comparable", "six",
+            "seven", "many", "short", "short_bench")
+FIXED_KINDS = ("fixed", "three", "four", "close", "six", "seven")
+# noise seed base of each part, in units of 100,000
+SEED_SLOTS = (None, "los", "multipath", "fixed", "three", "four", "close", "comparable", "noise0",
+              "noise1", "noise2", "noise3", "short", "short_bench", "six", "seven", "many", "decoy")
 JOBS = 3
-HEADS = {"union": "Either", "noise": "Scatter", "others": "Other taps", "pair": "Former",
-         "scatter": "Scatter alone"}
+HEADS = {"union": "Either", "noise": "Scatter", "others": "Other taps", "pair": "Other taps alone",
+         "scatter": "Scatter alone", "floor": "Former", "plain": "Noise tests"}
 
 # Fixed channels: (delay from the first path, amplitude), and the phases of the first one.
 # Channel three has its strongest path half a sample between taps at the detection check.
 FIXED_PATHS = {"fixed": ((0.0, 0.6), (8.599, 1.0), (15.241, 0.5)),
                "three": ((0.0, 0.796), (5.607, 1.0), (15.928, 0.846)),
                "four": ((0.0, 0.580), (3.884, 0.852), (6.385, 0.855), (11.628, 1.0)),
-               "close": ((0.0, 0.817), (4.400, 0.720), (7.203, 1.0), (9.797, 0.651))}
+               "close": ((0.0, 0.817), (4.400, 0.720), (7.203, 1.0), (9.797, 0.651)),
+               "six": ((0.0, 1.000), (2.413, 0.865), (5.132, 0.749), (7.291, 0.954),
+                       (10.319, 0.863), (15.501, 0.789)),
+               "seven": ((0.0, 0.693), (2.142, 0.807), (4.525, 0.689), (7.300, 0.801),
+                         (9.674, 1.000), (11.725, 0.725), (14.769, 0.885))}
 FIXED_PHASES = (0.96, 5.95, 5.70)
-HALF_SAMPLE = {"three"}
+HALF_SAMPLE = {"three", "six", "seven"}
 NCO_MOD = 1 << rx.NCO_BITS
 DC_SHIFT = 8
 
@@ -222,7 +246,7 @@ def window_at(front, start, code, spread):
 
 def channel_paths(kind, rng):
     """(delay from the strongest path, complex gain) of each path, the strongest of gain 1."""
-    if kind in ("los",) + SHORT_KINDS:
+    if kind in ("los", "decoy") + SHORT_KINDS:
         return [(0.0, complex(math.cos(p), math.sin(p))) for p in [rng.uniform(0, 2 * math.pi)]]
     if kind in FIXED_PATHS:
         paths = FIXED_PATHS[kind]
@@ -233,16 +257,19 @@ def channel_paths(kind, rng):
             phases = [rng.uniform(0, 2 * math.pi) for _ in paths]
         return [(d - strongest, a * complex(math.cos(p), math.sin(p)))
                 for (d, a), p in zip(paths, phases)]
-    if kind == "comparable":
-        count = rng.randrange(2, 5)
+    if kind in ("comparable", "many"):
+        count = rng.randrange(2, 5) if kind == "comparable" else rng.randrange(5, 8)
         delays = [0.0]
         for p in range(1, count):
             room = 16.0 - delays[-1] - 2.0 * (count - p)
             delays.append(delays[-1] + 2.0 + room * rng.uniform(0.0, 1.0) / (count - p))
         strongest = rng.randrange(count)
-        gains = [rng.uniform(0.3, 0.9) for _ in range(count)]
-        if strongest != 0:
-            gains[0] = rng.uniform(0.5, 0.9)
+        if kind == "many":
+            gains = [rng.uniform(0.6, 1.0) for _ in range(count)]
+        else:
+            gains = [rng.uniform(0.3, 0.9) for _ in range(count)]
+            if strongest != 0:
+                gains[0] = rng.uniform(0.5, 0.9)
         gains[strongest] = 1.0
         return [(d - delays[strongest], a * complex(math.cos(p), math.sin(p)))
                 for d, a, p in zip(delays, gains, [rng.uniform(0, 2 * math.pi) for _ in delays])]
@@ -262,7 +289,8 @@ def check_samples(symbol):
             + 8 * (LOAD_CYC + SETTLE_CYC))
 
 
-def frame(symbol, code, seed, rng, signal=True, cfar=ACQ_CFAR, kind="los", sfd_at=None):
+def frame(symbol, code, seed, rng, signal=True, cfar=ACQ_CFAR, kind="los", sfd_at=None,
+          pnr=PNR):
     """Templates after 1 to TEMPLATE_MAX symbols of one frame, or None without a detection.
 
     A signal frame carries the preamble after a random lead of noise over the channel kind
@@ -273,6 +301,9 @@ def frame(symbol, code, seed, rng, signal=True, cfar=ACQ_CFAR, kind="los", sfd_a
     spread, length, sigma = MODES[symbol]
     if kind == "short_bench":
         sigma = BENCH_SIGMA
+    elif kind == "decoy":
+        sigma *= DECOY_NOISE
+    sigma *= 10.0 ** ((PNR - pnr) / 20.0)
     ppm = rng.uniform(-40.0, 40.0)
     delay = rng.uniform(21.0, 46.0)
     if kind in HALF_SAMPLE:
@@ -307,6 +338,8 @@ def frame(symbol, code, seed, rng, signal=True, cfar=ACQ_CFAR, kind="los", sfd_a
             return None
         peak = detection["peak_sample"]
         last_cycle = detection["last_cycle"]
+        if kind == "decoy":
+            peak -= rng.randrange(-(-DECOY_CLEAR // spread), 17) * spread
     else:
         peak = lead - rng.randrange(4 * symbol) // spread * spread
         last_cycle = peak // 8 + rng.randrange(symbol // 8 + 1)
@@ -399,10 +432,12 @@ class Terms:
     """S, t_p and the noise figures of a check statistic on every template length n = 1 to 16.
 
     For the pair statistics S is the strongest adjacent pair. "union", the statistic of the
-    specification, finds a path when 5 S >= E and S stands above either the scatter of the
-    windows V = n Q - E, 256 (n - 1) S >= F V, or the other taps, 240 S >= F (E - S).
-    "noise" is the scatter test with the share of E, "others" the test against the other taps
-    with it, and "scatter" and "pair" are these two without the share. For the others S is the
+    specification, finds a path when S stands above either the scatter of the windows
+    V = n Q - E, 256 (n - 1) S >= F V, or the other taps, 240 S >= F (E - S), and the weakest
+    aligned group of four taps G holds at most a quarter of S. "noise" is the scatter test with
+    the quiet group, "others" the test against the other taps with it, and "scatter" and
+    "pair" are these two without it. "floor" is the former check, either figure with the share
+    floor 5 S >= E in place of the quiet group. For the others S is the
     power of the strongest tap, of the strongest three adjacent taps, or of the strongest two or
     three taps anywhere, k the taps that it holds, a path when 8 (32 - k) S >= F (E - S). t_p
     is the stronger tap of the strongest adjacent pair for the pair statistics and the
@@ -415,7 +450,9 @@ class Terms:
         energy = power.sum(axis=-1)
         pair = statistic in PAIR_STATISTICS
         self.energy = energy
-        self.share = statistic in ("union", "noise", "others")
+        self.statistic = statistic
+        groups = power.reshape(power.shape[:-1] + (8, sfd.DET_GROUP)).sum(axis=-1)
+        self.quiet = groups.min(axis=-1)
         self.peak = pair_peak(power) if pair else np.argmax(power, axis=-1)
         if pair:
             self.top, taps = (power[..., :-1] + power[..., 1:]).max(axis=-1), 2
@@ -429,7 +466,7 @@ class Terms:
 
         # (scale, noise term) of each figure, a path above any of them
         self.figures = []
-        if statistic in ("union", "noise", "scatter"):
+        if statistic in ("union", "noise", "scatter", "floor", "plain"):
             count = np.arange(1, TEMPLATE_MAX + 1)
             squares = np.array([f["squares"] for f in frames])
             self.figures.append((256 * (count - 1), count * squares - energy))
@@ -447,8 +484,10 @@ class Terms:
         for scale, rest in self.figures:
             above |= scale[n - 1] * s >= factor * rest[:, n - 1]
         found = (s > 0) & above
-        if self.share:
-            found &= sfd.DET_SHARE * s >= self.energy[:, n - 1]
+        if self.statistic in QUIET_STATISTICS:
+            found &= sfd.DET_QUIET * self.quiet[:, n - 1] <= s
+        elif self.statistic == "floor":
+            found &= FLOOR * s >= self.energy[:, n - 1]
         return found
 
 
@@ -543,22 +582,28 @@ def compare(results):
         print(f"  {statistic:>9}  {factor:6d}  {noise_found:5d}  " + "  ".join(
             f"{cell:>16}" for cell in cells))
 
-    # share of E in the pair at the better look, against the floor of 1/DET_SHARE
-    cells = []
-    for kind in CHANNELS:
-        margin = math.inf
-        for m in modes:
-            frames = [f for f in genuine_of(results[m], kind)
-                      if abs(f["coarse_error"]) <= COARSE_MISS]
-            if not frames:
-                continue
-            terms = Terms(frames, "union")
-            share = np.maximum(*(terms.top[:, n - 1] / np.maximum(terms.energy[:, n - 1], 1)
-                                 for n in (symbols, sfd.second_look_count(symbols, m))))
-            margin = min(margin, 10 * math.log10(sfd.DET_SHARE * share.min()))
-        cells.append(f"{margin:+6.2f} dB")
-    print(f"  {'share':>9}  {'1/' + str(sfd.DET_SHARE):>6}  {'':>5}  " + "  ".join(
-        f"{cell:>16}" for cell in cells) + "   weakest share of E in the pair")
+    # pair over the quiet bound QUIET G, and the former share floor 5 S / E, at the better look
+    for name, bound in (("quiet", "1/" + str(sfd.DET_QUIET)), ("share", "1/" + str(FLOOR))):
+        cells = []
+        for kind in CHANNELS:
+            margin = math.inf
+            for m in modes:
+                frames = [f for f in genuine_of(results[m], kind)
+                          if abs(f["coarse_error"]) <= COARSE_MISS]
+                if not frames:
+                    continue
+                terms = Terms(frames, "union")
+                looks_n = (symbols, sfd.second_look_count(symbols, m))
+                if name == "quiet":
+                    best = np.maximum(*(terms.top[:, n - 1] / np.maximum(
+                        sfd.DET_QUIET * terms.quiet[:, n - 1], 1) for n in looks_n))
+                else:
+                    best = np.maximum(*(FLOOR * terms.top[:, n - 1] / np.maximum(
+                        terms.energy[:, n - 1], 1) for n in looks_n))
+                margin = min(margin, 10 * math.log10(best.min()))
+            cells.append(f"{margin:+6.2f} dB")
+        print(f"  {name:>9}  {bound:>6}  {'':>5}  " + "  ".join(f"{cell:>16}" for cell in cells)
+              + f"   weakest margin of the {name} rule")
     return chosen
 
 
@@ -582,6 +627,8 @@ def table(results, rules):
     names = {"los": "Line of sight", "multipath": "Multipath", "fixed": "Fixed channel",
              "three": "Three comparable paths", "four": "Four paths, strongest last",
              "close": "Four close paths", "comparable": "Random comparable paths",
+             "six": "Six comparable paths", "seven": "Seven comparable paths",
+             "many": "Random 5 to 7 paths",
              "short": "Short preamble", "short_bench": "Short preamble, bench level"}
     for kind in CHANNELS:
         cells = {"none": [], "second": [], "off": []}
@@ -608,15 +655,114 @@ def table(results, rules):
     width = max(len(r[0]) for r in rows)
     heads = [f"{HEADS[s]}, F {f}" for s, f in rules]
     print(f"\nTemplates at SYMS {symbols} and the second look, all symbol lengths")
-    print(f"  {'':<{width}}  " + "  ".join(f"{h:>16}" for h in heads))
+    print(f"  {'':<{width}}  " + "  ".join(f"{h:>19}" for h in heads))
     for name, cells in rows:
-        print(f"  {name:<{width}}  " + "  ".join(f"{c:>16}" for c in cells))
+        print(f"  {name:<{width}}  " + "  ".join(f"{c:>19}" for c in cells))
+
+
+def decoy_report(results, rules):
+    """Decoy templates that find a path at either look, and of them those whose passing look
+    has t_p in the pass window, by symbol length."""
+    symbols = sfd.DET_SYMS_DEFAULT
+    print(f"\nDecoys, window {DECOY_CLEAR} or more samples ahead of a line of sight at noise "
+          f"x{DECOY_NOISE}, path at either look / of them centred")
+    print(f"  {'N':>4}  {'frames':>6}  " + "  ".join(f"{HEADS[s] + ', F ' + str(f):>22}"
+                                                    for s, f in rules))
+    for m in sorted(results):
+        frames = [f for f in results[m].get("decoy", [])
+                  if min(abs(o) for o in f["offsets"]) >= DECOY_CLEAR - MODES[m][0]]
+        if not frames:
+            continue
+        cells = []
+        for statistic, factor in rules:
+            (path, centred), (again, centred_again) = looks(Terms(frames, statistic), symbols, m,
+                                                            factor, MODES[m][0])
+            late = (path & centred) | (~path & again & centred_again)
+            cells.append(f"{int(np.sum(path | again))} / {int(np.sum(late))}")
+        terms = Terms(frames, "scatter")
+        spans = []
+        for n in (symbols, sfd.second_look_count(symbols, m)):
+            above = terms.path(n, sfd.DET_FACTOR_DEFAULT)
+            spans += list(terms.quiet[above, n - 1] / terms.top[above, n - 1])
+        quiet = (f"   G / S {min(spans):.2f} to {max(spans):.2f} over {len(spans)} looks above "
+                 f"the scatter" if spans else "")
+        print(f"  {m:4d}  {len(frames):6d}  " + "  ".join(f"{c:>22}" for c in cells) + quiet)
+
+
+def factor_table(results, statistics, factors):
+    """Noise templates that find a path at the first look and at either look, pooled over the
+    symbol lengths, by FACTOR."""
+    symbols = sfd.DET_SYMS_DEFAULT
+    modes = sorted(results)
+    total = sum(len(results[m]["noise"]) for m in modes)
+    terms = {s: {m: Terms(results[m]["noise"], s) for m in modes} for s in statistics}
+    print(f"\nNoise templates that find a path, first / either look, of {total:,}")
+    print(f"  {'FACTOR':>6}  " + "  ".join(f"{HEADS[s]:>18}" for s in statistics))
+    for factor in factors:
+        cells = []
+        for statistic in statistics:
+            counts = [found(terms[statistic][m], symbols, m, factor, MODES[m][0]) for m in modes]
+            cells.append(f"{sum(c[0] for c in counts)} / {sum(c[1] for c in counts)}")
+        print(f"  {factor:6d}  " + "  ".join(f"{c:>18}" for c in cells))
+    for statistic in statistics:
+        by_mode = [found(terms[statistic][m], symbols, m, sfd.DET_FACTOR_DEFAULT, MODES[m][0])[1]
+                   for m in modes]
+        print(f"  {HEADS[statistic]} at FACTOR {sfd.DET_FACTOR_DEFAULT}, either look, by N: "
+              + ", ".join(f"{c} of {len(results[m]['noise'])} at {m}"
+                          for c, m in zip(by_mode, modes)))
+
+
+def margins(results, factor):
+    """Weakest margins in dB at the better look of the genuine templates whose coarse word lies
+    within COARSE_MISS of the offset: the noise tests (the larger of the two), the quiet group
+    S / 4 G and the former share floor 5 S / E. The short preambles go by the SFD symbols in
+    their first look."""
+    symbols = sfd.DET_SYMS_DEFAULT
+    rows = []
+    for kind in CHANNELS:
+        groups = []
+        for m in sorted(results):
+            frames = [f for f in genuine_of(results[m], kind)
+                      if abs(f["coarse_error"]) <= COARSE_MISS]
+            if not frames:
+                continue
+            if kind in SHORT_KINDS:
+                for before in SHORT_BEFORE:
+                    chosen = [f for f in frames if f["before"] == before]
+                    count = symbols - before
+                    groups.append((f"{kind}, {count} SFD symbol" + ("s" if count > 1 else ""), m,
+                                   chosen))
+            else:
+                groups.append((kind, m, frames))
+        names = []
+        for name, m, frames in groups:
+            if not frames:
+                continue
+            terms = Terms(frames, "union")
+            looks_n = (symbols, sfd.second_look_count(symbols, m))
+            noise = np.maximum(*(terms.ratio(n) / factor for n in looks_n))
+            quiet = np.maximum(*(terms.top[:, n - 1] / np.maximum(
+                sfd.DET_QUIET * terms.quiet[:, n - 1], 1) for n in looks_n))
+            share = np.maximum(*(FLOOR * terms.top[:, n - 1] / np.maximum(
+                terms.energy[:, n - 1], 1) for n in looks_n))
+            values = [10 * math.log10(v.min()) for v in (noise, quiet, share)]
+            if name in names:
+                row = rows[[r[0] for r in rows].index(name)]
+                row[1] = [min(a, b) for a, b in zip(row[1], values)]
+            else:
+                names.append(name)
+                rows.append([name, values])
+    print(f"\nWeakest margins in dB at the better look, coarse word within {COARSE_MISS:.0f} ppm")
+    print(f"  {'channel':<26}  {'noise tests, F ' + str(factor):>18}  {'quiet 4 G <= S':>14}  "
+          f"{'share 5 S >= E':>14}")
+    for name, values in rows:
+        print(f"  {name:<26}  {values[0]:+18.1f}  {values[1]:+14.1f}  {values[2]:+14.1f}")
 
 
 def short_report(results, factor, kind):
     """Short-preamble templates without a path, by the SFD symbols in the first look."""
     symbols = sfd.DET_SYMS_DEFAULT
-    rules = [("noise", factor), ("others", factor), ("union", factor), ("pair", OLD_FACTOR)]
+    rules = [("noise", factor), ("others", factor), ("union", factor), ("floor", OLD_FACTOR)]
     if SHORT_SYMBOL not in results:
         return
     frames = genuine_of(results[SHORT_SYMBOL], kind)
@@ -651,7 +797,7 @@ def report(symbol, results):
         return
     empty = Terms(noise, "union")
     print(f"  R = max(256 (n - 1) S / V, 240 S / (E - S)) of the strongest adjacent pair, a path "
-          f"when R >= FACTOR and 5 S >= E, "
+          f"when R >= FACTOR and {sfd.DET_QUIET} G <= S, "
           f"centred when t_p lies in {16 - spread // 2} to {16 + spread + spread // 2}")
     print(f"  {'channel':>10}  {'SYMS':>4}  {'genuine min':>11}  {'0.1 %':>6}  {'1 %':>6}  "
           f"{'median':>6}  {'t_p':>7}  {'noise med':>9}  {'99 %':>6}  {'99.9 %':>6}  {'max':>6}")
@@ -698,7 +844,7 @@ def report(symbol, results):
 # Runs
 # ----------------------------------------------------------------------------
 
-def short_frame(symbol, code, seed, rng, cfar, before, kind):
+def short_frame(symbol, code, seed, rng, cfar, before, kind, pnr):
     """Frame whose template starts the given number of symbols before the SFD.
 
     A first run with a long preamble finds the symbol of the first template window, and the
@@ -707,12 +853,12 @@ def short_frame(symbol, code, seed, rng, cfar, before, kind):
     the SFD, whose late taps already correlate with the first SFD symbol.
     """
     state = rng.getstate()
-    probe = frame(symbol, code, seed, rng, cfar=cfar, kind=kind)
+    probe = frame(symbol, code, seed, rng, cfar=cfar, kind=kind, pnr=pnr)
     if probe is None:
         return None
     rng.setstate(state)
     result = frame(symbol, code, seed, rng, cfar=cfar, kind=kind,
-                   sfd_at=probe["first_symbol"] + before)
+                   sfd_at=probe["first_symbol"] + before, pnr=pnr)
     if result is None or result["first_symbol"] != probe["first_symbol"] \
             or not np.array_equal(result["templates"][:before - 1],
                                   probe["templates"][:before - 1]):
@@ -725,37 +871,31 @@ def run_part(part):
     """Frames of one channel kind (or noise) of one symbol length, each part with its own
     random draws. Signal frames are sorted into genuine detections, whose peak slot holds a
     path, and the others."""
-    symbol, kind, count, seed_name, cfar = part
+    symbol, kind, count, seed_name, cfar, pnr = part
     spread, length, _ = MODES[symbol]
     code = rx.code_elements(code_words(length), length)
     rng = random.Random(f"{seed_name}-{symbol}-{kind}")
 
-    # noise seeds follow the channels before the short frames, the short frames the noise
-    short = CHANNELS.index("short")
-    if kind.startswith("noise"):
-        slot = 1 + short + int(kind[5:])
-    elif kind in SHORT_KINDS:
-        slot = 5 + short + SHORT_KINDS.index(kind)
-    else:
-        slot = 1 + CHANNELS.index(kind)
-    base = 100000 * slot
-    results = {"genuine": {k: [] for k in CHANNELS}, "elsewhere": [], "noise": []}
+    base = 100000 * SEED_SLOTS.index(kind)
+    results = {"genuine": {k: [] for k in CHANNELS}, "elsewhere": [], "noise": [], "decoy": []}
     index = 0
     taken = 0
     while taken < count:
         index += 1
         if kind.startswith("noise"):
-            result = frame(symbol, code, base + index, rng, signal=False)
+            result = frame(symbol, code, base + index, rng, signal=False, pnr=pnr)
         elif kind in SHORT_KINDS:
             result = short_frame(symbol, code, base + index, rng, cfar,
-                                 SHORT_BEFORE[taken % len(SHORT_BEFORE)], kind)
+                                 SHORT_BEFORE[taken % len(SHORT_BEFORE)], kind, pnr)
         else:
-            result = frame(symbol, code, base + index, rng, cfar=cfar, kind=kind)
+            result = frame(symbol, code, base + index, rng, cfar=cfar, kind=kind, pnr=pnr)
         if result is None:
             continue
         taken += 1
         if kind.startswith("noise"):
             results["noise"].append(result)
+        elif kind == "decoy":
+            results["decoy"].append(result)
         elif any(-spread <= offset <= 2 * spread for offset in result["offsets"]):
             results["genuine"][kind].append(result)
         else:
@@ -763,7 +903,7 @@ def run_part(part):
     return symbol, results
 
 
-def run_modes(symbols, frames, noise_frames, factors, jobs):
+def run_modes(symbols, frames, noise_frames, factors, jobs, pnr):
     """Every part of every symbol length over the worker processes, merged per symbol length.
     The noise frames of a symbol length run in four parts."""
     parts = []
@@ -773,13 +913,15 @@ def run_modes(symbols, frames, noise_frames, factors, jobs):
             if kind in SHORT_KINDS and symbol != SHORT_SYMBOL:
                 continue
             count = max(frames // 4, 1) if kind in FIXED_KINDS else frames
-            parts.append((symbol, kind, count, "det-check", cfar))
+            parts.append((symbol, kind, count, "det-check", cfar, pnr))
+        parts.append((symbol, "decoy", max(frames // 4, 1), "det-check", cfar, pnr))
         for quarter in range(4):
             parts.append((symbol, f"noise{quarter}", (noise_frames + 3 - quarter) // 4,
-                          "det-check", cfar))
+                          "det-check", cfar, pnr))
     # the longest parts first
     parts.sort(key=lambda p: -p[0] * p[2])
-    results = {symbol: {"genuine": {k: [] for k in CHANNELS}, "elsewhere": [], "noise": []}
+    results = {symbol: {"genuine": {k: [] for k in CHANNELS}, "elsewhere": [], "noise": [],
+                        "decoy": []}
                for symbol in symbols}
     with multiprocessing.Pool(jobs) as pool:
         for symbol, part in pool.imap_unordered(run_part, parts):
@@ -787,6 +929,7 @@ def run_modes(symbols, frames, noise_frames, factors, jobs):
             for kind in CHANNELS:
                 merged["genuine"][kind] += part["genuine"][kind]
             merged["elsewhere"] += part["elsewhere"]
+            merged["decoy"] += part["decoy"]
             merged["noise"] += part["noise"]
     return results
 
@@ -798,6 +941,7 @@ def main(argv):
     words = []
     noise_frames = None
     jobs = JOBS
+    pnr = PNR
     arguments = iter(argv)
     for word in arguments:
         if word == "--save":
@@ -809,6 +953,8 @@ def main(argv):
             factors[int(symbol)] = int(factor, 16)
         elif word == "--noise":
             noise_frames = int(next(arguments))
+        elif word == "--pnr":
+            pnr = float(next(arguments))
         elif word == "--jobs":
             jobs = int(next(arguments))
         else:
@@ -821,7 +967,7 @@ def main(argv):
             with open(path, "rb") as handle:
                 results.update(pickle.load(handle))
     else:
-        results = run_modes(symbols, frames, noise_frames or frames, factors, jobs)
+        results = run_modes(symbols, frames, noise_frames or frames, factors, jobs, pnr)
         if save:
             with open(save, "wb") as handle:
                 pickle.dump(results, handle)
@@ -829,10 +975,15 @@ def main(argv):
         report(symbol, results[symbol])
     chosen = compare(results)
     default = sfd.det_fields(0)[0]
-    rules = [("union", chosen["union"]), ("noise", chosen["union"]), ("pair", OLD_FACTOR)]
+    rules = [("union", chosen["union"]), ("noise", chosen["union"]), ("floor", OLD_FACTOR),
+             ("plain", OLD_FACTOR)]
     if default != chosen["union"]:
         rules.insert(1, ("union", default))
+    factor_table(results, ("union", "noise", "others", "floor"),
+                 sorted({110, 120, 124, 127, 128, 130, OLD_FACTOR, 132, chosen["union"]}))
     table(results, rules)
+    margins(results, default)
+    decoy_report(results, rules)
     for kind in SHORT_KINDS:
         short_report(results, chosen["union"], kind)
         if default != chosen["union"]:
