@@ -759,6 +759,40 @@ def margins(results, factor):
         print(f"  {name:<26}  {values[0]:+18.1f}  {values[1]:+14.1f}  {values[2]:+14.1f}")
 
 
+def near_report(results, factor):
+    """Genuine templates that the noise tests pass at either look, those of them whose better look
+    stands less than 3 dB above FACTOR, and of each those that the quiet group turns away at both
+    looks, pooled over the symbol lengths."""
+    symbols = sfd.DET_SYMS_DEFAULT
+    print(f"\nQuiet group at FACTOR {factor}: templates passed by the noise tests / turned away by "
+          f"the quiet group, all and within 3 dB of FACTOR")
+    print(f"  {'channel':>12}  {'all':>16}  {'within 3 dB':>16}  {'worst G / S':>11}")
+    for kind in CHANNELS:
+        counts = [0, 0, 0, 0]
+        worst = 0.0
+        for m in sorted(results):
+            frames = genuine_of(results[m], kind)
+            if not frames:
+                continue
+            plain = Terms(frames, "plain")
+            union = Terms(frames, "union")
+            looks_n = (symbols, sfd.second_look_count(symbols, m))
+            passed = plain.path(looks_n[0], factor) | plain.path(looks_n[1], factor)
+            kept = union.path(looks_n[0], factor) | union.path(looks_n[1], factor)
+            near = np.maximum(*(plain.ratio(n) for n in looks_n)) < 2 * factor
+            counts[0] += int(np.sum(passed))
+            counts[1] += int(np.sum(passed & ~kept))
+            counts[2] += int(np.sum(passed & near))
+            counts[3] += int(np.sum(passed & near & ~kept))
+            if np.any(passed & near):
+                ratio = np.minimum(*(union.quiet[:, n - 1] / np.maximum(union.top[:, n - 1], 1)
+                                     for n in looks_n))
+                worst = max(worst, float(ratio[passed & near].max()))
+        if counts[0]:
+            print(f"  {kind:>12}  {counts[1]:>6} of {counts[0]:<6,}  {counts[3]:>6} of "
+                  f"{counts[2]:<6,}  " + (f"{worst:11.2f}" if counts[2] else f"{'-':>11}"))
+
+
 def short_report(results, factor, kind):
     """Short-preamble templates without a path, by the SFD symbols in the first look."""
     symbols = sfd.DET_SYMS_DEFAULT
@@ -983,6 +1017,7 @@ def main(argv):
                  sorted({110, 120, 124, 127, 128, 130, OLD_FACTOR, 132, chosen["union"]}))
     table(results, rules)
     margins(results, default)
+    near_report(results, default)
     decoy_report(results, rules)
     for kind in SHORT_KINDS:
         short_report(results, chosen["union"], kind)
