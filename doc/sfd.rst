@@ -21,8 +21,8 @@ is committed after S-1 SFD symbols and confirmed or cancelled by the last one.
 
 A detection can come from noise, so the unit checks it on the template a few symbols after the
 template starts. A template passes when its strongest pair of adjacent taps stands well above the
-noise of the template, holds a fair share of the template energy and lies near the window centre.
-A strong pair elsewhere in the window re-centres the unit on the stronger tap of that pair, and
+noise of the template, leaves one group of taps of the window quiet and lies near the window
+centre. A strong pair elsewhere in the window re-centres the unit on the stronger tap of that pair, and
 the template and the CIR start again. A template without a strong pair is looked at once more
 after as many symbols again, and only a second miss makes the unit ask ``nvu_seq`` to abandon the
 frame. The preamble end and the SFD are sought only after the check has passed.
@@ -155,7 +155,7 @@ Bits     Field    Default   Meaning
 The defaults are ``NVU_SFD_DET_FACTOR_DEF`` and ``NVU_SFD_DET_SYMS_DEF``. They come from the study
 of section 5.4. A FACTOR of F asks the pair for F/8 times the noise power of one template tap,
 taken as the smaller of the two figures of section 5.4, so the default of 16.375 sets the threshold
-about 12.1 dB above that figure. The share floor of the check, a fifth of the template energy, is
+about 12.1 dB above that figure. The quiet-group bound of the check, a quarter of the pair, is
 fixed. With SYMS at 7 or less the check passes before the preamble-end test arms at the default
 ARM of 8, even at N = 62, so the check does not delay the preamble-end test of a detection that
 passes the first look, which matters most in a 32-symbol preamble. Such a preamble at N = 62 with
@@ -332,15 +332,17 @@ check window, the unit forms the figures below::
    S    = max over t = 0 to 30 of ( p_t + p_(t+1) )                     (37 bits)
    t_s  = the lowest t for which p_t + p_(t+1) = S
    t_p  = t_s + 1 when p_(t_s+1) > p_(t_s), otherwise t_s
+   G    = min over k = 0 to 7 of ( p_4k + p_(4k+1) + p_(4k+2) + p_(4k+3) )  (38 bits)
    V    = n Q - E                                                       (42 bits)
 
-and finds a path when S is not zero, the share floor holds and the pair passes either noise test::
+and finds a path when S is not zero, the pair passes either noise test and the weakest group of
+four taps is quiet::
 
    256 (n - 1) S >= F V                                          (scatter test)
    240 S         >= F (E - S)                                    (other-taps test)
-   5 S           >= E                                            (share floor)
+   4 G           <= S                                            (quiet group)
 
-where F is DET_CFG.FACTOR after default substitution and 5 is ``NVU_SFD_DET_SHARE``. Every
+where F is DET_CFG.FACTOR after default substitution and 4 is ``NVU_SFD_DET_QUIET``. Every
 comparison is made on exact integers.
 
 The two noise tests measure the pair against two estimates of the noise power of one template tap,
@@ -356,14 +358,24 @@ multipath channel. Each estimate is therefore high in the case where the other i
 smaller one follows the noise in both. A template of one window has no scatter, which is why D is
 at least 2.
 
-The share floor asks the pair to hold at least a fifth of the template energy. It is needed
-because V cancels everything that is the same in every window, not only the paths in it. A
-detection a few code slots ahead of the preamble places the window just before the real path, and
-the template then holds the steady code sidelobes of that path, spread over the window. Such a
-template passes the scatter test, while its pair holds only 0.10 to 0.12 of E (S = 1,366,
-E = 11,288 and V = 10,174 at n = 7 in a frame of ``e2e_decoy_n62``). A genuine template whose
-windows all hold preamble symbols keeps about a quarter of E or more in its pair even when three or
-four comparable paths share the window.
+The groups of the quiet test are the eight aligned groups of four taps, one per scan step, and G
+is the power of the weakest of them. The test is needed because V cancels everything that is the
+same in every window, not only the paths in it. A detection a few code slots ahead of the preamble
+places the window just before the real path, and the template then holds the steady code
+sidelobes of that path, spread over the whole window. Such a template passes the scatter test
+(S = 1,366, E = 11,288 and V = 10,174 at n = 7 in a frame of ``e2e_decoy_n62``), but its
+sidelobes fill every group, with G from 0.52 to 1.18 S in the looks of ``e2e_decoy_n62`` that pass
+the scatter test. Paths that lie within about 16 samples of each other, with the pair near tap 16,
+leave a group at one end of the window that holds only noise and pulse tails, however many paths
+share the window and however much of E they hold. A channel whose comparable paths fill every
+group of the window is turned away like a sidelobe template. The test does not measure the pair
+against E, so the share of E in the pair plays no part: it is 0.15 to 0.21 at the first look of
+the six- and seven-path templates of the study below.
+
+Near the noise threshold a group that holds only noise carries about four tap powers of noise
+against a pair of F/8, about 16, tap powers, so G grows towards S/4 as a template approaches the
+threshold of the noise tests. The study below runs at 30 dB PNR and does not reach that region
+for the long preambles.
 
 A path that falls between two taps shares its power between them, so the pair holds nearly all of it
 wherever the path lies, while the strongest tap alone can hold less than half. The position t_p is
@@ -383,12 +395,12 @@ noise template does not grow. This keeps weak frames (9 dB per symbol) that miss
 noise alone. A path found off centre by either look re-centres at once.
 
 The defaults come from the model study ``dv/model/tests/sfd_det_check.py``, run as
-``sfd_det_check.py 2000 --noise 4000``. Its frames run through the model of the receive chain at
-the 30 dB PNR of the figure runs and the acquisition CFAR factor of 1.625, with a random fractional
-delay and an offset up to 40 ppm, and their templates are kept after each of the first 16 symbols.
-Each symbol length (N = 62, 124, 254 and 508) runs 4,000 forced noise detections and the channels
-of the table below, whose amplitudes are given against the strongest path. The short-preamble
-channel runs at N = 62 only.
+``sfd_det_check.py 2000 --noise 4000 --jobs 3`` (25 minutes on three cores). Its frames run through
+the model of the receive chain at the 30 dB PNR of the figure runs and the acquisition CFAR factor
+of 1.625, with a random fractional delay and an offset up to 40 ppm, and their templates are kept
+after each of the first 16 symbols. Each symbol length (N = 62, 124, 254 and 508) runs 4,000 forced
+noise detections and the channels of the table below, whose amplitudes are given against the
+strongest path. The short-preamble channels run at N = 62 only.
 
 =================  ======================================================================  ======
 Channel            Paths                                                                   Frames
@@ -402,34 +414,48 @@ Fixed              0.6, 1.0 and 0.5 at 0, 8.599 and 15.241 samples, with fixed p
                    half a sample between two taps at the check
 (b)                0.580, 0.852, 0.855 and 1.0 at 0, 3.884, 6.385 and 11.628 samples       500
 (c)                0.817, 0.720, 1.0 and 0.651 at 0, 4.400, 7.203 and 9.797 samples        500
+(d)                1.000, 0.865, 0.749, 0.954, 0.863 and 0.789 at 0, 2.413, 5.132, 7.291,  500
+                   10.319 and 15.501 samples, the strongest half a sample between two
+                   taps at the check
+(e)                0.693, 0.807, 0.689, 0.801, 1.000, 0.725 and 0.885 at 0, 2.142, 4.525,  500
+                   7.300, 9.674, 11.725 and 14.769 samples, the strongest half a sample
+                   between two taps at the check
 Random comparable  2 to 4 paths within 16 samples and at least 2 samples apart, the        2,000
                    first at 0.5 to 0.9 when it is not the strongest and the others at
                    0.3 to 0.9
+Random 5 to 7      5 to 7 paths within 16 samples and at least 2 samples apart, each at    2,000
+                   0.6 to 1.0
 Short preamble     One path at N = 62, the template starting 3, 4, 5 or 6 symbols before   2,000
                    the SFD
+Short, bench       As the short preamble, at the noise of ``range_short_n62_p32_s12``      2,000
+                   (a noise sigma of 4.8 against 10.5)
+Decoy              One path 20 dB above the noise of the other channels, the detection     500
+                   moved 20 to 64 samples (whole slots) ahead of the path, so that the
+                   window ends before the path and its pulse
 =================  ======================================================================  ======
 
-Every channel other than the fixed one takes random path phases, and every channel other than (a)
-places its strongest path at a random fraction of a sample. In channels (a) to (c) the other paths
-together hold more power than the strongest. The short-preamble frames use ACQ_CFG M = 4 and the
-example 8-symbol SFD table of the NVU-1 Air Format Specification, appendix A.1, and a quarter of
-them start the template at each of the four distances, so the first look holds 4, 3, 2 or 1 SFD
-symbols and the second look the whole SFD. The model starts the template of a 32-symbol preamble
-at symbol 30 to 37, so each such frame first runs with a long preamble to find the start of its
-template and then runs the same draws with the SFD placed that many symbols later. A detection
-counts as genuine when a path lies within taps 16 - L to 16 + 2L of its first window.
+Every channel other than the fixed one takes random path phases, and every channel other than (a),
+(d) and (e) places its strongest path at a random fraction of a sample. In channels (a) to (e) the
+other paths together hold more power than the strongest. The short-preamble frames use ACQ_CFG
+M = 4 and the example 8-symbol SFD table of the NVU-1 Air Format Specification, appendix A.1, and a
+quarter of them start the template at each of the four distances, so the first look holds 4, 3, 2
+or 1 SFD symbols and the second look the whole SFD. The model starts the template of a 32-symbol
+preamble at symbol 30 to 37, so each such frame first runs with a long preamble to find the start
+of its template and then runs the same draws with the SFD placed that many symbols later. A
+detection counts as genuine when a path lies within taps 16 - L to 16 + 2L of its first window.
+The decoy frames are not genuine detections and are counted apart.
 
 FACTOR 131 is the lowest value at which the noise templates find a path at either look in no more
 than 16 of 16,000, a rate of 1e-3. The table below gives the noise templates that find a path,
-pooled over the symbol lengths, for the check and for each of its noise tests alone with the share
-floor.
+pooled over the symbol lengths, for the check and for each of its noise tests alone with the quiet
+group.
 
 ======  ==================  ==================  ==================
-FACTOR  Either figure,      Scatter alone,      Other taps alone,
+FACTOR  Either test,        Scatter test,       Other-taps test,
         first / either      first / either      first / either
         look                look                look
 ======  ==================  ==================  ==================
-110     70 / 132            10 / 14             64 / 125
+110     69 / 131            9 / 13              64 / 125
 124     22 / 41             1 / 2               22 / 40
 127     13 / 29             0 / 0               13 / 29
 130     6 / 17              0 / 0               6 / 17
@@ -438,17 +464,18 @@ FACTOR  Either figure,      Scatter alone,      Other taps alone,
 ======  ==================  ==================  ==================
 
 From FACTOR 127 up the scatter test passes no noise template, so the noise rate of the check is
-that of the other-taps test alone. At 131 it equals that of the former check, the other-taps test
-without the share floor, at the same FACTOR. At the default 3, 4, 5 and 4 of 4,000 noise templates
-find a path at N = 62, 124, 254 and 508.
+that of the other-taps test. The quiet group turns away none of the noise templates that the noise
+tests pass from FACTOR 120 up, so at 131 the rate equals that of the former check with the share
+floor. At the default 3, 4, 5 and 4 of 4,000 noise templates find a path at N = 62, 124, 254 and
+508.
 
 The table below gives the results at the defaults, SYMS 7 with the second look at 14, over all
-symbol lengths. For comparison it also gives the former check at the same FACTOR. A t_p counts as
-off the strongest path when it lies more than one tap from that path at a first look that finds a
-path.
+symbol lengths. For comparison it also gives the former check, the same noise tests with the share
+floor 5 S >= E in place of the quiet group, at the same FACTOR. A t_p counts as off the strongest
+path when it lies more than one tap from that path at a first look that finds a path.
 
 ===================================================  ================  ================
-Templates at SYMS 7 and the second look,             Either figure,    Former,
+Templates at SYMS 7 and the second look,             Check,            Former,
 all symbol lengths                                   F 131             F 131
 ===================================================  ================  ================
 Noise, path at the first look                        6 of 16,000       6 of 16,000
@@ -456,44 +483,56 @@ Noise, path at either look                           16 of 16,000      16 of 16,
 Line of sight, no path at either look                1 of 7,915        1 of 7,915
 Line of sight, second look needed                    0 of 7,915        0 of 7,915
 Line of sight, t_p off the path                      0 of 7,915        0 of 7,915
-Multipath, no path at either look                    2 of 7,921        6 of 7,921
-Multipath, second look needed                        0 of 7,921        11 of 7,921
-Multipath, t_p off the strongest path                53 of 7,921       47 of 7,921
+Multipath, no path at either look                    2 of 7,921        2 of 7,921
+Multipath, second look needed                        0 of 7,921        0 of 7,921
+Multipath, t_p off the strongest path                53 of 7,921       53 of 7,921
 Fixed, no path at either look                        0 of 1,978        0 of 1,978
-Fixed, second look needed                            0 of 1,978        2 of 1,978
-Fixed, t_p off the strongest path                    1 of 1,978        0 of 1,978
-(a), no path at either look                          0 of 1,983        888 of 1,983
-(a), second look needed                              0 of 1,983        278 of 1,983
-(a), t_p off the strongest path                      728 of 1,983      175 of 1,983
-(b), no path at either look                          0 of 1,984        1,181 of 1,984
-(b), second look needed                              0 of 1,984        211 of 1,984
-(b), t_p off the strongest path                      442 of 1,984      16 of 1,984
-(c), no path at either look                          0 of 1,973        794 of 1,973
-(c), second look needed                              0 of 1,973        270 of 1,973
-(c), t_p off the strongest path                      103 of 1,973      1 of 1,973
-Random comparable, no path at either look            0 of 7,902        436 of 7,902
-Random comparable, second look needed                0 of 7,902        268 of 7,902
-Random comparable, t_p off the strongest path        384 of 7,902      235 of 7,902
+Fixed, second look needed                            0 of 1,978        0 of 1,978
+Fixed, t_p off the strongest path                    1 of 1,978        1 of 1,978
+(a), no path at either look                          0 of 1,983        0 of 1,983
+(a), second look needed                              0 of 1,983        0 of 1,983
+(a), t_p off the strongest path                      728 of 1,983      728 of 1,983
+(b), no path at either look                          0 of 1,984        0 of 1,984
+(b), second look needed                              0 of 1,984        0 of 1,984
+(b), t_p off the strongest path                      442 of 1,984      442 of 1,984
+(c), no path at either look                          0 of 1,973        0 of 1,973
+(c), second look needed                              0 of 1,973        0 of 1,973
+(c), t_p off the strongest path                      103 of 1,973      103 of 1,973
+(d), no path at either look                          0 of 1,980        348 of 1,980
+(d), second look needed                              0 of 1,980        163 of 1,980
+(d), t_p off the strongest path                      1,695 of 1,980    1,277 of 1,980
+(e), no path at either look                          1 of 1,978        1,201 of 1,978
+(e), second look needed                              0 of 1,978        178 of 1,978
+(e), t_p off the strongest path                      894 of 1,978      191 of 1,978
+Random comparable, no path at either look            0 of 7,902        0 of 7,902
+Random comparable, second look needed                0 of 7,902        0 of 7,902
+Random comparable, t_p off the strongest path        384 of 7,902      384 of 7,902
+Random 5 to 7, no path at either look                3 of 7,915        806 of 7,915
+Random 5 to 7, second look needed                    0 of 7,915        332 of 7,915
+Random 5 to 7, t_p off the strongest path            3,134 of 7,915    2,460 of 7,915
 Short preamble, no path at either look               397 of 1,981      397 of 1,981
 Short preamble, second look needed                   4 of 1,981        4 of 1,981
 Short preamble, t_p off the path                     1 of 1,981        1 of 1,981
+Short, bench, no path at either look                 0 of 1,978        0 of 1,978
+Short, bench, second look needed                     0 of 1,978        0 of 1,978
+Short, bench, t_p off the path                       0 of 1,978        0 of 1,978
 ===================================================  ================  ================
 
-The former check fails a genuine template whose other taps hold more than 240/131, about 1.8
-times, the power of the pair, as the other paths of channels (a) to (c) often do. The scatter test
-does not see those paths, so the check finds a path on every template of comparable paths, and
-on the short preamble it keeps the result of the other-taps test. The three genuine long-preamble
-detections without a path, one on line of sight and two on multipath, all at N = 254, have coarse
-words 80 to 136 ppm off the offset, so their templates hold no path and every statistic of the
-study loses them.
+The former check fails a genuine template whose pair holds less than a fifth of E, as the first
+looks of channels (d), (e) and many of the random channels of 5 to 7 paths do. The noise tests
+alone, without the quiet group, give the same figures as the check on every channel of the table,
+so at 30 dB PNR the quiet group costs no genuine template. The seven genuine long-preamble
+detections without a path, one on line of sight, two on multipath, one on channel (e) and three on
+random channels of 5 to 7 paths, all at N = 254, have coarse words 80 to 164 ppm off the offset,
+so their templates hold no path and every statistic of the study loses them.
 
 The short-preamble templates without a path at either look are given below by the SFD symbols in
-the first look, at FACTOR 131 with the share floor. The net path of a look adds the table elements
-of its windows, a preamble window counting +1.
+the first look, at FACTOR 131, each test with the quiet group. The net path of a look adds the
+table elements of its windows, a preamble window counting +1.
 
 =====================  ==========  ======  ============  ===============  ============
-SFD symbols in the     Net path    Frames  Scatter       Other taps       Either
-first look                                 alone         alone            figure
+SFD symbols in the     Net path    Frames  Scatter       Other-taps       Either
+first look                                 test          test             test
 =====================  ==========  ======  ============  ===============  ============
 4                      2 of 7      495     486           194              194
 3                      2 of 7      493     476           203              203
@@ -504,38 +543,69 @@ first look                                 alone         alone            figure
 With 3 or 4 SFD symbols in the first look the check windows hold a net path of only 2 windows of
 7. The check and the former check lose about 40 % of these templates, and the scatter test alone
 nearly all of them. A second look cannot keep a frame whose first look holds SFD symbols, because
-the decision of its commit symbol u_s + S - 2 comes before that verdict (section 3).
+the decision of its commit symbol u_s + S - 2 comes before that verdict (section 3). At the noise
+of the bench the check loses none of the 1,978 short-preamble templates, while the scatter test
+alone loses 421 of 495 with 4 and 391 of 496 with 3 SFD symbols in the first look.
 
 With 2 SFD symbols in the first look, the case of the frame hunt12 of ``range_short_n62_p32_s12``,
-every template of the study also passes the scatter test, with V at most 8.9 times S and a weakest
-margin of +1.2 dB. The testbench frame reaches V = 14.4 S (S = 71,797, E = 108,451 and
-V = 1,033,326 at n = 7) and passes by the other-taps test alone. That difference between the model
-and the testbench is not traced.
+every template of the study also passes the scatter test, with a weakest margin of +2.4 dB. The
+testbench frame reaches V = 14.4 S (S = 71,797, E = 108,451 and V = 1,033,326 at n = 7) and passes
+by the other-taps test alone. That difference between the model and the testbench is not traced.
 
 The weakest margins among the genuine templates whose coarse word lies within 20 ppm of the offset
 are given below in dB, at the better of the two looks. The margin of a test is its left side over
-its right side. That of the check's noise tests is the larger margin of the two, and that of the
-share floor is 5 S over E.
+its right side. That of the noise tests is the larger margin of the two, that of the quiet group
+is S over 4 G, and that of the former share floor is 5 S over E.
 
 ======================  ================  ================  ================
-Channel                 Either figure,    Former,           Share floor
-                        F 131             F 131
+Channel                 Noise tests,      Quiet group       Former share
+                        F 131                               floor
 ======================  ================  ================  ================
-Line of sight           +7.6              +7.3              +5.7
-Multipath               +4.5              -0.8              +2.0
-Fixed                   +7.7              +1.1              +3.2
-(a)                     +7.5              -0.9              +1.9
-(b)                     +8.3              -1.7              +1.3
-(c)                     +9.4              -1.7              +1.3
-Random comparable       +6.5              -1.8              +1.2
-Short, 1 SFD symbol     +3.9              +3.8              +4.5
-Short, 2 SFD symbols    +2.4              +2.4              +3.9
-Short, 3 SFD symbols    -4.3              -4.3              -0.7
-Short, 4 SFD symbols    -5.1              -5.1              -1.4
+Line of sight           +7.6              +10.0             +5.7
+Multipath               +4.4              +8.2              +1.9
+Fixed                   +7.6              +9.6              +3.2
+(a)                     +7.5              +9.3              +1.9
+(b)                     +8.3              +8.8              +1.3
+(c)                     +9.4              +9.9              +1.3
+(d)                     +10.0             +8.0              -0.5
+(e)                     +9.1              +7.2              -1.0
+Random comparable       +6.5              +8.8              +1.2
+Random 5 to 7           +7.5              +7.5              -1.1
+Short, 1 SFD symbol     +3.9              +6.6              +4.5
+Short, 2 SFD symbols    +2.4              +4.5              +3.9
+Short, 3 SFD symbols    -5.1              -1.7              -1.4
+Short, 4 SFD symbols    -4.3              -2.8              -0.7
+Short, bench, 1         +8.3              +12.1             +6.0
+Short, bench, 2         +7.7              +10.5             +5.8
+Short, bench, 3         +1.5              +4.1              +3.4
+Short, bench, 4         +2.2              +4.4              +3.7
 ======================  ================  ================  ================
 
-On the long preambles the lowest share of E in the pair at the first look alone is 0.245, 0.9 dB
-over the floor.
+On the long preambles G is at most 0.048 S at the better look. Of the short-preamble templates
+that pass the noise tests, 586 stand less than 3 dB above FACTOR 131, and the quiet group turns
+none of them away, with G at most 0.18 S (a margin of 1.4 dB).
+
+The decoy frames give the false detections that the quiet group is there for. The table below
+gives, by symbol length, the decoy templates that find a path at either look and, of them, those
+whose finding look has t_p in the pass window and so passes at once. A decoy that finds a path off
+centre re-centres on a sidelobe pair, and the study does not follow it further.
+
+====  ======  =================  =================  =================
+N     Frames  Check, F 131       Former, F 131      Noise tests alone
+====  ======  =================  =================  =================
+62    500     38 / 4             37 / 2             393 / 53
+124   499     275 / 72           318 / 90           365 / 95
+254   492     2 / 0              2 / 0              2 / 0
+508   500     3 / 1              3 / 1              3 / 1
+====  ======  =================  =================  =================
+
+At N = 62 the quiet group turns away 355 of the 393 decoys that the noise tests pass, about as
+many as the share floor. At N = 124 the templates of these decoys hold one pair that stands out of a
+low floor of sidelobes and noise, so the template looks like a weak line of sight. G is then as small as in a
+genuine template (0.02 to 0.25 S at the first looks that find a path) and the pair holds 0.16 to
+0.45 of E. The check finds a path in 275 of 499 such decoys, 72 of them centred, and the former
+check in 318, 90 centred. No rule on the template alone separates these decoys from a genuine
+path, so they are a limit of the check.
 
 The verdict follows from the table below, where L is the spreading factor and R counts the
 re-centres since the detection.
@@ -559,8 +629,10 @@ because a genuine path lands within one sample of tap 16 after a re-centre.
 Paths of comparable strength are the exception. The strongest pair can then lie on a path other than
 the strongest, because the pair of each path depends on its fraction of a sample and on the phases
 of the paths next to it. The position t_p follows that pair. The results of the study count such
-first looks as t_p off the strongest path, 37 % of the templates of channel (a) and 22 % of channel
-(b). The former check shows fewer only because it finds fewer paths at the first look. The look
+first looks as t_p off the strongest path, 37 % of the templates of channel (a), 22 % of channel
+(b), 86 % of channel (d), 45 % of channel (e) and 40 % of the random channels of 5 to 7 paths. The
+former check shows fewer on (d), (e) and the random channels of 5 to 7 paths only because it finds
+fewer paths at the first look. The look
 passes when t_p lies in the pass window and re-centres on it otherwise, so the RMARKER and the CIR
 can be placed on a path several samples from the strongest. RX_TS is not affected, because the
 first path is measured in the CIR from the RMARKER (section 7.3). When the look after a re-centre
@@ -1013,7 +1085,7 @@ Every DIFF projection equals sat24(P >>> 8) over taps 14 to 21     ``a_diff_taps
 of the previous and the current window
 ``sfd_rmarker_skip`` rises or is set at a commit only when one of  ``a_rmarker_skip``
 the two latest slips was a SKIP at ``sfd_rmarker[39:7]`` + 1
-Every look finds a path by the share floor and either noise test   ``a_check_noise``
+Every look finds a path by the quiet group and either noise test   ``a_check_noise``
 and places t_p as section 5.4 gives, recomputed from the
 template taps that the scan reads and the unit's own n and Q
 E of every look equals the sum of its tap powers, and V is never   ``a_check_energy``
