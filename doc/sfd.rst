@@ -21,11 +21,11 @@ is committed after S-1 SFD symbols and confirmed or cancelled by the last one.
 
 A detection can come from noise, so the unit checks it on the template a few symbols after the
 template starts. A template passes when its strongest pair of adjacent taps stands well above the
-noise of the template, leaves one group of taps of the window quiet and lies near the window
-centre. A strong pair elsewhere in the window re-centres the unit on the stronger tap of that pair, and
-the template and the CIR start again. A template without a strong pair is looked at once more
-after as many symbols again, and only a second miss makes the unit ask ``nvu_seq`` to abandon the
-frame. The preamble end and the SFD are sought only after the check has passed.
+noise of the template, leaves one group of taps of the window quiet and lies near the window centre.
+A strong pair elsewhere in the window re-centres the unit on the stronger tap of that pair, and the
+template and the CIR start again. A template without a strong pair is looked at once more after as
+many symbols again, and only a second miss makes the unit ask ``nvu_seq`` to abandon the frame. The
+preamble end and the SFD are sought only after the check has passed.
 
 The unit works on the correlator stream only, so every time it reports is derived from
 ``acq_corr_cyc`` and the window position. It runs from ``clk`` and ``rst_n``, never stalls the
@@ -599,13 +599,13 @@ N     Frames  Check, F 131       Former, F 131      Noise tests alone
 508   500     3 / 1              3 / 1              3 / 1
 ====  ======  =================  =================  =================
 
-At N = 62 the quiet group turns away 355 of the 393 decoys that the noise tests pass, about as
-many as the share floor. At N = 124 the templates of these decoys hold one pair that stands out of a
-low floor of sidelobes and noise, so the template looks like a weak line of sight. G is then as small as in a
-genuine template (0.02 to 0.25 S at the first looks that find a path) and the pair holds 0.16 to
-0.45 of E. The check finds a path in 275 of 499 such decoys, 72 of them centred, and the former
-check in 318, 90 centred. No rule on the template alone separates these decoys from a genuine
-path, so they are a limit of the check.
+At N = 62 the quiet group turns away 355 of the 393 decoys that the noise tests pass, about as many
+as the share floor. At N = 124 the templates of these decoys hold one pair that stands out of a low
+floor of sidelobes and noise, so the template looks like a weak line of sight. G is then as small as
+in a genuine template (0.02 to 0.25 S at the first looks that find a path) and the pair holds 0.16
+to 0.45 of E. The check finds a path in 275 of 499 such decoys, 72 of them centred, and the former
+check in 318, 90 centred. No rule on the template alone separates these decoys from a genuine path,
+so they are a limit of the check.
 
 The verdict follows from the table below, where L is the spreading factor and R counts the
 re-centres since the detection.
