@@ -314,16 +314,18 @@ in ``dv/tests/known_issues.list``, and its row says so.
      - The detection check of ``nvu_sfd`` (NVU-1 SFD Unit Specification, sections 5.4 to 5.6) runs
        after DET_CFG.SYMS template symbols (default 7) and looks once more at twice that before it
        abandons. It finds a path when the strongest pair of adjacent template taps holds at least
-       a fifth of the template energy and at least DET_CFG.FACTOR (default 16.375) times either of
-       two noise figures of one template tap. One is taken from the scatter of the windows about
-       their mean, in which every path that stays in place cancels, so the other paths of a
-       multipath channel do not count as noise. The other is the mean power of the other 30 taps,
-       which the SFD symbols that enter the template of a short preamble do not raise. The share
-       floor turns away a template of the steady code sidelobes of a path just outside the window,
-       which the scatter also cancels. A path within one code slot of the window centre passes, a
-       path elsewhere re-centres the frame through ``sfd_restart`` (coarse timing from the
-       template peak, NCO word kept, template, CIR, slips, residuals and fit restarted), and no
-       path abandons it. DET_STAT counts re-centres and abandons.
+       DET_CFG.FACTOR (default 16.375) times either of two noise figures of one template tap and one
+       aligned group of four taps holds at most a quarter of the pair. One noise figure is taken
+       from the scatter of the windows about their mean, in which every path that stays in place
+       cancels, so the other paths of a multipath channel do not count as noise. The other is the
+       mean power of the other 30 taps, which the SFD symbols that enter the template of a short
+       preamble do not raise. The quiet group turns away a template of the steady code sidelobes of
+       a path just outside the window, which the scatter also cancels, because the sidelobes fill
+       every group, while paths within about 16 samples of each other leave a group at one end of
+       the window clear. A path within one code slot of the window centre passes, a path elsewhere
+       re-centres the frame through ``sfd_restart`` (coarse timing from the template peak, NCO word
+       kept, template, CIR, slips, residuals and fit restarted), and no path abandons it. DET_STAT
+       counts re-centres and abandons.
      - ``e2e_decoy_n62`` and ``e2e_decoy_n508`` (a false detection on three rounds of the code
        ending 1 to 16 slots before the real preamble, every frame received within one sample of
        the truth or failed), ``paths_held_*`` and ``paths_loop_*`` (a three-path channel with the
@@ -333,11 +335,16 @@ in ``dv/tests/known_issues.list``, and its row says so.
        abandon and the SFD ports against the tracker model) pass on ``9855e99``. On the same
        commit ``range_short_n62_p32_s12`` (a 32-symbol preamble at N = 62) receives hunt12, whose
        first look holds two SFD symbols and passes by the other taps alone, and fails as a listed
-       known issue for the payloads of two other frames. The model study ``sfd_det_check.py`` at
-       the defaults finds a path in 16 of 16,000 forced noise detections at either look, where the
-       scatter adds none from FACTOR 127 up, and misses it in 1 of 7,915 line-of-sight and 2 of
-       7,921 multipath genuine detections at 30 dB PNR, all three with the coarse word 80 to 136
-       ppm off, and in none of 13,842 detections on channels of comparable paths. Of 1,981
+       known issue for the payloads of two other frames. ``paths_comparable_six_n124``,
+       ``paths_comparable_seven_n508`` and ``paths_many_*`` (six, seven and 5 to 7 comparable
+       paths) fail with the former share floor and pass on ``cb49a26``. The model study
+       ``sfd_det_check.py`` at the defaults finds a path in 16 of 16,000 forced noise detections
+       at either look, where the scatter adds none from FACTOR 127 up, and misses it in 1 of 7,915
+       line-of-sight and 2 of 7,921 multipath genuine detections at 30 dB PNR and in 4 of 25,715
+       detections on channels of three to seven comparable paths, all seven with the coarse word
+       80 to 164 ppm off. Its decoys at N = 124, a line of sight 20 dB above that noise with the
+       window ending before it, find a path in 275 of 499 (72 centred), which no rule on the
+       template separates from a weak line of sight (README, known issues). Of 1,981
        short-preamble detections at N = 62 it misses 397, all with three or four SFD symbols in
        the first look, where the template holds a net path of 2 windows of 7 and the other-taps
        test loses about 40 %. On ``9855e99`` ``paths_random_n254`` passes and ``paths_random_*``

@@ -78,7 +78,7 @@ whose RTL is that of the current commit.
 | `nvu_rfe` per chain: DC removal, digital AGC with the gain-step word, 24-bit NCO and 8-lane rotator, clip counters | `rx_agc_noise_*`, `rx_agc_preamble_*`, `rx_clip_p0`, `e2e_cir_exact_*` (front end bit-exact with the model) |
 | `nvu_acq`: matched correlator on the selected chain, noncoherent combining over 4 to 16 symbols, CFAR detection from the first clean round of a hunt on, coarse timing, rescaled noise after an AGC step | `rx_acq_*`, `range_hunt_*` (the preamble in the first round of the hunt, N = 62 to 508, M = 4, 8 and 16), `rx_agc_preamble_*` (AGC step during acquisition), `data_level_n62_p69` (payloads at N = 62 with the preamble at 92 to 96 ADC steps, the correlator input unclipped for every level of the reset AGC window), `e2e_quiet_*` (quiet channel, no detection pair of a noise round and a partial round), the model test `test_acq` |
 | `nvu_cir` per chain: 512-tap coherent accumulation in eight two-port SRAM banks at 24 bits per I and Q with eight read-modify-writes per cycle, whole-sample slips on command, despreading, double-buffered result RAM, CIR readout window | `cir_*` (bit-exact with the model), `e2e_cir_exact_*`, `e2e_cir_hold_n124`, `e2e_cir_live_n124`, the bounded proof `cir_banks` |
-| `nvu_sfd`: tracking window, template, DIFF projections over the eight taps around the coarse peak, detection check of the strongest pair of adjacent template taps against either of two noise figures of the template (the scatter of its windows and the other taps) and against a fifth of the template energy, with re-centre and abandon, preamble end, SFD detection by mismatch count or by soft correlation, commit ahead of the RMARKER, confirm guard on the last nonzero SFD element, the preamble symbol before the SFD and the alignments one symbol either way | `e2e_decoy_n62`, `e2e_decoy_n508` (false detections 1 to 16 slots ahead of the preamble, each frame received within one sample or failed), `e2e_sfd_guard_zero_*`, `e2e_sfd_guard_pair_*` (tables ending in 0 and in two equal elements, commits pushed a symbol early and late), `e2e_sfd_halfturn_n62`, `_n124` (loop half a turn off), `sfd_inverted_commit` (stored cases, model), `e2e_sfd_fail_*`, `e2e_sfd_slip_edge_*`, `e2e_sfd_clean_n508`, `e2e_sfd_burst_n508`, `data_dr7_no_sts`, `e2e_target_slice_soft`, and the SFD port check `check_sfd` in `e2e_sfd_last_n124`, `e2e_sfd_last_n62_s16`, `e2e_sfd_last_slip_n124` (+40 ppm, slips), `e2e_sfd_last_pnr30_n508` (30 dB PNR), `e2e_sfd_clean_trace_n508` and `e2e_sfd_burst_trace_n508`. The check runs the tracker model on the traced correlator stream and requires every projection (P >> 8, 24 bits), the detection-check verdicts, the CIR start, every freeze and resume, the commit cycle and its RMARKER, the confirm or cancel and the final RMARKER to equal the ports of `nvu_sfd`. The soft value and decision of each symbol are not compared (section 6). `e2e_sfd_guard_pair_n62` is a known issue for its offset figure (section 6). The first window leads the path by the drift that NCO_INIT predicts, and the pass window and DIFF taps 14 to 21 sit on the peak slot: `range_preload_n508` (offsets 25 to 35 ppm beyond a preload of -390 to -410 ppm and their positive mirrors). Multipath: `paths_held_*` and `paths_loop_*` (three paths with the strongest half a sample between two taps, every N, offset held at 0 ppm and loop closed, every frame received without an abandon and with the RMARKER on the strongest path), `paths_comparable_a_n124`, `_b_n124` and `_c_n508` (three and four paths of 0.58 to 1.0 of the strongest, held at 0 ppm and closed loop at +13.69 ppm, every frame received without an abandon, `check_sfd` on every port), `range_short_n62_p32_s12` (a template that holds SFD symbols, passed by the other-taps figure), `paths_random_*` (random channels of 2 to 4 paths inside 16 samples, every frame received, known issues at N = 62, 124 and 508 for an RMARKER on a path other than the strongest, section 6), the model test `test_sfd` and the model study `sfd_det_check.py` (NVU-1 SFD Unit Specification, section 5.4). The flag `sfd_rmarker_skip` of a SKIP at the RMARKER's own sample is compared by `check_sfd` at every commit and confirm |
+| `nvu_sfd`: tracking window, template, DIFF projections over the eight taps around the coarse peak, detection check of the strongest pair of adjacent template taps against either of two noise figures of the template (the scatter of its windows and the other taps), with one aligned group of four taps holding at most a quarter of the pair, with re-centre and abandon, preamble end, SFD detection by mismatch count or by soft correlation, commit ahead of the RMARKER, confirm guard on the last nonzero SFD element, the preamble symbol before the SFD and the alignments one symbol either way | `e2e_decoy_n62`, `e2e_decoy_n508` (false detections 1 to 16 slots ahead of the preamble, each frame received within one sample or failed), `e2e_sfd_guard_zero_*`, `e2e_sfd_guard_pair_*` (tables ending in 0 and in two equal elements, commits pushed a symbol early and late), `e2e_sfd_halfturn_n62`, `_n124` (loop half a turn off), `sfd_inverted_commit` (stored cases, model), `e2e_sfd_fail_*`, `e2e_sfd_slip_edge_*`, `e2e_sfd_clean_n508`, `e2e_sfd_burst_n508`, `data_dr7_no_sts`, `e2e_target_slice_soft`, and the SFD port check `check_sfd` in `e2e_sfd_last_n124`, `e2e_sfd_last_n62_s16`, `e2e_sfd_last_slip_n124` (+40 ppm, slips), `e2e_sfd_last_pnr30_n508` (30 dB PNR), `e2e_sfd_clean_trace_n508` and `e2e_sfd_burst_trace_n508`. The check runs the tracker model on the traced correlator stream and requires every projection (P >> 8, 24 bits), the detection-check verdicts, the CIR start, every freeze and resume, the commit cycle and its RMARKER, the confirm or cancel and the final RMARKER to equal the ports of `nvu_sfd`. The soft value and decision of each symbol are not compared (section 6). `e2e_sfd_guard_pair_n62` is a known issue for its offset figure (section 6). The first window leads the path by the drift that NCO_INIT predicts, and the pass window and DIFF taps 14 to 21 sit on the peak slot: `range_preload_n508` (offsets 25 to 35 ppm beyond a preload of -390 to -410 ppm and their positive mirrors). Multipath: `paths_held_*` and `paths_loop_*` (three paths with the strongest half a sample between two taps, every N, offset held at 0 ppm and loop closed, every frame received without an abandon and with the RMARKER on the strongest path), `paths_comparable_a_n124`, `_b_n124` and `_c_n508` (three and four paths of 0.58 to 1.0 of the strongest, held at 0 ppm and closed loop at +13.69 ppm, every frame received without an abandon, `check_sfd` on every port), `range_short_n62_p32_s12` (a template that holds SFD symbols, passed by the other-taps figure), `paths_random_*` (random channels of 2 to 4 paths inside 16 samples, every frame received, known issues at N = 62, 124 and 508 for an RMARKER on a path other than the strongest, section 6), `paths_comparable_six_n124` and `paths_comparable_seven_n508` (six and seven comparable paths whose pairs hold less than a fifth of the template energy, every frame received with RX_TS on the first path, `check_sfd` on every port), `paths_many_*` (random channels of 5 to 7 paths of 0.6 to 1.0 inside 16 samples, every frame received), the model test `test_sfd` and the model study `sfd_det_check.py` (NVU-1 SFD Unit Specification, section 5.4). The flag `sfd_rmarker_skip` of a SKIP at the RMARKER's own sample is compared by `check_sfd` at every commit and confirm |
 | `nvu_cfo`: coarse estimate from 12, 6 or 4 DIFF projections by symbol length (4 below 64 preamble symbols), second-order loop on both NCOs through preamble, SFD, STS and payload with wide first updates in the 31-chip modes, a ladder of gears for blocks and STS sums from fixed first shifts to those of KP and KI (the proportional shift kept two below the integral one), each gear twice as long as the one before, and fixed shifts (3 and 7) for every data-phase update whatever KP and KI, least-squares clock offset (CFO_PPM) whose word is loaded into the loop after the preamble and at the close, centred slips with hysteresis, one symbol ring for the residual, time and slip sums, a weighted mean residual and a smear width from the residual variance for the preamble and for the STS accumulation, the live residual and the template's mean residual for the rake, drift terms at 1/1024 sample, restart on a re-centre | `data_loop_*` (every NCO load of the data-phase updates against the loop model, N = 62 to 508), `gains_*` and `data_loop_gains_*` (payloads and the replayed data-phase loads with KP and KI of 2 and 4, 2 and 5, 2 and 6, 3 and 5, 6 and 12, 15 and 15 at every N and both rates), `gears_ki4_*`, `gears_corners_*`, `gears_long_*` and `gears_fields_n508` (payloads at KI 4 with KP 2 to 15, at the corners of the KP and KI field, over preambles of 512 to 4,096 symbols up the ladder and at the fields below the legal minima, every NCO load replayed against the loop model), the model tests `test_cfo_gear_loop` (every gear stable at the delay of every source, no legal pair past a quarter turn over 4,096 symbols) and `test_cfo`, `cfo_unit_marker` (r_m and K_m of the RMARKER capture with a SKIP at the RMARKER's own sample), `range_short_*` (payloads after 32 to 48 preamble symbols at N = 62 and 124 from -40 to +40 ppm, and after 64 at N = 62 with noise 12 and 16), `cfo_unit_*` (bit-exact with the model, every NCO load of `cfo_unit_fit` and `cfo_unit_drift` against the loop model, `cfo_unit_widths` and `cfo_unit_restart` against the bench's own widths and restart, the live residual in every cycle), `e2e_pullin_n124_pos40` and `_neg40` (loop word at the SFD within 1 ppm at +-40 ppm and 12 dB per symbol), `e2e_mode_n62_s8_p32` (32-symbol preamble), `e2e_range_n508_pos50` and `_neg50` (ends of the +-50 ppm range at N = 508), `e2e_sts_phase_n508`, `data_dr4_*`, the coarse word after every detection against the rule of the NVU-1 Offset Tracker Specification, section 5.2 (`check_e2e --coarse`). The pull-in at N = 62 misses its figure (`cfo_pull_in_model`, `e2e_pullin_n62_neg40`, section 6), `range_hold_after_loop_n62`, `_n254` (held frame after a closed-loop frame, drift term 0), `top_fast_restart` (lag queue of the fit under quick restarts) |
 | `nvu_fp`: noise floor, leading edge from the combined magnitude of both chains, refinement to 1/1024 sample interpolated in ratio and in smear width, quality figures (FP_AMP, PEAK_AMP, NOISE, ACC_COUNT), first path never past the peak, referral to antenna 0 on the programmed carrier, STS first path from both chains with the STS smear width and the same referral, STS trust from the peak against five STS noise floors and against the five smaller sidelobe taps above that floor | `fp_index` at 1/1024 sample, FP_INDEX, PDOA and the quality figures bit-exact with the model in every traced frame of the `e2e_*` tests of `make ci` (`e2e_weak_first_*` with the first path 20 dB below the strongest, `e2e_multipath_*`, `e2e_back2back_n124`, `e2e_half_sample_n508`), the STS first path and trust bit-exact in every frame of `e2e_target_slice_soft` and the `sts_*` tests that trace them, the model test `test_fp` (carriers of 13, 16 and 9 sample rates within 0.5 ps of each other), the assertions of `nvu_fp_chk` |
 | PDoA at the refined first path | PDOA bit-exact with the model in every frame of the `e2e_*` tests of `make ci`, 2.24 degrees RMS in the 400-frame target run on `fd416c5` |
@@ -358,7 +358,8 @@ was received.
 | Layout incomplete | on the RTL of the current commit every unit and sub-module in the first table of section 5 is routed and meets setup and hold at both corners. `nvu_rfe` missed hold at the fast corner by 0.05 ns in its last run on `135e128`, whose RTL is that of the current commit, the reduced `nvu_cir` failed global routing twice (24 overflowed edges on a 2,600 um die at density 0.45), and `nvu_sfd_proj`, the template and projection of `nvu_sfd` (188,445 cells, no size parameter), is not laid out. Every sub-module of `nvu_cfo` and every one of `nvu_sfd` except `nvu_sfd_proj` is laid out. Paths between sub-modules and the own logic of `nvu_fp`, `nvu_cfo` and `nvu_sfd` are timed before placement only, and the whole design was synthesized and timed on `f2e1db2`, the current RTL. The reduced `nvu_dem` meets setup at the slow corner by 0.34 ns |
 | Whole netlist not simulated | the compile of the whole `nvu_top` netlist in Icarus ran out of memory at the 12 GB limit set beside the other runs of the machine, so it was not tried at the 24 GB of the requirement. The top-level test holds the `nvu_host`, `nvu_seq` and `nvu_tx` netlists inside the RTL top, and each of the eleven unit netlists is started from X on its own (section 5) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
-| Detection-check defaults from the model | DET_CFG.FACTOR = 16.375 (131) and SYMS = 7 come from `sfd_det_check.py` (2,000 frames per random channel, 500 per fixed channel and 4,000 forced noise detections per symbol length at 30 dB PNR, over line of sight, the bench's multipath channel, the fixed three-path channel, three channels of three and four comparable paths, random channels of 2 to 4 comparable paths and short preambles at N = 62 whose template holds SFD symbols). At these defaults 16 of 16,000 noise detections find a path at either look, as for the former test against the other taps alone, 1 of 7,915 line-of-sight and 2 of 7,921 multipath genuine detections find none, each with a coarse word 80 to 136 ppm off, and none of 13,842 templates of comparable paths finds none (3,299 with the former test). Of 1,981 short-preamble templates 397 find no path, all with 3 or 4 SFD symbols among the 7 windows of the first look, as with the former test. The share floor of a fifth of the template energy has the smallest margin on multipath, 1.2 to 2.0 dB. The RTL's check is run only on the top-level tests, which use the bench's noise |
+| Detection-check defaults from the model | DET_CFG.FACTOR = 16.375 (131) and SYMS = 7 come from `sfd_det_check.py 2000 --noise 4000 --jobs 3` (2,000 frames per random channel, 500 per fixed channel and per decoy class and 4,000 forced noise detections per symbol length at 30 dB PNR, over line of sight, the bench's multipath channel, the fixed three-path channel, five channels of three to seven comparable paths, random channels of 2 to 4 comparable paths and of 5 to 7 paths of 0.6 to 1.0, short preambles at N = 62 whose template holds SFD symbols, and decoys). At these defaults 16 of 16,000 noise detections find a path at either look, as with the former share floor, because the quiet group turns away no noise template that the noise tests pass from FACTOR 120 up. 1 of 7,915 line-of-sight and 2 of 7,921 multipath genuine detections find none, and 4 of 25,715 templates of three to seven comparable paths (2,355 with the former share floor), all seven at N = 254 with a coarse word 80 to 164 ppm off. The quiet group costs no genuine template of the study, with a weakest margin of 7.2 dB on the long preambles and 1.4 dB on the 586 short-preamble templates within 3 dB of FACTOR. The study does not run templates of long preambles near that threshold, where a group of noise alone comes close to a quarter of the pair. Of 1,981 short-preamble templates 397 find no path, all with 3 or 4 SFD symbols among the 7 windows of the first look, as with the former check. The RTL's check is run only on the top-level tests, which use the bench's noise |
+| Decoys that pass the detection check at N = 62 and 124 | In the decoy frames of `sfd_det_check.py` (a line of sight 20 dB above the study's noise, the detection moved whole slots ahead so that the window ends 20 to 64 samples before the path) the check finds a path in 38 of 500 decoys at N = 62, 4 of them centred and so passed at once, and in 275 of 499 at N = 124, 72 centred. The former share floor gives 37 (2 centred) and 318 (90 centred). At N = 254 and 508 the check finds a path in 2 of 492 and 3 of 500 (1 centred). At N = 124 such a template holds one pair above a low floor of sidelobes and noise (G 0.02 to 0.25 of the pair, the pair 0.16 to 0.45 of the template energy), so no rule on the template alone separates it from a weak line of sight (NVU-1 SFD Unit Specification, section 5.4). A centred pass places the RMARKER and the CIR ahead of the path. The decoys off centre re-centre on a sidelobe pair and are not followed by the study. `e2e_decoy_n62` and `e2e_decoy_n508` run at the bench's noise, and no top-level test runs decoys at N = 124 |
 | Two chains fixed in `nvu_fp_refer` | the port widths use `NVU_CHAINS`, but the packing of the lobe taps, the chain sums and the weight of chain 1 are written out for two chains, as the architecture fixes |
 | Ports without a net type | `tap_base` and `peak_pos` of `nvu_fp_refine`, `den` of `nvu_fp_div` and `in_x` and `in_y` of `nvu_fp_cordic` are declared `input signed` without a separate `wire signed` declaration, unlike the other ports. They are nets by the default net type, so the build is unaffected |
 | Tests that stop through `$fatal` write no coverage data | so the known failures add nothing to the coverage figures |
