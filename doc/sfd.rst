@@ -369,8 +369,8 @@ the scatter test. Paths that lie within about 16 samples of each other, with the
 leave a group at one end of the window that holds only noise and pulse tails, however many paths
 share the window and however much of E they hold. A channel whose comparable paths fill every
 group of the window is turned away like a sidelobe template. The test does not measure the pair
-against E, so the share of E in the pair plays no part: it is 0.15 to 0.21 at the first look of
-the six- and seven-path templates of the study below.
+against E, so a pair that holds as little as 0.15 of E, as at the first looks of the six- and
+seven-path templates of the study below, passes it.
 
 Near the noise threshold a group that holds only noise carries about four tap powers of noise
 against a pair of F/8, about 16, tap powers, so G grows towards S/4 as a template approaches the
@@ -545,12 +545,12 @@ With 3 or 4 SFD symbols in the first look the check windows hold a net path of o
 nearly all of them. A second look cannot keep a frame whose first look holds SFD symbols, because
 the decision of its commit symbol u_s + S - 2 comes before that verdict (section 3). At the noise
 of the bench the check loses none of the 1,978 short-preamble templates, while the scatter test
-alone loses 421 of 495 with 4 and 391 of 496 with 3 SFD symbols in the first look.
+loses 421 of 495 with 4 and 391 of 496 with 3 SFD symbols in the first look.
 
 With 2 SFD symbols in the first look, the case of the frame hunt12 of ``range_short_n62_p32_s12``,
-every template of the study also passes the scatter test, with a weakest margin of +2.4 dB. The
-testbench frame reaches V = 14.4 S (S = 71,797, E = 108,451 and V = 1,033,326 at n = 7) and passes
-by the other-taps test alone. That difference between the model and the testbench is not traced.
+every template of the study also passes the scatter test. The testbench frame reaches V = 14.4 S
+(S = 71,797, E = 108,451 and V = 1,033,326 at n = 7) and passes by the other-taps test alone. That
+difference between the model and the testbench is not traced.
 
 The weakest margins among the genuine templates whose coarse word lies within 20 ppm of the offset
 are given below in dB, at the better of the two looks. The margin of a test is its left side over
