@@ -341,7 +341,7 @@ in ``dv/tests/known_issues.list``, and its row says so.
        ``sfd_det_check.py`` at the defaults finds a path in 16 of 16,000 forced noise detections
        at either look, where the scatter adds none from FACTOR 127 up, and misses it in 1 of 7,915
        line-of-sight and 2 of 7,921 multipath genuine detections at 30 dB PNR and in 4 of 25,715
-       detections on channels of three to seven comparable paths, all seven with the coarse word
+       detections on channels of two to seven comparable paths, all seven with the coarse word
        80 to 164 ppm off. Its decoys at N = 124, a line of sight 20 dB above that noise with the
        window ending before it, find a path in 275 of 499 (72 centred), which no rule on the
        template separates from a weak line of sight (README, known issues). Of 1,981

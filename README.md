@@ -358,7 +358,7 @@ was received.
 | Layout incomplete | on the RTL of the current commit every unit and sub-module in the first table of section 5 is routed and meets setup and hold at both corners. `nvu_rfe` missed hold at the fast corner by 0.05 ns in its last run on `135e128`, whose RTL is that of the current commit, the reduced `nvu_cir` failed global routing twice (24 overflowed edges on a 2,600 um die at density 0.45), and `nvu_sfd_proj`, the template and projection of `nvu_sfd` (188,445 cells, no size parameter), is not laid out. Every sub-module of `nvu_cfo` and every one of `nvu_sfd` except `nvu_sfd_proj` is laid out. Paths between sub-modules and the own logic of `nvu_fp`, `nvu_cfo` and `nvu_sfd` are timed before placement only, and the whole design was synthesized and timed on `f2e1db2`, the current RTL. The reduced `nvu_dem` meets setup at the slow corner by 0.34 ns |
 | Whole netlist not simulated | the compile of the whole `nvu_top` netlist in Icarus ran out of memory at the 12 GB limit set beside the other runs of the machine, so it was not tried at the 24 GB of the requirement. The top-level test holds the `nvu_host`, `nvu_seq` and `nvu_tx` netlists inside the RTL top, and each of the eleven unit netlists is started from X on its own (section 5) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
-| Detection-check defaults from the model | DET_CFG.FACTOR = 16.375 (131) and SYMS = 7 come from `sfd_det_check.py 2000 --noise 4000 --jobs 3` (2,000 frames per random channel, 500 per fixed channel and per decoy class and 4,000 forced noise detections per symbol length at 30 dB PNR, over line of sight, the bench's multipath channel, the fixed three-path channel, five channels of three to seven comparable paths, random channels of 2 to 4 comparable paths and of 5 to 7 paths of 0.6 to 1.0, short preambles at N = 62 whose template holds SFD symbols, and decoys). At these defaults 16 of 16,000 noise detections find a path at either look, as with the former share floor, because the quiet group turns away no noise template that the noise tests pass from FACTOR 120 up. 1 of 7,915 line-of-sight and 2 of 7,921 multipath genuine detections find none, and 4 of 25,715 templates of three to seven comparable paths (2,355 with the former share floor), all seven at N = 254 with a coarse word 80 to 164 ppm off. The quiet group costs no genuine template of the study, with a weakest margin of 7.2 dB on the long preambles and 1.4 dB on the 586 short-preamble templates within 3 dB of FACTOR. The study does not run templates of long preambles near that threshold, where a group of noise alone comes close to a quarter of the pair. Of 1,981 short-preamble templates 397 find no path, all with 3 or 4 SFD symbols among the 7 windows of the first look, as with the former check. The RTL's check is run only on the top-level tests, which use the bench's noise |
+| Detection-check defaults from the model | DET_CFG.FACTOR = 16.375 (131) and SYMS = 7 come from `sfd_det_check.py 2000 --noise 4000 --jobs 3` (2,000 frames per random channel, 500 per fixed channel and per decoy class and 4,000 forced noise detections per symbol length at 30 dB PNR, over line of sight, the bench's multipath channel, the fixed three-path channel, five channels of three to seven comparable paths, random channels of 2 to 4 comparable paths and of 5 to 7 paths of 0.6 to 1.0, short preambles at N = 62 whose template holds SFD symbols, and decoys). At these defaults 16 of 16,000 noise detections find a path at either look, as with the former share floor, because the quiet group turns away no noise template that the noise tests pass from FACTOR 120 up. 1 of 7,915 line-of-sight and 2 of 7,921 multipath genuine detections find none, and 4 of 25,715 templates of two to seven comparable paths (2,355 with the former share floor), all seven at N = 254 with a coarse word 80 to 164 ppm off. The quiet group costs no genuine template of the study, with a weakest margin of 7.2 dB on the long preambles and 1.4 dB on the 586 short-preamble templates within 3 dB of FACTOR. The study does not run templates of long preambles near that threshold, where a group of noise alone comes close to a quarter of the pair. Of 1,981 short-preamble templates 397 find no path, all with 3 or 4 SFD symbols among the 7 windows of the first look, as with the former check. The RTL's check is run only on the top-level tests, which use the bench's noise |
 | Decoys that pass the detection check at N = 62 and 124 | In the decoy frames of `sfd_det_check.py` (a line of sight 20 dB above the study's noise, the detection moved whole slots ahead so that the window ends 20 to 64 samples before the path) the check finds a path in 38 of 500 decoys at N = 62, 4 of them centred and so passed at once, and in 275 of 499 at N = 124, 72 centred. The former share floor gives 37 (2 centred) and 318 (90 centred). At N = 254 and 508 the check finds a path in 2 of 492 and 3 of 500 (1 centred). At N = 124 such a template holds one pair above a low floor of sidelobes and noise (G 0.02 to 0.25 of the pair, the pair 0.16 to 0.45 of the template energy), so no rule on the template alone separates it from a weak line of sight (NVU-1 SFD Unit Specification, section 5.4). A centred pass places the RMARKER and the CIR ahead of the path. The decoys off centre re-centre on a sidelobe pair and are not followed by the study. `e2e_decoy_n62` and `e2e_decoy_n508` run at the bench's noise, and no top-level test runs decoys at N = 124 |
 | Two chains fixed in `nvu_fp_refer` | the port widths use `NVU_CHAINS`, but the packing of the lobe taps, the chain sums and the weight of chain 1 are written out for two chains, as the architecture fixes |
 | Ports without a net type | `tap_base` and `peak_pos` of `nvu_fp_refine`, `den` of `nvu_fp_div` and `in_x` and `in_y` of `nvu_fp_cordic` are declared `input signed` without a separate `wire signed` declaration, unlike the other ports. They are nets by the default net type, so the build is unaffected |
