@@ -99,7 +99,7 @@ NVU_DIE_nvu_sfd_ctrl        = 550
 NVU_DIE_nvu_sfd_win         = 450
 NVU_DIE_nvu_sfd_rec         = 450
 NVU_DIE_nvu_sfd_lead        = 450
-NVU_DIE_nvu_sfd_proj        = 1900
+NVU_DIE_nvu_sfd_proj        = 2200
 
 # The core sits 20 um inside the die to leave room for the power ring.
 export DIE_AREA             := 0 0 $(NVU_DIE) $(NVU_DIE)
@@ -121,6 +121,7 @@ NVU_DENSITY_nvu_rfe         = 0.45
 NVU_DENSITY_nvu_sts         = 0.50
 NVU_DENSITY_nvu_cir         = 0.45
 NVU_DENSITY_nvu_dem         = 0.45
+NVU_DENSITY_nvu_sfd_proj    = 0.45
 export PLACE_DENSITY        = $(or $(NVU_DENSITY_$(NVU_TOP)),0.60)
 # One site of padding each side of every cell at detailed placement leaves room for the Metal2
 # pin-access vias of neighbouring cells, and global routing reserves Metal2 tracks for them.
