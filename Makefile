@@ -86,11 +86,13 @@ synth:
 # Layout unit by unit, outside CI
 # ----------------------------------------------------------------------------
 PNR_DIR   ?= $(if $(filter /%,$(BUILD)),$(BUILD)/pnr,/tmp/nvu_pnr)
-# Largest first, so the parallel runs end together. nvu_fp, nvu_cfo and nvu_sfd by their sub-modules.
+# Largest first, so the parallel runs end together. nvu_fp, nvu_cfo and nvu_sfd by their
+# sub-modules and their own logic.
 PNR_UNITS ?= nvu_cir nvu_dem nvu_sfd_proj nvu_sts nvu_rfe nvu_acq nvu_fp_refine nvu_sfd_det \
-             nvu_cfo_res nvu_cfo_fit nvu_fp_search nvu_cfo_loop nvu_fp_refer nvu_fp_chain \
-             nvu_fp_sts_search nvu_cfo_term nvu_host nvu_sfd_soft nvu_sfd_ctrl nvu_fp_trust \
-             nvu_seq nvu_cfo_drift nvu_tx nvu_sfd_win nvu_sfd_rec nvu_sfd_lead nvu_cfo_time
+             nvu_cfo_res nvu_cfo_fit nvu_fp_search nvu_fp_own nvu_cfo_loop nvu_fp_refer \
+             nvu_fp_chain nvu_fp_sts_search nvu_cfo_term nvu_host nvu_sfd_soft nvu_sfd_ctrl \
+             nvu_fp_trust nvu_seq nvu_cfo_drift nvu_tx nvu_sfd_own nvu_cfo_own nvu_sfd_win \
+             nvu_sfd_rec nvu_sfd_lead nvu_cfo_time
 PNR_JOBS  ?= $(shell n=$$(nproc); echo $$(( (n + 2) / 3 )))
 PNR_CORES ?= $(shell n=$$(( $$(nproc) / $(PNR_JOBS) )); echo $$(( n > 0 ? n : 1 )))
 
@@ -113,7 +115,7 @@ pnr-%:
 	rm -f $(PNR_DIR)/$*/commit
 	git describe --always --dirty > $(PNR_DIR)/$*/commit.start
 	cd $(PNR_DIR)/$* && $(PNR_FLOW) -s print-VERILOG_TOP_PARAMS > size
-	cd $(PNR_DIR)/$* && $(PNR_FLOW) -s print-DESIGN_NAME > top
+	cd $(PNR_DIR)/$* && $(PNR_FLOW) -s print-DESIGN_NAME print-SYNTH_BLACKBOXES > top
 	cd $(PNR_DIR)/$* && $(PNR_FLOW) NUM_CORES=$(PNR_CORES) finish
 	mv $(PNR_DIR)/$*/commit.start $(PNR_DIR)/$*/commit
 

@@ -10,7 +10,24 @@ NVU_SRAM  := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 
 # Layouts of one instance under a name of its own, as module and then parameter pairs
 NVU_INSTANCE_nvu_fp_sts_search = nvu_fp_search WIN_PEAK 0
+NVU_INSTANCE_nvu_fp_own         = nvu_fp
+NVU_INSTANCE_nvu_cfo_own        = nvu_cfo
+NVU_INSTANCE_nvu_sfd_own        = nvu_sfd
 NVU_MODULE = $(or $(firstword $(NVU_INSTANCE_$(NVU_TOP))),$(NVU_TOP))
+
+# Own logic of a parent, with the sub-modules that have layouts of their own cut out.
+# The frontend reads them as black boxes, and own_logic.tcl turns their pins into ports.
+NVU_CUT_nvu_fp_own  = nvu_fp_chain nvu_fp_search nvu_fp_trust nvu_fp_refine nvu_fp_refer
+NVU_CUT_nvu_cfo_own = nvu_cfo_loop nvu_cfo_drift nvu_cfo_res nvu_cfo_time nvu_cfo_fit \
+                      nvu_cfo_term
+NVU_CUT_nvu_sfd_own = nvu_sfd_win nvu_sfd_proj nvu_sfd_det nvu_sfd_soft nvu_sfd_lead \
+                      nvu_sfd_ctrl nvu_sfd_rec
+export SYNTH_BLACKBOXES       = $(strip $(NVU_CUT_$(NVU_TOP)))
+export SYNTH_CANONICALIZE_TCL = $(if $(SYNTH_BLACKBOXES),$(NVU_SYN)/own_logic.tcl)
+export PRE_IO_PLACEMENT_TCL   = $(if $(SYNTH_BLACKBOXES),$(NVU_SYN)/feedthrough.tcl)
+# The pin placer's default assignment fails on the port groups of feedthrough.tcl, its
+# annealing mode places them.
+export PLACE_PINS_ARGS        = $(if $(SYNTH_BLACKBOXES),-annealing)
 
 export DESIGN_NAME          = $(NVU_MODULE)
 export DESIGN_NICKNAME      = nvu
@@ -100,6 +117,11 @@ NVU_DIE_nvu_sfd_win         = 450
 NVU_DIE_nvu_sfd_rec         = 450
 NVU_DIE_nvu_sfd_lead        = 450
 NVU_DIE_nvu_sfd_proj        = 1900
+# The own-logic layouts are sized for their ports instead, at about 80 % of the pin slots on
+# Metal2 and Metal3, which leaves their cells at 1 to 4 % of the core.
+NVU_DIE_nvu_fp_own          = 2600
+NVU_DIE_nvu_cfo_own         = 700
+NVU_DIE_nvu_sfd_own         = 1100
 
 # The core sits 20 um inside the die to leave room for the power ring.
 export DIE_AREA             := 0 0 $(NVU_DIE) $(NVU_DIE)
