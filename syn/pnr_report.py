@@ -44,18 +44,25 @@ def module_files(commit):
 # ----------------------------------------------------------------------------
 # RTL of a unit at a commit
 # ----------------------------------------------------------------------------
-def module_sources(top, commit):
-    """File of the top module, the modules it instantiates and the include files they read."""
-    files = module_files(commit)
-    if top not in files:
-        raise ReportError(f"no file of {top} in {FLIST} at {commit}")
+def module_sources(top, commit, cut=()):
+    """File of the top module, the modules it instantiates and the include files they read.
 
+    A module cut out of the top counts with its own file and includes only, which give its ports.
+    """
+    files = module_files(commit)
+    for name in (top, *cut):
+        if name not in files:
+            raise ReportError(f"no file of {name} in {FLIST} at {commit}")
+
+    edges = {files[name] for name in cut}
     sources = {files[top]}
     pending = [files[top]]
     while pending:
-        text = COMMENT.sub("", show(commit, pending.pop()))
+        path = pending.pop()
+        text = COMMENT.sub("", show(commit, path))
         found = {f"rtl/include/{name}" for name in re.findall(r'`include\s+"([^"]+)"', text)}
-        found |= {files[name] for name in INSTANCE.findall(text) if name in files}
+        if path not in edges:
+            found |= {files[name] for name in INSTANCE.findall(text) if name in files}
         for name in found - sources:
             sources.add(name)
             pending.append(name)
@@ -89,10 +96,10 @@ def changed_constants(path, run_commit, release):
     return changed
 
 
-def stale_files(top, run_commit, release):
+def stale_files(top, run_commit, release, cut=()):
     if run_commit.endswith("-dirty"):
         return ["the run's work tree was dirty"]
-    names = module_sources(top, release)
+    names = module_sources(top, release, cut)
     done = git("diff", "--name-only", run_commit, release, "--", *names)
     if done.returncode:
         raise ReportError(f"git diff {run_commit} {release}: {done.stderr.strip()}")
@@ -131,6 +138,22 @@ def last_match(pattern, text, path):
 # ----------------------------------------------------------------------------
 # One unit
 # ----------------------------------------------------------------------------
+CUT_LINE = re.compile(r"^own_logic: cut (\w+)/(\S+) \((\w+)\)$", re.MULTILINE)
+
+
+def check_cut(run, figures):
+    """The instances that own_logic.tcl cut out must be those of the modules in the top file."""
+    log = run / "logs" / FLOW_PATH / "1_1_yosys_canonicalize.log"
+    found = CUT_LINE.findall(read(log))
+    if not found:
+        raise ReportError(f"no cut instance in {log}")
+    if any(top != figures["top"] for top, _, _ in found):
+        raise ReportError(f"cut instances of another module than {figures['top']} in {log}")
+    modules = {module for _, _, module in found}
+    if modules != set(figures["cut"]):
+        raise ReportError(f"cut modules in {log} differ from the top file: {', '.join(sorted(modules))}")
+
+
 def unit_figures(run):
     logs = run / "logs" / FLOW_PATH
     reports = run / "reports" / FLOW_PATH
@@ -146,14 +169,23 @@ def unit_figures(run):
     if not figures["commit"]:
         raise ReportError(f"empty commit file in {run}")
 
-    # A sub-module layout may carry its own name, the flow prints the module
+    # A sub-module layout may carry its own name, the flow prints the module and the modules cut
+    # out of it (an own-logic layout)
     top_file = run / "top"
     figures["top"] = run.name
+    figures["cut"] = []
     if top_file.is_file():
-        text = top_file.read_text()
-        if not text.startswith("DESIGN_NAME:") or len(text.split()) != 2:
+        lines = top_file.read_text().splitlines()
+        words = lines[0].split() if lines else []
+        if words[:1] != ["DESIGN_NAME:"] or len(words) != 2:
             raise ReportError(f"no module name in {top_file}")
-        figures["top"] = text.split()[1]
+        figures["top"] = words[1]
+        for line in lines[1:]:
+            if not line.startswith("SYNTH_BLACKBOXES:") or figures["cut"]:
+                raise ReportError(f"unexpected line in {top_file}: {line}")
+            figures["cut"] = line.split()[1:]
+    if figures["cut"]:
+        check_cut(run, figures)
 
     # The flow prints the top parameters as name and value pairs, none for a whole unit
     size_file = run / "size"
@@ -165,6 +197,10 @@ def unit_figures(run):
         raise ReportError(f"odd parameter list in {size_file}")
     figures["pairs"] = list(zip(words[0::2], words[1::2]))
     figures["size"] = ", ".join(f"{name}={value}" for name, value in figures["pairs"]) or "Whole"
+    if figures["cut"]:
+        if figures["pairs"]:
+            raise ReportError(f"parameters given to the own logic of {figures['top']}")
+        figures["size"] = "Own logic"
 
     route_log = logs / "5_2_route.log"
     text = read(route_log)
@@ -347,6 +383,15 @@ def pairs_text(params):
     return ", ".join(f"{name}={params[name]}" for name in sorted(params))
 
 
+class Layout:
+    def __init__(self, unit, top, given, params, cut):
+        self.unit = unit
+        self.top = top
+        self.given = given
+        self.params = params
+        self.cut = cut
+
+
 class Coverage:
     def __init__(self, design, rows):
         self.design = design
@@ -355,12 +400,16 @@ class Coverage:
         self.failures = []
         for figures in rows:
             given = {name: value(text) for name, text in figures["pairs"]}
+            cut = set(figures["cut"])
             try:
                 params = design.parameters(figures["top"], given)
+                foreign = sorted(cut - {module for module, _, _ in design.children(figures["top"])})
+                if foreign:
+                    raise ReportError(f"{', '.join(foreign)} not instantiated in {figures['top']}")
             except ReportError as error:
                 self.failures.append(f"{figures['unit']}: {error}")
                 continue
-            self.layouts.append((figures["unit"], figures["top"], given, params))
+            self.layouts.append(Layout(figures["unit"], figures["top"], given, params, cut))
 
     def label(self, path, module, params):
         keys = {name: params[name] for name in self.distinct.get(module, ())}
@@ -377,43 +426,54 @@ class Coverage:
         # A layout of the module whose parameters match wherever its instances differ
         matching = [
             layout for layout in self.layouts
-            if layout[1] == module and all(layout[3][name] == params[name] for name in keys)
+            if layout.top == module and all(layout.params[name] == params[name] for name in keys)
         ]
-        if matching:
-            whole = [layout for layout in matching if set(layout[2]) <= keys]
+        full = [layout for layout in matching if not layout.cut]
+        if full:
+            whole = [layout for layout in full if set(layout.given) <= keys]
             if whole:
-                return "Whole", [layout[0] for layout in whole], [], []
-            reduced = {name: text for name, text in matching[0][2].items() if name not in keys}
-            return f"Reduced, {pairs_text(reduced)}", [layout[0] for layout in matching], [], []
+                return "Whole", [layout.unit for layout in whole], [], []
+            reduced = {name: text for name, text in full[0].given.items() if name not in keys}
+            return f"Reduced, {pairs_text(reduced)}", [layout.unit for layout in full], [], []
 
-        # Otherwise by its sub-modules, which leaves its own logic without a layout
+        # Otherwise by its sub-modules, and its own logic by a layout with them cut out. A child
+        # that such a layout keeps is laid out with the own logic.
+        own = [layout for layout in matching if layout.cut]
         children = self.design.children(module)
         if not children:
             return "None", [], [label], [f"{label} not laid out"]
-        runs = []
-        missing = [f"own logic of {label}"]
-        failures = [f"own logic of {label} not laid out"]
+        runs = [layout.unit for layout in own]
+        missing = [] if own else [f"own logic of {label}"]
+        failures = [] if own else [f"own logic of {label} not laid out"]
         for child, name, child_given in children:
+            if any(child not in layout.cut for layout in own):
+                continue
             _, child_runs, child_missing, child_failures = self.cover(f"{path}.{name}", child, child_given)
             runs += [run for run in child_runs if run not in runs]
             missing += [part for part in child_missing if part not in missing]
             failures += [line for line in child_failures if line not in failures]
         if not runs:
             return "None", [], [label], [f"{label} not laid out"]
-        return "Sub-modules", runs, missing, failures
+        return "Sub-modules and own logic" if own else "Sub-modules", runs, missing, failures
 
     def units(self):
         """One row per unit of the top, and the failure lines."""
-        if any(layout[1] == TOP for layout in self.layouts):
+        if any(layout.top == TOP and not layout.cut for layout in self.layouts):
             how, runs, missing, failures = self.cover(TOP, TOP, {})
             return [(TOP, how, runs, missing)], failures
         rows = []
         failures = []
+        own = [layout for layout in self.layouts if layout.top == TOP]
+        if own:
+            rows.append((TOP, "Own logic", [layout.unit for layout in own], []))
         for module, _, given in self.design.children(TOP):
-            how, runs, missing, unit_failures = self.cover(module, module, given)
             label = self.label(module, module, self.design.parameters(module, given))
             if label in (row[0] for row in rows):
                 continue
+            if any(module not in layout.cut for layout in own):
+                rows.append((label, f"With the own logic of {TOP}", [layout.unit for layout in own], []))
+                continue
+            how, runs, missing, unit_failures = self.cover(module, module, given)
             rows.append((label, how, runs, [self.relative(part, module, label) for part in missing]))
             failures += unit_failures
         return rows, failures
@@ -487,7 +547,7 @@ def main():
     for run in args.runs:
         try:
             figures = unit_figures(run)
-            figures["stale"] = stale_files(figures["top"], figures["commit"], args.release)
+            figures["stale"] = stale_files(figures["top"], figures["commit"], args.release, figures["cut"])
         except (ReportError, ValueError) as error:
             failed.append(f"{run.name}: {error}")
             continue
