@@ -87,9 +87,9 @@ synth:
 # ----------------------------------------------------------------------------
 PNR_DIR   ?= $(if $(filter /%,$(BUILD)),$(BUILD)/pnr,/tmp/nvu_pnr)
 # Largest first, so the parallel runs end together. nvu_fp, nvu_cfo and nvu_sfd by their
-# sub-modules and their own logic.
+# sub-modules and their own logic, and the own logic of nvu_top.
 PNR_UNITS ?= nvu_cir nvu_dem nvu_sfd_proj nvu_sts nvu_rfe nvu_acq nvu_fp_refine nvu_sfd_det \
-             nvu_cfo_res nvu_cfo_fit nvu_fp_search nvu_fp_own nvu_cfo_loop nvu_fp_refer \
+             nvu_cfo_res nvu_cfo_fit nvu_top_own nvu_fp_search nvu_fp_own nvu_cfo_loop nvu_fp_refer \
              nvu_fp_chain nvu_fp_sts_search nvu_cfo_term nvu_host nvu_sfd_soft nvu_sfd_ctrl \
              nvu_fp_trust nvu_seq nvu_cfo_drift nvu_tx nvu_sfd_own nvu_cfo_own nvu_sfd_win \
              nvu_sfd_rec nvu_sfd_lead nvu_cfo_time

@@ -13,6 +13,7 @@ NVU_INSTANCE_nvu_fp_sts_search = nvu_fp_search WIN_PEAK 0
 NVU_INSTANCE_nvu_fp_own         = nvu_fp
 NVU_INSTANCE_nvu_cfo_own        = nvu_cfo
 NVU_INSTANCE_nvu_sfd_own        = nvu_sfd
+NVU_INSTANCE_nvu_top_own        = nvu_top
 NVU_MODULE = $(or $(firstword $(NVU_INSTANCE_$(NVU_TOP))),$(NVU_TOP))
 
 # Own logic of a parent, with the sub-modules that have layouts of their own cut out.
@@ -22,6 +23,8 @@ NVU_CUT_nvu_cfo_own = nvu_cfo_loop nvu_cfo_drift nvu_cfo_res nvu_cfo_time nvu_cf
                       nvu_cfo_term
 NVU_CUT_nvu_sfd_own = nvu_sfd_win nvu_sfd_proj nvu_sfd_det nvu_sfd_soft nvu_sfd_lead \
                       nvu_sfd_ctrl nvu_sfd_rec
+NVU_CUT_nvu_top_own = nvu_host nvu_seq nvu_tx nvu_sts nvu_rfe nvu_cir nvu_sfd nvu_cfo nvu_fp \
+                      nvu_acq nvu_dem
 export SYNTH_BLACKBOXES       = $(strip $(NVU_CUT_$(NVU_TOP)))
 export SYNTH_CANONICALIZE_TCL = $(if $(SYNTH_BLACKBOXES),$(NVU_SYN)/own_logic.tcl)
 export PRE_IO_PLACEMENT_TCL   = $(if $(SYNTH_BLACKBOXES),$(NVU_SYN)/feedthrough.tcl)
@@ -122,6 +125,7 @@ NVU_DIE_nvu_sfd_proj        = 1900
 NVU_DIE_nvu_fp_own          = 2600
 NVU_DIE_nvu_cfo_own         = 700
 NVU_DIE_nvu_sfd_own         = 1100
+NVU_DIE_nvu_top_own         = 2900
 
 # The core sits 20 um inside the die to leave room for the power ring.
 export DIE_AREA             := 0 0 $(NVU_DIE) $(NVU_DIE)
