@@ -31,6 +31,10 @@ export PRE_IO_PLACEMENT_TCL   = $(if $(SYNTH_BLACKBOXES),$(NVU_SYN)/feedthrough.
 # The pin placer's default assignment fails on the port groups of feedthrough.tcl, its
 # annealing mode places them.
 export PLACE_PINS_ARGS        = $(if $(SYNTH_BLACKBOXES),-annealing)
+# The clock pins of the cut instances are outputs on the clock net. A port buffer there makes
+# clock tree synthesis skip the net (CTS-0105), which left the 283 flops of nvu_fp_own on the
+# bare clock net, so only the inputs of these layouts are buffered.
+export BUFFER_PORTS_ARGS      = $(if $(SYNTH_BLACKBOXES),-inputs)
 
 export DESIGN_NAME          = $(NVU_MODULE)
 export DESIGN_NICKNAME      = nvu
