@@ -109,10 +109,12 @@ pnr:
 PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk NVU_TOP=$* NVU_REDUCED=1
 
-# The commit goes into the folder only once the flow has finished, so an unfinished run has none
+# The commit goes into the folder only once the flow has finished, so an unfinished run has none.
+# Every run starts from an empty folder, because the flow's make rules do not see a changed
+# variable of config.mk and would keep the results of an earlier run under the new commit.
 pnr-%:
+	rm -rf $(PNR_DIR)/$*
 	mkdir -p $(PNR_DIR)/$*
-	rm -f $(PNR_DIR)/$*/commit
 	git describe --always --dirty > $(PNR_DIR)/$*/commit.start
 	cd $(PNR_DIR)/$* && $(PNR_FLOW) -s print-VERILOG_TOP_PARAMS > size
 	cd $(PNR_DIR)/$* && $(PNR_FLOW) -s print-DESIGN_NAME print-SYNTH_BLACKBOXES > top
