@@ -124,7 +124,7 @@ package outside that environment. The make targets are listed below.
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` against their tests, and the equivalence proofs of `dv/mutants/equiv/`. Each copy is verilated again but compiles only the C++ files that its fault changed, reusing the objects of the last `make test` |
 | `make target` | `dv/tests/target.list`, outside CI: the 400-frame target run in sixteen shards of 25 frames (`e2e_target_0` to `e2e_target_15`), its summary `e2e_target_summary`, the figure runs `e2e_figures_n62`, `e2e_figures_n124` and `e2e_figures_n254` and the same conditions with a 20-octet payload (`e2e_payload_n62`, `_n124`, `_n254`), which class every frame and check the coarse word after every detection (`check_e2e --coarse`), the stage-by-stage data receiver check at the target PNR `data_stages_n254_target`, the traced runs of the lost frames of those runs (`e2e_lost_n124_target17`, `e2e_lost_n254_target18`, `e2e_lost_payload_n124`, with `check_lost`), the 4,096-symbol slip-pair frames `e2e_slip_pairs_n508_zero`, `_pos03` and `_neg03`, and `e2e_sfd_burst_hard_n508` |
 | `make synth` | full-size synthesis and setup timing before placement, outside CI (NVU-1 Synthesis and Layout Set-up, sections 4 and 6) |
-| `make pnr` | layout of the units in `PNR_UNITS` through the stock OpenROAD flow, `PNR_JOBS` runs at once and going on past a failed run, then the table of their figures and the check that the layouts cover every unit. It fails when a run fails or the report finds a fault. Outside CI (NVU-1 Synthesis and Layout Set-up, sections 4 and 7) |
+| `make pnr` | layout of the units in `PNR_UNITS` through the stock OpenROAD flow, `PNR_JOBS` runs at once and going on past a failed run, then the table of their figures and the check that the layouts cover every unit, sub-module and own logic. It fails when a run fails or the report finds a fault. Outside CI (NVU-1 Synthesis and Layout Set-up, sections 4 and 7) |
 | `make netlist` | the top-level register and TX tests with the netlists of `nvu_host`, `nvu_seq` and `nvu_tx`, and each unit netlist started from X in Icarus, outside CI. With `NVU_NET_FROM` set to the netlist of `make synth` the units are taken from it, otherwise each is synthesized alone (NVU-1 Synthesis and Layout Set-up, section 8) |
 
 CI runs one fixed-seed slice of the target conditions instead of the target run. The tests
@@ -263,8 +263,10 @@ The design is far past the 40,000 cells that one layout run takes, so `make pnr`
 by unit from one `syn/config.mk` and one `syn/constraints.sdc`, whose ports all carry separate
 minimum and maximum delays and which holds no timing exception. Units past about 60,000 cells run
 at a reduced size set by their own parameters, never by cutting the eight lanes, and `nvu_fp`,
-`nvu_cfo` and `nvu_sfd`, which have no size parameter, are laid out as their sub-modules (NVU-1
-Synthesis and Layout Set-up, section 7.3). The table below gives every run on the RTL of the
+`nvu_cfo` and `nvu_sfd`, which have no size parameter, are laid out as their sub-modules and their
+own logic. An own-logic layout is its module with the instances of the laid-out sub-modules cut
+out and their pins made ports, and `nvu_top_own` lays out the own logic of `nvu_top` the same way
+(NVU-1 Synthesis and Layout Set-up, section 7.3). The table below gives every run on the RTL of the
 current commit. Each has every signal net routed, no router DRC violation, both supplies connected
 and positive setup and hold slack at the slow and fast corners with extracted parasitics, as read
 from the flow's reports by `syn/pnr_report.py`, which marks a run stale when the RTL of its module,
