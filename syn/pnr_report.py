@@ -466,6 +466,9 @@ class Coverage:
         own = [layout for layout in self.layouts if layout.top == TOP]
         if own:
             rows.append((TOP, "Own logic", [layout.unit for layout in own], []))
+        else:
+            rows.append((TOP, "None", [], ["own logic"]))
+            failures.append(f"own logic of {TOP} not laid out")
         for module, _, given in self.design.children(TOP):
             label = self.label(module, module, self.design.parameters(module, given))
             if label in (row[0] for row in rows):
@@ -487,9 +490,6 @@ class Coverage:
             return "own logic"
         prefix = "own logic of " if part.startswith("own logic of ") else ""
         return prefix + part[len(prefix):].removeprefix(f"{module}.")
-
-    def wrappers(self):
-        return sorted({module for module, _, _ in self.design.module(TOP)[1] if self.design.library(module)})
 
 
 # ----------------------------------------------------------------------------
@@ -563,10 +563,6 @@ def main():
         if not units:
             raise ReportError(f"no unit instances in {TOP}")
         text += "\n" + table(COVER_COLUMNS, units)
-        if units[0][0] != TOP:
-            wrappers = ", ".join(coverage.wrappers())
-            included = f" ({wrappers} included)" if wrappers else ""
-            text += f"\nThe own logic of {TOP}{included} is outside this check, because the block is laid out unit by unit.\n"
     except (ReportError, ValueError) as error:
         failed.append(f"coverage: {error}")
         text += f"\nCoverage not checked: {error}\n"
