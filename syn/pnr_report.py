@@ -461,6 +461,8 @@ class Coverage:
         if any(layout.top == TOP and not layout.cut for layout in self.layouts):
             how, runs, missing, failures = self.cover(TOP, TOP, {})
             return [(TOP, how, runs, missing)], failures
+        if not self.design.children(TOP):
+            raise ReportError(f"no unit instances in {TOP}")
         rows = []
         failures = []
         own = [layout for layout in self.layouts if layout.top == TOP]
@@ -560,8 +562,6 @@ def main():
         coverage = Coverage(Design(args.release), rows)
         units, missed = coverage.units()
         failed += coverage.failures + missed
-        if not units:
-            raise ReportError(f"no unit instances in {TOP}")
         text += "\n" + table(COVER_COLUMNS, units)
     except (ReportError, ValueError) as error:
         failed.append(f"coverage: {error}")
