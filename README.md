@@ -299,16 +299,22 @@ Every run below is current against the current commit. An include file counts fo
 | `nvu_sfd_ctrl` | sub-module | 10,822 | 0 | 550 | 11,323 of 11,323 | 0 | +3.50 | +0.30 | +6.13 | +0.17 | `make pnr-nvu_sfd_ctrl`, `08ad0ec` |
 | `nvu_sfd_rec` | sub-module | 3,776 | 0 | 450 | 3,922 of 3,922 | 0 | +4.42 | +0.50 | +6.49 | +0.17 | `make pnr-nvu_sfd_rec`, `538f937` |
 | `nvu_sfd_lead` | sub-module | 2,932 | 0 | 450 | 2,954 of 2,954 | 0 | +5.12 | +0.79 | +9.20 | +0.30 | `make pnr-nvu_sfd_lead`, `538f937` |
+| `nvu_fp_own` | own logic of `nvu_fp`, its sub-modules cut out and their pins made ports, 9,114 port bits | 4,881 | 0 | 2600 | 9,253 of 9,253 | 0 | +1.78 | +0.60 | +3.81 | +0.15 | `make pnr-nvu_fp_own`, `4bb2a70` |
+| `nvu_cfo_own` | own logic of `nvu_cfo`, 2,323 port bits | 573 | 0 | 700 | 1,632 of 1,632 | 0 | +3.81 | +0.52 | +3.81 | +0.11 | `make pnr-nvu_cfo_own`, `9914b9d` |
+| `nvu_sfd_own` | own logic of `nvu_sfd`, 3,948 port bits | 178 | 0 | 1100 | 2,004 of 2,004 | 0 | +3.81 | +0.60 | +3.81 | +0.60 | `make pnr-nvu_sfd_own`, `9914b9d` |
 
-The sub-module layouts do not time the paths that cross from one sub-module to another, nor the
-own logic of `nvu_fp` (3,619 cells), `nvu_cfo` (304) and `nvu_sfd` (144). Those paths are timed
-by `make synth` before placement only. The state of the other units is given below.
+The own-logic layouts are sized for their ports, and a wire that passes from one sub-module to
+another through the parent is a short jumper between two adjacent ports there, because its real
+length depends on where the sub-modules sit. A path that crosses from one sub-module through the
+own logic to another is timed in pieces, each within the port delays, and whole only by
+`make synth` before placement. The state of the other layouts is given below.
 
 | Unit | Size | State |
 |---|---|---|
 | `nvu_rfe` | whole, 49,008 cells and 6 macros | routed on `135e128`, whose RTL is that of the current commit (its `nvu_params.vh` and `nvu_regs.vh` differ only in localparams that `nvu_rfe` does not name), on a 2,100 um die at placement density 0.45: 46,602 of 46,602 nets routed, 0 DRC after six detailed-routing iterations (19,502 at the first), setup +4.10 and +8.77 ns at the slow and fast corners and hold +0.21 ns at the slow corner, but hold -0.05 ns at the fast corner, so the run misses and is listed with that figure. Earlier runs: 40 um halos failed global routing (1,874 overflowed tracks, `bdacd46`), 80 um halos with the platform's routing set-up began detailed routing at 27,272 violations (`1943453`), and on `1d55f23` with the Metal2 reserve at density 0.60 detailed routing reached 5,484 violations and was stopped |
 | `nvu_cir` | `LONG_CODE_LEN=31`, `MAX_SPREAD=2`, 107,414 cells and 18 macros, 51,441 after buffer removal | global routing failed twice, on `135e128` and `8f9f383`: on a 2,100 um die at density 0.50 it was stopped in its overflow iterations with the cells at 54 % of the area outside the macro halos, and on a 2,600 um die at density 0.45 it ended with 24 overflowed edges (12 on Metal3, 12 on Metal5) of 75,076 nets. Listed with that figure after two attempts. A third run would give its macros the 80 um halos with which the reduced `nvu_dem` routed on a larger die at a lower density |
-| `nvu_sfd_proj` | sub-module of `nvu_sfd`, 188,445 cells | not laid out. It holds the 32-tap template, the window buffer and the products of the eight lanes, has no size parameter and is past what one run lays out |
+| `nvu_top_own` | own logic of `nvu_top` (reset synchronizer and the wires between the units), 10,426 port bits | run to pin placement only, on a 2,900 um die with the ports in 12,930 pin slots, not yet through the flow |
+| `nvu_sfd_proj` | sub-module of `nvu_sfd`, 188,445 cells | not laid out yet. It holds the 32-tap template, the window buffer and the products of the eight lanes and has no size parameter, so it is set up as a whole layout on a 1,900 um die |
 
 The netlist checks ran on the netlist of `make synth` on `f2e1db2`, each unit taken from it by
 `make netlist NVU_NET_FROM=...` (NVU-1 Synthesis and Layout Set-up, section 8).
@@ -357,7 +363,7 @@ was received.
 | STS smear split by a slip | slips are centred on the preamble's reference, so a slip inside the STS splits the STS smear into two lumps about a sample apart, and the box width of the STS refinement cannot fit both. In the model (`dv/model/tests/sts_smear_sweep.py`) the noise-free STS_TS moves by up to +-51 ps at -+10 ppm with one segment at N = 508, 26 of 54 points more than 5 ps from 0 ppm. It stays below the agreement margin, so STS_VALID is not affected. A smear histogram, or slips re-centred for the STS, would remove it |
 | SFD soft rule at the top level | `check_sfd` compares the ports of `nvu_sfd` with the tracker model of `nvu_model.sfd`, run on the traced correlator stream (section 1). The soft value y and the decision d of a symbol are not on the unit's ports, so they are checked only through the projections, which the port carries as P >> 8, and through the events that follow from them. The guard study of the model (`sfd_guard_study.py`) does not model a turn of the loop over the SFD itself, which the stored N = 124 case holds. The bound checker `nvu_sfd_chk` recomputes the soft test and the confirm guard from the unit's own values in every cycle. The second look of the detection check is not reached by a top-level test at low PNR |
 | Order of the first-path jobs | `nvu_fp` runs the preamble and STS refinements on one shared engine, so `sts_done` must not come before the preamble result is due and no `cir_dsp_done` may come during the STS job (NVU-1 First-Path Unit Specification, section 6). The order cannot arise in the block, because the despread ends within 1,100 cycles of `sfd_confirm` and the last STS window ends more than 4,000 cycles after the RMARKER, and `nvu_fp_chk` asserts both rules in every test. No test produces the early order, since no bench drives `nvu_fp` alone |
-| Layout incomplete | on the RTL of the current commit every unit and sub-module in the first table of section 5 is routed and meets setup and hold at both corners. `nvu_rfe` missed hold at the fast corner by 0.05 ns in its last run on `135e128`, whose RTL is that of the current commit, the reduced `nvu_cir` failed global routing twice (24 overflowed edges on a 2,600 um die at density 0.45), and `nvu_sfd_proj`, the template and projection of `nvu_sfd` (188,445 cells, no size parameter), is not laid out. Every sub-module of `nvu_cfo` and every one of `nvu_sfd` except `nvu_sfd_proj` is laid out. Paths between sub-modules and the own logic of `nvu_fp`, `nvu_cfo` and `nvu_sfd` are timed before placement only, and the whole design was synthesized and timed on `f2e1db2`, the current RTL. The reduced `nvu_dem` meets setup at the slow corner by 0.34 ns |
+| Layout incomplete | on the RTL of the current commit every unit and sub-module in the first table of section 5 is routed and meets setup and hold at both corners. `nvu_rfe` missed hold at the fast corner by 0.05 ns in its last run on `135e128`, whose RTL is that of the current commit, the reduced `nvu_cir` failed global routing twice (24 overflowed edges on a 2,600 um die at density 0.45), and `nvu_sfd_proj`, the template and projection of `nvu_sfd` (188,445 cells, no size parameter), is not laid out. Every sub-module of `nvu_cfo` and every one of `nvu_sfd` except `nvu_sfd_proj` is laid out. The own logic of `nvu_fp`, `nvu_cfo` and `nvu_sfd` is laid out on its own and that of `nvu_top` only to pin placement, and paths from one sub-module through the own logic to another are timed whole before placement only, and the whole design was synthesized and timed on `f2e1db2`, the current RTL. The reduced `nvu_dem` meets setup at the slow corner by 0.34 ns |
 | Whole netlist not simulated | the compile of the whole `nvu_top` netlist in Icarus ran out of memory at the 12 GB limit set beside the other runs of the machine, so it was not tried at the 24 GB of the requirement. The top-level test holds the `nvu_host`, `nvu_seq` and `nvu_tx` netlists inside the RTL top, and each of the eleven unit netlists is started from X on its own (section 5) |
 | One mutant waiver | M30 survives and is waived as equivalent in every reachable state, with its reasoning in `dv/mutants/waived.tsv`; it is not proved by the miters tried so far, which that file lists |
 | Detection-check defaults from the model | DET_CFG.FACTOR = 16.375 (131) and SYMS = 7 come from `sfd_det_check.py` (2,000 frames per random channel, 500 per fixed channel and 4,000 forced noise detections per symbol length at 30 dB PNR, over line of sight, the bench's multipath channel, the fixed three-path channel, three channels of three and four comparable paths, random channels of 2 to 4 comparable paths and short preambles at N = 62 whose template holds SFD symbols). At these defaults 16 of 16,000 noise detections find a path at either look, as for the former test against the other taps alone, 1 of 7,915 line-of-sight and 2 of 7,921 multipath genuine detections find none, each with a coarse word 80 to 136 ppm off, and none of 13,842 templates of comparable paths finds none (3,299 with the former test). Of 1,981 short-preamble templates 397 find no path, all with 3 or 4 SFD symbols among the 7 windows of the first look, as with the former test. The share floor of a fifth of the template energy has the smallest margin on multipath, 1.2 to 2.0 dB. The RTL's check is run only on the top-level tests, which use the bench's noise |
