@@ -126,7 +126,7 @@ def test_rs_decoder():
                 corrected, count = coding.rs_decode_block(received)
                 label = f"k {length} errors {errors} trial {trial}"
 
-                decoded, found = code.decode(field(received), errors=True)
+                decoded, found = code.decode(field(received), return_errors=True)
                 galois_ok = int(found) >= 0
                 check("rs failure vs galois", (count is not None) == galois_ok, label)
                 if galois_ok and count is not None:

@@ -110,7 +110,7 @@ The test command is `make ci`. It runs `lint`, `elab`, `formal`, the model self-
 (`dv/model/tests/test_*.py`), `test`, `coverage` and `mutants`, and ends with a `N passed, N failed`
 line.
 `bash .ci/run` installs `make`, `git` and `python3-venv` from Debian where `apt-get` exists, installs
-NumPy, SciPy, cryptography, galois and reedsolo into a virtual environment in `build/venv`, puts it
+NumPy, SciPy, cryptography, galois 0.5.2 and reedsolo into a virtual environment in `build/venv`, puts it
 first on `PATH` for every Python step, and runs `make ci`. It needs no home folder and no Python
 package outside that environment. The make targets are listed below.
 
@@ -135,7 +135,8 @@ check every frame received and bit-exact with the model, and print the figures i
 updates section 4.
 
 The tools of `make ci` are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Python
-3.11 with numpy, scipy, cryptography, galois and reedsolo, all installed by their own names.
+3.11 with numpy, scipy, cryptography, galois and reedsolo. galois is held at 0.5.2, whose Reed-Solomon
+decoder takes `return_errors`, and the others are installed by their own names.
 `bash .ci/run` also requires Verible (`verible-verilog-format`), the formatter of the RTL, on `PATH`.
 `make synth`, `make pnr` and `make netlist` need OpenROAD-flow-scripts (`FLOW_HOME`) and the IHP
 SG13G2 PDK (`PDK_ROOT`), and `make netlist` also needs Icarus Verilog.
